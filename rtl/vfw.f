@@ -1,0 +1,13 @@
+rtl/vfw_pkg.sv
+rtl/vfw_reset_sync.sv
+rtl/vfw_ram_1p.sv
+rtl/vfw_ram_1r1w.sv
+rtl/vfw_rx_gate.sv
+rtl/vfw_parser.sv
+rtl/vfw_pkt_buf.sv
+rtl/vfw_egress.sv
+rtl/vfw_host_mux.sv
+rtl/vfw_flow_ctrl.sv
+rtl/vfw_counters.sv
+rtl/vfw_csr.sv
+rtl/vfw_top.sv
