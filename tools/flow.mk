@@ -1,0 +1,16 @@
+# ============================================================================
+# flow.mk : tool commands for simulation, synthesis and equivalence
+# ============================================================================
+
+POPPY   ?= poppy
+GATESYN ?= gatesyn
+LAYPNR  ?= laypnr
+EQCHECK ?= eqcheck
+
+# Simulation: $(call sim_run,FILELIST,TOP,SEED,EXTRA_ARGS)
+sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) $(4)
+
+# Simulation from a random two-state start of one module:
+# $(call sim_run_random,FILELIST,TOP,SEED,MODULE,EXTRA_ARGS)
+sim_run_random = $(POPPY) sim -f $(1) --top $(2) --seed $(3) \
+  --two-state=random:$(3) --two-state-module $(4) $(5)
