@@ -9,4 +9,17 @@ module vfw_reset_sync #(
     input  logic rst_n_async,
     output logic rst_n
 );
+
+  logic [STAGES-1:0] sync_q;
+
+  always_ff @(posedge clk or negedge rst_n_async) begin
+    if (!rst_n_async) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_n = sync_q[STAGES-1];
+
 endmodule
