@@ -2,6 +2,9 @@
 // vfw_pkg.sv : shared types, configuration and register map
 // ============================================================================
 
+// Package constants serve every unit, so a single unit's lint run sees most
+// of them unused.
+/* verilator lint_off UNUSEDPARAM */
 package vfw_pkg;
 
   // ==========================================================================
@@ -483,3 +486,4 @@ package vfw_pkg;
   localparam int unsigned IrqCounterHalf   = 2;
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

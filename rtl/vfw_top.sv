@@ -7,73 +7,73 @@ module vfw_top
 #(
     parameter vfw_cfg_t CFG = VfwCfgFull
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // ------------------------------------------------------------------ RX
-    input  logic                      s_axis_rx0_tvalid,
-    input  logic [BeatBits-1:0]       s_axis_rx0_tdata,
-    input  logic [KeepBits-1:0]       s_axis_rx0_tkeep,
-    input  logic                      s_axis_rx0_tlast,
-    input  logic [0:0]                s_axis_rx0_tuser,
+    input logic                s_axis_rx0_tvalid,
+    input logic [BeatBits-1:0] s_axis_rx0_tdata,
+    input logic [KeepBits-1:0] s_axis_rx0_tkeep,
+    input logic                s_axis_rx0_tlast,
+    input logic [         0:0] s_axis_rx0_tuser,
 
-    input  logic                      s_axis_rx1_tvalid,
-    input  logic [BeatBits-1:0]       s_axis_rx1_tdata,
-    input  logic [KeepBits-1:0]       s_axis_rx1_tkeep,
-    input  logic                      s_axis_rx1_tlast,
-    input  logic [0:0]                s_axis_rx1_tuser,
+    input logic                s_axis_rx1_tvalid,
+    input logic [BeatBits-1:0] s_axis_rx1_tdata,
+    input logic [KeepBits-1:0] s_axis_rx1_tkeep,
+    input logic                s_axis_rx1_tlast,
+    input logic [         0:0] s_axis_rx1_tuser,
 
     // ------------------------------------------------------------------ TX
-    output logic                      m_axis_tx0_tvalid,
-    input  logic                      m_axis_tx0_tready,
-    output logic [BeatBits-1:0]       m_axis_tx0_tdata,
-    output logic [KeepBits-1:0]       m_axis_tx0_tkeep,
-    output logic                      m_axis_tx0_tlast,
-    output logic [0:0]                m_axis_tx0_tuser,
+    output logic                m_axis_tx0_tvalid,
+    input  logic                m_axis_tx0_tready,
+    output logic [BeatBits-1:0] m_axis_tx0_tdata,
+    output logic [KeepBits-1:0] m_axis_tx0_tkeep,
+    output logic                m_axis_tx0_tlast,
+    output logic [         0:0] m_axis_tx0_tuser,
 
-    output logic                      m_axis_tx1_tvalid,
-    input  logic                      m_axis_tx1_tready,
-    output logic [BeatBits-1:0]       m_axis_tx1_tdata,
-    output logic [KeepBits-1:0]       m_axis_tx1_tkeep,
-    output logic                      m_axis_tx1_tlast,
-    output logic [0:0]                m_axis_tx1_tuser,
+    output logic                m_axis_tx1_tvalid,
+    input  logic                m_axis_tx1_tready,
+    output logic [BeatBits-1:0] m_axis_tx1_tdata,
+    output logic [KeepBits-1:0] m_axis_tx1_tkeep,
+    output logic                m_axis_tx1_tlast,
+    output logic [         0:0] m_axis_tx1_tuser,
 
     // ------------------------------------------------------------ AXI4-Lite
     input  logic                      s_axil_awvalid,
     output logic                      s_axil_awready,
-    input  logic [AxilAddrBits-1:0]   s_axil_awaddr,
-    input  logic [2:0]                s_axil_awprot,
+    input  logic [  AxilAddrBits-1:0] s_axil_awaddr,
+    input  logic [               2:0] s_axil_awprot,
     input  logic                      s_axil_wvalid,
     output logic                      s_axil_wready,
-    input  logic [AxilDataBits-1:0]   s_axil_wdata,
+    input  logic [  AxilDataBits-1:0] s_axil_wdata,
     input  logic [AxilDataBits/8-1:0] s_axil_wstrb,
     output logic                      s_axil_bvalid,
     input  logic                      s_axil_bready,
-    output logic [1:0]                s_axil_bresp,
+    output logic [               1:0] s_axil_bresp,
     input  logic                      s_axil_arvalid,
     output logic                      s_axil_arready,
-    input  logic [AxilAddrBits-1:0]   s_axil_araddr,
-    input  logic [2:0]                s_axil_arprot,
+    input  logic [  AxilAddrBits-1:0] s_axil_araddr,
+    input  logic [               2:0] s_axil_arprot,
     output logic                      s_axil_rvalid,
     input  logic                      s_axil_rready,
-    output logic [AxilDataBits-1:0]   s_axil_rdata,
-    output logic [1:0]                s_axil_rresp,
+    output logic [  AxilDataBits-1:0] s_axil_rdata,
+    output logic [               1:0] s_axil_rresp,
 
     // ---------------------------------------------------------------- host
-    output logic                      m_axis_host_tvalid,
-    input  logic                      m_axis_host_tready,
-    output logic [BeatBits-1:0]       m_axis_host_tdata,
-    output logic [KeepBits-1:0]       m_axis_host_tkeep,
-    output logic                      m_axis_host_tlast,
-    output logic [HostUserBits-1:0]   m_axis_host_tuser,
+    output logic                    m_axis_host_tvalid,
+    input  logic                    m_axis_host_tready,
+    output logic [    BeatBits-1:0] m_axis_host_tdata,
+    output logic [    KeepBits-1:0] m_axis_host_tkeep,
+    output logic                    m_axis_host_tlast,
+    output logic [HostUserBits-1:0] m_axis_host_tuser,
 
     // -------------------------------------------------------------- events
-    output logic                      m_axis_event_tvalid,
-    input  logic                      m_axis_event_tready,
-    output logic [EventBits-1:0]      m_axis_event_tdata,
-    output logic                      m_axis_event_tlast,
+    output logic                 m_axis_event_tvalid,
+    input  logic                 m_axis_event_tready,
+    output logic [EventBits-1:0] m_axis_event_tdata,
+    output logic                 m_axis_event_tlast,
 
-    output logic                      irq
+    output logic irq
 );
 
   localparam int unsigned CountBits = $clog2(CFG.pages) + 1;
@@ -94,81 +94,82 @@ module vfw_top
   // Nets between units
   // ==========================================================================
 
-  logic [Ports-1:0]                 rx_tvalid;
-  logic [Ports-1:0][BeatBits-1:0]   rx_tdata;
-  logic [Ports-1:0][KeepBits-1:0]   rx_tkeep;
-  logic [Ports-1:0]                 rx_tlast;
-  logic [Ports-1:0]                 rx_tuser;
+  logic           [    Ports-1:0]                 rx_tvalid;
+  logic           [    Ports-1:0][  BeatBits-1:0] rx_tdata;
+  logic           [    Ports-1:0][  KeepBits-1:0] rx_tkeep;
+  logic           [    Ports-1:0]                 rx_tlast;
+  logic           [    Ports-1:0]                 rx_tuser;
 
-  logic [Ports-1:0]                 alloc_req;
-  logic [Ports-1:0]                 alloc_grant;
-  logic [Ports-1:0][WindowBits-1:0] alloc_index;
-  logic [Ports-1:0]                 gate_valid;
-  logic [Ports-1:0]                 gate_sof;
-  vfw_beat_t [Ports-1:0]            gate_beat;
-  vfw_handle_t [Ports-1:0]          gate_handle;
-  logic [Ports-1:0]                 window_full;
+  logic           [    Ports-1:0]                 alloc_req;
+  logic           [    Ports-1:0]                 alloc_grant;
+  logic           [    Ports-1:0][WindowBits-1:0] alloc_index;
+  logic           [    Ports-1:0]                 gate_valid;
+  logic           [    Ports-1:0]                 gate_sof;
+  vfw_beat_t      [    Ports-1:0]                 gate_beat;
+  logic           [    Ports-1:0][WindowBits-1:0] gate_index;
+  vfw_handle_t    [    Ports-1:0]                 gate_handle;
+  logic           [    Ports-1:0]                 window_full;
 
-  logic [Ports-1:0]                 desc_valid;
-  vfw_desc_t [Ports-1:0]            desc;
-  logic [Ports-1:0]                 decision_valid;
-  vfw_decision_t [Ports-1:0]        decision;
+  logic           [    Ports-1:0]                 desc_valid;
+  vfw_desc_t      [    Ports-1:0]                 desc;
+  logic           [    Ports-1:0]                 decision_valid;
+  vfw_decision_t  [    Ports-1:0]                 decision;
 
-  logic [Ports-1:0]                 eof_valid;
-  vfw_eof_t [Ports-1:0]             eof;
-  logic [Ports-1:0]                 lane_cmd_valid;
-  logic [Ports-1:0]                 lane_cmd_ready;
-  vfw_lane_cmd_t [Ports-1:0]        lane_cmd;
-  logic [Ports-1:0]                 lane_valid;
-  logic [Ports-1:0]                 lane_ready;
-  vfw_lane_beat_t [Ports-1:0]       lane_beat;
-  logic [Ports-1:0]                 lane_done_valid;
-  logic [Ports-1:0][WindowBits-1:0] lane_done_index;
+  logic           [    Ports-1:0]                 eof_valid;
+  vfw_eof_t       [    Ports-1:0]                 eof;
+  logic           [    Ports-1:0]                 lane_cmd_valid;
+  logic           [    Ports-1:0]                 lane_cmd_ready;
+  vfw_lane_cmd_t  [    Ports-1:0]                 lane_cmd;
+  logic           [    Ports-1:0]                 lane_valid;
+  logic           [    Ports-1:0]                 lane_ready;
+  vfw_lane_beat_t [    Ports-1:0]                 lane_beat;
+  logic           [    Ports-1:0]                 lane_done_valid;
+  logic           [    Ports-1:0][WindowBits-1:0] lane_done_index;
 
-  logic [Ports-1:0]                 tx_valid;
-  logic [Ports-1:0]                 tx_ready;
-  vfw_beat_t [Ports-1:0]            tx_beat;
-  logic [Ports-1:0]                 host_valid;
-  logic [Ports-1:0]                 host_ready;
-  vfw_beat_t [Ports-1:0]            host_beat;
-  vfw_host_user_t [Ports-1:0]       host_user;
-  logic [Ports-1:0]                 fate_valid;
-  vfw_fate_t [Ports-1:0]            fate;
-  logic [Ports-1:0]                 host_cut;
+  logic           [    Ports-1:0]                 tx_valid;
+  logic           [    Ports-1:0]                 tx_ready;
+  vfw_beat_t      [    Ports-1:0]                 tx_beat;
+  logic           [    Ports-1:0]                 host_valid;
+  logic           [    Ports-1:0]                 host_ready;
+  vfw_beat_t      [    Ports-1:0]                 host_beat;
+  vfw_host_user_t [    Ports-1:0]                 host_user;
+  logic           [    Ports-1:0]                 fate_valid;
+  vfw_fate_t      [    Ports-1:0]                 fate;
+  logic           [    Ports-1:0]                 host_cut;
 
-  vfw_zone_cfg_t [Zones-1:0]        zone_cfg;
-  vfw_zone_map_t [Ports-1:0]        zone_map;
-  logic                             fail_open;
-  logic                             revalidate;
-  vfw_overflow_e                    overflow_policy;
-  logic [15:0]                      tick_divider;
-  logic [Ports-1:0][CountBits-1:0]  reserve_pages;
-  logic [CountBits-1:0]             free_pages;
-  logic [Ports-1:0][CountBits-1:0]  used_pages;
+  vfw_zone_cfg_t  [    Zones-1:0]                 zone_cfg;
+  vfw_zone_map_t  [    Ports-1:0]                 zone_map;
+  logic                                           fail_open;
+  logic                                           revalidate;
+  vfw_overflow_e                                  overflow_policy;
+  logic           [         15:0]                 tick_divider;
+  logic           [    Ports-1:0][ CountBits-1:0] reserve_pages;
+  logic           [CountBits-1:0]                 free_pages;
+  logic           [    Ports-1:0][ CountBits-1:0] used_pages;
 
-  logic                             cnt_rd_req;
-  logic                             cnt_rd_port;
-  logic [4:0]                       cnt_rd_index;
-  logic                             cnt_rd_valid;
-  logic [63:0]                      cnt_rd_data;
-  logic                             counter_half;
+  logic                                           cnt_rd_req;
+  logic                                           cnt_rd_port;
+  logic           [          4:0]                 cnt_rd_index;
+  logic                                           cnt_rd_valid;
+  logic           [         63:0]                 cnt_rd_data;
+  logic                                           counter_half;
 
   // Lookup path state until the connection table is instantiated
-  logic                             table_ready;
-  logic                             generation;
+  logic                                           table_ready;
+  logic                                           generation;
 
-  assign table_ready = 1'b0;
-  assign generation  = 1'b0;
+  assign table_ready         = 1'b0;
+  assign generation          = 1'b0;
 
   // ==========================================================================
   // Port bundling
   // ==========================================================================
 
-  assign rx_tvalid = {s_axis_rx1_tvalid, s_axis_rx0_tvalid};
-  assign rx_tdata  = {s_axis_rx1_tdata, s_axis_rx0_tdata};
-  assign rx_tkeep  = {s_axis_rx1_tkeep, s_axis_rx0_tkeep};
-  assign rx_tlast  = {s_axis_rx1_tlast, s_axis_rx0_tlast};
-  assign rx_tuser  = {s_axis_rx1_tuser[0], s_axis_rx0_tuser[0]};
+  assign rx_tvalid           = {s_axis_rx1_tvalid, s_axis_rx0_tvalid};
+  assign rx_tdata            = {s_axis_rx1_tdata, s_axis_rx0_tdata};
+  assign rx_tkeep            = {s_axis_rx1_tkeep, s_axis_rx0_tkeep};
+  assign rx_tlast            = {s_axis_rx1_tlast, s_axis_rx0_tlast};
+  assign rx_tuser            = {s_axis_rx1_tuser[0], s_axis_rx0_tuser[0]};
 
   // Frames received on port 0 leave on TX1 and the reverse
   assign m_axis_tx1_tvalid   = tx_valid[0];
@@ -206,13 +207,15 @@ module vfw_top
         .rx_tuser   (rx_tuser[p]),
         .alloc_req  (alloc_req[p]),
         .alloc_grant(alloc_grant[p]),
+        .alloc_index(alloc_index[p]),
         .out_valid  (gate_valid[p]),
         .out_sof    (gate_sof[p]),
         .out_beat   (gate_beat[p]),
+        .out_index  (gate_index[p]),
         .window_full(window_full[p])
     );
 
-    assign gate_handle[p] = '{port: 1'(p), index: alloc_index[p]};
+    assign gate_handle[p] = '{port: 1'(p), index: gate_index[p]};
 
     vfw_parser #(
         .CFG   (CFG),
