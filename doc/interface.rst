@@ -1,0 +1,635 @@
+.. ============================================================================
+.. interface.rst : Velar-FW port and register specification
+.. ============================================================================
+
+=====================================
+Velar-FW Interface Specification
+=====================================
+
+1. Function
+===========
+
+Velar-FW is an inline stateful firewall between two 100 GbE MACs. A frame
+received on port 0 leaves on TX port 1, and a frame received on port 1 leaves
+on TX port 0. Every frame is classified by its zone, its parse result, the
+connection it belongs to and the ACL rule set in force. The outcome is one of
+forward, drop or punt to the host, and a forwarded frame may also be mirrored
+to the host. Frames of one ingress port leave in the order they arrived.
+
+The engine runs on one clock, ``clk``, at 575 MHz. There is no other clock
+domain. All figures in cycles refer to ``clk``.
+
+This document is the reference for verification. Where a behaviour depends on
+a part of the engine that is not yet built, the section says so, and the
+README lists the part as a known issue.
+
+2. Ports
+========
+
+2.1 Port list
+-------------
+
+The following table lists every port of ``vfw_top``. Widths are in bits.
+
+============================ ===== ====== ==========================================
+Port                         Dir   Width  Description
+============================ ===== ====== ==========================================
+``clk``                      in    1      Clock, 575 MHz
+``rst_n``                    in    1      Asynchronous reset, active low
+``s_axis_rx{0,1}_tvalid``    in    1      RX beat valid (no ``tready``)
+``s_axis_rx{0,1}_tdata``     in    256    RX data, byte 0 in bits 7:0
+``s_axis_rx{0,1}_tkeep``     in    32     RX byte enables
+``s_axis_rx{0,1}_tlast``     in    1      Last beat of a frame
+``s_axis_rx{0,1}_tuser``     in    1      Frame error, valid on the last beat
+``m_axis_tx{0,1}_tvalid``    out   1      TX beat valid
+``m_axis_tx{0,1}_tready``    in    1      TX MAC ready
+``m_axis_tx{0,1}_tdata``     out   256    TX data
+``m_axis_tx{0,1}_tkeep``     out   32     TX byte enables
+``m_axis_tx{0,1}_tlast``     out   1      Last beat of a frame
+``m_axis_tx{0,1}_tuser``     out   1      Frame error, valid on the last beat
+``s_axil_*``                 in/out       AXI4-Lite slave, 16-bit address, 32-bit data
+``m_axis_host_tvalid``       out   1      Host copy beat valid
+``m_axis_host_tready``       in    1      Host ready
+``m_axis_host_tdata``        out   256    Host copy data
+``m_axis_host_tkeep``        out   32     Host copy byte enables
+``m_axis_host_tlast``        out   1      Last beat of a copy
+``m_axis_host_tuser``        out   32     Copy metadata (section 6)
+``m_axis_event_tvalid``      out   1      Event beat valid
+``m_axis_event_tready``      in    1      Event sink ready
+``m_axis_event_tdata``       out   64     Event record beat (section 9)
+``m_axis_event_tlast``       out   1      Last beat of a record
+``irq``                      out   1      Level interrupt (section 10)
+============================ ===== ====== ==========================================
+
+2.2 Stream rules
+----------------
+
+Every stream carries one frame as consecutive beats of 32 bytes. ``tkeep`` is
+contiguous from bit 0, all ones on every beat but the last, and never zero.
+Byte k of a beat is ``tdata[8k+7:8k]``. A frame on RX and TX runs from the
+first byte of the destination address to the last byte before the FCS, so a
+frame of L bytes on the wire is L-4 bytes on the stream. The engine carries
+frames of 60 to 9,212 stream bytes (64 to 9,216 bytes on the wire).
+
+The RX MAC holds ``tvalid`` high from the first to the last beat of a frame,
+so idle cycles fall only between frames. The error flag in ``tuser`` is
+sampled on the last beat only.
+
+A TX frame, once its first beat has been accepted, is sent one beat per cycle
+to ``tlast``. The TX MAC may drop ``tready`` only while no frame is started.
+The engine never deasserts ``tvalid`` inside a TX frame, and it never changes
+a beat while ``tvalid`` is high and ``tready`` is low. The host and event
+streams follow plain AXI4-Stream rules with ``tready`` at any time.
+
+2.3 Clock and reset
+-------------------
+
+``rst_n`` is asserted asynchronously and released through a two-stage
+synchronizer, so the engine leaves reset on the second rising edge of ``clk``
+after ``rst_n`` rises. While in reset:
+
+* RX beats are ignored and not counted.
+* ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low.
+* ``m_axis_tx*_tvalid``, ``m_axis_host_tvalid``, ``m_axis_event_tvalid``,
+  ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low.
+
+Reset clears every register to the value in the register chapter, every
+counter to zero and every frame in flight. There is only one reset domain,
+so no port can see a partial reset.
+
+After reset an RX port accepts frames from its first frame boundary on. The
+port is at a boundary once ``tvalid`` has been low for a cycle or a beat with
+``tlast`` has been seen. A frame that was under way when reset ended is
+ignored to its last beat and not counted. A frame whose first beat arrives in
+the first cycle after reset is accepted when the port was idle, or ended a
+frame, in the last cycle of reset.
+
+After reset the packet buffer builds its free list (section 4.4), and the
+connection table is invalidated by a walk over every row (section 7.8).
+Frames that arrive meanwhile are handled as those sections state.
+
+3. Frame classification
+=======================
+
+3.1 Handles and order
+---------------------
+
+Each ingress port owns a reorder window of 64 entries. A frame takes an entry
+on its first beat and keeps it until the frame has been sent or discarded. A
+frame that finds all 64 entries in use is not received at all and is counted
+as ``window_full``. Every other frame receives exactly one decision, and
+frames of one port are released to TX and to the host strictly in arrival
+order, whatever the order in which their decisions were made.
+
+3.2 Parse
+---------
+
+The parser reads the first 128 bytes of every frame (the parse depth) and
+produces a parse status and the key fields. Multi-byte fields are in network
+order. The rules below decide the status. Their precedence is non-IP, then
+malformed, then too deep, then ok.
+
+The frame length counts as known when the last beat is one of the first four
+beats (a frame of 128 bytes or fewer). For a longer frame every check against
+the frame end passes.
+
+Ethernet and VLAN:
+
+* The ethertype is at bytes 12 and 13. Ethertype 0x88A8 or 0x8100 introduces
+  an outer tag (VID in the low 12 bits of bytes 14 and 15) followed by the
+  next ethertype at bytes 16 and 17. A second 0x8100 or 0x88A8 introduces an
+  inner tag in the same way. A third tag makes the frame non-IP.
+* Ethertype 0x0800 is IPv4, 0x86DD is IPv6, and any other is non-IP.
+
+IPv4:
+
+* A version other than 4, an IHL below 5, a total length below IHL*4, or a
+  total length that runs past the known frame end makes the frame
+  malformed. The header checksum is not checked.
+* A non-zero fragment offset makes the frame a non-first fragment. Its L4
+  header is not parsed and its ports are zero. Offset zero with MF set makes
+  it a first fragment, whose L4 header is parsed.
+* Addresses are used in IPv4-mapped IPv6 form (``::ffff:a.b.c.d``).
+
+IPv6:
+
+* A version other than 6, a payload length of zero, or a payload that runs
+  past the known frame end makes the frame malformed.
+* Extension headers are followed from the fixed header. Hop-by-hop options
+  (0) are accepted only directly after the fixed header and make the frame
+  malformed elsewhere. Routing (43) and destination options (60) may appear
+  in any order and any number of times, each (length + 1) * 8 bytes long.
+  A fragment header (44) with a non-zero offset makes the frame a non-first
+  fragment and ends the parse, with the protocol taken from that header.
+  With offset zero and M set it makes a first fragment and the parse goes
+  on. Any other next-header value ends the chain and is the protocol.
+* An extension header that runs past the known frame end, or past the
+  payload length, makes the frame malformed. An extension header that ends
+  beyond byte 128 of a frame that is long enough to hold it makes the frame
+  too deep.
+
+Layer 4 (skipped for non-first fragments):
+
+* TCP needs 20 bytes, UDP, ICMP and ICMPv6 need 8. Those bytes must lie
+  inside the known frame and inside the IP length, or the frame is
+  malformed. They must lie inside the first 128 bytes, or the frame is too
+  deep.
+* TCP with a data offset below 5 is malformed. The window-scale option is
+  taken from a SYN segment only. It is recognised among the first ten options
+  (a NOP counts as one) when its three bytes lie inside the first 128 bytes,
+  and a shift above 14 counts as 14.
+* For ICMP and ICMPv6 the source port is {type, code}. The destination port
+  is the identifier for echo request and echo reply (ICMP types 8 and 0,
+  ICMPv6 types 128 and 129) and zero otherwise.
+* Any other protocol has zero ports and status ok.
+* The TCP payload length is the IP payload length less the IPv6 extension
+  headers and the TCP header. A negative result is malformed.
+
+3.3 Zones
+---------
+
+Each frame belongs to one of 16 zones. An untagged frame takes its port's
+untagged zone. A tagged frame takes the zone of the lowest-numbered valid
+entry of its port's VLAN map whose VID equals the outer VID, and its port's
+default zone when none matches. Each zone has a mode (bypass, stateless or
+stateful), a non-IP action, a no-match action and a mirror bit.
+
+3.4 Decisions
+-------------
+
+The decision of a frame is made by the first rule of the following list that
+applies.
+
+1. Bypass zone: forward.
+2. Non-IP frame: the zone's non-IP action (forward, drop as ``non_ip``, or
+   punt).
+3. Malformed frame: drop as ``malformed``.
+4. Too deep: forward in fail-open mode, otherwise drop as ``too_deep``.
+5. Connection table not ready: forward in fail-open mode, otherwise drop as
+   ``not_ready``.
+6. Stateful or stateless zone: the lookup path of section 7.
+
+A forwarded frame of a zone whose mirror bit is set is also copied to the
+host. A punted frame goes to the host only.
+
+The lookup path is not built in this release, so the connection table never
+becomes ready and every ok frame of a stateless or stateful zone takes rule
+5.
+
+4. Packet buffer and release
+============================
+
+4.1 Cut-through and release
+---------------------------
+
+A frame is written to the packet buffer as it arrives. The head of a port's
+reorder window is released as soon as its decision is known, and a forwarded
+frame then starts on TX without waiting for its last beat. A dropped frame
+is released once its last beat has arrived.
+
+4.2 Errors
+----------
+
+A frame whose last beat carries the error flag is handled by timing. When
+its last beat has arrived by the time the window releases it, a forwarded or
+punted frame is dropped as ``rx_error``. Otherwise it leaves with its error
+flag set on its last beat, on TX and on any host copy. A frame of 128 bytes
+or fewer always has its last beat in before its decision, so it is always
+dropped as ``rx_error``. For a longer frame either outcome is correct, and a
+testbench must accept both.
+
+4.3 Drop reasons
+----------------
+
+A frame that does not leave is counted against exactly one reason. When
+several apply, the first in the following order is counted: ``window_full``,
+``no_buffer``, the decision's own reason, ``rx_error``. The reasons and their
+counter indices are given in the following table.
+
+===== ======================= =================================================
+Index Reason                  Cause
+===== ======================= =================================================
+1     ``window_full``         No reorder window entry at the first beat
+2     ``no_buffer``           No page for the frame (section 4.4)
+3     ``rx_error``            Error flag known at release (section 4.2)
+4     ``malformed``           Parse status malformed
+5     ``too_deep``            Header chain past 128 bytes, fail-closed
+6     ``non_ip``              Zone non-IP action is drop
+7     ``acl_deny``            First matching rule denies, or no-match drop
+8     ``tcp_no_conn``         Stateful TCP miss that is not a plain SYN
+9     ``tcp_invalid``         TCP segment fails the state or window check
+10    ``table_full``          Insert refused by the overflow policy
+11    ``classifier_busy``     No tracker entry or ACL queue room, fail-closed
+12    ``not_ready``           Table not ready or flushing, fail-closed
+13    ``admission``           Zone token bucket empty, or random refusal
+14    ``revalidated``         Connection removed by a revalidating commit
+15    ``zone_default``        Reserved, never counted
+===== ======================= =================================================
+
+4.4 Buffer space
+----------------
+
+The buffer holds 512 pages of 128 bytes. Each port may use its reserved
+pages (``BUF_RESERVE0`` and ``BUF_RESERVE1``, 64 each after reset) and any
+page of the shared rest. A frame uses one page per four beats, plus one when
+its first beat does not fall at a page boundary. When a frame needs a page
+that it may not have, it is tail-dropped and counted as ``no_buffer``. If it
+was already being sent, the TX frame ends at once with one extra beat whose
+``tkeep`` is all ones, whose data is zero and whose ``tuser`` error flag is
+set, and the frame still counts as ``no_buffer``.
+
+After reset the free list is built in 512 cycles. A frame that needs a page
+before then may be tail-dropped.
+
+4.5 Release rate and latency
+----------------------------
+
+Each port releases and sends at full line rate for every frame size. With
+every decision made without a lookup (section 3.4, rules 1 to 5), the first
+beat of a frame leaves on TX within 64 cycles of its first beat on RX
+whenever the TX MAC is ready.
+
+5. TX
+=====
+
+TX port 1 carries the frames of RX port 0 and TX port 0 those of RX port 1.
+Frames leave unmodified. The error flag of the last TX beat is set when the
+received frame ended in error (section 4.2) or was truncated (section 4.4).
+A frame is never started that cannot be finished at one beat per cycle.
+
+6. Host channel
+===============
+
+Punted frames and mirror copies go to the host stream. Both ports' copies
+share the stream and are interleaved only at frame boundaries. Each copy
+carries the whole frame with the same ``tkeep`` as the received frame.
+
+Each port has a host buffer of 64 beats. TX never waits for the host. A copy
+whose next beat does not fit is cut short. Its last delivered beat carries
+``tlast`` and the error flag, and the ``host_cut`` counter of its port
+increments once. A copy that cannot get even its first beat in is not sent
+at all and is also counted as ``host_cut``. A punted frame whose copy is cut
+still counts as having left.
+
+``m_axis_host_tuser`` carries the fields in the following table on the first
+beat of a copy. On later beats it is zero, except bit 0 on the last beat.
+
+====== ============== ========================================================
+Bits   Field          Meaning
+====== ============== ========================================================
+0      error          Copy ends in error (last beat only)
+1      port           Ingress port
+2      mirror         1 for a mirror copy, 0 for a punt
+6:3    zone           Zone of the frame
+9:7    source         0 bypass, 1 non-IP action, 2 fail mode, 3 ACL rule,
+                      4 connection, 5 zone no-match action
+19:10  rule           Rule slot of the decision (when rule valid)
+20     rule valid     The decision came from an ACL rule or connection
+21     generation     Policy generation of the decision
+31:22  reserved       Zero
+====== ============== ========================================================
+
+7. Lookup path
+==============
+
+This section specifies the stateless and stateful zones. It is not built in
+this release.
+
+7.1 Connection key
+------------------
+
+The key of a frame is {zone, protocol, lower endpoint, upper endpoint}. An
+endpoint is {address, port} in IPv4-mapped form, and the lower endpoint is
+the one that compares lower as a 144-bit number {address, port}. Both
+directions of a flow therefore have one key. The direction of a frame is
+``upper`` when its source is the upper endpoint. A connection records the
+direction of the frame that created it (the originator).
+
+Non-first fragments are never looked up in the table. They go to the ACL
+with zero ports, and their decision is never cached.
+
+7.2 Table
+---------
+
+The connection table has 16,384 slots, 4,096 buckets of four ways in eight
+banks. Two keyed hashes select one bucket in banks 0 to 3 and one in banks 4
+to 7. An IPv4 connection takes one way, and an IPv6 connection takes an
+aligned pair (ways 0 and 1, or 2 and 3). The hash keys may be written only
+while the table is flushed. A key never has two entries.
+
+7.3 Hits
+--------
+
+A frame whose key has an entry is checked against the entry and decided at
+once. In a stateful zone a TCP frame is checked by the TCP tracker (section
+7.6). UDP, ICMP and other protocols are forwarded on a hit, and their entry
+goes from new to established when a frame of the other direction is seen.
+The decision carries the connection's rule slot and generation, and the
+frame counts against that rule.
+
+7.4 Misses
+----------
+
+A stateful zone's TCP frame that misses and is not a plain SYN (SYN set, ACK,
+RST and FIN clear) is dropped as ``tcp_no_conn``. Every other miss is looked
+up in the ACL using the generation in force when its lookup began. A denied
+frame is dropped as ``acl_deny`` and a deny event is sent. An allowed frame
+is offered to its zone's token bucket and, under the random overflow policy,
+to the random refusal; a refused frame is dropped as ``admission``. An
+admitted frame inserts a connection. An insert ends as written or refused,
+and a refused insert drops the frame as ``table_full``. With no rule
+matching, the zone's no-match action applies and the frame is decided as by
+a rule with source ``zone no-match`` and no rule slot.
+
+The first frame of a new connection is released as soon as its insert has
+chosen its way. The connection stays provisional until a frame of the
+originator direction commits without error (its last beat arrives without
+the error flag). When the last originator frame in flight ends in error and
+no such frame has committed, the slot is deleted again and no create event
+is sent. A create event is sent when the connection stops being provisional.
+
+7.5 Frames that meet on one flow
+--------------------------------
+
+Frames of one key are handled in this way while a miss of that key is
+pending.
+
+* A frame that arrives while the key's first frame is still being looked up
+  waits, and frames that wait are taken in arrival order when the lookup
+  ends.
+* A waiting frame of the first frame's direction and policy generation takes
+  the first frame's ACL and admission result. A TCP frame among them is then
+  checked against the connection state left by the frames before it.
+* When the first frame was dropped as ``tcp_no_conn``, every waiting frame is
+  processed as a fresh lookup, so a SYN that waited behind a stray ACK opens
+  its connection.
+* A waiting frame of the other direction, or of the other generation, is
+  processed as a fresh lookup when the first frame's lookup ends.
+
+When both directions' first frames arrive together, the frame that reaches
+the lookup first becomes the originator. Which one that is, is free, and a
+testbench must accept either. With asymmetric rules each direction is still
+decided by its own rule.
+
+7.6 TCP tracking
+----------------
+
+Each TCP connection keeps a state and, per direction, a sequence edge (the
+highest sequence number plus segment length seen), the last window and the
+window scale. A segment's length counts its payload, plus one for SYN and one
+for FIN. Window scaling is in force only when both SYN segments carried the
+option. Comparisons of sequence numbers are modulo 2^32.
+
+A segment is in window when its end (sequence plus length) lies no more than
+the receiver's scaled window above the sender's edge, and no more than
+max(receiver's scaled window, 65,535) below it. An acknowledgment is
+acceptable when it lies at or below the receiver's edge and no more than
+max(sender's scaled window, 65,535) below it.
+
+The states and their transitions are given in the following table. A frame
+that fits no row is dropped as ``tcp_invalid`` and changes nothing.
+
+============= ====================================== ============= =================
+State         Accepted segment                       Next state    Idle timeout reg
+============= ====================================== ============= =================
+syn_sent      Originator SYN again (same sequence)   syn_sent      ``TIMEOUT_SYN``
+syn_sent      Responder SYN+ACK acking the SYN        syn_recv      ``TIMEOUT_SYN``
+syn_recv      Responder SYN+ACK again                 syn_recv      ``TIMEOUT_SYN``
+syn_recv      Originator ACK of the SYN+ACK           established   ``TIMEOUT_EST``
+established   In-window segment without FIN or RST   established   ``TIMEOUT_EST``
+established   In-window FIN                          fin_wait      ``TIMEOUT_FIN``
+fin_wait      In-window segment, FIN of other side    closing       ``TIMEOUT_FIN``
+closing       ACK of the second FIN                  time_wait     ``TIMEOUT_CLOSE``
+any           RST whose sequence is in window         closed        ``TIMEOUT_CLOSE``
+time_wait     Originator plain SYN beyond the edge   syn_sent      ``TIMEOUT_SYN``
+============= ====================================== ============= =================
+
+A SYN of either direction on an established connection is dropped as
+``tcp_invalid``, and so is a RST outside the window. The state of a frame is
+checked when its decision is made, against the state left by every frame
+decided before it. Its update is applied at its last beat, in the order of
+last beats, and only when the last beat carries no error flag and the frame
+was not dropped. A frame whose update is not applied still left with the
+check result it had.
+
+UDP and ICMP connections have two pseudo-states, new and established, with
+their own timeouts (``TIMEOUT_UDP_NEW``, ``TIMEOUT_UDP_EST``,
+``TIMEOUT_ICMP``).
+
+7.7 Stateless zones
+-------------------
+
+In a stateless zone an entry holds a decision per direction, each with its
+rule slot and generation, and no TCP state. A frame whose direction has a
+decision takes it. A frame whose direction has none goes to the ACL, and
+later frames of that direction wait for that lookup. Stateless entries age
+out by ``TIMEOUT_STATELESS``.
+
+7.8 Table initialization and flush
+----------------------------------
+
+After reset, and after a flush requested with ``CTRL.flush``, the table is
+invalid until a walk over every row has ended. The walk takes 4,096 cycles at
+full size after the last in-flight lookup has finished. Meanwhile frames of
+stateless and stateful zones are dropped as ``not_ready``, or forwarded in
+fail-open mode, and ``STATUS.table_ready`` is low.
+
+A flush stops new lookups, removes every connection with a delete event of
+reason flush, and cancels inserts that have not chosen their way. Frames of
+cancelled inserts are dropped as ``not_ready``.
+
+7.9 Aging and overflow
+----------------------
+
+A connection idle for longer than its state's timeout is deleted with a delete
+event. Timeouts count ticks of ``TICK_DIVIDER`` cycles. A connection is
+re-read after the sweeper has locked it, and is deleted only if it is still
+idle then.
+
+The overflow policy in ``CTRL`` decides what an insert does when both buckets
+have no free way (no free aligned pair for IPv6). Refuse and random refuse
+the insert. Evict deletes the oldest connection of the two buckets (the oldest
+pair for IPv6) whose occupants have all been idle for at least
+``EVICT_IDLE`` ticks and are not being looked up, with a delete event of
+reason evict, and then inserts. With no such candidate it refuses. Under the
+random policy an admitted flow is also refused with a probability that rises
+linearly from zero at ``RANDOM_THRESHOLD`` occupancy to one at full.
+
+8. Policy
+=========
+
+8.1 Rules
+---------
+
+A rule matches a frame when every ternary field matches under its mask and
+both ports lie in the rule's ranges. The ternary fields are zone, protocol,
+source address, destination address (IPv4-mapped), and a flags nibble with
+bit 0 IPv6, bit 1 first fragment and bit 2 non-first fragment. A rule's
+action is forward, drop or punt, with a mirror bit.
+
+Rules are kept in 1,024 slots. Each policy generation is a set of slots, and
+its priority is slot order, lowest first. A frame's decision is the first
+matching rule of the generation in force when its lookup began.
+
+8.2 Loading and commit
+----------------------
+
+Rules are written over AXI4-Lite into the generation that is not in force.
+A fresh build places every rule of a new set into slots the live set leaves
+free, in priority order, and always fits when the live set holds at most
+512 rules. An edit build starts from the live set, removes rules and adds
+rules into free slots, and is refused with status ``no_row`` when it needs
+more interval rows than are free.
+
+A commit makes the new generation the one in force between two lookups.
+Lookups begun before the commit finish in the old generation. After the old
+generation has drained, the sweeper walks every connection. In keep mode it
+retags each connection with the new generation, and a connection whose rule
+is no longer a member counts against the retired-rule counter. In revalidate
+mode each direction holding a decision is looked up again in the new
+generation, and a connection whose originator direction is now denied is
+deleted with a delete event of reason revalidate. Frames of that connection
+decided after its deletion is scheduled are dropped as ``revalidated``. The
+next commit is accepted only when the walk has ended.
+
+Frames keep flowing during loads and commits. Loader writes use only ACL
+cycles that no lookup needs.
+
+9. Event records
+================
+
+Each event is a record of six 64-bit beats, with ``tlast`` on the sixth. The
+first beat is laid out as the following table gives. Beats 1 and 2 carry the
+lower address (bits 127:64, then 63:0), beats 3 and 4 the upper address, and
+beat 5 holds the lower port in bits 63:48 and the upper port in bits 47:32.
+
+====== ============== ========================================================
+Bits   Field          Meaning
+====== ============== ========================================================
+3:0    type           1 create, 2 delete, 3 deny
+7:4    detail         Delete reason: 0 idle, 1 TCP close, 2 evict,
+                      3 revalidate, 4 flush, 5 host
+11:8   zone           Zone
+19:12  protocol       Protocol
+20     ipv6           IPv6 key
+21     port           Ingress port of the frame that caused it
+31:22  rule           Rule slot
+32     generation     Generation of the rule
+47:33  reserved       Zero
+63:48  timestamp      Tick count when the event was made
+====== ============== ========================================================
+
+A record that finds the event buffer full is dropped whole and counted, and
+``IRQ_STATUS.event_drop`` is set. The event stream is not built in this
+release and ``m_axis_event_tvalid`` stays low.
+
+10. Registers and counters
+==========================
+
+The register map, the counter layout and the snapshot read rule are given in
+the register chapter (``doc/registers.rst``). Every counter named in this
+document is a 64-bit counter of frames or bytes in that chapter's counter
+table.
+
+11. Resources shared by concurrent requests
+===========================================
+
+The following table lists every case where two requests meet on one address
+or resource, with the outcome or the statement that the order is free.
+
+=================================== ==================================================
+Requests that meet                  Outcome
+=================================== ==================================================
+First beats on both RX ports in one  Both are admitted. Each port has its own window.
+cycle
+Descriptors of both ports in one     Taken one per cycle, alternating. Each port's
+cycle                                order is kept. The relative order of the two
+                                     ports' decisions is free.
+Decisions reaching a window out of   The window releases in arrival order.
+order
+Errored last beat and release of     Section 4.2. Either outcome is correct for a
+the same frame                       frame longer than 128 bytes.
+Both ports' host copies ready        Alternate at frame boundaries. The order
+                                     between ports is free.
+Host stream full and a TX frame      TX is never held. The copy is cut (section 6).
+Page request by both ports when one  Each port's reserve is its own. Which port takes
+shared page is left                  the last shared page is free.
+AXI4-Lite read and write in one      Both proceed. A read of a register written in
+cycle                                the same cycle returns the old or the new
+                                     value; which one is free.
+Counter read and increment in one    The snapshot holds the value before or after
+cycle                                the increment; the low and high words always
+                                     come from one snapshot.
+Two frames of one key on both ports  Section 7.5. The first to reach the lookup
+at once                              becomes the originator, which one is free.
+Update and check of one connection   Checks see every update of a frame whose last
+in one cycle                         beat came earlier. Section 7.6.
+Sweeper and a frame on one           The frame wins. The sweeper re-reads the slot
+connection                           under the connection's lock (section 7.9).
+Commit and lookups in flight         Lookups begun before the commit use the old
+                                     generation (section 8.2).
+Loader write and lookup on the ACL   The lookup wins. The write waits for an idle
+                                     cycle, indefinitely under a flood.
+Flush and queued inserts             Inserts not yet placed are cancelled and
+                                     their frames dropped as ``not_ready``.
+=================================== ==================================================
+
+12. Performance
+===============
+
+The targets in the following table hold at 575 MHz.
+
+=================================================== =========================
+Figure                                              Target
+=================================================== =========================
+Line rate per port, 64 to 9,216-byte frames         100 Gb/s, zero loss
+Connection hit, first beat in to first beat out     64 cycles or fewer
+ACL lookups                                         One every 4 cycles
+New connections                                     143.75 million per second
+=================================================== =========================
+
+Under a random-tuple SYN flood on one port, the ACL keeps its rate and the
+other port keeps line rate with zero loss. Misses beyond the ACL rate are
+dropped as ``classifier_busy`` in fail-closed mode. The misses of one port
+hold at most 24 lookup-tracker entries, so the other port's hits always find
+room.
