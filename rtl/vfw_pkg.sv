@@ -90,6 +90,13 @@ package vfw_pkg;
     event_fifo_beats: 64
   };
 
+  // The layout build selects the reduced size for the whole engine
+`ifdef VFW_LAYOUT
+  localparam vfw_cfg_t VfwCfgDefault = VfwCfgLayout;
+`else
+  localparam vfw_cfg_t VfwCfgDefault = VfwCfgFull;
+`endif
+
   // ==========================================================================
   // Stream beats
   // ==========================================================================

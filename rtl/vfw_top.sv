@@ -5,7 +5,7 @@
 module vfw_top
   import vfw_pkg::*;
 #(
-    parameter vfw_cfg_t CFG = VfwCfgFull
+    parameter vfw_cfg_t CFG = VfwCfgDefault
 ) (
     input logic clk,
     input logic rst_n,
