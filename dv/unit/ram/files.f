@@ -1,0 +1,6 @@
+-f dv/macros/macros.f
+rtl/vfw_ram_1p.sv
+rtl/vfw_ram_1r1w.sv
+dv/unit/ram/tb_ram_1p_case.sv
+dv/unit/ram/tb_ram_1r1w_case.sv
+dv/unit/ram/tb_ram.sv
