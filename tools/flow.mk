@@ -14,3 +14,16 @@ sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) $(4)
 # $(call sim_run_random,FILELIST,TOP,SEED,MODULE,EXTRA_ARGS)
 sim_run_random = $(POPPY) sim -f $(1) --top $(2) --seed $(3) \
   --two-state=random:$(3) --two-state-module $(4) $(5)
+
+# Elaboration check by the synthesis tool: no latch, loop, undriven or
+# multiply driven net. The macro models are trusted and read as boxes.
+ELAB_OURS = $(foreach f,$(shell cat $(MACRO_F)),--ours $(f))
+
+.PHONY: elab-full elab-layout
+elab-full:
+	$(GATESYN) lint --top $(TOP) --rules chip --no-latches --check-all \
+	  $(ELAB_OURS) -f $(RTL_F)
+
+elab-layout:
+	$(GATESYN) lint --top $(TOP) --rules chip --no-latches --check-all \
+	  $(ELAB_OURS) -D VFW_LAYOUT -f $(RTL_F)
