@@ -1,10 +1,15 @@
 # ============================================================================
-# Makefile : lint, test, elab, synth, formal, mutants
+# Makefile : lint, test, elab, synth, formal, model and mutants
 # ============================================================================
 
-SHELL := /bin/bash
-BUILD ?= build
-SEED  ?= 1
+SHELL  := /bin/bash
+BUILD  ?= build
+SEED   ?= 1
+JOBS   ?= $(shell nproc)
+
+RTL_F   := rtl/vfw.f
+MACRO_F := dv/macros/macros.f
+TOP     := vfw_top
 
 include tools/flow.mk
 
@@ -15,14 +20,52 @@ FORMAL     :=
 -include dv/unit/*/unit.mk
 -include dv/top/top.mk
 -include dv/formal/*/formal.mk
+-include dv/model/model.mk
+-include dv/mutants/mutants.mk
 
-.PHONY: all lint test elab formal model clean $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL)
+.PHONY: all ci lint lint-full lint-layout test elab formal clean \
+        $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL)
 
 all: lint test elab
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+# SYNCASYNCNET: assertions read the asynchronous reset through disable iff,
+# which Verilator reports as a synchronous use of an asynchronous net.
+VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
+
+lint: lint-full lint-layout
+
+lint-full:
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f $(MACRO_F) -f $(RTL_F) \
+	  --top-module $(TOP)
+	slang --quiet -f $(MACRO_F) -f $(RTL_F) --top $(TOP)
+
+lint-layout:
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) +define+VFW_LAYOUT \
+	  -f $(MACRO_F) -f $(RTL_F) --top-module $(TOP)
+	slang --quiet -DVFW_LAYOUT -f $(MACRO_F) -f $(RTL_F) --top $(TOP)
+
+# ============================================================================
+# Tests, proofs, elaboration
+# ============================================================================
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 
 formal: $(FORMAL)
 
+elab: elab-full elab-layout
+
 clean:
 	rm -rf $(BUILD)
+
+# ============================================================================
+# Continuous integration
+# ============================================================================
+
+ci: lint elab
+	$(MAKE) test
+	$(MAKE) mutants
+	@python3 dv/summary.py $(BUILD)
