@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : applies each mutant to a copy and runs its test
+# ============================================================================
+"""Run the mutant table: every row must be killed by its test.
+
+Each mutant is applied to its own copy of the tracked tree under
+build/mutants/<id>. A mutant counts as killed only when its test ran and
+failed at run time (an error or failed assertion reported with a
+simulation time, or the test's watchdog). A build error is not a kill. Rows
+listed in waivers.tsv are reported but do not fail the run.
+"""
+
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test"]
+RUNTIME_FAILURE = re.compile(r"^\s+Time: |watchdog|^FAIL", re.MULTILINE)
+TIMEOUT_SECONDS = 900
+
+
+def read_tsv(path, columns):
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path) as table:
+        table.readline()
+        for line in table:
+            if line.strip():
+                rows.append(dict(zip(columns, line.rstrip("\n").split("\t"))))
+    return rows
+
+
+def run_one(row):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True,
+                           text=True, check=True).stdout.split("\n")
+    for name in files:
+        if not name or name.startswith("build/"):
+            continue
+        target = os.path.join(work, name)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(os.path.join(ROOT, name), target)
+
+    path = os.path.join(work, row["file"])
+    lines = open(path).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "stale", "line no longer holds the recorded text"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    open(path, "w").write("\n".join(lines))
+
+    try:
+        result = subprocess.run(["make", "--no-print-directory", row["test"]],
+                                cwd=work, capture_output=True, text=True,
+                                timeout=TIMEOUT_SECONDS)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", "wall-clock time-out (not a kill)"
+    log = result.stdout + result.stderr
+    open(os.path.join(work, "mutant.log"), "w").write(log)
+    if result.returncode == 0:
+        return row, "survived", "test passed"
+    if RUNTIME_FAILURE.search(log):
+        return row, "killed", ""
+    return row, "build_error", "test did not run (not a kill)"
+
+
+def main():
+    rows = read_tsv(os.path.join(HERE, "mutants.tsv"), COLUMNS)
+    waived = {row["id"]: row["reason"]
+              for row in read_tsv(os.path.join(HERE, "waivers.tsv"), ["id", "reason"])}
+    selected = set(sys.argv[1:])
+    if selected:
+        rows = [row for row in rows if row["test"] in selected or row["id"] in selected]
+    if not rows:
+        print("no mutants selected")
+        return 1
+
+    jobs = max(1, os.cpu_count() // 2)
+    failures = 0
+    killed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, status, note in pool.map(run_one, rows):
+            mark = status
+            if status != "killed":
+                if row["id"] in waived:
+                    mark = f"{status} (waived: {waived[row['id']]})"
+                else:
+                    failures += 1
+            else:
+                killed += 1
+            print(f"{row['id']} {row['file']}:{row['line']} {row['operator']} "
+                  f"{row['test']}: {mark} {note}".rstrip())
+    print(f"mutants: {killed} killed, {failures} not killed, {len(rows)} run")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
