@@ -1,0 +1,387 @@
+// ============================================================================
+// vfw_egress_window.sv : reorder window of one ingress port
+// ============================================================================
+
+module vfw_egress_window
+  import vfw_pkg::*;
+#(
+    parameter  int unsigned DEPTH      = 64,
+    parameter  bit          PORT       = 1'b0,
+    parameter  type         decision_t = vfw_decision_t,
+    parameter  type         eof_t      = vfw_eof_t,
+    parameter  type         cmd_t      = vfw_lane_cmd_t,
+    parameter  type         fate_t     = vfw_fate_t,
+    localparam int unsigned IndexBits  = $clog2(DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                  alloc_req,
+    output logic                  alloc_grant,
+    output logic [WindowBits-1:0] alloc_index,
+
+    input logic      decision_valid,
+    input decision_t decision,
+
+    input logic eof_valid,
+    input eof_t eof,
+
+    output logic cmd_valid,
+    input  logic cmd_ready,
+    output cmd_t cmd,
+
+    input logic                  done_valid,
+    input logic [WindowBits-1:0] done_index,
+
+    output logic  fate_valid,
+    output fate_t fate,
+
+    input  logic           [WindowBits-1:0] meta_index,
+    output vfw_host_user_t                  meta_user
+);
+
+  typedef logic [IndexBits-1:0] index_t;
+  typedef logic [IndexBits:0] pointer_t;
+
+  // Decision fields kept per entry
+  typedef struct packed {
+    vfw_action_e         action;
+    logic                mirror;
+    vfw_reason_e         reason;
+    vfw_source_e         source;
+    logic [ZoneBits-1:0] zone;
+    logic                rule_valid;
+    logic [RuleBits-1:0] rule;
+    logic                generation;
+  } verdict_t;
+
+  // End-of-frame fields kept per entry
+  typedef struct packed {
+    logic [FrameLenBits-1:0] length;
+    logic                    error;
+    logic                    no_buffer;
+  } ending_t;
+
+  // ==========================================================================
+  // Pointers and entry state
+  // ==========================================================================
+
+  // Entries from retire_q to tail_q are allocated. Of these, head_q marks the
+  // first one not yet released and done_q the first one the lane has not
+  // finished.
+  pointer_t             tail_q;
+  pointer_t             head_q;
+  pointer_t             done_q;
+  pointer_t             retire_q;
+  logic     [DEPTH-1:0] decided_q;
+  logic     [DEPTH-1:0] ended_q;
+  logic     [DEPTH-1:0] discarded_q;
+  verdict_t             verdict_q      [DEPTH];
+  ending_t              ending_q       [DEPTH];
+
+  pointer_t             used;
+  logic                 full;
+
+  index_t               decision_index;
+  index_t               eof_index;
+  index_t               head_index;
+  index_t               retire_index;
+
+  assign used           = tail_q - retire_q;
+  assign full           = used[IndexBits];
+  assign decision_index = decision.handle.index[IndexBits-1:0];
+  assign eof_index      = eof.handle.index[IndexBits-1:0];
+  assign head_index     = head_q[IndexBits-1:0];
+  assign retire_index   = retire_q[IndexBits-1:0];
+
+  // ==========================================================================
+  // Allocation
+  // ==========================================================================
+
+  logic alloc_fire;
+
+  assign alloc_grant = alloc_req && !full;
+  assign alloc_index = WindowBits'(tail_q[IndexBits-1:0]);
+  assign alloc_fire  = alloc_grant;
+
+  // ==========================================================================
+  // Release at the head
+  // ==========================================================================
+
+  vfw_action_e head_action;
+  logic        head_mirror;
+  logic        head_error;
+  logic        head_no_buffer;
+  logic        head_open;
+  logic        head_decided;
+  logic        head_ended;
+  logic        head_pass;
+  logic        head_ready;
+  logic        head_discard;
+  logic        release_fire;
+
+  assign head_action    = verdict_q[head_index].action;
+  assign head_mirror    = verdict_q[head_index].mirror;
+  assign head_error     = ending_q[head_index].error;
+  assign head_no_buffer = ending_q[head_index].no_buffer;
+  assign head_open      = head_q != tail_q;
+  assign head_decided   = decided_q[head_index];
+  assign head_ended     = ended_q[head_index];
+  assign head_pass      = (head_action == ACT_FORWARD) || (head_action == ACT_PUNT);
+
+  // A forward or punt goes at once. A drop waits for the eof so that the lane
+  // never walks a chain the writer is still extending.
+  assign head_ready     = head_open && head_decided && (head_pass || head_ended);
+  assign head_discard   = !head_pass || (head_ended && (head_no_buffer || head_error));
+  assign release_fire   = head_ready && (!cmd_valid || cmd_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+    end else if (release_fire) begin
+      cmd_valid <= 1'b1;
+    end else if (cmd_ready) begin
+      cmd_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_fire) begin
+      cmd.index <= WindowBits'(head_index);
+      cmd.discard <= head_discard;
+      cmd.to_tx <= !head_discard && (head_action == ACT_FORWARD);
+      cmd.to_host <= !head_discard
+          && ((head_action == ACT_PUNT)
+              || ((head_action == ACT_FORWARD) && head_mirror));
+    end
+  end
+
+  // ==========================================================================
+  // Retire
+  // ==========================================================================
+
+  vfw_action_e                    retire_action;
+  logic                           retire_mirror;
+  vfw_reason_e                    retire_reason;
+  logic                           retire_rule_valid;
+  logic        [    RuleBits-1:0] retire_rule;
+  logic        [FrameLenBits-1:0] retire_length;
+  logic                           retire_no_buffer;
+  logic                           retire_dropped;
+  logic                           retire_fire;
+
+  assign retire_action     = verdict_q[retire_index].action;
+  assign retire_mirror     = verdict_q[retire_index].mirror;
+  assign retire_reason     = verdict_q[retire_index].reason;
+  assign retire_rule_valid = verdict_q[retire_index].rule_valid;
+  assign retire_rule       = verdict_q[retire_index].rule;
+  assign retire_length     = ending_q[retire_index].length;
+  assign retire_no_buffer  = ending_q[retire_index].no_buffer;
+  assign retire_dropped    = discarded_q[retire_index];
+
+  // The eof is awaited as well because a truncated frame can finish on the
+  // lane before its eof comes in, and the entry must not be reused until then.
+  assign retire_fire       = (retire_q != done_q) && ended_q[retire_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fate_valid <= 1'b0;
+    end else begin
+      fate_valid <= retire_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_fire) begin
+      fate.port <= PORT;
+      fate.dropped <= retire_dropped;
+      fate.to_tx <= !retire_dropped && (retire_action == ACT_FORWARD);
+      fate.to_host    <= !retire_dropped
+          && ((retire_action == ACT_PUNT)
+              || ((retire_action == ACT_FORWARD) && retire_mirror));
+      fate.rule_valid <= retire_rule_valid;
+      fate.rule <= retire_rule;
+      fate.length <= retire_length;
+      if (!retire_dropped) begin
+        fate.reason <= DROP_NONE;
+      end else if (retire_no_buffer) begin
+        fate.reason <= DROP_NO_BUFFER;
+      end else if ((retire_action != ACT_FORWARD) && (retire_action != ACT_PUNT)) begin
+        fate.reason <= retire_reason;
+      end else begin
+        fate.reason <= DROP_RX_ERROR;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pointer and flag update
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q      <= '0;
+      head_q      <= '0;
+      done_q      <= '0;
+      retire_q    <= '0;
+      decided_q   <= '0;
+      ended_q     <= '0;
+      discarded_q <= '0;
+    end else begin
+      if (alloc_fire) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (release_fire) begin
+        head_q                  <= head_q + 1'b1;
+        discarded_q[head_index] <= head_discard;
+      end
+      if (done_valid) begin
+        done_q <= done_q + 1'b1;
+      end
+      if (retire_fire) begin
+        retire_q                <= retire_q + 1'b1;
+        decided_q[retire_index] <= 1'b0;
+        ended_q[retire_index]   <= 1'b0;
+      end
+      if (decision_valid) begin
+        decided_q[decision_index] <= 1'b1;
+      end
+      if (eof_valid) begin
+        ended_q[eof_index] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Entry stores
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (decision_valid) begin
+      verdict_q[decision_index] <= '{
+          action: decision.action,
+          mirror: decision.mirror,
+          reason: decision.reason,
+          source: decision.source,
+          zone: decision.zone,
+          rule_valid: decision.rule_valid,
+          rule: decision.rule,
+          generation: decision.generation
+      };
+    end
+    if (eof_valid) begin
+      ending_q[eof_index] <= '{length: eof.length, error: eof.error, no_buffer: eof.no_buffer};
+    end
+  end
+
+  // ==========================================================================
+  // Host copy metadata
+  // ==========================================================================
+
+  index_t meta_entry;
+
+  assign meta_entry = meta_index[IndexBits-1:0];
+
+  always_comb begin
+    meta_user            = '0;
+    meta_user.generation = verdict_q[meta_entry].generation;
+    meta_user.rule_valid = verdict_q[meta_entry].rule_valid;
+    meta_user.rule       = verdict_q[meta_entry].rule;
+    meta_user.source     = verdict_q[meta_entry].source;
+    meta_user.zone       = verdict_q[meta_entry].zone;
+    meta_user.mirror     = verdict_q[meta_entry].action == ACT_FORWARD;
+    meta_user.port       = PORT;
+  end
+
+  // ==========================================================================
+  // Unused inputs
+  // ==========================================================================
+
+  // Upper index bits are zero below the full depth; the port bit is checked
+  // by an assertion only.
+  logic unused_inputs;
+
+  assign unused_inputs = ^{decision.handle, eof.handle, eof.length, done_index, meta_index};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+
+  function automatic logic is_allocated(input logic [WindowBits-1:0] index);
+    index_t offset;
+    offset = index_t'(index) - retire_index;
+    return {1'b0, offset} < used;
+  endfunction
+
+  // Frames finished by the lane, counted without the pending command
+  pointer_t issued;
+  pointer_t eof_next_q;
+
+  assign issued = head_q - pointer_t'(cmd_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eof_next_q <= '0;
+    end else if (eof_valid) begin
+      eof_next_q <= eof_next_q + 1'b1;
+    end
+  end
+
+  initial begin
+    assert (DEPTH == (1 << IndexBits) && IndexBits <= WindowBits)
+    else $error("window depth must be a power of two up to 64");
+  end
+
+  a_used_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) used <= pointer_t'(DEPTH));
+
+  a_head_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pointer_t'(head_q - retire_q) <= used);
+
+  a_done_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pointer_t'(done_q - retire_q) <= pointer_t'(issued - retire_q));
+
+  a_grant_only_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_grant |-> alloc_req);
+
+  a_decision_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) decision_valid |-> is_allocated(
+      decision.handle.index
+  ));
+
+  a_decision_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_valid |-> !decided_q[decision_index]);
+
+  a_decision_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_valid |-> decision.handle.port == PORT);
+
+  a_eof_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) eof_valid |-> is_allocated(
+      eof.handle.index
+  ) && (eof_index == eof_next_q[IndexBits-1:0]) && !ended_q[eof_index]);
+
+  a_done_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> (done_q != issued) && (done_index == WindowBits'(done_q[IndexBits-1:0])));
+
+  a_release_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid |-> cmd.index == WindowBits'(pointer_t'(head_q - 1'b1) & pointer_t'(DEPTH - 1)));
+
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd
+  ));
+
+  a_retire_released :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_fire |-> decided_q[retire_index]);
+
+`endif
+
+endmodule
