@@ -1,0 +1,145 @@
+.. ============================================================================
+.. architecture.rst : Velar-FW micro-architecture
+.. ============================================================================
+
+==============================
+Velar-FW Micro-Architecture
+==============================
+
+1. Structure
+============
+
+The engine joins two receive paths, one shared lookup path and two transmit
+paths around a paged packet buffer. A received frame is written into the
+buffer and parsed at the same time. Its descriptor is decided, the decision
+enters the reorder window of its ingress port, and the window head starts the
+frame on the other port's TX as soon as the decision is known.
+
+.. code-block:: text
+
+    RX0 --> rx_gate0 --+--> parser0 --+                      +--> egress0 --> TX1
+                       |              |                      |      |
+                       +--> pkt_buf --(--- lanes 0 and 1 ----+      +--> host_mux --> HOST
+                       |              |                      |      |
+    RX1 --> rx_gate1 --+--> parser1 --+--> flow_ctrl --------+--> egress1 --> TX0
+                                             |
+                           miss tracker, connection table, ACL, TCP tracker,
+                           policy loader, aging (lookup path)
+                                             |
+    AXI4-Lite --> csr --> counters, zone map, modes             events --> EVENT
+
+The whole engine runs on ``clk`` at 575 MHz with one reset, released through
+``vfw_reset_sync``. All RAMs are reached through ``vfw_ram_1p`` and
+``vfw_ram_1r1w``, which keep arrays of 4,096 bits or fewer in flops and build
+larger ones from the ASAP7 SRAM macros.
+
+2. Units
+========
+
+The units are listed in the following table. Every unit takes its sizes from
+the configuration struct ``vfw_cfg_t`` and its interface structs as type
+parameters.
+
+===================== ======== =====================================================
+Unit                  Count    Function
+===================== ======== =====================================================
+``vfw_rx_gate``       2        Frame boundaries, window entry at the first beat
+``vfw_parser``        2        Header parse to 128 bytes, descriptor, zone
+``vfw_pkt_buf``       1        512 pages of 128 bytes, writers, lanes, free list
+``vfw_flow_ctrl``     1        Descriptor intake, decisions, lookup dispatch
+``vfw_egress``        2        Reorder window, TX lane, host copy buffer
+``vfw_host_mux``      1        Joins both host copy streams at frame boundaries
+``vfw_counters``      1        Frame, byte and drop counters per port
+``vfw_csr``           1        AXI4-Lite registers
+``vfw_acl``           1        Bit-vector classifier with 1,024 rule slots
+===================== ======== =====================================================
+
+The miss tracker, connection table, TCP tracker, policy loader, aging and
+event units are not built in this release. The ACL engine is built and tested
+on its own and is not yet connected.
+
+3. Frame path
+=============
+
+3.1 Admission
+-------------
+
+``vfw_rx_gate`` finds frame boundaries on a stream without ``tready``. On the
+first beat it asks its port's reorder window for an entry. The grant comes
+back in the same cycle, and the entry index becomes the frame's handle. A
+frame that gets no entry is neither parsed nor written.
+
+3.2 Packet buffer
+-----------------
+
+The buffer data sits in four single-port banks, one per beat slot of a page.
+Four streams share them without arbitration: writer 0, writer 1, lane 0 and
+lane 1 each own one phase of a four-cycle rotation, and stream s may only
+reach bank (cycle + s) mod 4. Each writer keeps a four-beat input FIFO and
+writes consecutive beats, across frame boundaries, into consecutive banks. A
+new frame therefore starts in the bank after the previous frame's last beat,
+and a lane can read a run of frames without waiting for any start bank. After
+an RX gap the writer waits at most three cycles for its next bank.
+
+Frame records are indexed by handle and hold the head page, the start bank,
+the beats written, the length and the error and tail-drop flags. A lane
+follows the writer of the frame it reads and never overtakes it, so a
+forwarded frame streams out at one beat per cycle from its first TX beat.
+
+3.3 Decisions
+-------------
+
+``vfw_flow_ctrl`` takes one descriptor per cycle from the two parsers. A
+parser delivers at most one descriptor every other cycle, so a single held
+descriptor per port suffices. Bypass zones, non-IP frames, malformed frames,
+too-deep frames and frames arriving while the table is not ready are decided
+at once.
+
+3.4 Egress
+----------
+
+Each egress unit holds the 64-entry reorder window of its ingress port. The
+head is released when its decision is present, with drops held until their
+last beat is in so that the lane can free the pages. The lane command goes to
+the packet buffer, and the returned beats go to TX through a small FIFO and,
+for punts and mirror copies, to a 64-beat host buffer that is cut rather than
+allowed to stall TX.
+
+4. Memories
+===========
+
+The full-size memory budget is given in the following table. The lookup path
+figures are the plan for the units not yet built.
+
+=============================================== ============ ===============
+Memory                                          Bits         Placement
+=============================================== ============ ===============
+Connection table, 32 ways of 512 x 256          4,194,304    Macros
+Packet buffer data, 4 x 512 x 256               524,288      Macros
+ACL slice RAMs, 68 x 64 x 256                   1,114,112    Macros
+ACL row RAMs, 2 x 256 x 1,024                   524,288      Macros
+Rule counters, 1,024 x 128                      131,072      Macros
+Everything else                                 500,000 max  Macros or flops
+=============================================== ============ ===============
+
+The sum stays under the 7,000,000-bit cap of the requirements.
+
+5. Latency
+==========
+
+The hit latency budget of 64 cycles from first beat in to first beat out is
+split as the following table gives.
+
+=================================== ======
+Step                                Cycles
+=================================== ======
+Parser                              12
+Lookup front                        4
+Bank queue and read                 8
+Compare                             3
+State check                         4
+Window release                      3
+Lane phase and RAM read             6
+Output                              2
+Bank contention reserve             22
+=================================== ======
