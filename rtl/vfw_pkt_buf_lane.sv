@@ -1,0 +1,411 @@
+// ============================================================================
+// vfw_pkt_buf_lane.sv : packet buffer read lane of one ingress port
+// ============================================================================
+
+module vfw_pkt_buf_lane
+  import vfw_pkg::*;
+#(
+    parameter  vfw_cfg_t    CFG           = VfwCfgFull,
+    parameter  int unsigned PHASE         = 2,
+    parameter  type         cmd_t         = vfw_lane_cmd_t,
+    parameter  type         lane_beat_t   = vfw_lane_beat_t,
+    parameter  type         record_t      = logic,
+    localparam int unsigned PageIndexBits = $clog2(CFG.pages),
+    localparam int unsigned BeatCountBits = FrameLenBits - 5
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic       [              1:0]                 cycle,
+    input  logic                                           cmd_valid,
+    output logic                                           cmd_ready,
+    input  cmd_t                                           cmd,
+    output logic       [              1:0][WindowBits-1:0] record_index,
+    input  logic       [              1:0]                 record_started,
+    input  record_t    [              1:0]                 record_data,
+    output logic                                           record_clear,
+    output logic       [   WindowBits-1:0]                 record_clear_index,
+    output logic                                           bank_read,
+    output logic       [              1:0]                 bank,
+    output logic       [PageIndexBits-1:0]                 bank_addr,
+    input  logic       [     BeatBits-1:0]                 bank_data,
+    output logic                                           link_read,
+    output logic       [PageIndexBits-1:0]                 link_addr,
+    input  logic       [PageIndexBits-1:0]                 link_data,
+    output logic                                           free_valid,
+    output logic       [PageIndexBits-1:0]                 free_page,
+    output logic                                           lane_valid,
+    input  logic                                           lane_ready,
+    output lane_beat_t                                     lane_beat,
+    output logic                                           done_valid,
+    output logic       [   WindowBits-1:0]                 done_index
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  // Six entries cover a restart after a full stop: up to three cycles to
+  // reach the next beat's bank plus two cycles of read latency.
+  localparam int unsigned OutDepth = 6;
+  localparam int unsigned OutBits = 3;
+  localparam int unsigned PageCountBits = BeatCountBits;
+
+  // ==========================================================================
+  // Commands
+  // ==========================================================================
+
+  logic    act_valid_q;
+  cmd_t    act_cmd_q;
+  logic    next_valid_q;
+  cmd_t    next_cmd_q;
+  logic    promote;
+  logic    act_end;
+  logic    accept;
+  record_t rec_q;
+  logic    rec_started_q;
+
+  assign cmd_ready = !next_valid_q;
+  assign accept    = cmd_valid && cmd_ready;
+  assign promote   = next_valid_q && (!act_valid_q || act_end);
+
+  assign record_index[0] = act_cmd_q.index;
+  assign record_index[1] = next_cmd_q.index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_valid_q   <= 1'b0;
+      act_cmd_q     <= '0;
+      next_valid_q  <= 1'b0;
+      next_cmd_q    <= '0;
+      rec_q         <= '0;
+      rec_started_q <= 1'b0;
+    end else begin
+      if (promote) begin
+        act_valid_q <= 1'b1;
+        act_cmd_q   <= next_cmd_q;
+      end else if (act_end) begin
+        act_valid_q <= 1'b0;
+      end
+      if (accept) begin
+        next_valid_q <= 1'b1;
+        next_cmd_q   <= cmd;
+      end else if (promote) begin
+        next_valid_q <= 1'b0;
+      end
+      rec_q         <= promote ? record_data[1] : record_data[0];
+      rec_started_q <= promote ? record_started[1] : record_started[0];
+    end
+  end
+
+  // ==========================================================================
+  // Forward
+  // ==========================================================================
+
+  logic [              1:0] lane_bank;
+  logic [      OutBits-1:0] out_count_q;
+  logic                     stage_valid_q;
+  logic                     room;
+  logic                     forward;
+  logic                     beat_ready;
+  logic                     is_last;
+  logic                     read_now;
+  logic                     truncate_now;
+  logic                     forward_end;
+  logic [              1:0] slot;
+  logic [PageIndexBits-1:0] read_page;
+  logic [BeatCountBits-1:0] beat_q;
+  logic [              1:0] slot_q;
+  logic [PageIndexBits-1:0] page_q;
+  logic                     first_page_q;
+  logic [PageIndexBits-1:0] link_q;
+
+  assign lane_bank  = cycle + 2'(PHASE);
+  assign room       = (32'(out_count_q) + 32'(stage_valid_q)) < OutDepth;
+  assign forward    = act_valid_q && !act_cmd_q.discard && rec_started_q;
+
+  assign beat_ready = rec_q.written > beat_q;
+  assign is_last    = rec_q.done && !rec_q.no_buffer && (rec_q.written == beat_q + 1'b1);
+  assign slot       = (beat_q == '0) ? rec_q.start : slot_q;
+
+  // Pages after the second come from the link read two cycles earlier
+  always_comb begin
+    if (beat_q == '0) begin
+      read_page = rec_q.head;
+    end else if (slot == 2'd0) begin
+      read_page = first_page_q ? rec_q.second : link_q;
+    end else begin
+      read_page = page_q;
+    end
+  end
+
+  assign read_now     = forward && room && beat_ready && (lane_bank == slot);
+  assign truncate_now = forward && room && !beat_ready && rec_q.no_buffer;
+  assign forward_end  = (read_now && is_last) || truncate_now;
+
+  assign bank_read    = read_now;
+  assign bank         = lane_bank;
+  assign bank_addr    = read_page;
+
+  // ==========================================================================
+  // Discard
+  // ==========================================================================
+
+  logic                     discard;
+  logic                     walk_q;
+  logic                     drain_q;
+  logic                     link_armed_q;
+  logic [PageCountBits-1:0] pages_left_q;
+  logic [PageCountBits-1:0] pages_total;
+  logic                     output_empty;
+  logic                     discard_start;
+  logic                     discard_step;
+  logic                     discard_last;
+  logic                     discard_end;
+  logic                     discard_done;
+
+  assign discard = act_valid_q && act_cmd_q.discard && !drain_q;
+  assign output_empty = (out_count_q == '0) && !stage_valid_q;
+
+  // Pages held are those of the beats written, from the start slot on
+  assign pages_total = (rec_q.written == '0) ? '0
+                     : PageCountBits'((32'(rec_q.start) + 32'(rec_q.written) + 3) >> 2);
+
+  assign discard_start = discard && !walk_q && rec_started_q && rec_q.done;
+  assign discard_last = discard && walk_q && (pages_left_q == PageCountBits'(1));
+  assign discard_step = discard && walk_q && !discard_last && (lane_bank == 2'd0) && link_armed_q;
+  assign discard_end = (discard_start && (pages_total <= PageCountBits'(1))) || discard_last;
+  assign discard_done = (discard_end || drain_q) && output_empty;
+
+  assign act_end = forward_end || discard_done;
+
+  // ==========================================================================
+  // Walk state
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q       <= '0;
+      slot_q       <= '0;
+      page_q       <= '0;
+      first_page_q <= 1'b1;
+      link_q       <= '0;
+      link_armed_q <= 1'b0;
+      walk_q       <= 1'b0;
+      drain_q      <= 1'b0;
+      pages_left_q <= '0;
+    end else begin
+      if (lane_bank == 2'd3) begin
+        link_q <= link_data;
+      end
+
+      if (promote) begin
+        beat_q       <= '0;
+        first_page_q <= 1'b1;
+        link_armed_q <= 1'b0;
+        walk_q       <= 1'b0;
+        drain_q      <= 1'b0;
+      end else begin
+        if (read_now) begin
+          beat_q <= beat_q + 1'b1;
+          slot_q <= slot + 2'd1;
+          page_q <= read_page;
+          if (slot == 2'd0 && beat_q != '0) begin
+            first_page_q <= 1'b0;
+          end
+        end
+
+        if (discard_start) begin
+          page_q       <= rec_q.second;
+          pages_left_q <= pages_total - 1'b1;
+          walk_q       <= pages_total > PageCountBits'(1);
+          link_armed_q <= 1'b0;
+        end else if (discard_step) begin
+          page_q       <= link_q;
+          pages_left_q <= pages_left_q - 1'b1;
+          link_armed_q <= 1'b0;
+        end else if (walk_q && lane_bank == 2'd2) begin
+          link_armed_q <= 1'b1;
+        end
+
+        drain_q <= drain_q ? !output_empty : (discard_end && !output_empty);
+      end
+    end
+  end
+
+  assign link_read = (lane_bank == 2'd2) && ((forward && !first_page_q) || walk_q);
+  assign link_addr = page_q;
+
+  // ==========================================================================
+  // Page returns and record release
+  // ==========================================================================
+
+  always_comb begin
+    free_valid = 1'b0;
+    free_page  = page_q;
+    if (read_now && (slot == 2'd3 || is_last)) begin
+      free_valid = 1'b1;
+      free_page  = read_page;
+    end else if (discard_start && pages_total != '0) begin
+      free_valid = 1'b1;
+      free_page  = rec_q.head;
+    end else if (discard_last || discard_step) begin
+      free_valid = 1'b1;
+    end
+  end
+
+  assign record_clear       = forward_end || discard_end;
+  assign record_clear_index = act_cmd_q.index;
+
+  // ==========================================================================
+  // Read pipeline
+  // ==========================================================================
+
+  typedef struct packed {
+    lane_beat_t            beat;
+    logic                  frame_end;
+    logic [WindowBits-1:0] index;
+  } out_entry_t;
+
+  out_entry_t        stage_q;
+  logic              stage_zero_q;
+  out_entry_t        stage;
+  logic       [31:0] last_keep;
+
+  assign last_keep = (rec_q.last_bytes == '0) ? '1 : ((32'd1 << rec_q.last_bytes) - 32'd1);
+
+  always_comb begin
+    stage              = '0;
+    stage.beat.to_tx   = act_cmd_q.to_tx;
+    stage.beat.to_host = act_cmd_q.to_host;
+    stage.beat.first   = beat_q == '0;
+    stage.index        = act_cmd_q.index;
+    if (truncate_now) begin
+      stage.beat.beat.keep  = '1;
+      stage.beat.beat.last  = 1'b1;
+      stage.beat.beat.error = 1'b1;
+      stage.beat.truncated  = 1'b1;
+      stage.frame_end       = 1'b1;
+    end else begin
+      stage.beat.beat.keep  = is_last ? KeepBits'(last_keep) : '1;
+      stage.beat.beat.last  = is_last;
+      stage.beat.beat.error = is_last && rec_q.error;
+      stage.frame_end       = is_last;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+      stage_zero_q  <= 1'b0;
+      stage_q       <= '0;
+    end else begin
+      stage_valid_q <= read_now || truncate_now;
+      stage_zero_q  <= truncate_now;
+      if (read_now || truncate_now) begin
+        stage_q <= stage;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output FIFO
+  // ==========================================================================
+
+  out_entry_t               out_q       [OutDepth];
+  logic       [OutBits-1:0] out_read_q;
+  logic       [OutBits-1:0] out_write_q;
+  out_entry_t               out_push;
+  logic                     out_pop;
+  out_entry_t               out_head;
+
+  always_comb begin
+    out_push = stage_q;
+    out_push.beat.beat.data = stage_zero_q ? '0 : bank_data;
+  end
+
+  assign out_head = out_q[out_read_q];
+  assign out_pop  = lane_valid && lane_ready;
+
+  function automatic logic [OutBits-1:0] out_next(logic [OutBits-1:0] pointer);
+    return (pointer == OutBits'(OutDepth - 1)) ? '0 : pointer + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q) begin
+      out_q[out_write_q] <= out_push;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_read_q  <= '0;
+      out_write_q <= '0;
+      out_count_q <= '0;
+    end else begin
+      if (out_pop) begin
+        out_read_q <= out_next(out_read_q);
+      end
+      if (stage_valid_q) begin
+        out_write_q <= out_next(out_write_q);
+      end
+      out_count_q <= out_count_q + OutBits'(stage_valid_q) - OutBits'(out_pop);
+    end
+  end
+
+  assign lane_valid = out_count_q != '0;
+  assign lane_beat  = out_head.beat;
+
+  // ==========================================================================
+  // Done
+  // ==========================================================================
+
+  always_comb begin
+    done_valid = 1'b0;
+    done_index = act_cmd_q.index;
+    if (out_pop && out_head.frame_end) begin
+      done_valid = 1'b1;
+      done_index = out_head.index;
+    end else if (discard_done) begin
+      done_valid = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+
+  a_out_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid_q |-> ((32'(out_count_q) < OutDepth) || out_pop))
+  else $error("lane output FIFO overflow");
+
+  a_valid_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lane_valid && !lane_ready) |=> (lane_valid && $stable(
+      lane_beat
+  )))
+  else $error("lane beat changed while not accepted");
+
+  a_one_done_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((out_pop && out_head.frame_end) && discard_done))
+  else $error("two frames done in one cycle");
+
+  a_truncate_at_page_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (truncate_now && beat_q != '0) |-> (slot == 2'd0))
+  else $error("frame truncated inside a page");
+
+  a_lane_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) read_now |-> (bank == cycle + 2'(PHASE)))
+  else $error("lane read outside its phase");
+
+  a_discard_waits_eof :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid && discard |-> rec_q.done)
+  else $error("discard freed pages of an unfinished frame");
+
+`endif
+
+endmodule
