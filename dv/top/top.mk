@@ -1,0 +1,141 @@
+# ============================================================================
+# top.mk : engine top-level tests
+# ============================================================================
+
+TOP_BUILD    := $(BUILD)/top
+TOP_FILES    := dv/top/files.f
+TOP_TB       := vfw_tb
+TOP_SELFTEST := dv/top/selftest.f
+
+# Figures printed by the tests, copied from each log to the make output
+TOP_FIGURES := '^(LINE_RATE|LATENCY|CLASSIFY|RX_ERROR|HOST|SELFTEST|FLOOD):'
+
+# $(call top_sim,LOG,SEED,TEST,PASS_NAME,EXTRA): run one test, keep its log,
+# and pass only on a zero exit and the test's own PASS line.
+top_sim = mkdir -p $(TOP_BUILD); \
+  $(call sim_run,$(TOP_FILES),$(TOP_TB),$(2),+TEST=$(3) $(5)) > $(TOP_BUILD)/$(1).log 2>&1; \
+  rc=$$?; grep -E $(TOP_FIGURES) $(TOP_BUILD)/$(1).log; \
+  echo "top $(1): exit $$rc, log $(TOP_BUILD)/$(1).log"; tail -n 2 $(TOP_BUILD)/$(1).log; \
+  [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(TOP_BUILD)/$(1).log
+
+top_sim_random = mkdir -p $(TOP_BUILD); \
+  $(call sim_run_random,$(TOP_FILES),$(TOP_TB),$(2),vfw_top,+TEST=$(3) $(5)) \
+    > $(TOP_BUILD)/$(1).log 2>&1; \
+  rc=$$?; echo "top $(1): exit $$rc, log $(TOP_BUILD)/$(1).log"; tail -n 2 $(TOP_BUILD)/$(1).log; \
+  [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(TOP_BUILD)/$(1).log
+
+# ============================================================================
+# Testbench self-check (no engine)
+# ============================================================================
+
+top-selftest:
+	@mkdir -p $(TOP_BUILD); \
+	  $(call sim_run,$(TOP_SELFTEST),vfw_tb_selftest,1,) > $(TOP_BUILD)/selftest.log 2>&1; \
+	  rc=$$?; grep -E $(TOP_FIGURES) $(TOP_BUILD)/selftest.log; tail -n 2 $(TOP_BUILD)/selftest.log; \
+	  [ $$rc -eq 0 ] && grep -q '^PASS: top_selftest$$' $(TOP_BUILD)/selftest.log
+
+# ============================================================================
+# Datapath tests
+# ============================================================================
+
+TOP_LINE_RATE_SIZES := 64 66 129 153 1518 9216
+
+top-line-rate-%:
+	@$(call top_sim,line-rate-$*,1,line_rate,line_rate_$*,+WIRE=$* +WATCHDOG=400000)
+
+top-tx-pause:
+	@$(call top_sim,tx-pause,2,tx_pause,tx_pause,)
+
+top-classify:
+	@$(call top_sim,classify,3,classify,classify,)
+
+top-vlan-zone:
+	@$(call top_sim,vlan-zone,4,vlan_zone,vlan_zone,)
+
+top-rx-error:
+	@$(call top_sim,rx-error,5,rx_error,rx_error,)
+
+top-host-backpressure:
+	@$(call top_sim,host-backpressure,6,host_backpressure,host_backpressure,)
+
+top-reset-traffic:
+	@$(call top_sim,reset-traffic,7,reset_traffic,reset_traffic,)
+
+top-first-cycle:
+	@$(call top_sim,first-cycle,8,first_cycle,first_cycle,)
+
+top-random-init:
+	@$(call top_sim_random,random-init,9,smoke,smoke,)
+
+top-random-%:
+	@$(call top_sim,random-$*,$*,random,random,)
+
+TOP_DATAPATH := top-selftest $(addprefix top-line-rate-,$(TOP_LINE_RATE_SIZES)) \
+                top-tx-pause top-classify top-vlan-zone top-rx-error top-host-backpressure \
+                top-reset-traffic top-first-cycle top-random-init \
+                top-random-11 top-random-12 top-random-13
+
+# ============================================================================
+# Lookup path (not built yet)
+# ============================================================================
+
+TOP_LOOKUP := top-syn-ack-early top-fcs-segment top-commit-in-flight top-table-full \
+              top-both-directions top-tcp-bidir top-flush-traffic top-syn-flood top-flow-cases
+
+top-syn-ack-early:
+	@$(call top_sim,syn-ack-early,21,syn_ack_early,syn_ack_early,)
+
+top-fcs-segment:
+	@$(call top_sim,fcs-segment,22,fcs_segment,fcs_segment,)
+
+top-commit-in-flight:
+	@$(call top_sim,commit-in-flight,23,commit_in_flight,commit_in_flight,)
+
+top-table-full:
+	@$(call top_sim,table-full,24,table_full,table_full,)
+
+top-both-directions:
+	@$(call top_sim,both-directions,25,both_directions,both_directions,)
+
+top-tcp-bidir:
+	@$(call top_sim,tcp-bidir,26,tcp_bidir,tcp_bidir,)
+
+top-flush-traffic:
+	@$(call top_sim,flush-traffic,27,flush_traffic,flush_traffic,)
+
+top-syn-flood:
+	@$(call top_sim,syn-flood,28,syn_flood,syn_flood,)
+
+top-flow-cases:
+	@$(call top_sim,flow-cases,29,flow_cases,flow_cases,)
+
+# ============================================================================
+# Verilator build of the same testbench
+# ============================================================================
+
+TOP_VERILATOR := $(TOP_BUILD)/verilator
+
+top-verilator:
+	@mkdir -p $(TOP_VERILATOR)
+	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	  --timescale 1ns/1ps --assert -j $(JOBS) --Mdir $(TOP_VERILATOR)/selftest \
+	  -f $(TOP_SELFTEST) --top-module vfw_tb_selftest -o vfw_tb_selftest \
+	  > $(TOP_VERILATOR)/selftest-build.log 2>&1
+	$(TOP_VERILATOR)/selftest/vfw_tb_selftest +verilator+seed+1 > $(TOP_VERILATOR)/selftest.log 2>&1
+	grep -q '^PASS: top_selftest$$' $(TOP_VERILATOR)/selftest.log
+	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	  --timescale 1ns/1ps --assert --coverage-line --coverage-user -j $(JOBS) \
+	  --Mdir $(TOP_VERILATOR)/tb -f $(TOP_FILES) --top-module $(TOP_TB) -o vfw_tb \
+	  > $(TOP_VERILATOR)/tb-build.log 2>&1
+	$(TOP_VERILATOR)/tb/vfw_tb +TEST=classify +verilator+seed+3 \
+	  +verilator+coverage+file+$(TOP_VERILATOR)/classify.dat > $(TOP_VERILATOR)/classify.log 2>&1
+	grep -q '^PASS: classify$$' $(TOP_VERILATOR)/classify.log
+
+test-top-known-failing: $(TOP_LOOKUP)
+
+.PHONY: top-selftest top-tx-pause top-classify top-vlan-zone top-rx-error \
+        top-host-backpressure top-reset-traffic top-first-cycle top-random-init \
+        top-verilator test-top-known-failing $(TOP_LOOKUP) \
+        $(addprefix top-line-rate-,$(TOP_LINE_RATE_SIZES)) top-random-11 top-random-12 top-random-13
+
+TOP_TESTS += top-selftest

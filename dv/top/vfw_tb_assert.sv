@@ -1,0 +1,244 @@
+// ============================================================================
+// vfw_tb_assert.sv : stream and AXI4-Lite protocol checks at the top
+// ============================================================================
+
+// ============================================================================
+// Stream source in the engine (TX, host, events)
+// ============================================================================
+
+module vfw_tb_axis_check #(
+    parameter int    DataBits = 256,
+    parameter int    KeepBits = 32,
+    parameter int    UserBits = 1,
+    parameter bit    HasKeep  = 1,
+    parameter bit    NoGaps   = 0,
+    parameter string Name     = "stream"
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                tvalid,
+    input logic                tready,
+    input logic [DataBits-1:0] tdata,
+    input logic [KeepBits-1:0] tkeep,
+    input logic                tlast,
+    input logic [UserBits-1:0] tuser
+);
+  logic [2:0] reset_history;
+  logic       in_reset;
+  logic       in_frame;
+
+  // The engine leaves reset on the second rising edge after rst_n rises
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_history <= '0;
+    else reset_history <= {reset_history[1:0], 1'b1};
+  end
+  assign in_reset = !rst_n || !reset_history[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_frame <= 1'b0;
+    else if (tvalid && tready) in_frame <= !tlast;
+  end
+
+  function automatic bit keep_ok(logic [KeepBits-1:0] keep, logic last);
+    if (!HasKeep) return 1;
+    if (!last) return keep == '1;
+    if (keep == '0) return 0;
+    return ((keep + 1'b1) & keep) == '0;
+  endfunction
+
+  // Reset values
+  a_reset_idle :
+  assert property (@(posedge clk) in_reset |-> !tvalid)
+  else $error("%s: tvalid high in reset", Name);
+
+  // Known controls
+  a_known :
+  assert property (@(posedge clk) disable iff (in_reset) !$isunknown(tvalid))
+  else $error("%s: tvalid unknown", Name);
+
+  a_known_beat :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   tvalid |-> !$isunknown({tdata, tkeep, tlast, tuser}))
+  else $error("%s: beat with unknown bits", Name);
+
+  // Stability while stalled
+  a_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   tvalid && !tready |=> tvalid && $stable({tdata, tkeep, tlast, tuser}))
+  else $error("%s: beat changed or withdrawn while stalled", Name);
+
+  // Byte enables contiguous from bit 0, full except on the last beat
+  a_keep :
+  assert property (@(posedge clk) disable iff (in_reset) tvalid |-> keep_ok(tkeep, tlast))
+  else $error("%s: tkeep %h not contiguous", Name, tkeep);
+
+  // TX frames run one beat per cycle once started
+  if (NoGaps) begin : g_no_gaps
+    a_no_underrun :
+    assert property (@(posedge clk) disable iff (in_reset) in_frame |-> tvalid)
+    else $error("%s: underrun inside a frame", Name);
+  end
+endmodule
+
+// ============================================================================
+// AXI4-Lite slave in the engine
+// ============================================================================
+
+module vfw_tb_axil_check (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        awvalid,
+    input logic        awready,
+    input logic        wvalid,
+    input logic        wready,
+    input logic        bvalid,
+    input logic        bready,
+    input logic [1:0]  bresp,
+    input logic        arvalid,
+    input logic        arready,
+    input logic        rvalid,
+    input logic        rready,
+    input logic [31:0] rdata,
+    input logic [1:0]  rresp,
+    input logic        irq
+);
+  logic [2:0] reset_history;
+  logic       in_reset;
+  int         writes_open;
+  int         reads_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_history <= '0;
+    else reset_history <= {reset_history[1:0], 1'b1};
+  end
+  assign in_reset = !rst_n || !reset_history[1];
+
+  // Outstanding transfers, to catch a response with no request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_open <= 0;
+      reads_open  <= 0;
+    end else begin
+      writes_open <= writes_open + int'(awvalid && awready) - int'(bvalid && bready);
+      reads_open  <= reads_open + int'(arvalid && arready) - int'(rvalid && rready);
+    end
+  end
+
+  a_reset_ready :
+  assert property (@(posedge clk) in_reset |-> !awready && !wready && !arready)
+  else $error("axil: ready high in reset");
+
+  a_reset_valid :
+  assert property (@(posedge clk) in_reset |-> !bvalid && !rvalid && !irq)
+  else $error("axil: response or irq in reset");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   !$isunknown({awready, wready, bvalid, arready, rvalid, irq}))
+  else $error("axil: unknown control");
+
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   bvalid && !bready |=> bvalid && $stable(bresp))
+  else $error("axil: write response withdrawn");
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   rvalid && !rready |=> rvalid && $stable({rdata, rresp}))
+  else $error("axil: read data withdrawn or changed");
+
+  a_r_known :
+  assert property (@(posedge clk) disable iff (in_reset) rvalid |-> !$isunknown({rdata, rresp}))
+  else $error("axil: read data unknown");
+
+  a_b_request :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   bvalid |-> writes_open > 0 || (awvalid && awready))
+  else $error("axil: write response without a request");
+
+  a_r_request :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   rvalid |-> reads_open > 0 || (arvalid && arready))
+  else $error("axil: read data without a request");
+endmodule
+
+// ============================================================================
+// Bindings
+// ============================================================================
+
+bind vfw_top vfw_tb_axis_check #(
+    .NoGaps(1),
+    .Name  ("tx0")
+) u_tb_tx0_check (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(m_axis_tx0_tvalid),
+    .tready(m_axis_tx0_tready),
+    .tdata (m_axis_tx0_tdata),
+    .tkeep (m_axis_tx0_tkeep),
+    .tlast (m_axis_tx0_tlast),
+    .tuser (m_axis_tx0_tuser)
+);
+
+bind vfw_top vfw_tb_axis_check #(
+    .NoGaps(1),
+    .Name  ("tx1")
+) u_tb_tx1_check (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(m_axis_tx1_tvalid),
+    .tready(m_axis_tx1_tready),
+    .tdata (m_axis_tx1_tdata),
+    .tkeep (m_axis_tx1_tkeep),
+    .tlast (m_axis_tx1_tlast),
+    .tuser (m_axis_tx1_tuser)
+);
+
+bind vfw_top vfw_tb_axis_check #(
+    .UserBits(32),
+    .Name    ("host")
+) u_tb_host_check (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(m_axis_host_tvalid),
+    .tready(m_axis_host_tready),
+    .tdata (m_axis_host_tdata),
+    .tkeep (m_axis_host_tkeep),
+    .tlast (m_axis_host_tlast),
+    .tuser (m_axis_host_tuser)
+);
+
+bind vfw_top vfw_tb_axis_check #(
+    .DataBits(64),
+    .KeepBits(1),
+    .HasKeep (0),
+    .Name    ("event")
+) u_tb_event_check (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tvalid(m_axis_event_tvalid),
+    .tready(m_axis_event_tready),
+    .tdata (m_axis_event_tdata),
+    .tkeep (1'b1),
+    .tlast (m_axis_event_tlast),
+    .tuser (1'b0)
+);
+
+bind vfw_top vfw_tb_axil_check u_tb_axil_check (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .awvalid(s_axil_awvalid),
+    .awready(s_axil_awready),
+    .wvalid (s_axil_wvalid),
+    .wready (s_axil_wready),
+    .bvalid (s_axil_bvalid),
+    .bready (s_axil_bready),
+    .bresp  (s_axil_bresp),
+    .arvalid(s_axil_arvalid),
+    .arready(s_axil_arready),
+    .rvalid (s_axil_rvalid),
+    .rready (s_axil_rready),
+    .rdata  (s_axil_rdata),
+    .rresp  (s_axil_rresp),
+    .irq    (irq)
+);

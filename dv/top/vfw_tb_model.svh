@@ -1,0 +1,376 @@
+// ============================================================================
+// vfw_tb_model.svh : transaction-level reference model of the engine
+// ============================================================================
+
+// ============================================================================
+// Decision as the model makes it
+// ============================================================================
+
+typedef struct {
+  vfw_action_e  action;
+  bit           mirror;
+  vfw_reason_e  reason;
+  vfw_source_e  source;
+  bit [3:0]     zone;
+  bit           rule_valid;
+  int           rule;
+  bit           generation;
+} vfw_tb_decision_t;
+
+// ============================================================================
+// Rules and connections
+// ============================================================================
+
+class vfw_rule;
+  bit [3:0]    zone_value, zone_mask;
+  bit [7:0]    proto_value, proto_mask;
+  bit [127:0]  src_value, src_mask;
+  bit [127:0]  dst_value, dst_mask;
+  bit [3:0]    flags_value, flags_mask;
+  bit [15:0]   sport_lo = 0, sport_hi = 16'hffff;
+  bit [15:0]   dport_lo = 0, dport_hi = 16'hffff;
+  vfw_action_e action = ACT_FORWARD;
+  bit          mirror;
+
+  function bit hit(vfw_tb_desc_t d, bit [3:0] flags);
+    if (((d.zone ^ zone_value) & zone_mask) != 0) return 0;
+    if (((d.protocol ^ proto_value) & proto_mask) != 0) return 0;
+    if (((d.src_addr ^ src_value) & src_mask) != 0) return 0;
+    if (((d.dst_addr ^ dst_value) & dst_mask) != 0) return 0;
+    if (((flags ^ flags_value) & flags_mask) != 0) return 0;
+    if (d.src_port < sport_lo || d.src_port > sport_hi) return 0;
+    if (d.dst_port < dport_lo || d.dst_port > dport_hi) return 0;
+    return 1;
+  endfunction
+endclass
+
+typedef enum int {
+  TCP_SYN_SENT,
+  TCP_SYN_RECV,
+  TCP_ESTABLISHED,
+  TCP_FIN_WAIT,
+  TCP_CLOSING,
+  TCP_TIME_WAIT,
+  TCP_CLOSED,
+  PSEUDO_NEW,
+  PSEUDO_ESTABLISHED
+} vfw_tb_conn_state_e;
+
+typedef struct {
+  bit [31:0] edge_seq;
+  bit [15:0] window;
+  bit [3:0]  scale;
+  bit        scale_seen;
+} vfw_tb_dir_t;
+
+class vfw_conn;
+  bit                 stateless;
+  bit                 originator_upper;
+  vfw_tb_conn_state_e state;
+  vfw_tb_dir_t        dir[2];
+  int                 rule;
+  bit                 rule_valid;
+  bit                 generation;
+  vfw_action_e        action;
+  bit                 mirror;
+  longint             last_seen;
+  // Stateless entries: one decision per direction
+  bit                 has_decision[2];
+  vfw_tb_decision_t   decision[2];
+endclass
+
+// ============================================================================
+// Model
+// ============================================================================
+
+class vfw_model;
+  vfw_zone_cfg_t    zone_cfg[Zones];
+  vfw_zone_map_t    zone_map[Ports];
+  bit               fail_open;
+  bit               revalidate;
+  vfw_overflow_e    overflow;
+  bit               table_ready;
+  bit               generation;
+  vfw_rule          rules[2][$];
+  int               rule_slot[2][$];
+  vfw_conn          conns[string];
+  int               conn_limit = 16384;
+  vfw_parse_model   parser;
+
+  function new();
+    parser = new();
+    reset();
+  endfunction
+
+  // Register values after reset: every zone bypass with forward actions,
+  // untagged and default zone 0, no VLAN entries, fail-closed.
+  function void reset();
+    foreach (zone_cfg[z]) zone_cfg[z] = '{mode: ZONE_BYPASS, non_ip_action: ACT_FORWARD,
+                                         no_match_action: ACT_FORWARD, mirror: 1'b0};
+    foreach (zone_map[p]) zone_map[p] = '0;
+    fail_open   = 0;
+    revalidate  = 0;
+    overflow    = OVERFLOW_REFUSE;
+    table_ready = 0;
+    generation  = 0;
+    conns.delete();
+  endfunction
+
+  function vfw_tb_desc_t parse(vfw_frame f);
+    return parser.parse(f, zone_map[f.port]);
+  endfunction
+
+  // ==========================================================================
+  // Rules 1 to 5 of the decision list, then the lookup path
+  // ==========================================================================
+
+  function vfw_tb_decision_t decide(vfw_frame f, output vfw_tb_desc_t d);
+    vfw_tb_decision_t r;
+    vfw_zone_cfg_t    z;
+    d = parse(f);
+    z = zone_cfg[d.zone];
+    r = '{action: ACT_FORWARD, mirror: 0, reason: DROP_NONE, source: SRC_BYPASS, zone: d.zone,
+          rule_valid: 0, rule: 0, generation: generation};
+    if (z.mode == ZONE_BYPASS) begin
+      r.source = SRC_BYPASS;
+    end else if (d.status == PARSE_NON_IP) begin
+      r.source = SRC_NON_IP;
+      r.action = z.non_ip_action;
+      if (r.action == ACT_DROP) r.reason = DROP_NON_IP;
+    end else if (d.status == PARSE_MALFORMED) begin
+      r.action = ACT_DROP;
+      r.reason = DROP_MALFORMED;
+      r.source = SRC_FAIL_MODE;
+    end else if (d.status == PARSE_TOO_DEEP) begin
+      r.source = SRC_FAIL_MODE;
+      if (!fail_open) begin
+        r.action = ACT_DROP;
+        r.reason = DROP_TOO_DEEP;
+      end
+    end else if (!table_ready) begin
+      r.source = SRC_FAIL_MODE;
+      if (!fail_open) begin
+        r.action = ACT_DROP;
+        r.reason = DROP_NOT_READY;
+      end
+    end else begin
+      r = lookup(f, d, z);
+    end
+    if (r.action == ACT_FORWARD && z.mirror) r.mirror = 1;
+    if (r.action != ACT_FORWARD) r.mirror = 0;
+    return r;
+  endfunction
+
+  // ==========================================================================
+  // Lookup path
+  // ==========================================================================
+
+  function string key_of(vfw_tb_desc_t d, output bit upper);
+    bit [143:0] src = {d.src_addr, d.src_port};
+    bit [143:0] dst = {d.dst_addr, d.dst_port};
+    upper = (src > dst);
+    if (upper) return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, dst, src);
+    return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, src, dst);
+  endfunction
+
+  function bit [3:0] acl_flags(vfw_tb_desc_t d);
+    bit [3:0] flags = '0;
+    flags[AclFlagIpv6]     = d.ipv6;
+    flags[AclFlagFirst]    = (d.frag == FRAG_FIRST);
+    flags[AclFlagNonFirst] = (d.frag == FRAG_NONFIRST);
+    return flags;
+  endfunction
+
+  function vfw_tb_decision_t acl(vfw_tb_desc_t d, vfw_zone_cfg_t z);
+    vfw_tb_decision_t r;
+    bit [3:0]         flags = acl_flags(d);
+    r = '{action: z.no_match_action, mirror: 0, reason: DROP_NONE, source: SRC_DEFAULT,
+          zone: d.zone, rule_valid: 0, rule: 0, generation: generation};
+    for (int i = 0; i < rules[generation].size(); i++) begin
+      if (rules[generation][i].hit(d, flags)) begin
+        r.action     = rules[generation][i].action;
+        r.mirror     = rules[generation][i].mirror;
+        r.source     = SRC_RULE;
+        r.rule_valid = 1;
+        r.rule       = rule_slot[generation][i];
+        break;
+      end
+    end
+    if (r.action == ACT_DROP) r.reason = DROP_ACL_DENY;
+    return r;
+  endfunction
+
+  function bit plain_syn(vfw_tb_desc_t d);
+    return d.tcp_flags[TcpSyn] && !d.tcp_flags[TcpAck] && !d.tcp_flags[TcpRst] &&
+           !d.tcp_flags[TcpFin];
+  endfunction
+
+  function vfw_tb_decision_t lookup(vfw_frame f, vfw_tb_desc_t d, vfw_zone_cfg_t z);
+    vfw_tb_decision_t r;
+    string            key;
+    bit               upper;
+    vfw_conn          c;
+
+    // Non-first fragments go to the ACL with zero ports, never cached
+    if (d.frag == FRAG_NONFIRST) begin
+      d.src_port = 0;
+      d.dst_port = 0;
+      return acl(d, z);
+    end
+
+    key = key_of(d, upper);
+    if (conns.exists(key)) begin
+      c = conns[key];
+      if (c.stateless) begin
+        if (c.has_decision[upper]) begin
+          r = c.decision[upper];
+          return r;
+        end
+        r = acl(d, z);
+        c.has_decision[upper] = 1;
+        c.decision[upper]     = r;
+        return r;
+      end
+      return conn_hit(c, d, upper);
+    end
+
+    // Miss
+    if (z.mode == ZONE_STATEFUL && d.protocol == ProtoTcp && !plain_syn(d)) begin
+      r = '{action: ACT_DROP, mirror: 0, reason: DROP_TCP_NO_CONN, source: SRC_CONN,
+            zone: d.zone, rule_valid: 0, rule: 0, generation: generation};
+      return r;
+    end
+    r = acl(d, z);
+    if (r.action == ACT_DROP) return r;
+    if (conns.num() >= conn_limit) begin
+      r.action = ACT_DROP;
+      r.reason = DROP_TABLE_FULL;
+      return r;
+    end
+    c = new();
+    c.stateless        = (z.mode == ZONE_STATELESS);
+    c.originator_upper = upper;
+    c.rule             = r.rule;
+    c.rule_valid       = r.rule_valid;
+    c.generation       = r.generation;
+    c.action           = r.action;
+    c.mirror           = r.mirror;
+    if (c.stateless) begin
+      c.has_decision[upper] = 1;
+      c.decision[upper]     = r;
+    end else if (d.protocol == ProtoTcp) begin
+      c.state                  = TCP_SYN_SENT;
+      c.dir[upper].edge_seq    = d.seq + 1 + d.payload_len;
+      c.dir[upper].window      = d.window;
+      c.dir[upper].scale       = d.wscale;
+      c.dir[upper].scale_seen  = d.wscale_valid;
+    end else begin
+      c.state = PSEUDO_NEW;
+    end
+    if (!f.error) conns[key] = c;
+    return r;
+  endfunction
+
+  // Established hit: the connection's decision, after the TCP check
+  function vfw_tb_decision_t conn_hit(vfw_conn c, vfw_tb_desc_t d, bit upper);
+    vfw_tb_decision_t r;
+    bit               ok;
+    r = '{action: c.action, mirror: c.mirror, reason: DROP_NONE, source: SRC_CONN, zone: d.zone,
+          rule_valid: c.rule_valid, rule: c.rule, generation: c.generation};
+    if (d.protocol != ProtoTcp) begin
+      if (upper != c.originator_upper) c.state = PSEUDO_ESTABLISHED;
+      return r;
+    end
+    ok = tcp_step(c, d, upper);
+    if (!ok) begin
+      r.action = ACT_DROP;
+      r.reason = DROP_TCP_INVALID;
+      r.mirror = 0;
+    end
+    return r;
+  endfunction
+
+  // ==========================================================================
+  // TCP tracking
+  // ==========================================================================
+
+  function int unsigned scaled(vfw_tb_dir_t dir, bit scaling);
+    int unsigned window = dir.window;
+    return scaling ? (window << dir.scale) : window;
+  endfunction
+
+  function bit tcp_step(vfw_conn c, vfw_tb_desc_t d, bit upper);
+    bit          orig = (upper == c.originator_upper);
+    bit          scaling = c.dir[0].scale_seen && c.dir[1].scale_seen;
+    vfw_tb_dir_t snd = c.dir[upper];
+    vfw_tb_dir_t rcv = c.dir[!upper];
+    int unsigned seg_len = d.payload_len + d.tcp_flags[TcpSyn] + d.tcp_flags[TcpFin];
+    bit [31:0]   seg_end = d.seq + seg_len;
+    int unsigned rwin = scaled(rcv, scaling);
+    int unsigned swin = scaled(snd, scaling);
+    int unsigned below = (rwin > 65535) ? rwin : 65535;
+    int unsigned ack_below = (swin > 65535) ? swin : 65535;
+    bit          in_window;
+    bit          ack_ok;
+    bit          syn = d.tcp_flags[TcpSyn];
+    bit          ackf = d.tcp_flags[TcpAck];
+    bit          fin = d.tcp_flags[TcpFin];
+    bit          rst = d.tcp_flags[TcpRst];
+
+    in_window = (int'(seg_end - snd.edge_seq) <= int'(rwin)) &&
+                (int'(snd.edge_seq - seg_end) <= int'(below));
+    ack_ok    = !ackf || ((int'(rcv.edge_seq - d.ack) >= 0) &&
+                          (int'(rcv.edge_seq - d.ack) <= int'(ack_below)));
+
+    if (rst) begin
+      if (!in_window) return 0;
+      c.state = TCP_CLOSED;
+      return 1;
+    end
+    case (c.state)
+      TCP_SYN_SENT: begin
+        if (orig && syn && !ackf && d.seq + 1 == snd.edge_seq) return 1;
+        if (!orig && syn && ackf && d.ack == c.dir[c.originator_upper].edge_seq) begin
+          c.dir[upper].edge_seq   = seg_end;
+          c.dir[upper].window     = d.window;
+          c.dir[upper].scale      = d.wscale;
+          c.dir[upper].scale_seen = d.wscale_valid;
+          c.state = TCP_SYN_RECV;
+          return 1;
+        end
+        return 0;
+      end
+      TCP_SYN_RECV: begin
+        if (!orig && syn && ackf) return 1;
+        if (orig && !syn && ackf && d.ack == rcv.edge_seq) begin
+          c.state = TCP_ESTABLISHED;
+          advance(c, d, upper, seg_end);
+          return 1;
+        end
+        return 0;
+      end
+      TCP_ESTABLISHED, TCP_FIN_WAIT, TCP_CLOSING: begin
+        if (syn || !in_window || !ack_ok) return 0;
+        if (c.state == TCP_ESTABLISHED && fin) c.state = TCP_FIN_WAIT;
+        else if (c.state == TCP_FIN_WAIT && fin) c.state = TCP_CLOSING;
+        else if (c.state == TCP_CLOSING && ackf) c.state = TCP_TIME_WAIT;
+        advance(c, d, upper, seg_end);
+        return 1;
+      end
+      TCP_TIME_WAIT: begin
+        if (orig && plain_syn(d) && int'(d.seq - snd.edge_seq) > 0) begin
+          c.state = TCP_SYN_SENT;
+          c.dir[upper].edge_seq = seg_end;
+          return 1;
+        end
+        return 0;
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  function void advance(vfw_conn c, vfw_tb_desc_t d, bit upper, bit [31:0] seg_end);
+    if (int'(seg_end - c.dir[upper].edge_seq) > 0) c.dir[upper].edge_seq = seg_end;
+    c.dir[upper].window = d.window;
+  endfunction
+endclass

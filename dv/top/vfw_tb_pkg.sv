@@ -1,0 +1,17 @@
+// ============================================================================
+// vfw_tb_pkg.sv : testbench classes for the engine top
+// ============================================================================
+
+package vfw_tb_pkg;
+  import vfw_pkg::*;
+
+  `include "vfw_tb_frame.svh"
+  `include "vfw_tb_parse.svh"
+  `include "vfw_tb_model.svh"
+  `include "vfw_tb_agents.svh"
+  `include "vfw_tb_scoreboard.svh"
+  `include "vfw_tb_regs.svh"
+  `include "vfw_tb_env.svh"
+  `include "vfw_tb_traffic.svh"
+  `include "vfw_tb_tests.svh"
+endpackage

@@ -1,0 +1,371 @@
+// ============================================================================
+// vfw_tb_scoreboard.svh : frame accounting, order and content checks
+// ============================================================================
+
+// Count buckets of one port: drop reasons by index, and host_cut
+localparam int SbBuckets = 22;
+localparam int SbHostCut = CntHostCut;
+
+class vfw_sb_item;
+  vfw_frame         frame;
+  vfw_tb_decision_t decision;
+  vfw_tb_desc_t     desc;
+  int               seq;
+  bit               to_tx;
+  bit               to_host;
+  bit               error_free;   // error frame over 128 bytes: leaves or rx_error
+  bit               may_drop;     // may be dropped for a reason other than its decision
+  bit               tx_seen;
+  bit               tx_truncated;
+  bit               host_seen;
+  bit               host_cut;
+  bit               host_skipped;
+  bit               tx_skipped;
+  longint           tx_cycle;
+endclass
+
+class vfw_scoreboard;
+  vfw_model         model;
+  vfw_sb_item       items[Ports][$];
+  vfw_sb_item       tx_queue[Ports][$];
+  vfw_sb_item       host_queue[Ports][$];
+  int               received[Ports];
+  longint           received_bytes[Ports];
+  int               errors;
+  string            name = "scoreboard";
+  bit               quiet;
+  longint           accept_from;
+
+  // What the test allows beyond each frame's own decision
+  bit               allow_window_full;
+  bit               allow_no_buffer;
+  bit               allow_host_cut;
+
+  // Latency, first beat in to first beat out, per ingress port
+  longint           latency_max[Ports];
+  longint           latency_sum[Ports];
+  int               latency_count[Ports];
+  int               tx_frames[Ports];
+  int               host_frames;
+  int               events;
+  byte unsigned     event_words[$];
+
+  function new(vfw_model model);
+    this.model = model;
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    if (quiet) $display("%s: %s", name, text);
+    else if (errors <= 20) $error("%s: %s", name, text);
+  endfunction
+
+  function void clear();
+    foreach (items[p]) begin
+      items[p].delete();
+      tx_queue[p].delete();
+      host_queue[p].delete();
+      received[p]       = 0;
+      received_bytes[p] = 0;
+      latency_max[p]    = 0;
+      latency_sum[p]    = 0;
+      latency_count[p]  = 0;
+      tx_frames[p]      = 0;
+    end
+    host_frames = 0;
+  endfunction
+
+  // ==========================================================================
+  // RX side: the model decides each frame as it starts
+  // ==========================================================================
+
+  function void rx_frame(vfw_frame f);
+    vfw_sb_item item;
+    if (f.first_cycle < accept_from) return;
+    item = new();
+    item.frame    = f;
+    item.seq      = received[f.port];
+    item.decision = model.decide(f, item.desc);
+    item.to_tx    = (item.decision.action == ACT_FORWARD);
+    item.to_host  = (item.decision.action == ACT_PUNT) || item.decision.mirror;
+    if (f.error && item.decision.action != ACT_DROP) begin
+      if (f.length() > ParseDepth) item.error_free = 1;
+      else begin
+        item.to_tx   = 0;
+        item.to_host = 0;
+      end
+    end
+    item.may_drop = allow_window_full || allow_no_buffer;
+    received[f.port]++;
+    received_bytes[f.port] += f.length();
+    items[f.port].push_back(item);
+    if (item.to_tx) tx_queue[f.port].push_back(item);
+    if (item.to_host) host_queue[f.port].push_back(item);
+  endfunction
+
+  // ==========================================================================
+  // TX: port q carries ingress port 1 - q, in arrival order
+  // ==========================================================================
+
+  function bit truncated_match(vfw_frame wanted, vfw_frame seen);
+    int k = seen.beats() - 1;
+    if (seen.length() % 32 != 0 || k < 1 || k >= wanted.beats() || !seen.error) return 0;
+    for (int i = 0; i < k * 32; i++) if (seen.bytes[i] != wanted.bytes[i]) return 0;
+    for (int i = k * 32; i < seen.length(); i++) if (seen.bytes[i] != 0) return 0;
+    return 1;
+  endfunction
+
+  function void tx_frame(int tx_port, vfw_frame seen);
+    int         p = 1 - tx_port;
+    vfw_sb_item e;
+    tx_frames[p]++;
+    while (tx_queue[p].size() > 0) begin
+      e = tx_queue[p][0];
+      if (e.frame.same_bytes(seen)) begin
+        void'(tx_queue[p].pop_front());
+        e.tx_seen  = 1;
+        e.tx_cycle = seen.first_cycle;
+        if (seen.error != e.frame.error)
+          fail($sformatf("TX%0d: %s left with error flag %0d", tx_port, e.frame.describe(),
+                         seen.error));
+        latency(p, seen.first_cycle - e.frame.first_cycle);
+        return;
+      end
+      if (allow_no_buffer && truncated_match(e.frame, seen)) begin
+        void'(tx_queue[p].pop_front());
+        e.tx_seen      = 1;
+        e.tx_truncated = 1;
+        return;
+      end
+      if (e.error_free || e.may_drop) begin
+        void'(tx_queue[p].pop_front());
+        e.tx_skipped = 1;
+        continue;
+      end
+      fail($sformatf("TX%0d: expected %s, saw %0d bytes (first %02h %02h ...)", tx_port,
+                     e.frame.describe(), seen.length(), seen.bytes[0], seen.bytes[1]));
+      void'(tx_queue[p].pop_front());
+      e.tx_skipped = 1;
+      return;
+    end
+    fail($sformatf("TX%0d: unexpected frame of %0d bytes", tx_port, seen.length()));
+  endfunction
+
+  function void latency(int p, longint cycles);
+    if (cycles > latency_max[p]) latency_max[p] = cycles;
+    latency_sum[p] += cycles;
+    latency_count[p]++;
+  endfunction
+
+  // ==========================================================================
+  // Host copies: per ingress port in arrival order
+  // ==========================================================================
+
+  function bit host_user_ok(vfw_sb_item e, logic [31:0] user, bit mirror, output string why);
+    vfw_tb_decision_t d = e.decision;
+    why = "";
+    if (user[1] !== e.frame.port[0]) why = {why, " port"};
+    if (user[2] !== mirror) why = {why, " mirror"};
+    if (user[6:3] !== d.zone) why = {why, " zone"};
+    if (user[9:7] !== 3'(d.source)) why = {why, " source"};
+    if (user[20] !== d.rule_valid) why = {why, " rule_valid"};
+    if (d.rule_valid && user[19:10] !== 10'(d.rule)) why = {why, " rule"};
+    if (user[21] !== d.generation) why = {why, " generation"};
+    if (user[31:22] !== 0) why = {why, " reserved"};
+    return why == "";
+  endfunction
+
+  function void host_frame(vfw_frame seen, logic [31:0] first_user, longint user_words[$]);
+    int         p = first_user[1];
+    vfw_sb_item e;
+    string      why;
+    bit         complete;
+    bit         cut;
+    host_frames++;
+
+    // Later beats carry only the error bit on the last beat
+    foreach (user_words[i]) begin
+      if (i == 0) continue;
+      if (i < user_words.size() - 1 && user_words[i] != 0)
+        fail($sformatf("host: tuser %08h on a middle beat", user_words[i]));
+      if (i == user_words.size() - 1 && (user_words[i] & ~64'h1) != 0)
+        fail($sformatf("host: tuser %08h on the last beat", user_words[i]));
+    end
+
+    while (host_queue[p].size() > 0) begin
+      e = host_queue[p][0];
+      complete = e.frame.same_bytes(seen);
+      cut = 0;
+      if (!complete && seen.error && seen.length() % 32 == 0 &&
+          seen.length() < e.frame.length() && seen.length() > 0) begin
+        cut = 1;
+        for (int i = 0; i < seen.length(); i++) if (seen.bytes[i] != e.frame.bytes[i]) cut = 0;
+      end
+      if (complete || cut) begin
+        bit mirror = (e.decision.action == ACT_FORWARD);
+        void'(host_queue[p].pop_front());
+        e.host_seen = 1;
+        e.host_cut  = cut;
+        if (cut && !allow_host_cut)
+          fail($sformatf("host: copy of %s cut short", e.frame.describe()));
+        if (complete && seen.error != e.frame.error)
+          fail($sformatf("host: copy of %s with error flag %0d", e.frame.describe(), seen.error));
+        if (!host_user_ok(e, first_user, mirror, why))
+          fail($sformatf("host: copy of %s tuser %08h wrong:%s", e.frame.describe(), first_user,
+                         why));
+        return;
+      end
+      if (allow_host_cut || e.error_free || e.may_drop) begin
+        void'(host_queue[p].pop_front());
+        e.host_skipped = 1;
+        continue;
+      end
+      fail($sformatf("host: expected copy of %s, saw %0d bytes", e.frame.describe(),
+                     seen.length()));
+      void'(host_queue[p].pop_front());
+      e.host_skipped = 1;
+      return;
+    end
+    fail($sformatf("host: unexpected copy of %0d bytes from port %0d", seen.length(), p));
+  endfunction
+
+  function void event_record(vfw_frame seen);
+    events++;
+  endfunction
+
+  // ==========================================================================
+  // End of test: resolve every frame, then compare the counters
+  // ==========================================================================
+
+  // Expected counts per port: definite[b] must be counted, flexible frames
+  // may land in any of their buckets.
+  int definite[Ports][SbBuckets];
+  int flexible_total[Ports];
+  int flexible_in[Ports][SbBuckets];
+  int left_tx[Ports];
+  longint left_tx_bytes[Ports];
+  int left_host[Ports];
+
+  function void add_flexible(int p, int buckets[$]);
+    flexible_total[p]++;
+    foreach (buckets[i]) flexible_in[p][buckets[i]]++;
+  endfunction
+
+  function void resolve();
+    for (int p = 0; p < Ports; p++) begin
+      for (int b = 0; b < SbBuckets; b++) begin
+        definite[p][b]    = 0;
+        flexible_in[p][b] = 0;
+      end
+      flexible_total[p] = 0;
+      left_tx[p]        = 0;
+      left_tx_bytes[p]  = 0;
+      left_host[p]      = 0;
+    end
+    for (int p = 0; p < Ports; p++) begin
+      foreach (items[p][i]) begin
+        vfw_sb_item e = items[p][i];
+        int         alt[$];
+        consistency_check(e);
+        if (allow_window_full) alt.push_back(DROP_WINDOW_FULL);
+        if (allow_no_buffer) alt.push_back(DROP_NO_BUFFER);
+        if (e.decision.action == ACT_DROP) begin
+          if (alt.size() == 0) definite[p][e.decision.reason]++;
+          else begin
+            alt.push_back(e.decision.reason);
+            add_flexible(p, alt);
+          end
+          continue;
+        end
+        if (e.frame.error && !e.error_free) begin
+          if (alt.size() == 0) definite[p][DROP_RX_ERROR]++;
+          else begin
+            alt.push_back(DROP_RX_ERROR);
+            add_flexible(p, alt);
+          end
+          continue;
+        end
+        if (e.tx_truncated) begin
+          definite[p][DROP_NO_BUFFER]++;
+          continue;
+        end
+        if (e.tx_seen) begin
+          left_tx[p]++;
+          left_tx_bytes[p] += e.frame.length();
+          if (e.to_host && !e.host_seen) definite[p][SbHostCut]++;
+          if (e.host_cut) definite[p][SbHostCut]++;
+          continue;
+        end
+        if (e.decision.action == ACT_PUNT && e.host_seen) begin
+          left_host[p]++;
+          if (e.host_cut) definite[p][SbHostCut]++;
+          continue;
+        end
+        // Not seen anywhere: only an optional drop explains it
+        if (e.decision.action == ACT_PUNT && (e.error_free || alt.size() > 0 || allow_host_cut))
+          begin
+          if (e.error_free) alt.push_back(DROP_RX_ERROR);
+          if (allow_host_cut) alt.push_back(SbHostCut);
+          if (alt.size() == 1) definite[p][alt[0]]++;
+          else add_flexible(p, alt);
+          continue;
+        end
+        if (e.error_free) alt.push_back(DROP_RX_ERROR);
+        if (alt.size() == 0) fail($sformatf("%s never left and no drop explains it",
+                                            e.frame.describe()));
+        else if (alt.size() == 1) definite[p][alt[0]]++;
+        else add_flexible(p, alt);
+      end
+    end
+  endfunction
+
+  // A frame that left on TX while its host copy was expected to be dropped,
+  // or the reverse, is an error.
+  function void consistency_check(vfw_sb_item e);
+    if (e.tx_seen && e.decision.action != ACT_FORWARD)
+      fail($sformatf("%s left on TX against its decision", e.frame.describe()));
+    if (e.host_seen && e.frame.error && e.error_free && !e.tx_seen &&
+        e.decision.action == ACT_FORWARD)
+      fail($sformatf("%s: host copy of an errored frame that was dropped",
+                     e.frame.describe()));
+  endfunction
+
+  // Compare one port's counter values with the expected counts
+  function void check_counts(int p, longint counts[SbBuckets]);
+    int extra = 0;
+    for (int b = 1; b < SbBuckets; b++) begin
+      if (b > DROP_ZONE_DEFAULT && b != SbHostCut) continue;
+      if (counts[b] < definite[p][b] || counts[b] > definite[p][b] + flexible_in[p][b])
+        fail($sformatf("port %0d counter %0d = %0d, expected %0d (+ up to %0d optional)", p, b,
+                       counts[b], definite[p][b], flexible_in[p][b]));
+      else extra += int'(counts[b]) - definite[p][b];
+    end
+    if (extra != flexible_total[p])
+      fail($sformatf("port %0d: %0d optional outcomes counted, %0d frames had one", p, extra,
+                     flexible_total[p]));
+  endfunction
+
+  function void final_check();
+    for (int p = 0; p < Ports; p++) foreach (tx_queue[p][i]) begin
+      vfw_sb_item e = tx_queue[p][i];
+      if (!(e.error_free || e.may_drop))
+        fail($sformatf("%s never left on TX%0d", e.frame.describe(), 1 - p));
+      else e.tx_skipped = 1;
+    end
+    for (int p = 0; p < Ports; p++) foreach (host_queue[p][i]) begin
+      vfw_sb_item e = host_queue[p][i];
+      if (!(allow_host_cut || e.error_free || e.may_drop))
+        fail($sformatf("host copy of %s never came", e.frame.describe()));
+      else e.host_skipped = 1;
+    end
+    resolve();
+  endfunction
+
+  function void report_latency();
+    foreach (latency_max[p])
+      if (latency_count[p] > 0)
+        $display("LATENCY: port %0d frames %0d max %0d mean %0.1f cycles", p,
+                 latency_count[p], latency_max[p],
+                 real'(latency_sum[p]) / real'(latency_count[p]));
+  endfunction
+endclass

@@ -1,0 +1,312 @@
+// ============================================================================
+// vfw_tb_selftest.sv : checks of the testbench classes without the engine
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module vfw_tb_selftest;
+  import vfw_pkg::*;
+  import vfw_tb_pkg::*;
+
+  logic clk;
+  int   errors;
+
+  initial clk = 1'b0;
+  always #0.87 clk = ~clk;
+
+  vfw_tb_clk_if  cif (.clk(clk));
+  vfw_tb_axis_if drive (.clk(clk));
+  vfw_tb_axis_if loop (.clk(clk));
+  vfw_tb_axis_if source (.clk(clk));
+
+  // Driver output seen by an always-ready sink
+  assign loop.tvalid = drive.tvalid;
+  assign loop.tdata  = drive.tdata;
+  assign loop.tkeep  = drive.tkeep;
+  assign loop.tlast  = drive.tlast;
+  assign loop.tuser  = drive.tuser;
+
+  function automatic void check(bit condition, string text);
+    if (!condition) begin
+      errors++;
+      $error("selftest: %s", text);
+    end
+  endfunction
+
+  function automatic string hex(vfw_frame f, int first, int count);
+    string text = "";
+    for (int i = first; i < first + count; i++) text = {text, $sformatf("%02h", f.bytes[i])};
+    return text;
+  endfunction
+
+  // ==========================================================================
+  // Builder bytes against hand-computed headers
+  // ==========================================================================
+
+  task automatic builder_bytes();
+    vfw_packet pkt = new();
+    vfw_frame  f;
+    pkt.frame_len = 60;
+    f = pkt.build(0);
+    check(f.length() == 60, $sformatf("IPv4 UDP length %0d", f.length()));
+    check(hex(f, 0, 14) == "0200000000010200000000020800", {"L2 ", hex(f, 0, 14)});
+    check(hex(f, 14, 20) == "4500002e12340000401154890a0000010a000002",
+          {"IPv4 header ", hex(f, 14, 20)});
+    check(hex(f, 34, 8) == "04000050001a0000", {"UDP header ", hex(f, 34, 8)});
+
+    pkt = new();
+    pkt.tags      = 2;
+    pkt.tag_tpid  = '{16'h88A8, 16'h8100, 16'h8100};
+    pkt.tag_vid   = '{12'h123, 12'hABC, 12'h0};
+    pkt.l3        = L3_IPV6;
+    pkt.protocol  = ProtoTcp;
+    pkt.src_addr  = 128'h2001_0db8_0000_0000_0000_0000_0000_0001;
+    pkt.dst_addr  = 128'h2001_0db8_0000_0000_0000_0000_0000_0002;
+    pkt.tcp_flags = 8'h02;
+    pkt.seq       = 32'h0102_0304;
+    pkt.payload   = 10;
+    pkt.add_ext(43, 16);
+    pkt.set_wscale(7);
+    f = pkt.build(1);
+    // 22 L2 + 40 IPv6 + 16 routing + 24 TCP + 10 payload
+    check(f.length() == 112, $sformatf("IPv6 TCP length %0d", f.length()));
+    check(hex(f, 12, 10) == "88a8012381000abc86dd", {"tags ", hex(f, 12, 10)});
+    check(hex(f, 22, 8) == "6000000000322b40", {"IPv6 fixed ", hex(f, 22, 8)});
+    check(hex(f, 62, 2) == "0601", {"routing header ", hex(f, 62, 2)});
+    check(hex(f, 78, 8) == "0400005001020304", {"TCP ports and seq ", hex(f, 78, 8)});
+    check(hex(f, 90, 2) == "6002", {"TCP offset and flags ", hex(f, 90, 2)});
+    check(hex(f, 98, 4) == "03030700", {"window scale ", hex(f, 98, 4)});
+  endtask
+
+  // ==========================================================================
+  // Reference parse against each recipe's intent
+  // ==========================================================================
+
+  task automatic parse_recipes();
+    vfw_traffic     gen = new();
+    vfw_parse_model parser = new();
+    vfw_zone_map_t  map = '0;
+    vfw_tb_desc_t   d;
+    vfw_packet      pkt;
+    vfw_frame       f;
+    int             seen[4];
+
+    map.untagged_zone      = 4'd3;
+    map.default_zone       = 4'd9;
+    map.entries[2]         = '{valid: 1'b1, vid: 12'd100, zone: 4'd5};
+    map.entries[4]         = '{valid: 1'b1, vid: 12'd100, zone: 4'd6};
+    map.entries[1]         = '{valid: 1'b0, vid: 12'd100, zone: 4'd7};
+
+    for (int i = 0; i < 300; i++) begin
+      for (int recipe = 0; recipe < 6; recipe++) begin
+        int length = gen.random_length(60);
+        case (recipe)
+          0: pkt = gen.ip(length, $urandom_range(0, 2), 12'd100);
+          1: pkt = gen.non_ip(length, $urandom_range(0, 2), 12'd100);
+          2: pkt = gen.malformed($urandom_range(0, 2), 12'd100, i % 12);
+          3: pkt = gen.too_deep(length, $urandom_range(0, 2), 12'd100);
+          4: pkt = gen.fragment(length, i % 2, $urandom_range(0, 2), 12'd100);
+          default: pkt = (i % 2) ? gen.three_tags(length) : gen.tcp_past_depth(length + 200);
+        endcase
+        f = pkt.build(0);
+        d = parser.parse(f, map);
+        seen[d.status]++;
+        if (d.status != gen.intended) $display("%s", hex(f, 0, f.length()));
+        check(d.status == gen.intended, $sformatf("%s (%0d bytes): status %s, meant %s",
+                                                  gen.recipe, f.length(), d.status.name(),
+                                                  gen.intended.name()));
+        if (recipe == 4 && d.status == PARSE_OK)
+          check(d.frag == ((i % 2) ? FRAG_FIRST : FRAG_NONFIRST) && d.l4_valid == (i % 2),
+                $sformatf("%s: frag %s l4_valid %0d", gen.recipe, d.frag.name(), d.l4_valid));
+        if (pkt.tags == 0) check(d.zone == 3, "untagged zone");
+        else if (recipe != 5) check(d.zone == 5, $sformatf("VID 100 zone %0d", d.zone));
+      end
+    end
+
+    // Window scale, ports, addresses and an unmatched VID
+    pkt = new();
+    pkt.protocol  = ProtoTcp;
+    pkt.tcp_flags = 8'h02;
+    pkt.set_wscale(15, 9);
+    pkt.tags      = 1;
+    pkt.tag_vid   = '{12'd77, 12'd0, 12'd0};
+    f = pkt.build(0);
+    d = parser.parse(f, map);
+    check(d.status == PARSE_OK && d.wscale_valid && d.wscale == 14 && d.zone == 9,
+          $sformatf("wscale after 9 NOPs: valid %0d shift %0d zone %0d", d.wscale_valid,
+                    d.wscale, d.zone));
+    check(d.src_addr == {80'h0, 16'hffff, 32'h0a000001} && d.src_port == 1024 &&
+          d.dst_port == 80 && d.payload_len == 0, "IPv4-mapped address and ports");
+    pkt.set_wscale(3, 10);
+    f = pkt.build(0);
+    d = parser.parse(f, map);
+    check(d.status == PARSE_OK && !d.wscale_valid, "wscale as the eleventh option");
+    pkt.tcp_flags = 8'h10;
+    pkt.set_wscale(3);
+    f = pkt.build(0);
+    d = parser.parse(f, map);
+    check(!d.wscale_valid, "wscale without SYN");
+    pkt = new();
+    pkt.protocol  = ProtoIcmp;
+    pkt.icmp_type = 8'd8;
+    pkt.icmp_id   = 16'hbeef;
+    f = pkt.build(0);
+    d = parser.parse(f, map);
+    check(d.src_port == 16'h0800 && d.dst_port == 16'hbeef, "ICMP echo ports");
+    $display("SELFTEST: parse statuses ok %0d non-ip %0d malformed %0d too-deep %0d",
+             seen[0], seen[1], seen[2], seen[3]);
+  endtask
+
+  // ==========================================================================
+  // Model decisions
+  // ==========================================================================
+
+  task automatic model_decisions();
+    vfw_model         model = new();
+    vfw_traffic       gen = new();
+    vfw_tb_decision_t r;
+    vfw_tb_desc_t     d;
+    vfw_frame         f;
+    model.zone_cfg[0] = '{mode: ZONE_STATEFUL, non_ip_action: ACT_PUNT,
+                          no_match_action: ACT_DROP, mirror: 1'b1};
+    f = gen.non_ip(60).build(0);
+    r = model.decide(f, d);
+    check(r.action == ACT_PUNT && !r.mirror && r.source == SRC_NON_IP, "non-IP punt");
+    f = gen.malformed(0, 0, 0).build(0);
+    r = model.decide(f, d);
+    check(r.action == ACT_DROP && r.reason == DROP_MALFORMED, "malformed drop");
+    f = gen.too_deep(300).build(0);
+    r = model.decide(f, d);
+    check(r.action == ACT_DROP && r.reason == DROP_TOO_DEEP, "too deep, fail-closed");
+    model.fail_open = 1;
+    r = model.decide(f, d);
+    check(r.action == ACT_FORWARD && r.mirror && r.source == SRC_FAIL_MODE,
+          "too deep, fail-open, mirrored");
+    f = gen.ip(100).build(0);
+    r = model.decide(f, d);
+    check(r.action == ACT_FORWARD && r.source == SRC_FAIL_MODE, "not ready, fail-open");
+    model.fail_open = 0;
+    r = model.decide(f, d);
+    check(r.action == ACT_DROP && r.reason == DROP_NOT_READY, "not ready, fail-closed");
+    model.zone_cfg[0].mode = ZONE_BYPASS;
+    f = gen.malformed(0, 0, 3).build(0);
+    r = model.decide(f, d);
+    check(r.action == ACT_FORWARD && r.source == SRC_BYPASS && r.mirror, "bypass wins");
+  endtask
+
+  // ==========================================================================
+  // Scoreboard catches a wrong frame
+  // ==========================================================================
+
+  task automatic scoreboard_checks();
+    vfw_model      model = new();
+    vfw_scoreboard sb = new(model);
+    vfw_traffic    gen = new();
+    vfw_frame      f, g;
+    sb.name = "selftest scoreboard";
+    sb.quiet = 1;
+    model.zone_cfg[0].mode = ZONE_BYPASS;
+    f = gen.ip(200).build(0);
+    f.first_cycle = 10;
+    sb.rx_frame(f);
+    g = f.copy();
+    g.first_cycle = 40;
+    sb.tx_frame(1, g);
+    check(sb.errors == 0 && sb.latency_max[0] == 30, "matching frame");
+    f = gen.ip(200).build(0);
+    sb.rx_frame(f);
+    g = f.copy();
+    g.bytes[100] ^= 8'h01;
+    $display("SELFTEST: a scoreboard error is expected next");
+    sb.tx_frame(1, g);
+    check(sb.errors == 1, "a changed byte is caught");
+  endtask
+
+  // ==========================================================================
+  // MAC pacing
+  // ==========================================================================
+
+  vfw_rx_driver   driver;
+  vfw_stream_sink catcher;
+  vfw_stream_sink paced;
+
+  task automatic pacing();
+    int lengths[4] = '{60, 125, 1514, 9212};
+    check(vfw_wire_millicycles(60) == 3864, "wire time of a 64-byte frame");
+    driver  = new(drive, cif, 0);
+    catcher = new(loop, cif, SINK_HOST, 0);
+    paced   = new(source, cif, SINK_TX, 0);
+    fork
+      driver.run();
+      catcher.run();
+      paced.run();
+      always_ready_source();
+    join_none
+    foreach (lengths[k]) begin
+      int     count = (lengths[k] > 2000) ? 40 : 400;
+      longint start;
+      real    expected;
+      real    measured;
+      vfw_traffic gen = new();
+      while (!driver.idle()) @(posedge clk);
+      repeat (20) @(posedge clk);
+      driver.reset_pacing();
+      for (int i = 0; i < count; i++) begin
+        vfw_packet pkt = gen.base(lengths[k]);
+        driver.push(pkt.build(0));
+      end
+      while (driver.sent == 0) @(posedge clk);
+      start = driver.first_cycle;
+      while (!driver.idle()) @(posedge clk);
+      expected = real'(count) * real'(vfw_wire_millicycles(lengths[k])) / 1000.0;
+      measured = real'(driver.last_cycle - start + 1);
+      $display("SELFTEST: %0d frames of %0d bytes, %0.1f cycles, line rate needs %0.1f", count,
+               lengths[k], measured, expected);
+      check(measured <= expected + 1.0, "driver slower than line rate");
+      check(measured >= expected - real'(vfw_wire_millicycles(lengths[k])) / 1000.0 -
+            1.0, "driver faster than line rate");
+      driver.sent = 0;
+    end
+    repeat (4) @(posedge clk);
+    check(catcher.frames == 1240, $sformatf("sink counted %0d frames", catcher.frames));
+  endtask
+
+  // Frames of 60 bytes offered back to back to the paced TX sink
+  task automatic always_ready_source();
+    int beat = 0;
+    source.tvalid <= 1'b0;
+    forever begin
+      @(posedge clk);
+      if (source.tvalid && source.tready) beat = (beat + 1) % 2;
+      source.tvalid <= 1'b1;
+      source.tdata  <= '0;
+      source.tkeep  <= (beat == 1) ? 32'h0fff_ffff : '1;
+      source.tlast  <= (beat == 1);
+      source.tuser  <= '0;
+    end
+  endtask
+
+  initial begin
+    longint start_frames, start_cycle;
+    cif.rst_n = 1'b1;
+    builder_bytes();
+    parse_recipes();
+    model_decisions();
+    scoreboard_checks();
+    pacing();
+    start_frames = paced.frames;
+    start_cycle  = cif.cycle;
+    repeat (3864) @(posedge clk);
+    $display("SELFTEST: paced TX sink took %0d frames of 60 bytes in 3864 cycles",
+             paced.frames - start_frames);
+    check(paced.frames - start_frames inside {[999:1001]}, "TX sink pacing");
+    if (errors == 0) begin
+      $display("PASS: top_selftest");
+      $display("1 passed, 0 failed");
+    end else begin
+      $display("0 passed, 1 failed");
+      $fatal(1, "selftest: %0d errors", errors);
+    end
+    $finish;
+  end
+endmodule

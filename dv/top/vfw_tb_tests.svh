@@ -1,0 +1,607 @@
+// ============================================================================
+// vfw_tb_tests.svh : top-level tests
+// ============================================================================
+
+class vfw_tests;
+  vfw_env     env;
+  vfw_traffic gen;
+
+  // Free-list build after reset, with margin
+  localparam int BufferInitCycles = 600;
+  // Table walk after reset at full size, with margin for the lookup drain
+  localparam int TableInitCycles  = 6000;
+
+  function new(vfw_env env);
+    this.env = env;
+    gen      = new();
+  endfunction
+
+  task run(string name);
+    env.test_name = name;
+    case (name)
+      "line_rate":        line_rate();
+      "tx_pause":         tx_pause();
+      "classify":         classify();
+      "vlan_zone":        vlan_zone();
+      "rx_error":         rx_error();
+      "host_backpressure": host_backpressure();
+      "reset_traffic":    reset_traffic();
+      "first_cycle":      first_cycle();
+      "smoke":            smoke();
+      "random":           random_mix();
+      "syn_ack_early":    syn_ack_early();
+      "fcs_segment":      fcs_segment();
+      "commit_in_flight": commit_in_flight();
+      "table_full":       table_full();
+      "both_directions":  both_directions();
+      "tcp_bidir":        tcp_bidir();
+      "flush_traffic":    flush_traffic();
+      "syn_flood":        syn_flood();
+      "flow_cases":       flow_cases();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Common steps
+  // ==========================================================================
+
+  task start_clean();
+    env.reset();
+    env.cycles(BufferInitCycles);
+  endtask
+
+  // Every zone in one mode, both ports untagged and default to zone 0
+  task zones_all(vfw_zone_mode_e mode, vfw_action_e non_ip = ACT_FORWARD, bit mirror = 0);
+    for (int z = 0; z < Zones; z++) env.set_zone(z, mode, non_ip, mirror);
+    for (int p = 0; p < Ports; p++) env.set_zone_defaults(p, 4'd0, 4'd0);
+  endtask
+
+  task finish_traffic(int quiet = 400);
+    env.drain(quiet);
+    env.check_counters();
+  endtask
+
+  function vfw_frame udp(int length, int port = 0);
+    vfw_packet pkt = gen.base(length);
+    pkt.protocol = ProtoUdp;
+    return pkt.build(port);
+  endfunction
+
+  function int plusarg_int(string name, int fallback);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  // ==========================================================================
+  // Line rate on both ports, bypass zones
+  // ==========================================================================
+
+  task line_rate();
+    int wire_len = plusarg_int("WIRE", 64);
+    int length = vfw_traffic::stream_len(wire_len);
+    int frames = plusarg_int("FRAMES", 0);
+    longint rx_cycles;
+    longint latency = 0;
+    env.test_name = $sformatf("line_rate_%0d", wire_len);
+    if (frames == 0) begin
+      frames = int'(30000 * 1000 / vfw_wire_millicycles(length));
+      if (frames < 24) frames = 24;
+    end
+    start_clean();
+    zones_all(ZONE_BYPASS);
+    env.cycles(20);
+    for (int i = 0; i < frames; i++) begin
+      env.send(0, udp(length, 0));
+      env.send(1, udp(length, 1));
+    end
+    finish_traffic();
+
+    // Zero loss, line rate offered, latency limit
+    for (int p = 0; p < Ports; p++) begin
+      if (env.sb.tx_frames[p] != frames)
+        env.fail($sformatf("port %0d: %0d of %0d frames left", p, env.sb.tx_frames[p], frames));
+      rx_cycles = env.rx[p].last_cycle - env.rx[p].first_cycle + 1;
+      if (env.sb.latency_max[p] > latency) latency = env.sb.latency_max[p];
+      $display("LINE_RATE: wire %0d bytes port %0d frames %0d in %0d RX cycles (%0.2f Gb/s) worst latency %0d cycles",
+               wire_len, p, frames, rx_cycles,
+               real'(frames) * real'(length + 24) * 8.0 * 0.575 / real'(rx_cycles),
+               env.sb.latency_max[p]);
+    end
+    env.sb.report_latency();
+    if (latency > 64) env.fail($sformatf("worst latency %0d cycles, limit 64", latency));
+  endtask
+
+  // ==========================================================================
+  // TX MAC pauses against an 86% load on one port
+  // ==========================================================================
+
+  task tx_pause();
+    longint start;
+    int     frames = 2200;
+    start_clean();
+    zones_all(ZONE_BYPASS);
+    env.cycles(20);
+    start = env.cif.cycle;
+    for (int k = 0; k < 4; k++) env.tx[1].add_pause(start + 1000 + 2200 * k, 100);
+    for (int i = 0; i < frames; i++) begin
+      vfw_frame f = udp(60, 0);
+      f.min_period = $urandom_range(4, 5);
+      env.send(0, f);
+    end
+    finish_traffic();
+    if (env.sb.tx_frames[0] != frames)
+      env.fail($sformatf("%0d of %0d frames left", env.sb.tx_frames[0], frames));
+    if (env.tx[1].pause_at.size() != 0) env.fail("not every pause was applied");
+    env.sb.report_latency();
+  endtask
+
+  // ==========================================================================
+  // Zones, non-IP actions, malformed, too deep, fragments, fail modes
+  // ==========================================================================
+
+  // Zone plan: port 0 untagged zone 1, VID 10 zone 2, VID 20 zone 3, VID 30
+  // zone 4, a shadowed VID 10 entry, an invalid VID 40 entry, default zone 7.
+  // Port 1 untagged zone 8, VID 10 zone 9, default zone 10.
+  task zone_plan();
+    for (int z = 0; z < Zones; z++) env.set_zone(z, ZONE_BYPASS);
+    env.set_zone(1, ZONE_STATEFUL, ACT_FORWARD, 0);
+    env.set_zone(2, ZONE_STATELESS, ACT_DROP, 0);
+    env.set_zone(3, ZONE_STATEFUL, ACT_PUNT, 0);
+    env.set_zone(4, ZONE_BYPASS, ACT_DROP, 1);
+    env.set_zone(5, ZONE_BYPASS, ACT_DROP, 0);
+    env.set_zone(6, ZONE_STATEFUL, ACT_DROP, 0);
+    env.set_zone(7, ZONE_STATEFUL, ACT_FORWARD, 1);
+    env.set_zone(8, ZONE_STATELESS, ACT_PUNT, 1);
+    env.set_zone(9, ZONE_BYPASS, ACT_PUNT, 0);
+    env.set_zone(10, ZONE_STATEFUL, ACT_DROP, 0);
+    for (int i = 0; i < VlanMapEntries; i++) begin
+      env.set_vlan(0, i, 0, 12'd0, 4'd0);
+      env.set_vlan(1, i, 0, 12'd0, 4'd0);
+    end
+    env.set_vlan(0, 0, 1, 12'd10, 4'd2);
+    env.set_vlan(0, 1, 1, 12'd20, 4'd3);
+    env.set_vlan(0, 2, 1, 12'd30, 4'd4);
+    env.set_vlan(0, 3, 1, 12'd10, 4'd5);
+    env.set_vlan(0, 4, 0, 12'd40, 4'd6);
+    env.set_vlan(1, 5, 1, 12'd10, 4'd9);
+    env.set_zone_defaults(0, 4'd1, 4'd7);
+    env.set_zone_defaults(1, 4'd8, 4'd10);
+  endtask
+
+  function vfw_frame classify_frame(int port, int max_len);
+    bit [11:0] vids[6] = '{12'd10, 12'd20, 12'd30, 12'd40, 12'd50, 12'd0};
+    int        tags = $urandom_range(0, 2);
+    bit [11:0] outer = vids[$urandom_range(0, 5)];
+    int        length = $urandom_range(0, 3) == 0 ? $urandom_range(129, max_len) :
+                                                    $urandom_range(60, 128);
+    vfw_packet pkt = gen.mix(gen.random_kind(), length, tags, outer);
+    vfw_frame  f = pkt.build(port);
+    f.min_period = $urandom_range(2, 12) * f.beats();
+    return f;
+  endfunction
+
+  task classify();
+    int counts[4];
+    start_clean();
+    zone_plan();
+    for (int phase = 0; phase < 2; phase++) begin
+      env.set_ctrl(phase == 1);
+      env.cycles(10);
+      for (int i = 0; i < 600; i++) begin
+        env.send(0, classify_frame(0, 1514));
+        env.send(1, classify_frame(1, 1514));
+      end
+      env.drain();
+    end
+    env.check_counters();
+    for (int p = 0; p < Ports; p++) foreach (env.sb.items[p][i]) counts[env.sb.items[p][i].desc.status]++;
+    $display("CLASSIFY: ok %0d non-ip %0d malformed %0d too-deep %0d, host copies %0d",
+             counts[PARSE_OK], counts[PARSE_NON_IP], counts[PARSE_MALFORMED],
+             counts[PARSE_TOO_DEEP], env.sb.host_frames);
+    foreach (counts[s]) if (counts[s] == 0) env.fail($sformatf("no frame of parse status %0d", s));
+  endtask
+
+  // Each VLAN map rule in turn, one frame at a time, with punt and drop
+  // actions telling the zones apart.
+  task vlan_zone();
+    start_clean();
+    for (int z = 0; z < Zones; z++) env.set_zone(z, ZONE_STATEFUL, z[0] ? ACT_PUNT : ACT_DROP);
+    env.set_ctrl(0);
+    for (int i = 0; i < VlanMapEntries; i++) begin
+      env.set_vlan(0, i, 1, 12'(100 + i), 4'(i));
+      env.set_vlan(1, i, i[0], 12'(100 + i), 4'(15 - i));
+    end
+    env.set_vlan(0, 7, 1, 12'd101, 4'd4);
+    env.set_vlan(1, 3, 1, 12'd4095, 4'd2);
+    env.set_zone_defaults(0, 4'd13, 4'd6);
+    env.set_zone_defaults(1, 4'd3, 4'd11);
+    for (int i = 0; i < 400; i++) begin
+      int        port = $urandom_range(0, 1);
+      int        tags = $urandom_range(0, 2);
+      bit [11:0] vid = $urandom_range(0, 3) == 0 ? 12'(4095 - $urandom_range(0, 3))
+                                                  : 12'($urandom_range(98, 118));
+      vfw_packet pkt;
+      vfw_frame  f;
+      if ($urandom_range(0, 4) == 0) pkt = gen.three_tags(64);
+      else pkt = gen.non_ip($urandom_range(60, 200), tags, vid, 12'($urandom_range(0, 4095)));
+      f = pkt.build(port);
+      f.min_period = 12;
+      env.send(port, f);
+    end
+    finish_traffic();
+  endtask
+
+  // ==========================================================================
+  // RX errors, short and long
+  // ==========================================================================
+
+  task rx_error();
+    int long_left = 0, long_sent = 0;
+    start_clean();
+    for (int z = 0; z < Zones; z++) env.set_zone(z, ZONE_BYPASS);
+    env.set_zone(1, ZONE_BYPASS, ACT_FORWARD, 1);
+    env.set_zone(2, ZONE_STATEFUL, ACT_PUNT, 0);
+    env.set_vlan(0, 0, 1, 12'd1, 4'd1);
+    env.set_vlan(1, 0, 1, 12'd1, 4'd1);
+    env.set_vlan(0, 1, 1, 12'd2, 4'd2);
+    env.set_vlan(1, 1, 1, 12'd2, 4'd2);
+    env.set_zone_defaults(0, 4'd0, 4'd0);
+    env.set_zone_defaults(1, 4'd0, 4'd0);
+    for (int i = 0; i < 300; i++) begin
+      for (int p = 0; p < Ports; p++) begin
+        int        kind = $urandom_range(0, 2);
+        int        length;
+        int        pick = $urandom_range(0, 9);
+        vfw_packet pkt;
+        vfw_frame  f;
+        if (pick < 5) length = $urandom_range(60, 128);
+        else if (pick < 8) length = $urandom_range(129, 2000);
+        else length = $urandom_range(4096, MaxFrameBytes);
+        if (kind == 2) pkt = gen.non_ip(length, 1, 12'd2);
+        else pkt = gen.ip(length, kind, 12'd1);
+        f = pkt.build(p);
+        f.error = $urandom_range(0, 1);
+        f.min_period = f.beats() + $urandom_range(0, 8);
+        env.send(p, f);
+      end
+    end
+    finish_traffic();
+
+    // A frame of 128 beats or more is released within 64 cycles of its first
+    // beat, so its error cannot be known at release.
+    for (int p = 0; p < Ports; p++) foreach (env.sb.items[p][i]) begin
+      vfw_sb_item e = env.sb.items[p][i];
+      if (e.frame.error && e.frame.length() >= 4096) begin
+        long_sent++;
+        if (e.tx_seen || e.host_seen) long_left++;
+        else env.fail($sformatf("%s dropped, expected to leave with its error flag",
+                                e.frame.describe()));
+      end
+    end
+    $display("RX_ERROR: long errored frames %0d, left with error flag %0d", long_sent, long_left);
+  endtask
+
+  // ==========================================================================
+  // Host backpressure: copies cut, TX never waits
+  // ==========================================================================
+
+  task host_backpressure();
+    int cut = 0, complete = 0;
+    start_clean();
+    for (int z = 0; z < Zones; z++) env.set_zone(z, ZONE_BYPASS, ACT_FORWARD, 1);
+    env.set_zone(3, ZONE_STATEFUL, ACT_PUNT, 0);
+    env.set_vlan(0, 0, 1, 12'd3, 4'd3);
+    env.set_vlan(1, 0, 1, 12'd3, 4'd3);
+    env.set_zone_defaults(0, 4'd0, 4'd0);
+    env.set_zone_defaults(1, 4'd0, 4'd0);
+    env.sb.allow_host_cut = 1;
+    env.host.stall_percent = 90;
+    for (int i = 0; i < 500; i++) begin
+      for (int p = 0; p < Ports; p++) begin
+        int        length = gen.random_length(80);
+        vfw_packet pkt = ($urandom_range(0, 4) == 0) ? gen.non_ip(length, 1, 12'd3)
+                                                     : gen.ip(length);
+        env.send(p, pkt.build(p));
+      end
+    end
+    env.drain();
+    env.host.stall_percent = 0;
+    env.check_counters();
+    for (int p = 0; p < Ports; p++) foreach (env.sb.items[p][i]) begin
+      if (env.sb.items[p][i].host_cut || env.sb.items[p][i].host_skipped) cut++;
+      if (env.sb.items[p][i].host_seen && !env.sb.items[p][i].host_cut) complete++;
+    end
+    $display("HOST: copies complete %0d, cut or missing %0d", complete, cut);
+    if (cut == 0) env.fail("no host copy was cut, so the test did not reach its case");
+    if (complete == 0) env.fail("no host copy arrived whole");
+    env.sb.report_latency();
+    foreach (env.sb.latency_max[p])
+      if (env.sb.latency_max[p] > 64)
+        env.fail($sformatf("port %0d worst latency %0d with the host stalled", p,
+                           env.sb.latency_max[p]));
+  endtask
+
+  // ==========================================================================
+  // Reset in mid-traffic, access in the first cycle after reset
+  // ==========================================================================
+
+  task reset_traffic();
+    start_clean();
+    for (int round = 0; round < 3; round++) begin
+      zones_all(ZONE_BYPASS, ACT_FORWARD, round == 1);
+      env.cycles(10);
+      for (int i = 0; i < 150; i++) begin
+        env.send(0, gen.ip(gen.random_length(80)).build(0));
+        env.send(1, gen.ip(gen.random_length(80)).build(1));
+      end
+      env.cycles($urandom_range(300, 3000));
+      env.reset($urandom_range(1, 20));
+      env.cycles(BufferInitCycles);
+    end
+    zones_all(ZONE_BYPASS);
+    for (int i = 0; i < 200; i++) begin
+      env.send(0, gen.ip(gen.random_length(80)).build(0));
+      env.send(1, gen.ip(gen.random_length(80)).build(1));
+    end
+    finish_traffic();
+    foreach (env.sb.received[p])
+      if (env.sb.received[p] == 0) env.fail("no frame was checked after the last reset");
+  endtask
+
+  task first_cycle();
+    bit [31:0] id;
+    bit [1:0]  resp;
+    bit        got_id;
+    start_clean();
+    for (int round = 0; round < 4; round++) begin
+      vfw_frame f0 = udp(60 + 300 * round, 0);
+      vfw_frame f1 = udp(60, 1);
+      // Queue one frame per port so each starts in the first cycle after reset
+      env.rx[0].line_pacing = 0;
+      env.rx[1].line_pacing = 0;
+      env.sb.allow_no_buffer = 1;
+      env.reset(4 + round);
+      env.send(0, f0);
+      env.send(1, f1);
+      fork
+        env.axil.write(vfw_regs::zone_addr(5), vfw_regs::zone_word(
+            '{mode: ZONE_STATEFUL, non_ip_action: ACT_PUNT, no_match_action: ACT_DROP,
+              mirror: 1'b1}), resp);
+        begin
+          bit [1:0] read_resp;
+          env.axil.read(RegId, id, read_resp);
+          if (read_resp != 0 || id != VfwIdValue)
+            env.fail($sformatf("ID read in the first cycle: %08h resp %0d", id, read_resp));
+        end
+      join
+      if (resp != 0) env.fail("write in the first cycle after reset refused");
+      env.model.zone_cfg[5] = '{mode: ZONE_STATEFUL, non_ip_action: ACT_PUNT,
+                                no_match_action: ACT_DROP, mirror: 1'b1};
+      begin
+        bit [31:0] back;
+        env.read(vfw_regs::zone_addr(5), back);
+        if (back != vfw_regs::zone_word(env.model.zone_cfg[5]))
+          env.fail($sformatf("zone 5 reads %08h after a write in the first cycle", back));
+      end
+      if (f0.first_cycle != env.sb.accept_from || f1.first_cycle != env.sb.accept_from)
+        env.fail($sformatf("frames started at %0d/%0d, first cycle after reset is %0d",
+                           f0.first_cycle, f1.first_cycle, env.sb.accept_from));
+      env.cycles(BufferInitCycles);
+      env.drain();
+      env.check_counters();
+    end
+    env.rx[0].line_pacing = 1;
+    env.rx[1].line_pacing = 1;
+  endtask
+
+  // ==========================================================================
+  // Mixed traffic, used from a random initial state
+  // ==========================================================================
+
+  task smoke();
+    start_clean();
+    zone_plan();
+    env.set_ctrl(1);
+    for (int i = 0; i < 300; i++) begin
+      env.send(0, classify_frame(0, 1514));
+      env.send(1, classify_frame(1, 1514));
+    end
+    finish_traffic();
+  endtask
+
+  // ==========================================================================
+  // Constrained-random regression with backpressure everywhere
+  // ==========================================================================
+
+  task random_config();
+    for (int z = 0; z < Zones; z++) begin
+      vfw_zone_mode_e mode = vfw_zone_mode_e'($urandom_range(0, 2));
+      vfw_action_e    act = vfw_action_e'($urandom_range(0, 2));
+      env.set_zone(z, mode, act, $urandom_range(0, 3) == 0);
+    end
+    for (int p = 0; p < Ports; p++) begin
+      for (int i = 0; i < VlanMapEntries; i++)
+        env.set_vlan(p, i, $urandom_range(0, 3) != 0, 12'($urandom_range(1, 12)),
+                     4'($urandom_range(0, 15)));
+      env.set_zone_defaults(p, 4'($urandom_range(0, 15)), 4'($urandom_range(0, 15)));
+    end
+    env.set_ctrl($urandom_range(0, 1));
+  endtask
+
+  task random_mix();
+    start_clean();
+    env.sb.allow_host_cut = 1;
+    env.events.stall_percent = 50;
+    for (int phase = 0; phase < 3; phase++) begin
+      int frames = 250;
+      random_config();
+      env.host.stall_percent = $urandom_range(0, 3) * 30;
+      env.cycles(10);
+      for (int k = 0; k < 3; k++)
+        env.tx[$urandom_range(0, 1)].add_pause(env.cif.cycle + $urandom_range(100, 3000),
+                                                $urandom_range(1, 40));
+      for (int i = 0; i < frames; i++) begin
+        for (int p = 0; p < Ports; p++) begin
+          int        length = gen.random_length(75);
+          vfw_packet pkt = gen.mix(gen.random_kind(), length, $urandom_range(0, 2),
+                                   12'($urandom_range(1, 14)));
+          vfw_frame  f = pkt.build(p);
+          f.error = ($urandom_range(0, 19) == 0);
+          f.min_period = $urandom_range(0, 1) ? 0 : f.beats() + $urandom_range(0, 6);
+          env.send(p, f);
+        end
+      end
+      env.drain();
+    end
+    env.host.stall_percent = 0;
+    env.check_counters();
+  endtask
+
+  // ==========================================================================
+  // Lookup path (not built yet): each starts from a ready table
+  // ==========================================================================
+
+  // The table is ready within 4,096 cycles of the walk's start (section 7.8).
+  task need_table(vfw_zone_mode_e mode);
+    bit ready;
+    start_clean();
+    zones_all(mode, ACT_DROP);
+    env.wait_table_ready(TableInitCycles, ready);
+    if (!ready) env.fail("STATUS.table_ready did not rise after reset");
+  endtask
+
+  // Rule loading is placed by the register chapter, which does not give the
+  // rule staging and commit registers yet, so the step fails.
+  task load_rules(vfw_rule rules[$], output bit loaded);
+    loaded = 0;
+    env.fail("rule staging and commit registers are not specified");
+  endtask
+
+  function vfw_rule allow_all();
+    vfw_rule r = new();
+    r.action = ACT_FORWARD;
+    return r;
+  endfunction
+
+  function vfw_frame tcp(int port, bit [31:0] src, bit [31:0] dst, bit [15:0] sport,
+                         bit [15:0] dport, byte unsigned flags, bit [31:0] seq, bit [31:0] ack,
+                         int payload = 0, int wscale = -1);
+    vfw_packet pkt = new();
+    pkt.l3        = L3_IPV4;
+    pkt.protocol  = ProtoTcp;
+    pkt.src_addr  = {96'h0, src};
+    pkt.dst_addr  = {96'h0, dst};
+    pkt.src_port  = sport;
+    pkt.dst_port  = dport;
+    pkt.tcp_flags = flags;
+    pkt.seq       = seq;
+    pkt.ack       = ack;
+    pkt.window    = 16'h8000;
+    pkt.payload   = payload;
+    pkt.frame_len = 60;
+    if (wscale >= 0) pkt.set_wscale(wscale);
+    return pkt.build(port);
+  endfunction
+
+  // Start a stateful test: ready table and an allow-all rule set
+  task stateful_setup(output bit ok);
+    vfw_rule rules[$];
+    need_table(ZONE_STATEFUL);
+    rules.push_back(allow_all());
+    load_rules(rules, ok);
+  endtask
+
+  // SYN-ACK arriving on the other port before the SYN has committed
+  task syn_ack_early();
+    bit ok;
+    stateful_setup(ok);
+    if (ok) begin
+      vfw_frame syn = tcp(0, 32'h0a000001, 32'h0a000002, 1000, 80, 8'h02, 100, 0, 1400);
+      vfw_frame synack = tcp(1, 32'h0a000002, 32'h0a000001, 80, 1000, 8'h12, 500, 101);
+      env.send(0, syn);
+      env.cycles(8);
+      env.send(1, synack);
+      finish_traffic();
+    end
+  endtask
+
+  // A segment ending with an FCS error before and after cut-through
+  task fcs_segment();
+    bit ok;
+    stateful_setup(ok);
+    if (ok) begin
+      vfw_frame f;
+      f = tcp(0, 32'h0a000001, 32'h0a000002, 1000, 80, 8'h02, 100, 0);
+      f.error = 1;
+      env.send(0, f);
+      f = tcp(0, 32'h0a000001, 32'h0a000002, 1000, 80, 8'h02, 100, 0, 8000);
+      f.error = 1;
+      env.send(0, f);
+      f = tcp(0, 32'h0a000001, 32'h0a000002, 1000, 80, 8'h02, 100, 0);
+      env.send(0, f);
+      finish_traffic();
+    end
+  endtask
+
+  task commit_in_flight();
+    bit ok;
+    stateful_setup(ok);
+    if (ok) finish_traffic();
+  endtask
+
+  // Fill the table under each overflow policy
+  task table_full();
+    bit ok;
+    stateful_setup(ok);
+    if (ok) begin
+      for (int policy = 0; policy < 3; policy++) begin
+        env.set_ctrl(0, 0, vfw_overflow_e'(policy));
+        for (int i = 0; i < 17000; i++)
+          env.send(i % 2, tcp(i % 2, $urandom(), $urandom(), 16'($urandom()), 80, 8'h02,
+                              $urandom(), 0));
+        env.drain();
+      end
+      env.check_counters();
+    end
+  endtask
+
+  task both_directions();
+    bit ok;
+    stateful_setup(ok);
+    if (ok) begin
+      env.send(0, tcp(0, 32'h0a000001, 32'h0a000002, 1000, 80, 8'h02, 1, 0));
+      env.send(1, tcp(1, 32'h0a000002, 32'h0a000001, 80, 1000, 8'h02, 1, 0));
+      finish_traffic();
+    end
+  endtask
+
+  task tcp_bidir();
+    bit ok;
+    stateful_setup(ok);
+    if (ok) finish_traffic();
+  endtask
+
+  task flush_traffic();
+    bit ok;
+    stateful_setup(ok);
+    if (ok) begin
+      env.set_ctrl(0, 0, OVERFLOW_REFUSE, 1);
+      finish_traffic();
+    end
+  endtask
+
+  task syn_flood();
+    bit ok;
+    stateful_setup(ok);
+    if (ok) finish_traffic();
+  endtask
+
+  task flow_cases();
+    bit ok;
+    stateful_setup(ok);
+    if (ok) finish_traffic();
+  endtask
+endclass
