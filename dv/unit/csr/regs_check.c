@@ -1,0 +1,29 @@
+/* ============================================================================
+ * regs_check.c : register header against the register chapter
+ * ============================================================================
+ */
+
+#include "vfw_regs.h"
+
+/* Offsets */
+_Static_assert(VFW_REG_CTRL == 0x10u, "CTRL offset");
+_Static_assert(VFW_REG_TICK_DIVIDER == 0x30u, "TICK_DIVIDER offset");
+_Static_assert(VFW_REG_ZONE_CFG(15) == 0x13Cu, "last ZONE_CFG");
+_Static_assert(VFW_REG_VLAN_MAP0(15) == 0x23Cu, "last VLAN_MAP0");
+_Static_assert(VFW_REG_VLAN_MAP1(0) == 0x240u, "first VLAN_MAP1");
+_Static_assert(VFW_REG_COUNTER_LO(0, VFW_DROP_WINDOW_FULL) == 0x1008u, "port 0 window full");
+_Static_assert(VFW_REG_COUNTER_HI(1, VFW_CNT_HOST_CUT) == 0x12ACu, "port 1 host cut high");
+
+/* Fields */
+_Static_assert(VFW_CTRL_OVERFLOW_MASK == (3u << VFW_CTRL_OVERFLOW_SHIFT), "overflow field");
+_Static_assert(VFW_ZONE_CFG_NO_MATCH_MASK == (3u << VFW_ZONE_CFG_NO_MATCH_SHIFT), "no-match field");
+_Static_assert(VFW_VLAN_MAP_ZONE_MASK == (0xFu << VFW_VLAN_MAP_ZONE_SHIFT), "VLAN zone field");
+_Static_assert(VFW_ZONE_DEFAULTS_DEFAULT_SHIFT(1) == 12u, "port 1 default zone");
+_Static_assert(VFW_IRQ_ALL_MASK == (VFW_IRQ_HOST_CUT_MASK | VFW_IRQ_EVENT_DROP_MASK |
+                                    VFW_IRQ_COUNTER_HALF_MASK), "interrupt bits");
+
+int vfw_regs_check(void);
+
+int vfw_regs_check(void) {
+  return (int)(VFW_ID_VALUE & 0u);
+}

@@ -1,0 +1,641 @@
+// ============================================================================
+// tb_csr.sv : register block and counters against their models
+// ============================================================================
+
+module tb_csr;
+
+  import vfw_pkg::*;
+  import tb_csr_pkg::*;
+
+  localparam vfw_cfg_t Cfg = VfwCfgFull;
+  localparam int unsigned CountBits = $clog2(Cfg.pages) + 1;
+  localparam int unsigned WatchdogCycles = 400000;
+
+  // ==========================================================================
+  // Clock, reset, DUT
+  // ==========================================================================
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  tb_csr_if axil (.clk(clk));
+
+  vfw_zone_cfg_t [    Zones-1:0]                zone_cfg;
+  vfw_zone_map_t [    Ports-1:0]                zone_map;
+  logic                                         fail_open;
+  logic                                         revalidate;
+  vfw_overflow_e                                overflow_policy;
+  logic          [         15:0]                tick_divider;
+  logic          [    Ports-1:0][CountBits-1:0] reserve_pages;
+  logic          [CountBits-1:0]                free_pages;
+  logic                                         table_ready;
+  logic                                         cnt_rd_req;
+  logic                                         cnt_rd_port;
+  logic          [          4:0]                cnt_rd_index;
+  logic                                         cnt_rd_valid;
+  logic          [         63:0]                cnt_rd_data;
+  logic                                         irq_host_cut;
+  logic                                         irq_event_drop;
+  logic                                         counter_half;
+  logic                                         irq;
+
+  logic          [    Ports-1:0]                fate_valid;
+  vfw_fate_t     [    Ports-1:0]                fate;
+  logic          [    Ports-1:0]                window_full;
+  logic          [    Ports-1:0]                eof_valid;
+  vfw_eof_t      [    Ports-1:0]                eof;
+  logic          [    Ports-1:0]                host_cut;
+
+  vfw_csr #(
+      .CFG(Cfg)
+  ) u_csr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awvalid  (axil.awvalid),
+      .s_axil_awready  (axil.awready),
+      .s_axil_awaddr   (axil.awaddr),
+      .s_axil_awprot   (axil.awprot),
+      .s_axil_wvalid   (axil.wvalid),
+      .s_axil_wready   (axil.wready),
+      .s_axil_wdata    (axil.wdata),
+      .s_axil_wstrb    (axil.wstrb),
+      .s_axil_bvalid   (axil.bvalid),
+      .s_axil_bready   (axil.bready),
+      .s_axil_bresp    (axil.bresp),
+      .s_axil_arvalid  (axil.arvalid),
+      .s_axil_arready  (axil.arready),
+      .s_axil_araddr   (axil.araddr),
+      .s_axil_arprot   (axil.arprot),
+      .s_axil_rvalid   (axil.rvalid),
+      .s_axil_rready   (axil.rready),
+      .s_axil_rdata    (axil.rdata),
+      .s_axil_rresp    (axil.rresp),
+      .zone_cfg        (zone_cfg),
+      .zone_map        (zone_map),
+      .fail_open       (fail_open),
+      .revalidate      (revalidate),
+      .overflow_policy (overflow_policy),
+      .tick_divider    (tick_divider),
+      .reserve_pages   (reserve_pages),
+      .free_pages      (free_pages),
+      .table_ready     (table_ready),
+      .cnt_rd_req      (cnt_rd_req),
+      .cnt_rd_port     (cnt_rd_port),
+      .cnt_rd_index    (cnt_rd_index),
+      .cnt_rd_valid    (cnt_rd_valid),
+      .cnt_rd_data     (cnt_rd_data),
+      .irq_host_cut    (irq_host_cut),
+      .irq_event_drop  (irq_event_drop),
+      .irq_counter_half(counter_half),
+      .irq             (irq)
+  );
+
+  vfw_counters #(
+      .CFG   (Cfg),
+      .fate_t(vfw_fate_t),
+      .eof_t (vfw_eof_t)
+  ) u_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fate_valid (fate_valid),
+      .fate       (fate),
+      .window_full(window_full),
+      .eof_valid  (eof_valid),
+      .eof        (eof),
+      .host_cut   (host_cut),
+      .rd_req     (cnt_rd_req),
+      .rd_port    (cnt_rd_port),
+      .rd_index   (cnt_rd_index),
+      .rd_valid   (cnt_rd_valid),
+      .rd_data    (cnt_rd_data),
+      .half_irq   (counter_half)
+  );
+
+  // ==========================================================================
+  // Models and master
+  // ==========================================================================
+
+  reg_model     regs;
+  counter_model counters;
+  axil_master   master;
+
+  // ==========================================================================
+  // Increment traffic
+  // ==========================================================================
+
+  bit           traffic_on;
+  int           directed_port;
+  int           directed_reason;
+  int           directed_count;
+
+  task automatic quiet_increments();
+    fate_valid  = '0;
+    fate        = '0;
+    window_full = '0;
+    eof_valid   = '0;
+    eof         = '0;
+    host_cut    = '0;
+  endtask
+
+  // Frames reach the counters on both ports in the same cycle, and a frame
+  // refused for a full window meets a frame dropped for the same reason.
+  task automatic random_increments();
+    for (int p = 0; p < Ports; p++) begin
+      fate_valid[p]      = ($urandom_range(99) < 50);
+      fate[p]            = '0;
+      fate[p].port       = 1'(p);
+      fate[p].dropped    = ($urandom_range(99) < 30);
+      fate[p].reason     = vfw_reason_e'($urandom_range(15));
+      fate[p].to_tx      = ($urandom_range(99) < 70);
+      fate[p].to_host    = ($urandom_range(99) < 20);
+      fate[p].length     = FrameLenBits'($urandom());
+      window_full[p]     = ($urandom_range(99) < 10);
+      eof_valid[p]       = ($urandom_range(99) < 50);
+      eof[p]             = '0;
+      eof[p].handle.port = 1'(p);
+      eof[p].length      = FrameLenBits'($urandom());
+      host_cut[p]        = ($urandom_range(99) < 5);
+    end
+  endtask
+
+  // The model takes each increment when it is driven, one edge before the
+  // counters sample it.
+  task automatic model_increments();
+    for (int p = 0; p < Ports; p++) begin
+      if (fate_valid[p]) begin
+        if (fate[p].dropped) begin
+          if (fate[p].reason != DROP_NONE) counters.add(p, int'(fate[p].reason), 1);
+        end else begin
+          if (fate[p].to_tx) begin
+            counters.add(p, 18, 1);
+            counters.add(p, 19, longint'(fate[p].length));
+          end
+          if (fate[p].to_host) counters.add(p, 20, 1);
+        end
+      end
+      if (window_full[p]) counters.add(p, 1, 1);
+      if (eof_valid[p]) begin
+        counters.add(p, 16, 1);
+        counters.add(p, 17, longint'(eof[p].length));
+      end
+      if (host_cut[p]) counters.add(p, 21, 1);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      quiet_increments();
+    end else if (directed_count > 0) begin
+      quiet_increments();
+      fate_valid[directed_port]   = 1'b1;
+      fate[directed_port].dropped = 1'b1;
+      fate[directed_port].reason  = vfw_reason_e'(directed_reason);
+      directed_count              = directed_count - 1;
+      model_increments();
+    end else if (traffic_on) begin
+      random_increments();
+      model_increments();
+    end else begin
+      quiet_increments();
+    end
+  end
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic expect_read(bit [15:0] addr, string what);
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    bit [31:0] expected;
+    bit [ 1:0] expected_resp;
+    expected = regs.read(addr, expected_resp);
+    master.read(addr, data, resp);
+    check(
+        resp == expected_resp && data == expected, $sformatf(
+        "%s: read %h gave %h/%0d, expected %h/%0d", what, addr, data, resp, expected, expected_resp
+        ));
+  endtask
+
+  task automatic expect_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strobe, string what);
+    bit [1:0] resp;
+    bit [1:0] expected_resp;
+    expected_resp = regs.write(addr, data, strobe);
+    master.write(addr, data, strobe, resp);
+    check(resp == expected_resp, $sformatf(
+          "%s: write %h gave resp %0d, expected %0d", what, addr, resp, expected_resp));
+  endtask
+
+  // Both words through the snapshot, checked against the model's value at
+  // the low word's address and data handshakes
+  task automatic read_counter(int port, int index, string what);
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [1:0] resp_low;
+    bit [1:0] resp_high;
+    longint unsigned value;
+    longint unsigned lower_bound;
+    longint unsigned upper_bound;
+    master.read(counter_addr(port, index, 1'b0), low, resp_low);
+    lower_bound = master.at_address[port][index];
+    upper_bound = master.at_data[port][index];
+    if ($urandom_range(3) == 0) begin
+      expect_read(AddrTickDivider, {what, " between words"});
+    end
+    master.read(counter_addr(port, index, 1'b1), high, resp_high);
+    value = {high, low};
+    regs.snapshot_high = high;
+    check(resp_low == Okay && resp_high == Okay && value >= lower_bound && value <= upper_bound,
+          $sformatf(
+          "%s: port %0d counter %0d read %0d, expected %0d..%0d",
+          what,
+          port,
+          index,
+          value,
+          lower_bound,
+          upper_bound
+          ));
+  endtask
+
+  task automatic check_outputs(string what);
+    bit ok;
+    ok = (fail_open == regs.fail_open) && (revalidate == regs.revalidate) &&
+        (overflow_policy == vfw_overflow_e'(regs.overflow)) &&
+        (tick_divider == regs.tick_divider);
+    for (int p = 0; p < Ports; p++) begin
+      ok &= (reserve_pages[p] == regs.reserve[p]);
+      ok &= (zone_map[p].untagged_zone == regs.untagged_zone[p]);
+      ok &= (zone_map[p].default_zone == regs.default_zone[p]);
+      for (int i = 0; i < VlanMapEntries; i++) begin
+        ok &= (zone_map[p].entries[i].valid == regs.vlan_valid[p][i]);
+        ok &= (zone_map[p].entries[i].zone == regs.vlan_zone[p][i]);
+        ok &= (zone_map[p].entries[i].vid == regs.vlan_vid[p][i]);
+      end
+    end
+    for (int z = 0; z < Zones; z++) begin
+      ok &= (zone_cfg[z].mode == vfw_zone_mode_e'(regs.zone_mode[z]));
+      ok &= (zone_cfg[z].non_ip_action == vfw_action_e'(regs.zone_non_ip[z]));
+      ok &= (zone_cfg[z].no_match_action == vfw_action_e'(regs.zone_no_match[z]));
+      ok &= (zone_cfg[z].mirror == regs.zone_mirror[z]);
+    end
+    check(ok, {what, ": control outputs differ from the register model"});
+  endtask
+
+  task automatic check_irq(string what);
+    wait_cycles(3);
+    check(irq == |(regs.irq_status & regs.irq_enable), $sformatf(
+          "%s: irq %b, status %b enable %b", what, irq, regs.irq_status, regs.irq_enable));
+  endtask
+
+  // Every register address, single registers first
+  localparam int SingleRegisters = 12;
+
+  bit [15:0] register_addrs[$];
+
+  function automatic void build_register_addrs();
+    register_addrs = {
+      AddrId,
+      AddrConfigRules,
+      AddrConfigSlots,
+      AddrCtrl,
+      AddrStatus,
+      AddrIrqStatus,
+      AddrIrqEnable,
+      AddrBufReserve0,
+      AddrBufReserve1,
+      AddrBufFree,
+      AddrTickDivider,
+      AddrZoneDefaults
+    };
+    for (int i = 0; i < 16; i++) begin
+      register_addrs.push_back(AddrZoneCfg + 16'(4 * i));
+      register_addrs.push_back(AddrVlanMap0 + 16'(4 * i));
+      register_addrs.push_back(AddrVlanMap1 + 16'(4 * i));
+    end
+  endfunction
+
+  function automatic bit [15:0] unmapped_addr();
+    int        port;
+    int        index;
+    bit [15:0] addr;
+    case ($urandom_range(
+        3
+    ))
+      0: addr = counter_addr($urandom_range(1), $urandom_range(31, CountersMapped), 1'($urandom()));
+      1: addr = 16'($urandom_range(16'h02FF, 16'h0284));
+      2: addr = 16'h000C;
+      default: addr = 16'($urandom());
+    endcase
+    while (regs.kind(addr, port, index) != 0) addr = 16'($urandom());
+    return addr;
+  endfunction
+
+  task automatic sweep_registers(string what);
+    foreach (register_addrs[i]) expect_read(register_addrs[i], what);
+  endtask
+
+  task automatic sweep_counters(string what);
+    for (int p = 0; p < Ports; p++) begin
+      for (int k = 0; k < CountersMapped; k++) read_counter(p, k, what);
+    end
+  endtask
+
+  // Reset asserted away from a clock edge, released on a falling edge
+  task automatic apply_reset(int cycles);
+    #2;
+    rst_n = 1'b0;
+    master.idle();
+    regs.reset();
+    counters.reset();
+    traffic_on     = 1'b0;
+    directed_count = 0;
+    irq_host_cut   = 1'b0;
+    irq_event_drop = 1'b0;
+
+    // Requests held through reset must not be taken
+    axil.awvalid   = 1'b1;
+    axil.wvalid    = 1'b1;
+    axil.arvalid   = 1'b1;
+    repeat (cycles) begin
+      @(posedge clk);
+      check(!axil.awready && !axil.wready && !axil.arready && !axil.bvalid && !axil.rvalid,
+            "handshake offered in reset");
+    end
+    @(negedge clk);
+    master.idle();
+    rst_n = 1'b1;
+  endtask
+
+  // Backdoor load of one counter word. Increments must be off, and the word
+  // is written just after its own write-back so the walker reads it next.
+  task automatic preload(int port, int index, longint unsigned value);
+    int entry;
+    entry = port * CntPerPort + index;
+    wait_cycles(2 * 64 + 8);
+    do @(negedge clk); while (!(u_counters.p3_valid_q && u_counters.p3_addr_q == 6'(entry)));
+    @(negedge clk);
+    u_counters.u_ram.g_macro.g_row[0].g_column[0].g_64x64.u_macro.mem[entry] = value;
+    counters.count[port][index] = value;
+  endtask
+
+  task automatic drop_frames(int port, int reason, int count);
+    @(negedge clk);
+    directed_port   = port;
+    directed_reason = reason;
+    directed_count  = count;
+    wait (directed_count == 0);
+    wait_cycles(2);
+  endtask
+
+  // ==========================================================================
+  // Sequences
+  // ==========================================================================
+
+  task automatic test_reset_values();
+    sweep_registers("reset value");
+    check_outputs("reset value");
+    sweep_counters("counter after reset");
+    check_irq("reset value");
+  endtask
+
+  task automatic test_random_registers(int operations);
+    for (int n = 0; n < operations; n++) begin
+      bit [15:0] addr;
+      int        port;
+      int        index;
+      int        pick;
+
+      if ($urandom_range(15) == 0) begin
+        @(negedge clk);
+        free_pages       = CountBits'($urandom());
+        table_ready      = 1'($urandom());
+        regs.free_pages  = free_pages;
+        regs.table_ready = table_ready;
+      end
+
+      // Single registers as often as the tables
+      pick = $urandom_range(99);
+      if (pick < 30) begin
+        addr = register_addrs[$urandom_range(SingleRegisters-1)];
+      end else if (pick < 60) begin
+        addr = register_addrs[$urandom_range(register_addrs.size()-1)];
+      end else if (pick < 75) begin
+        addr = counter_addr($urandom_range(1), $urandom_range(CountersMapped - 1), 1'($urandom()));
+      end else begin
+        addr = unmapped_addr();
+      end
+      if ($urandom_range(7) == 0) addr[1:0] = 2'($urandom());
+
+      if ($urandom_range(1) == 0) begin
+        bit [31:0] data;
+        bit [ 3:0] strobe;
+        data   = $urandom();
+        strobe = 4'($urandom());
+        if ($urandom_range(3) == 0) strobe = 4'hF;
+        // Keep interrupt status for its own test
+        if (regs.kind(addr, port, index) == 1 && {addr[15:2], 2'b00} == AddrIrqStatus) begin
+          data = '0;
+        end
+        expect_write(addr, data, strobe, "random write");
+        check_outputs("random write");
+      end else if (regs.kind(addr, port, index) == 2) begin
+        read_counter(port, index, "random counter read");
+      end else begin
+        expect_read(addr, "random read");
+      end
+    end
+  endtask
+
+  task automatic pulse_irq(int which, int cycles);
+    @(negedge clk);
+    if (which == 0) irq_host_cut = 1'b1;
+    else irq_event_drop = 1'b1;
+    regs.irq_status[which] = 1'b1;
+    wait_cycles(cycles);
+    irq_host_cut   = 1'b0;
+    irq_event_drop = 1'b0;
+  endtask
+
+  task automatic test_irq();
+    bit [1:0] resp;
+    for (int n = 0; n < 40; n++) begin
+      case ($urandom_range(
+          4
+      ))
+        0: pulse_irq(0, 1);
+        1: pulse_irq(1, $urandom_range(3, 1));
+        2: expect_write(AddrIrqEnable, $urandom(), 4'($urandom()), "irq enable");
+        3: expect_write(AddrIrqStatus, $urandom(), 4'($urandom()), "irq clear");
+        default: expect_read(AddrIrqStatus, "irq status");
+      endcase
+      check_irq("irq sequence");
+    end
+
+    // A set in the cycle of its own clear wins. The pulse is timed from the
+    // slave's write strobe, which the AXI4-Lite ports do not show.
+    expect_write(AddrIrqStatus, 32'h7, 4'h1, "clear before set");
+    fork
+      master.write(AddrIrqStatus, 32'h3, 4'h1, resp);
+      begin
+        do @(negedge clk); while (!u_csr.write_fire);
+        irq_host_cut = 1'b1;
+        @(negedge clk);
+        irq_host_cut = 1'b0;
+      end
+    join
+    regs.irq_status = 3'b001 | (regs.irq_status & 3'b100);
+    check(resp == Okay, "clear during set: response");
+    expect_read(AddrIrqStatus, "set wins over clear");
+    check_irq("set wins over clear");
+
+    // Counter half flag, bit 62 of drop reason 5 on port 1
+    expect_write(AddrIrqStatus, 32'h7, 4'hF, "clear all");
+    expect_write(AddrIrqEnable, 32'h4, 4'hF, "enable counter half");
+    preload(1, 5, 64'h3FFF_FFFF_FFFF_FFF6);
+    drop_frames(1, 5, 5);
+    wait_cycles(2 * 64 + 8);
+    expect_read(AddrIrqStatus, "below half");
+    check_irq("below half");
+    drop_frames(1, 5, 5);
+    wait_cycles(2 * 64 + 8);
+    check(counters.half_crossed, "model crossed half");
+    regs.irq_status[2] = counters.half_crossed;
+    expect_read(AddrIrqStatus, "half crossed");
+    check_irq("half crossed");
+    read_counter(1, 5, "half counter");
+    expect_write(AddrIrqStatus, 32'h4, 4'h1, "clear half");
+    check_irq("half cleared");
+    expect_write(AddrIrqEnable, 32'h0, 4'hF, "disable interrupts");
+  endtask
+
+  task automatic test_counters_under_traffic(int reads);
+    // Words near the 32-bit carry, so the snapshot meets a carry under load
+    preload(0, 17, 64'h0000_0000_FFF0_0000);
+    preload(1, 19, 64'h0000_0002_FFF8_0000);
+    preload(0, 1, 64'h0000_0000_FFFF_FFF0);
+    traffic_on = 1'b1;
+    for (int n = 0; n < reads; n++) begin
+      int port;
+      int index;
+      case ($urandom_range(
+          3
+      ))
+        0: begin
+          port  = 0;
+          index = 17;
+        end
+        1: begin
+          port  = 1;
+          index = 19;
+        end
+        default: begin
+          port  = $urandom_range(1);
+          index = $urandom_range(CountersMapped - 1);
+        end
+      endcase
+      read_counter(port, index, "counter under traffic");
+    end
+    traffic_on = 1'b0;
+    wait_cycles(4);
+    sweep_counters("counter after traffic");
+  endtask
+
+  // Reset while a transfer is under way, then a transfer in the first cycle
+  // the slave may take one
+  task automatic test_reset_in_access(int variant);
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    traffic_on = 1'b1;
+    fork
+      begin
+        case (variant)
+          0: master.write(AddrTickDivider, 32'h1234, 4'hF, resp);
+          1: master.read(counter_addr(1, 17, 1'b0), data, resp);
+          default: begin
+            master.max_delay = 40;
+            master.read(AddrId, data, resp);
+          end
+        endcase
+      end
+      begin
+        wait_cycles($urandom_range(6, 1));
+      end
+    join_any
+    disable fork;
+    master.max_delay = 3;
+    apply_reset($urandom_range(6, 1));
+
+    // First cycle out of reset
+    master.max_delay = 0;
+    if (variant == 0) begin
+      expect_write(AddrTickDivider, 32'h0000_4321, 4'h3, "write out of reset");
+    end else begin
+      expect_read(AddrId, "read out of reset");
+    end
+    master.max_delay = 3;
+    test_reset_values();
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    regs     = new(Cfg.rules, Cfg.buckets * 4, Cfg.reserve_pages);
+    counters = new();
+    counters.reset();
+    master = new(axil, counters);
+    build_register_addrs();
+
+    rst_n            = 1'b0;
+    cycle            = 0;
+    traffic_on       = 1'b0;
+    directed_count   = 0;
+    directed_port    = 0;
+    directed_reason  = 0;
+    irq_host_cut     = 1'b0;
+    irq_event_drop   = 1'b0;
+    free_pages       = CountBits'(Cfg.pages);
+    table_ready      = 1'b0;
+    regs.free_pages  = free_pages;
+    regs.table_ready = table_ready;
+    master.idle();
+    quiet_increments();
+
+    apply_reset(4);
+    test_reset_values();
+    test_random_registers(600);
+    test_irq();
+    test_counters_under_traffic(150);
+    for (int variant = 0; variant < 3; variant++) test_reset_in_access(variant);
+    test_random_registers(100);
+    test_counters_under_traffic(30);
+
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    if (checks_failed == 0 && checks_passed > 0) begin
+      $display("PASS: test-csr");
+    end else begin
+      $error("FAIL: test-csr");
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: test-csr did not finish in %0d cycles", WatchdogCycles);
+  end
+
+endmodule
