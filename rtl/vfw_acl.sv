@@ -1,0 +1,303 @@
+// ============================================================================
+// vfw_acl.sv : bit-vector packet classifier
+// ============================================================================
+
+module vfw_acl
+  import vfw_pkg::*;
+  import vfw_acl_pkg::*;
+#(
+    parameter  vfw_cfg_t    CFG           = VfwCfgFull,
+    parameter  type         req_t         = vfw_acl_req_t,
+    parameter  type         rsp_t         = vfw_acl_rsp_t,
+    parameter  type         search_t      = vfw_acl_search_t,
+    parameter  type         cmd_t         = vfw_acl_cmd_t,
+    localparam int unsigned Groups        = CFG.rules / AclGroupRules,
+    localparam int unsigned Clusters      = 9,
+    localparam int unsigned Latency       = Groups + 4,
+    localparam int unsigned RuleIndexBits = $clog2(CFG.rules)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic    search_valid,
+    input  search_t search,
+
+    input  logic req_valid,
+    output logic req_ready,
+    input  req_t req,
+
+    output logic rsp_valid,
+    output rsp_t rsp,
+
+    input  logic cmd_valid,
+    output logic cmd_ready,
+    input  cmd_t cmd,
+    output logic cmd_done
+);
+
+  // ==========================================================================
+  // Lookup schedule
+  // ==========================================================================
+
+  // started_q[k] is set k + 1 cycles after a lookup was accepted. Slice group
+  // k is read k cycles after the accept and row bank k one cycle later, once
+  // the row store has answered.
+  logic                                                   running_q;
+  logic             [AclLookupPeriod-1:0]                 started_q;
+  logic                                                   start;
+  vfw_acl_ternary_t                                       key_q;
+  logic                                                   generation_q;
+  logic             [     AclTagBits-1:0]                 tag_q;
+  logic             [                1:0][AclRowBits-1:0] row_q;
+
+  assign req_ready = running_q && !(|started_q[AclLookupPeriod-2:0]);
+  assign start     = req_valid && req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      started_q <= '0;
+    end else begin
+      running_q <= 1'b1;
+      started_q <= {started_q[AclLookupPeriod-2:0], start};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      key_q        <= req.key[$bits(req.key)-1-:$bits(vfw_acl_ternary_t)];
+      generation_q <= req.generation;
+      tag_q        <= req.tag;
+    end
+  end
+
+  logic                                slice_lookup;
+  logic             [AclGroupBits-1:0] slice_group;
+  vfw_acl_ternary_t                    slice_key;
+  vfw_acl_token_t                      token;
+
+  always_comb begin
+    slice_lookup = start;
+    slice_group  = '0;
+    for (int k = 1; k < Groups; k++) begin
+      if (started_q[k-1]) begin
+        slice_lookup = 1'b1;
+        slice_group  = AclGroupBits'(k);
+      end
+    end
+    slice_key        = start ? req.key[$bits(req.key)-1-:$bits(vfw_acl_ternary_t)] : key_q;
+
+    token            = '0;
+    token.valid      = slice_lookup;
+    token.group      = slice_group;
+    token.last       = 32'(slice_group) == Groups - 1;
+    token.generation = start ? req.generation : generation_q;
+    token.tag        = start ? req.tag : tag_q;
+  end
+
+  // ==========================================================================
+  // Boundary search and row store
+  // ==========================================================================
+
+  logic [1:0][AclRowBits-1:0] store_row;
+  logic                       store_generation;
+  logic                       boundary_write;
+  logic                       pointer_write;
+
+  vfw_acl_search #(
+      .CFG     (CFG),
+      .search_t(search_t)
+  ) u_search (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .search_valid     (search_valid && running_q),
+      .search           (search),
+      .lookup_read      (start),
+      .lookup_tag       (req.tag[AclStoreTagBits-1:0]),
+      .lookup_row       (store_row),
+      .lookup_generation(store_generation),
+      .boundary_write   (boundary_write),
+      .pointer_write    (pointer_write),
+      .table_field      (cmd.field),
+      .table_generation (cmd.generation),
+      .table_index      (cmd.index),
+      .table_boundary   (cmd.boundary),
+      .table_row        (cmd.row)
+  );
+
+  always_ff @(posedge clk) begin
+    if (started_q[0]) begin
+      row_q <= store_row;
+    end
+  end
+
+  // ==========================================================================
+  // Programming
+  // ==========================================================================
+
+  logic                                 prog_slice_read;
+  logic                                 prog_slice_write;
+  logic              [             3:0] prog_slice_row;
+  logic              [AclGroupBits-1:0] prog_slice_group;
+  logic                                 prog_row_read;
+  logic                                 prog_row_write;
+  logic              [AclGroupBits-1:0] prog_row_bank;
+  logic              [  AclRowBits-1:0] prog_row_raddr;
+  vfw_acl_row_mode_e                    prog_row_mode;
+  logic                                 member_write;
+  logic                                 action_write;
+  logic              [      Groups-1:0] bank_lookup;
+
+  assign bank_lookup = started_q[Groups-1:0];
+
+  vfw_acl_prog #(
+      .CFG  (CFG),
+      .cmd_t(cmd_t)
+  ) u_prog (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmd_valid     (cmd_valid && running_q),
+      .cmd_ready     (cmd_ready),
+      .cmd           (cmd),
+      .cmd_done      (cmd_done),
+      .slice_busy    (slice_lookup),
+      .bank_busy     (bank_lookup),
+      .slice_read    (prog_slice_read),
+      .slice_write   (prog_slice_write),
+      .slice_row     (prog_slice_row),
+      .slice_group   (prog_slice_group),
+      .row_read      (prog_row_read),
+      .row_write     (prog_row_write),
+      .row_bank      (prog_row_bank),
+      .row_raddr     (prog_row_raddr),
+      .row_mode      (prog_row_mode),
+      .boundary_write(boundary_write),
+      .pointer_write (pointer_write),
+      .member_write  (member_write),
+      .action_write  (action_write)
+  );
+
+  // ==========================================================================
+  // Slices and rows
+  // ==========================================================================
+
+  logic [Clusters-1:0][AclGroupRules-1:0] cluster_q;
+  logic [         1:0][AclGroupRules-1:0] row_word;
+
+  vfw_acl_slices #(
+      .CFG(CFG)
+  ) u_slices (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lookup_read (slice_lookup),
+      .lookup_group(slice_group),
+      .lookup_key  (slice_key),
+      .prog_read   (prog_slice_read),
+      .prog_write  (prog_slice_write),
+      .prog_row    (prog_slice_row),
+      .prog_group  (prog_slice_group),
+      .prog_bit    (cmd.slot[7:0]),
+      .prog_value  (cmd.value),
+      .prog_mask   (cmd.mask),
+      .cluster_q   (cluster_q)
+  );
+
+  vfw_acl_rows #(
+      .CFG(CFG)
+  ) u_rows (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lookup_read   (bank_lookup),
+      .lookup_row    (started_q[0] ? store_row : row_q),
+      .prog_read     (prog_row_read),
+      .prog_write    (prog_row_write),
+      .prog_field    (cmd.field),
+      .prog_bank     (prog_row_bank),
+      .prog_raddr    (prog_row_raddr),
+      .prog_waddr    (cmd.row),
+      .prog_mode     (prog_row_mode),
+      .prog_bit      (cmd.slot[7:0]),
+      .prog_bit_value(cmd.bit_value),
+      .prog_word     (cmd.word),
+      .row_word      (row_word)
+  );
+
+  // ==========================================================================
+  // Match and action
+  // ==========================================================================
+
+  vfw_acl_match #(
+      .CFG  (CFG),
+      .rsp_t(rsp_t)
+  ) u_match (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .token            (token),
+      .cluster_q        (cluster_q),
+      .row_word         (row_word),
+      .member_write     (member_write),
+      .member_generation(cmd.generation),
+      .member_slot      (RuleIndexBits'(cmd.slot)),
+      .member_value     (cmd.bit_value),
+      .action_write     (action_write),
+      .action_slot      (RuleIndexBits'(cmd.slot)),
+      .action           (cmd.action),
+      .mirror           (cmd.mirror),
+      .rsp_valid        (rsp_valid),
+      .rsp              (rsp)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset only to disable themselves.
+  /* verilator lint_off SYNCASYNCNET */
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_ready |=> req_valid && $stable(
+      req
+  ));
+
+  a_one_lookup_per_period :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !start [* (AclLookupPeriod - 1)]);
+
+  a_response_after_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> ##Latency rsp_valid);
+
+  a_search_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q[0] |-> store_generation == generation_q);
+
+  a_slice_free_for_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_lookup |-> !(prog_slice_read || prog_slice_write));
+
+  a_bank_free_for_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (prog_row_read || prog_row_write) |-> !(|(bank_lookup & (Groups'(1) << prog_row_bank))));
+
+  // Response count
+  int unsigned requests;
+  int unsigned responses;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requests  <= 0;
+      responses <= 0;
+    end else begin
+      requests  <= requests + 32'(start);
+      responses <= responses + 32'(rsp_valid);
+    end
+  end
+
+  a_no_extra_response :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> responses < requests);
+
+  a_responses_keep_up :
+  assert property (@(posedge clk) disable iff (!rst_n) requests - responses <= 2);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,230 @@
+// ============================================================================
+// vfw_acl_match.sv : final AND, first match, action memory
+// ============================================================================
+
+module vfw_acl_match
+  import vfw_pkg::*;
+  import vfw_acl_pkg::*;
+#(
+    parameter  vfw_cfg_t    CFG           = VfwCfgFull,
+    parameter  type         rsp_t         = vfw_acl_rsp_t,
+    localparam int unsigned Groups        = CFG.rules / AclGroupRules,
+    localparam int unsigned Clusters      = 9,
+    localparam int unsigned Chunk         = 16,
+    localparam int unsigned Chunks        = AclGroupRules / Chunk,
+    localparam int unsigned ChunkBits     = $clog2(Chunk),
+    localparam int unsigned ActionBits    = $bits(vfw_action_e) + 1,
+    localparam int unsigned RuleIndexBits = $clog2(CFG.rules)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input vfw_acl_token_t                                   token,
+    input logic           [Clusters-1:0][AclGroupRules-1:0] cluster_q,
+    input logic           [         1:0][AclGroupRules-1:0] row_word,
+
+    input logic                     member_write,
+    input logic                     member_generation,
+    input logic [RuleIndexBits-1:0] member_slot,
+    input logic                     member_value,
+
+    input logic                            action_write,
+    input logic        [RuleIndexBits-1:0] action_slot,
+    input vfw_action_e                     action,
+    input logic                            mirror,
+
+    output logic rsp_valid,
+    output rsp_t rsp
+);
+
+  // ==========================================================================
+  // Token pipeline
+  // ==========================================================================
+
+  // Stage 1 holds the slice data, stage 2 the cluster products and row data,
+  // stage 3 the chunk encodes and stage 4 the running first match.
+  vfw_acl_token_t token_1_q;
+  vfw_acl_token_t token_2_q;
+  vfw_acl_token_t token_3_q;
+  vfw_acl_token_t token_4_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_1_q <= '0;
+      token_2_q <= '0;
+      token_3_q <= '0;
+      token_4_q <= '0;
+    end else begin
+      token_1_q <= token;
+      token_2_q <= token_1_q;
+      token_3_q <= token_2_q;
+      token_4_q <= token_3_q;
+    end
+  end
+
+  // ==========================================================================
+  // Membership
+  // ==========================================================================
+
+  logic [1:0][CFG.rules-1:0] member_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      member_q <= '0;
+    end else if (member_write) begin
+      member_q[member_generation][member_slot] <= member_value;
+    end
+  end
+
+  // ==========================================================================
+  // Final AND and chunk encode
+  // ==========================================================================
+
+  logic [AclGroupRules-1:0]                member_word;
+  logic [AclGroupRules-1:0]                match;
+  logic [       Chunks-1:0]                chunk_any;
+  logic [       Chunks-1:0][ChunkBits-1:0] chunk_index;
+  logic [       Chunks-1:0]                chunk_any_q;
+  logic [       Chunks-1:0][ChunkBits-1:0] chunk_index_q;
+
+  assign member_word = member_q[token_2_q.generation][token_2_q.group*AclGroupRules+:AclGroupRules];
+
+  always_comb begin
+    match = member_word & row_word[0] & row_word[1];
+    for (int c = 0; c < Clusters; c++) begin
+      match &= cluster_q[c];
+    end
+  end
+
+  for (genvar c = 0; c < Chunks; c++) begin : g_chunk
+    logic [Chunk-1:0] bits;
+
+    assign bits         = match[c*Chunk+:Chunk];
+    assign chunk_any[c] = |bits;
+
+    always_comb begin
+      chunk_index[c] = '0;
+      for (int i = Chunk - 1; i >= 0; i--) begin
+        if (bits[i]) begin
+          chunk_index[c] = ChunkBits'(i);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (token_2_q.valid) begin
+      chunk_any_q   <= chunk_any;
+      chunk_index_q <= chunk_index;
+    end
+  end
+
+  // ==========================================================================
+  // First chunk, merge over groups
+  // ==========================================================================
+
+  logic                local_hit;
+  logic [         7:0] local_index;
+  logic                best_hit_q;
+  logic [RuleBits-1:0] best_rule_q;
+
+  always_comb begin
+    local_hit   = |chunk_any_q;
+    local_index = '0;
+    for (int c = Chunks - 1; c >= 0; c--) begin
+      if (chunk_any_q[c]) begin
+        local_index = {4'(c), chunk_index_q[c]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_hit_q  <= 1'b0;
+      best_rule_q <= '0;
+    end else if (token_3_q.valid && (token_3_q.group == '0 || !best_hit_q)) begin
+      best_hit_q  <= local_hit;
+      best_rule_q <= {token_3_q.group, local_index};
+    end
+  end
+
+  // ==========================================================================
+  // Action memory and response
+  // ==========================================================================
+
+  logic [ActionBits-1:0] action_rdata;
+  logic                  result_valid_q;
+  logic                  result_hit_q;
+  logic [  RuleBits-1:0] result_rule_q;
+  logic                  result_generation_q;
+  logic [AclTagBits-1:0] result_tag_q;
+  logic                  finish;
+
+  assign finish = token_4_q.valid && token_4_q.last;
+
+  vfw_ram_1r1w #(
+      .WIDTH(ActionBits),
+      .DEPTH(CFG.rules)
+  ) u_action (
+      .clk  (clk),
+      .read (finish),
+      .raddr(RuleIndexBits'(best_rule_q)),
+      .rdata(action_rdata),
+      .write(action_write),
+      .waddr(action_slot),
+      .wdata({action, mirror})
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= finish;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish) begin
+      result_hit_q        <= best_hit_q;
+      result_rule_q       <= best_hit_q ? best_rule_q : '0;
+      result_generation_q <= token_4_q.generation;
+      result_tag_q        <= token_4_q.tag;
+    end
+  end
+
+  // A miss reports rule 0 and a zero action, so no unwritten action entry
+  // leaks out.
+  always_comb begin
+    rsp            = '0;
+    rsp.hit        = result_hit_q;
+    rsp.rule       = result_rule_q;
+    rsp.action     = result_hit_q ? vfw_action_e'(action_rdata[ActionBits-1:1]) : ACT_FORWARD;
+    rsp.mirror     = result_hit_q && action_rdata[0];
+    rsp.generation = result_generation_q;
+    rsp.tag        = result_tag_q;
+  end
+
+  assign rsp_valid = result_valid_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset only to disable themselves.
+  /* verilator lint_off SYNCASYNCNET */
+  a_groups_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_3_q.valid && token_3_q.group != '0 |-> token_4_q.valid
+          && token_4_q.group == token_3_q.group - 1'b1);
+
+  a_group_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token.valid |-> 32'(token.group) < Groups && token.last == (32'(token.group) == Groups - 1));
+
+  a_finish_responds :
+  assert property (@(posedge clk) disable iff (!rst_n) finish |=> rsp_valid);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,159 @@
+// ============================================================================
+// vfw_acl_prog.sv : programming command sequencer
+// ============================================================================
+
+module vfw_acl_prog
+  import vfw_pkg::*;
+  import vfw_acl_pkg::*;
+#(
+    parameter  vfw_cfg_t    CFG    = VfwCfgFull,
+    parameter  type         cmd_t  = vfw_acl_cmd_t,
+    localparam int unsigned Groups = CFG.rules / AclGroupRules
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic cmd_valid,
+    output logic cmd_ready,
+    input  cmd_t cmd,
+    output logic cmd_done,
+
+    input logic              slice_busy,
+    input logic [Groups-1:0] bank_busy,
+
+    output logic                    slice_read,
+    output logic                    slice_write,
+    output logic [             3:0] slice_row,
+    output logic [AclGroupBits-1:0] slice_group,
+
+    output logic                                 row_read,
+    output logic                                 row_write,
+    output logic              [AclGroupBits-1:0] row_bank,
+    output logic              [  AclRowBits-1:0] row_raddr,
+    output vfw_acl_row_mode_e                    row_mode,
+
+    output logic boundary_write,
+    output logic pointer_write,
+    output logic member_write,
+    output logic action_write
+);
+
+  // ==========================================================================
+  // Step state
+  // ==========================================================================
+
+  // A read-modify-write needs its read and its write in two idle cycles in a
+  // row. When a lookup takes the second cycle the read is repeated.
+  logic                    read_done_q;
+  logic                    read_done_next;
+  logic [             3:0] step_q;
+  logic                    finish;
+  logic                    step_last;
+  logic [AclGroupBits-1:0] slot_group;
+  logic                    target_busy;
+
+  assign slot_group = cmd.slot[RuleBits-1-:AclGroupBits];
+
+  always_comb begin
+    slice_read     = 1'b0;
+    slice_write    = 1'b0;
+    slice_row      = step_q;
+    slice_group    = slot_group;
+    row_read       = 1'b0;
+    row_write      = 1'b0;
+    row_bank       = slot_group;
+    row_raddr      = cmd.row;
+    row_mode       = ACL_ROW_BIT;
+    boundary_write = 1'b0;
+    pointer_write  = 1'b0;
+    member_write   = 1'b0;
+    action_write   = 1'b0;
+    finish         = 1'b0;
+    step_last      = 1'b1;
+    target_busy    = 1'b0;
+    read_done_next = 1'b0;
+
+    if (cmd_valid) begin
+      unique case (cmd.op)
+        ACL_CMD_COLUMN: begin
+          target_busy = slice_busy;
+          step_last   = step_q == 4'd15;
+          slice_read  = !target_busy && !read_done_q;
+          slice_write = !target_busy && read_done_q;
+        end
+        ACL_CMD_ROW_BIT: begin
+          target_busy = |(bank_busy & (Groups'(1) << row_bank));
+          row_read    = !target_busy && !read_done_q;
+          row_write   = !target_busy && read_done_q;
+        end
+        ACL_CMD_ROW_WORD: begin
+          row_mode    = ACL_ROW_WORD;
+          target_busy = |(bank_busy & (Groups'(1) << row_bank));
+          row_write   = !target_busy;
+        end
+        ACL_CMD_ROW_COPY: begin
+          row_mode    = ACL_ROW_COPY;
+          row_bank    = AclGroupBits'(step_q);
+          row_raddr   = cmd.source_row;
+          target_busy = |(bank_busy & (Groups'(1) << row_bank));
+          step_last   = 32'(step_q) == Groups - 1;
+          row_read    = !target_busy && !read_done_q;
+          row_write   = !target_busy && read_done_q;
+        end
+        ACL_CMD_BOUNDARY: boundary_write = 1'b1;
+        ACL_CMD_POINTER:  pointer_write = 1'b1;
+        ACL_CMD_MEMBER:   member_write = 1'b1;
+        default:          action_write = 1'b1;
+      endcase
+
+      read_done_next = slice_read || row_read;
+      finish = boundary_write || pointer_write || member_write || action_write
+            || ((slice_write || row_write) && step_last);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_done_q <= 1'b0;
+      step_q      <= '0;
+      cmd_done    <= 1'b0;
+    end else begin
+      read_done_q <= read_done_next;
+      cmd_done    <= finish;
+      if (finish) begin
+        step_q <= '0;
+      end else if (slice_write || row_write) begin
+        step_q <= step_q + 4'd1;
+      end
+    end
+  end
+
+  assign cmd_ready = finish;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset only to disable themselves.
+  /* verilator lint_off SYNCASYNCNET */
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd
+  ));
+
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slice_write || row_write) && row_mode != ACL_ROW_WORD |-> read_done_q);
+
+  a_no_slice_access_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_busy |-> !(slice_read || slice_write));
+
+  a_no_bank_access_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |(bank_busy & (Groups'(1) << row_bank)) |-> !(row_read || row_write));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

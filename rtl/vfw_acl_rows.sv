@@ -1,0 +1,128 @@
+// ============================================================================
+// vfw_acl_rows.sv : port-field interval row RAMs
+// ============================================================================
+
+module vfw_acl_rows
+  import vfw_pkg::*;
+  import vfw_acl_pkg::*;
+#(
+    parameter vfw_cfg_t CFG = VfwCfgFull,
+    localparam int unsigned Groups = CFG.rules / AclGroupRules
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [Groups-1:0]                 lookup_read,
+    input logic [       1:0][AclRowBits-1:0] lookup_row,
+
+    input logic                                  prog_read,
+    input logic                                  prog_write,
+    input logic                                  prog_field,
+    input logic              [ AclGroupBits-1:0] prog_bank,
+    input logic              [   AclRowBits-1:0] prog_raddr,
+    input logic              [   AclRowBits-1:0] prog_waddr,
+    input vfw_acl_row_mode_e                     prog_mode,
+    input logic              [              7:0] prog_bit,
+    input logic                                  prog_bit_value,
+    input logic              [AclGroupRules-1:0] prog_word,
+
+    output logic [1:0][AclGroupRules-1:0] row_word
+);
+
+  logic [AclGroupRules-1:0] bit_select;
+
+  assign bit_select = AclGroupRules'(1) << prog_bit;
+
+  // ==========================================================================
+  // Row banks, one per field and rule group
+  // ==========================================================================
+
+  logic [1:0][Groups-1:0][AclGroupRules-1:0] bank_rdata;
+
+  for (genvar f = 0; f < 2; f++) begin : g_field
+    for (genvar b = 0; b < Groups; b++) begin : g_bank
+      logic                     mine;
+      logic                     enable;
+      logic                     write;
+      logic [   AclRowBits-1:0] addr;
+      logic [AclGroupRules-1:0] wdata;
+
+      assign mine   = (prog_field == f[0]) && (32'(prog_bank) == b);
+      assign write  = mine && prog_write;
+      assign enable = lookup_read[b] || (mine && (prog_read || prog_write));
+      assign addr   = lookup_read[b] ? lookup_row[f] : (prog_write ? prog_waddr : prog_raddr);
+
+      // Read-modify-write data comes straight from the macro output of the
+      // read issued one cycle earlier.
+      always_comb begin
+        unique case (prog_mode)
+          ACL_ROW_WORD: wdata = prog_word;
+          ACL_ROW_COPY: wdata = bank_rdata[f][b];
+          default:
+          wdata = (bank_rdata[f][b] & ~bit_select) | (bit_select & {AclGroupRules{prog_bit_value}});
+        endcase
+      end
+
+      vfw_ram_1p #(
+          .WIDTH      (AclGroupRules),
+          .DEPTH      (AclPortRows),
+          .FORCE_MACRO(1'b1)
+      ) u_ram (
+          .clk   (clk),
+          .enable(enable),
+          .write (write),
+          .addr  (addr),
+          .wdata (wdata),
+          .rdata (bank_rdata[f][b])
+      );
+    end
+  end
+
+  // ==========================================================================
+  // Lookup read data
+  // ==========================================================================
+
+  logic [AclGroupBits-1:0] bank_q;
+  logic [AclGroupBits-1:0] bank_next;
+
+  always_comb begin
+    bank_next = '0;
+    for (int b = 0; b < Groups; b++) begin
+      if (lookup_read[b]) begin
+        bank_next = AclGroupBits'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_q <= '0;
+    end else if (|lookup_read) begin
+      bank_q <= bank_next;
+    end
+  end
+
+  for (genvar f = 0; f < 2; f++) begin : g_out
+    assign row_word[f] = bank_rdata[f][bank_q];
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset only to disable themselves.
+  /* verilator lint_off SYNCASYNCNET */
+  a_one_lookup_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_read));
+
+  a_no_write_under_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (prog_read || prog_write) |-> !(|(lookup_read & (Groups'(1) << prog_bank))));
+
+  a_read_or_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(prog_read && prog_write));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
