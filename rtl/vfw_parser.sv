@@ -5,21 +5,747 @@
 module vfw_parser
   import vfw_pkg::*;
 #(
-    parameter vfw_cfg_t CFG  = VfwCfgFull,
-    parameter bit       PORT = 1'b0,
+    parameter vfw_cfg_t CFG    = VfwCfgFull,
+    parameter bit       PORT   = 1'b0,
     parameter type      desc_t = vfw_desc_t
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
+    input logic clk,
+    input logic rst_n,
 
-    input  logic          rx_valid,
-    input  logic          rx_sof,
-    input  vfw_beat_t     rx_beat,
-    input  vfw_handle_t   rx_handle,
+    input logic        rx_valid,
+    input logic        rx_sof,
+    input vfw_beat_t   rx_beat,
+    input vfw_handle_t rx_handle,
 
-    input  vfw_zone_map_t zone_map,
+    input vfw_zone_map_t zone_map,
 
-    output logic          desc_valid,
-    output desc_t         desc
+    output logic  desc_valid,
+    output desc_t desc
 );
+
+  // ==========================================================================
+  // Pipeline ages
+  // ==========================================================================
+
+  // Every frame moves through a fixed schedule counted in cycles from its
+  // first beat (age 0), and its descriptor leaves at age Latency. Registers
+  // that are loaded once per frame hold for two cycles, because frames are
+  // at least two beats apart.
+  localparam int unsigned Latency = 15;
+  localparam int unsigned RawFirst = 34;
+  localparam int unsigned RawBytes = ParseDepth - RawFirst;
+  localparam int unsigned HeadBytes = 18;
+  localparam int unsigned HeadFirst = 14;
+  localparam int unsigned RingDepth = 8;
+  localparam int unsigned RingBits = $clog2(RingDepth);
+
+  logic             start;
+  logic [Latency:1] age_q;
+  logic [      3:1] alive_q;
+  logic             beat_ends;
+
+  assign start     = rx_valid && rx_sof;
+  assign beat_ends = !rx_valid || rx_beat.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q   <= '0;
+      alive_q <= '0;
+    end else begin
+      age_q      <= {age_q[Latency-1:1], start};
+      alive_q[1] <= start && !beat_ends;
+      alive_q[2] <= alive_q[1] && !beat_ends;
+      alive_q[3] <= alive_q[2] && !beat_ends;
+    end
+  end
+
+  // ==========================================================================
+  // Input bytes
+  // ==========================================================================
+
+  logic [BeatBytes-1:0][7:0] beat_bytes;
+  logic [          5:0]      beat_count;
+  logic [BeatBytes-1:0][7:0] frame_bytes[1:3];
+
+  always_comb begin
+    for (int i = 0; i < BeatBytes; i++) begin
+      beat_bytes[i] = rx_beat.data[8*i+:8] & {8{rx_beat.keep[i]}};
+    end
+  end
+
+  assign beat_count = 6'($countones(rx_beat.keep));
+
+  // Beats after the frame's last one belong to the next frame and read as zero
+  always_comb begin
+    for (int a = 1; a <= 3; a++) begin
+      frame_bytes[a] = alive_q[a] ? beat_bytes : '0;
+    end
+  end
+
+  // ==========================================================================
+  // Frame information carried by age
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                    nonip;
+    logic                    ipv6;
+    logic [1:0]              offset_select;
+    logic                    length_known;
+    logic [7:0]              frame_length;
+    logic                    malformed;
+    logic                    too_deep;
+    logic                    version_bad;
+    logic [3:0]              ihl;
+    logic [15:0]             ip_length;
+    logic                    fragment_nonzero;
+    logic                    more_fragments;
+    logic [7:0]              protocol;
+    vfw_frag_e               frag;
+    logic [16:0]             l3_end;
+    logic [16:0]             ip_payload;
+    logic [8:0]              l4_start;
+    logic                    parse_l4;
+    logic                    tcp;
+    logic                    icmp_echo;
+    logic [8:0]              option_end;
+    logic [FrameLenBits-1:0] payload_len;
+  } info_t;
+
+  info_t info_q   [2:Latency-1];
+  info_t info_next[1:Latency-2];
+
+  always_ff @(posedge clk) begin
+    for (int a = 1; a <= Latency - 2; a++) begin
+      info_q[a+1] <= info_next[a];
+    end
+  end
+
+  // ==========================================================================
+  // Age 0: link layer
+  // ==========================================================================
+
+  localparam logic [15:0] EtherTag = 16'h8100;
+  localparam logic [15:0] EtherServiceTag = 16'h88A8;
+  localparam logic [15:0] EtherIpv4 = 16'h0800;
+  localparam logic [15:0] EtherIpv6 = 16'h86DD;
+
+  // Network header start
+  function automatic logic [5:0] l3_offset_of(logic [1:0] offset_select);
+    return 6'd14 + {2'b00, offset_select, 2'b00};
+  endfunction
+
+  function automatic logic is_tag(logic [15:0] ether_type);
+    return (ether_type == EtherTag) || (ether_type == EtherServiceTag);
+  endfunction
+
+  logic [15:0] ether_type [3];
+  logic [15:0] tag_control[2];
+  logic        outer_tag;
+  logic        inner_tag;
+  logic [15:0] l3_type;
+
+  always_comb begin
+    for (int t = 0; t < 3; t++) begin
+      ether_type[t] = {beat_bytes[12+4*t], beat_bytes[13+4*t]};
+    end
+    for (int t = 0; t < 2; t++) begin
+      tag_control[t] = {beat_bytes[14+4*t], beat_bytes[15+4*t]};
+    end
+  end
+
+  assign outer_tag = is_tag(ether_type[0]);
+  assign inner_tag = outer_tag && is_tag(ether_type[1]);
+  assign l3_type   = inner_tag ? ether_type[2] : (outer_tag ? ether_type[1] : ether_type[0]);
+
+  vfw_handle_t                      handle_q;
+  vfw_vlan_t                        vlan_outer_q;
+  vfw_vlan_t                        vlan_inner_q;
+  logic                             ipv4_q;
+  logic                             ipv6_q;
+  logic        [          1:0]      offset_select_q;
+  logic        [HeadBytes-1:0][7:0] head_bytes_q;
+  logic                             length_known_q;
+  logic        [          7:0]      frame_length_q;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      handle_q        <= rx_handle;
+      vlan_outer_q    <= '{valid: outer_tag, vid: outer_tag ? tag_control[0][11:0] : '0};
+      vlan_inner_q    <= '{valid: inner_tag, vid: inner_tag ? tag_control[1][11:0] : '0};
+      ipv4_q          <= (l3_type == EtherIpv4) && !(inner_tag && is_tag(ether_type[2]));
+      ipv6_q          <= (l3_type == EtherIpv6) && !(inner_tag && is_tag(ether_type[2]));
+      offset_select_q <= {inner_tag, outer_tag && !inner_tag};
+      head_bytes_q    <= beat_bytes[HeadFirst+:HeadBytes];
+      length_known_q  <= beat_ends;
+      frame_length_q  <= {2'b00, beat_count};
+    end
+  end
+
+  // ==========================================================================
+  // Age 1: network header fixed fields and zone
+  // ==========================================================================
+
+  // The network header starts at byte 14 + 4 * offset_select
+  localparam int unsigned WindowBytes = 50;
+
+  logic [WindowBytes-1:0][7:0] window;
+  logic [           47:0][7:0] l3;
+
+  assign window = {frame_bytes[1], head_bytes_q};
+
+  always_comb begin
+    case (offset_select_q)
+      2'd0:    l3 = window[47:0];
+      2'd1:    l3 = {16'd0, window[49:4]};
+      default: l3 = {48'd0, window[49:8]};
+    endcase
+  end
+
+  logic [AddrBits-1:0] src_addr;
+  logic [AddrBits-1:0] dst_addr;
+
+  always_comb begin
+    src_addr = '0;
+    dst_addr = '0;
+    if (ipv6_q) begin
+      for (int i = 0; i < 16; i++) begin
+        src_addr[8*(15-i)+:8] = l3[8+i];
+        dst_addr[8*(15-i)+:8] = l3[24+i];
+      end
+    end else if (ipv4_q) begin
+      src_addr = {80'd0, 16'hFFFF, l3[12], l3[13], l3[14], l3[15]};
+      dst_addr = {80'd0, 16'hFFFF, l3[16], l3[17], l3[18], l3[19]};
+    end
+  end
+
+  // Zone: lowest matching map entry for a tagged frame
+  logic [VlanMapEntries-1:0] zone_match;
+  logic [VlanMapEntries-1:0] zone_first;
+  logic [      ZoneBits-1:0] zone_hit;
+  logic [      ZoneBits-1:0] zone;
+
+  always_comb begin
+    for (int e = 0; e < VlanMapEntries; e++) begin
+      zone_match[e] = zone_map.entries[e].valid && (zone_map.entries[e].vid == vlan_outer_q.vid);
+    end
+  end
+
+  assign zone_first = zone_match & (~zone_match + VlanMapEntries'(1));
+
+  always_comb begin
+    zone_hit = '0;
+    for (int e = 0; e < VlanMapEntries; e++) begin
+      zone_hit = zone_hit | ({ZoneBits{zone_first[e]}} & zone_map.entries[e].zone);
+    end
+  end
+
+  always_comb begin
+    if (!vlan_outer_q.valid) begin
+      zone = zone_map.untagged_zone;
+    end else if (zone_match != '0) begin
+      zone = zone_hit;
+    end else begin
+      zone = zone_map.default_zone;
+    end
+  end
+
+  always_comb begin
+    info_next[1]                  = '0;
+    info_next[1].nonip            = !ipv4_q && !ipv6_q;
+    info_next[1].ipv6             = ipv6_q;
+    info_next[1].offset_select    = offset_select_q;
+    info_next[1].length_known     = length_known_q;
+    info_next[1].frame_length     = frame_length_q;
+    info_next[1].version_bad      = l3[0][7:4] != (ipv6_q ? 4'd6 : 4'd4);
+    info_next[1].ihl              = l3[0][3:0];
+    info_next[1].ip_length        = ipv6_q ? {l3[4], l3[5]} : {l3[2], l3[3]};
+    info_next[1].fragment_nonzero = (l3[6][4:0] != 5'd0) || (l3[7] != 8'd0);
+    info_next[1].more_fragments   = l3[6][5];
+    info_next[1].protocol         = ipv6_q ? l3[6] : l3[9];
+    if (alive_q[1] && beat_ends && !length_known_q) begin
+      info_next[1].length_known = 1'b1;
+      info_next[1].frame_length = 8'd32 + {2'b00, beat_count};
+    end
+  end
+
+  // Fields that are final at age 1 wait in a ring until the descriptor leaves
+  typedef struct packed {
+    vfw_handle_t         handle;
+    logic [ZoneBits-1:0] zone;
+    vfw_vlan_t           vlan_outer;
+    vfw_vlan_t           vlan_inner;
+    logic                ipv6;
+    logic [AddrBits-1:0] src_addr;
+    logic [AddrBits-1:0] dst_addr;
+  } early_t;
+
+  early_t                early_write;
+  early_t                early_read;
+  logic   [RingBits-1:0] write_slot_q;
+  logic   [RingBits-1:0] read_slot_q;
+
+  assign early_write = '{
+          handle: handle_q,
+          zone: zone,
+          vlan_outer: vlan_outer_q,
+          vlan_inner: vlan_inner_q,
+          ipv6: ipv6_q,
+          src_addr: src_addr,
+          dst_addr: dst_addr
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_slot_q <= '0;
+      read_slot_q  <= '0;
+    end else begin
+      if (age_q[1]) begin
+        write_slot_q <= write_slot_q + RingBits'(1);
+      end
+      if (age_q[Latency-1]) begin
+        read_slot_q <= read_slot_q + RingBits'(1);
+      end
+    end
+  end
+
+  vfw_ram_1r1w #(
+      .WIDTH($bits(early_t)),
+      .DEPTH(RingDepth)
+  ) u_early_ring (
+      .clk  (clk),
+      .read (age_q[Latency-1]),
+      .raddr(read_slot_q),
+      .rdata(early_read),
+      .write(age_q[1]),
+      .waddr(write_slot_q),
+      .wdata(early_write)
+  );
+
+  // ==========================================================================
+  // Ages 1 to 3: raw bytes past the fixed Ethernet and IPv4 headers
+  // ==========================================================================
+
+  logic [        29:0][7:0] raw_second_q;
+  logic [        61:0][7:0] raw_third_q;
+  logic [RawBytes-1:0][7:0] raw_fourth;
+  logic [RawBytes-1:0][7:0] raw_fifth_q;
+  logic [RawBytes-1:0][7:0] raw_seventh_q;
+  logic [RawBytes-1:0][7:0] raw_ninth_q;
+
+  assign raw_fourth = {frame_bytes[3], raw_third_q};
+
+  always_ff @(posedge clk) begin
+    if (age_q[1]) begin
+      raw_second_q <= frame_bytes[1][BeatBytes-1:RawFirst-BeatBytes];
+    end
+    if (age_q[2]) begin
+      raw_third_q <= {frame_bytes[2], raw_second_q};
+    end
+    if (age_q[3]) begin
+      raw_fifth_q <= raw_fourth;
+    end
+    if (age_q[5]) begin
+      raw_seventh_q <= raw_fifth_q;
+    end
+    if (age_q[7]) begin
+      raw_ninth_q <= raw_seventh_q;
+    end
+  end
+
+  // ==========================================================================
+  // Age 2: network header checks
+  // ==========================================================================
+
+  logic [5:0] header_bytes;
+  logic [5:0] l3_offset;
+
+  assign header_bytes = {info_q[2].ihl, 2'b00};
+  assign l3_offset    = l3_offset_of(info_q[2].offset_select);
+
+  always_comb begin
+    info_next[2] = info_q[2];
+    if (info_q[2].ipv6) begin
+      info_next[2].malformed = info_q[2].version_bad || (info_q[2].ip_length == 16'd0);
+      info_next[2].l3_end    = 17'(l3_offset) + 17'd40 + 17'(info_q[2].ip_length);
+    end else begin
+      info_next[2].malformed  = info_q[2].version_bad || (info_q[2].ihl < 4'd5)
+                             || (info_q[2].ip_length < 16'(header_bytes));
+      info_next[2].l3_end = 17'(l3_offset) + 17'(info_q[2].ip_length);
+      info_next[2].ip_payload = 17'(info_q[2].ip_length) - 17'(header_bytes);
+      if (info_q[2].fragment_nonzero) begin
+        info_next[2].frag = FRAG_NONFIRST;
+      end else if (info_q[2].more_fragments) begin
+        info_next[2].frag = FRAG_FIRST;
+      end
+    end
+    if (alive_q[2] && beat_ends) begin
+      info_next[2].length_known = 1'b1;
+      info_next[2].frame_length = 8'd64 + {2'b00, beat_count};
+    end
+  end
+
+  // ==========================================================================
+  // Age 3: frame length settles
+  // ==========================================================================
+
+  always_comb begin
+    info_next[3] = info_q[3];
+    if (alive_q[3] && beat_ends) begin
+      info_next[3].length_known = 1'b1;
+      info_next[3].frame_length = 8'd96 + {2'b00, beat_count};
+    end
+  end
+
+  // ==========================================================================
+  // Age 4: network header against the frame length
+  // ==========================================================================
+
+  always_comb begin
+    info_next[4] = info_q[4];
+    if (info_q[4].length_known && (info_q[4].l3_end > 17'(info_q[4].frame_length))) begin
+      info_next[4].malformed = 1'b1;
+    end
+  end
+
+  for (genvar a = 5; a <= 7; a++) begin : g_pass_walk
+    assign info_next[a] = info_q[a];
+  end
+
+  // ==========================================================================
+  // Ages 4 to 8: extension header chain
+  // ==========================================================================
+
+  logic [3:0] mid_word;
+  logic       chain_hop_misplaced;
+  logic       chain_beyond;
+  logic       chain_nonfirst;
+  logic       chain_first;
+  logic [7:0] chain_next_header;
+  logic [3:0] chain_word;
+  logic [8:0] chain_end_word;
+
+  vfw_parser_chain #(
+      .RawFirst(RawFirst),
+      .RawBytes(RawBytes)
+  ) u_chain (
+      .clk                (clk),
+      .load_first         (age_q[3]),
+      .load_second        (age_q[5]),
+      .load_third         (age_q[7]),
+      .raw                (raw_fourth),
+      .offset_select      (info_q[3].offset_select),
+      .ipv6               (info_q[3].ipv6),
+      .fixed_next_header  (info_q[3].protocol),
+      .mid_word           (mid_word),
+      .chain_hop_misplaced(chain_hop_misplaced),
+      .chain_beyond       (chain_beyond),
+      .chain_nonfirst     (chain_nonfirst),
+      .chain_first        (chain_first),
+      .chain_next_header  (chain_next_header),
+      .chain_word         (chain_word),
+      .chain_end_word     (chain_end_word)
+  );
+
+  // ==========================================================================
+  // Ages 8 to 13: L4 header and TCP options
+  // ==========================================================================
+
+  // L4 starts at byte 4 * l4_word + 2. A chain still open after eight
+  // headers leaves no room for an L4 header, so its word is never used.
+  logic [4:0] l4_word;
+
+  always_comb begin
+    if (info_q[8].ipv6) begin
+      l4_word = 5'd13 + {3'd0, info_q[8].offset_select} + {mid_word, 1'b0};
+    end else begin
+      l4_word = 5'd3 + {3'd0, info_q[8].offset_select} + {1'b0, info_q[8].ihl};
+    end
+  end
+
+  logic [ 7:0]      early_type;
+  logic [ 3:0]      early_data_offset;
+  logic [15:0][7:0] head_late;
+  logic             option_found;
+  logic [ 6:0]      option_position;
+  logic [ 3:0]      option_value;
+
+  vfw_parser_l4 #(
+      .RawFirst(RawFirst),
+      .RawBytes(RawBytes)
+  ) u_l4 (
+      .clk              (clk),
+      .load_first       (age_q[8]),
+      .load_second      (age_q[10]),
+      .load_third       (age_q[12]),
+      .raw              (raw_ninth_q),
+      .word             (l4_word),
+      .early_type       (early_type),
+      .early_data_offset(early_data_offset),
+      .head_late        (head_late),
+      .option_found     (option_found),
+      .option_position  (option_position),
+      .option_value     (option_value)
+  );
+
+  assign info_next[8] = info_q[8];
+
+  // ==========================================================================
+  // Age 9: chain result and L4 position
+  // ==========================================================================
+
+  logic [11:0] extension_bytes;
+  logic [12:0] chain_end;
+  logic [ 7:0] final_protocol;
+  logic        l4_protocol;
+  logic        fragment_stop;
+
+  assign extension_bytes = {chain_end_word, 3'b000};
+  assign chain_end = 13'(l3_offset_of(info_q[9].offset_select)) + 13'd40 + 13'(extension_bytes);
+  assign final_protocol = info_q[9].ipv6 ? chain_next_header : info_q[9].protocol;
+  assign l4_protocol     = (final_protocol == ProtoTcp) || (final_protocol == ProtoUdp)
+                         || (final_protocol == ProtoIcmp) || (final_protocol == ProtoIcmpV6);
+
+  always_comb begin
+    info_next[9]          = info_q[9];
+    info_next[9].protocol = final_protocol;
+    fragment_stop         = info_q[9].frag == FRAG_NONFIRST;
+    if (info_q[9].ipv6) begin
+      fragment_stop = chain_nonfirst;
+      info_next[9].frag = chain_nonfirst ? FRAG_NONFIRST : (chain_first ? FRAG_FIRST : FRAG_NONE);
+      info_next[9].ip_payload = 17'(info_q[9].ip_length) - 17'(extension_bytes);
+      info_next[9].l4_start = 9'(l3_offset_of(info_q[9].offset_select)) + 9'd40 +
+          {2'b00, chain_word, 3'b000};
+      if (chain_hop_misplaced || (chain_beyond && info_q[9].length_known)
+          || (info_q[9].length_known && (chain_end > 13'(info_q[9].frame_length)))
+          || (17'(extension_bytes) > 17'(info_q[9].ip_length))) begin
+        info_next[9].malformed = 1'b1;
+      end
+      if (chain_beyond && !info_q[9].length_known) begin
+        info_next[9].too_deep = 1'b1;
+      end
+    end else begin
+      info_next[9].l4_start = 9'(l3_offset_of(info_q[9].offset_select)) +
+          {3'b000, info_q[9].ihl, 2'b00};
+    end
+    info_next[9].parse_l4 = l4_protocol && !fragment_stop
+                         && !(info_q[9].ipv6 && (chain_hop_misplaced || chain_beyond));
+    info_next[9].tcp = final_protocol == ProtoTcp;
+    info_next[9].icmp_echo =
+        ((final_protocol == ProtoIcmp) && ((early_type == 8'd8) || (early_type == 8'd0)))
+        || ((final_protocol == ProtoIcmpV6)
+            && ((early_type == 8'd128) || (early_type == 8'd129)));
+  end
+
+  // ==========================================================================
+  // Age 10: L4 header checks and payload length
+  // ==========================================================================
+
+  logic [ 3:0] data_offset;
+  logic [ 5:0] tcp_header_bytes;
+  logic [ 5:0] l4_need;
+  logic [ 9:0] l4_end;
+  logic [16:0] l4_payload;
+
+  assign data_offset      = early_data_offset;
+  assign tcp_header_bytes = {data_offset, 2'b00};
+  assign l4_need          = info_q[10].tcp ? 6'd20 : 6'd8;
+  assign l4_end           = 10'(info_q[10].l4_start) + 10'(l4_need);
+  assign l4_payload       = info_q[10].ip_payload - 17'(info_q[10].tcp ? tcp_header_bytes : 6'd8);
+
+  always_comb begin
+    info_next[10]             = info_q[10];
+    info_next[10].option_end  = info_q[10].l4_start + 9'(tcp_header_bytes);
+    info_next[10].payload_len = info_q[10].ip_payload[FrameLenBits-1:0];
+    if (info_q[10].parse_l4) begin
+      info_next[10].payload_len = l4_payload[FrameLenBits-1:0];
+      if (info_q[10].length_known && (l4_end > 10'(info_q[10].frame_length))) begin
+        info_next[10].malformed = 1'b1;
+      end
+      if (l4_end > 10'(ParseDepth)) begin
+        if (info_q[10].length_known) begin
+          info_next[10].malformed = 1'b1;
+        end else begin
+          info_next[10].too_deep = 1'b1;
+        end
+      end
+      if (info_q[10].ip_payload[16] || (info_q[10].ip_payload < 17'(l4_need))) begin
+        info_next[10].malformed = 1'b1;
+      end
+      if (info_q[10].tcp && (l4_end <= 10'(ParseDepth))
+          && ((data_offset < 4'd5) || l4_payload[16])) begin
+        info_next[10].malformed = 1'b1;
+      end
+    end
+  end
+
+  for (genvar a = 11; a <= Latency - 2; a++) begin : g_pass_options
+    assign info_next[a] = info_q[a];
+  end
+
+  // ==========================================================================
+  // Age 14: descriptor
+  // ==========================================================================
+
+  localparam int unsigned Final = Latency - 1;
+
+  // The final age reads only some of the fields carried by every age
+  /* verilator lint_off UNUSEDSIGNAL */
+  info_t             last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  vfw_parse_status_e status;
+  logic              status_ok;
+  logic              l4_valid;
+  logic              tcp_valid;
+  logic              scale_valid;
+
+  assign last      = info_q[Final];
+  assign status_ok = !last.nonip && !last.malformed && !last.too_deep;
+  assign l4_valid  = status_ok && last.parse_l4;
+  assign tcp_valid = l4_valid && last.tcp;
+
+  always_comb begin
+    if (last.nonip) begin
+      status = PARSE_NON_IP;
+    end else if (last.malformed) begin
+      status = PARSE_MALFORMED;
+    end else if (last.too_deep) begin
+      status = PARSE_TOO_DEEP;
+    end else begin
+      status = PARSE_OK;
+    end
+  end
+
+  assign scale_valid = tcp_valid && head_late[13][TcpSyn] && option_found
+                    && ((9'(option_position) + 9'd3) <= last.option_end);
+
+  // ICMP carries the echo identifier where a transport header has its port
+  logic [L4PortBits-1:0] dst_port;
+
+  always_comb begin
+    dst_port = '0;
+    if (l4_valid && (last.tcp || (last.protocol == ProtoUdp))) begin
+      dst_port = {head_late[2], head_late[3]};
+    end else if (l4_valid && last.icmp_echo) begin
+      dst_port = {head_late[4], head_late[5]};
+    end
+  end
+
+  vfw_parse_status_e                    status_q;
+  logic              [             7:0] protocol_q;
+  logic                                 l4_valid_q;
+  logic              [  L4PortBits-1:0] src_port_q;
+  logic              [  L4PortBits-1:0] dst_port_q;
+  logic              [             7:0] tcp_flags_q;
+  logic              [            31:0] seq_q;
+  logic              [            31:0] ack_q;
+  logic              [            15:0] window_q;
+  logic                                 wscale_valid_q;
+  logic              [             3:0] wscale_q;
+  logic              [FrameLenBits-1:0] payload_len_q;
+  vfw_frag_e                            frag_q;
+
+  always_ff @(posedge clk) begin
+    if (age_q[Final]) begin
+      status_q       <= status;
+      protocol_q     <= status_ok ? last.protocol : '0;
+      l4_valid_q     <= l4_valid;
+      src_port_q     <= l4_valid ? {head_late[0], head_late[1]} : '0;
+      dst_port_q     <= dst_port;
+      tcp_flags_q    <= tcp_valid ? head_late[13] : '0;
+      seq_q          <= tcp_valid ? {head_late[4], head_late[5], head_late[6], head_late[7]} : '0;
+      ack_q          <= tcp_valid ? {head_late[8], head_late[9], head_late[10], head_late[11]} : '0;
+      window_q       <= tcp_valid ? {head_late[14], head_late[15]} : '0;
+      wscale_valid_q <= scale_valid;
+      wscale_q       <= scale_valid ? option_value : '0;
+      payload_len_q  <= status_ok ? last.payload_len : '0;
+      frag_q         <= status_ok ? last.frag : FRAG_NONE;
+    end
+  end
+
+  vfw_desc_t descriptor;
+
+  always_comb begin
+    descriptor              = '0;
+    descriptor.handle       = early_read.handle;
+    descriptor.status       = status_q;
+    descriptor.zone         = early_read.zone;
+    descriptor.vlan_outer   = early_read.vlan_outer;
+    descriptor.vlan_inner   = early_read.vlan_inner;
+    descriptor.ipv6         = early_read.ipv6;
+    descriptor.src_addr     = early_read.src_addr;
+    descriptor.dst_addr     = early_read.dst_addr;
+    descriptor.protocol     = protocol_q;
+    descriptor.l4_valid     = l4_valid_q;
+    descriptor.src_port     = src_port_q;
+    descriptor.dst_port     = dst_port_q;
+    descriptor.tcp_flags    = tcp_flags_q;
+    descriptor.seq          = seq_q;
+    descriptor.ack          = ack_q;
+    descriptor.window       = window_q;
+    descriptor.wscale_valid = wscale_valid_q;
+    descriptor.wscale       = wscale_q;
+    descriptor.payload_len  = payload_len_q;
+    descriptor.frag         = frag_q;
+  end
+
+  assign desc_valid = age_q[Latency];
+
+  // The error flag, the window byte reserved by TCP and the payload length
+  // bits past the descriptor width are not needed
+  logic unused_bits;
+
+  assign unused_bits = ^{rx_beat.error, head_late[12], l4_payload[15:FrameLenBits]};
+  assign desc        = descriptor;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_sof_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_sof |-> rx_valid)
+  else $error("rx_sof without rx_valid");
+
+  a_sof_port :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> rx_handle.port == PORT)
+  else $error("frame handle names the other port");
+
+  a_handle_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> 32'(rx_handle.index) < CFG.window_depth)
+  else $error("frame handle beyond the reorder window");
+
+  a_sof_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !start)
+  else $error("frames closer than two beats");
+
+  a_sof_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> alive_q == '0)
+  else $error("first beat while a frame is still arriving");
+
+  a_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) (alive_q != '0) |-> rx_valid && !rx_sof)
+  else $error("gap or first beat inside a frame");
+
+  a_two_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !rx_beat.last)
+  else $error("frame of one beat");
+
+  a_desc_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |=> !desc_valid)
+  else $error("descriptors on consecutive cycles");
+
+  a_desc_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> ##Latency desc_valid)
+  else $error("no descriptor at the fixed latency");
+
+  a_desc_known :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> !$isunknown(desc.status))
+  else $error("descriptor status unknown");
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({rx_valid, desc_valid}))
+  else $error("valid unknown");
+`endif
+
 endmodule

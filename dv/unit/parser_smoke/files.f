@@ -1,0 +1,7 @@
+-f dv/macros/macros.f
+rtl/vfw_pkg.sv
+rtl/vfw_ram_1r1w.sv
+rtl/vfw_parser.sv
+rtl/vfw_parser_chain.sv
+rtl/vfw_parser_l4.sv
+dv/unit/parser_smoke/tb_parser_smoke.sv

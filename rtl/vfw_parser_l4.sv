@@ -1,0 +1,255 @@
+// ============================================================================
+// vfw_parser_l4.sv : L4 header select and TCP option walk
+// ============================================================================
+
+module vfw_parser_l4
+  import vfw_pkg::*;
+#(
+    parameter int unsigned RawFirst = 34,
+    parameter int unsigned RawBytes = ParseDepth - RawFirst
+) (
+    input logic clk,
+
+    input logic                     load_first,
+    input logic                     load_second,
+    input logic                     load_third,
+    input logic [RawBytes-1:0][7:0] raw,
+    input logic [         4:0]      word,
+
+    output logic [7:0] early_type,
+    output logic [3:0] early_data_offset,
+    output logic [15:0][7:0] head_late,
+
+    output logic       option_found,
+    output logic [6:0] option_position,
+    output logic [3:0] option_value
+);
+
+  // ==========================================================================
+  // L4 header select
+  // ==========================================================================
+
+  // The L4 header starts at frame byte 4 * word + 2. Only its first four
+  // 32-bit words are kept.
+  localparam int unsigned HeadWords = 4;
+  localparam int unsigned Slots = 32;
+  localparam int unsigned FirstWord = RawFirst / 4;
+  localparam int unsigned PadBytes = 4 * (Slots + HeadWords - 1);
+
+  logic [       PadBytes-1:0][ 7:0] raw_padded;
+  logic [Slots+HeadWords-2:0][31:0] raw_words;
+  logic [                4:0]       slot;
+  logic [               15:0][ 7:0] head;
+
+  always_comb begin
+    raw_padded               = '0;
+    raw_padded[RawBytes-1:0] = raw;
+  end
+
+  assign raw_words = raw_padded;
+  assign slot      = word - 5'(FirstWord);
+
+  for (genvar d = 0; d < HeadWords; d++) begin : g_head
+    logic [Slots-1:0][31:0] candidates;
+
+    for (genvar s = 0; s < Slots; s++) begin : g_candidate
+      assign candidates[s] = raw_words[s+d];
+    end
+
+    assign head[4*d+:4] = candidates[slot];
+  end
+
+  // ==========================================================================
+  // Option table
+  // ==========================================================================
+
+  // One entry per frame byte that can start an option. The walk then only
+  // selects entries, so two options fit in one cycle.
+  localparam int unsigned FirstPosition = 54;
+  localparam int unsigned Positions = 128;
+  localparam int unsigned MaxShift = 14;
+
+  typedef struct packed {
+    logic [6:0] next;
+    logic       stop;
+    logic       scale;
+    logic [3:0] value;
+  } entry_t;
+
+  localparam entry_t StopEntry = '{next: 7'd0, stop: 1'b1, scale: 1'b0, value: 4'd0};
+
+  entry_t [Positions-1:FirstPosition] table_new;
+
+  for (genvar q = FirstPosition; q < Positions; q++) begin : g_entry
+    logic [7:0] kind;
+    logic [7:0] length;
+    logic [7:0] shift;
+    logic [8:0] sum;
+
+    assign kind   = raw[q-RawFirst];
+    assign length = (q + 1 < ParseDepth) ? raw_padded[q+1-RawFirst] : 8'd0;
+    assign shift  = (q + 2 < ParseDepth) ? raw_padded[q+2-RawFirst] : 8'd0;
+    assign sum    = 9'(q) + ((kind == 8'd1) ? 9'd1 : {1'b0, length});
+
+    always_comb begin
+      table_new[q].next = sum[6:0];
+      table_new[q].stop = (kind == 8'd0) || sum[8] || sum[7] || ((kind != 8'd1) && (length < 8'd2));
+      table_new[q].scale = (kind == 8'd3) && (length == 8'd3) && (q + 2 < ParseDepth);
+      table_new[q].value = (shift > 8'(MaxShift)) ? 4'(MaxShift) : shift[3:0];
+    end
+  end
+
+  // ==========================================================================
+  // Walk step
+  // ==========================================================================
+
+  typedef struct packed {
+    logic       stopped;
+    logic [6:0] position;
+    logic       found;
+    logic [6:0] found_position;
+    logic [3:0] value;
+  } walk_t;
+
+  function automatic walk_t walk_step(walk_t state, entry_t [Positions-1:0] entries);
+    walk_t  next;
+    entry_t entry;
+    next  = state;
+    entry = entries[state.position];
+    if (!state.stopped) begin
+      if (entry.scale) begin
+        next.found          = 1'b1;
+        next.found_position = state.position;
+        next.value          = entry.value;
+        next.stopped        = 1'b1;
+      end else if (entry.stop) begin
+        next.stopped = 1'b1;
+      end else begin
+        next.position = entry.next;
+      end
+    end
+    return next;
+  endfunction
+
+  // ==========================================================================
+  // Table registers
+  // ==========================================================================
+
+  // Loaded once per frame and read for two cycles. Positions only grow, so
+  // the later tables drop the bytes the walk has passed.
+  localparam int unsigned SecondFirst = FirstPosition + 4;
+  localparam int unsigned ThirdFirst = FirstPosition + 8;
+
+  entry_t [Positions-1:0]      table_first_q;
+  entry_t [Positions-1:0]      table_second_q;
+  entry_t [Positions-1:0]      table_third_q;
+  logic   [         15:0][7:0] head_early_q;
+  logic   [         15:0][7:0] head_middle_q;
+
+  for (genvar q = 0; q < Positions; q++) begin : g_table
+    if (q >= FirstPosition) begin : g_first
+      always_ff @(posedge clk) begin
+        if (load_first) begin
+          table_first_q[q] <= table_new[q];
+        end
+      end
+    end else begin : g_first_none
+      assign table_first_q[q] = StopEntry;
+    end
+
+    if (q >= SecondFirst) begin : g_second
+      always_ff @(posedge clk) begin
+        if (load_second) begin
+          table_second_q[q] <= table_first_q[q];
+        end
+      end
+    end else begin : g_second_none
+      assign table_second_q[q] = StopEntry;
+    end
+
+    if (q >= ThirdFirst) begin : g_third
+      always_ff @(posedge clk) begin
+        if (load_third) begin
+          table_third_q[q] <= table_second_q[q];
+        end
+      end
+    end else begin : g_third_none
+      assign table_third_q[q] = StopEntry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_first) begin
+      head_early_q <= head;
+    end
+    if (load_second) begin
+      head_middle_q <= head_early_q;
+    end
+    if (load_third) begin
+      head_late <= head_middle_q;
+    end
+  end
+
+  // ==========================================================================
+  // Walk pipeline
+  // ==========================================================================
+
+  // Ten options over five cycles, the first one at L4 byte 20
+  localparam int unsigned Cycles = 5;
+
+  walk_t       start;
+  walk_t       state_q        [Cycles+1];
+  walk_t       state_next     [  Cycles];
+  logic  [7:0] start_position;
+
+  assign start_position = {1'b0, word, 2'b00} + 8'd22;
+
+  always_comb begin
+    start          = '0;
+    start.position = start_position[6:0];
+    start.stopped  = start_position[7] || (start_position < 8'(FirstPosition));
+  end
+
+  always_comb begin
+    for (int c = 0; c < Cycles; c++) begin
+      if (c < 2) begin
+        state_next[c] = walk_step(walk_step(state_q[c], table_first_q), table_first_q);
+      end else if (c < 4) begin
+        state_next[c] = walk_step(walk_step(state_q[c], table_second_q), table_second_q);
+      end else begin
+        state_next[c] = walk_step(walk_step(state_q[c], table_third_q), table_third_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    state_q[0] <= start;
+    for (int c = 0; c < Cycles; c++) begin
+      state_q[c+1] <= state_next[c];
+    end
+  end
+
+  assign early_type        = head_early_q[0];
+  assign early_data_offset = head_early_q[12][7:4];
+
+  assign option_found      = state_q[Cycles].found;
+  assign option_position   = state_q[Cycles].found_position;
+  assign option_value      = state_q[Cycles].value;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_second_reach :
+  assert property (@(posedge clk) load_second |=>
+      state_q[2].stopped || (state_q[2].position >= 7'(SecondFirst)))
+  else $error("option walk behind the second table");
+
+  a_third_reach :
+  assert property (@(posedge clk) load_third |=>
+      state_q[4].stopped || (state_q[4].position >= 7'(ThirdFirst)))
+  else $error("option walk behind the third table");
+`endif
+
+endmodule
