@@ -209,6 +209,43 @@ module tb_csr;
   end
 
   // ==========================================================================
+  // Counter read latency
+  // ==========================================================================
+
+  // Requests more than 64 cycles after reset must be answered within 8
+  // cycles, earlier ones within 72.
+  localparam int ClearCycles = 64;
+  localparam int ReadLatency = 8;
+
+  longint unsigned reset_end_cycle;
+  longint unsigned request_cycle;
+  bit              request_late;
+  int              latency_max;
+  int              latency_clear_max;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_end_cycle <= cycle + 1;
+    end else begin
+      if (cnt_rd_req) begin
+        request_cycle <= cycle;
+        request_late  <= (cycle > reset_end_cycle + ClearCycles);
+      end
+      if (cnt_rd_valid) begin
+        if (request_late && int'(cycle - request_cycle) > latency_max) begin
+          latency_max <= int'(cycle - request_cycle);
+        end
+        if (!request_late && int'(cycle - request_cycle) > latency_clear_max) begin
+          latency_clear_max <= int'(cycle - request_cycle);
+        end
+        check(
+            int'(cycle - request_cycle) <= (request_late ? ReadLatency : ReadLatency + ClearCycles),
+            $sformatf("counter read answered after %0d cycles", cycle - request_cycle));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Helpers
   // ==========================================================================
 
@@ -579,11 +616,12 @@ module tb_csr;
 
     // First cycle out of reset
     master.max_delay = 0;
-    if (variant == 0) begin
-      expect_write(AddrTickDivider, 32'h0000_4321, 4'h3, "write out of reset");
-    end else begin
-      expect_read(AddrId, "read out of reset");
-    end
+    // A counter read then waits for the clearing pass
+    case (variant)
+      0: expect_write(AddrTickDivider, 32'h0000_4321, 4'h3, "write out of reset");
+      1: read_counter(1, 17, "counter out of reset");
+      default: expect_read(AddrId, "read out of reset");
+    endcase
     master.max_delay = 3;
     test_reset_values();
   endtask
@@ -623,6 +661,8 @@ module tb_csr;
     test_random_registers(100);
     test_counters_under_traffic(30);
 
+    $display("longest counter read in the clearing pass: %0d cycles", latency_clear_max);
+    $display("longest counter read after the clearing pass: %0d cycles", latency_max);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed == 0 && checks_passed > 0) begin
       $display("PASS: test-csr");
