@@ -23,6 +23,7 @@ class vfw_rx_driver;
   vfw_scoreboard         sb;
 
   bit                    line_pacing = 1;
+  longint                start_at;
   longint                next_start;
   longint                last_start_cycle;
   bit                    busy;
@@ -82,7 +83,7 @@ class vfw_rx_driver;
           idle_bus();
           continue;
         end
-        if (now < last_start_cycle + f.min_period) begin
+        if (now < start_at || now < last_start_cycle + f.min_period) begin
           idle_bus();
           continue;
         end

@@ -70,8 +70,11 @@ class vfw_env;
   // Hold rst_n low for the given cycles and release it just after a rising
   // edge. Returns once the engine is out of reset: the next beat driven is
   // sampled in the first cycle after reset.
-  task reset(int low_cycles = 8);
+  // Frames may start during reset unless held; after the release the next
+  // frame starts no earlier than resume_after cycles into the first cycle.
+  task reset(int low_cycles = 8, int resume_after = 0, bit hold = 0);
     sb.accept_from = longint'(1) << 62;
+    if (hold) foreach (rx[p]) rx[p].start_at = longint'(1) << 62;
     foreach (tx[p]) tx[p].enabled = 0;
     host.enabled   = 0;
     events.enabled = 0;
@@ -81,6 +84,7 @@ class vfw_env;
     sb.clear();
     cif.rst_n <= 1'b1;
     sb.accept_from = cif.cycle + 3;
+    foreach (rx[p]) rx[p].start_at = cif.cycle + 3 + resume_after;
     repeat (2) @(posedge cif.clk);
     foreach (tx[p]) begin
       tx[p].enabled  = 1;

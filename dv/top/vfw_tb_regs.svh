@@ -12,7 +12,7 @@ class vfw_regs;
     word[1:0] = z.mode;
     word[3:2] = z.non_ip_action;
     word[5:4] = z.no_match_action;
-    word[8]   = z.mirror;
+    word[6]   = z.mirror;
     return word;
   endfunction
 

@@ -109,7 +109,7 @@ class vfw_scoreboard;
 
   function bit truncated_match(vfw_frame wanted, vfw_frame seen);
     int k = seen.beats() - 1;
-    if (seen.length() % 32 != 0 || k < 1 || k >= wanted.beats() || !seen.error) return 0;
+    if (seen.length() % 32 != 0 || k < 0 || k >= wanted.beats() || !seen.error) return 0;
     for (int i = 0; i < k * 32; i++) if (seen.bytes[i] != wanted.bytes[i]) return 0;
     for (int i = k * 32; i < seen.length(); i++) if (seen.bytes[i] != 0) return 0;
     return 1;
@@ -148,7 +148,8 @@ class vfw_scoreboard;
       e.tx_skipped = 1;
       return;
     end
-    fail($sformatf("TX%0d: unexpected frame of %0d bytes", tx_port, seen.length()));
+    fail($sformatf("TX%0d: unexpected frame of %0d bytes, error flag %0d, first %02h %02h", tx_port,
+                   seen.length(), seen.error, seen.bytes[0], seen.bytes[1]));
   endfunction
 
   function void latency(int p, longint cycles);

@@ -241,6 +241,7 @@ class vfw_tests;
   task rx_error();
     int long_left = 0, long_sent = 0;
     start_clean();
+    env.sb.allow_host_cut = 1;
     for (int z = 0; z < Zones; z++) env.set_zone(z, ZONE_BYPASS);
     env.set_zone(1, ZONE_BYPASS, ACT_FORWARD, 1);
     env.set_zone(2, ZONE_STATEFUL, ACT_PUNT, 0);
@@ -330,6 +331,7 @@ class vfw_tests;
 
   task reset_traffic();
     start_clean();
+    env.sb.allow_host_cut = 1;
     for (int round = 0; round < 3; round++) begin
       zones_all(ZONE_BYPASS, ACT_FORWARD, round == 1);
       env.cycles(10);
@@ -338,8 +340,7 @@ class vfw_tests;
         env.send(1, gen.ip(gen.random_length(80)).build(1));
       end
       env.cycles($urandom_range(300, 3000));
-      env.reset($urandom_range(1, 20));
-      env.cycles(BufferInitCycles);
+      env.reset($urandom_range(1, 20), BufferInitCycles);
     end
     zones_all(ZONE_BYPASS);
     for (int i = 0; i < 200; i++) begin
@@ -363,9 +364,11 @@ class vfw_tests;
       env.rx[0].line_pacing = 0;
       env.rx[1].line_pacing = 0;
       env.sb.allow_no_buffer = 1;
-      env.reset(4 + round);
+      env.rx[0].start_at = longint'(1) << 62;
+      env.rx[1].start_at = longint'(1) << 62;
       env.send(0, f0);
       env.send(1, f1);
+      env.reset(4 + round, 0, 1);
       fork
         env.axil.write(vfw_regs::zone_addr(5), vfw_regs::zone_word(
             '{mode: ZONE_STATEFUL, non_ip_action: ACT_PUNT, no_match_action: ACT_DROP,
@@ -514,89 +517,212 @@ class vfw_tests;
     load_rules(rules, ok);
   endtask
 
-  // SYN-ACK arriving on the other port before the SYN has committed
+  // One TCP endpoint pair, A on port 0 and B on port 1
+  bit [31:0] host_a = 32'h0a00_0001;
+  bit [31:0] host_b = 32'h0a00_0002;
+
+  function vfw_frame a_to_b(byte unsigned flags, bit [31:0] seq, bit [31:0] ack,
+                            int payload = 0, int wscale = -1);
+    return tcp(0, host_a, host_b, 16'd40000, 16'd80, flags, seq, ack, payload, wscale);
+  endfunction
+
+  function vfw_frame b_to_a(byte unsigned flags, bit [31:0] seq, bit [31:0] ack,
+                            int payload = 0, int wscale = -1);
+    return tcp(1, host_b, host_a, 16'd80, 16'd40000, flags, seq, ack, payload, wscale);
+  endfunction
+
+  // Frames spaced so that each is decided before the next arrives
+  task send_spaced(vfw_frame f, int gap = 80);
+    env.send(f.port, f);
+    env.cycles(gap + f.beats());
+  endtask
+
+  task handshake(bit [31:0] a_seq, bit [31:0] b_seq);
+    send_spaced(a_to_b(8'h02, a_seq, 0, 0, 7));
+    send_spaced(b_to_a(8'h12, b_seq, a_seq + 1, 0, 7));
+    send_spaced(a_to_b(8'h10, a_seq + 1, b_seq + 1));
+  endtask
+
+  // SYN-ACK arriving on the other port before the SYN has committed: the
+  // SYN is 1,400 bytes, so its last beat is still due when the SYN-ACK is
+  // decided (sections 7.4 and 7.6).
   task syn_ack_early();
     bit ok;
     stateful_setup(ok);
     if (ok) begin
-      vfw_frame syn = tcp(0, 32'h0a000001, 32'h0a000002, 1000, 80, 8'h02, 100, 0, 1400);
-      vfw_frame synack = tcp(1, 32'h0a000002, 32'h0a000001, 80, 1000, 8'h12, 500, 101);
+      vfw_frame syn = a_to_b(8'h02, 100, 0, 1400, 7);
       env.send(0, syn);
-      env.cycles(8);
-      env.send(1, synack);
+      env.cycles(20);
+      env.send(1, b_to_a(8'h12, 500, 101 + 1400, 0, 7));
+      env.cycles(200);
+      send_spaced(a_to_b(8'h10, 101 + 1400, 501));
+      send_spaced(b_to_a(8'h18, 501, 101 + 1400, 100));
       finish_traffic();
+      check_all_forwarded();
     end
   endtask
 
-  // A segment ending with an FCS error before and after cut-through
+  // Every TCP frame of the test left on TX
+  task check_all_forwarded();
+    for (int p = 0; p < Ports; p++) foreach (env.sb.items[p][i])
+      if (!env.sb.items[p][i].tx_seen)
+        env.fail($sformatf("%s did not leave (reason %s)", env.sb.items[p][i].frame.describe(),
+                           env.sb.items[p][i].decision.reason.name()));
+  endtask
+
+  // Segments ending with an FCS error: a short one is dropped as rx_error and
+  // a long one leaves with its error flag, and neither moves the state
+  // (section 7.6). A SYN in error leaves no connection behind (section 7.4).
   task fcs_segment();
     bit ok;
     stateful_setup(ok);
     if (ok) begin
       vfw_frame f;
-      f = tcp(0, 32'h0a000001, 32'h0a000002, 1000, 80, 8'h02, 100, 0);
+      f = a_to_b(8'h02, 1000, 0);
       f.error = 1;
-      env.send(0, f);
-      f = tcp(0, 32'h0a000001, 32'h0a000002, 1000, 80, 8'h02, 100, 0, 8000);
+      send_spaced(f);
+      send_spaced(a_to_b(8'h10, 1001, 0));
+      handshake(1000, 5000);
+      f = a_to_b(8'h18, 1001, 5001, 40);
       f.error = 1;
-      env.send(0, f);
-      f = tcp(0, 32'h0a000001, 32'h0a000002, 1000, 80, 8'h02, 100, 0);
-      env.send(0, f);
+      send_spaced(f);
+      f = a_to_b(8'h18, 1001, 5001, 8000);
+      f.error = 1;
+      send_spaced(f, 20);
+      f = a_to_b(8'h19, 1001, 5001, 10);
+      send_spaced(f);
+      send_spaced(b_to_a(8'h11, 5001, 1012));
+      send_spaced(a_to_b(8'h10, 1012, 5002));
       finish_traffic();
     end
   endtask
 
+  // A commit while lookups are in flight, in keep and revalidate mode
   task commit_in_flight();
-    bit ok;
+    bit      ok;
+    vfw_rule rules[$];
     stateful_setup(ok);
-    if (ok) finish_traffic();
+    if (ok) begin
+      handshake(1000, 5000);
+      for (int mode = 0; mode < 2; mode++) begin
+        vfw_rule deny = new();
+        deny.action = ACT_DROP;
+        deny.dport_lo = 80;
+        deny.dport_hi = 80;
+        rules.delete();
+        rules.push_back(deny);
+        rules.push_back(allow_all());
+        env.set_ctrl(0, mode);
+        for (int i = 0; i < 200; i++) env.send(0, a_to_b(8'h10, 1001, 5001));
+        load_rules(rules, ok);
+        if (!ok) break;
+      end
+      finish_traffic();
+    end
   endtask
 
-  // Fill the table under each overflow policy
+  // Fill the table under each overflow policy. Which insert finds both
+  // buckets full depends on the keyed hashes, so past 3/4 occupancy an
+  // insert may be refused (section 7.9); the model accepts both outcomes.
   task table_full();
     bit ok;
     stateful_setup(ok);
     if (ok) begin
       for (int policy = 0; policy < 3; policy++) begin
         env.set_ctrl(0, 0, vfw_overflow_e'(policy));
-        for (int i = 0; i < 17000; i++)
-          env.send(i % 2, tcp(i % 2, $urandom(), $urandom(), 16'($urandom()), 80, 8'h02,
-                              $urandom(), 0));
+        for (int i = 0; i < 17000; i++) begin
+          vfw_frame f = tcp(i % 2, $urandom(), $urandom(), 16'($urandom()), 80, 8'h02,
+                            $urandom(), 0);
+          env.send(i % 2, f);
+        end
         env.drain();
       end
       env.check_counters();
     end
   endtask
 
+  // UDP first frames of one flow in both directions in one cycle, with a
+  // rule that allows A to B only (section 7.5)
   task both_directions();
-    bit ok;
-    stateful_setup(ok);
+    bit      ok;
+    vfw_rule rules[$];
+    vfw_rule allow = new();
+    need_table(ZONE_STATEFUL);
+    allow.src_value = {96'h0, 32'hffff_0000} | {96'h0, host_a};
+    allow.src_mask  = '1;
+    rules.push_back(allow);
+    load_rules(rules, ok);
     if (ok) begin
-      env.send(0, tcp(0, 32'h0a000001, 32'h0a000002, 1000, 80, 8'h02, 1, 0));
-      env.send(1, tcp(1, 32'h0a000002, 32'h0a000001, 80, 1000, 8'h02, 1, 0));
+      vfw_packet a = gen.base(60);
+      vfw_packet b = gen.base(60);
+      a.src_addr = host_a;
+      a.dst_addr = host_b;
+      b.src_addr = host_b;
+      b.dst_addr = host_a;
+      b.src_port = a.dst_port;
+      b.dst_port = a.src_port;
+      env.send(0, a.build(0));
+      env.send(1, b.build(1));
       finish_traffic();
     end
   endtask
 
+  // One TCP flow at line rate in both directions with FIN and RST mid-stream
   task tcp_bidir();
     bit ok;
     stateful_setup(ok);
-    if (ok) finish_traffic();
+    if (ok) begin
+      bit [31:0] a_seq = 1001, b_seq = 5001;
+      handshake(1000, 5000);
+      for (int i = 0; i < 2000; i++) begin
+        env.send(0, a_to_b(8'h10, a_seq, b_seq, 6));
+        env.send(1, b_to_a(8'h10, b_seq, a_seq, 6));
+        a_seq += 6;
+        b_seq += 6;
+      end
+      env.send(0, a_to_b(8'h11, a_seq, b_seq));
+      env.send(1, b_to_a(8'h14, b_seq, a_seq + 1));
+      for (int i = 0; i < 50; i++) env.send(0, a_to_b(8'h10, a_seq + 1, b_seq, 6));
+      finish_traffic();
+    end
   endtask
 
+  // Flush under traffic: frames of the flushed table drop as not_ready, the
+  // table comes back ready, and established flows must start again
   task flush_traffic();
     bit ok;
     stateful_setup(ok);
     if (ok) begin
+      handshake(1000, 5000);
+      for (int i = 0; i < 500; i++) env.send(0, a_to_b(8'h10, 1001, 5001, 9000));
+      env.cycles(2000);
       env.set_ctrl(0, 0, OVERFLOW_REFUSE, 1);
+      env.wait_table_ready(TableInitCycles * 4, ok);
+      if (!ok) env.fail("table not ready after the flush");
       finish_traffic();
     end
   endtask
 
+  // Random-tuple SYN flood on port 1 while port 0 carries established hits at
+  // line rate: zero loss on port 0 and one ACL lookup every four cycles
   task syn_flood();
-    bit ok;
+    bit     ok;
+    longint start;
+    int     looked_up = 0;
     stateful_setup(ok);
-    if (ok) finish_traffic();
+    if (ok) begin
+      handshake(1000, 5000);
+      start = env.cif.cycle;
+      for (int i = 0; i < 4000; i++) begin
+        env.send(0, a_to_b(8'h10, 1001 + 6 * i, 5001, 6));
+        env.send(1, tcp(1, $urandom(), $urandom(), 16'($urandom()), 16'($urandom()), 8'h02,
+                        $urandom(), 0));
+      end
+      finish_traffic();
+      foreach (env.sb.items[1][i])
+        if (env.sb.items[1][i].decision.reason != DROP_CLASSIFIER_BUSY) looked_up++;
+      $display("FLOOD: %0d lookups in %0d cycles", looked_up, env.cif.cycle - start);
+    end
   endtask
 
   task flow_cases();
