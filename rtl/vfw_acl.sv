@@ -35,6 +35,13 @@ module vfw_acl
     output logic cmd_done
 );
 
+  // The search has one level per interval index bit, and the schedule reads
+  // one group per cycle of the lookup period.
+  if (CFG.intervals != AclPortRows || CFG.rules % AclGroupRules != 0
+      || Groups == 0 || Groups > AclLookupPeriod) begin : g_config_check
+    $error("vfw_acl: unsupported rules %0d or intervals %0d", CFG.rules, CFG.intervals);
+  end
+
   // ==========================================================================
   // Lookup schedule
   // ==========================================================================

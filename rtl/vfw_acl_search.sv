@@ -9,7 +9,7 @@ module vfw_acl_search
     parameter  vfw_cfg_t    CFG          = VfwCfgFull,
     parameter  type         search_t     = vfw_acl_search_t,
     localparam int unsigned Levels       = AclSearchLevels,
-    localparam int unsigned PointerDepth = 2 * CFG.intervals,
+    localparam int unsigned PointerDepth = CFG.intervals,
     localparam int unsigned PointerBits  = $clog2(PointerDepth),
     localparam int unsigned StoreDepth   = 2 ** AclStoreTagBits,
     localparam int unsigned StoreWidth   = 2 * AclRowBits + 1
@@ -41,8 +41,10 @@ module vfw_acl_search
     logic [1:0][AclIntervalBits-1:0] interval;
   } stage_t;
 
-  // Stage n holds a search after n levels were compared. The level n table
-  // is read in the cycle stage n - 1 compares, from its partial interval.
+  // Stage n holds a search after n levels were compared. Each level from 1
+  // on is kept as two halves, the entries whose last prefix bit is 0 and 1.
+  // Both are read from the registered prefix while the level above compares,
+  // and that compare picks the half, so no compare drives a RAM address.
   logic   [           Levels:0] stage_valid;
   stage_t [           Levels:0] stage_q;
   stage_t [           Levels:0] stage_next;
@@ -85,36 +87,56 @@ module vfw_acl_search
   end
 
   for (genvar level = 0; level < Levels; level++) begin : g_level
-    localparam int unsigned Width = level + 1;
+    localparam int unsigned Width = (level == 0) ? 1 : level;
+    localparam int unsigned Halves = (level == 0) ? 1 : 2;
     localparam int unsigned Shift = Levels - 1 - level;
 
     logic [1:0] taken;
 
     for (genvar f = 0; f < 2; f++) begin : g_field
-      logic [     Width-1:0] raddr;
-      logic [     Width-1:0] waddr;
-      logic [L4PortBits-1:0] rdata;
-      logic                  write;
+      logic [    Halves-1:0][L4PortBits-1:0] rdata;
+      logic [     Width-1:0]                 raddr;
+      logic [     Width-1:0]                 waddr;
+      logic                                  read;
+      logic                                  write;
+      logic [L4PortBits-1:0]                 boundary;
 
-      assign raddr = Width'((32'(stage_next[level].generation) << level)
-                          | 32'(stage_next[level].interval[f] >> (Shift + 1)));
-      assign waddr = Width'((32'(table_generation) << level) | 32'(entry_position));
+      // Level 0 is read from the request, level n from stage n - 1
+      if (level == 0) begin : g_root
+        assign raddr = stage_next[0].generation;
+        assign read  = valid_next[0];
+        assign waddr = table_generation;
+      end else begin : g_inner
+        assign raddr = Width'((32'(stage_q[level-1].generation) << (level - 1))
+                            | 32'(stage_q[level-1].interval[f] >> (Shift + 2)));
+        assign read = stage_valid[level-1];
+        assign waddr = Width'((32'(table_generation) << (level - 1)) | 32'(entry_position >> 1));
+      end
+
       assign write = boundary_write && (table_field == f[0]) && (32'(entry_zeros) == Shift);
 
-      vfw_ram_1r1w #(
-          .WIDTH(L4PortBits),
-          .DEPTH(2 ** Width)
-      ) u_level (
-          .clk  (clk),
-          .read (valid_next[level]),
-          .raddr(raddr),
-          .rdata(rdata),
-          .write(write),
-          .waddr(waddr),
-          .wdata(table_boundary)
-      );
+      for (genvar h = 0; h < Halves; h++) begin : g_half
+        vfw_ram_1r1w #(
+            .WIDTH(L4PortBits),
+            .DEPTH(2 ** Width)
+        ) u_level (
+            .clk  (clk),
+            .read (read),
+            .raddr(raddr),
+            .rdata(rdata[h]),
+            .write(write && (Halves == 1 || entry_position[0] == h[0])),
+            .waddr(waddr),
+            .wdata(table_boundary)
+        );
+      end
 
-      assign taken[f] = rdata <= stage_q[level].port[f];
+      if (level == 0) begin : g_pick_root
+        assign boundary = rdata[0];
+      end else begin : g_pick_half
+        assign boundary = rdata[stage_q[level].interval[f][Shift+1]];
+      end
+
+      assign taken[f] = boundary <= stage_q[level].port[f];
     end
 
     always_comb begin
@@ -146,27 +168,35 @@ module vfw_acl_search
   // Row pointers
   // ==========================================================================
 
+  // Pointer pairs are read from stage 7 while level 7 compares
   logic [1:0][AclRowBits-1:0] pointer_rdata;
 
   for (genvar f = 0; f < 2; f++) begin : g_pointer
-    logic [PointerBits-1:0] raddr;
-    logic [PointerBits-1:0] waddr;
+    logic [1:0][AclRowBits-1:0] rdata;
+    logic [   PointerBits-1:0] raddr;
+    logic [   PointerBits-1:0] waddr;
 
-    assign raddr = PointerBits'({stage_next[Levels].generation, stage_next[Levels].interval[f]});
-    assign waddr = PointerBits'({table_generation, table_index});
+    assign raddr = {
+      stage_q[Levels-1].generation, stage_q[Levels-1].interval[f][AclIntervalBits-1:1]
+    };
+    assign waddr = {table_generation, table_index[AclIntervalBits-1:1]};
 
-    vfw_ram_1r1w #(
-        .WIDTH(AclRowBits),
-        .DEPTH(PointerDepth)
-    ) u_pointer (
-        .clk  (clk),
-        .read (valid_next[Levels]),
-        .raddr(raddr),
-        .rdata(pointer_rdata[f]),
-        .write(pointer_write && (table_field == f[0])),
-        .waddr(waddr),
-        .wdata(table_row)
-    );
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      vfw_ram_1r1w #(
+          .WIDTH(AclRowBits),
+          .DEPTH(PointerDepth)
+      ) u_pointer (
+          .clk  (clk),
+          .read (stage_valid[Levels-1]),
+          .raddr(raddr),
+          .rdata(rdata[h]),
+          .write(pointer_write && (table_field == f[0]) && (table_index[0] == h[0])),
+          .waddr(waddr),
+          .wdata(table_row)
+      );
+    end
+
+    assign pointer_rdata[f] = rdata[stage_q[Levels].interval[f][0]];
   end
 
   // ==========================================================================
