@@ -43,7 +43,7 @@ module vfw_counters
   localparam int unsigned HalfFlagBit = 62;
 
   // Pending increments drain into the RAM once per walk. A walk takes at most
-  // 320 cycles while reads are served, so 10 bits hold two frames a cycle and
+  // 192 cycles while reads are served, so 10 bits hold two frames a cycle and
   // 24 bits hold a 16,383-byte frame every cycle.
   localparam int unsigned FrameDeltaBits = 10;
   localparam int unsigned ByteDeltaBits = 24;

@@ -245,6 +245,25 @@ module tb_csr;
     end
   end
 
+  // Walks are at most 192 cycles long while reads are served
+  localparam int WalkLimit = 192;
+
+  longint unsigned walk_start;
+  int              walk_max;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_start <= cycle;
+    end else if (u_counters.take_walk && u_counters.walk_index_q == '1) begin
+      if (!u_counters.clearing_q) begin
+        if (int'(cycle - walk_start) > walk_max) walk_max <= int'(cycle - walk_start);
+        check(int'(cycle - walk_start) <= WalkLimit, $sformatf(
+              "counter walk took %0d cycles", cycle - walk_start));
+      end
+      walk_start <= cycle;
+    end
+  end
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
@@ -582,8 +601,11 @@ module tb_csr;
           index = $urandom_range(CountersMapped - 1);
         end
       endcase
+      // Bursts at the fastest read rate
+      master.max_delay = (n % 40 < 20) ? 0 : 3;
       read_counter(port, index, "counter under traffic");
     end
+    master.max_delay = 3;
     traffic_on = 1'b0;
     wait_cycles(4);
     sweep_counters("counter after traffic");
@@ -661,6 +683,7 @@ module tb_csr;
     test_random_registers(100);
     test_counters_under_traffic(30);
 
+    $display("longest counter walk: %0d cycles", walk_max);
     $display("longest counter read in the clearing pass: %0d cycles", latency_clear_max);
     $display("longest counter read after the clearing pass: %0d cycles", latency_max);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);

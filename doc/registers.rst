@@ -1,0 +1,323 @@
+.. ============================================================================
+.. registers.rst : Velar-FW control registers and counters
+.. ============================================================================
+
+=====================================
+Velar-FW Registers
+=====================================
+
+1. Register access
+==================
+
+The control registers and counters are reached through the AXI4-Lite slave
+``s_axil_*`` with 16-bit byte addresses and 32-bit data. Every register is one
+32-bit word. The two low address bits are ignored, so an access to
+``0x0011`` is an access to ``CTRL``. ``awprot`` and ``arprot`` are accepted and
+not checked.
+
+The slave holds one write and one read at a time, and a read and a write
+proceed independently. The address and data of a write are taken in either
+order, and each is taken at most once before the write response. The write
+is performed when both are held, and ``bvalid`` is asserted in the following
+cycle. ``rvalid`` is asserted in the second cycle after the read address is
+taken, or later for a counter (section 4.3).
+
+The responses are given in the following table.
+
+=============================== ========== =====================================
+Access                          Response   Effect
+=============================== ========== =====================================
+Read of a mapped address        OKAY       Register value, unused bits read 0
+Write of a read-write field     OKAY       Bytes with ``wstrb`` set are written
+Write of a read-only register   OKAY       None
+Read of an unmapped address     SLVERR     Data is 0
+Write of an unmapped address    SLVERR     None
+=============================== ========== =====================================
+
+A byte whose ``wstrb`` bit is clear keeps its value. A two-bit field written
+with the reserved code 3 keeps its value, while the other fields of the same
+write are still written.
+
+2. Register map
+===============
+
+The registers are listed in the following table. Offsets are byte offsets,
+``CFG`` is the configuration the engine was built for, and every address not
+listed is unmapped.
+
+================ =================== ====== ============== =========================================
+Offset           Name                Access Reset          Description
+================ =================== ====== ============== =========================================
+``0x0000``       ``ID``              RO     ``0x56465701`` Block identifier
+``0x0004``       ``CONFIG_RULES``    RO     ``CFG.rules``  ACL rule slots
+``0x0008``       ``CONFIG_SLOTS``    RO     see text       Connection table ways, ``CFG.buckets`` x 4
+``0x0010``       ``CTRL``            RW     ``0x0``        Modes and table flush (section 3.1)
+``0x0014``       ``STATUS``          RO     ``0x0``        Table state (section 3.2)
+``0x0018``       ``IRQ_STATUS``      W1C    ``0x0``        Interrupt causes (section 3.3)
+``0x001C``       ``IRQ_ENABLE``      RW     ``0x0``        Interrupt enables (section 3.3)
+``0x0020``       ``BUF_RESERVE0``    RW     64             Reserved pages of port 0 (section 3.4)
+``0x0024``       ``BUF_RESERVE1``    RW     64             Reserved pages of port 1 (section 3.4)
+``0x0028``       ``BUF_FREE``        RO     see text       Free buffer pages (section 3.4)
+``0x0030``       ``TICK_DIVIDER``    RW     57,500         Cycles per tick (section 3.5)
+``0x0100+4z``    ``ZONE_CFG[z]``     RW     ``0x10``       Zone ``z`` = 0 to 15 (section 3.6)
+``0x0200+4i``    ``VLAN_MAP0[i]``    RW     ``0x0``        Port 0 VLAN entry ``i`` = 0 to 15 (section 3.7)
+``0x0240+4i``    ``VLAN_MAP1[i]``    RW     ``0x0``        Port 1 VLAN entry ``i`` = 0 to 15 (section 3.7)
+``0x0280``       ``ZONE_DEFAULTS``   RW     ``0x0``        Untagged and default zones (section 3.8)
+``0x1000``       counters, port 0    RO     0              Section 4
+``0x1200``       counters, port 1    RO     0              Section 4
+================ =================== ====== ============== =========================================
+
+``CONFIG_RULES`` and ``CONFIG_SLOTS`` read 1,024 and 16,384 in the full
+configuration and 256 and 2,048 in the layout configuration. The reset values
+of ``BUF_RESERVE0`` and ``BUF_RESERVE1`` are ``CFG.reserve_pages``, and
+``BUF_FREE`` shows the buffer's count, which is 512 once the free list has
+been built.
+
+3. Register fields
+==================
+
+3.1 CTRL
+--------
+
+The fields of ``CTRL`` are given in the following table.
+
+====== =================== ====== ======= =============================================
+Bits   Field               Access Reset   Description
+====== =================== ====== ======= =============================================
+0      ``fail_open``       RW     0       1 forwards frames that cannot be classified,
+                                          0 drops them (fail-closed)
+1      ``revalidate``      RW     0       Commit mode, 1 revalidate, 0 keep
+3:2    ``overflow``        RW     0       Overflow policy (table 3.9.3)
+8      ``flush``           WO     0       Write 1 to flush the connection table
+====== =================== ====== ======= =============================================
+
+``flush`` reads 0. The connection table is not built in this release, so a
+flush request has no effect.
+
+3.2 STATUS
+----------
+
+The fields of ``STATUS`` are given in the following table.
+
+====== =================== ====== ======= =============================================
+Bits   Field               Access Reset   Description
+====== =================== ====== ======= =============================================
+0      ``table_ready``     RO     0       The connection table is ready for lookups
+====== =================== ====== ======= =============================================
+
+3.3 IRQ_STATUS and IRQ_ENABLE
+-----------------------------
+
+Each interrupt cause has one bit in ``IRQ_STATUS`` and the same bit in
+``IRQ_ENABLE``, as the following table shows.
+
+====== =================== ============================================================
+Bit    Cause               Set when
+====== =================== ============================================================
+0      ``host_cut``        A host copy was cut because the host stream was full
+1      ``event_drop``      An event record was dropped because the event buffer was full
+2      ``counter_half``    A counter's bit 62 became set (section 4.4)
+====== =================== ============================================================
+
+A status bit is set by its cause and cleared by writing 1 to it with
+``wstrb[0]`` set. A cause in the same cycle as the clear leaves the bit set.
+``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``. It is registered, so it follows the registers one cycle
+later.
+
+3.4 BUF_RESERVE0, BUF_RESERVE1 and BUF_FREE
+-------------------------------------------
+
+Each of the three registers holds a page count in bits 9:0, as the following
+table shows. The width is ``log2(CFG.pages) + 1`` bits.
+
+============== ====== ====== ======================== ===================================
+Register       Bits   Access Reset                    Description
+============== ====== ====== ======================== ===================================
+BUF_RESERVE0   9:0    RW     ``CFG.reserve_pages``    Pages only port 0 may take
+BUF_RESERVE1   9:0    RW     ``CFG.reserve_pages``    Pages only port 1 may take
+BUF_FREE       9:0    RO     count of the buffer      Pages on the free list
+============== ====== ====== ======================== ===================================
+
+3.5 TICK_DIVIDER
+----------------
+
+``TICK_DIVIDER`` holds in bits 15:0 the number of ``clk`` cycles per tick of
+the connection timestamp. The reset value of 57,500 gives a tick of 100 us at
+575 MHz, so the 16-bit timestamp wraps after 6.55 s. A value of 0 is reserved.
+
+3.6 ZONE_CFG
+------------
+
+Each of the 16 ``ZONE_CFG`` registers configures one zone, with the fields in
+the following table.
+
+====== ====================== ====== =========== ===========================================
+Bits   Field                  Access Reset       Description
+====== ====================== ====== =========== ===========================================
+1:0    ``mode``               RW     0 (bypass)  Zone mode (table 3.9.1)
+3:2    ``non_ip_action``      RW     0 (forward) Action for non-IP frames (table 3.9.2)
+5:4    ``no_match_action``    RW     1 (drop)    Action when no rule matches (table 3.9.2)
+6      ``mirror``             RW     0           Copy forwarded frames of the zone to the host
+====== ====================== ====== =========== ===========================================
+
+3.7 VLAN_MAP0 and VLAN_MAP1
+---------------------------
+
+``VLAN_MAP0`` maps outer VLAN IDs of port 0 to zones and ``VLAN_MAP1`` does
+the same for port 1. Each has 16 entries with the fields in the following
+table.
+
+====== =================== ====== ======= =============================================
+Bits   Field               Access Reset   Description
+====== =================== ====== ======= =============================================
+11:0   ``vid``             RW     0       Outer VLAN ID
+19:16  ``zone``            RW     0       Zone of frames with this VLAN ID
+31     ``valid``           RW     0       The entry takes part in the lookup
+====== =================== ====== ======= =============================================
+
+3.8 ZONE_DEFAULTS
+-----------------
+
+``ZONE_DEFAULTS`` gives each port a zone for untagged frames and a zone for
+tagged frames that match no VLAN entry, as the following table shows.
+
+====== ======================== ====== ======= ========================================
+Bits   Field                    Access Reset   Description
+====== ======================== ====== ======= ========================================
+3:0    ``untagged_zone0``       RW     0       Zone of untagged frames on port 0
+7:4    ``default_zone0``        RW     0       Zone of tagged frames on port 0, no match
+11:8   ``untagged_zone1``       RW     0       Zone of untagged frames on port 1
+15:12  ``default_zone1``        RW     0       Zone of tagged frames on port 1, no match
+====== ======================== ====== ======= ========================================
+
+3.9 Field codes
+---------------
+
+The codes of the two-bit fields are given in the following three tables. Code
+3 is reserved in each, and a write of it leaves the field unchanged.
+
+Table 3.9.1 lists the zone modes.
+
+==== ================= ==========================================================
+Code Mode              Meaning
+==== ================= ==========================================================
+0    ``bypass``        Forward every frame of the zone
+1    ``stateless``     Decide every frame by the ACL
+2    ``stateful``      Track connections and decide by the connection table
+==== ================= ==========================================================
+
+Table 3.9.2 lists the actions.
+
+==== ================= ==========================================================
+Code Action            Meaning
+==== ================= ==========================================================
+0    ``forward``       Send to the other port
+1    ``drop``          Drop and count
+2    ``punt``          Send to the host only
+==== ================= ==========================================================
+
+Table 3.9.3 lists the overflow policies.
+
+==== ================= ==========================================================
+Code Policy            Meaning
+==== ================= ==========================================================
+0    ``refuse``        Refuse the new connection
+1    ``evict``         Evict the oldest idle connection
+2    ``random``        Refuse new connections at random as the table fills
+==== ================= ==========================================================
+
+4. Counters
+===========
+
+4.1 Layout
+----------
+
+Each port has 22 counters of 64 bits. Counter ``k`` of port ``p`` has its low
+word at ``0x1000 + 0x200 * p + 8 * k`` and its high word 4 bytes above. The
+counters are listed in the following table. Indices 22 to 63 of each port's
+block are unmapped.
+
+===== ======================= ==========================================================
+Index Counter                 Counts, for frames received on the port
+===== ======================= ==========================================================
+0     (none)                  Reads 0
+1-15  drop reasons            Dropped frames by reason, index = reason code
+16    ``rx_frames``           Frames received, counted at their last beat
+17    ``rx_bytes``            Bytes of the frames in ``rx_frames``
+18    ``tx_frames``           Frames sent on TX
+19    ``tx_bytes``            Bytes of the frames in ``tx_frames``
+20    ``host_frames``         Frames copied to the host, punted or mirrored
+21    ``host_cut``            Host copies cut short
+===== ======================= ==========================================================
+
+The drop reason codes are those of the drop reason table in the interface
+specification. A frame that is not dropped counts in ``tx_frames`` when it was
+sent on TX and in ``host_frames`` when it was copied to the host. A frame
+refused for a full reorder window counts in reason 1 at the cycle it is
+refused. Counters wrap at 2^64.
+
+4.2 Snapshot read
+-----------------
+
+A counter is read low word first. The read of the low word returns bits 31:0
+of the counter and latches bits 63:32 of the same value. A read of any
+counter's high word returns the latched word, so the two reads give one
+consistent 64-bit value whatever the counter did between them. The latched
+word is 0 after reset and is replaced by the next low-word read.
+
+4.3 Read latency
+----------------
+
+A low-word read returns every increment made before its read address was
+taken, and may include increments made up to its read data. The slave asks
+the counters for the value and holds ``rvalid`` until the answer arrives,
+which is at most 8 cycles after the request (``make test-csr``). During the
+clearing pass after reset (section 5) the answer waits for the pass to end,
+and arrives within 72 cycles of the request. A high-word read does not fetch
+and is answered like a register.
+
+4.4 Half flag
+-------------
+
+``IRQ_STATUS.counter_half`` is set when bit 62 of any counter goes from 0 to
+1. The flag is set when the counter's new value is written to the counter
+memory, which can be up to one walk (section 4.5) after the increment.
+
+4.5 Implementation
+------------------
+
+The 128 counter words sit in one 64 x 64-bit register-file macro, and every
+counter has a small register of pending increments (10 bits for frame
+counters, 24 bits for byte counters). Up to seven counters of each port can
+change in one cycle, and every change goes to its own pending register, so
+no increment waits for the memory. A walker visits one memory word per cycle
+and adds the word's pending count to it in a read, add and write-back pipeline
+of four cycles. The 64-bit add is split into two 32-bit halves. A counter
+read takes the place of one walker visit, so the value returned is exact.
+When a read and the walker both wait, they alternate, and neither starts on a
+word that is still in the pipeline.
+
+A walk takes 64 cycles without reads. Only one read may be outstanding, so
+reads come at most once per six cycles, and each costs the walker at most four
+cycles (its slot and a wait for a word in the pipeline). A walk therefore takes
+at most 192 cycles, in which a pending register receives at most 384 frames
+or 3.2 million bytes, within its 10 or 24 bits. A simulation assertion flags
+any pending register that would overflow.
+
+5. Reset
+========
+
+Reset is asynchronous and active low. While in reset the slave takes no
+transfer: ``awready``, ``wready`` and ``arready`` are low, and ``bvalid``,
+``rvalid`` and ``irq`` are low. The readies stay low in the first cycle after
+reset ends and the first transfer is taken in the second cycle. A transfer
+under way when reset is asserted is abandoned without a response, and the
+master must start again after reset. Every register returns to its reset
+value.
+
+The counter memory is not reset. After reset the walker makes a clearing pass
+of 64 cycles that writes each word with its pending count instead of adding
+to it. Increments made during the pass are kept in the pending registers, so
+every counter starts from zero and no increment after reset is lost. Counter
+reads issued during the pass are answered when it ends.
