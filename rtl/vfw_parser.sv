@@ -31,7 +31,7 @@ module vfw_parser
   // first beat (age 0), and its descriptor leaves at age Latency. Registers
   // that are loaded once per frame hold for two cycles, because frames are
   // at least two beats apart.
-  localparam int unsigned Latency = 15;
+  localparam int unsigned Latency = 14;
   localparam int unsigned RawFirst = 34;
   localparam int unsigned RawBytes = ParseDepth - RawFirst;
   localparam int unsigned HeadBytes = 18;
@@ -325,30 +325,26 @@ module vfw_parser
   // Ages 1 to 3: raw bytes past the fixed Ethernet and IPv4 headers
   // ==========================================================================
 
-  logic [        29:0][7:0] raw_second_q;
-  logic [        61:0][7:0] raw_third_q;
-  logic [RawBytes-1:0][7:0] raw_fourth;
-  logic [RawBytes-1:0][7:0] raw_fifth_q;
-  logic [RawBytes-1:0][7:0] raw_seventh_q;
-  logic [RawBytes-1:0][7:0] raw_ninth_q;
+  logic [         29:0][7:0] raw_second_q;
+  logic [BeatBytes-1:0][7:0] raw_third_q;
+  logic [ RawBytes-1:0][7:0] raw_fourth;
+  logic [ RawBytes-1:0][7:0] raw_fifth_q;
+  logic [ RawBytes-1:0][7:0] raw_seventh_q;
 
-  assign raw_fourth = {frame_bytes[3], raw_third_q};
+  assign raw_fourth = {frame_bytes[3], raw_third_q, raw_second_q};
 
   always_ff @(posedge clk) begin
     if (age_q[1]) begin
       raw_second_q <= frame_bytes[1][BeatBytes-1:RawFirst-BeatBytes];
     end
     if (age_q[2]) begin
-      raw_third_q <= {frame_bytes[2], raw_second_q};
+      raw_third_q <= frame_bytes[2];
     end
     if (age_q[3]) begin
       raw_fifth_q <= raw_fourth;
     end
     if (age_q[5]) begin
       raw_seventh_q <= raw_fifth_q;
-    end
-    if (age_q[7]) begin
-      raw_ninth_q <= raw_seventh_q;
     end
   end
 
@@ -447,44 +443,80 @@ module vfw_parser
   );
 
   // ==========================================================================
-  // Ages 8 to 13: L4 header and TCP options
+  // Ages 7 to 12: L4 header and TCP options
   // ==========================================================================
 
-  // L4 starts at byte 4 * l4_word + 2. A chain still open after eight
-  // headers leaves no room for an L4 header, so its word is never used.
+  // L4 starts at byte 4 * l4_word + 2. A TCP header only fits behind at most
+  // six extension headers, so the word is taken from the chain after six
+  // steps. UDP and ICMP headers behind the seventh or eighth header sit at
+  // fixed words, so their first bytes are kept aside and swapped in at age 9.
+  localparam int unsigned LateBytes = 6;
+  localparam int unsigned LateFirst = 110 - RawFirst;
+  localparam int unsigned LatePadBytes = RawBytes + 16;
+
   logic [4:0] l4_word;
 
   always_comb begin
-    if (info_q[8].ipv6) begin
-      l4_word = 5'd13 + {3'd0, info_q[8].offset_select} + {mid_word, 1'b0};
+    if (info_q[7].ipv6) begin
+      l4_word = 5'd13 + {3'd0, info_q[7].offset_select} + {mid_word, 1'b0};
     end else begin
-      l4_word = 5'd3 + {3'd0, info_q[8].offset_select} + {1'b0, info_q[8].ihl};
+      l4_word = 5'd3 + {3'd0, info_q[7].offset_select} + {1'b0, info_q[7].ihl};
     end
   end
 
+  logic [LatePadBytes-1:0][7:0] raw_seventh_padded;
+  logic [   LateBytes-1:0][7:0] late_head          [2];
+  logic [   LateBytes-1:0][7:0] late_head_q        [2];
+  logic                         late_select;
+
+  always_comb begin
+    raw_seventh_padded               = '0;
+    raw_seventh_padded[RawBytes-1:0] = raw_seventh_q;
+    for (int w = 0; w < 2; w++) begin
+      for (int j = 0; j < LateBytes; j++) begin
+        case (info_q[7].offset_select)
+          2'd0:    late_head[w][j] = raw_seventh_padded[LateFirst+8*w+j];
+          2'd1:    late_head[w][j] = raw_seventh_padded[LateFirst+8*w+4+j];
+          default: late_head[w][j] = raw_seventh_padded[LateFirst+8*w+8+j];
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (age_q[7]) begin
+      late_head_q <= late_head;
+    end
+  end
+
+  assign late_select = info_q[9].ipv6 && ((chain_word == 4'd7) || (chain_word == 4'd8));
+
   logic [ 7:0]      early_type;
-  logic [ 3:0]      early_data_offset;
+  logic [ 3:0]      middle_data_offset;
   logic [15:0][7:0] head_late;
   logic             option_found;
   logic [ 6:0]      option_position;
   logic [ 3:0]      option_value;
 
   vfw_parser_l4 #(
-      .RawFirst(RawFirst),
-      .RawBytes(RawBytes)
+      .RawFirst (RawFirst),
+      .RawBytes (RawBytes),
+      .LateBytes(LateBytes)
   ) u_l4 (
-      .clk              (clk),
-      .load_first       (age_q[8]),
-      .load_second      (age_q[10]),
-      .load_third       (age_q[12]),
-      .raw              (raw_ninth_q),
-      .word             (l4_word),
-      .early_type       (early_type),
-      .early_data_offset(early_data_offset),
-      .head_late        (head_late),
-      .option_found     (option_found),
-      .option_position  (option_position),
-      .option_value     (option_value)
+      .clk               (clk),
+      .load_first        (age_q[7]),
+      .load_second       (age_q[9]),
+      .load_third        (age_q[11]),
+      .raw               (raw_seventh_q),
+      .word              (l4_word),
+      .late_select       (late_select),
+      .late_head         (late_head_q[chain_word[3]]),
+      .early_type        (early_type),
+      .middle_data_offset(middle_data_offset),
+      .head_late         (head_late),
+      .option_found      (option_found),
+      .option_position   (option_position),
+      .option_value      (option_value)
   );
 
   assign info_next[8] = info_q[8];
@@ -546,7 +578,7 @@ module vfw_parser
   logic [ 9:0] l4_end;
   logic [16:0] l4_payload;
 
-  assign data_offset      = early_data_offset;
+  assign data_offset      = middle_data_offset;
   assign tcp_header_bytes = {data_offset, 2'b00};
   assign l4_need          = info_q[10].tcp ? 6'd20 : 6'd8;
   assign l4_end           = 10'(info_q[10].l4_start) + 10'(l4_need);
@@ -583,7 +615,7 @@ module vfw_parser
   end
 
   // ==========================================================================
-  // Age 14: descriptor
+  // Age 13: descriptor
   // ==========================================================================
 
   localparam int unsigned Final = Latency - 1;

@@ -256,7 +256,7 @@ module vfw_parser_chain
     end
   end
 
-  assign mid_word            = state_q[4].word;
+  assign mid_word            = state_q[3].word;
 
   assign chain_hop_misplaced = state_q[Cycles].hop_misplaced;
   assign chain_beyond        = state_q[Cycles].beyond;

@@ -5,19 +5,22 @@
 module vfw_parser_l4
   import vfw_pkg::*;
 #(
-    parameter int unsigned RawFirst = 34,
-    parameter int unsigned RawBytes = ParseDepth - RawFirst
+    parameter int unsigned RawFirst  = 34,
+    parameter int unsigned RawBytes  = ParseDepth - RawFirst,
+    parameter int unsigned LateBytes = 6
 ) (
     input logic clk,
 
-    input logic                     load_first,
-    input logic                     load_second,
-    input logic                     load_third,
-    input logic [RawBytes-1:0][7:0] raw,
-    input logic [         4:0]      word,
+    input logic                      load_first,
+    input logic                      load_second,
+    input logic                      load_third,
+    input logic [ RawBytes-1:0][7:0] raw,
+    input logic [          4:0]      word,
+    input logic                      late_select,
+    input logic [LateBytes-1:0][7:0] late_head,
 
     output logic [7:0] early_type,
-    output logic [3:0] early_data_offset,
+    output logic [3:0] middle_data_offset,
     output logic [15:0][7:0] head_late,
 
     output logic       option_found,
@@ -64,7 +67,9 @@ module vfw_parser_l4
   // ==========================================================================
 
   // One entry per frame byte that can start an option. The walk then only
-  // selects entries, so two options fit in one cycle.
+  // selects entries, so two options fit in one cycle. A window scale option
+  // ends the walk, so its entry keeps the shift where the next position
+  // would be.
   localparam int unsigned FirstPosition = 54;
   localparam int unsigned Positions = 128;
   localparam int unsigned MaxShift = 14;
@@ -73,10 +78,9 @@ module vfw_parser_l4
     logic [6:0] next;
     logic       stop;
     logic       scale;
-    logic [3:0] value;
   } entry_t;
 
-  localparam entry_t StopEntry = '{next: 7'd0, stop: 1'b1, scale: 1'b0, value: 4'd0};
+  localparam entry_t StopEntry = '{next: 7'd0, stop: 1'b1, scale: 1'b0};
 
   entry_t [Positions-1:FirstPosition] table_new;
 
@@ -92,10 +96,13 @@ module vfw_parser_l4
     assign sum    = 9'(q) + ((kind == 8'd1) ? 9'd1 : {1'b0, length});
 
     always_comb begin
-      table_new[q].next = sum[6:0];
       table_new[q].stop = (kind == 8'd0) || sum[8] || sum[7] || ((kind != 8'd1) && (length < 8'd2));
       table_new[q].scale = (kind == 8'd3) && (length == 8'd3) && (q + 2 < ParseDepth);
-      table_new[q].value = (shift > 8'(MaxShift)) ? 4'(MaxShift) : shift[3:0];
+      if (table_new[q].scale) begin
+        table_new[q].next = (shift > 8'(MaxShift)) ? 7'(MaxShift) : {3'd0, shift[3:0]};
+      end else begin
+        table_new[q].next = sum[6:0];
+      end
     end
   end
 
@@ -120,7 +127,7 @@ module vfw_parser_l4
       if (entry.scale) begin
         next.found          = 1'b1;
         next.found_position = state.position;
-        next.value          = entry.value;
+        next.value          = entry.next[3:0];
         next.stopped        = 1'b1;
       end else if (entry.stop) begin
         next.stopped = 1'b1;
@@ -145,6 +152,7 @@ module vfw_parser_l4
   entry_t [Positions-1:0]      table_third_q;
   logic   [         15:0][7:0] head_early_q;
   logic   [         15:0][7:0] head_middle_q;
+  logic   [         15:0][7:0] head_patched;
 
   for (genvar q = 0; q < Positions; q++) begin : g_table
     if (q >= FirstPosition) begin : g_first
@@ -183,7 +191,7 @@ module vfw_parser_l4
       head_early_q <= head;
     end
     if (load_second) begin
-      head_middle_q <= head_early_q;
+      head_middle_q <= head_patched;
     end
     if (load_third) begin
       head_late <= head_middle_q;
@@ -229,12 +237,21 @@ module vfw_parser_l4
     end
   end
 
-  assign early_type        = head_early_q[0];
-  assign early_data_offset = head_early_q[12][7:4];
+  // A chain that ends past the sixth header can only leave room for a UDP or
+  // ICMP header, whose bytes were taken separately at their fixed words.
+  always_comb begin
+    head_patched = head_early_q;
+    if (late_select) begin
+      head_patched[LateBytes-1:0] = late_head;
+    end
+  end
 
-  assign option_found      = state_q[Cycles].found;
-  assign option_position   = state_q[Cycles].found_position;
-  assign option_value      = state_q[Cycles].value;
+  assign early_type         = head_patched[0];
+  assign middle_data_offset = head_middle_q[12][7:4];
+
+  assign option_found       = state_q[Cycles].found;
+  assign option_position    = state_q[Cycles].found_position;
+  assign option_value       = state_q[Cycles].value;
 
   // ==========================================================================
   // Assertions

@@ -396,6 +396,68 @@ module tb_parser_smoke;
     pad_to(q, 60);
     add_case("ipv4_truncated", q, 0, untagged(PARSE_MALFORMED));
 
+    // UDP behind seven and eight destination options headers of 8 bytes
+    for (int headers = 7; headers <= 8; headers++) begin
+      q = {};
+      macs(q);
+      put16(q, 16'h86DD);
+      ipv6(q, 74, 60);
+      for (int h = 0; h < headers; h++) begin
+        put8(q, (h == headers - 1) ? 17 : 60);
+        put8(q, 0);
+        put16(q, 16'h0104);
+        put32(q, 0);
+      end
+      put16(q, 4000 + headers);
+      put16(q, 5000);
+      put16(q, 74 - 8 * headers);
+      put16(q, 0);
+      pad_to(q, 128);
+      d             = untagged(PARSE_OK);
+      d.ipv6        = 1'b1;
+      d.src_addr    = Ipv6Src;
+      d.dst_addr    = Ipv6Dst;
+      d.protocol    = 17;
+      d.l4_valid    = 1'b1;
+      d.src_port    = 16'(4000 + headers);
+      d.dst_port    = 5000;
+      d.payload_len = 14'(74 - 8 * headers - 8);
+      add_case($sformatf("ipv6_udp_behind_%0d_headers", headers), q, 1, d);
+    end
+
+    // ICMPv6 echo reply behind seven headers and one tag
+    q = {};
+    macs(q);
+    put16(q, 16'h8100);
+    put16(q, 16'h0005);
+    put16(q, 16'h86DD);
+    ipv6(q, 70, 43);
+    for (int h = 0; h < 7; h++) begin
+      put8(q, (h == 6) ? 58 : 43);
+      put8(q, 0);
+      put16(q, 16'h0000);
+      put32(q, 0);
+    end
+    put8(q, 129);
+    put8(q, 0);
+    put16(q, 0);
+    put16(q, 16'hBEEF);
+    put16(q, 1);
+    pad_to(q, 128);
+    d             = '0;
+    d.status      = PARSE_OK;
+    d.zone        = DefaultZone;
+    d.vlan_outer  = '{valid: 1'b1, vid: 12'd5};
+    d.ipv6        = 1'b1;
+    d.src_addr    = Ipv6Src;
+    d.dst_addr    = Ipv6Dst;
+    d.protocol    = 58;
+    d.l4_valid    = 1'b1;
+    d.src_port    = 16'h8100;
+    d.dst_port    = 16'hBEEF;
+    d.payload_len = 6;
+    add_case("icmpv6_echo_behind_7_headers_tagged", q, 0, d);
+
     // UDP in a long IPv4 frame, back to back with the previous frame
     q = {};
     macs(q);
