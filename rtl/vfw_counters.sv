@@ -100,35 +100,47 @@ module vfw_counters
   // One counter is visited per slot. The walker visits every entry in turn
   // and the first pass after reset writes zeros. A read takes the slot of the
   // counter it wants, alternating with the walker when both wait.
-  logic                 clearing_q;
-  logic [EntryBits-1:0] walk_index_q;
-  logic                 read_pending_q;
-  logic [EntryBits-1:0] read_addr_q;
-  logic                 last_read_q;
+  logic                                clearing_q;
+  logic [EntryBits-1:0]                walk_index_q;
+  logic                                read_pending_q;
+  logic [EntryBits-1:0]                read_addr_q;
+  logic                                last_read_q;
 
-  logic                 p1_valid_q;
-  logic [EntryBits-1:0] p1_addr_q;
-  logic                 p2_valid_q;
-  logic [EntryBits-1:0] p2_addr_q;
-  logic                 p3_valid_q;
-  logic [EntryBits-1:0] p3_addr_q;
+  logic                                p1_valid_q;
+  logic [EntryBits-1:0]                p1_addr_q;
+  logic                                p2_valid_q;
+  logic [EntryBits-1:0]                p2_addr_q;
+  logic                                p3_valid_q;
+  logic [EntryBits-1:0]                p3_addr_q;
 
-  logic                 walk_ok;
-  logic                 read_ok;
-  logic                 take_read;
-  logic                 take_walk;
-  logic                 slot_take;
-  logic [EntryBits-1:0] slot_addr;
+  logic                                walk_ok;
+  logic                                read_ok;
+  logic                                take_read;
+  logic                                take_walk;
+  logic                                slot_take;
+  logic [EntryBits-1:0]                slot_addr;
+
+  logic [          2:0]                stage_valid;
+  logic [          2:0][EntryBits-1:0] stage_addrs;
 
   // A counter in the pipeline has not been written back yet
-  function automatic logic in_flight(logic [EntryBits-1:0] addr);
-    return (p1_valid_q && (p1_addr_q == addr)) ||
-           (p2_valid_q && (p2_addr_q == addr)) ||
-           (p3_valid_q && (p3_addr_q == addr));
+  function automatic logic in_flight(logic [EntryBits-1:0] addr, logic [2:0] valid,
+                                     logic [2:0][EntryBits-1:0] addrs);
+    logic hit;
+    hit = 1'b0;
+    for (int stage = 0; stage < 3; stage++) begin
+      hit |= valid[stage] && (addrs[stage] == addr);
+    end
+    return hit;
   endfunction
 
-  assign walk_ok   = !in_flight(walk_index_q);
-  assign read_ok   = read_pending_q && !clearing_q && !in_flight(read_addr_q);
+  assign stage_valid = {p3_valid_q, p2_valid_q, p1_valid_q};
+  assign stage_addrs = {p3_addr_q, p2_addr_q, p1_addr_q};
+
+  assign walk_ok = !in_flight(walk_index_q, stage_valid, stage_addrs);
+  assign read_ok = read_pending_q && !clearing_q && !in_flight(
+      read_addr_q, stage_valid, stage_addrs
+  );
   assign take_read = read_ok && (!last_read_q || !walk_ok);
   assign take_walk = !take_read && walk_ok;
   assign slot_take = take_read || take_walk;

@@ -125,7 +125,7 @@ module vfw_ram_1r1w #(
     logic [     RowBits-1:0]               write_row;
     logic [     RowBits-1:0]               read_row_q;
     logic [    PadWidth-1:0]               wdata_padded;
-    logic [        Rows-1:0][PadWidth-1:0] row_rdata;
+    logic [  2**RowBits-1:0][PadWidth-1:0] row_rdata;
     // The last column's pad bits are read and dropped
     /* verilator lint_off UNUSEDSIGNAL */
     logic [    PadWidth-1:0]               rdata_padded;
@@ -208,6 +208,11 @@ module vfw_ram_1r1w #(
 
       end
 
+    end
+
+    // Rows past the last read as zero
+    for (genvar r = Rows; r < 2 ** RowBits; r++) begin : g_pad_row
+      assign row_rdata[r] = '0;
     end
 
     assign rdata_padded = row_rdata[read_row_q];
