@@ -25,7 +25,7 @@ FORMAL     :=
 
 # Every test target exits non-zero on failure, so reaching the last line of ci
 # means all of them passed.
-.PHONY: all ci lint lint-full lint-layout test elab formal clean \
+.PHONY: all ci lint lint-full lint-layout lint-acl test elab formal clean \
         $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL)
 
 all: lint test elab
@@ -38,7 +38,7 @@ all: lint test elab
 # which Verilator reports as a synchronous use of an asynchronous net.
 VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
 
-lint: lint-full lint-layout
+lint: lint-full lint-layout lint-acl
 
 lint-full:
 	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f $(MACRO_F) -f $(RTL_F) \
@@ -50,6 +50,15 @@ lint-layout:
 	  -f $(MACRO_F) -f $(RTL_F) --top-module $(TOP)
 	slang --quiet -DVFW_LAYOUT -f $(MACRO_F) -f $(RTL_F) --top $(TOP)
 
+# The ACL engine is shipped but not yet instantiated in the top, so it is
+# linted as its own build.
+lint-acl:
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f $(MACRO_F) -f rtl/vfw_acl.f \
+	  --top-module vfw_acl
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) +define+VFW_LAYOUT \
+	  -f $(MACRO_F) -f rtl/vfw_acl.f --top-module vfw_acl
+	slang --quiet -f $(MACRO_F) -f rtl/vfw_acl.f --top vfw_acl
+
 # ============================================================================
 # Tests, proofs, elaboration
 # ============================================================================
@@ -58,7 +67,7 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 
 formal: $(FORMAL)
 
-elab: elab-full elab-layout
+elab: elab-full elab-layout elab-acl
 
 clean:
 	rm -rf $(BUILD)

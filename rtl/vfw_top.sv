@@ -154,6 +154,13 @@ module vfw_top
   logic           [         63:0]                 cnt_rd_data;
   logic                                           counter_half;
 
+  // Sinks for the controls of units not in this build (lookup path, aging,
+  // events) and for status not yet mapped to a register
+  logic unused_controls;
+
+  assign unused_controls = ^{m_axis_event_tready, revalidate, overflow_policy, tick_divider,
+                             used_pages};
+
   // Lookup path state until the connection table is instantiated
   logic                                           table_ready;
   logic                                           generation;

@@ -1,0 +1,10 @@
+rtl/vfw_pkg.sv
+rtl/vfw_acl_pkg.sv
+rtl/vfw_ram_1p.sv
+rtl/vfw_ram_1r1w.sv
+rtl/vfw_acl_search.sv
+rtl/vfw_acl_slices.sv
+rtl/vfw_acl_rows.sv
+rtl/vfw_acl_match.sv
+rtl/vfw_acl_prog.sv
+rtl/vfw_acl.sv
