@@ -36,8 +36,6 @@ module vfw_parser
   localparam int unsigned RawBytes = ParseDepth - RawFirst;
   localparam int unsigned HeadBytes = 18;
   localparam int unsigned HeadFirst = 14;
-  localparam int unsigned RingDepth = 8;
-  localparam int unsigned RingBits = $clog2(RingDepth);
 
   logic             start;
   logic [Latency:1] age_q;
@@ -268,7 +266,9 @@ module vfw_parser
     end
   end
 
-  // Fields that are final at age 1 wait in a ring until the descriptor leaves
+  // Fields that are final at age 1 move on every other cycle until the
+  // descriptor leaves. Each copy is loaded at an odd age and read at the
+  // next two, so one copy per two cycles of latency is enough.
   typedef struct packed {
     vfw_handle_t         handle;
     logic [ZoneBits-1:0] zone;
@@ -279,12 +279,16 @@ module vfw_parser
     logic [AddrBits-1:0] dst_addr;
   } early_t;
 
-  early_t                early_write;
-  early_t                early_read;
-  logic   [RingBits-1:0] write_slot_q;
-  logic   [RingBits-1:0] read_slot_q;
+  localparam int unsigned EarlyCopies = Latency / 2;
 
-  assign early_write = '{
+  if (Latency % 2 != 0) begin : g_latency_check
+    $error("the early field copies need an even latency");
+  end
+
+  early_t early_new;
+  early_t early_q[EarlyCopies];
+
+  assign early_new = '{
           handle: handle_q,
           zone: zone,
           vlan_outer: vlan_outer_q,
@@ -294,32 +298,16 @@ module vfw_parser
           dst_addr: dst_addr
       };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_slot_q <= '0;
-      read_slot_q  <= '0;
-    end else begin
-      if (age_q[1]) begin
-        write_slot_q <= write_slot_q + RingBits'(1);
-      end
-      if (age_q[Latency-1]) begin
-        read_slot_q <= read_slot_q + RingBits'(1);
+  always_ff @(posedge clk) begin
+    if (age_q[1]) begin
+      early_q[0] <= early_new;
+    end
+    for (int c = 1; c < EarlyCopies; c++) begin
+      if (age_q[2*c+1]) begin
+        early_q[c] <= early_q[c-1];
       end
     end
   end
-
-  vfw_ram_1r1w #(
-      .WIDTH($bits(early_t)),
-      .DEPTH(RingDepth)
-  ) u_early_ring (
-      .clk  (clk),
-      .read (age_q[Latency-1]),
-      .raddr(read_slot_q),
-      .rdata(early_read),
-      .write(age_q[1]),
-      .waddr(write_slot_q),
-      .wdata(early_write)
-  );
 
   // ==========================================================================
   // Ages 1 to 3: raw bytes past the fixed Ethernet and IPv4 headers
@@ -698,14 +686,14 @@ module vfw_parser
 
   always_comb begin
     descriptor              = '0;
-    descriptor.handle       = early_read.handle;
+    descriptor.handle       = early_q[EarlyCopies-1].handle;
     descriptor.status       = status_q;
-    descriptor.zone         = early_read.zone;
-    descriptor.vlan_outer   = early_read.vlan_outer;
-    descriptor.vlan_inner   = early_read.vlan_inner;
-    descriptor.ipv6         = early_read.ipv6;
-    descriptor.src_addr     = early_read.src_addr;
-    descriptor.dst_addr     = early_read.dst_addr;
+    descriptor.zone         = early_q[EarlyCopies-1].zone;
+    descriptor.vlan_outer   = early_q[EarlyCopies-1].vlan_outer;
+    descriptor.vlan_inner   = early_q[EarlyCopies-1].vlan_inner;
+    descriptor.ipv6         = early_q[EarlyCopies-1].ipv6;
+    descriptor.src_addr     = early_q[EarlyCopies-1].src_addr;
+    descriptor.dst_addr     = early_q[EarlyCopies-1].dst_addr;
     descriptor.protocol     = protocol_q;
     descriptor.l4_valid     = l4_valid_q;
     descriptor.src_port     = src_port_q;
