@@ -295,8 +295,8 @@ no increment waits for the memory. A walker visits one memory word per cycle
 and adds the word's pending count to it in a read, add and write-back pipeline
 of four cycles. The 64-bit add is split into two 32-bit halves. A counter
 read takes the place of one walker visit, so the value returned is exact.
-When a read and the walker both wait, they alternate, and neither starts on a
-word that is still in the pipeline.
+A waiting read goes ahead of the walker, and neither starts on a word that is
+still in the pipeline.
 
 A walk takes 64 cycles without reads. Only one read may be outstanding, so
 reads come at most once per six cycles, and each costs the walker at most four

@@ -98,13 +98,12 @@ module vfw_counters
   // ==========================================================================
 
   // One counter is visited per slot. The walker visits every entry in turn
-  // and the first pass after reset writes zeros. A read takes the slot of the
-  // counter it wants, alternating with the walker when both wait.
+  // and the first pass after reset writes zeros. A read takes the slot ahead
+  // of the walker, which cannot starve because only one read is outstanding.
   logic                                clearing_q;
   logic [EntryBits-1:0]                walk_index_q;
   logic                                read_pending_q;
   logic [EntryBits-1:0]                read_addr_q;
-  logic                                last_read_q;
 
   logic                                p1_valid_q;
   logic [EntryBits-1:0]                p1_addr_q;
@@ -141,7 +140,7 @@ module vfw_counters
   assign read_ok = read_pending_q && !clearing_q && !in_flight(
       read_addr_q, stage_valid, stage_addrs
   );
-  assign take_read = read_ok && (!last_read_q || !walk_ok);
+  assign take_read = read_ok;
   assign take_walk = !take_read && walk_ok;
   assign slot_take = take_read || take_walk;
   assign slot_addr = take_read ? read_addr_q : walk_index_q;
@@ -152,10 +151,7 @@ module vfw_counters
       walk_index_q   <= '0;
       read_pending_q <= 1'b0;
       read_addr_q    <= '0;
-      last_read_q    <= 1'b0;
     end else begin
-      last_read_q <= take_read;
-
       if (take_walk) begin
         walk_index_q <= walk_index_q + EntryBits'(1);
         if (walk_index_q == EntryBits'(Entries - 1)) begin

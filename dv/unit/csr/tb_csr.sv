@@ -679,7 +679,7 @@ module tb_csr;
     test_random_registers(600);
     test_irq();
     test_counters_under_traffic(150);
-    for (int variant = 0; variant < 3; variant++) test_reset_in_access(variant);
+    for (int round = 0; round < 12; round++) test_reset_in_access(round % 3);
     test_random_registers(100);
     test_counters_under_traffic(30);
 
