@@ -205,6 +205,35 @@ module tb_egress;
     end
   end
 
+  // Round robin at copy boundaries, seen at the multiplexer inputs
+  int   turn_checks;
+  int   turn_errors;
+  logic turn_open;
+  logic turn_last;
+  int   turn_owner;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_open <= 1'b0;
+      turn_last <= 1'b1;
+    end else begin
+      for (int p = 0; p < Ports; p++) begin
+        if (host_valid[p] && host_ready[p]) begin
+          turn_checks++;
+          if (turn_open ? (p != turn_owner) : (&host_valid && p == int'(turn_last))) begin
+            turn_errors++;
+            $error("cycle %0d: host multiplexer took port %0d out of turn", cycle, p);
+          end
+          if (!turn_open) begin
+            turn_owner = p;
+            turn_last <= 1'(p);
+          end
+          turn_open <= !host_beat[p].last;
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // End of test
   // ==========================================================================
@@ -214,6 +243,8 @@ module tb_egress;
     int failed;
     stream_checks = 0;
     stream_errors = 0;
+    turn_checks   = 0;
+    turn_errors   = 0;
     fork
       begin
         wait (&finished);
@@ -224,8 +255,8 @@ module tb_egress;
       end
     join_any
     disable fork;
-    passed = stream_checks - stream_errors;
-    failed = stream_errors;
+    passed = stream_checks - stream_errors + turn_checks - turn_errors;
+    failed = stream_errors + turn_errors;
     for (int p = 0; p < Ports; p++) begin
       passed += checks[p] - errors[p];
       failed += errors[p];
