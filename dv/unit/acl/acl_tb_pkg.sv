@@ -299,10 +299,24 @@ package acl_tb_pkg;
       end
     endfunction
 
+    // Free slots in ascending order. When spread is set, a random choice of
+    // them, still ascending, so new rules land in every group.
+    bit spread;
+
     function int unsigned free_slots(bit live, ref int unsigned list[$]);
       list.delete();
       for (int s = 0; s < rules; s++) if (!member[live][s]) list.push_back(s);
       return list.size();
+    endfunction
+
+    function void pick_slots(ref int unsigned free[$], input int unsigned count);
+      int unsigned keep[$];
+      if (!spread || count >= free.size()) return;
+      keep = free;
+      keep.shuffle();
+      keep = keep[0:count-1];
+      keep.sort();
+      free = keep;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -326,6 +340,7 @@ package acl_tb_pkg;
 
       for (int s = 0; s < rules; s++) if (member[generation][s]) put_member(generation, s, 1'b0);
 
+      pick_slots(free, set.size());
       slot_of.delete();
       foreach (set[k]) begin
         slot_of.push_back(free[k]);
@@ -407,6 +422,7 @@ package acl_tb_pkg;
 
       for (int s = 0; s < rules; s++) if (member[generation][s]) put_member(generation, s, 1'b0);
 
+      pick_slots(free, added.size());
       slot_of.delete();
       foreach (added[k]) begin
         slot_of.push_back(free[k]);

@@ -478,6 +478,7 @@ module tb_acl
     void'($urandom(seed));
     model          = new();
     loader         = new(CFG.rules);
+    loader.spread  = 1'b1;
     rule_gen       = new();
     passed         = 0;
     failed         = 0;
