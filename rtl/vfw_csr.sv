@@ -336,7 +336,6 @@ module vfw_csr
             read_state_q <= READ_IDLE;
           end
         end
-        default: read_state_q <= READ_IDLE;
       endcase
     end
   end
