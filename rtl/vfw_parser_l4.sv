@@ -66,42 +66,41 @@ module vfw_parser_l4
   // Option table
   // ==========================================================================
 
-  // One entry per frame byte that can start an option. The walk then only
-  // selects entries, so two options fit in one cycle. A window scale option
-  // ends the walk, so its entry keeps the shift where the next position
-  // would be.
+  // One entry per frame byte that can start a window scale option, holding
+  // the next option's position, a stop code or the shift of a window scale
+  // option found there. The walk then only selects entries, so two options
+  // fit in one cycle. Bytes 126 and 127 cannot start the option, and
+  // nothing after them can, so they stop the walk.
   localparam int unsigned FirstPosition = 54;
+  localparam int unsigned LastPosition = ParseDepth - 3;
   localparam int unsigned Positions = 128;
   localparam int unsigned MaxShift = 14;
 
-  typedef struct packed {
-    logic [6:0] next;
-    logic       stop;
-    logic       scale;
-  } entry_t;
+  typedef logic [6:0] entry_t;
 
-  localparam entry_t StopEntry = '{next: 7'd0, stop: 1'b1, scale: 1'b0};
+  localparam entry_t StopEntry = 7'd0;
+  localparam logic [2:0] ScaleCode = 3'b001;
 
-  entry_t [Positions-1:FirstPosition] table_new;
+  entry_t [LastPosition:FirstPosition] table_new;
 
-  for (genvar q = FirstPosition; q < Positions; q++) begin : g_entry
+  for (genvar q = FirstPosition; q <= LastPosition; q++) begin : g_entry
     logic [7:0] kind;
     logic [7:0] length;
     logic [7:0] shift;
     logic [8:0] sum;
 
     assign kind   = raw[q-RawFirst];
-    assign length = (q + 1 < ParseDepth) ? raw_padded[q+1-RawFirst] : 8'd0;
-    assign shift  = (q + 2 < ParseDepth) ? raw_padded[q+2-RawFirst] : 8'd0;
+    assign length = raw[q+1-RawFirst];
+    assign shift  = raw[q+2-RawFirst];
     assign sum    = 9'(q) + ((kind == 8'd1) ? 9'd1 : {1'b0, length});
 
     always_comb begin
-      table_new[q].stop = (kind == 8'd0) || sum[8] || sum[7] || ((kind != 8'd1) && (length < 8'd2));
-      table_new[q].scale = (kind == 8'd3) && (length == 8'd3) && (q + 2 < ParseDepth);
-      if (table_new[q].scale) begin
-        table_new[q].next = (shift > 8'(MaxShift)) ? 7'(MaxShift) : {3'd0, shift[3:0]};
+      if ((kind == 8'd3) && (length == 8'd3)) begin
+        table_new[q] = {ScaleCode, (shift > 8'(MaxShift)) ? 4'(MaxShift) : shift[3:0]};
+      end else if ((kind == 8'd0) || sum[8] || sum[7] || ((kind != 8'd1) && (length < 8'd2))) begin
+        table_new[q] = StopEntry;
       end else begin
-        table_new[q].next = sum[6:0];
+        table_new[q] = sum[6:0];
       end
     end
   end
@@ -118,21 +117,22 @@ module vfw_parser_l4
     logic [3:0] value;
   } walk_t;
 
+  // A next position is at least 55, so its upper bits tell it from the codes
   function automatic walk_t walk_step(walk_t state, entry_t [Positions-1:0] entries);
     walk_t  next;
     entry_t entry;
     next  = state;
     entry = entries[state.position];
     if (!state.stopped) begin
-      if (entry.scale) begin
+      if (entry[6:4] == ScaleCode) begin
         next.found          = 1'b1;
         next.found_position = state.position;
-        next.value          = entry.next[3:0];
+        next.value          = entry[3:0];
         next.stopped        = 1'b1;
-      end else if (entry.stop) begin
+      end else if (entry[6:5] == 2'b00) begin
         next.stopped = 1'b1;
       end else begin
-        next.position = entry.next;
+        next.position = entry;
       end
     end
     return next;
@@ -155,7 +155,7 @@ module vfw_parser_l4
   logic   [         15:0][7:0] head_patched;
 
   for (genvar q = 0; q < Positions; q++) begin : g_table
-    if (q >= FirstPosition) begin : g_first
+    if (q >= FirstPosition && q <= LastPosition) begin : g_first
       always_ff @(posedge clk) begin
         if (load_first) begin
           table_first_q[q] <= table_new[q];
@@ -165,7 +165,7 @@ module vfw_parser_l4
       assign table_first_q[q] = StopEntry;
     end
 
-    if (q >= SecondFirst) begin : g_second
+    if (q >= SecondFirst && q <= LastPosition) begin : g_second
       always_ff @(posedge clk) begin
         if (load_second) begin
           table_second_q[q] <= table_first_q[q];
@@ -175,7 +175,7 @@ module vfw_parser_l4
       assign table_second_q[q] = StopEntry;
     end
 
-    if (q >= ThirdFirst) begin : g_third
+    if (q >= ThirdFirst && q <= LastPosition) begin : g_third
       always_ff @(posedge clk) begin
         if (load_third) begin
           table_third_q[q] <= table_second_q[q];
