@@ -39,8 +39,10 @@ top-selftest:
 # ============================================================================
 
 TOP_LINE_RATE_SIZES := 64 66 129 153 1518 9216
+TOP_LINE_RATE       := $(addprefix top-line-rate-,$(TOP_LINE_RATE_SIZES))
+TOP_RANDOM          := top-random-11 top-random-12 top-random-13
 
-top-line-rate-%:
+$(TOP_LINE_RATE): top-line-rate-%:
 	@$(call top_sim,line-rate-$*,1,line_rate,line_rate_$*,+WIRE=$* +WATCHDOG=400000)
 
 top-tx-pause:
@@ -64,16 +66,19 @@ top-reset-traffic:
 top-first-cycle:
 	@$(call top_sim,first-cycle,8,first_cycle,first_cycle,)
 
+top-registers:
+	@$(call top_sim,registers,10,registers,registers,)
+
 top-random-init:
 	@$(call top_sim_random,random-init,9,smoke,smoke,)
 
-top-random-%:
+$(TOP_RANDOM): top-random-%:
 	@$(call top_sim,random-$*,$*,random,random,)
 
-TOP_DATAPATH := top-selftest $(addprefix top-line-rate-,$(TOP_LINE_RATE_SIZES)) \
+TOP_DATAPATH := top-selftest $(TOP_LINE_RATE) \
                 top-tx-pause top-classify top-vlan-zone top-rx-error top-host-backpressure \
-                top-reset-traffic top-first-cycle top-random-init \
-                top-random-11 top-random-12 top-random-13
+                top-reset-traffic top-first-cycle top-registers top-random-init \
+                $(TOP_RANDOM)
 
 # ============================================================================
 # Lookup path (not built yet)
@@ -134,8 +139,8 @@ top-verilator:
 test-top-known-failing: $(TOP_LOOKUP)
 
 .PHONY: top-selftest top-tx-pause top-classify top-vlan-zone top-rx-error \
-        top-host-backpressure top-reset-traffic top-first-cycle top-random-init \
+        top-host-backpressure top-reset-traffic top-first-cycle top-registers top-random-init \
         top-verilator test-top-known-failing $(TOP_LOOKUP) \
-        $(addprefix top-line-rate-,$(TOP_LINE_RATE_SIZES)) top-random-11 top-random-12 top-random-13
+        $(TOP_LINE_RATE) $(TOP_RANDOM)
 
 TOP_TESTS += top-selftest

@@ -84,7 +84,7 @@ module vfw_tb;
       .m_axis_event_tready(events.tready),
       .m_axis_event_tdata (event_data),
       .m_axis_event_tlast (events.tlast),
-      .irq                ()
+      .irq                (cif.irq)
   );
 
   assign tx0.tuser     = {31'h0, tx0_user};
@@ -103,7 +103,10 @@ module vfw_tb;
   initial begin
     string  name;
     longint limit;
-    cif.rst_n = 1'b0;
+    // A falling edge, so that a random start state is reset before the first
+    // clock edge as a real asynchronous reset would be
+    cif.rst_n = 1'b1;
+    #0.2 cif.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     env = new(cif, rx0, rx1, tx0, tx1, host, events, axil);
     if ($value$plusargs("WATCHDOG=%d", limit)) env.watchdog_cycles = limit;

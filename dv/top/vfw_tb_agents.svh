@@ -276,7 +276,7 @@ class vfw_axil_master;
     repeat ($urandom_range(0, max_delay)) @(posedge vif.clk);
   endtask
 
-  task write(bit [15:0] addr, bit [31:0] data, output bit [1:0] resp);
+  task write(bit [15:0] addr, bit [31:0] data, output bit [1:0] resp, input bit [3:0] strb = 4'hf);
     bit aw_done, w_done;
     int aw_wait, w_wait, waited;
     lock.get();
@@ -294,7 +294,7 @@ class vfw_axil_master;
       if (!w_done && w_wait == 0) begin
         vif.wvalid <= 1;
         vif.wdata  <= data;
-        vif.wstrb  <= 4'hf;
+        vif.wstrb  <= strb;
       end
       @(posedge vif.clk);
       if (vif.awvalid && vif.awready) begin

@@ -28,11 +28,18 @@ module vfw_tb_axis_check #(
   logic       in_frame;
 
   // The engine leaves reset on the second rising edge after rst_n rises
+  logic       armed;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) reset_history <= '0;
     else reset_history <= {reset_history[1:0], 1'b1};
   end
   assign in_reset = !rst_n || !reset_history[1];
+
+  // From a random start state, a reset that is already low at time zero acts
+  // only at the first clock edge, so checks start after one edge in reset.
+  initial armed = 1'b0;
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_frame <= 1'b0;
@@ -48,34 +55,34 @@ module vfw_tb_axis_check #(
 
   // Reset values
   a_reset_idle :
-  assert property (@(posedge clk) in_reset |-> !tvalid)
+  assert property (@(posedge clk) armed && in_reset |-> !tvalid)
   else $error("%s: tvalid high in reset", Name);
 
   // Known controls
   a_known :
-  assert property (@(posedge clk) disable iff (in_reset) !$isunknown(tvalid))
+  assert property (@(posedge clk) disable iff (in_reset || !armed) !$isunknown(tvalid))
   else $error("%s: tvalid unknown", Name);
 
   a_known_beat :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (in_reset || !armed)
                    tvalid |-> !$isunknown({tdata, tkeep, tlast, tuser}))
   else $error("%s: beat with unknown bits", Name);
 
   // Stability while stalled
   a_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (in_reset || !armed)
                    tvalid && !tready |=> tvalid && $stable({tdata, tkeep, tlast, tuser}))
   else $error("%s: beat changed or withdrawn while stalled", Name);
 
   // Byte enables contiguous from bit 0, full except on the last beat
   a_keep :
-  assert property (@(posedge clk) disable iff (in_reset) tvalid |-> keep_ok(tkeep, tlast))
+  assert property (@(posedge clk) disable iff (in_reset || !armed) tvalid |-> keep_ok(tkeep, tlast))
   else $error("%s: tkeep %h not contiguous", Name, tkeep);
 
   // TX frames run one beat per cycle once started
   if (NoGaps) begin : g_no_gaps
     a_no_underrun :
-    assert property (@(posedge clk) disable iff (in_reset) in_frame |-> tvalid)
+    assert property (@(posedge clk) disable iff (in_reset || !armed) in_frame |-> tvalid)
     else $error("%s: underrun inside a frame", Name);
   end
 endmodule
@@ -107,11 +114,18 @@ module vfw_tb_axil_check (
   int         writes_open;
   int         reads_open;
 
+  logic       armed;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) reset_history <= '0;
     else reset_history <= {reset_history[1:0], 1'b1};
   end
   assign in_reset = !rst_n || !reset_history[1];
+
+  // From a random start state, a reset that is already low at time zero acts
+  // only at the first clock edge, so checks start after one edge in reset.
+  initial armed = 1'b0;
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
 
   // Outstanding transfers, to catch a response with no request
   always_ff @(posedge clk or negedge rst_n) begin
@@ -125,39 +139,45 @@ module vfw_tb_axil_check (
   end
 
   a_reset_ready :
-  assert property (@(posedge clk) in_reset |-> !awready && !wready && !arready)
+  assert property (@(posedge clk) armed && in_reset |-> !awready && !wready && !arready)
   else $error("axil: ready high in reset");
 
+  // The readies stay low in the first cycle after reset as well
+  a_first_cycle_ready :
+  assert property (@(posedge clk) armed && rst_n && reset_history[1:0] == 2'b11 &&
+                   !reset_history[2] |-> !awready && !wready && !arready)
+  else $error("axil: ready high in the first cycle after reset");
+
   a_reset_valid :
-  assert property (@(posedge clk) in_reset |-> !bvalid && !rvalid && !irq)
+  assert property (@(posedge clk) armed && in_reset |-> !bvalid && !rvalid && !irq)
   else $error("axil: response or irq in reset");
 
   a_known :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (in_reset || !armed)
                    !$isunknown({awready, wready, bvalid, arready, rvalid, irq}))
   else $error("axil: unknown control");
 
   a_b_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (in_reset || !armed)
                    bvalid && !bready |=> bvalid && $stable(bresp))
   else $error("axil: write response withdrawn");
 
   a_r_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (in_reset || !armed)
                    rvalid && !rready |=> rvalid && $stable({rdata, rresp}))
   else $error("axil: read data withdrawn or changed");
 
   a_r_known :
-  assert property (@(posedge clk) disable iff (in_reset) rvalid |-> !$isunknown({rdata, rresp}))
+  assert property (@(posedge clk) disable iff (in_reset || !armed) rvalid |-> !$isunknown({rdata, rresp}))
   else $error("axil: read data unknown");
 
   a_b_request :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (in_reset || !armed)
                    bvalid |-> writes_open > 0 || (awvalid && awready))
   else $error("axil: write response without a request");
 
   a_r_request :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (in_reset || !armed)
                    rvalid |-> reads_open > 0 || (arvalid && arready))
   else $error("axil: read data without a request");
 endmodule

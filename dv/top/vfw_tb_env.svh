@@ -216,6 +216,13 @@ class vfw_env;
       read_counter(p, CntTxFrames, value);
       if (value != sb.left_tx[p])
         fail($sformatf("port %0d tx_frames %0d, expected %0d", p, value, sb.left_tx[p]));
+      // Whether a cut copy, or one that was not sent at all, counts in
+      // host_frames is not stated, so either count is taken.
+      read_counter(p, CntHostFrames, value);
+      if (value < sb.host_whole[p] ||
+          value > sb.host_whole[p] + sb.host_partial[p] + sb.host_unsent[p])
+        fail($sformatf("port %0d host_frames %0d, expected %0d whole, %0d cut, %0d unsent", p,
+                       value, sb.host_whole[p], sb.host_partial[p], sb.host_unsent[p]));
       read_counter(p, CntTxBytes, value);
       if (value != sb.left_tx_bytes[p])
         fail($sformatf("port %0d tx_bytes %0d, expected %0d", p, value, sb.left_tx_bytes[p]));

@@ -10,6 +10,7 @@ interface vfw_tb_clk_if (
     input logic clk
 );
   logic    rst_n;
+  logic    irq;
   longint  cycle;
 
   // Counted on the falling edge so that every reader sees a stable value

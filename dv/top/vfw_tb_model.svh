@@ -102,11 +102,11 @@ class vfw_model;
     reset();
   endfunction
 
-  // Register values after reset: every zone bypass with forward actions,
-  // untagged and default zone 0, no VLAN entries, fail-closed.
+  // Register values after reset: every zone bypass, non-IP forward, no-match
+  // drop, untagged and default zone 0, no VLAN entries, fail-closed.
   function void reset();
     foreach (zone_cfg[z]) zone_cfg[z] = '{mode: ZONE_BYPASS, non_ip_action: ACT_FORWARD,
-                                         no_match_action: ACT_FORWARD, mirror: 1'b0};
+                                         no_match_action: ACT_DROP, mirror: 1'b0};
     foreach (zone_map[p]) zone_map[p] = '0;
     fail_open   = 0;
     revalidate  = 0;

@@ -246,6 +246,9 @@ class vfw_scoreboard;
   int left_tx[Ports];
   longint left_tx_bytes[Ports];
   int left_host[Ports];
+  int host_whole[Ports];
+  int host_partial[Ports];
+  int host_unsent[Ports];
 
   function void add_flexible(int p, int buckets[$]);
     flexible_total[p]++;
@@ -262,12 +265,17 @@ class vfw_scoreboard;
       left_tx[p]        = 0;
       left_tx_bytes[p]  = 0;
       left_host[p]      = 0;
+      host_whole[p]     = 0;
+      host_partial[p]   = 0;
+      host_unsent[p]    = 0;
     end
     for (int p = 0; p < Ports; p++) begin
       foreach (items[p][i]) begin
         vfw_sb_item e = items[p][i];
         int         alt[$];
         consistency_check(e);
+        if (e.host_seen && !e.host_cut) host_whole[p]++;
+        if (e.host_seen && e.host_cut) host_partial[p]++;
         if (allow_window_full) alt.push_back(DROP_WINDOW_FULL);
         if (allow_no_buffer) alt.push_back(DROP_NO_BUFFER);
         if (e.decision.action == ACT_DROP) begin
@@ -293,7 +301,10 @@ class vfw_scoreboard;
         if (e.tx_seen) begin
           left_tx[p]++;
           left_tx_bytes[p] += e.frame.length();
-          if (e.to_host && !e.host_seen) definite[p][SbHostCut]++;
+          if (e.to_host && !e.host_seen) begin
+            definite[p][SbHostCut]++;
+            host_unsent[p]++;
+          end
           if (e.host_cut) definite[p][SbHostCut]++;
           continue;
         end
@@ -306,7 +317,10 @@ class vfw_scoreboard;
         if (e.decision.action == ACT_PUNT && (e.error_free || alt.size() > 0 || allow_host_cut))
           begin
           if (e.error_free) alt.push_back(DROP_RX_ERROR);
-          if (allow_host_cut) alt.push_back(SbHostCut);
+          if (allow_host_cut) begin
+            alt.push_back(SbHostCut);
+            host_unsent[p]++;
+          end
           if (alt.size() == 1) definite[p][alt[0]]++;
           else add_flexible(p, alt);
           continue;

@@ -38,6 +38,7 @@ class vfw_tests;
       "flush_traffic":    flush_traffic();
       "syn_flood":        syn_flood();
       "flow_cases":       flow_cases();
+      "registers":        registers();
       default: $fatal(1, "unknown test %s", name);
     endcase
     env.finish();
@@ -103,7 +104,8 @@ class vfw_tests;
     for (int p = 0; p < Ports; p++) begin
       if (env.sb.tx_frames[p] != frames)
         env.fail($sformatf("port %0d: %0d of %0d frames left", p, env.sb.tx_frames[p], frames));
-      rx_cycles = env.rx[p].last_cycle - env.rx[p].first_cycle + 1;
+      rx_cycles = env.rx[p].last_start_cycle - env.rx[p].first_cycle +
+                  (vfw_wire_millicycles(length) + 999) / 1000;
       if (env.sb.latency_max[p] > latency) latency = env.sb.latency_max[p];
       $display("LINE_RATE: wire %0d bytes port %0d frames %0d in %0d RX cycles (%0.2f Gb/s) worst latency %0d cycles",
                wire_len, p, frames, rx_cycles,
@@ -398,6 +400,135 @@ class vfw_tests;
     end
     env.rx[0].line_pacing = 1;
     env.rx[1].line_pacing = 1;
+  endtask
+
+  // ==========================================================================
+  // Register map at the top: reset values, fields, responses, interrupt
+  // ==========================================================================
+
+  task expect_read(bit [15:0] addr, bit [31:0] value, bit [1:0] resp = 2'b00);
+    bit [31:0] data;
+    bit [1:0]  got;
+    env.axil.read(addr, data, got);
+    if (data != value || got != resp)
+      env.fail($sformatf("read 0x%04h: %08h resp %0d, expected %08h resp %0d", addr, data, got,
+                         value, resp));
+  endtask
+
+  task expect_write(bit [15:0] addr, bit [31:0] value, bit [1:0] resp = 2'b00,
+                    bit [3:0] strb = 4'hf);
+    bit [1:0] got;
+    env.axil.write(addr, value, got, strb);
+    if (got != resp)
+      env.fail($sformatf("write 0x%04h: resp %0d, expected %0d", addr, got, resp));
+  endtask
+
+  task registers();
+    bit [31:0] word;
+    bit [15:0] unmapped[6] = '{16'h000C, 16'h0034, 16'h0300, 16'h10B0, 16'h2000, 16'hFFFC};
+    int        cut_seen;
+    start_clean();
+
+    // Reset values
+    expect_read(RegId, VfwIdValue);
+    expect_read(RegId | 16'h3, VfwIdValue);
+    expect_read(RegConfigRules, 32'd1024);
+    expect_read(RegConfigSlots, 32'd16384);
+    expect_read(RegCtrl, 32'h0);
+    expect_read(RegStatus, 32'h0);
+    expect_read(RegIrqStatus, 32'h0);
+    expect_read(RegIrqEnable, 32'h0);
+    expect_read(RegBufReserve0, 32'd64);
+    expect_read(RegBufReserve1, 32'd64);
+    expect_read(RegBufFree, 32'd512);
+    expect_read(RegTickDivider, 32'd57500);
+    for (int z = 0; z < Zones; z++) expect_read(vfw_regs::zone_addr(z), 32'h10);
+    for (int i = 0; i < VlanMapEntries; i++) begin
+      expect_read(vfw_regs::vlan_addr(0, i), 32'h0);
+      expect_read(vfw_regs::vlan_addr(1, i), 32'h0);
+    end
+    expect_read(RegZoneDefaults, 32'h0);
+    for (int k = 0; k < 22; k++) begin
+      expect_read(vfw_regs::counter_addr(0, k), 32'h0);
+      expect_read(vfw_regs::counter_addr(1, k) + 16'd4, 32'h0);
+    end
+
+    // Read-write fields, unused bits read 0
+    for (int i = 0; i < 20; i++) begin
+      bit [31:0] value = $urandom();
+      int        z = $urandom_range(0, 15);
+      value[1:0] = $urandom_range(0, 2);
+      value[3:2] = $urandom_range(0, 2);
+      value[5:4] = $urandom_range(0, 2);
+      expect_write(vfw_regs::zone_addr(z), value);
+      expect_read(vfw_regs::zone_addr(z), value & 32'h7f);
+      expect_write(vfw_regs::vlan_addr(i % 2, z), value);
+      expect_read(vfw_regs::vlan_addr(i % 2, z), value & 32'h800f_0fff);
+      expect_write(RegZoneDefaults, value);
+      expect_read(RegZoneDefaults, value & 32'hffff);
+      expect_write(RegBufReserve0 + 16'(4 * (i % 2)), 32'(i));
+      expect_read(RegBufReserve0 + 16'(4 * (i % 2)), 32'(i));
+    end
+    expect_write(RegCtrl, 32'h0000_010B);
+    expect_read(RegCtrl, 32'h0000_000B);
+    expect_write(RegCtrl, 32'h0000_0000);
+    expect_write(RegTickDivider, 32'h1234_0100);
+    expect_read(RegTickDivider, 32'h0000_0100);
+
+    // Reserved code 3 keeps the field while the others are written
+    expect_write(vfw_regs::zone_addr(3), 32'h0000_0026);
+    expect_write(vfw_regs::zone_addr(3), 32'h0000_0053);
+    expect_read(vfw_regs::zone_addr(3), 32'h0000_0052);
+    expect_write(RegCtrl, 32'h0000_0005);
+    expect_write(RegCtrl, 32'h0000_000C);
+    expect_read(RegCtrl, 32'h0000_0004);
+    expect_write(RegCtrl, 32'h0000_0000);
+
+    // Byte strobes
+    expect_write(vfw_regs::vlan_addr(1, 7), 32'h8005_0123);
+    expect_write(vfw_regs::vlan_addr(1, 7), 32'h0000_0f45, 2'b00, 4'b0001);
+    expect_read(vfw_regs::vlan_addr(1, 7), 32'h8005_0145);
+    expect_write(vfw_regs::vlan_addr(1, 7), 32'h0003_0000, 2'b00, 4'b0100);
+    expect_read(vfw_regs::vlan_addr(1, 7), 32'h8003_0145);
+
+    // Read-only and unmapped addresses
+    expect_write(RegId, 32'h0);
+    expect_read(RegId, VfwIdValue);
+    expect_write(RegStatus, 32'h1);
+    expect_read(RegStatus, 32'h0);
+    foreach (unmapped[i]) begin
+      expect_read(unmapped[i], 32'h0, 2'b10);
+      expect_write(unmapped[i], 32'hffff_ffff, 2'b10);
+    end
+
+    // Interrupt: a host copy cut with the host stalled
+    env.reset();
+    env.cycles(BufferInitCycles);
+    expect_write(RegIrqEnable, 32'h1);
+    for (int z = 0; z < Zones; z++) env.set_zone(z, ZONE_BYPASS, ACT_FORWARD, 1);
+    env.sb.allow_host_cut = 1;
+    env.host.stall_percent = 100;
+    if (env.cif.irq !== 1'b0) env.fail("irq high before any cause");
+    for (int i = 0; i < 8; i++) env.send(0, udp(1514, 0));
+    while (!env.rx[0].idle()) env.cycles(1);
+    env.cycles(500);
+    env.read(RegIrqStatus, word);
+    if (!word[IrqHostCut]) env.fail("IRQ_STATUS.host_cut not set after a cut copy");
+    if (env.cif.irq !== 1'b1) env.fail("irq low with host_cut set and enabled");
+    expect_write(RegIrqEnable, 32'h0);
+    env.cycles(3);
+    if (env.cif.irq !== 1'b0) env.fail("irq high with every cause disabled");
+    expect_write(RegIrqEnable, 32'h1);
+    env.cycles(3);
+    if (env.cif.irq !== 1'b1) env.fail("irq low after the cause was enabled again");
+    expect_write(RegIrqStatus, 32'h1);
+    env.cycles(3);
+    if (env.cif.irq !== 1'b0) env.fail("irq high after the cause was cleared");
+    expect_read(RegIrqStatus, 32'h0);
+    env.host.stall_percent = 0;
+    env.drain();
+    env.check_counters();
+    expect_read(RegBufFree, 32'd512);
   endtask
 
   // ==========================================================================
