@@ -1,0 +1,43 @@
+# ============================================================================
+# synth.mk : full-size synthesis and its area report
+# ============================================================================
+
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_BUILD   := $(BUILD)/synth
+
+# Slow corner, RVT. The sequential library comes first because the first
+# Liberty file sets the time unit.
+SYNTH_CELL_LIBS := \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+SYNTH_MACRO_LIBS := $(foreach f,$(shell cat $(MACRO_F)),\
+  $(ASAP7_LIB_DIR)/$(basename $(notdir $(f))).lib)
+
+SYNTH_LIB_ARGS := $(foreach f,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(f))
+SYNTH_BOXES    := $(foreach f,$(shell cat $(MACRO_F)),--blackbox $(basename $(notdir $(f))))
+
+.PHONY: synth synth-acl
+synth:
+	mkdir -p $(SYNTH_BUILD)
+	$(GATESYN) --top $(TOP) $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc \
+	  --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+	  --dont-use 'SDF*' --dont-use 'ICG*' --threads $(JOBS) \
+	  -o $(SYNTH_BUILD)/$(TOP).v -f $(MACRO_F) -f $(RTL_F) > $(SYNTH_BUILD)/synth.log 2>&1
+	$(GATESYN) counts $(SYNTH_LIB_ARGS) --top $(TOP) -o $(SYNTH_BUILD)/counts.txt \
+	  $(SYNTH_BUILD)/$(TOP).v > $(SYNTH_BUILD)/counts.log 2>&1
+	python3 syn/area_report.py $(SYNTH_BUILD)/counts.txt
+
+synth-acl:
+	mkdir -p $(SYNTH_BUILD)/acl
+	$(GATESYN) --top vfw_acl $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc \
+	  --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+	  --dont-use 'SDF*' --dont-use 'ICG*' --threads $(JOBS) \
+	  -o $(SYNTH_BUILD)/acl/vfw_acl.v -f $(MACRO_F) -f rtl/vfw_acl.f \
+	  > $(SYNTH_BUILD)/acl/synth.log 2>&1
+	$(GATESYN) counts $(SYNTH_LIB_ARGS) --top vfw_acl -o $(SYNTH_BUILD)/acl/counts.txt \
+	  $(SYNTH_BUILD)/acl/vfw_acl.v > $(SYNTH_BUILD)/acl/counts.log 2>&1
+	python3 syn/area_report.py $(SYNTH_BUILD)/acl/counts.txt
