@@ -12,6 +12,7 @@ MACRO_F := dv/macros/macros.f
 TOP     := vfw_top
 
 include tools/flow.mk
+include tools/synth.mk
 
 UNIT_TESTS :=
 TOP_TESTS  :=
