@@ -139,8 +139,8 @@ module tb_egress_port
         frame.mirror = 1'b1;
       end
       frame.reason = (frame.action == ACT_DROP) ?
-          vfw_reason_e'($urandom_range(DROP_MALFORMED, DROP_ZONE_DEFAULT)) : DROP_NONE;
-      frame.source = vfw_source_e'($urandom_range(SRC_DEFAULT));
+          vfw_reason_e'($urandom_range(32'(DROP_MALFORMED), 32'(DROP_ZONE_DEFAULT))) : DROP_NONE;
+      frame.source = vfw_source_e'($urandom_range(32'(SRC_DEFAULT)));
       frame.zone = ZoneBits'($urandom());
       frame.rule_valid = 1'($urandom());
       frame.rule = RuleBits'($urandom());
