@@ -8,7 +8,7 @@ TOP_TB       := vfw_tb
 TOP_SELFTEST := dv/top/selftest.f
 
 # Figures printed by the tests, copied from each log to the make output
-TOP_FIGURES := '^(LINE_RATE|LATENCY|CLASSIFY|RX_ERROR|HOST|SELFTEST|FLOOD):'
+TOP_FIGURES := '^(LINE_RATE|LATENCY|CLASSIFY|RX_ERROR|HOST|BUFFER|SELFTEST|FLOOD):'
 
 # $(call top_sim,LOG,SEED,TEST,PASS_NAME,EXTRA): run one test, keep its log,
 # and pass only on a zero exit and the test's own PASS line.
@@ -66,6 +66,9 @@ top-reset-traffic:
 top-first-cycle:
 	@$(call top_sim,first-cycle,8,first_cycle,first_cycle,)
 
+top-buffer-pressure:
+	@$(call top_sim,buffer-pressure,12,buffer_pressure,buffer_pressure,)
+
 top-registers:
 	@$(call top_sim,registers,10,registers,registers,)
 
@@ -74,11 +77,6 @@ top-random-init:
 
 $(TOP_RANDOM): top-random-%:
 	@$(call top_sim,random-$*,$*,random,random,)
-
-TOP_DATAPATH := top-selftest $(TOP_LINE_RATE) \
-                top-tx-pause top-classify top-vlan-zone top-rx-error top-host-backpressure \
-                top-reset-traffic top-first-cycle top-registers top-random-init \
-                $(TOP_RANDOM)
 
 # ============================================================================
 # Lookup path (not built yet)
@@ -136,11 +134,17 @@ top-verilator:
 	  +verilator+coverage+file+$(TOP_VERILATOR)/classify.dat > $(TOP_VERILATOR)/classify.log 2>&1
 	grep -q '^PASS: classify$$' $(TOP_VERILATOR)/classify.log
 
-test-top-known-failing: $(TOP_LOOKUP)
+# Known failing: the reset cases found at the top, and the lookup path
+TOP_KNOWN_FAILING := top-first-cycle top-random-init $(TOP_LOOKUP)
+
+test-top-known-failing: $(TOP_KNOWN_FAILING)
 
 .PHONY: top-selftest top-tx-pause top-classify top-vlan-zone top-rx-error \
         top-host-backpressure top-reset-traffic top-first-cycle top-registers top-random-init \
+        top-buffer-pressure \
         top-verilator test-top-known-failing $(TOP_LOOKUP) \
         $(TOP_LINE_RATE) $(TOP_RANDOM)
 
-TOP_TESTS += top-selftest
+TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-tx-pause top-classify top-vlan-zone top-rx-error \
+             top-host-backpressure top-reset-traffic top-registers top-buffer-pressure \
+             $(TOP_RANDOM)

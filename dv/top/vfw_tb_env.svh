@@ -207,12 +207,19 @@ class vfw_env;
       read_counter(p, CntHostCut, counts[SbHostCut]);
       sb.check_counts(p, counts);
 
+      // A frame refused for a full window is not received at all (section
+      // 3.1), so it counts in window_full and not in rx_frames.
       read_counter(p, CntRxFrames, value);
-      if (value != sb.received[p])
-        fail($sformatf("port %0d rx_frames %0d, expected %0d", p, value, sb.received[p]));
+      if (value != sb.received[p] - counts[DROP_WINDOW_FULL])
+        fail($sformatf("port %0d rx_frames %0d, expected %0d less %0d window_full", p, value,
+                       sb.received[p], counts[DROP_WINDOW_FULL]));
       read_counter(p, CntRxBytes, value);
-      if (value != sb.received_bytes[p])
+      if (counts[DROP_WINDOW_FULL] == 0 && value != sb.received_bytes[p])
         fail($sformatf("port %0d rx_bytes %0d, expected %0d", p, value, sb.received_bytes[p]));
+      if (counts[DROP_WINDOW_FULL] != 0 &&
+          (value > sb.received_bytes[p] || value < sb.received_bytes[p] - sb.lost_bytes[p]))
+        fail($sformatf("port %0d rx_bytes %0d, expected %0d less up to %0d", p, value,
+                       sb.received_bytes[p], sb.lost_bytes[p]));
       read_counter(p, CntTxFrames, value);
       if (value != sb.left_tx[p])
         fail($sformatf("port %0d tx_frames %0d, expected %0d", p, value, sb.left_tx[p]));

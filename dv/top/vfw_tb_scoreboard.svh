@@ -40,6 +40,8 @@ class vfw_scoreboard;
   bit               allow_window_full;
   bit               allow_no_buffer;
   bit               allow_host_cut;
+  bit               port_window_full[Ports];
+  bit               port_no_buffer[Ports];
 
   // Latency, first beat in to first beat out, per ingress port
   longint           latency_max[Ports];
@@ -67,6 +69,8 @@ class vfw_scoreboard;
       host_queue[p].delete();
       received[p]       = 0;
       received_bytes[p] = 0;
+      port_window_full[p] = 0;
+      port_no_buffer[p]   = 0;
       latency_max[p]    = 0;
       latency_sum[p]    = 0;
       latency_count[p]  = 0;
@@ -95,12 +99,20 @@ class vfw_scoreboard;
         item.to_host = 0;
       end
     end
-    item.may_drop = allow_window_full || allow_no_buffer;
+    item.may_drop = may_window_full(f.port) || may_no_buffer(f.port);
     received[f.port]++;
     received_bytes[f.port] += f.length();
     items[f.port].push_back(item);
     if (item.to_tx) tx_queue[f.port].push_back(item);
     if (item.to_host) host_queue[f.port].push_back(item);
+  endfunction
+
+  function bit may_window_full(int p);
+    return allow_window_full || port_window_full[p];
+  endfunction
+
+  function bit may_no_buffer(int p);
+    return allow_no_buffer || port_no_buffer[p];
   endfunction
 
   // ==========================================================================
@@ -131,7 +143,7 @@ class vfw_scoreboard;
         latency(p, seen.first_cycle - e.frame.first_cycle);
         return;
       end
-      if (allow_no_buffer && truncated_match(e.frame, seen)) begin
+      if (may_no_buffer(p) && truncated_match(e.frame, seen)) begin
         void'(tx_queue[p].pop_front());
         e.tx_seen      = 1;
         e.tx_truncated = 1;
@@ -249,6 +261,7 @@ class vfw_scoreboard;
   int host_whole[Ports];
   int host_partial[Ports];
   int host_unsent[Ports];
+  longint lost_bytes[Ports];
 
   function void add_flexible(int p, int buckets[$]);
     flexible_total[p]++;
@@ -268,6 +281,7 @@ class vfw_scoreboard;
       host_whole[p]     = 0;
       host_partial[p]   = 0;
       host_unsent[p]    = 0;
+      lost_bytes[p]     = 0;
     end
     for (int p = 0; p < Ports; p++) begin
       foreach (items[p][i]) begin
@@ -276,8 +290,9 @@ class vfw_scoreboard;
         consistency_check(e);
         if (e.host_seen && !e.host_cut) host_whole[p]++;
         if (e.host_seen && e.host_cut) host_partial[p]++;
-        if (allow_window_full) alt.push_back(DROP_WINDOW_FULL);
-        if (allow_no_buffer) alt.push_back(DROP_NO_BUFFER);
+        if (!e.tx_seen && !e.host_seen) lost_bytes[p] += e.frame.length();
+        if (may_window_full(p)) alt.push_back(DROP_WINDOW_FULL);
+        if (may_no_buffer(p)) alt.push_back(DROP_NO_BUFFER);
         if (e.decision.action == ACT_DROP) begin
           if (alt.size() == 0) definite[p][e.decision.reason]++;
           else begin

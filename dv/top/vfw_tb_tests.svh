@@ -39,6 +39,7 @@ class vfw_tests;
       "syn_flood":        syn_flood();
       "flow_cases":       flow_cases();
       "registers":        registers();
+      "buffer_pressure":  buffer_pressure();
       default: $fatal(1, "unknown test %s", name);
     endcase
     env.finish();
@@ -400,6 +401,54 @@ class vfw_tests;
     end
     env.rx[0].line_pacing = 1;
     env.rx[1].line_pacing = 1;
+  endtask
+
+  // ==========================================================================
+  // Buffer and window exhaustion on one port, the other untouched
+  // ==========================================================================
+
+  // TX1 stops for long stretches while RX0 runs at line rate, first with
+  // 1,518-byte frames (the pages run out first) and then with 64-byte frames
+  // (the window runs out first). Port 1 runs at line rate throughout and must
+  // lose nothing, because its reserve and window are its own.
+  task buffer_pressure();
+    bit [31:0] free;
+    int        lost[2];
+    longint    no_buffer[2];
+    longint    window_full[2];
+    start_clean();
+    zones_all(ZONE_BYPASS);
+    env.cycles(20);
+    for (int phase = 0; phase < 2; phase++) begin
+      int length = phase == 0 ? 1514 : 60;
+      int frames = phase == 0 ? 150 : 2000;
+      env.sb.port_no_buffer[0]   = 1;
+      env.sb.port_window_full[0] = 1;
+      env.tx[1].add_pause(env.cif.cycle + 200, 3000);
+      env.tx[1].add_pause(env.cif.cycle + 5000, 1500);
+      for (int i = 0; i < frames; i++) begin
+        env.send(0, udp(length, 0));
+        env.send(1, udp(length, 1));
+      end
+      env.drain();
+      env.read(RegBufFree, free);
+      if (free != 512) env.fail($sformatf("BUF_FREE %0d after the buffer drained", free));
+      env.read_counter(0, DROP_NO_BUFFER, no_buffer[phase]);
+      env.read_counter(0, DROP_WINDOW_FULL, window_full[phase]);
+      $display("BUFFER: %0d-byte frames, port 0 no_buffer %0d window_full %0d so far", length,
+               no_buffer[phase], window_full[phase]);
+    end
+    if (no_buffer[0] == 0) env.fail("1,518-byte frames never ran out of pages");
+    if (window_full[1] == window_full[0]) env.fail("64-byte frames never filled the window");
+    env.check_counters();
+    for (int p = 0; p < Ports; p++) begin
+      lost[p] = 0;
+      foreach (env.sb.items[p][i]) if (!env.sb.items[p][i].tx_seen) lost[p]++;
+    end
+    $display("BUFFER: port 0 lost %0d of %0d frames, port 1 lost %0d", lost[0],
+             env.sb.received[0], lost[1]);
+    if (lost[0] == 0) env.fail("port 0 lost nothing, so the buffer never ran out");
+    if (lost[1] != 0) env.fail("port 1 lost frames while only port 0 was stopped");
   endtask
 
   // ==========================================================================
