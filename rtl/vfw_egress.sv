@@ -136,7 +136,8 @@ module vfw_egress
 
   vfw_egress_fifo #(
       .DEPTH (TxDepth),
-      .item_t(vfw_beat_t)
+      .item_t(vfw_beat_t),
+      .SHIFT (1'b1)
   ) u_tx_queue (
       .clk      (clk),
       .rst_n    (rst_n),
