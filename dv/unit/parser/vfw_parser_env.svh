@@ -19,6 +19,7 @@ class vfw_parser_coverage;
   // Own tally of the full cross, because not every simulator reports
   // covergroup figures
   int hits[string];
+  int status_proto_hits[4][6];
   int status_hits[4];
   int proto_hits[6];
   int tag_hits[3];
@@ -75,6 +76,7 @@ class vfw_parser_coverage;
     if (hits.exists(key)) hits[key]++;
     else hits[key] = 1;
     status_hits[status]++;
+    status_proto_hits[status][proto]++;
     proto_hits[proto]++;
     tag_hits[tags]++;
     frag_hits[frag]++;
@@ -98,6 +100,13 @@ class vfw_parser_coverage;
     foreach (frag_hits[i]) line = {line, $sformatf(" %s=%0d", names_frag[i], frag_hits[i])};
     $display("%s", line);
     $display("  ext hdrs 0=%0d 1=%0d 2=%0d 3+=%0d", ext_hits[0], ext_hits[1], ext_hits[2], ext_hits[3]);
+    $display("  status x protocol:      tcp    udp   icmp icmpv6  other   none");
+    for (int i = 0; i < 4; i++) begin
+      line = {"    ", names_status[i]};
+      while (line.len() < 14) line = {line, " "};
+      for (int k = 0; k < 6; k++) line = {line, $sformatf(" %6d", status_proto_hits[i][k])};
+      $display("%s", line);
+    end
     $display("  cross bins hit: %0d of 864 (status 4 x protocol 6 x tags 3 x fragment 3 x ext 4)",
              hits.num());
     $display("  covergroup get_coverage(): %0.1f%%", cross_cg.get_coverage());
@@ -122,6 +131,13 @@ class vfw_parser_scoreboard;
   int     failed;
   int     open_status_seen;
   int     open_fields;
+  int     open_payload;
+  int     open_wscale;
+  int     open_frag;
+  int     open_status_first;
+  int     open_payload_first;
+  int     open_wscale_first;
+  int     open_frag_first;
   int     max_latency;
   int     latency_hits[MaxLatency + 2];
   longint last_desc_cycle;
@@ -134,6 +150,13 @@ class vfw_parser_scoreboard;
     failed          = 0;
     open_status_seen = 0;
     open_fields     = 0;
+    open_payload    = 0;
+    open_wscale     = 0;
+    open_frag       = 0;
+    open_status_first  = 0;
+    open_payload_first = 0;
+    open_wscale_first  = 0;
+    open_frag_first    = 0;
     max_latency     = 0;
     last_desc_cycle = -10;
     printed         = 0;
@@ -235,6 +258,7 @@ class vfw_parser_scoreboard;
                               e.alt_ok ? {" or ", e.alt_status.name()} : "", seen.status.name())};
     end else if (e.alt_ok) begin
       open_status_seen++;
+      if (seen.status === e.desc.status) open_status_first++;
     end
     diff = {diff, field_diff("zone", seen.zone, e.desc.zone)};
     diff = {diff, field_diff("vlan_outer", seen.vlan_outer, e.desc.vlan_outer)};
@@ -261,6 +285,13 @@ class vfw_parser_scoreboard;
       if (!e.payload_open) diff = {diff, field_diff("payload_len", seen.payload_len, e.desc.payload_len)};
       if (!e.frag_open) diff = {diff, field_diff("frag", seen.frag, e.desc.frag)};
       if (e.wscale_open || e.payload_open || e.frag_open) open_fields++;
+      open_payload += e.payload_open;
+      open_wscale  += e.wscale_open;
+      open_frag    += e.frag_open;
+      if (e.payload_open && seen.payload_len === e.desc.payload_len) open_payload_first++;
+      if (e.wscale_open && seen.wscale_valid === e.desc.wscale_valid && seen.wscale === e.desc.wscale)
+        open_wscale_first++;
+      if (e.frag_open && seen.frag === e.desc.frag) open_frag_first++;
     end
 
     if (diff == "") begin
@@ -274,7 +305,11 @@ class vfw_parser_scoreboard;
   function void report();
     string line;
     $display("descriptors: %0d matched, %0d failures, %0d outstanding", passed, failed, expected.size());
-    $display("open results (either reading accepted): status %0d, fields %0d", open_status_seen, open_fields);
+    $display("open results (either reading accepted): status %0d, frames with fields not compared %0d (payload_len %0d, wscale %0d, frag %0d)",
+             open_status_seen, open_fields, open_payload, open_wscale, open_frag);
+    $display("  design takes the model's first reading: status %0d of %0d, payload_len %0d of %0d, wscale %0d of %0d, frag %0d of %0d",
+             open_status_first, open_status_seen, open_payload_first, open_payload,
+             open_wscale_first, open_wscale, open_frag_first, open_frag);
     line = "latency (cycles from sof):";
     for (int i = 0; i <= MaxLatency + 1; i++)
       if (latency_hits[i] > 0) line = {line, $sformatf(" %0d:%0d", i, latency_hits[i])};
@@ -379,10 +414,16 @@ class vfw_parser_monitor;
 
   // Values are read at the clock edge, before the design updates them.
   task run();
+    bit verbose;
+    verbose = $test$plusargs("PARSER_VERBOSE");
     forever begin
       @(posedge vif.clk);
       cycle++;
       if (!armed) continue;
+      if (verbose)
+        $display("%t cycle %0d: rst_n %b valid %b sof %b last %b keep %h handle %h desc_valid %b handle %h",
+                 $time, cycle, vif.rst_n, vif.rx_valid, vif.rx_sof, vif.rx_beat.last,
+                 vif.rx_beat.keep, vif.rx_handle, vif.desc_valid, vif.desc.handle);
       if (vif.rst_n !== 1'b1) begin
         if (vif.desc_valid !== 1'b0) scoreboard.fail($sformatf("desc_valid %b in reset at cycle %0d", vif.desc_valid, cycle));
         continue;

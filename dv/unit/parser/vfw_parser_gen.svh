@@ -62,6 +62,8 @@ class vfw_frame_gen;
     int count;
     int kind;
     int room;
+    bit scaled;
+    scaled = 1'b0;
     b.tcp_options.delete();
     count = pick(12);
     for (int i = 0; i < count; i++) begin
@@ -69,7 +71,8 @@ class vfw_frame_gen;
       kind = pick(9);
       if (kind <= 2 && room >= 1) begin
         b.tcp_options.push_back(8'd1);
-      end else if (kind <= 4 && room >= 3) begin
+      end else if (kind <= 4 && room >= 3 && (!scaled || pick(10) == 0)) begin
+        scaled = 1'b1;
         b.tcp_options.push_back(8'd3);
         b.tcp_options.push_back(8'd3);
         b.tcp_options.push_back(8'($urandom_range(16, 0)));
@@ -276,6 +279,8 @@ class vfw_frame_gen;
   // Chains and headers that reach the parse depth
   function vfw_bytes_t depth(vfw_frame_builder b, output string label);
     int target;
+    int fragments;
+    fragments = 0;
     random_l2(b);
     random_ipv6(b);
     b.ext_type.delete();
@@ -286,7 +291,7 @@ class vfw_frame_gen;
     if (pick(3) == 0) b.add_ext(ExtHopByHop, 8'(pick(2)));
     while (b.l4_offset() < target) begin
       case (pick(4))
-        0: b.add_fragment(13'd0, pick(2));
+        0: if (fragments++ == 0 || pick(8) == 0) b.add_fragment(13'd0, pick(2));
         1: b.add_ext(ExtDestOpts, 8'(pick(3)));
         default: b.add_ext(ExtRouting, 8'(pick(5)));
       endcase
@@ -332,16 +337,74 @@ class vfw_frame_gen;
     return frame;
   endfunction
 
+  // Aims at one bin of status x protocol x tags x fragment x extension
+  // headers; the model decides what the frame really is.
+  function vfw_bytes_t targeted(vfw_frame_builder b, output string label);
+    int  proto;
+    int  frag;
+    int  ext;
+    int  status;
+    bit  ipv6;
+    bit [7:0] protocols[5] = '{ProtoTcp, ProtoUdp, ProtoIcmp, ProtoIcmpV6, 8'd47};
+    random_l2(b);
+    ipv6   = pick(3) != 0;
+    proto  = pick(5);
+    frag   = pick(3);
+    ext    = pick(5);
+    status = pick(3);
+    if (ipv6) random_ipv6(b);
+    else random_ipv4(b);
+    b.protocol = protocols[proto];
+    if (b.protocol == ProtoTcp && b.tcp_options.size() == 0) random_tcp_options(b);
+    if (ipv6) begin
+      b.ext_type.delete();
+      b.ext_len.delete();
+      b.ext_offset.delete();
+      b.ext_more.delete();
+      random_chain(b, (frag == 0) ? ext : (ext > 0 ? ext - 1 : 0), frag == 0);
+      if (frag != 0) begin
+        b.add_fragment(frag == 2 ? 13'($urandom_range(8191, 1)) : 13'd0, frag == 1 ? 1'b1 : 1'(pick(2)));
+        if (pick(2)) b.add_ext(ExtDestOpts, 8'(pick(2)));
+      end
+    end else begin
+      b.more_frags  = (frag == 1) || (frag == 2 && pick(2));
+      b.frag_offset = (frag == 2) ? 13'($urandom_range(8191, 1)) : 13'd0;
+    end
+    b.payload_bytes = $urandom_range(120, 0);
+    case (status)
+      1: begin
+        case (pick(4))
+          0: b.l4_cut = pick(8);
+          1: b.length_delta = $urandom_range(4, 1);
+          2: b.version = 4'($urandom);
+          default: begin
+            b.protocol = ProtoTcp;
+            b.data_offset = pick(5);
+          end
+        endcase
+        label = "targeted malformed";
+      end
+      2: begin
+        if (ipv6) while (b.l4_offset() < 100) b.add_ext(ExtRouting, 8'(pick(4)));
+        b.payload_bytes = $urandom_range(300, 20);
+        label = "targeted depth";
+      end
+      default: label = "targeted";
+    endcase
+    return b.build();
+  endfunction
+
   function vfw_bytes_t next(output string label);
     vfw_frame_builder b;
     int               roll;
     b    = new();
     roll = pick(100);
-    if (roll < 45) return normal(b, label);
-    if (roll < 55) return fragment(b, label);
-    if (roll < 61) return non_ip(b, label);
-    if (roll < 75) return malformed(b, label);
-    if (roll < 85) return depth(b, label);
+    if (roll < 30) return normal(b, label);
+    if (roll < 38) return fragment(b, label);
+    if (roll < 43) return non_ip(b, label);
+    if (roll < 55) return malformed(b, label);
+    if (roll < 64) return depth(b, label);
+    if (roll < 85) return targeted(b, label);
     if (roll < 97) return mutated(b, label);
     return garbage(b, label);
   endfunction

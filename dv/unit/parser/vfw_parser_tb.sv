@@ -54,6 +54,7 @@ module vfw_parser_tb;
   int                   resets;
   int                   cut_frames;
   int                   sof_after_reset;
+  bit                   monitor_armed;
 
   function automatic vfw_handle_t next_handle();
     vfw_handle_t handle;
@@ -142,7 +143,18 @@ module vfw_parser_tb;
     foreach (cases.frames[i]) send_frame(cases.frames[i], cases.names[i], 0);
     drain();
 
-    // Each case behind a two-beat frame and ahead of a long one
+    // Zone map changes between frames
+    for (int i = 0; i < 8; i++) begin
+      vfw_zone_map_t map;
+      map = vfw_frame_gen::random_zone_map();
+      map.entries[i % VlanMapEntries].valid = 1'b1;
+      map.entries[i % VlanMapEntries].vid   = 12'h030;
+      set_zone_map(map);
+      foreach (cases.frames[k]) if (k < 12) send_frame(cases.frames[k], cases.names[k], k % 2);
+    end
+    set_zone_map(cases.zone_map);
+
+    // Each case behind a two-beat frame
     foreach (cases.frames[i]) begin
       send_frame(cases.frames[0], cases.names[0], 0);
       send_frame(cases.frames[i], cases.names[i], 0);
@@ -190,6 +202,8 @@ module vfw_parser_tb;
         end else begin
           send_frame(frame, label, $urandom_range(20, 0));
         end
+        // Reset covers at least one clock edge, as it does behind the reset
+        // synchronizer.
         assert_reset();
         driver.idle($urandom_range(4, 0));
         if ($urandom_range(1, 0)) begin
@@ -197,6 +211,7 @@ module vfw_parser_tb;
           sof_after_reset++;
           send_frame(frame, {label, " first after reset"}, $urandom_range(2, 0), 1'b1);
         end else begin
+          driver.idle(1);
           @(negedge clk);
           bus.rst_n = 1'b1;
           driver.idle($urandom_range(3, 0));
@@ -227,9 +242,10 @@ module vfw_parser_tb;
     resets          = 0;
     cut_frames      = 0;
     sof_after_reset = 0;
+    monitor_armed   = 1'b0;
     zone_map        = gen.zone_map;
 
-    bus.rst_n     = 1'b1;
+    bus.rst_n     = 1'b0;
     bus.rx_valid  = 1'b0;
     bus.rx_sof    = 1'b0;
     bus.rx_beat   = '0;
@@ -240,10 +256,11 @@ module vfw_parser_tb;
       monitor.run();
     join_none
 
-    // The design runs from its start state before the first reset.
-    driver.idle(4);
+    // Reset from time zero. In the random start run only the registers
+    // without reset keep their random values.
     monitor.armed = 1'b1;
-    assert_reset();
+    monitor_armed = 1'b1;
+    resets++;
     driver.idle(4);
     @(negedge clk);
     bus.rst_n = 1'b1;
@@ -273,6 +290,18 @@ module vfw_parser_tb;
       end
     end
   end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  desc_spacing_a: assert property (@(posedge clk) disable iff (bus.rst_n !== 1'b1)
+    bus.desc_valid |=> !bus.desc_valid)
+    else $error("desc_valid in two consecutive cycles");
+
+  desc_known_a: assert property (@(posedge clk) disable iff (bus.rst_n !== 1'b1 || !monitor_armed)
+    !$isunknown(bus.desc_valid))
+    else $error("desc_valid unknown");
 
   task automatic finish_test();
     if (scoreboard.outstanding() > 0)
