@@ -8,7 +8,7 @@ TOP_TB       := vfw_tb
 TOP_SELFTEST := dv/top/selftest.f
 
 # Figures printed by the tests, copied from each log to the make output
-TOP_FIGURES := '^(LINE_RATE|LATENCY|CLASSIFY|RX_ERROR|HOST|BUFFER|SELFTEST|FLOOD):'
+TOP_FIGURES := '^(LINE_RATE|LATENCY|CLASSIFY|RX_ERROR|HOST|BUFFER|PARSE_CASES|SELFTEST|FLOOD):'
 
 # $(call top_sim,LOG,SEED,TEST,PASS_NAME,EXTRA): run one test, keep its log,
 # and pass only on a zero exit and the test's own PASS line.
@@ -68,6 +68,9 @@ top-first-cycle:
 
 top-buffer-pressure:
 	@$(call top_sim,buffer-pressure,12,buffer_pressure,buffer_pressure,)
+
+top-parse-cases:
+	@$(call top_sim,parse-cases,13,parse_cases,parse_cases,)
 
 top-registers:
 	@$(call top_sim,registers,10,registers,registers,)
@@ -141,10 +144,11 @@ test-top-known-failing: $(TOP_KNOWN_FAILING)
 
 .PHONY: top-selftest top-tx-pause top-classify top-vlan-zone top-rx-error \
         top-host-backpressure top-reset-traffic top-first-cycle top-registers top-random-init \
-        top-buffer-pressure \
+        top-buffer-pressure top-parse-cases \
         top-verilator test-top-known-failing $(TOP_LOOKUP) \
         $(TOP_LINE_RATE) $(TOP_RANDOM)
 
 TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-tx-pause top-classify top-vlan-zone top-rx-error \
              top-host-backpressure top-reset-traffic top-registers top-buffer-pressure \
+             top-parse-cases \
              $(TOP_RANDOM)

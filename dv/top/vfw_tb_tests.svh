@@ -40,6 +40,7 @@ class vfw_tests;
       "flow_cases":       flow_cases();
       "registers":        registers();
       "buffer_pressure":  buffer_pressure();
+      "parse_cases":      parse_cases();
       default: $fatal(1, "unknown test %s", name);
     endcase
     env.finish();
@@ -401,6 +402,79 @@ class vfw_tests;
     end
     env.rx[0].line_pacing = 1;
     env.rx[1].line_pacing = 1;
+  endtask
+
+  // ==========================================================================
+  // Hand-written frames at the parse-rule boundaries
+  // ==========================================================================
+
+  function void split(string line, ref string tokens[$]);
+    string word = "";
+    tokens.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      byte c = line[i];
+      if (c == 8'd32 || c == 8'd9 || c == 8'd10 || c == 8'd13) begin
+        if (word.len() > 0) tokens.push_back(word);
+        word = "";
+      end else word = {word, string'(c)};
+    end
+    if (word.len() > 0) tokens.push_back(word);
+  endfunction
+
+  // Each frame goes to port 0 in a stateful fail-closed zone whose non-IP
+  // action is drop, so every parse status lands in its own counter.
+  task parse_cases();
+    string        path = "dv/tests/cases/top/parse_cases.txt";
+    int           fd;
+    string        line;
+    string        tokens[$];
+    int           cases = 0;
+    vfw_tb_desc_t d;
+    start_clean();
+    zones_all(ZONE_STATEFUL, ACT_DROP);
+    env.set_ctrl(0);
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      env.fail({"cannot open ", path});
+      return;
+    end
+    while ($fgets(line, fd)) begin
+      vfw_frame          f = new();
+      vfw_parse_status_e wanted;
+      split(line, tokens);
+      if (tokens.size() == 0 || tokens[0][0] == "#") continue;
+      case (tokens[1])
+        "OK":        wanted = PARSE_OK;
+        "NON_IP":    wanted = PARSE_NON_IP;
+        "MALFORMED": wanted = PARSE_MALFORMED;
+        "TOO_DEEP":  wanted = PARSE_TOO_DEEP;
+        default: begin
+          env.fail($sformatf("unknown status [%s] of %0d tokens in %s", tokens[1], tokens.size(), line));
+          continue;
+        end
+      endcase
+      for (int t = 2; t < tokens.size(); t++) begin
+        if (tokens[t].substr(0, 3) == "pad:") begin
+          repeat (tokens[t].substr(4, tokens[t].len() - 1).atoi()) f.bytes.push_back(8'h00);
+        end else begin
+          for (int i = 0; i + 1 < tokens[t].len(); i += 2)
+            f.bytes.push_back(8'(tokens[t].substr(i, i + 1).atohex()));
+        end
+      end
+      f.port = 0;
+      f.label = tokens[0];
+      d = env.model.parse(f);
+      if (d.status != wanted)
+        env.fail($sformatf("case %s: the model parses %s, the case says %s", tokens[0],
+                           d.status.name(), wanted.name()));
+      f.min_period = 40;
+      env.send(0, f);
+      cases++;
+    end
+    $fclose(fd);
+    if (cases < 20) env.fail($sformatf("only %0d cases read", cases));
+    finish_traffic();
+    $display("PARSE_CASES: %0d frames", cases);
   endtask
 
   // ==========================================================================
