@@ -97,6 +97,13 @@ class vfw_model;
   int               conn_limit = 16384;
   vfw_parse_model   parser;
 
+  // Outcomes left open by the specification: a second decision for the frame
+  // just decided, and the conditions under which one is offered
+  bit               alt_valid;
+  vfw_tb_decision_t alt;
+  bit               busy_possible;
+  int               full_threshold = 12288;
+
   function new();
     parser = new();
     reset();
@@ -127,6 +134,7 @@ class vfw_model;
   function vfw_tb_decision_t decide(vfw_frame f, output vfw_tb_desc_t d);
     vfw_tb_decision_t r;
     vfw_zone_cfg_t    z;
+    alt_valid = 0;
     d = parse(f);
     z = zone_cfg[d.zone];
     r = '{action: ACT_FORWARD, mirror: 0, reason: DROP_NONE, source: SRC_BYPASS, zone: d.zone,
@@ -241,11 +249,29 @@ class vfw_model;
       return r;
     end
     r = acl(d, z);
+
+    // A miss beyond the ACL rate is dropped as classifier_busy when fail-closed
+    if (busy_possible && !fail_open) begin
+      alt_valid = 1;
+      alt = r;
+      alt.action = ACT_DROP;
+      alt.reason = DROP_CLASSIFIER_BUSY;
+      alt.mirror = 0;
+    end
     if (r.action == ACT_DROP) return r;
     if (conns.num() >= conn_limit) begin
       r.action = ACT_DROP;
       r.reason = DROP_TABLE_FULL;
       return r;
+    end
+
+    // Which insert finds both buckets full depends on the keyed hashes
+    if (conns.num() >= full_threshold) begin
+      alt_valid = 1;
+      alt = r;
+      alt.action = ACT_DROP;
+      alt.reason = (overflow == OVERFLOW_RANDOM) ? DROP_ADMISSION : DROP_TABLE_FULL;
+      alt.mirror = 0;
     end
     c = new();
     c.stateless        = (z.mode == ZONE_STATELESS);

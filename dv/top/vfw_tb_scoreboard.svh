@@ -15,6 +15,8 @@ class vfw_sb_item;
   bit               to_host;
   bit               error_free;   // error frame over 128 bytes: leaves or rx_error
   bit               may_drop;     // may be dropped for a reason other than its decision
+  int               drop_alts[$]; // further reasons the specification leaves open
+  bit               alt_forward;  // a drop decision that may also be forwarded
   bit               tx_seen;
   bit               tx_truncated;
   bit               host_seen;
@@ -105,6 +107,27 @@ class vfw_scoreboard;
     items[f.port].push_back(item);
     if (item.to_tx) tx_queue[f.port].push_back(item);
     if (item.to_host) host_queue[f.port].push_back(item);
+    if (model.alt_valid) apply_alternative(item, model.alt);
+  endfunction
+
+  // A second outcome that the specification allows for this frame
+  function void apply_alternative(vfw_sb_item item, vfw_tb_decision_t alt);
+    if (alt.action == ACT_DROP && item.decision.action != ACT_DROP) begin
+      item.may_drop = 1;
+      item.drop_alts.push_back(alt.reason);
+    end
+    if (alt.action == ACT_FORWARD && item.decision.action == ACT_DROP && !item.alt_forward) begin
+      item.alt_forward = 1;
+      item.may_drop    = 1;
+      item.to_tx       = 1;
+      tx_queue[item.frame.port].push_back(item);
+    end
+  endfunction
+
+  // Let a test name an open outcome for a frame already received
+  function void allow_outcome(vfw_frame f, vfw_tb_decision_t alt);
+    foreach (items[f.port][i])
+      if (items[f.port][i].frame == f) apply_alternative(items[f.port][i], alt);
   endfunction
 
   function bit may_window_full(int p);
@@ -242,8 +265,49 @@ class vfw_scoreboard;
     fail($sformatf("host: unexpected copy of %0d bytes from port %0d", seen.length(), p));
   endfunction
 
+  // Event records: six 64-bit beats. A key is live from its create event to
+  // its delete event, and may never be created twice while live.
+  bit [63:0] event_log[$];
+  bit        live_keys[string];
+  int        creates;
+  int        deletes;
+  int        denies;
+
+  function bit [63:0] event_word(vfw_frame seen, int k);
+    bit [63:0] word;
+    for (int i = 0; i < 8; i++) word[8*(7-i)+:8] = seen.bytes[8*k+i];
+    return word;
+  endfunction
+
   function void event_record(vfw_frame seen);
+    bit [63:0] head;
+    string     key;
     events++;
+    if (seen.length() != 48) begin
+      fail($sformatf("event record of %0d beats", seen.length() / 8));
+      return;
+    end
+    if (!model.table_ready) fail("event record while the connection table was never ready");
+    head = event_word(seen, 0);
+    event_log.push_back(head);
+    if (head[47:33] != 0) fail($sformatf("event reserved bits set: %016h", head));
+    key = $sformatf("%0h/%0h/%0h/%0h%0h/%0h%0h/%0h", head[11:8], head[19:12], head[20],
+                    event_word(seen, 1), event_word(seen, 2), event_word(seen, 3),
+                    event_word(seen, 4), event_word(seen, 5));
+    case (head[3:0])
+      EVENT_CREATE: begin
+        creates++;
+        if (live_keys.exists(key)) fail({"second create of a live key ", key});
+        live_keys[key] = 1;
+      end
+      EVENT_DELETE: begin
+        deletes++;
+        if (!live_keys.exists(key)) fail({"delete of a key with no entry ", key});
+        else live_keys.delete(key);
+      end
+      EVENT_DENY: denies++;
+      default: fail($sformatf("event type %0d", head[3:0]));
+    endcase
   endfunction
 
   // ==========================================================================
@@ -293,6 +357,21 @@ class vfw_scoreboard;
         if (!e.tx_seen && !e.host_seen) lost_bytes[p] += e.frame.length();
         if (may_window_full(p)) alt.push_back(DROP_WINDOW_FULL);
         if (may_no_buffer(p)) alt.push_back(DROP_NO_BUFFER);
+        foreach (e.drop_alts[k]) alt.push_back(e.drop_alts[k]);
+        if (e.tx_truncated) begin
+          definite[p][DROP_NO_BUFFER]++;
+          continue;
+        end
+        if (e.tx_seen) begin
+          left_tx[p]++;
+          left_tx_bytes[p] += e.frame.length();
+          if (e.to_host && !e.host_seen) begin
+            definite[p][SbHostCut]++;
+            host_unsent[p]++;
+          end
+          if (e.host_cut) definite[p][SbHostCut]++;
+          continue;
+        end
         if (e.decision.action == ACT_DROP) begin
           if (alt.size() == 0) definite[p][e.decision.reason]++;
           else begin
@@ -307,20 +386,6 @@ class vfw_scoreboard;
             alt.push_back(DROP_RX_ERROR);
             add_flexible(p, alt);
           end
-          continue;
-        end
-        if (e.tx_truncated) begin
-          definite[p][DROP_NO_BUFFER]++;
-          continue;
-        end
-        if (e.tx_seen) begin
-          left_tx[p]++;
-          left_tx_bytes[p] += e.frame.length();
-          if (e.to_host && !e.host_seen) begin
-            definite[p][SbHostCut]++;
-            host_unsent[p]++;
-          end
-          if (e.host_cut) definite[p][SbHostCut]++;
           continue;
         end
         if (e.decision.action == ACT_PUNT && e.host_seen) begin
@@ -352,7 +417,7 @@ class vfw_scoreboard;
   // A frame that left on TX while its host copy was expected to be dropped,
   // or the reverse, is an error.
   function void consistency_check(vfw_sb_item e);
-    if (e.tx_seen && e.decision.action != ACT_FORWARD)
+    if (e.tx_seen && e.decision.action != ACT_FORWARD && !e.alt_forward)
       fail($sformatf("%s left on TX against its decision", e.frame.describe()));
     if (e.host_seen && e.frame.error && e.error_free && !e.tx_seen &&
         e.decision.action == ACT_FORWARD)

@@ -896,29 +896,44 @@ class vfw_tests;
   endtask
 
   // UDP first frames of one flow in both directions in one cycle, with a
-  // rule that allows A to B only (section 7.5)
+  // rule that allows A to B only, in a stateful and then a stateless zone.
+  // Whichever frame reaches the lookup first is the originator (section
+  // 7.5): if B to A comes first it is denied by no rule matching, otherwise
+  // it is the reply of the connection A to B opened.
   task both_directions();
     bit      ok;
     vfw_rule rules[$];
     vfw_rule allow = new();
     need_table(ZONE_STATEFUL);
-    allow.src_value = {96'h0, 32'hffff_0000} | {96'h0, host_a};
+    allow.src_value = {80'h0, 16'hffff, host_a};
     allow.src_mask  = '1;
     rules.push_back(allow);
     load_rules(rules, ok);
-    if (ok) begin
-      vfw_packet a = gen.base(60);
-      vfw_packet b = gen.base(60);
+    for (int mode = 0; ok && mode < 2; mode++) begin
+      vfw_packet        a = gen.base(60);
+      vfw_packet        b = gen.base(60);
+      vfw_frame         fa, fb;
+      vfw_tb_decision_t deny;
+      zones_all(mode == 0 ? ZONE_STATEFUL : ZONE_STATELESS, ACT_DROP);
       a.src_addr = host_a;
       a.dst_addr = host_b;
       b.src_addr = host_b;
       b.dst_addr = host_a;
       b.src_port = a.dst_port;
       b.dst_port = a.src_port;
-      env.send(0, a.build(0));
-      env.send(1, b.build(1));
-      finish_traffic();
+      fa = a.build(0);
+      fb = b.build(1);
+      env.send(0, fa);
+      env.send(1, fb);
+      env.cycles(4);
+      deny = '{action: ACT_DROP, mirror: 0, reason: DROP_ACL_DENY, source: SRC_DEFAULT, zone: 0,
+               rule_valid: 0, rule: 0, generation: env.model.generation};
+      if (mode == 0) env.sb.allow_outcome(fb, deny);
+      env.drain();
+      if (!env.sb.items[0][env.sb.items[0].size() - 1].tx_seen)
+        env.fail("A to B was not forwarded although its rule allows it");
     end
+    if (ok) env.check_counters();
   endtask
 
   // One TCP flow at line rate in both directions with FIN and RST mid-stream
@@ -959,23 +974,33 @@ class vfw_tests;
 
   // Random-tuple SYN flood on port 1 while port 0 carries established hits at
   // line rate: zero loss on port 0 and one ACL lookup every four cycles
+  // (section 12). Misses beyond the rate are classifier_busy drops.
   task syn_flood();
     bit     ok;
-    longint start;
-    int     looked_up = 0;
+    longint start, stop;
+    longint busy;
+    int     floods = 4000;
+    real    rate;
     stateful_setup(ok);
     if (ok) begin
       handshake(1000, 5000);
+      env.model.busy_possible = 1;
       start = env.cif.cycle;
-      for (int i = 0; i < 4000; i++) begin
+      for (int i = 0; i < floods; i++) begin
         env.send(0, a_to_b(8'h10, 1001 + 6 * i, 5001, 6));
         env.send(1, tcp(1, $urandom(), $urandom(), 16'($urandom()), 16'($urandom()), 8'h02,
                         $urandom(), 0));
       end
+      while (!env.rx[1].idle()) env.cycles(1);
+      stop = env.cif.cycle;
       finish_traffic();
-      foreach (env.sb.items[1][i])
-        if (env.sb.items[1][i].decision.reason != DROP_CLASSIFIER_BUSY) looked_up++;
-      $display("FLOOD: %0d lookups in %0d cycles", looked_up, env.cif.cycle - start);
+      env.read_counter(1, DROP_CLASSIFIER_BUSY, busy);
+      rate = real'(floods - busy) / real'(stop - start);
+      $display("FLOOD: %0d of %0d SYNs looked up in %0d cycles, %0.3f lookups per cycle",
+               floods - busy, floods, stop - start, rate);
+      if (rate < 0.245) env.fail($sformatf("ACL rate %0.3f per cycle, target 0.25", rate));
+      foreach (env.sb.items[0][i])
+        if (!env.sb.items[0][i].tx_seen) env.fail("port 0 lost a frame during the flood");
     end
   endtask
 
