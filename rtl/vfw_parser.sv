@@ -112,9 +112,31 @@ module vfw_parser
   info_t info_q   [2:Latency-1];
   info_t info_next[1:Latency-2];
 
-  always_ff @(posedge clk) begin
-    for (int a = 1; a <= Latency - 2; a++) begin
-      info_q[a+1] <= info_next[a];
+  // An age that follows one which only passes the information on reads the
+  // copy of that age, which then has to hold for two cycles
+  localparam logic [Latency-1:0] SharedAges = Latency'((1 << 6) | (1 << 8) | (1 << 12));
+
+  for (genvar a = 2; a < Latency; a++) begin : g_info
+    if (SharedAges[a]) begin : g_shared
+      assign info_q[a] = info_q[a-1];
+    end else if (a + 1 < Latency && SharedAges[a+1]) begin : g_held
+      info_t stored_q;
+
+      always_ff @(posedge clk) begin
+        if (age_q[a-1]) begin
+          stored_q <= info_next[a-1];
+        end
+      end
+
+      assign info_q[a] = stored_q;
+    end else begin : g_stored
+      info_t stored_q;
+
+      always_ff @(posedge clk) begin
+        stored_q <= info_next[a-1];
+      end
+
+      assign info_q[a] = stored_q;
     end
   end
 
@@ -391,6 +413,8 @@ module vfw_parser
     end
   end
 
+  // Ages 5 to 8, 11 and 12 pass the information on unchanged, which the
+  // shared copies rely on
   for (genvar a = 5; a <= 7; a++) begin : g_pass_walk
     assign info_next[a] = info_q[a];
   end
