@@ -110,6 +110,7 @@ module vfw_acl
   logic                       store_generation;
   logic                       boundary_write;
   logic                       pointer_write;
+  logic                       table_done;
 
   vfw_acl_search #(
       .CFG     (CFG),
@@ -125,6 +126,7 @@ module vfw_acl
       .lookup_generation(store_generation),
       .boundary_write   (boundary_write),
       .pointer_write    (pointer_write),
+      .table_done       (table_done),
       .table_field      (cmd.field),
       .table_generation (cmd.generation),
       .table_index      (cmd.index),
@@ -167,6 +169,7 @@ module vfw_acl
       .cmd_ready     (cmd_ready),
       .cmd           (cmd),
       .cmd_done      (cmd_done),
+      .table_done    (table_done),
       .slice_busy    (slice_lookup),
       .bank_busy     (bank_lookup),
       .slice_read    (prog_slice_read),

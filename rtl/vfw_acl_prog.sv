@@ -18,6 +18,8 @@ module vfw_acl_prog
     input  cmd_t cmd,
     output logic cmd_done,
 
+    input logic table_done,
+
     input logic              slice_busy,
     input logic [Groups-1:0] bank_busy,
 
@@ -107,7 +109,7 @@ module vfw_acl_prog
       endcase
 
       read_done_next = slice_read || row_read;
-      finish = boundary_write || pointer_write || member_write || action_write
+      finish = table_done || member_write || action_write
             || ((slice_write || row_write) && step_last);
     end
   end

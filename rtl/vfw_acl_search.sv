@@ -6,13 +6,14 @@ module vfw_acl_search
   import vfw_pkg::*;
   import vfw_acl_pkg::*;
 #(
-    parameter  vfw_cfg_t    CFG          = VfwCfgFull,
-    parameter  type         search_t     = vfw_acl_search_t,
-    localparam int unsigned Levels       = AclSearchLevels,
-    localparam int unsigned PointerDepth = CFG.intervals,
-    localparam int unsigned PointerBits  = $clog2(PointerDepth),
-    localparam int unsigned StoreDepth   = 2 ** AclStoreTagBits,
-    localparam int unsigned StoreWidth   = 2 * AclRowBits + 1
+    parameter  vfw_cfg_t    CFG        = VfwCfgFull,
+    parameter  type         search_t   = vfw_acl_search_t,
+    localparam int unsigned Levels     = AclSearchLevels,
+    localparam int unsigned DeepWidth  = 64,
+    localparam int unsigned DeepDepth  = 32,
+    localparam int unsigned DeepBits   = $clog2(DeepDepth),
+    localparam int unsigned StoreDepth = 2 ** AclStoreTagBits,
+    localparam int unsigned StoreWidth = 2 * AclRowBits + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,13 +26,14 @@ module vfw_acl_search
     output logic [                1:0][AclRowBits-1:0] lookup_row,
     output logic                                       lookup_generation,
 
-    input logic                       boundary_write,
-    input logic                       pointer_write,
-    input logic                       table_field,
-    input logic                       table_generation,
-    input logic [AclIntervalBits-1:0] table_index,
-    input logic [     L4PortBits-1:0] table_boundary,
-    input logic [     AclRowBits-1:0] table_row
+    input  logic                       boundary_write,
+    input  logic                       pointer_write,
+    output logic                       table_done,
+    input  logic                       table_field,
+    input  logic                       table_generation,
+    input  logic [AclIntervalBits-1:0] table_index,
+    input  logic [     L4PortBits-1:0] table_boundary,
+    input  logic [     AclRowBits-1:0] table_row
 );
 
   typedef struct packed {
@@ -41,10 +43,10 @@ module vfw_acl_search
     logic [1:0][AclIntervalBits-1:0] interval;
   } stage_t;
 
-  // Stage n holds a search after n levels were compared. Each level from 1
-  // on is kept as two halves, the entries whose last prefix bit is 0 and 1.
-  // Both are read from the registered prefix while the level above compares,
-  // and that compare picks the half, so no compare drives a RAM address.
+  // Stage n holds a search after n levels were compared. Levels 1 to 6 are
+  // kept as two halves, the entries whose last prefix bit is 0 and 1. Both
+  // are read from the registered prefix while the level above compares, and
+  // that compare picks the half, so no compare drives a RAM address.
   logic   [           Levels:0] stage_valid;
   stage_t [           Levels:0] stage_q;
   stage_t [           Levels:0] stage_next;
@@ -74,6 +76,56 @@ module vfw_acl_search
   assign entry_position = AclIntervalBits'(entry_number >> ({1'b0, entry_zeros} + 4'd1));
 
   // ==========================================================================
+  // Deep table writes
+  // ==========================================================================
+
+  // Level 7 and the row pointers are packed four and eight to a 64-bit word,
+  // one RAM per field and generation, so they fit one-read one-write macros
+  // with no write mask. An entry write reads its word while no search of
+  // that generation reads the RAM and writes it back on the next cycle, so
+  // searches never wait. The generation being rebuilt is not searched, so
+  // its writes go through at once.
+  logic                     deep_boundary;
+  logic                     deep_request;
+  logic                     deep_busy;
+  logic                     deep_read;
+  logic                     deep_write;
+  logic                     deep_read_q;
+  logic [         1:0][1:0] deep_read_field;
+  logic [         1:0][1:0] deep_write_field;
+  logic [DeepBits-1:0]      deep_addr;
+
+  assign deep_boundary = boundary_write && (entry_zeros == 3'd0);
+  assign deep_request = deep_boundary || pointer_write;
+  assign deep_busy = pointer_write
+      ? stage_valid[Levels-1] && (stage_q[Levels-1].generation == table_generation)
+      : stage_valid[Levels-2] && (stage_q[Levels-2].generation == table_generation);
+  assign deep_read = deep_request && !deep_read_q && !deep_busy;
+  assign deep_write = deep_request && deep_read_q;
+  assign table_done = (boundary_write && !deep_boundary) || deep_write;
+
+  assign deep_addr = pointer_write ? table_index[AclIntervalBits-1:3]
+                                   : entry_position[AclIntervalBits-2:2];
+
+  // Per field and generation
+  for (genvar f = 0; f < 2; f++) begin : g_deep_select
+    for (genvar g = 0; g < 2; g++) begin : g_generation
+      assign deep_read_field[f][g]  = deep_read && (table_field == f[0])
+                                    && (table_generation == g[0]);
+      assign deep_write_field[f][g] = deep_write && (table_field == f[0])
+                                    && (table_generation == g[0]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deep_read_q <= 1'b0;
+    end else begin
+      deep_read_q <= deep_read;
+    end
+  end
+
+  // ==========================================================================
   // Levels
   // ==========================================================================
 
@@ -88,52 +140,101 @@ module vfw_acl_search
 
   for (genvar level = 0; level < Levels; level++) begin : g_level
     localparam int unsigned Width = (level == 0) ? 1 : level;
-    localparam int unsigned Halves = (level == 0) ? 1 : 2;
     localparam int unsigned Shift = Levels - 1 - level;
 
     logic [1:0] taken;
 
     for (genvar f = 0; f < 2; f++) begin : g_field
-      logic [    Halves-1:0][L4PortBits-1:0] rdata;
-      logic [     Width-1:0]                 raddr;
-      logic [     Width-1:0]                 waddr;
-      logic                                  read;
-      logic                                  write;
-      logic [L4PortBits-1:0]                 boundary;
+      logic [L4PortBits-1:0] boundary;
 
-      // Level 0 is read from the request, level n from stage n - 1
       if (level == 0) begin : g_root
-        assign raddr = stage_next[0].generation;
-        assign read  = valid_next[0];
-        assign waddr = table_generation;
-      end else begin : g_inner
-        assign raddr = Width'((32'(stage_q[level-1].generation) << (level - 1))
-                            | 32'(stage_q[level-1].interval[f] >> (Shift + 2)));
-        assign read = stage_valid[level-1];
-        assign waddr = Width'((32'(table_generation) << (level - 1)) | 32'(entry_position >> 1));
-      end
+        logic [L4PortBits-1:0] rdata;
 
-      assign write = boundary_write && (table_field == f[0]) && (32'(entry_zeros) == Shift);
-
-      for (genvar h = 0; h < Halves; h++) begin : g_half
         vfw_ram_1r1w #(
             .WIDTH(L4PortBits),
-            .DEPTH(2 ** Width)
+            .DEPTH(2)
         ) u_level (
             .clk  (clk),
-            .read (read),
-            .raddr(raddr),
-            .rdata(rdata[h]),
-            .write(write && (Halves == 1 || entry_position[0] == h[0])),
-            .waddr(waddr),
+            .read (valid_next[0]),
+            .raddr(stage_next[0].generation),
+            .rdata(rdata),
+            .write(boundary_write && (table_field == f[0]) && (32'(entry_zeros) == Shift)),
+            .waddr(table_generation),
             .wdata(table_boundary)
         );
-      end
 
-      if (level == 0) begin : g_pick_root
-        assign boundary = rdata[0];
-      end else begin : g_pick_half
+        assign boundary = rdata;
+
+      end else if (level < Levels - 1) begin : g_inner
+        logic [      1:0][L4PortBits-1:0] rdata;
+        logic [Width-1:0]                 raddr;
+        logic [Width-1:0]                 waddr;
+        logic                             write;
+
+        // Level n is read from stage n - 1, whose prefix has n - 1 bits
+        assign raddr = Width'((32'(stage_q[level-1].generation) << (level - 1))
+                            | 32'(stage_q[level-1].interval[f] >> (Shift + 2)));
+        assign waddr = Width'((32'(table_generation) << (level - 1)) | 32'(entry_position >> 1));
+        assign write = boundary_write && (table_field == f[0]) && (32'(entry_zeros) == Shift);
+
+        for (genvar h = 0; h < 2; h++) begin : g_half
+          vfw_ram_1r1w #(
+              .WIDTH(L4PortBits),
+              .DEPTH(2 ** Width)
+          ) u_level (
+              .clk  (clk),
+              .read (stage_valid[level-1]),
+              .raddr(raddr),
+              .rdata(rdata[h]),
+              .write(write && (entry_position[0] == h[0])),
+              .waddr(waddr),
+              .wdata(table_boundary)
+          );
+        end
+
         assign boundary = rdata[stage_q[level].interval[f][Shift+1]];
+
+      end else begin : g_deep
+        logic [1:0][DeepWidth-1:0] rdata;
+        logic [1:0]                entry;
+        logic                      generation;
+
+        // Word interval[7:3] holds the entries for interval[2:1], the last
+        // of them picked once level 6 has compared.
+        assign entry      = stage_q[level].interval[f][2:1];
+        assign generation = stage_q[level].generation;
+
+        for (genvar g = 0; g < 2; g++) begin : g_generation
+          logic [DeepWidth-1:0] wdata;
+          logic [ DeepBits-1:0] raddr;
+          logic                 table_read;
+          logic                 search_read;
+
+          assign table_read = deep_read_field[f][g] && !pointer_write;
+          assign search_read = stage_valid[level-1] && (stage_q[level-1].generation == g[0]);
+          assign raddr = table_read ? deep_addr : stage_q[level-1].interval[f][AclIntervalBits-1:3];
+
+          always_comb begin
+            wdata = rdata[g];
+            wdata[entry_position[1:0]*L4PortBits+:L4PortBits] = table_boundary;
+          end
+
+          vfw_ram_1r1w #(
+              .WIDTH      (DeepWidth),
+              .DEPTH      (DeepDepth),
+              .FORCE_MACRO(1'b1)
+          ) u_level (
+              .clk  (clk),
+              .read (search_read || table_read),
+              .raddr(raddr),
+              .rdata(rdata[g]),
+              .write(deep_write_field[f][g] && !pointer_write),
+              .waddr(deep_addr),
+              .wdata(wdata)
+          );
+        end
+
+        assign boundary = rdata[generation][entry*L4PortBits+:L4PortBits];
       end
 
       assign taken[f] = boundary <= stage_q[level].port[f];
@@ -168,35 +269,49 @@ module vfw_acl_search
   // Row pointers
   // ==========================================================================
 
-  // Pointer pairs are read from stage 7 while level 7 compares
+  // Word interval[7:3] holds eight pointers. It is read from stage 7 while
+  // level 7 compares, and that compare picks the last bit.
   logic [1:0][AclRowBits-1:0] pointer_rdata;
 
   for (genvar f = 0; f < 2; f++) begin : g_pointer
-    logic [1:0][AclRowBits-1:0] rdata;
-    logic [   PointerBits-1:0] raddr;
-    logic [   PointerBits-1:0] waddr;
+    logic [1:0][DeepWidth-1:0] rdata;
+    logic [2:0]                entry;
+    logic                      generation;
 
-    assign raddr = {
-      stage_q[Levels-1].generation, stage_q[Levels-1].interval[f][AclIntervalBits-1:1]
-    };
-    assign waddr = {table_generation, table_index[AclIntervalBits-1:1]};
+    assign entry      = stage_q[Levels].interval[f][2:0];
+    assign generation = stage_q[Levels].generation;
 
-    for (genvar h = 0; h < 2; h++) begin : g_half
+    for (genvar g = 0; g < 2; g++) begin : g_generation
+      logic [DeepWidth-1:0] wdata;
+      logic [ DeepBits-1:0] raddr;
+      logic                 table_read;
+      logic                 search_read;
+
+      assign table_read = deep_read_field[f][g] && pointer_write;
+      assign search_read = stage_valid[Levels-1] && (stage_q[Levels-1].generation == g[0]);
+      assign raddr = table_read ? deep_addr : stage_q[Levels-1].interval[f][AclIntervalBits-1:3];
+
+      always_comb begin
+        wdata = rdata[g];
+        wdata[table_index[2:0]*AclRowBits+:AclRowBits] = table_row;
+      end
+
       vfw_ram_1r1w #(
-          .WIDTH(AclRowBits),
-          .DEPTH(PointerDepth)
+          .WIDTH      (DeepWidth),
+          .DEPTH      (DeepDepth),
+          .FORCE_MACRO(1'b1)
       ) u_pointer (
           .clk  (clk),
-          .read (stage_valid[Levels-1]),
+          .read (search_read || table_read),
           .raddr(raddr),
-          .rdata(rdata[h]),
-          .write(pointer_write && (table_field == f[0]) && (table_index[0] == h[0])),
-          .waddr(waddr),
-          .wdata(table_row)
+          .rdata(rdata[g]),
+          .write(deep_write_field[f][g] && pointer_write),
+          .waddr(deep_addr),
+          .wdata(wdata)
       );
     end
 
-    assign pointer_rdata[f] = rdata[stage_q[Levels].interval[f][0]];
+    assign pointer_rdata[f] = rdata[generation][entry*AclRowBits+:AclRowBits];
   end
 
   // ==========================================================================
@@ -235,6 +350,12 @@ module vfw_acl_search
 
   a_one_table_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(boundary_write && pointer_write));
+
+  a_deep_read_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) deep_read |-> !deep_busy);
+
+  a_deep_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) deep_write |-> $past(deep_read));
 
   a_store_writes_searches :
   assert property (@(posedge clk) disable iff (!rst_n)

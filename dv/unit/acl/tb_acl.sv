@@ -113,24 +113,28 @@ module tb_acl
 
   // Traffic settings
   bit          search_on;
+  int unsigned search_percent;
   bit          lookup_on;
   int unsigned lookup_percent;
-  bit          use_generation  [  2];
+  bit          use_generation    [  2];
   int unsigned pending_cap;
 
   // Traffic state
-  bit          tag_pending     [128];
-  tag_state_t  tag_state       [128];
-  int unsigned pending_order   [  $];
-  expect_t     expected        [  $];
+  bit          tag_pending       [128];
+  tag_state_t  tag_state         [128];
+  int unsigned pending_order     [  $];
+  expect_t     expected          [  $];
   longint      lookups_started;
   longint      lookups_done;
   longint      hits_seen;
   int unsigned latency_min;
   int unsigned latency_max;
-  int unsigned in_flight       [  2];
+  int unsigned in_flight         [  2];
+
+  int          search_generation;
 
   function automatic bit pick_generation();
+    if (search_generation >= 0) return search_generation[0];
     if (use_generation[0] && use_generation[1]) return 1'($urandom_range(1));
     return use_generation[1];
   endfunction
@@ -249,7 +253,7 @@ module tb_acl
       // Search for a tag with no lookup waiting. Searches past the pending
       // cap are left without a lookup, as a flow that hits the table would.
       search_valid <= 1'b0;
-      if (search_on) begin
+      if (search_on && $urandom_range(99) < search_percent) begin
         int unsigned     tag;
         int unsigned     tries;
         vfw_acl_search_t next;
@@ -476,20 +480,22 @@ module tb_acl
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    model          = new();
-    loader         = new(CFG.rules);
-    loader.spread  = 1'b1;
-    rule_gen       = new();
-    passed         = 0;
-    failed         = 0;
-    cycle          = 0;
-    search_on      = 1'b0;
-    lookup_on      = 1'b0;
-    lookup_percent = 100;
-    use_generation = '{1'b1, 1'b0};
-    pending_cap    = 24;
-    latency_min    = 0;
-    latency_max    = 0;
+    model             = new();
+    loader            = new(CFG.rules);
+    loader.spread     = 1'b1;
+    rule_gen          = new();
+    passed            = 0;
+    failed            = 0;
+    cycle             = 0;
+    search_on         = 1'b0;
+    search_percent    = 100;
+    search_generation = -1;
+    lookup_on         = 1'b0;
+    lookup_percent    = 100;
+    use_generation    = '{1'b1, 1'b0};
+    pending_cap       = 24;
+    latency_min       = 0;
+    latency_max       = 0;
     $display("%s: %0d rules, %0d groups", NAME, CFG.rules, Groups);
 
     rst_n = 1'b0;
@@ -510,10 +516,19 @@ module tb_acl
     check(hits_seen == 0, "hit with no rules loaded");
     stop_traffic();
 
-    // Random overlapping rules, fresh build into generation 0 while idle
+    // Random overlapping rules, fresh build into generation 0 with no
+    // lookups but with searches of that same generation on half the cycles.
+    // The table writes take the cycles those searches leave free.
     rule_gen.random_set(RandomRules, set);
+    search_percent    = 50;
+    search_generation = 0;
+    search_on         = 1'b1;
+    lookup_on         = 1'b0;
     fresh(1'b0, set, status);
     check(status == BUILD_OK, "random fresh build refused");
+    search_on         = 1'b0;
+    search_percent    = 100;
+    search_generation = -1;
     commit(1'b0);
     run_traffic(1500, 60);
     $display("%s: random set, %0d lookups, %0d hits", NAME, lookups_done, hits_seen);
