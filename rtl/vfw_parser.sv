@@ -109,7 +109,7 @@ module vfw_parser
     logic [FrameLenBits-1:0] payload_len;
   } info_t;
 
-  info_t info_q   [2:Latency-1];
+  info_t info   [2:Latency-1];
   info_t info_next[1:Latency-2];
 
   // An age that follows one which only passes the information on reads the
@@ -118,7 +118,7 @@ module vfw_parser
 
   for (genvar a = 2; a < Latency; a++) begin : g_info
     if (SharedAges[a]) begin : g_shared
-      assign info_q[a] = info_q[a-1];
+      assign info[a] = info[a-1];
     end else if (a + 1 < Latency && SharedAges[a+1]) begin : g_held
       info_t stored_q;
 
@@ -128,7 +128,7 @@ module vfw_parser
         end
       end
 
-      assign info_q[a] = stored_q;
+      assign info[a] = stored_q;
     end else begin : g_stored
       info_t stored_q;
 
@@ -136,7 +136,7 @@ module vfw_parser
         stored_q <= info_next[a-1];
       end
 
-      assign info_q[a] = stored_q;
+      assign info[a] = stored_q;
     end
   end
 
@@ -335,26 +335,26 @@ module vfw_parser
   // Ages 1 to 3: raw bytes past the fixed Ethernet and IPv4 headers
   // ==========================================================================
 
-  logic [         29:0][7:0] raw_second_q;
-  logic [BeatBytes-1:0][7:0] raw_third_q;
-  logic [ RawBytes-1:0][7:0] raw_fourth;
-  logic [ RawBytes-1:0][7:0] raw_fifth_q;
-  logic [ RawBytes-1:0][7:0] raw_seventh_q;
+  logic [         29:0][7:0] raw_beat1_q;
+  logic [BeatBytes-1:0][7:0] raw_beat2_q;
+  logic [ RawBytes-1:0][7:0] raw_all;
+  logic [ RawBytes-1:0][7:0] raw_hold_q;
+  logic [ RawBytes-1:0][7:0] raw_select_q;
 
-  assign raw_fourth = {frame_bytes[3], raw_third_q, raw_second_q};
+  assign raw_all = {frame_bytes[3], raw_beat2_q, raw_beat1_q};
 
   always_ff @(posedge clk) begin
     if (age_q[1]) begin
-      raw_second_q <= frame_bytes[1][BeatBytes-1:RawFirst-BeatBytes];
+      raw_beat1_q <= frame_bytes[1][BeatBytes-1:RawFirst-BeatBytes];
     end
     if (age_q[2]) begin
-      raw_third_q <= frame_bytes[2];
+      raw_beat2_q <= frame_bytes[2];
     end
     if (age_q[3]) begin
-      raw_fifth_q <= raw_fourth;
+      raw_hold_q <= raw_all;
     end
     if (age_q[5]) begin
-      raw_seventh_q <= raw_fifth_q;
+      raw_select_q <= raw_hold_q;
     end
   end
 
@@ -365,22 +365,22 @@ module vfw_parser
   logic [5:0] header_bytes;
   logic [5:0] l3_offset;
 
-  assign header_bytes = {info_q[2].ihl, 2'b00};
-  assign l3_offset    = l3_offset_of(info_q[2].offset_select);
+  assign header_bytes = {info[2].ihl, 2'b00};
+  assign l3_offset    = l3_offset_of(info[2].offset_select);
 
   always_comb begin
-    info_next[2] = info_q[2];
-    if (info_q[2].ipv6) begin
-      info_next[2].malformed = info_q[2].version_bad || (info_q[2].ip_length == 16'd0);
-      info_next[2].l3_end    = 17'(l3_offset) + 17'd40 + 17'(info_q[2].ip_length);
+    info_next[2] = info[2];
+    if (info[2].ipv6) begin
+      info_next[2].malformed = info[2].version_bad || (info[2].ip_length == 16'd0);
+      info_next[2].l3_end    = 17'(l3_offset) + 17'd40 + 17'(info[2].ip_length);
     end else begin
-      info_next[2].malformed  = info_q[2].version_bad || (info_q[2].ihl < 4'd5)
-                             || (info_q[2].ip_length < 16'(header_bytes));
-      info_next[2].l3_end = 17'(l3_offset) + 17'(info_q[2].ip_length);
-      info_next[2].ip_payload = 17'(info_q[2].ip_length) - 17'(header_bytes);
-      if (info_q[2].fragment_nonzero) begin
+      info_next[2].malformed  = info[2].version_bad || (info[2].ihl < 4'd5)
+                             || (info[2].ip_length < 16'(header_bytes));
+      info_next[2].l3_end = 17'(l3_offset) + 17'(info[2].ip_length);
+      info_next[2].ip_payload = 17'(info[2].ip_length) - 17'(header_bytes);
+      if (info[2].fragment_nonzero) begin
         info_next[2].frag = FRAG_NONFIRST;
-      end else if (info_q[2].more_fragments) begin
+      end else if (info[2].more_fragments) begin
         info_next[2].frag = FRAG_FIRST;
       end
     end
@@ -395,7 +395,7 @@ module vfw_parser
   // ==========================================================================
 
   always_comb begin
-    info_next[3] = info_q[3];
+    info_next[3] = info[3];
     if (alive_q[3] && beat_ends) begin
       info_next[3].length_known = 1'b1;
       info_next[3].frame_length = 8'd96 + {2'b00, beat_count};
@@ -407,8 +407,8 @@ module vfw_parser
   // ==========================================================================
 
   always_comb begin
-    info_next[4] = info_q[4];
-    if (info_q[4].length_known && (info_q[4].l3_end > 17'(info_q[4].frame_length))) begin
+    info_next[4] = info[4];
+    if (info[4].length_known && (info[4].l3_end > 17'(info[4].frame_length))) begin
       info_next[4].malformed = 1'b1;
     end
   end
@@ -416,7 +416,7 @@ module vfw_parser
   // Ages 5 to 8, 11 and 12 pass the information on unchanged, which the
   // shared copies rely on
   for (genvar a = 5; a <= 7; a++) begin : g_pass_walk
-    assign info_next[a] = info_q[a];
+    assign info_next[a] = info[a];
   end
 
   // ==========================================================================
@@ -440,10 +440,10 @@ module vfw_parser
       .load_first         (age_q[3]),
       .load_second        (age_q[5]),
       .load_third         (age_q[7]),
-      .raw                (raw_fourth),
-      .offset_select      (info_q[3].offset_select),
-      .ipv6               (info_q[3].ipv6),
-      .fixed_next_header  (info_q[3].protocol),
+      .raw                (raw_all),
+      .offset_select      (info[3].offset_select),
+      .ipv6               (info[3].ipv6),
+      .fixed_next_header  (info[3].protocol),
       .mid_word           (mid_word),
       .chain_hop_misplaced(chain_hop_misplaced),
       .chain_beyond       (chain_beyond),
@@ -469,27 +469,27 @@ module vfw_parser
   logic [4:0] l4_word;
 
   always_comb begin
-    if (info_q[7].ipv6) begin
-      l4_word = 5'd13 + {3'd0, info_q[7].offset_select} + {mid_word, 1'b0};
+    if (info[7].ipv6) begin
+      l4_word = 5'd13 + {3'd0, info[7].offset_select} + {mid_word, 1'b0};
     end else begin
-      l4_word = 5'd3 + {3'd0, info_q[7].offset_select} + {1'b0, info_q[7].ihl};
+      l4_word = 5'd3 + {3'd0, info[7].offset_select} + {1'b0, info[7].ihl};
     end
   end
 
-  logic [LatePadBytes-1:0][7:0] raw_seventh_padded;
-  logic [   LateBytes-1:0][7:0] late_head          [2];
-  logic [   LateBytes-1:0][7:0] late_head_q        [2];
+  logic [LatePadBytes-1:0][7:0] raw_select_padded;
+  logic [   LateBytes-1:0][7:0] late_head         [2];
+  logic [   LateBytes-1:0][7:0] late_head_q       [2];
   logic                         late_select;
 
   always_comb begin
-    raw_seventh_padded               = '0;
-    raw_seventh_padded[RawBytes-1:0] = raw_seventh_q;
+    raw_select_padded               = '0;
+    raw_select_padded[RawBytes-1:0] = raw_select_q;
     for (int w = 0; w < 2; w++) begin
       for (int j = 0; j < LateBytes; j++) begin
-        case (info_q[7].offset_select)
-          2'd0:    late_head[w][j] = raw_seventh_padded[LateFirst+8*w+j];
-          2'd1:    late_head[w][j] = raw_seventh_padded[LateFirst+8*w+4+j];
-          default: late_head[w][j] = raw_seventh_padded[LateFirst+8*w+8+j];
+        case (info[7].offset_select)
+          2'd0:    late_head[w][j] = raw_select_padded[LateFirst+8*w+j];
+          2'd1:    late_head[w][j] = raw_select_padded[LateFirst+8*w+4+j];
+          default: late_head[w][j] = raw_select_padded[LateFirst+8*w+8+j];
         endcase
       end
     end
@@ -501,7 +501,7 @@ module vfw_parser
     end
   end
 
-  assign late_select = info_q[9].ipv6 && ((chain_word == 4'd7) || (chain_word == 4'd8));
+  assign late_select = info[9].ipv6 && ((chain_word == 4'd7) || (chain_word == 4'd8));
 
   logic [ 7:0]      early_type;
   logic [ 3:0]      middle_data_offset;
@@ -519,7 +519,7 @@ module vfw_parser
       .load_first        (age_q[7]),
       .load_second       (age_q[9]),
       .load_third        (age_q[11]),
-      .raw               (raw_seventh_q),
+      .raw               (raw_select_q),
       .word              (l4_word),
       .late_select       (late_select),
       .late_head         (late_head_q[chain_word[3]]),
@@ -531,7 +531,7 @@ module vfw_parser
       .option_value      (option_value)
   );
 
-  assign info_next[8] = info_q[8];
+  assign info_next[8] = info[8];
 
   // ==========================================================================
   // Age 9: chain result and L4 position
@@ -544,35 +544,35 @@ module vfw_parser
   logic        fragment_stop;
 
   assign extension_bytes = {chain_end_word, 3'b000};
-  assign chain_end = 13'(l3_offset_of(info_q[9].offset_select)) + 13'd40 + 13'(extension_bytes);
-  assign final_protocol = info_q[9].ipv6 ? chain_next_header : info_q[9].protocol;
+  assign chain_end = 13'(l3_offset_of(info[9].offset_select)) + 13'd40 + 13'(extension_bytes);
+  assign final_protocol = info[9].ipv6 ? chain_next_header : info[9].protocol;
   assign l4_protocol     = (final_protocol == ProtoTcp) || (final_protocol == ProtoUdp)
                          || (final_protocol == ProtoIcmp) || (final_protocol == ProtoIcmpV6);
 
   always_comb begin
-    info_next[9]          = info_q[9];
+    info_next[9]          = info[9];
     info_next[9].protocol = final_protocol;
-    fragment_stop         = info_q[9].frag == FRAG_NONFIRST;
-    if (info_q[9].ipv6) begin
+    fragment_stop         = info[9].frag == FRAG_NONFIRST;
+    if (info[9].ipv6) begin
       fragment_stop = chain_nonfirst;
       info_next[9].frag = chain_nonfirst ? FRAG_NONFIRST : (chain_first ? FRAG_FIRST : FRAG_NONE);
-      info_next[9].ip_payload = 17'(info_q[9].ip_length) - 17'(extension_bytes);
-      info_next[9].l4_start = 9'(l3_offset_of(info_q[9].offset_select)) + 9'd40 +
+      info_next[9].ip_payload = 17'(info[9].ip_length) - 17'(extension_bytes);
+      info_next[9].l4_start = 9'(l3_offset_of(info[9].offset_select)) + 9'd40 +
           {2'b00, chain_word, 3'b000};
-      if (chain_hop_misplaced || (chain_beyond && info_q[9].length_known)
-          || (info_q[9].length_known && (chain_end > 13'(info_q[9].frame_length)))
-          || (17'(extension_bytes) > 17'(info_q[9].ip_length))) begin
+      if (chain_hop_misplaced || (chain_beyond && info[9].length_known)
+          || (info[9].length_known && (chain_end > 13'(info[9].frame_length)))
+          || (17'(extension_bytes) > 17'(info[9].ip_length))) begin
         info_next[9].malformed = 1'b1;
       end
-      if (chain_beyond && !info_q[9].length_known) begin
+      if (chain_beyond && !info[9].length_known) begin
         info_next[9].too_deep = 1'b1;
       end
     end else begin
-      info_next[9].l4_start = 9'(l3_offset_of(info_q[9].offset_select)) +
-          {3'b000, info_q[9].ihl, 2'b00};
+      info_next[9].l4_start = 9'(l3_offset_of(info[9].offset_select)) +
+          {3'b000, info[9].ihl, 2'b00};
     end
     info_next[9].parse_l4 = l4_protocol && !fragment_stop
-                         && !(info_q[9].ipv6 && (chain_hop_misplaced || chain_beyond));
+                         && !(info[9].ipv6 && (chain_hop_misplaced || chain_beyond));
     info_next[9].tcp = final_protocol == ProtoTcp;
     info_next[9].icmp_echo =
         ((final_protocol == ProtoIcmp) && ((early_type == 8'd8) || (early_type == 8'd0)))
@@ -592,30 +592,30 @@ module vfw_parser
 
   assign data_offset      = middle_data_offset;
   assign tcp_header_bytes = {data_offset, 2'b00};
-  assign l4_need          = info_q[10].tcp ? 6'd20 : 6'd8;
-  assign l4_end           = 10'(info_q[10].l4_start) + 10'(l4_need);
-  assign l4_payload       = info_q[10].ip_payload - 17'(info_q[10].tcp ? tcp_header_bytes : 6'd8);
+  assign l4_need          = info[10].tcp ? 6'd20 : 6'd8;
+  assign l4_end           = 10'(info[10].l4_start) + 10'(l4_need);
+  assign l4_payload       = info[10].ip_payload - 17'(info[10].tcp ? tcp_header_bytes : 6'd8);
 
   always_comb begin
-    info_next[10]             = info_q[10];
-    info_next[10].option_end  = info_q[10].l4_start + 9'(tcp_header_bytes);
-    info_next[10].payload_len = info_q[10].ip_payload[FrameLenBits-1:0];
-    if (info_q[10].parse_l4) begin
+    info_next[10]             = info[10];
+    info_next[10].option_end  = info[10].l4_start + 9'(tcp_header_bytes);
+    info_next[10].payload_len = info[10].ip_payload[FrameLenBits-1:0];
+    if (info[10].parse_l4) begin
       info_next[10].payload_len = l4_payload[FrameLenBits-1:0];
-      if (info_q[10].length_known && (l4_end > 10'(info_q[10].frame_length))) begin
+      if (info[10].length_known && (l4_end > 10'(info[10].frame_length))) begin
         info_next[10].malformed = 1'b1;
       end
       if (l4_end > 10'(ParseDepth)) begin
-        if (info_q[10].length_known) begin
+        if (info[10].length_known) begin
           info_next[10].malformed = 1'b1;
         end else begin
           info_next[10].too_deep = 1'b1;
         end
       end
-      if (info_q[10].ip_payload[16] || (info_q[10].ip_payload < 17'(l4_need))) begin
+      if (info[10].ip_payload[16] || (info[10].ip_payload < 17'(l4_need))) begin
         info_next[10].malformed = 1'b1;
       end
-      if (info_q[10].tcp && (l4_end <= 10'(ParseDepth))
+      if (info[10].tcp && (l4_end <= 10'(ParseDepth))
           && ((data_offset < 4'd5) || l4_payload[16])) begin
         info_next[10].malformed = 1'b1;
       end
@@ -623,7 +623,7 @@ module vfw_parser
   end
 
   for (genvar a = 11; a <= Latency - 2; a++) begin : g_pass_options
-    assign info_next[a] = info_q[a];
+    assign info_next[a] = info[a];
   end
 
   // ==========================================================================
@@ -642,7 +642,7 @@ module vfw_parser
   logic              tcp_valid;
   logic              scale_valid;
 
-  assign last      = info_q[Final];
+  assign last      = info[Final];
   assign status_ok = !last.nonip && !last.malformed && !last.too_deep;
   assign l4_valid  = status_ok && last.parse_l4;
   assign tcp_valid = l4_valid && last.tcp;
