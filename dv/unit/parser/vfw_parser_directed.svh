@@ -224,6 +224,15 @@ class vfw_parser_directed;
     b = new(); b.ihl = 15;
     add("ipv4 ihl 15", b, ok(7, 17, 40000, 53, 16));
 
+    b = new(); b.bad_checksum = 1'b1; b.tos = 8'hff; b.ttl = 8'd0;
+    add("ipv4 bad header checksum", b, ok(7, 17, 40000, 53, 16));
+
+    b = new(); b.reserved_flag = 1'b1; b.dont_frag = 1'b1;
+    add("ipv4 reserved flag bit", b, ok(7, 17, 40000, 53, 16, FRAG_NONE));
+
+    b = new(); b.ethertype = EthIpv6; b.version = 6; b.tos = 8'hff; b.flow_label = 20'hfffff;
+    add("ipv6 traffic class and flow label all ones", b, ok(7, 17, 40000, 53, 16, FRAG_NONE, 1));
+
     b = new(); b.ihl = 7; b.tags = 2; b.set_tag(0, TagS, 12'h040); b.set_tag(1, TagC, 12'h001);
     b.protocol = ProtoTcp; b.tcp_flags = 8'h18; b.payload_bytes = 10;
     h = ok(5, 6, 40000, 53, 10);

@@ -49,8 +49,21 @@ class vfw_frame_gen;
     int roll;
     roll = pick(10);
     b.tags = (roll < 5) ? 0 : (roll < 8) ? 1 : 2;
+    random_ignored(b);
     for (int t = 0; t < 3; t++)
       b.set_tag(t, pick(2) ? TagC : TagS, random_vid(), 4'($urandom));
+  endfunction
+
+  // Fields the parse ignores
+  function void random_ignored(vfw_frame_builder b);
+    b.dst_mac       = {$urandom, $urandom};
+    b.src_mac       = {$urandom, $urandom};
+    b.tos           = 8'($urandom);
+    b.ident         = 16'($urandom);
+    b.ttl           = 8'($urandom);
+    b.flow_label    = 20'($urandom);
+    b.reserved_flag = (pick(8) == 0);
+    b.bad_checksum  = (pick(8) == 0);
   endfunction
 
   function void random_addresses(vfw_frame_builder b);
@@ -139,8 +152,8 @@ class vfw_frame_gen;
     int kind;
     for (int i = 0; i < count; i++) begin
       kind = pick(allow_fragment ? 4 : 3);
-      if (i == 0 && kind == 0) b.add_ext(ExtHopByHop, 8'(pick(3)));
-      else if (kind <= 1) b.add_ext(ExtRouting, 8'(pick(4)));
+      if (i == 0 && kind == 0) b.add_ext(ExtHopByHop, 8'(pick(8) == 0 ? pick(12) : pick(3)));
+      else if (kind <= 1) b.add_ext(ExtRouting, 8'(pick(8) == 0 ? pick(12) : pick(4)));
       else if (kind == 2) b.add_ext(ExtDestOpts, 8'(pick(3)));
       else b.add_fragment(13'd0, 1'b0);
     end
