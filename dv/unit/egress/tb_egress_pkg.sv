@@ -54,6 +54,8 @@ package tb_egress_pkg;
     bit                         to_tx;
     bit                         to_host;
     bit                         fated;
+    int                         host_in;
+    bit                         host_settled;
 
     function new(int id, bit port);
       this.id   = id;

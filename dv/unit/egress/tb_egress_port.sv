@@ -211,6 +211,10 @@ module tb_egress_port
   int             host_drops_seen;
   int             host_cut_pulses;
   int             quiet_cuts;
+  int             host_entered;
+  int             host_left;
+  int             host_discarded;
+  int             fewest_held;
   int             early_done;
 
   // ==========================================================================
@@ -343,6 +347,7 @@ module tb_egress_port
       end else begin
         check(now >= QuietEnd, "host copy dropped while the host was keeping up");
         host_drops_seen++;
+        settle(frame, 0);
       end
       void'(host_expect.pop_front());
     end
@@ -367,9 +372,30 @@ module tb_egress_port
     if (beats < frame.out_beats()) begin
       check(now >= QuietEnd, "host copy cut while the host was keeping up");
       host_cuts_seen++;
+      settle(frame, beats);
     end else begin
       host_full++;
     end
+  endfunction
+
+  // Beats of a cut or dropped copy that the queue threw away. Later beats of
+  // such a frame are not counted as entering at all.
+  function automatic void settle(tb_frame frame, int kept);
+    host_discarded += frame.host_in - kept;
+    frame.host_settled = 1'b1;
+  endfunction
+
+  // A cut needs the queue all but full. Beats taken from the lane, less
+  // beats seen on the host stream and beats known thrown away, bound from
+  // above what the egress holds. At a cut that is at least 63 words, the
+  // beat being cut or dropped and two words read ahead for the output.
+  function automatic void on_host_cut();
+    int held;
+    held = host_entered - host_left - host_discarded;
+    host_cut_pulses++;
+    if (now < QuietEnd) quiet_cuts++;
+    check(held >= 66, $sformatf("host copy cut with at most %0d beats queued", held));
+    if (held < fewest_held) fewest_held = held;
   endfunction
 
   function automatic void on_host_beat();
@@ -386,6 +412,7 @@ module tb_egress_port
       host_users.delete();
     end
     if (host_mine) begin
+      host_left++;
       host_beats.push_back(beat);
       host_users.push_back(user);
       check(host_tuser[HostUserBits-1:$bits(vfw_host_user_t)] == '0, "host tuser upper bits");
@@ -450,6 +477,10 @@ module tb_egress_port
       tx_watch_frame = lane_frame;
     end
     if (lane_beat.to_tx) tx_pending_beats++;
+    if (lane_beat.to_host && !lane_frame.host_settled) begin
+      host_entered++;
+      lane_frame.host_in++;
+    end
     lane_beat_index++;
     if (lane_beat.beat.last) begin
       schedule_done(lane_frame, now + $urandom_range(0, 2));
@@ -479,10 +510,7 @@ module tb_egress_port
       // Observe the cycle that just ended
       if (fate_valid) on_fate();
       if (alloc_req) on_alloc();
-      if (host_cut) begin
-        host_cut_pulses++;
-        if (now < QuietEnd) quiet_cuts++;
-      end
+      if (host_cut) on_host_cut();
       if (lane_cmd_valid && !command_seen) on_command();
       command_seen = lane_cmd_valid && !lane_cmd_ready;
       if (lane_cmd_valid && lane_cmd_ready) begin
@@ -582,21 +610,25 @@ module tb_egress_port
   // ==========================================================================
 
   initial begin
-    finished      = 1'b0;
-    checks        = 0;
-    errors        = 0;
-    now           = 0;
-    next_frame    = 0;
-    granted       = 0;
-    retired       = 0;
-    refused       = 0;
-    last_accept   = 0;
-    last_done_at  = 0;
-    lane_ready_at = 0;
-    lane_busy     = 1'b0;
-    worst_release = 0;
-    worst_tx      = 0;
-    early_done    = 0;
+    finished       = 1'b0;
+    checks         = 0;
+    errors         = 0;
+    now            = 0;
+    next_frame     = 0;
+    granted        = 0;
+    retired        = 0;
+    refused        = 0;
+    last_accept    = 0;
+    last_done_at   = 0;
+    lane_ready_at  = 0;
+    lane_busy      = 1'b0;
+    worst_release  = 0;
+    worst_tx       = 0;
+    early_done     = 0;
+    host_entered   = 0;
+    host_left      = 0;
+    host_discarded = 0;
+    fewest_held    = 1 << 30;
     generate_frames();
     wait (now > TrafficEnd && next_frame == frames.size() && unfated.size() == 0
           && tx_expect.size() == 0 && !tx_open);
@@ -624,6 +656,7 @@ module tb_egress_port
         "port %0d: %0d frames, %0d granted, %0d refused, %0d host copies whole, %0d cut, %0d dropped",
         PORT, frames.size(), granted, refused, host_full, host_cuts_seen, host_drops_seen);
     $display("port %0d: %0d frames finished by the lane before their eof", PORT, early_done);
+    $display("port %0d: at most %0d beats queued at the emptiest cut", PORT, fewest_held);
     $display("port %0d: worst release latency %0d cycles, worst TX start latency %0d cycles", PORT,
              worst_release, worst_tx);
     finished = 1'b1;
