@@ -66,6 +66,11 @@ top-reset-traffic:
 top-first-cycle:
 	@$(call top_sim,first-cycle,8,first_cycle,first_cycle,)
 
+# The first two rounds only (60 and 360-byte frames), which need no page that
+# the free-list build has not yet made
+top-first-cycle-short:
+	@$(call top_sim,first-cycle-short,8,first_cycle,first_cycle,+ROUNDS=2)
+
 top-buffer-pressure:
 	@$(call top_sim,buffer-pressure,12,buffer_pressure,buffer_pressure,)
 
@@ -144,11 +149,11 @@ test-top-known-failing: $(TOP_KNOWN_FAILING)
 
 .PHONY: top-selftest top-tx-pause top-classify top-vlan-zone top-rx-error \
         top-host-backpressure top-reset-traffic top-first-cycle top-registers top-random-init \
-        top-buffer-pressure top-parse-cases \
+        top-buffer-pressure top-parse-cases top-first-cycle-short \
         top-verilator test-top-known-failing $(TOP_LOOKUP) \
         $(TOP_LINE_RATE) $(TOP_RANDOM)
 
 TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-tx-pause top-classify top-vlan-zone top-rx-error \
              top-host-backpressure top-reset-traffic top-registers top-buffer-pressure \
-             top-parse-cases \
+             top-parse-cases top-first-cycle-short \
              $(TOP_RANDOM)

@@ -250,12 +250,15 @@ endclass
 class vfw_axil_master;
   virtual vfw_tb_axil_if vif;
   int                    max_delay = 3;
-  semaphore              lock;
+  semaphore              write_lock;
+  semaphore              read_lock;
   int                    timeout = 2000;
 
+  // Reads and writes use separate channels and may overlap
   function new(virtual vfw_tb_axil_if vif);
-    this.vif = vif;
-    lock     = new(1);
+    this.vif   = vif;
+    write_lock = new(1);
+    read_lock  = new(1);
   endfunction
 
   task idle_bus();
@@ -279,7 +282,7 @@ class vfw_axil_master;
   task write(bit [15:0] addr, bit [31:0] data, output bit [1:0] resp, input bit [3:0] strb = 4'hf);
     bit aw_done, w_done;
     int aw_wait, w_wait, waited;
-    lock.get();
+    write_lock.get();
     aw_wait = $urandom_range(0, max_delay);
     w_wait  = $urandom_range(0, max_delay);
     aw_done = 0;
@@ -318,12 +321,12 @@ class vfw_axil_master;
     end while (!vif.bvalid);
     resp = vif.bresp;
     vif.bready <= 0;
-    lock.put();
+    write_lock.put();
   endtask
 
   task read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
     int waited = 0;
-    lock.get();
+    read_lock.get();
     delay();
     vif.arvalid <= 1;
     vif.araddr  <= addr;
@@ -342,6 +345,6 @@ class vfw_axil_master;
     data = vif.rdata;
     resp = vif.rresp;
     vif.rready <= 0;
-    lock.put();
+    read_lock.put();
   endtask
 endclass

@@ -2,6 +2,32 @@
 // vfw_tb_tests.svh : top-level tests
 // ============================================================================
 
+// Zone plan of one random phase
+class vfw_random_config;
+  rand vfw_zone_mode_e mode[Zones];
+  rand vfw_action_e    non_ip[Zones];
+  rand bit             mirror[Zones];
+  rand bit             valid[Ports][VlanMapEntries];
+  rand bit [11:0]      vid[Ports][VlanMapEntries];
+  rand bit [3:0]       vlan_zone[Ports][VlanMapEntries];
+  rand bit [3:0]       untagged[Ports];
+  rand bit [3:0]       default_zone[Ports];
+  rand bit             fail_open;
+
+  constraint c_codes {
+    foreach (mode[z]) mode[z] inside {ZONE_BYPASS, ZONE_STATELESS, ZONE_STATEFUL};
+    foreach (non_ip[z]) non_ip[z] inside {ACT_FORWARD, ACT_DROP, ACT_PUNT};
+  }
+  constraint c_mirror {
+    foreach (mirror[z]) mirror[z] dist {1'b1 := 1, 1'b0 := 3};
+  }
+  // VIDs from the range the traffic uses, so that entries match and shadow
+  constraint c_vlan {
+    foreach (vid[p, i]) vid[p][i] inside {[1:14]};
+    foreach (valid[p, i]) valid[p][i] dist {1'b1 := 3, 1'b0 := 1};
+  }
+endclass
+
 class vfw_tests;
   vfw_env     env;
   vfw_traffic gen;
@@ -360,8 +386,9 @@ class vfw_tests;
     bit [31:0] id;
     bit [1:0]  resp;
     bit        got_id;
+    int        rounds = plusarg_int("ROUNDS", 4);
     start_clean();
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < rounds; round++) begin
       vfw_frame f0 = udp(60 + 300 * round, 0);
       vfw_frame f1 = udp(60, 1);
       // Queue one frame per port so each starts in the first cycle after reset
@@ -614,6 +641,24 @@ class vfw_tests;
     expect_write(vfw_regs::vlan_addr(1, 7), 32'h0003_0000, 2'b00, 4'b0100);
     expect_read(vfw_regs::vlan_addr(1, 7), 32'h8003_0145);
 
+    // A read and a write of one register at once: old or new value
+    for (int i = 0; i < 16; i++) begin
+      bit [31:0] old_value = 32'(i % 3);
+      bit [31:0] new_value = 32'((i + 1) % 3);
+      bit [31:0] seen;
+      bit [1:0]  read_resp;
+      bit [1:0]  write_resp;
+      expect_write(vfw_regs::zone_addr(i), old_value);
+      fork
+        env.axil.write(vfw_regs::zone_addr(i), new_value, write_resp);
+        env.axil.read(vfw_regs::zone_addr(i), seen, read_resp);
+      join
+      if (write_resp != 0 || read_resp != 0 || (seen != old_value && seen != new_value))
+        env.fail($sformatf("zone %0d read %08h during a write of %08h over %08h", i, seen,
+                           new_value, old_value));
+      expect_read(vfw_regs::zone_addr(i), new_value);
+    end
+
     // Read-only and unmapped addresses
     expect_write(RegId, 32'h0);
     expect_read(RegId, VfwIdValue);
@@ -674,18 +719,15 @@ class vfw_tests;
   // ==========================================================================
 
   task random_config();
-    for (int z = 0; z < Zones; z++) begin
-      vfw_zone_mode_e mode = vfw_zone_mode_e'($urandom_range(0, 2));
-      vfw_action_e    act = vfw_action_e'($urandom_range(0, 2));
-      env.set_zone(z, mode, act, $urandom_range(0, 3) == 0);
-    end
+    vfw_random_config cfg = new();
+    if (!cfg.randomize()) env.fail("configuration randomize failed");
+    for (int z = 0; z < Zones; z++) env.set_zone(z, cfg.mode[z], cfg.non_ip[z], cfg.mirror[z]);
     for (int p = 0; p < Ports; p++) begin
       for (int i = 0; i < VlanMapEntries; i++)
-        env.set_vlan(p, i, $urandom_range(0, 3) != 0, 12'($urandom_range(1, 12)),
-                     4'($urandom_range(0, 15)));
-      env.set_zone_defaults(p, 4'($urandom_range(0, 15)), 4'($urandom_range(0, 15)));
+        env.set_vlan(p, i, cfg.valid[p][i], cfg.vid[p][i], cfg.vlan_zone[p][i]);
+      env.set_zone_defaults(p, cfg.untagged[p], cfg.default_zone[p]);
     end
-    env.set_ctrl($urandom_range(0, 1));
+    env.set_ctrl(cfg.fail_open);
   endtask
 
   task random_mix();
