@@ -32,7 +32,7 @@ module vfw_parser
   // that are loaded once per frame hold for two cycles, because frames are
   // at least two beats apart.
   localparam int unsigned Latency = 14;
-  localparam int unsigned RawFirst = 34;
+  localparam int unsigned RawFirst = 14;
   localparam int unsigned RawBytes = ParseDepth - RawFirst;
   localparam int unsigned HeadBytes = 18;
   localparam int unsigned HeadFirst = 14;
@@ -205,37 +205,18 @@ module vfw_parser
   // Age 1: network header fixed fields and zone
   // ==========================================================================
 
-  // The network header starts at byte 14 + 4 * offset_select
-  localparam int unsigned WindowBytes = 50;
+  // The network header starts at byte 14 + 4 * offset_select, so its first
+  // ten bytes are all in the first beat
+  localparam int unsigned FixedFieldBytes = 10;
 
-  logic [WindowBytes-1:0][7:0] window;
-  logic [           47:0][7:0] l3;
-
-  assign window = {frame_bytes[1], head_bytes_q};
+  logic [FixedFieldBytes-1:0][7:0] l3;
 
   always_comb begin
     case (offset_select_q)
-      2'd0:    l3 = window[47:0];
-      2'd1:    l3 = {16'd0, window[49:4]};
-      default: l3 = {48'd0, window[49:8]};
+      2'd0:    l3 = head_bytes_q[9:0];
+      2'd1:    l3 = head_bytes_q[13:4];
+      default: l3 = head_bytes_q[17:8];
     endcase
-  end
-
-  logic [AddrBits-1:0] src_addr;
-  logic [AddrBits-1:0] dst_addr;
-
-  always_comb begin
-    src_addr = '0;
-    dst_addr = '0;
-    if (ipv6_q) begin
-      for (int i = 0; i < 16; i++) begin
-        src_addr[8*(15-i)+:8] = l3[8+i];
-        dst_addr[8*(15-i)+:8] = l3[24+i];
-      end
-    end else if (ipv4_q) begin
-      src_addr = {80'd0, 16'hFFFF, l3[12], l3[13], l3[14], l3[15]};
-      dst_addr = {80'd0, 16'hFFFF, l3[16], l3[17], l3[18], l3[19]};
-    end
   end
 
   // Zone: lowest matching map entry for a tagged frame
@@ -290,34 +271,40 @@ module vfw_parser
 
   // Fields that are final at age 1 move on every other cycle until the
   // descriptor leaves. Each copy is loaded at an odd age and read at the
-  // next two, so one copy per two cycles of latency is enough.
+  // next two, so one copy per two cycles of latency is enough. The
+  // addresses join at age 7 from the raw bytes, which are kept until then.
   typedef struct packed {
     vfw_handle_t         handle;
     logic [ZoneBits-1:0] zone;
     vfw_vlan_t           vlan_outer;
     vfw_vlan_t           vlan_inner;
     logic                ipv6;
-    logic [AddrBits-1:0] src_addr;
-    logic [AddrBits-1:0] dst_addr;
   } early_t;
 
-  localparam int unsigned EarlyCopies = Latency / 2;
+  typedef struct packed {
+    early_t              early;
+    logic [AddrBits-1:0] src_addr;
+    logic [AddrBits-1:0] dst_addr;
+  } fixed_t;
+
+  localparam int unsigned EarlyCopies = 3;
+  localparam int unsigned FixedCopies = Latency / 2 - EarlyCopies;
 
   if (Latency % 2 != 0) begin : g_latency_check
     $error("the early field copies need an even latency");
   end
 
   early_t early_new;
-  early_t early_q[EarlyCopies];
+  early_t early_q   [EarlyCopies];
+  fixed_t fixed_new;
+  fixed_t fixed_q   [FixedCopies];
 
   assign early_new = '{
           handle: handle_q,
           zone: zone,
           vlan_outer: vlan_outer_q,
           vlan_inner: vlan_inner_q,
-          ipv6: ipv6_q,
-          src_addr: src_addr,
-          dst_addr: dst_addr
+          ipv6: ipv6_q
       };
 
   always_ff @(posedge clk) begin
@@ -329,13 +316,21 @@ module vfw_parser
         early_q[c] <= early_q[c-1];
       end
     end
+    if (age_q[2*EarlyCopies+1]) begin
+      fixed_q[0] <= fixed_new;
+    end
+    for (int c = 1; c < FixedCopies; c++) begin
+      if (age_q[2*(EarlyCopies+c)+1]) begin
+        fixed_q[c] <= fixed_q[c-1];
+      end
+    end
   end
 
   // ==========================================================================
-  // Ages 1 to 3: raw bytes past the fixed Ethernet and IPv4 headers
+  // Ages 1 to 3: raw bytes past the Ethernet addresses and type
   // ==========================================================================
 
-  logic [         29:0][7:0] raw_beat1_q;
+  logic [         49:0][7:0] raw_beat1_q;
   logic [BeatBytes-1:0][7:0] raw_beat2_q;
   logic [ RawBytes-1:0][7:0] raw_all;
   logic [ RawBytes-1:0][7:0] raw_hold_q;
@@ -345,7 +340,7 @@ module vfw_parser
 
   always_ff @(posedge clk) begin
     if (age_q[1]) begin
-      raw_beat1_q <= frame_bytes[1][BeatBytes-1:RawFirst-BeatBytes];
+      raw_beat1_q <= {frame_bytes[1], head_bytes_q};
     end
     if (age_q[2]) begin
       raw_beat2_q <= frame_bytes[2];
@@ -465,6 +460,35 @@ module vfw_parser
   localparam int unsigned LateBytes = 6;
   localparam int unsigned LateFirst = 110 - RawFirst;
   localparam int unsigned LatePadBytes = RawBytes + 16;
+
+  // Addresses, from the network header at byte 14 + 4 * offset_select
+  logic [        39:0][7:0] l3_late;
+  logic [AddrBits-1:0]      src_addr;
+  logic [AddrBits-1:0]      dst_addr;
+
+  always_comb begin
+    case (info[7].offset_select)
+      2'd0:    l3_late = raw_select_q[39:0];
+      2'd1:    l3_late = raw_select_q[43:4];
+      default: l3_late = raw_select_q[47:8];
+    endcase
+  end
+
+  always_comb begin
+    src_addr = '0;
+    dst_addr = '0;
+    if (info[7].ipv6) begin
+      for (int i = 0; i < 16; i++) begin
+        src_addr[8*(15-i)+:8] = l3_late[8+i];
+        dst_addr[8*(15-i)+:8] = l3_late[24+i];
+      end
+    end else if (!info[7].nonip) begin
+      src_addr = {80'd0, 16'hFFFF, l3_late[12], l3_late[13], l3_late[14], l3_late[15]};
+      dst_addr = {80'd0, 16'hFFFF, l3_late[16], l3_late[17], l3_late[18], l3_late[19]};
+    end
+  end
+
+  assign fixed_new = '{early: early_q[EarlyCopies-1], src_addr: src_addr, dst_addr: dst_addr};
 
   logic [4:0] l4_word;
 
@@ -710,14 +734,14 @@ module vfw_parser
 
   always_comb begin
     descriptor              = '0;
-    descriptor.handle       = early_q[EarlyCopies-1].handle;
+    descriptor.handle       = fixed_q[FixedCopies-1].early.handle;
     descriptor.status       = status_q;
-    descriptor.zone         = early_q[EarlyCopies-1].zone;
-    descriptor.vlan_outer   = early_q[EarlyCopies-1].vlan_outer;
-    descriptor.vlan_inner   = early_q[EarlyCopies-1].vlan_inner;
-    descriptor.ipv6         = early_q[EarlyCopies-1].ipv6;
-    descriptor.src_addr     = early_q[EarlyCopies-1].src_addr;
-    descriptor.dst_addr     = early_q[EarlyCopies-1].dst_addr;
+    descriptor.zone         = fixed_q[FixedCopies-1].early.zone;
+    descriptor.vlan_outer   = fixed_q[FixedCopies-1].early.vlan_outer;
+    descriptor.vlan_inner   = fixed_q[FixedCopies-1].early.vlan_inner;
+    descriptor.ipv6         = fixed_q[FixedCopies-1].early.ipv6;
+    descriptor.src_addr     = fixed_q[FixedCopies-1].src_addr;
+    descriptor.dst_addr     = fixed_q[FixedCopies-1].dst_addr;
     descriptor.protocol     = protocol_q;
     descriptor.l4_valid     = l4_valid_q;
     descriptor.src_port     = src_port_q;
@@ -734,11 +758,11 @@ module vfw_parser
 
   assign desc_valid = age_q[Latency];
 
-  // The error flag, the window byte reserved by TCP and the payload length
-  // bits past the descriptor width are not needed
+  // Not needed: the error flag, the IPv4 service and TTL bytes, the late copy
+  // of the TCP data offset and payload length bits past the descriptor width
   logic unused_bits;
 
-  assign unused_bits = ^{rx_beat.error, head_late[12], l4_payload[15:FrameLenBits]};
+  assign unused_bits = ^{rx_beat.error, l3[1], l3[8], head_late[12], l4_payload[15:FrameLenBits]};
   assign desc        = descriptor;
 
   // ==========================================================================

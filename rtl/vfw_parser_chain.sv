@@ -37,7 +37,7 @@ module vfw_parser_chain
   // fixed header, so word k sits at frame byte 54 + 4 * offset_select + 8k.
   localparam int unsigned Words = 10;
   localparam int unsigned TableWords = 16;
-  localparam int unsigned PadBytes = 112;
+  localparam int unsigned PadBytes = RawBytes + 16;
   localparam int unsigned FirstWordByte = 54;
 
   localparam logic [1:0] KindOther = 2'd0;

@@ -36,7 +36,7 @@ module vfw_parser_l4
   // 32-bit words are kept.
   localparam int unsigned HeadWords = 4;
   localparam int unsigned Slots = 32;
-  localparam int unsigned FirstWord = RawFirst / 4;
+  localparam int unsigned FirstWord = (RawFirst - 2) / 4;
   localparam int unsigned PadBytes = 4 * (Slots + HeadWords - 1);
 
   logic [       PadBytes-1:0][ 7:0] raw_padded;
