@@ -503,6 +503,35 @@ class vfw_parser_directed;
     b = new(); b.ethertype = EthIpv6; b.version = 6; b.add_ext(ExtDestOpts, 8);
     b.protocol = 8'd59; b.payload_bytes = 30;
     add("chain ends at byte 126, next header out of sight", b, no_l4(7, 59, 30, FRAG_NONE, 1));
+
+    // Cases the rules leave open; the scoreboard takes either reading
+    b = new(); b.ethertype = EthIpv6; b.version = 6; b.tags = 1; b.set_tag(0, TagC, 12'h030);
+    b.add_ext(ExtRouting, 6); b.protocol = ProtoTcp; b.data_offset = 4; b.payload_bytes = 50;
+    add("tcp data offset 4 in a header cut by the depth", b, status_only(PARSE_TOO_DEEP, 3, 1));
+
+    b = new(); b.ethertype = EthIpv6; b.version = 6; b.add_fragment(13'd0, 1'b1);
+    b.add_fragment(13'd0, 1'b0);
+    h = ok(7, 17, 40000, 53, 16, FRAG_FIRST, 1); h.ext = 2;
+    add("first fragment header, then an atomic one", b, h);
+
+    b = new(); b.protocol = ProtoTcp; b.tcp_flags = 8'h02; b.payload_bytes = 0;
+    b.tcp_options = '{8'd3, 8'd3, 8'd4, 8'd3, 8'd3, 8'd9, 8'd0, 8'd0};
+    h = ok(7, 6, 40000, 53, 0); h.wscale_valid = 1; h.wscale = 4;
+    add("two window scale options", b, h);
+
+    b = new(); b.protocol = ProtoTcp; b.tcp_flags = 8'h02; b.payload_bytes = 4;
+    b.tcp_options = '{8'd1, 8'd1, 8'd3, 8'd3};
+    h = ok(7, 6, 40000, 53, 4); h.wscale_valid = -1;
+    add("window scale shift byte past the options", b, h);
+
+    b = new(); b.payload_bytes = 158; b.length_delta = 40000;
+    add("long frame, payload length over 14 bits", b, ok(7, 17, 40000, 53, 40158 % 16384));
+
+    b = new(); b.protocol = ProtoIcmpV6; b.icmp_type = 8'd128;
+    add("icmpv6 echo request over ipv4", b, ok(7, 58, 16'h8000, 16'h4242, 16));
+
+    b = new(); b.ethertype = EthIpv6; b.version = 6; b.protocol = ProtoIcmp; b.icmp_type = 8'd8;
+    add("icmp echo request over ipv6", b, ok(7, 1, 16'h0800, 16'h4242, 16, FRAG_NONE, 1));
   endfunction
 
 endclass

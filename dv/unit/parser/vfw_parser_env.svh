@@ -138,6 +138,7 @@ class vfw_parser_scoreboard;
   int     open_payload_first;
   int     open_wscale_first;
   int     open_frag_first;
+  int     open_notes;
   int     max_latency;
   int     latency_hits[MaxLatency + 2];
   longint last_desc_cycle;
@@ -157,6 +158,7 @@ class vfw_parser_scoreboard;
     open_payload_first = 0;
     open_wscale_first  = 0;
     open_frag_first    = 0;
+    open_notes         = 0;
     max_latency     = 0;
     last_desc_cycle = -10;
     printed         = 0;
@@ -197,6 +199,12 @@ class vfw_parser_scoreboard;
     end
     if (frame.size() > limit) text = {text, $sformatf("\n    ... %0d bytes in all", frame.size())};
     return text;
+  endfunction
+
+  // A result the rules leave open, where the design took the other reading
+  function void note_open(string message, vfw_bytes_t frame);
+    if (open_notes < 10) $display("note: open case, %s\n  frame:%s", message, hex(frame));
+    open_notes++;
   endfunction
 
   function void sof_seen(longint cycle);
@@ -259,6 +267,8 @@ class vfw_parser_scoreboard;
     end else if (e.alt_ok) begin
       open_status_seen++;
       if (seen.status === e.desc.status) open_status_first++;
+      else note_open($sformatf("%s: design status %s, model first reading %s", label,
+                               seen.status.name(), e.desc.status.name()), frame);
     end
     diff = {diff, field_diff("zone", seen.zone, e.desc.zone)};
     diff = {diff, field_diff("vlan_outer", seen.vlan_outer, e.desc.vlan_outer)};
@@ -292,6 +302,13 @@ class vfw_parser_scoreboard;
       if (e.wscale_open && seen.wscale_valid === e.desc.wscale_valid && seen.wscale === e.desc.wscale)
         open_wscale_first++;
       if (e.frag_open && seen.frag === e.desc.frag) open_frag_first++;
+      if ((e.payload_open && seen.payload_len !== e.desc.payload_len) ||
+          (e.wscale_open && (seen.wscale_valid !== e.desc.wscale_valid || seen.wscale !== e.desc.wscale)) ||
+          (e.frag_open && seen.frag !== e.desc.frag))
+        note_open($sformatf("%s: design payload_len %0d wscale %b/%0d frag %s, model first reading %0d %b/%0d %s",
+                            label, seen.payload_len, seen.wscale_valid, seen.wscale, seen.frag.name(),
+                            e.desc.payload_len, e.desc.wscale_valid, e.desc.wscale, e.desc.frag.name()),
+                  frame);
     end
 
     if (diff == "") begin

@@ -406,10 +406,13 @@ class vfw_parser_model;
       length = at(position + 1);
       if (length < 2) break;
 
-      if (kind == 8'd3 && length == 3 && position + 2 < ParseDepth) begin
+      // An option that runs past the data offset is not taken, though a
+      // design that reads on would see it.
+      if (kind == 8'd3 && length == 3 && position + 2 < ParseDepth && position + 3 > stop) begin
+        cur.wscale_open = 1'b1;
+      end else if (kind == 8'd3 && length == 3 && position + 2 < ParseDepth) begin
         shift = at(position + 2);
         if (shift > 8'd14) shift = 8'd14;
-        if (position + 3 > stop) cur.wscale_open = 1'b1;
         if (!found) begin
           found                 = 1'b1;
           cur.desc.wscale_valid = 1'b1;
