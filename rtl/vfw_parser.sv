@@ -32,7 +32,7 @@ module vfw_parser
   // that are loaded once per frame hold for two cycles, because frames are
   // at least two beats apart.
   localparam int unsigned Latency = 14;
-  localparam int unsigned RawFirst = 14;
+  localparam int unsigned RawFirst = 22;
   localparam int unsigned RawBytes = ParseDepth - RawFirst;
   localparam int unsigned HeadBytes = 18;
   localparam int unsigned HeadFirst = 14;
@@ -330,17 +330,17 @@ module vfw_parser
   // Ages 1 to 3: raw bytes past the Ethernet addresses and type
   // ==========================================================================
 
-  logic [         49:0][7:0] raw_beat1_q;
+  logic [BeatBytes+HeadFirst+HeadBytes-RawFirst-1:0][7:0] raw_beat1_q;
   logic [BeatBytes-1:0][7:0] raw_beat2_q;
-  logic [ RawBytes-1:0][7:0] raw_all;
-  logic [ RawBytes-1:0][7:0] raw_hold_q;
-  logic [ RawBytes-1:0][7:0] raw_select_q;
+  logic [RawBytes-1:0][7:0] raw_all;
+  logic [RawBytes-1:0][7:0] raw_hold_q;
+  logic [RawBytes-1:0][7:0] raw_select_q;
 
   assign raw_all = {frame_bytes[3], raw_beat2_q, raw_beat1_q};
 
   always_ff @(posedge clk) begin
     if (age_q[1]) begin
-      raw_beat1_q <= {frame_bytes[1], head_bytes_q};
+      raw_beat1_q <= {frame_bytes[1], head_bytes_q[HeadBytes-1:RawFirst-HeadFirst]};
     end
     if (age_q[2]) begin
       raw_beat2_q <= frame_bytes[2];
@@ -461,16 +461,16 @@ module vfw_parser
   localparam int unsigned LateFirst = 110 - RawFirst;
   localparam int unsigned LatePadBytes = RawBytes + 16;
 
-  // Addresses, from the network header at byte 14 + 4 * offset_select
-  logic [        39:0][7:0] l3_late;
+  // Addresses, eight bytes into the network header
+  logic [        31:0][7:0] l3_late;
   logic [AddrBits-1:0]      src_addr;
   logic [AddrBits-1:0]      dst_addr;
 
   always_comb begin
     case (info[7].offset_select)
-      2'd0:    l3_late = raw_select_q[39:0];
-      2'd1:    l3_late = raw_select_q[43:4];
-      default: l3_late = raw_select_q[47:8];
+      2'd0:    l3_late = raw_select_q[31:0];
+      2'd1:    l3_late = raw_select_q[35:4];
+      default: l3_late = raw_select_q[39:8];
     endcase
   end
 
@@ -479,12 +479,12 @@ module vfw_parser
     dst_addr = '0;
     if (info[7].ipv6) begin
       for (int i = 0; i < 16; i++) begin
-        src_addr[8*(15-i)+:8] = l3_late[8+i];
-        dst_addr[8*(15-i)+:8] = l3_late[24+i];
+        src_addr[8*(15-i)+:8] = l3_late[i];
+        dst_addr[8*(15-i)+:8] = l3_late[16+i];
       end
     end else if (!info[7].nonip) begin
-      src_addr = {80'd0, 16'hFFFF, l3_late[12], l3_late[13], l3_late[14], l3_late[15]};
-      dst_addr = {80'd0, 16'hFFFF, l3_late[16], l3_late[17], l3_late[18], l3_late[19]};
+      src_addr = {80'd0, 16'hFFFF, l3_late[4], l3_late[5], l3_late[6], l3_late[7]};
+      dst_addr = {80'd0, 16'hFFFF, l3_late[8], l3_late[9], l3_late[10], l3_late[11]};
     end
   end
 
