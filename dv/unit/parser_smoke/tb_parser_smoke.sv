@@ -492,7 +492,7 @@ module tb_parser_smoke;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic drive_frame(input bytes_t frame, input int index);
+  task automatic drive_frame(input bytes_t frame, input int index, input bit expect_desc = 1'b1);
     int beats;
     beats = (frame.size() + BeatBytes - 1) / BeatBytes;
     for (int b = 0; b < beats; b++) begin
@@ -508,7 +508,7 @@ module tb_parser_smoke;
           rx_beat.keep[i]      = 1'b1;
         end
       end
-      if (b == 0) sof_cycles.push_back(cycle);
+      if (b == 0 && expect_desc) sof_cycles.push_back(cycle);
       @(negedge clk);
     end
     rx_valid = 1'b0;
@@ -585,6 +585,22 @@ module tb_parser_smoke;
         drive_frame(cases[c].frame, index);
         index = (index + 1) % 64;
       end
+    end
+    repeat (40) @(negedge clk);
+
+    // A frame cut by reset gives no descriptor, and the next one is parsed
+    drive_frame(cases[0].frame, index, 1'b0);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    begin
+      vfw_desc_t want;
+      want        = cases[1].expected;
+      want.handle = '{port: 1'b1, index: 6'(index + 1)};
+      expected_queue.push_back(want);
+      name_queue.push_back({cases[1].name, "_after_reset"});
+      drive_frame(cases[1].frame, index + 1);
     end
     repeat (40) @(negedge clk);
 
