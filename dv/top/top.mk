@@ -77,6 +77,15 @@ top-buffer-pressure:
 top-parse-cases:
 	@$(call top_sim,parse-cases,13,parse_cases,parse_cases,)
 
+top-error-storm:
+	@$(call top_sim,error-storm,14,error_storm,error_storm,)
+
+top-buffer-reserve:
+	@$(call top_sim,buffer-reserve,15,buffer_reserve,buffer_reserve,)
+
+top-reset-mid-frame:
+	@$(call top_sim,reset-mid-frame,1,reset_mid_frame,reset_mid_frame,)
+
 top-registers:
 	@$(call top_sim,registers,10,registers,registers,)
 
@@ -143,17 +152,18 @@ top-verilator:
 	grep -q '^PASS: classify$$' $(TOP_VERILATOR)/classify.log
 
 # Known failing: the reset cases found at the top, and the lookup path
-TOP_KNOWN_FAILING := top-first-cycle top-random-init $(TOP_LOOKUP)
+TOP_KNOWN_FAILING := top-first-cycle top-reset-mid-frame top-random-init $(TOP_LOOKUP)
 
 test-top-known-failing: $(TOP_KNOWN_FAILING)
 
 .PHONY: top-selftest top-tx-pause top-classify top-vlan-zone top-rx-error \
         top-host-backpressure top-reset-traffic top-first-cycle top-registers top-random-init \
-        top-buffer-pressure top-parse-cases top-first-cycle-short \
+        top-buffer-pressure top-parse-cases top-first-cycle-short top-error-storm \
+        top-buffer-reserve top-reset-mid-frame \
         top-verilator test-top-known-failing $(TOP_LOOKUP) \
         $(TOP_LINE_RATE) $(TOP_RANDOM)
 
 TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-tx-pause top-classify top-vlan-zone top-rx-error \
              top-host-backpressure top-reset-traffic top-registers top-buffer-pressure \
-             top-parse-cases top-first-cycle-short \
+             top-parse-cases top-first-cycle-short top-error-storm top-buffer-reserve \
              $(TOP_RANDOM)

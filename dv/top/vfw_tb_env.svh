@@ -84,6 +84,7 @@ class vfw_env;
     sb.clear();
     cif.rst_n <= 1'b1;
     sb.accept_from = cif.cycle + 3;
+    sb.free_list_ready = sb.accept_from + 512;
     foreach (rx[p]) rx[p].start_at = cif.cycle + 3 + resume_after;
     repeat (2) @(posedge cif.clk);
     foreach (tx[p]) begin

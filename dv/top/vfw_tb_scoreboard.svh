@@ -17,8 +17,10 @@ class vfw_sb_item;
   bit               may_drop;     // may be dropped for a reason other than its decision
   int               drop_alts[$]; // further reasons the specification leaves open
   bit               alt_forward;  // a drop decision that may also be forwarded
+  bit               early;        // arrived while the free list was being built
   bit               tx_seen;
   bit               tx_truncated;
+  bit               host_truncated;
   bit               host_seen;
   bit               host_cut;
   bit               host_skipped;
@@ -37,6 +39,7 @@ class vfw_scoreboard;
   string            name = "scoreboard";
   bit               quiet;
   longint           accept_from;
+  longint           free_list_ready;
 
   // What the test allows beyond each frame's own decision
   bit               allow_window_full;
@@ -101,7 +104,10 @@ class vfw_scoreboard;
         item.to_host = 0;
       end
     end
-    item.may_drop = may_window_full(f.port) || may_no_buffer(f.port);
+    // A frame that needs a page before the free list is built may be
+    // tail-dropped (section 4.4)
+    item.early    = (f.first_cycle < free_list_ready);
+    item.may_drop = may_window_full(f.port) || may_no_buffer(f.port) || item.early;
     received[f.port]++;
     received_bytes[f.port] += f.length();
     items[f.port].push_back(item);
@@ -166,10 +172,12 @@ class vfw_scoreboard;
         latency(p, seen.first_cycle - e.frame.first_cycle);
         return;
       end
-      if (may_no_buffer(p) && truncated_match(e.frame, seen)) begin
+      if ((may_no_buffer(p) || e.early) && truncated_match(e.frame, seen)) begin
         void'(tx_queue[p].pop_front());
         e.tx_seen      = 1;
         e.tx_truncated = 1;
+        $display("TRUNCATED: TX%0d %s after %0d beats", tx_port, e.frame.describe(),
+                 seen.beats() - 1);
         return;
       end
       if (e.error_free || e.may_drop) begin
@@ -236,6 +244,13 @@ class vfw_scoreboard;
           seen.length() < e.frame.length() && seen.length() > 0) begin
         cut = 1;
         for (int i = 0; i < seen.length(); i++) if (seen.bytes[i] != e.frame.bytes[i]) cut = 0;
+      end
+      // A tail-dropped frame ends on the host as on TX
+      if ((may_no_buffer(p) || e.early) && truncated_match(e.frame, seen)) begin
+        void'(host_queue[p].pop_front());
+        e.host_seen      = 1;
+        e.host_truncated = 1;
+        return;
       end
       if (complete || cut) begin
         bit mirror = (e.decision.action == ACT_FORWARD);
@@ -332,6 +347,8 @@ class vfw_scoreboard;
     foreach (buckets[i]) flexible_in[p][buckets[i]]++;
   endfunction
 
+  int unseen_shown;
+
   function void resolve();
     for (int p = 0; p < Ports; p++) begin
       for (int b = 0; b < SbBuckets; b++) begin
@@ -352,13 +369,16 @@ class vfw_scoreboard;
         vfw_sb_item e = items[p][i];
         int         alt[$];
         consistency_check(e);
-        if (e.host_seen && !e.host_cut) host_whole[p]++;
+        if (e.host_seen && !e.host_cut && !e.host_truncated) host_whole[p]++;
         if (e.host_seen && e.host_cut) host_partial[p]++;
         if (!e.tx_seen && !e.host_seen) lost_bytes[p] += e.frame.length();
+        if (!e.tx_seen && !e.host_seen && e.decision.action != ACT_DROP && unseen_shown++ < 10)
+          $display("UNSEEN: %s first beat at %0d, decision %s", e.frame.describe(),
+                   e.frame.first_cycle, e.decision.action.name());
         if (may_window_full(p)) alt.push_back(DROP_WINDOW_FULL);
-        if (may_no_buffer(p)) alt.push_back(DROP_NO_BUFFER);
+        if (may_no_buffer(p) || e.early) alt.push_back(DROP_NO_BUFFER);
         foreach (e.drop_alts[k]) alt.push_back(e.drop_alts[k]);
-        if (e.tx_truncated) begin
+        if (e.tx_truncated || e.host_truncated) begin
           definite[p][DROP_NO_BUFFER]++;
           continue;
         end

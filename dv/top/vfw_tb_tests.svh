@@ -67,6 +67,9 @@ class vfw_tests;
       "registers":        registers();
       "buffer_pressure":  buffer_pressure();
       "parse_cases":      parse_cases();
+      "error_storm":      error_storm();
+      "buffer_reserve":   buffer_reserve();
+      "reset_mid_frame":  reset_mid_frame();
       default: $fatal(1, "unknown test %s", name);
     endcase
     env.finish();
@@ -382,6 +385,32 @@ class vfw_tests;
       if (env.sb.received[p] == 0) env.fail("no frame was checked after the last reset");
   endtask
 
+  // Reset released in the middle of a jumbo frame on both ports: the rest of
+  // that frame is ignored, and the frames after it are received (section 2.3).
+  task reset_mid_frame();
+    start_clean();
+    env.sb.allow_host_cut = 1;
+    for (int round = 0; round < 4; round++) begin
+      zones_all(ZONE_BYPASS, ACT_FORWARD, round[0]);
+      env.send(0, udp(MaxFrameBytes, 0));
+      env.send(1, udp(MaxFrameBytes - 32 * round, 1));
+      while (env.rx[0].idle() || env.rx[1].idle()) env.cycles(1);
+      env.cycles(40 + 30 * round);
+      env.reset(10 + 20 * round);
+      if (env.rx[0].idle() || env.rx[1].idle())
+        env.fail("the jumbo frames ended before reset was released");
+      zones_all(ZONE_BYPASS, ACT_FORWARD, round[0]);
+      for (int i = 0; i < 20; i++) begin
+        env.send(0, gen.ip(gen.random_length(80)).build(0));
+        env.send(1, gen.ip(gen.random_length(80)).build(1));
+      end
+      finish_traffic();
+      foreach (env.sb.received[p])
+        if (env.sb.received[p] != 20)
+          env.fail($sformatf("port %0d: %0d frames checked after reset", p, env.sb.received[p]));
+    end
+  endtask
+
   task first_cycle();
     bit [31:0] id;
     bit [1:0]  resp;
@@ -429,6 +458,35 @@ class vfw_tests;
     end
     env.rx[0].line_pacing = 1;
     env.rx[1].line_pacing = 1;
+  endtask
+
+  // ==========================================================================
+  // Errored frames back to back at line rate, mirrored and punted
+  // ==========================================================================
+
+  task error_storm();
+    start_clean();
+    env.sb.allow_host_cut = 1;
+    for (int z = 0; z < Zones; z++) env.set_zone(z, ZONE_BYPASS, ACT_FORWARD, z[0]);
+    env.set_zone(2, ZONE_STATEFUL, ACT_PUNT, 0);
+    for (int p = 0; p < Ports; p++) begin
+      env.set_vlan(p, 0, 1, 12'd1, 4'd1);
+      env.set_vlan(p, 1, 1, 12'd2, 4'd2);
+      env.set_zone_defaults(p, 4'd0, 4'd3);
+    end
+    for (int i = 0; i < 1500; i++) begin
+      for (int p = 0; p < Ports; p++) begin
+        int        pick = $urandom_range(0, 9);
+        int        length = pick < 6 ? $urandom_range(60, 160) : $urandom_range(161, 3000);
+        vfw_packet pkt = (pick == 9) ? gen.non_ip(length, 1, 12'd2)
+                                     : gen.ip(length, $urandom_range(0, 1), 12'd1);
+        vfw_frame  f = pkt.build(p);
+        f.error = $urandom_range(0, 1);
+        env.send(p, f);
+      end
+    end
+    finish_traffic();
+    env.sb.report_latency();
   endtask
 
   // ==========================================================================
@@ -550,6 +608,46 @@ class vfw_tests;
              env.sb.received[0], lost[1]);
     if (lost[0] == 0) env.fail("port 0 lost nothing, so the buffer never ran out");
     if (lost[1] != 0) env.fail("port 1 lost frames while only port 0 was stopped");
+  endtask
+
+  // Reserves of 300 pages for port 0 and 64 for port 1 leave 148 shared.
+  // With TX0 stopped, port 1 may hold at most 64 + 148 pages, and port 0,
+  // whose TX runs, loses nothing (section 4.4).
+  task buffer_reserve();
+    bit [31:0] free;
+    int        least = 512;
+    int        lost[2];
+    start_clean();
+    zones_all(ZONE_BYPASS);
+    env.write(RegBufReserve0, 32'd300);
+    env.write(RegBufReserve1, 32'd64);
+    env.sb.port_no_buffer[1]   = 1;
+    env.sb.port_window_full[1] = 1;
+    env.cycles(20);
+    env.tx[0].add_pause(env.cif.cycle + 100, 4000);
+    for (int i = 0; i < 120; i++) begin
+      env.send(0, udp(1514, 0));
+      env.send(1, udp(1514, 1));
+    end
+    repeat (60) begin
+      env.cycles(50);
+      env.read(RegBufFree, free);
+      if (free < least) least = free;
+    end
+    finish_traffic();
+    for (int p = 0; p < Ports; p++) begin
+      lost[p] = 0;
+      foreach (env.sb.items[p][i]) if (!env.sb.items[p][i].tx_seen) lost[p]++;
+    end
+    $display("BUFFER: reserves 300 and 64, fewest free pages %0d, lost port 0 %0d port 1 %0d",
+             least, lost[0], lost[1]);
+    if (lost[0] != 0) env.fail("port 0 lost frames with its own reserve and TX running");
+    if (lost[1] == 0) env.fail("port 1 lost nothing, so its pages never ran out");
+    if (least < 512 - 212 - 40)
+      env.fail($sformatf("only %0d pages free: port 1 took more than its reserve and the shared pool",
+                         least));
+    if (least > 512 - 212 + 40)
+      env.fail($sformatf("%0d pages free at least: port 1 never used the shared pool", least));
   endtask
 
   // ==========================================================================
