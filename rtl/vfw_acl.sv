@@ -264,11 +264,15 @@ module vfw_acl
 `ifndef SYNTHESIS
   // Assertions sample the reset only to disable themselves.
   /* verilator lint_off SYNCASYNCNET */
+  req_t req_past;
+
+  always_ff @(posedge clk) begin
+    req_past <= req;
+  end
+
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_ready |=> req_valid && $stable(
-      req
-  ));
+      req_valid && !req_ready |=> req_valid && req == req_past);
 
   a_one_lookup_per_period :
   assert property (@(posedge clk) disable iff (!rst_n) start |=> !start [* (AclLookupPeriod - 1)]);

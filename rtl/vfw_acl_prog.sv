@@ -139,11 +139,15 @@ module vfw_acl_prog
 `ifndef SYNTHESIS
   // Assertions sample the reset only to disable themselves.
   /* verilator lint_off SYNCASYNCNET */
+  cmd_t cmd_past;
+
+  always_ff @(posedge clk) begin
+    cmd_past <= cmd;
+  end
+
   a_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && !cmd_ready |=> cmd_valid && $stable(
-      cmd
-  ));
+      cmd_valid && !cmd_ready |=> cmd_valid && cmd == cmd_past);
 
   a_write_after_read :
   assert property (@(posedge clk) disable iff (!rst_n)
