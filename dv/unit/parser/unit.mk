@@ -8,7 +8,7 @@ PARSER_TOP   := vfw_parser_tb
 PARSER_DUT   := vfw_parser
 
 # Runs as test.seed.frames. Runs that still fail go in the known-failing list.
-PARSER_RUNS          := directed.1.0 random.1.20000 random.2.20000 random.3.20000 \
+PARSER_RUNS          := directed.1.0 random.1.50000 random.2.50000 random.3.50000 \
                         b2b.4.20000 reset.5.20000
 PARSER_RANDOM_INIT   := random_init.6.3000
 PARSER_KNOWN_FAILING :=

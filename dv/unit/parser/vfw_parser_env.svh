@@ -83,6 +83,30 @@ class vfw_parser_coverage;
     ext_hits[ext]++;
   endfunction
 
+  // Bins a frame can reach. IPv4 has no extension headers and never passes
+  // the depth, a known protocol rules out a header fault before it, nothing
+  // after a non-first fragment is checked, and an IPv6 fragment class needs a
+  // fragment header.
+  static function bit feasible(int status, int proto, int frag, int ext);
+    case (status)
+      1: return proto == ClassNone && frag == 0 && ext == 0;
+      0: begin
+        if (proto == ClassNone) return 1'b0;
+        return frag == 0 || ext == 0 || ext >= 1;
+      end
+      2: begin
+        if (proto == ClassOther || frag == 2) return 1'b0;
+        if (proto == ClassNone && frag == 1) return ext >= 1;
+        return 1'b1;
+      end
+      default: begin
+        if (proto == ClassOther || frag == 2) return 1'b0;
+        if (proto == ClassNone) return frag == 0 || ext >= 1;
+        return (frag == 1) ? ext >= 2 : ext >= 1;
+      end
+    endcase
+  endfunction
+
   function void report();
     string names_status[4] = '{"ok", "non_ip", "malformed", "too_deep"};
     string names_proto[6]  = '{"tcp", "udp", "icmp", "icmpv6", "other", "none"};
@@ -109,6 +133,38 @@ class vfw_parser_coverage;
     end
     $display("  cross bins hit: %0d of 864 (status 4 x protocol 6 x tags 3 x fragment 3 x ext 4)",
              hits.num());
+    begin
+      int    reachable;
+      int    reached;
+      int    listed;
+      string key;
+      string missed;
+      reachable = 0;
+      reached   = 0;
+      listed    = 0;
+      missed    = "";
+      for (int st = 0; st < 4; st++)
+        for (int pr = 0; pr < 6; pr++)
+          for (int tg = 0; tg < 3; tg++)
+            for (int fr = 0; fr < 3; fr++)
+              for (int ex = 0; ex < 4; ex++) begin
+                if (!feasible(st, pr, fr, ex)) continue;
+                reachable++;
+                key = $sformatf("%0d%0d%0d%0d%0d", st, pr, tg, fr, ex);
+                if (hits.exists(key)) begin
+                  reached++;
+                end else if (listed < 40) begin
+                  missed = {missed, $sformatf(" %s/%s/%0d/%s/%0d", names_status[st], names_proto[pr],
+                                             tg, names_frag[fr], ex)};
+                  listed++;
+                end
+              end
+      foreach (hits[k]) if (!feasible(k.substr(0, 0).atoi(), k.substr(1, 1).atoi(),
+                                      k.substr(3, 3).atoi(), k.substr(4, 4).atoi()))
+        $display("  bin outside the reachable set was hit: %s", k);
+      $display("  reachable cross bins hit: %0d of %0d", reached, reachable);
+      if (missed != "") $display("  missed (first %0d):%s", listed, missed);
+    end
     $display("  covergroup get_coverage(): %0.1f%%", cross_cg.get_coverage());
   endfunction
 

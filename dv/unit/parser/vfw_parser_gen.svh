@@ -386,19 +386,32 @@ class vfw_frame_gen;
     b.payload_bytes = $urandom_range(120, 0);
     case (status)
       1: begin
-        case (pick(4))
-          0: b.l4_cut = pick(8);
-          1: b.length_delta = $urandom_range(4, 1);
-          2: b.version = 4'($urandom);
+        case (pick(9))
+          0, 1, 2, 3: b.l4_cut = pick(b.protocol == ProtoTcp ? 20 : 8);
+          4: begin
+            b.length_delta  = $urandom_range(4, 1);
+            b.payload_bytes = pick(16);
+          end
+          5: b.version = 4'($urandom);
+          6: begin
+            if (ipv6) b.add_ext(ExtHopByHop, 8'(pick(2)));
+            else b.ihl = pick(5);
+          end
           default: begin
-            b.protocol = ProtoTcp;
-            b.data_offset = pick(5);
+            if (b.protocol == ProtoTcp) b.data_offset = pick(2) ? pick(5) : $urandom_range(15, 6);
+            else b.l4_cut = pick(8);
+            if (b.data_offset > 5) b.l4_cut = 20;
           end
         endcase
         label = "targeted malformed";
       end
       2: begin
-        if (ipv6) while (b.l4_offset() < 100) b.add_ext(ExtRouting, 8'(pick(4)));
+        // One header long enough to put the L4 header across the depth
+        if (ipv6) begin
+          int needed;
+          needed = $urandom_range(140, 104) - b.l4_offset();
+          if (needed > 0) b.add_ext(pick(2) ? ExtRouting : ExtDestOpts, 8'((needed + 7) / 8 - 1));
+        end
         b.payload_bytes = $urandom_range(300, 20);
         label = "targeted depth";
       end
