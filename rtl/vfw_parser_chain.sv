@@ -5,7 +5,7 @@
 module vfw_parser_chain
   import vfw_pkg::*;
 #(
-    parameter int unsigned RawFirst = 34,
+    parameter int unsigned RawFirst = 22,
     parameter int unsigned RawBytes = ParseDepth - RawFirst
 ) (
     input logic clk,

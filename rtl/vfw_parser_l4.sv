@@ -5,7 +5,7 @@
 module vfw_parser_l4
   import vfw_pkg::*;
 #(
-    parameter int unsigned RawFirst  = 34,
+    parameter int unsigned RawFirst  = 22,
     parameter int unsigned RawBytes  = ParseDepth - RawFirst,
     parameter int unsigned LateBytes = 6
 ) (
@@ -198,6 +198,18 @@ module vfw_parser_l4
     end
   end
 
+  // A chain that ends past the sixth header can only leave room for a UDP or
+  // ICMP header, whose bytes were taken separately at their fixed words.
+  always_comb begin
+    head_patched = head_early_q;
+    if (late_select) begin
+      head_patched[LateBytes-1:0] = late_head;
+    end
+  end
+
+  assign early_type         = head_patched[0];
+  assign middle_data_offset = head_middle_q[12][7:4];
+
   // ==========================================================================
   // Walk pipeline
   // ==========================================================================
@@ -237,21 +249,9 @@ module vfw_parser_l4
     end
   end
 
-  // A chain that ends past the sixth header can only leave room for a UDP or
-  // ICMP header, whose bytes were taken separately at their fixed words.
-  always_comb begin
-    head_patched = head_early_q;
-    if (late_select) begin
-      head_patched[LateBytes-1:0] = late_head;
-    end
-  end
-
-  assign early_type         = head_patched[0];
-  assign middle_data_offset = head_middle_q[12][7:4];
-
-  assign option_found       = state_q[Cycles].found;
-  assign option_position    = state_q[Cycles].found_position;
-  assign option_value       = state_q[Cycles].value;
+  assign option_found    = state_q[Cycles].found;
+  assign option_position = state_q[Cycles].found_position;
+  assign option_value    = state_q[Cycles].value;
 
   // ==========================================================================
   // Assertions
