@@ -57,6 +57,7 @@ typedef enum int {
 } vfw_tb_conn_state_e;
 
 typedef struct {
+  bit [31:0] isn;
   bit [31:0] edge_seq;
   bit [15:0] window;
   bit [3:0]  scale;
@@ -68,6 +69,7 @@ class vfw_conn;
   bit                 originator_upper;
   vfw_tb_conn_state_e state;
   vfw_tb_dir_t        dir[2];
+  bit                 fin_upper;
   int                 rule;
   bit                 rule_valid;
   bit                 generation;
@@ -286,6 +288,7 @@ class vfw_model;
       c.decision[upper]     = r;
     end else if (d.protocol == ProtoTcp) begin
       c.state                  = TCP_SYN_SENT;
+      c.dir[upper].isn         = d.seq;
       c.dir[upper].edge_seq    = d.seq + 1 + d.payload_len;
       c.dir[upper].window      = d.window;
       c.dir[upper].scale       = d.wscale;
@@ -355,8 +358,9 @@ class vfw_model;
     end
     case (c.state)
       TCP_SYN_SENT: begin
-        if (orig && syn && !ackf && d.seq + 1 == snd.edge_seq) return 1;
-        if (!orig && syn && ackf && d.ack == c.dir[c.originator_upper].edge_seq) begin
+        if (orig && syn && !ackf && d.seq == snd.isn) return 1;
+        if (!orig && syn && ackf && d.ack == c.dir[c.originator_upper].isn + 1) begin
+          c.dir[upper].isn        = d.seq;
           c.dir[upper].edge_seq   = seg_end;
           c.dir[upper].window     = d.window;
           c.dir[upper].scale      = d.wscale;
@@ -367,25 +371,35 @@ class vfw_model;
         return 0;
       end
       TCP_SYN_RECV: begin
-        if (!orig && syn && ackf) return 1;
-        if (orig && !syn && ackf && d.ack == rcv.edge_seq) begin
+        if (!orig && syn && ackf && d.seq == snd.isn) return 1;
+        if (orig && !syn && ackf && d.ack == rcv.isn + 1) begin
           c.state = TCP_ESTABLISHED;
           advance(c, d, upper, seg_end);
           return 1;
         end
         return 0;
       end
+      // Segments in fin_wait and closing that change no state are taken as
+      // in-window segments; the transition table lists only the changes.
       TCP_ESTABLISHED, TCP_FIN_WAIT, TCP_CLOSING: begin
         if (syn || !in_window || !ack_ok) return 0;
-        if (c.state == TCP_ESTABLISHED && fin) c.state = TCP_FIN_WAIT;
-        else if (c.state == TCP_FIN_WAIT && fin) c.state = TCP_CLOSING;
-        else if (c.state == TCP_CLOSING && ackf) c.state = TCP_TIME_WAIT;
+        if (c.state == TCP_ESTABLISHED && fin) begin
+          c.state     = TCP_FIN_WAIT;
+          c.fin_upper = upper;
+        end else if (c.state == TCP_FIN_WAIT && fin && upper != c.fin_upper) begin
+          c.state     = TCP_CLOSING;
+          c.fin_upper = upper;
+        end else if (c.state == TCP_CLOSING && ackf && upper != c.fin_upper &&
+                     d.ack == c.dir[c.fin_upper].edge_seq) begin
+          c.state = TCP_TIME_WAIT;
+        end
         advance(c, d, upper, seg_end);
         return 1;
       end
       TCP_TIME_WAIT: begin
         if (orig && plain_syn(d) && int'(d.seq - snd.edge_seq) > 0) begin
           c.state = TCP_SYN_SENT;
+          c.dir[upper].isn      = d.seq;
           c.dir[upper].edge_seq = seg_end;
           return 1;
         end

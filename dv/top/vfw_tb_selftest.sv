@@ -195,6 +195,68 @@ module vfw_tb_selftest;
   endtask
 
   // ==========================================================================
+  // Connection tracking in the model
+  // ==========================================================================
+
+  function automatic vfw_frame segment(bit from_a, byte unsigned flags, bit [31:0] seq,
+                                       bit [31:0] ack, int payload = 0);
+    vfw_packet pkt = new();
+    pkt.protocol  = ProtoTcp;
+    pkt.src_addr  = from_a ? 128'h0a000001 : 128'h0a000002;
+    pkt.dst_addr  = from_a ? 128'h0a000002 : 128'h0a000001;
+    pkt.src_port  = from_a ? 16'd40000 : 16'd80;
+    pkt.dst_port  = from_a ? 16'd80 : 16'd40000;
+    pkt.tcp_flags = flags;
+    pkt.seq       = seq;
+    pkt.ack       = ack;
+    pkt.window    = 16'h4000;
+    pkt.payload   = payload;
+    return pkt.build(from_a ? 0 : 1);
+  endfunction
+
+  task automatic model_tracking();
+    vfw_model         model = new();
+    vfw_rule          allow = new();
+    vfw_tb_decision_t r;
+    vfw_tb_desc_t     d;
+    string            steps[$];
+    vfw_frame         frames[$];
+    vfw_reason_e      wanted[$];
+    model.table_ready = 1;
+    model.zone_cfg[0].mode = ZONE_STATEFUL;
+    model.rules[0].push_back(allow);
+    model.rule_slot[0].push_back(7);
+    frames.push_back(segment(1, 8'h10, 100, 0));      wanted.push_back(DROP_TCP_NO_CONN);
+    frames.push_back(segment(1, 8'h02, 100, 0));      wanted.push_back(DROP_NONE);
+    frames.push_back(segment(0, 8'h12, 500, 999));    wanted.push_back(DROP_TCP_INVALID);
+    frames.push_back(segment(0, 8'h12, 500, 101));    wanted.push_back(DROP_NONE);
+    frames.push_back(segment(1, 8'h10, 101, 501));    wanted.push_back(DROP_NONE);
+    frames.push_back(segment(1, 8'h18, 101, 501, 20)); wanted.push_back(DROP_NONE);
+    frames.push_back(segment(0, 8'h02, 700, 0));      wanted.push_back(DROP_TCP_INVALID);
+    frames.push_back(segment(0, 8'h10, 501, 121));    wanted.push_back(DROP_NONE);
+    frames.push_back(segment(1, 8'h10, 2000000, 501)); wanted.push_back(DROP_TCP_INVALID);
+    frames.push_back(segment(1, 8'h11, 121, 501));    wanted.push_back(DROP_NONE);
+    frames.push_back(segment(0, 8'h11, 501, 122));    wanted.push_back(DROP_NONE);
+    frames.push_back(segment(1, 8'h10, 122, 502));    wanted.push_back(DROP_NONE);
+    frames.push_back(segment(1, 8'h04, 90000000, 0)); wanted.push_back(DROP_TCP_INVALID);
+    frames.push_back(segment(1, 8'h04, 122, 0));      wanted.push_back(DROP_NONE);
+    foreach (frames[i]) begin
+      r = model.decide(frames[i], d);
+      check(r.reason == wanted[i] && (r.action == ACT_DROP) == (wanted[i] != DROP_NONE),
+            $sformatf("tracking step %0d: %s %s, wanted %s", i, r.action.name(),
+                      r.reason.name(), wanted[i].name()));
+      if (i == 4) check(model.conns.num() == 1, "one connection after the handshake");
+      if (r.action == ACT_FORWARD)
+        check(r.rule_valid && r.rule == 7, $sformatf("step %0d rule %0d", i, r.rule));
+    end
+    begin
+      vfw_conn c;
+      foreach (model.conns[k]) c = model.conns[k];
+      check(c.state == TCP_CLOSED, $sformatf("state after RST %s", c.state.name()));
+    end
+  endtask
+
+  // ==========================================================================
   // Scoreboard catches a wrong frame
   // ==========================================================================
 
@@ -292,6 +354,7 @@ module vfw_tb_selftest;
     builder_bytes();
     parse_recipes();
     model_decisions();
+    model_tracking();
     scoreboard_checks();
     pacing();
     start_frames = paced.frames;
