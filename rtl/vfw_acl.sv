@@ -13,7 +13,7 @@ module vfw_acl
     parameter  type         cmd_t         = vfw_acl_cmd_t,
     localparam int unsigned Groups        = CFG.rules / AclGroupRules,
     localparam int unsigned Clusters      = 9,
-    localparam int unsigned Latency       = Groups + 4,
+    localparam int unsigned Latency       = Groups + 3,
     localparam int unsigned RuleIndexBits = $clog2(CFG.rules)
 ) (
     input logic clk,

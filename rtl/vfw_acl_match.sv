@@ -14,6 +14,7 @@ module vfw_acl_match
     localparam int unsigned Chunks        = AclGroupRules / Chunk,
     localparam int unsigned ChunkBits     = $clog2(Chunk),
     localparam int unsigned ActionBits    = $bits(vfw_action_e) + 1,
+    localparam int unsigned BankAddrBits  = $clog2(Groups * Chunk),
     localparam int unsigned RuleIndexBits = $clog2(CFG.rules)
 ) (
     input logic clk,
@@ -138,13 +139,22 @@ module vfw_acl_match
     end
   end
 
+  logic took;
+  logic took_q;
+
+  assign took = token_3_q.valid && (token_3_q.group == '0 || !best_hit_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       best_hit_q  <= 1'b0;
       best_rule_q <= '0;
-    end else if (token_3_q.valid && (token_3_q.group == '0 || !best_hit_q)) begin
-      best_hit_q  <= local_hit;
-      best_rule_q <= {token_3_q.group, local_index};
+      took_q      <= 1'b0;
+    end else begin
+      took_q <= took;
+      if (took) begin
+        best_hit_q  <= local_hit;
+        best_rule_q <= {token_3_q.group, local_index};
+      end
     end
   end
 
@@ -152,59 +162,61 @@ module vfw_acl_match
   // Action memory and response
   // ==========================================================================
 
-  logic [ActionBits-1:0] action_rdata;
-  logic                  result_valid_q;
-  logic                  result_hit_q;
-  logic [  RuleBits-1:0] result_rule_q;
-  logic                  result_generation_q;
-  logic [AclTagBits-1:0] result_tag_q;
-  logic                  finish;
+  // The action memory is split by chunk. Every group reads the candidate of
+  // each chunk while the first chunk is being chosen, so the action of the
+  // last group is ready one cycle after its first match and the response
+  // needs no read of its own.
+  logic [      Chunks-1:0][ActionBits-1:0] bank_rdata;
+  logic [  ActionBits-1:0]                 chosen;
+  logic [  ActionBits-1:0]                 best_action_q;
+  logic [  ActionBits-1:0]                 final_action;
+  logic [BankAddrBits-1:0]                 write_addr;
+  logic [   ChunkBits-1:0]                 write_bank;
+  logic                                    finish;
 
-  assign finish = token_4_q.valid && token_4_q.last;
+  assign write_bank = action_slot[ChunkBits+ChunkBits-1:ChunkBits];
+  assign write_addr = BankAddrBits'((32'(action_slot) >> (2 * ChunkBits)) * Chunk
+                                  + 32'(action_slot[ChunkBits-1:0]));
 
-  vfw_ram_1r1w #(
-      .WIDTH(ActionBits),
-      .DEPTH(CFG.rules)
-  ) u_action (
-      .clk  (clk),
-      .read (finish),
-      .raddr(RuleIndexBits'(best_rule_q)),
-      .rdata(action_rdata),
-      .write(action_write),
-      .waddr(action_slot),
-      .wdata({action, mirror})
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_valid_q <= 1'b0;
-    end else begin
-      result_valid_q <= finish;
-    end
+  for (genvar c = 0; c < Chunks; c++) begin : g_action
+    vfw_ram_1r1w #(
+        .WIDTH(ActionBits),
+        .DEPTH(Groups * Chunk)
+    ) u_bank (
+        .clk  (clk),
+        .read (token_3_q.valid),
+        .raddr(BankAddrBits'(32'(token_3_q.group) * Chunk + 32'(chunk_index_q[c]))),
+        .rdata(bank_rdata[c]),
+        .write(action_write && (write_bank == ChunkBits'(c))),
+        .waddr(write_addr),
+        .wdata({action, mirror})
+    );
   end
+
+  assign chosen = bank_rdata[best_rule_q[2*ChunkBits-1:ChunkBits]];
 
   always_ff @(posedge clk) begin
-    if (finish) begin
-      result_hit_q        <= best_hit_q;
-      result_rule_q       <= best_hit_q ? best_rule_q : '0;
-      result_generation_q <= token_4_q.generation;
-      result_tag_q        <= token_4_q.tag;
+    if (token_4_q.valid && took_q) begin
+      best_action_q <= chosen;
     end
   end
+
+  assign finish       = token_4_q.valid && token_4_q.last;
+  assign final_action = took_q ? chosen : best_action_q;
 
   // A miss reports rule 0 and a zero action, so no unwritten action entry
   // leaks out.
   always_comb begin
     rsp            = '0;
-    rsp.hit        = result_hit_q;
-    rsp.rule       = result_rule_q;
-    rsp.action     = result_hit_q ? vfw_action_e'(action_rdata[ActionBits-1:1]) : ACT_FORWARD;
-    rsp.mirror     = result_hit_q && action_rdata[0];
-    rsp.generation = result_generation_q;
-    rsp.tag        = result_tag_q;
+    rsp.hit        = best_hit_q;
+    rsp.rule       = best_hit_q ? best_rule_q : '0;
+    rsp.action     = best_hit_q ? vfw_action_e'(final_action[ActionBits-1:1]) : ACT_FORWARD;
+    rsp.mirror     = best_hit_q && final_action[0];
+    rsp.generation = token_4_q.generation;
+    rsp.tag        = token_4_q.tag;
   end
 
-  assign rsp_valid = result_valid_q;
+  assign rsp_valid = finish;
 
   // ==========================================================================
   // Assertions
@@ -222,8 +234,8 @@ module vfw_acl_match
   assert property (@(posedge clk) disable iff (!rst_n)
       token.valid |-> 32'(token.group) < Groups && token.last == (32'(token.group) == Groups - 1));
 
-  a_finish_responds :
-  assert property (@(posedge clk) disable iff (!rst_n) finish |=> rsp_valid);
+  a_action_known_on_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp.hit |-> !$isunknown(rsp));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
