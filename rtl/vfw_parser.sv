@@ -31,7 +31,7 @@ module vfw_parser
   // first beat (age 0), and its descriptor leaves at age Latency. Registers
   // that are loaded once per frame hold for two cycles, because frames are
   // at least two beats apart.
-  localparam int unsigned Latency = 14;
+  localparam int unsigned Latency = 13;
   localparam int unsigned RawFirst = 22;
   localparam int unsigned RawBytes = ParseDepth - RawFirst;
   localparam int unsigned HeadBytes = 18;
@@ -101,6 +101,7 @@ module vfw_parser
     vfw_frag_e               frag;
     logic [16:0]             l3_end;
     logic [16:0]             ip_payload;
+    logic [7:0]              option_start;
     logic [8:0]              l4_start;
     logic                    parse_l4;
     logic                    tcp;
@@ -288,11 +289,7 @@ module vfw_parser
   } fixed_t;
 
   localparam int unsigned EarlyCopies = 3;
-  localparam int unsigned FixedCopies = Latency / 2 - EarlyCopies;
-
-  if (Latency % 2 != 0) begin : g_latency_check
-    $error("the early field copies need an even latency");
-  end
+  localparam int unsigned FixedCopies = (Latency - 2 * EarlyCopies) / 2;
 
   early_t early_new;
   early_t early_q   [EarlyCopies];
@@ -365,6 +362,8 @@ module vfw_parser
 
   always_comb begin
     info_next[2] = info[2];
+    info_next[2].option_start = 8'(l3_offset) + 8'd20
+                             + (info[2].ipv6 ? 8'd40 : {2'b00, info[2].ihl, 2'b00});
     if (info[2].ipv6) begin
       info_next[2].malformed = info[2].version_bad || (info[2].ip_length == 16'd0);
       info_next[2].l3_end    = 17'(l3_offset) + 17'd40 + 17'(info[2].ip_length);
@@ -450,7 +449,7 @@ module vfw_parser
   );
 
   // ==========================================================================
-  // Ages 7 to 12: L4 header and TCP options
+  // Ages 6 to 11: L4 header and TCP options
   // ==========================================================================
 
   // L4 starts at byte 4 * l4_word + 2. A TCP header only fits behind at most
@@ -491,6 +490,11 @@ module vfw_parser
   assign fixed_new = '{early: early_q[EarlyCopies-1], src_addr: src_addr, dst_addr: dst_addr};
 
   logic [4:0] l4_word;
+  logic [7:0] option_start;
+
+  // The option table does not depend on the L4 offset and is built at age 6.
+  // The walk starts at age 7, from the chain's word after six steps.
+  assign option_start = info[7].option_start + (info[7].ipv6 ? {1'b0, mid_word, 3'b000} : 8'd0);
 
   always_comb begin
     if (info[7].ipv6) begin
@@ -540,11 +544,15 @@ module vfw_parser
       .LateBytes(LateBytes)
   ) u_l4 (
       .clk               (clk),
-      .load_first        (age_q[7]),
-      .load_second       (age_q[9]),
-      .load_third        (age_q[11]),
+      .table_first       (age_q[6]),
+      .table_second      (age_q[8]),
+      .table_third       (age_q[10]),
+      .head_first        (age_q[7]),
+      .head_second       (age_q[9]),
+      .head_third        (age_q[11]),
       .raw               (raw_select_q),
       .word              (l4_word),
+      .start_position    (option_start),
       .late_select       (late_select),
       .late_head         (late_head_q[chain_word[3]]),
       .early_type        (early_type),
@@ -756,7 +764,9 @@ module vfw_parser
     descriptor.frag         = frag_q;
   end
 
-  assign desc_valid = age_q[Latency];
+  // Held low through reset, including a reset that is already low at power
+  // up, before the first clock edge has cleared the ages
+  assign desc_valid = age_q[Latency] && rst_n;
 
   // Not needed: the error flag, the IPv4 service and TTL bytes, the late copy
   // of the TCP data offset and payload length bits past the descriptor width

@@ -11,11 +11,15 @@ module vfw_parser_l4
 ) (
     input logic clk,
 
-    input logic                      load_first,
-    input logic                      load_second,
-    input logic                      load_third,
+    input logic                      table_first,
+    input logic                      table_second,
+    input logic                      table_third,
+    input logic                      head_first,
+    input logic                      head_second,
+    input logic                      head_third,
     input logic [ RawBytes-1:0][7:0] raw,
     input logic [          4:0]      word,
+    input logic [          7:0]      start_position,
     input logic                      late_select,
     input logic [LateBytes-1:0][7:0] late_head,
 
@@ -157,7 +161,7 @@ module vfw_parser_l4
   for (genvar q = 0; q < Positions; q++) begin : g_table
     if (q >= FirstPosition && q <= LastPosition) begin : g_first
       always_ff @(posedge clk) begin
-        if (load_first) begin
+        if (table_first) begin
           table_first_q[q] <= table_new[q];
         end
       end
@@ -167,7 +171,7 @@ module vfw_parser_l4
 
     if (q >= SecondFirst && q <= LastPosition) begin : g_second
       always_ff @(posedge clk) begin
-        if (load_second) begin
+        if (table_second) begin
           table_second_q[q] <= table_first_q[q];
         end
       end
@@ -177,7 +181,7 @@ module vfw_parser_l4
 
     if (q >= ThirdFirst && q <= LastPosition) begin : g_third
       always_ff @(posedge clk) begin
-        if (load_third) begin
+        if (table_third) begin
           table_third_q[q] <= table_second_q[q];
         end
       end
@@ -187,13 +191,13 @@ module vfw_parser_l4
   end
 
   always_ff @(posedge clk) begin
-    if (load_first) begin
+    if (head_first) begin
       head_early_q <= head;
     end
-    if (load_second) begin
+    if (head_second) begin
       head_middle_q <= head_patched;
     end
-    if (load_third) begin
+    if (head_third) begin
       head_late <= head_middle_q;
     end
   end
@@ -214,15 +218,14 @@ module vfw_parser_l4
   // Walk pipeline
   // ==========================================================================
 
-  // Ten options over five cycles, the first one at L4 byte 20
+  // Ten options over five cycles. The walk starts in the cycle after the
+  // first table load, from L4 byte 20.
   localparam int unsigned Cycles = 5;
 
-  walk_t       start;
-  walk_t       state_q        [Cycles+1];
-  walk_t       state_next     [  Cycles];
-  logic  [7:0] start_position;
-
-  assign start_position = {1'b0, word, 2'b00} + 8'd22;
+  walk_t start;
+  walk_t state_q   [1:Cycles];
+  walk_t state_next[0:Cycles-1];
+  walk_t state_in  [0:Cycles-1];
 
   always_comb begin
     start          = '0;
@@ -232,18 +235,18 @@ module vfw_parser_l4
 
   always_comb begin
     for (int c = 0; c < Cycles; c++) begin
+      state_in[c] = (c == 0) ? start : state_q[c];
       if (c < 2) begin
-        state_next[c] = walk_step(walk_step(state_q[c], table_first_q), table_first_q);
+        state_next[c] = walk_step(walk_step(state_in[c], table_first_q), table_first_q);
       end else if (c < 4) begin
-        state_next[c] = walk_step(walk_step(state_q[c], table_second_q), table_second_q);
+        state_next[c] = walk_step(walk_step(state_in[c], table_second_q), table_second_q);
       end else begin
-        state_next[c] = walk_step(walk_step(state_q[c], table_third_q), table_third_q);
+        state_next[c] = walk_step(walk_step(state_in[c], table_third_q), table_third_q);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    state_q[0] <= start;
     for (int c = 0; c < Cycles; c++) begin
       state_q[c+1] <= state_next[c];
     end
@@ -259,12 +262,12 @@ module vfw_parser_l4
 
 `ifndef SYNTHESIS
   a_second_reach :
-  assert property (@(posedge clk) load_second |=>
+  assert property (@(posedge clk) table_second |=>
       state_q[2].stopped || (state_q[2].position >= 7'(SecondFirst)))
   else $error("option walk behind the second table");
 
   a_third_reach :
-  assert property (@(posedge clk) load_third |=>
+  assert property (@(posedge clk) table_third |=>
       state_q[4].stopped || (state_q[4].position >= 7'(ThirdFirst)))
   else $error("option walk behind the third table");
 `endif
