@@ -70,6 +70,7 @@ class vfw_tests;
       "error_storm":      error_storm();
       "buffer_reserve":   buffer_reserve();
       "reset_mid_frame":  reset_mid_frame();
+      "overload":         overload();
       default: $fatal(1, "unknown test %s", name);
     endcase
     env.finish();
@@ -650,6 +651,43 @@ class vfw_tests;
       env.fail($sformatf("%0d pages free at least: port 1 never used the shared pool", least));
   endtask
 
+  // Both ports at line rate into TX MACs that stall a third of the idle
+  // cycles: pages and windows run out on both ports, and every frame must
+  // still leave whole, leave truncated, or be counted once.
+  task overload();
+    int lost = 0;
+    start_clean();
+    random_config();
+    env.sb.allow_host_cut      = 1;
+    env.sb.port_no_buffer      = '{1, 1};
+    env.sb.port_window_full    = '{1, 1};
+    env.host.stall_percent     = 50;
+    env.events.stall_percent   = 50;
+    env.tx[0].stall_percent    = 35;
+    env.tx[1].stall_percent    = 35;
+    for (int i = 0; i < 1500; i++) begin
+      for (int p = 0; p < Ports; p++) begin
+        vfw_packet pkt = gen.mix(gen.random_kind(), gen.random_length(60), $urandom_range(0, 2),
+                                 12'($urandom_range(1, 14)));
+        vfw_frame  f = pkt.build(p);
+        f.error = ($urandom_range(0, 9) == 0);
+        env.send(p, f);
+      end
+    end
+    while (!(env.rx[0].idle() && env.rx[1].idle())) env.cycles(1);
+    env.tx[0].stall_percent = 0;
+    env.tx[1].stall_percent = 0;
+    env.host.stall_percent  = 0;
+    finish_traffic();
+    for (int p = 0; p < Ports; p++)
+      foreach (env.sb.items[p][i])
+        if (!env.sb.items[p][i].tx_seen && !env.sb.items[p][i].host_seen &&
+            env.sb.items[p][i].decision.action != ACT_DROP) lost++;
+    $display("OVERLOAD: %0d frames offered, %0d forwarded or punted frames lost",
+             env.sb.received[0] + env.sb.received[1], lost);
+    if (lost == 0) env.fail("nothing was lost, so the overload never happened");
+  endtask
+
   // ==========================================================================
   // Register map at the top: reset values, fields, responses, interrupt
   // ==========================================================================
@@ -836,6 +874,8 @@ class vfw_tests;
       int frames = 250;
       random_config();
       env.host.stall_percent = $urandom_range(0, 3) * 30;
+      env.tx[0].stall_percent = $urandom_range(0, 1) * 20;
+      env.tx[1].stall_percent = $urandom_range(0, 1) * 20;
       env.cycles(10);
       for (int k = 0; k < 3; k++)
         env.tx[$urandom_range(0, 1)].add_pause(env.cif.cycle + $urandom_range(100, 3000),
@@ -854,6 +894,8 @@ class vfw_tests;
       env.drain();
     end
     env.host.stall_percent = 0;
+    env.tx[0].stall_percent = 0;
+    env.tx[1].stall_percent = 0;
     env.check_counters();
   endtask
 
