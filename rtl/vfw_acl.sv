@@ -6,13 +6,12 @@ module vfw_acl
   import vfw_pkg::*;
   import vfw_acl_pkg::*;
 #(
-    parameter  vfw_cfg_t    CFG           = VfwCfgFull,
+    parameter  vfw_cfg_t    CFG           = VfwCfgDefault,
     parameter  type         req_t         = vfw_acl_req_t,
     parameter  type         rsp_t         = vfw_acl_rsp_t,
     parameter  type         search_t      = vfw_acl_search_t,
     parameter  type         cmd_t         = vfw_acl_cmd_t,
     localparam int unsigned Groups        = CFG.rules / AclGroupRules,
-    localparam int unsigned Clusters      = 9,
     localparam int unsigned Latency       = Groups + 3,
     localparam int unsigned RuleIndexBits = $clog2(CFG.rules)
 ) (
@@ -191,8 +190,8 @@ module vfw_acl
   // Slices and rows
   // ==========================================================================
 
-  logic [Clusters-1:0][AclGroupRules-1:0] cluster_q;
-  logic [         1:0][AclGroupRules-1:0] row_word;
+  logic [AclClusters-1:0][AclGroupRules-1:0] cluster_q;
+  logic [            1:0][AclGroupRules-1:0] row_word;
 
   vfw_acl_slices #(
       .CFG(CFG)

@@ -6,10 +6,9 @@ module vfw_acl_match
   import vfw_pkg::*;
   import vfw_acl_pkg::*;
 #(
-    parameter  vfw_cfg_t    CFG           = VfwCfgFull,
+    parameter  vfw_cfg_t    CFG           = VfwCfgDefault,
     parameter  type         rsp_t         = vfw_acl_rsp_t,
     localparam int unsigned Groups        = CFG.rules / AclGroupRules,
-    localparam int unsigned Clusters      = 9,
     localparam int unsigned Chunk         = 16,
     localparam int unsigned Chunks        = AclGroupRules / Chunk,
     localparam int unsigned ChunkBits     = $clog2(Chunk),
@@ -20,9 +19,9 @@ module vfw_acl_match
     input logic clk,
     input logic rst_n,
 
-    input vfw_acl_token_t                                   token,
-    input logic           [Clusters-1:0][AclGroupRules-1:0] cluster_q,
-    input logic           [         1:0][AclGroupRules-1:0] row_word,
+    input vfw_acl_token_t                                      token,
+    input logic           [AclClusters-1:0][AclGroupRules-1:0] cluster_q,
+    input logic           [            1:0][AclGroupRules-1:0] row_word,
 
     input logic                     member_write,
     input logic                     member_generation,
@@ -92,7 +91,7 @@ module vfw_acl_match
 
   always_comb begin
     match = member_word & row_word[0] & row_word[1];
-    for (int c = 0; c < Clusters; c++) begin
+    for (int c = 0; c < AclClusters; c++) begin
       match &= cluster_q[c];
     end
   end

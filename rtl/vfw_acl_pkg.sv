@@ -20,6 +20,8 @@ package vfw_acl_pkg;
   localparam int unsigned AclSearchLevels = 8;
   localparam int unsigned AclStoreTagBits = 7;
   localparam int unsigned AclLookupPeriod = 4;
+  localparam int unsigned AclClusterSlices = 8;
+  localparam int unsigned AclClusters = (AclSlices + AclClusterSlices - 1) / AclClusterSlices;
 
   // Search result is stored per tag this many cycles after the search is
   // accepted, so a lookup of the same tag may start this many cycles later.

@@ -6,7 +6,7 @@ module vfw_acl_prog
   import vfw_pkg::*;
   import vfw_acl_pkg::*;
 #(
-    parameter  vfw_cfg_t    CFG    = VfwCfgFull,
+    parameter  vfw_cfg_t    CFG    = VfwCfgDefault,
     parameter  type         cmd_t  = vfw_acl_cmd_t,
     localparam int unsigned Groups = CFG.rules / AclGroupRules
 ) (

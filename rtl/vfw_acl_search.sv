@@ -6,7 +6,7 @@ module vfw_acl_search
   import vfw_pkg::*;
   import vfw_acl_pkg::*;
 #(
-    parameter  vfw_cfg_t    CFG        = VfwCfgFull,
+    parameter  vfw_cfg_t    CFG        = VfwCfgDefault,
     parameter  type         search_t   = vfw_acl_search_t,
     localparam int unsigned Levels     = AclSearchLevels,
     localparam int unsigned DeepWidth  = 64,

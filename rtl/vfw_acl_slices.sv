@@ -6,12 +6,10 @@ module vfw_acl_slices
   import vfw_pkg::*;
   import vfw_acl_pkg::*;
 #(
-    parameter vfw_cfg_t CFG = VfwCfgFull,
+    parameter vfw_cfg_t CFG = VfwCfgDefault,
     localparam int unsigned Groups   = CFG.rules / AclGroupRules,
     localparam int unsigned Depth    = AclSliceRows * Groups,
-    localparam int unsigned SliceAddrBits = $clog2(Depth),
-    localparam int unsigned Cluster  = 8,
-    localparam int unsigned Clusters = (AclSlices + Cluster - 1) / Cluster
+    localparam int unsigned SliceAddrBits = $clog2(Depth)
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,7 +26,7 @@ module vfw_acl_slices
     input vfw_acl_ternary_t                    prog_value,
     input vfw_acl_ternary_t                    prog_mask,
 
-    output logic [Clusters-1:0][AclGroupRules-1:0] cluster_q
+    output logic [AclClusters-1:0][AclGroupRules-1:0] cluster_q
 );
 
   logic [AclSlices-1:0][3:0] key_nibble;
@@ -93,9 +91,10 @@ module vfw_acl_slices
     end
   end
 
-  for (genvar c = 0; c < Clusters; c++) begin : g_cluster
-    localparam int unsigned First = c * Cluster;
-    localparam int unsigned Last = (First + Cluster > AclSlices) ? AclSlices : First + Cluster;
+  for (genvar c = 0; c < AclClusters; c++) begin : g_cluster
+    localparam int unsigned First = c * AclClusterSlices;
+    localparam int unsigned Last =
+        (First + AclClusterSlices > AclSlices) ? AclSlices : First + AclClusterSlices;
 
     logic [AclGroupRules-1:0] product;
 
