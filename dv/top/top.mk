@@ -45,6 +45,10 @@ TOP_RANDOM          := top-random-11 top-random-12 top-random-13
 $(TOP_LINE_RATE): top-line-rate-%:
 	@$(call top_sim,line-rate-$*,1,line_rate,line_rate_$*,+WIRE=$* +WATCHDOG=400000)
 
+# Sizes of 64 to 9,216 bytes mixed, both TX MACs ready at every cycle
+top-line-rate-mixed:
+	@$(call top_sim,line-rate-mixed,5,line_rate,line_rate_mixed,+RANDOM_SIZES=1 +TX_UNPACED=1 +GAP=6)
+
 top-tx-pause:
 	@$(call top_sim,tx-pause,2,tx_pause,tx_pause,)
 
@@ -159,14 +163,14 @@ TOP_KNOWN_FAILING := top-first-cycle top-reset-mid-frame top-random-init $(TOP_L
 
 test-top-known-failing: $(TOP_KNOWN_FAILING)
 
-.PHONY: top-selftest top-tx-pause top-classify top-vlan-zone top-rx-error \
+.PHONY: top-selftest top-line-rate-mixed top-tx-pause top-classify top-vlan-zone top-rx-error \
         top-host-backpressure top-reset-traffic top-first-cycle top-registers top-random-init \
         top-buffer-pressure top-parse-cases top-first-cycle-short top-error-storm \
         top-buffer-reserve top-reset-mid-frame top-overload \
         top-verilator test-top-known-failing $(TOP_LOOKUP) \
         $(TOP_LINE_RATE) $(TOP_RANDOM)
 
-TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-tx-pause top-classify top-vlan-zone top-rx-error \
+TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-classify top-vlan-zone top-rx-error \
              top-host-backpressure top-reset-traffic top-registers top-buffer-pressure \
              top-parse-cases top-first-cycle-short top-error-storm top-buffer-reserve \
              top-overload \

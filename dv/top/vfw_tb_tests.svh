@@ -114,21 +114,29 @@ class vfw_tests;
 
   task line_rate();
     int wire_len = plusarg_int("WIRE", 64);
-    int length = vfw_traffic::stream_len(wire_len);
+    int length = plusarg_int("RANDOM_SIZES", 0) ? -1 : vfw_traffic::stream_len(wire_len);
     int frames = plusarg_int("FRAMES", 0);
     longint rx_cycles;
     longint latency = 0;
-    env.test_name = $sformatf("line_rate_%0d", wire_len);
+    env.test_name = (length < 0) ? "line_rate_mixed" : $sformatf("line_rate_%0d", wire_len);
     if (frames == 0) begin
-      frames = int'(30000 * 1000 / vfw_wire_millicycles(length));
+      frames = int'(30000 * 1000 / vfw_wire_millicycles(length < 0 ? 1000 : length));
       if (frames < 24) frames = 24;
     end
     start_clean();
     zones_all(ZONE_BYPASS);
+    if (plusarg_int("TX_UNPACED", 0) != 0) begin
+      env.tx[0].line_pacing = 0;
+      env.tx[1].line_pacing = 0;
+    end
     env.cycles(20);
     for (int i = 0; i < frames; i++) begin
-      env.send(0, udp(length, 0));
-      env.send(1, udp(length, 1));
+      vfw_frame f0 = udp(length < 0 ? gen.random_length(70) : length, 0);
+      vfw_frame f1 = udp(length < 0 ? gen.random_length(70) : length, 1);
+      f0.min_period = $urandom_range(0, plusarg_int("GAP", 0));
+      f1.min_period = $urandom_range(0, plusarg_int("GAP", 0));
+      env.send(0, f0);
+      env.send(1, f1);
     end
     finish_traffic();
 
@@ -137,12 +145,13 @@ class vfw_tests;
       if (env.sb.tx_frames[p] != frames)
         env.fail($sformatf("port %0d: %0d of %0d frames left", p, env.sb.tx_frames[p], frames));
       rx_cycles = env.rx[p].last_start_cycle - env.rx[p].first_cycle +
-                  (vfw_wire_millicycles(length) + 999) / 1000;
+                  (vfw_wire_millicycles(length < 0 ? 60 : length) + 999) / 1000;
       if (env.sb.latency_max[p] > latency) latency = env.sb.latency_max[p];
-      $display("LINE_RATE: wire %0d bytes port %0d frames %0d in %0d RX cycles (%0.2f Gb/s) worst latency %0d cycles",
-               wire_len, p, frames, rx_cycles,
-               real'(frames) * real'(length + 24) * 8.0 * 0.575 / real'(rx_cycles),
-               env.sb.latency_max[p]);
+      if (length > 0)
+        $display("LINE_RATE: wire %0d bytes port %0d frames %0d in %0d RX cycles (%0.2f Gb/s) worst latency %0d cycles",
+                 wire_len, p, frames, rx_cycles,
+                 real'(frames) * real'(length + 24) * 8.0 * 0.575 / real'(rx_cycles),
+                 env.sb.latency_max[p]);
     end
     env.sb.report_latency();
     if (latency > 64) env.fail($sformatf("worst latency %0d cycles, limit 64", latency));
