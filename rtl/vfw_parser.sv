@@ -31,7 +31,7 @@ module vfw_parser
   // first beat (age 0), and its descriptor leaves at age Latency. Registers
   // that are loaded once per frame hold for two cycles, because frames are
   // at least two beats apart.
-  localparam int unsigned Latency = 13;
+  localparam int unsigned Latency = 12;
   localparam int unsigned RawFirst = 22;
   localparam int unsigned RawBytes = ParseDepth - RawFirst;
   localparam int unsigned HeadBytes = 18;
@@ -115,7 +115,7 @@ module vfw_parser
 
   // An age that follows one which only passes the information on reads the
   // copy of that age, which then has to hold for two cycles
-  localparam logic [Latency-1:0] SharedAges = Latency'((1 << 6) | (1 << 8) | (1 << 12));
+  localparam logic [Latency-1:0] SharedAges = Latency'((1 << 6) | (1 << 8) | (1 << 11));
 
   for (genvar a = 2; a < Latency; a++) begin : g_info
     if (SharedAges[a]) begin : g_shared
@@ -407,33 +407,43 @@ module vfw_parser
     end
   end
 
-  // Ages 5 to 8, 11 and 12 pass the information on unchanged, which the
-  // shared copies rely on
+  // Ages 5 to 7 and 10 pass the information on unchanged, which the shared
+  // copies rely on
   for (genvar a = 5; a <= 7; a++) begin : g_pass_walk
     assign info_next[a] = info[a];
   end
 
   // ==========================================================================
-  // Ages 4 to 8: extension header chain
+  // Ages 3 to 7: extension header chain
   // ==========================================================================
 
-  logic [3:0] mid_word;
-  logic       chain_hop_misplaced;
-  logic       chain_beyond;
-  logic       chain_nonfirst;
-  logic       chain_first;
-  logic [7:0] chain_next_header;
-  logic [3:0] chain_word;
-  logic [8:0] chain_end_word;
+  logic [         3:0]      mid_word;
+  logic                     chain_hop_misplaced;
+  logic                     chain_beyond;
+  logic                     chain_nonfirst;
+  logic                     chain_first;
+  logic [         7:0]      chain_next_header;
+  logic [         3:0]      chain_word;
+  logic [         8:0]      chain_end_word;
+
+  // Words of the chain that lie in the first three beats are read at age 2
+  logic [RawBytes-1:0][7:0] raw_early;
+
+  always_comb begin
+    raw_early = '0;
+    raw_early[2*BeatBytes+HeadFirst+HeadBytes-RawFirst-1:0] = {frame_bytes[2], raw_beat1_q};
+  end
 
   vfw_parser_chain #(
       .RawFirst(RawFirst),
       .RawBytes(RawBytes)
   ) u_chain (
       .clk                (clk),
+      .load_early         (age_q[2]),
       .load_first         (age_q[3]),
       .load_second        (age_q[5]),
-      .load_third         (age_q[7]),
+      .raw_early          (raw_early),
+      .early_offset_select(info[2].offset_select),
       .raw                (raw_all),
       .offset_select      (info[3].offset_select),
       .ipv6               (info[3].ipv6),
@@ -449,7 +459,7 @@ module vfw_parser
   );
 
   // ==========================================================================
-  // Ages 6 to 11: L4 header and TCP options
+  // Ages 5 to 10: L4 header and TCP options
   // ==========================================================================
 
   // L4 starts at byte 4 * l4_word + 2. A TCP header only fits behind at most
@@ -492,15 +502,15 @@ module vfw_parser
   logic [4:0] l4_word;
   logic [7:0] option_start;
 
-  // The option table does not depend on the L4 offset and is built at age 6.
-  // The walk starts at age 7, from the chain's word after six steps.
-  assign option_start = info[7].option_start + (info[7].ipv6 ? {1'b0, mid_word, 3'b000} : 8'd0);
+  // The option table does not depend on the L4 offset and is built at age 5.
+  // The walk starts at age 6, from the chain's word after three cycles.
+  assign option_start = info[6].option_start + (info[6].ipv6 ? {1'b0, mid_word, 3'b000} : 8'd0);
 
   always_comb begin
-    if (info[7].ipv6) begin
-      l4_word = 5'd13 + {3'd0, info[7].offset_select} + {mid_word, 1'b0};
+    if (info[6].ipv6) begin
+      l4_word = 5'd13 + {3'd0, info[6].offset_select} + {mid_word, 1'b0};
     end else begin
-      l4_word = 5'd3 + {3'd0, info[7].offset_select} + {1'b0, info[7].ihl};
+      l4_word = 5'd3 + {3'd0, info[6].offset_select} + {1'b0, info[6].ihl};
     end
   end
 
@@ -529,7 +539,7 @@ module vfw_parser
     end
   end
 
-  assign late_select = info[9].ipv6 && ((chain_word == 4'd7) || (chain_word == 4'd8));
+  assign late_select = info[8].ipv6 && ((chain_word == 4'd7) || (chain_word == 4'd8));
 
   logic [ 7:0]      early_type;
   logic [ 3:0]      middle_data_offset;
@@ -544,12 +554,13 @@ module vfw_parser
       .LateBytes(LateBytes)
   ) u_l4 (
       .clk               (clk),
-      .table_first       (age_q[6]),
-      .table_second      (age_q[8]),
-      .table_third       (age_q[10]),
-      .head_first        (age_q[7]),
-      .head_second       (age_q[9]),
-      .head_third        (age_q[11]),
+      .table_first       (age_q[5]),
+      .table_second      (age_q[7]),
+      .table_third       (age_q[9]),
+      .head_first        (age_q[6]),
+      .head_second       (age_q[8]),
+      .head_third        (age_q[10]),
+      .raw_table         (raw_hold_q),
       .raw               (raw_select_q),
       .word              (l4_word),
       .start_position    (option_start),
@@ -563,10 +574,9 @@ module vfw_parser
       .option_value      (option_value)
   );
 
-  assign info_next[8] = info[8];
 
   // ==========================================================================
-  // Age 9: chain result and L4 position
+  // Age 8: chain result and L4 position
   // ==========================================================================
 
   logic [11:0] extension_bytes;
@@ -576,44 +586,44 @@ module vfw_parser
   logic        fragment_stop;
 
   assign extension_bytes = {chain_end_word, 3'b000};
-  assign chain_end = 13'(l3_offset_of(info[9].offset_select)) + 13'd40 + 13'(extension_bytes);
-  assign final_protocol = info[9].ipv6 ? chain_next_header : info[9].protocol;
+  assign chain_end = 13'(l3_offset_of(info[8].offset_select)) + 13'd40 + 13'(extension_bytes);
+  assign final_protocol = info[8].ipv6 ? chain_next_header : info[8].protocol;
   assign l4_protocol     = (final_protocol == ProtoTcp) || (final_protocol == ProtoUdp)
                          || (final_protocol == ProtoIcmp) || (final_protocol == ProtoIcmpV6);
 
   always_comb begin
-    info_next[9]          = info[9];
-    info_next[9].protocol = final_protocol;
-    fragment_stop         = info[9].frag == FRAG_NONFIRST;
-    if (info[9].ipv6) begin
+    info_next[8]          = info[8];
+    info_next[8].protocol = final_protocol;
+    fragment_stop         = info[8].frag == FRAG_NONFIRST;
+    if (info[8].ipv6) begin
       fragment_stop = chain_nonfirst;
-      info_next[9].frag = chain_nonfirst ? FRAG_NONFIRST : (chain_first ? FRAG_FIRST : FRAG_NONE);
-      info_next[9].ip_payload = 17'(info[9].ip_length) - 17'(extension_bytes);
-      info_next[9].l4_start = 9'(l3_offset_of(info[9].offset_select)) + 9'd40 +
+      info_next[8].frag = chain_nonfirst ? FRAG_NONFIRST : (chain_first ? FRAG_FIRST : FRAG_NONE);
+      info_next[8].ip_payload = 17'(info[8].ip_length) - 17'(extension_bytes);
+      info_next[8].l4_start = 9'(l3_offset_of(info[8].offset_select)) + 9'd40 +
           {2'b00, chain_word, 3'b000};
-      if (chain_hop_misplaced || (chain_beyond && info[9].length_known)
-          || (info[9].length_known && (chain_end > 13'(info[9].frame_length)))
-          || (17'(extension_bytes) > 17'(info[9].ip_length))) begin
-        info_next[9].malformed = 1'b1;
+      if (chain_hop_misplaced || (chain_beyond && info[8].length_known)
+          || (info[8].length_known && (chain_end > 13'(info[8].frame_length)))
+          || (17'(extension_bytes) > 17'(info[8].ip_length))) begin
+        info_next[8].malformed = 1'b1;
       end
-      if (chain_beyond && !info[9].length_known) begin
-        info_next[9].too_deep = 1'b1;
+      if (chain_beyond && !info[8].length_known) begin
+        info_next[8].too_deep = 1'b1;
       end
     end else begin
-      info_next[9].l4_start = 9'(l3_offset_of(info[9].offset_select)) +
-          {3'b000, info[9].ihl, 2'b00};
+      info_next[8].l4_start = 9'(l3_offset_of(info[8].offset_select)) +
+          {3'b000, info[8].ihl, 2'b00};
     end
-    info_next[9].parse_l4 = l4_protocol && !fragment_stop
-                         && !(info[9].ipv6 && (chain_hop_misplaced || chain_beyond));
-    info_next[9].tcp = final_protocol == ProtoTcp;
-    info_next[9].icmp_echo =
+    info_next[8].parse_l4 = l4_protocol && !fragment_stop
+                         && !(info[8].ipv6 && (chain_hop_misplaced || chain_beyond));
+    info_next[8].tcp = final_protocol == ProtoTcp;
+    info_next[8].icmp_echo =
         ((final_protocol == ProtoIcmp) && ((early_type == 8'd8) || (early_type == 8'd0)))
         || ((final_protocol == ProtoIcmpV6)
             && ((early_type == 8'd128) || (early_type == 8'd129)));
   end
 
   // ==========================================================================
-  // Age 10: L4 header checks and payload length
+  // Age 9: L4 header checks and payload length
   // ==========================================================================
 
   logic [ 3:0] data_offset;
@@ -624,42 +634,42 @@ module vfw_parser
 
   assign data_offset      = middle_data_offset;
   assign tcp_header_bytes = {data_offset, 2'b00};
-  assign l4_need          = info[10].tcp ? 6'd20 : 6'd8;
-  assign l4_end           = 10'(info[10].l4_start) + 10'(l4_need);
-  assign l4_payload       = info[10].ip_payload - 17'(info[10].tcp ? tcp_header_bytes : 6'd8);
+  assign l4_need          = info[9].tcp ? 6'd20 : 6'd8;
+  assign l4_end           = 10'(info[9].l4_start) + 10'(l4_need);
+  assign l4_payload       = info[9].ip_payload - 17'(info[9].tcp ? tcp_header_bytes : 6'd8);
 
   always_comb begin
-    info_next[10]             = info[10];
-    info_next[10].option_end  = info[10].l4_start + 9'(tcp_header_bytes);
-    info_next[10].payload_len = info[10].ip_payload[FrameLenBits-1:0];
-    if (info[10].parse_l4) begin
-      info_next[10].payload_len = l4_payload[FrameLenBits-1:0];
-      if (info[10].length_known && (l4_end > 10'(info[10].frame_length))) begin
-        info_next[10].malformed = 1'b1;
+    info_next[9]             = info[9];
+    info_next[9].option_end  = info[9].l4_start + 9'(tcp_header_bytes);
+    info_next[9].payload_len = info[9].ip_payload[FrameLenBits-1:0];
+    if (info[9].parse_l4) begin
+      info_next[9].payload_len = l4_payload[FrameLenBits-1:0];
+      if (info[9].length_known && (l4_end > 10'(info[9].frame_length))) begin
+        info_next[9].malformed = 1'b1;
       end
       if (l4_end > 10'(ParseDepth)) begin
-        if (info[10].length_known) begin
-          info_next[10].malformed = 1'b1;
+        if (info[9].length_known) begin
+          info_next[9].malformed = 1'b1;
         end else begin
-          info_next[10].too_deep = 1'b1;
+          info_next[9].too_deep = 1'b1;
         end
       end
-      if (info[10].ip_payload[16] || (info[10].ip_payload < 17'(l4_need))) begin
-        info_next[10].malformed = 1'b1;
+      if (info[9].ip_payload[16] || (info[9].ip_payload < 17'(l4_need))) begin
+        info_next[9].malformed = 1'b1;
       end
-      if (info[10].tcp && (l4_end <= 10'(ParseDepth))
+      if (info[9].tcp && (l4_end <= 10'(ParseDepth))
           && ((data_offset < 4'd5) || l4_payload[16])) begin
-        info_next[10].malformed = 1'b1;
+        info_next[9].malformed = 1'b1;
       end
     end
   end
 
-  for (genvar a = 11; a <= Latency - 2; a++) begin : g_pass_options
+  for (genvar a = 10; a <= Latency - 2; a++) begin : g_pass_options
     assign info_next[a] = info[a];
   end
 
   // ==========================================================================
-  // Age 13: descriptor
+  // Age 11: descriptor
   // ==========================================================================
 
   localparam int unsigned Final = Latency - 1;

@@ -10,9 +10,11 @@ module vfw_parser_chain
 ) (
     input logic clk,
 
+    input logic                     load_early,
     input logic                     load_first,
     input logic                     load_second,
-    input logic                     load_third,
+    input logic [RawBytes-1:0][7:0] raw_early,
+    input logic [         1:0]      early_offset_select,
     input logic [RawBytes-1:0][7:0] raw,
     input logic [         1:0]      offset_select,
     input logic                     ipv6,
@@ -39,6 +41,7 @@ module vfw_parser_chain
   localparam int unsigned TableWords = 16;
   localparam int unsigned PadBytes = RawBytes + 16;
   localparam int unsigned FirstWordByte = 54;
+  localparam int unsigned EarlyWords = 4;
 
   localparam logic [1:0] KindOther = 2'd0;
   localparam logic [1:0] KindHop = 2'd1;
@@ -76,23 +79,60 @@ module vfw_parser_chain
   endfunction
 
   // Last word end that still lies within the parse depth
-  logic [3:0] limit;
-  assign limit = (offset_select == 2'd0) ? 4'd9 : 4'd8;
+  function automatic logic [3:0] word_limit_of(logic [1:0] select);
+    return (select == 2'd0) ? 4'd9 : 4'd8;
+  endfunction
 
+  function automatic entry_t make_entry(logic [3:0][7:0] word_bytes, int unsigned word,
+                                        logic [3:0] word_limit);
+    entry_t entry;
+    entry.kind           = header_kind(word_bytes[0]);
+    entry.next_header    = word_bytes[0];
+    entry.end_word       = 9'(word + 1) + {1'b0, word_bytes[1]};
+    entry.fits           = entry.end_word <= {5'd0, word_limit};
+    entry.offset_nonzero = (word_bytes[2] != 8'd0) || (word_bytes[3][7:3] != 5'd0);
+    entry.more           = word_bytes[3][0];
+    return entry;
+  endfunction
+
+  logic [3:0] early_limit;
+  logic [3:0] limit;
+
+  assign early_limit = word_limit_of(early_offset_select);
+  assign limit       = word_limit_of(offset_select);
+
+  logic [PadBytes-1:0][7:0] early_padded;
   logic [PadBytes-1:0][7:0] raw_padded;
 
   always_comb begin
-    raw_padded               = '0;
-    raw_padded[RawBytes-1:0] = raw;
+    early_padded               = '0;
+    early_padded[RawBytes-1:0] = raw_early;
+    raw_padded                 = '0;
+    raw_padded[RawBytes-1:0]   = raw;
   end
 
-  entry_t [TableWords-1:0] table_new;
+  // Words up to EarlyWords-1 lie within the first three beats and are read a
+  // cycle before the rest
+  entry_t [EarlyWords-1:0] table_early_new;
+  entry_t [Words-1:EarlyWords] table_new;
 
-  for (genvar k = 0; k < TableWords; k++) begin : g_entry
-    if (k < Words) begin : g_word
-      localparam int unsigned Index0 = FirstWordByte - RawFirst + 8 * k;
-      logic [3:0][7:0] word_bytes;
+  for (genvar k = 0; k < Words; k++) begin : g_entry
+    localparam int unsigned Index0 = FirstWordByte - RawFirst + 8 * k;
+    logic [3:0][7:0] word_bytes;
 
+    if (k < EarlyWords) begin : g_early
+      always_comb begin
+        for (int j = 0; j < 4; j++) begin
+          case (early_offset_select)
+            2'd0:    word_bytes[j] = early_padded[Index0+j];
+            2'd1:    word_bytes[j] = early_padded[Index0+4+j];
+            default: word_bytes[j] = early_padded[Index0+8+j];
+          endcase
+        end
+      end
+
+      assign table_early_new[k] = make_entry(word_bytes, k, early_limit);
+    end else begin : g_late
       always_comb begin
         for (int j = 0; j < 4; j++) begin
           case (offset_select)
@@ -103,16 +143,7 @@ module vfw_parser_chain
         end
       end
 
-      always_comb begin
-        table_new[k].kind           = header_kind(word_bytes[0]);
-        table_new[k].next_header    = word_bytes[0];
-        table_new[k].end_word       = 9'(k + 1) + {1'b0, word_bytes[1]};
-        table_new[k].fits           = table_new[k].end_word <= {5'd0, limit};
-        table_new[k].offset_nonzero = (word_bytes[2] != 8'd0) || (word_bytes[3][7:3] != 5'd0);
-        table_new[k].more           = word_bytes[3][0];
-      end
-    end else begin : g_pad
-      assign table_new[k] = '0;
+      assign table_new[k] = make_entry(word_bytes, k, limit);
     end
   end
 
@@ -121,7 +152,7 @@ module vfw_parser_chain
   // ==========================================================================
 
   function automatic walk_t walk_step(walk_t state, entry_t [TableWords-1:0] entries,
-                                      logic [3:0] word_limit);
+                                      logic [3:0] word_limit, logic [3:0] last_word);
     walk_t        next;
     entry_t       entry;
     logic   [8:0] header_end;
@@ -136,7 +167,7 @@ module vfw_parser_chain
       header_fits = entry.fits;
     end
 
-    if (!state.done) begin
+    if (!state.done && (state.word <= last_word)) begin
       if (state.kind == KindHop && state.word != 4'd0) begin
         next.hop_misplaced = 1'b1;
         next.done          = 1'b1;
@@ -170,30 +201,55 @@ module vfw_parser_chain
   // Each table is loaded once per frame and read for two cycles, which is
   // safe because frames are at least two beats apart. Later tables keep only
   // the words the walk can still reach.
-  localparam int unsigned SecondFirst = 4;
-  localparam int unsigned ThirdFirst = 8;
+  localparam int unsigned FirstFirst = 1;
+  localparam int unsigned SecondFirst = 5;
 
+  entry_t [TableWords-1:0] table_early_q;
   entry_t [TableWords-1:0] table_first_q;
   entry_t [TableWords-1:0] table_second_q;
-  entry_t [TableWords-1:0] table_third_q;
+  logic   [           3:0] limit_early_q;
   logic   [           3:0] limit_first_q;
   logic   [           3:0] limit_second_q;
-  logic   [           3:0] limit_third_q;
 
   always_ff @(posedge clk) begin
+    if (load_early) begin
+      limit_early_q <= early_limit;
+    end
     if (load_first) begin
-      table_first_q <= table_new;
       limit_first_q <= limit;
     end
     if (load_second) begin
       limit_second_q <= limit_first_q;
     end
-    if (load_third) begin
-      limit_third_q <= limit_second_q;
-    end
   end
 
-  for (genvar k = 0; k < TableWords; k++) begin : g_later
+  for (genvar k = 0; k < TableWords; k++) begin : g_table
+    if (k < EarlyWords) begin : g_early
+      always_ff @(posedge clk) begin
+        if (load_early) begin
+          table_early_q[k] <= table_early_new[k];
+        end
+      end
+    end else begin : g_early_none
+      assign table_early_q[k] = '0;
+    end
+
+    if (k >= FirstFirst && k < EarlyWords) begin : g_first_early
+      always_ff @(posedge clk) begin
+        if (load_first) begin
+          table_first_q[k] <= table_early_q[k];
+        end
+      end
+    end else if (k >= EarlyWords && k < Words) begin : g_first_late
+      always_ff @(posedge clk) begin
+        if (load_first) begin
+          table_first_q[k] <= table_new[k];
+        end
+      end
+    end else begin : g_first_none
+      assign table_first_q[k] = '0;
+    end
+
     if (k >= SecondFirst && k < Words) begin : g_second
       always_ff @(posedge clk) begin
         if (load_second) begin
@@ -203,29 +259,24 @@ module vfw_parser_chain
     end else begin : g_second_none
       assign table_second_q[k] = '0;
     end
-
-    if (k >= ThirdFirst && k < Words) begin : g_third
-      always_ff @(posedge clk) begin
-        if (load_third) begin
-          table_third_q[k] <= table_second_q[k];
-        end
-      end
-    end else begin : g_third_none
-      assign table_third_q[k] = '0;
-    end
   end
 
   // ==========================================================================
   // Walk pipeline
   // ==========================================================================
 
-  // Two headers per cycle over five cycles. Ten steps reach every word that
-  // can start within the parse depth.
+  // Two headers per cycle over five cycles. The first cycle only takes
+  // headers in the early words, and it always takes the first one. A first
+  // header that ends past the early words leaves at most six more, so every
+  // chain is done after the fifth cycle. After the third cycle it is done
+  // whenever it leaves room for a TCP header (no further than word 6).
   localparam int unsigned Cycles = 5;
+  localparam logic [3:0] AnyWord = 4'd15;
 
   walk_t start;
-  walk_t state_q[Cycles+1];
-  walk_t state_next[Cycles];
+  walk_t state_in  [0:Cycles-1];
+  walk_t state_next[0:Cycles-1];
+  walk_t state_q   [1:Cycles];
 
   always_comb begin
     start             = '0;
@@ -236,21 +287,39 @@ module vfw_parser_chain
 
   always_comb begin
     for (int c = 0; c < Cycles; c++) begin
-      if (c < 2) begin
-        state_next[c] = walk_step(walk_step(state_q[c], table_first_q, limit_first_q),
-                                  table_first_q, limit_first_q);
-      end else if (c < 4) begin
-        state_next[c] = walk_step(walk_step(state_q[c], table_second_q, limit_second_q),
-                                  table_second_q, limit_second_q);
+      state_in[c] = (c == 0) ? start : state_q[c];
+      if (c == 0) begin
+        state_next[c] = walk_step(
+          walk_step(
+            state_in[c], table_early_q, limit_early_q, 4'(EarlyWords - 1)
+          ),
+          table_early_q,
+          limit_early_q,
+          4'(EarlyWords - 1)
+        );
+      end else if (c < 3) begin
+        state_next[c] = walk_step(
+          walk_step(
+            state_in[c], table_first_q, limit_first_q, AnyWord
+          ),
+          table_first_q,
+          limit_first_q,
+          AnyWord
+        );
       end else begin
-        state_next[c] = walk_step(walk_step(state_q[c], table_third_q, limit_third_q),
-                                  table_third_q, limit_third_q);
+        state_next[c] = walk_step(
+          walk_step(
+            state_in[c], table_second_q, limit_second_q, AnyWord
+          ),
+          table_second_q,
+          limit_second_q,
+          AnyWord
+        );
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    state_q[0] <= start;
     for (int c = 0; c < Cycles; c++) begin
       state_q[c+1] <= state_next[c];
     end
@@ -271,17 +340,34 @@ module vfw_parser_chain
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  a_first_reach :
+  assert property (@(posedge clk) load_first |=>
+      state_q[1].done || (state_q[1].word >= 4'(FirstFirst)))
+  else $error("chain walk behind the first table");
+
   a_second_reach :
-  assert property (@(posedge clk) load_second |=> state_q[2].done || (state_q[2].word >= 4'(SecondFirst)))
+  assert property (@(posedge clk) load_second |=>
+      state_q[3].done || (state_q[3].word >= 4'(SecondFirst)))
   else $error("chain walk behind the second table");
 
-  a_third_reach :
-  assert property (@(posedge clk) load_third |=> state_q[4].done || (state_q[4].word >= 4'(ThirdFirst)))
-  else $error("chain walk behind the third table");
-
   a_finished :
-  assert property (@(posedge clk) load_third |-> ##2 state_q[Cycles].done)
-  else $error("chain walk not finished after ten steps");
+  assert property (@(posedge clk) load_second |-> ##3 state_q[Cycles].done)
+  else $error("chain walk not finished after five cycles");
+
+  // A chain that leaves room for a TCP header ends where it stood after
+  // three cycles
+  logic chain_tcp_room;
+
+  assign chain_tcp_room = state_q[Cycles].done && !state_q[Cycles].beyond
+                       && !state_q[Cycles].hop_misplaced && !state_q[Cycles].nonfirst
+                       && (state_q[Cycles].word <= 4'd6);
+
+  a_mid_tcp :
+  assert property (@(posedge clk) load_second |-> ##3
+      (!chain_tcp_room || (chain_word == $past(
+      mid_word, 2
+  ))))
+  else $error("chain left room for TCP but was not done after three cycles");
 `endif
 
 endmodule

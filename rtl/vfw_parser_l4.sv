@@ -17,6 +17,7 @@ module vfw_parser_l4
     input logic                      head_first,
     input logic                      head_second,
     input logic                      head_third,
+    input logic [ RawBytes-1:0][7:0] raw_table,
     input logic [ RawBytes-1:0][7:0] raw,
     input logic [          4:0]      word,
     input logic [          7:0]      start_position,
@@ -93,9 +94,9 @@ module vfw_parser_l4
     logic [7:0] shift;
     logic [8:0] sum;
 
-    assign kind   = raw[q-RawFirst];
-    assign length = raw[q+1-RawFirst];
-    assign shift  = raw[q+2-RawFirst];
+    assign kind   = raw_table[q-RawFirst];
+    assign length = raw_table[q+1-RawFirst];
+    assign shift  = raw_table[q+2-RawFirst];
     assign sum    = 9'(q) + ((kind == 8'd1) ? 9'd1 : {1'b0, length});
 
     always_comb begin
