@@ -195,6 +195,8 @@ class vfw_parser_scoreboard;
   int     open_wscale_first;
   int     open_frag_first;
   int     open_notes;
+  int     beat_hits[4];
+  int     full_last_beat;
   int     max_latency;
   int     latency_hits[MaxLatency + 2];
   longint last_desc_cycle;
@@ -215,6 +217,7 @@ class vfw_parser_scoreboard;
     open_wscale_first  = 0;
     open_frag_first    = 0;
     open_notes         = 0;
+    full_last_beat     = 0;
     max_latency     = 0;
     last_desc_cycle = -10;
     printed         = 0;
@@ -312,6 +315,8 @@ class vfw_parser_scoreboard;
     if (latency > max_latency) max_latency = latency;
     latency_hits[latency > MaxLatency ? MaxLatency + 1 : latency]++;
     coverage.sample(e);
+    beat_hits[frame.size() > 4 * BeatBytes ? 3 : (frame.size() + BeatBytes - 1) / BeatBytes - 2]++;
+    if (frame.size() % BeatBytes == 0) full_last_beat++;
 
     diff = "";
     if (latency > MaxLatency) diff = {diff, $sformatf("\n    latency %0d cycles", latency)};
@@ -387,6 +392,8 @@ class vfw_parser_scoreboard;
     for (int i = 0; i <= MaxLatency + 1; i++)
       if (latency_hits[i] > 0) line = {line, $sformatf(" %0d:%0d", i, latency_hits[i])};
     $display("%s, max %0d", line, max_latency);
+    $display("frames by beats: 2=%0d 3=%0d 4=%0d more=%0d, full last beat %0d",
+             beat_hits[0], beat_hits[1], beat_hits[2], beat_hits[3], full_last_beat);
     coverage.report();
   endfunction
 
