@@ -96,6 +96,7 @@ module vfw_tb_axil_check (
     input logic        rst_n,
     input logic        awvalid,
     input logic        awready,
+    input logic [15:0] araddr,
     input logic        wvalid,
     input logic        wready,
     input logic        bvalid,
@@ -135,6 +136,72 @@ module vfw_tb_axil_check (
     end else begin
       writes_open <= writes_open + int'(awvalid && awready) - int'(bvalid && bready);
       reads_open  <= reads_open + int'(arvalid && arready) - int'(rvalid && rready);
+    end
+  end
+
+  // Response timing: a register read answers in the second cycle after its
+  // address is taken, and a write in the second cycle after the later of its
+  // address and data is taken. A counter low word is answered at most 8
+  // cycles (72 while the counters clear after reset) after the slave's own
+  // request, which is taken here as the register read timing plus 8.
+  int  read_wait;
+  int  read_limit;
+  bit  read_exact;
+  bit  aw_held;
+  bit  w_held;
+  int  write_wait;
+  int  since_reset;
+  bit  rvalid_q;
+  bit  bvalid_q;
+  bit  counter_low;
+
+  assign counter_low = araddr >= 16'h1000 && araddr < 16'h1400 && araddr[2] == 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_wait   <= -1;
+      aw_held     <= 0;
+      w_held      <= 0;
+      write_wait  <= -1;
+      since_reset <= 0;
+      rvalid_q    <= 0;
+      bvalid_q    <= 0;
+    end else if (armed) begin
+      since_reset <= since_reset + 1;
+
+      rvalid_q <= rvalid;
+      bvalid_q <= bvalid;
+      if (read_wait > 0) read_wait <= read_wait + 1;
+      if (rvalid && rready) read_wait <= -1;
+      if (arvalid && arready) begin
+        read_wait  <= 1;
+        read_exact <= !counter_low;
+        read_limit <= !counter_low ? 2 : (since_reset < 200 ? 74 : 10);
+      end
+      if (rvalid && read_wait > 0 && !rvalid_q) begin
+        if (read_exact && read_wait != 2)
+          $error("axil: register read answered %0d cycles after its address", read_wait);
+        if (!read_exact && read_wait > read_limit)
+          $error("axil: counter read answered %0d cycles after its address", read_wait);
+      end
+      if (read_wait > read_limit && !rvalid)
+        $error("axil: read not answered within %0d cycles", read_limit);
+
+      if (awvalid && awready) aw_held <= 1;
+      if (wvalid && wready) w_held <= 1;
+      if ((aw_held || (awvalid && awready)) && (w_held || (wvalid && wready)) && write_wait < 0)
+        write_wait <= 0;
+      else if (write_wait >= 0 && !bvalid) write_wait <= write_wait + 1;
+      // Both held from the edge that takes the second of them, the write is
+      // performed at the next edge, and bvalid follows in the cycle after.
+      if (bvalid && write_wait >= 0 && write_wait != 1 && !bvalid_q)
+        $error("axil: write response %0d cycles after address and data", write_wait + 1);
+      if (write_wait > 1 && !bvalid) $error("axil: write response late");
+      if (bvalid && bready) begin
+        aw_held    <= 0;
+        w_held     <= 0;
+        write_wait <= -1;
+      end
     end
   end
 
@@ -249,6 +316,7 @@ bind vfw_top vfw_tb_axil_check u_tb_axil_check (
     .rst_n  (rst_n),
     .awvalid(s_axil_awvalid),
     .awready(s_axil_awready),
+    .araddr (s_axil_araddr),
     .wvalid (s_axil_wvalid),
     .wready (s_axil_wready),
     .bvalid (s_axil_bvalid),
