@@ -476,10 +476,7 @@ module tb_acl
     real           rate;
     longint        pending_before;
     longint        done_before;
-    int unsigned   seed;
 
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
     model             = new();
     loader            = new(CFG.rules);
     loader.spread     = 1'b1;
