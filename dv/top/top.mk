@@ -8,7 +8,7 @@ TOP_TB       := vfw_tb
 TOP_SELFTEST := dv/top/selftest.f
 
 # Figures printed by the tests, copied from each log to the make output
-TOP_FIGURES := '^(LINE_RATE|LATENCY|CLASSIFY|RX_ERROR|HOST|BUFFER|OVERLOAD|PARSE_CASES|SELFTEST|FLOOD):'
+TOP_FIGURES := '^(LINE_RATE|LATENCY|CLASSIFY|RX_ERROR|HOST|BUFFER|OVERLOAD|RESET_BOUNDARY|PARSE_CASES|SELFTEST|FLOOD):'
 
 # $(call top_sim,LOG,SEED,TEST,PASS_NAME,EXTRA): run one test, keep its log,
 # and pass only on a zero exit and the test's own PASS line.
@@ -97,6 +97,9 @@ top-reset-mid-frame:
 top-overload:
 	@$(call top_sim,overload,17,overload,overload,)
 
+top-reset-boundary:
+	@$(call top_sim,reset-boundary,18,reset_boundary,reset_boundary,)
+
 top-registers:
 	@$(call top_sim,registers,10,registers,registers,)
 
@@ -172,12 +175,12 @@ test-top-known-failing: $(TOP_KNOWN_FAILING)
         top-host-backpressure top-reset-traffic top-first-cycle top-registers top-random-init \
         top-buffer-pressure top-parse-cases top-first-cycle-short top-first-cycle-access \
         top-error-storm \
-        top-buffer-reserve top-reset-mid-frame top-overload \
+        top-buffer-reserve top-reset-mid-frame top-overload top-reset-boundary \
         top-verilator test-top-known-failing $(TOP_LOOKUP) \
         $(TOP_LINE_RATE) $(TOP_RANDOM)
 
 TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-classify top-vlan-zone top-rx-error \
              top-host-backpressure top-reset-traffic top-registers top-buffer-pressure \
              top-parse-cases top-first-cycle-access top-error-storm top-buffer-reserve \
-             top-overload \
+             top-overload top-reset-boundary \
              $(TOP_RANDOM)

@@ -72,9 +72,13 @@ class vfw_env;
   // sampled in the first cycle after reset.
   // Frames may start during reset unless held; after the release the next
   // frame starts no earlier than resume_after cycles into the first cycle.
-  task reset(int low_cycles = 8, int resume_after = 0, bit hold = 0);
+  // With early > 0 the held frames start early cycles before the first cycle
+  // after reset, so that they meet the release at a chosen beat.
+  task reset(int low_cycles = 8, int resume_after = 0, bit hold = 0, int early = 0);
+    longint release_cycle = cif.cycle + low_cycles;
     sb.accept_from = longint'(1) << 62;
     if (hold) foreach (rx[p]) rx[p].start_at = longint'(1) << 62;
+    if (hold && early > 0) foreach (rx[p]) rx[p].start_at = release_cycle + 3 - early;
     foreach (tx[p]) tx[p].enabled = 0;
     host.enabled   = 0;
     events.enabled = 0;
@@ -83,9 +87,11 @@ class vfw_env;
     model.reset();
     sb.clear();
     cif.rst_n <= 1'b1;
+    if (early > 0 && cif.cycle != release_cycle) fail($sformatf("reset released at %0d, planned %0d", cif.cycle,
+                                             release_cycle));
     sb.accept_from = cif.cycle + 3;
     sb.free_list_ready = sb.accept_from + 512;
-    foreach (rx[p]) rx[p].start_at = cif.cycle + 3 + resume_after;
+    if (early == 0) foreach (rx[p]) rx[p].start_at = cif.cycle + 3 + resume_after;
     repeat (2) @(posedge cif.clk);
     foreach (tx[p]) begin
       tx[p].enabled  = 1;

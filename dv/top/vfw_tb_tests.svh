@@ -71,6 +71,7 @@ class vfw_tests;
       "buffer_reserve":   buffer_reserve();
       "reset_mid_frame":  reset_mid_frame();
       "overload":         overload();
+      "reset_boundary":   reset_boundary();
       default: $fatal(1, "unknown test %s", name);
     endcase
     env.finish();
@@ -419,6 +420,34 @@ class vfw_tests;
         if (env.sb.received[p] != 20)
           env.fail($sformatf("port %0d: %0d frames checked after reset", p, env.sb.received[p]));
     end
+  endtask
+
+  // Frames placed around the end of reset: a 4-beat frame whose last beat
+  // falls in cycle 1 - early + 3 of the release, then 60-byte frames back to
+  // back. A frame under way when reset ends is ignored, and a frame whose first
+  // beat comes in the first cycle after reset, or later, is received
+  // (section 2.3).
+  task reset_boundary();
+    start_clean();
+    env.rx[0].line_pacing = 0;
+    env.rx[1].line_pacing = 0;
+    for (int early = 1; early <= 8; early++) begin
+      for (int p = 0; p < Ports; p++) begin
+        env.send(p, udp(128, p));
+        repeat (3) env.send(p, udp(60, p));
+      end
+      env.reset(10, 0, 1, early);
+      env.drain();
+      env.check_counters();
+      $display("RESET_BOUNDARY: early %0d, frames received %0d and %0d", early,
+               env.sb.received[0], env.sb.received[1]);
+      foreach (env.sb.received[p])
+        if (env.sb.received[p] != ((early <= 4) ? 3 : (early <= 6 ? 2 : (early <= 8 ? 1 : 0))))
+          env.fail($sformatf("early %0d: %0d frames counted as received on port %0d", early,
+                             env.sb.received[p], p));
+    end
+    env.rx[0].line_pacing = 1;
+    env.rx[1].line_pacing = 1;
   endtask
 
   task first_cycle();
