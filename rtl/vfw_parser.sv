@@ -462,10 +462,11 @@ module vfw_parser
   // Ages 5 to 10: L4 header and TCP options
   // ==========================================================================
 
-  // L4 starts at byte 4 * l4_word + 2. A TCP header only fits behind at most
-  // six extension headers, so the word is taken from the chain after six
-  // steps. UDP and ICMP headers behind the seventh or eighth header sit at
-  // fixed words, so their first bytes are kept aside and swapped in at age 9.
+  // L4 starts at byte 4 * l4_word + 2. The word is taken from the chain after
+  // its third cycle, when every chain that leaves room for a TCP header is
+  // done. A UDP or ICMP header may still follow a longer chain at word 7 or 8
+  // after the fixed header, so the first bytes at those two words are kept
+  // aside and swapped in at age 8.
   localparam int unsigned LateBytes = 6;
   localparam int unsigned LateFirst = 110 - RawFirst;
   localparam int unsigned LatePadBytes = RawBytes + 16;

@@ -203,8 +203,8 @@ module vfw_parser_l4
     end
   end
 
-  // A chain that ends past the sixth header can only leave room for a UDP or
-  // ICMP header, whose bytes were taken separately at their fixed words.
+  // A chain still open after its third cycle can only leave room for a UDP
+  // or ICMP header, whose first bytes were taken separately at words 7 and 8.
   always_comb begin
     head_patched = head_early_q;
     if (late_select) begin
