@@ -458,6 +458,120 @@ module tb_parser_smoke;
     d.payload_len = 6;
     add_case("icmpv6_echo_behind_7_headers_tagged", q, 0, d);
 
+    // A 32-byte first header, then an 8-byte one, then a SYN at byte 94
+    q = {};
+    macs(q);
+    put16(q, 16'h86DD);
+    ipv6(q, 124, 60);
+    put8(q, 43);
+    put8(q, 3);
+    fill(q, 30, 0);
+    put8(q, 6);
+    put8(q, 0);
+    fill(q, 6, 0);
+    tcp(q, 443, 1025, 32'h0000_1000, 32'h0, 6, 8'h02, 16'h7210);
+    put8(q, 1);
+    put8(q, 3);
+    put8(q, 3);
+    put8(q, 5);
+    fill(q, 60, 8'h20);
+    d              = untagged(PARSE_OK);
+    d.ipv6         = 1'b1;
+    d.src_addr     = Ipv6Src;
+    d.dst_addr     = Ipv6Dst;
+    d.protocol     = 6;
+    d.l4_valid     = 1'b1;
+    d.src_port     = 443;
+    d.dst_port     = 1025;
+    d.tcp_flags    = 8'h02;
+    d.seq          = 32'h0000_1000;
+    d.window       = 16'h7210;
+    d.wscale_valid = 1'b1;
+    d.wscale       = 5;
+    d.payload_len  = 60;
+    add_case("ipv6_long_first_header_syn", q, 0, d);
+
+    // The same chain behind two tags, so the SYN sits at byte 102
+    q = {};
+    macs(q);
+    put16(q, 16'h8100);
+    put16(q, 16'h0064);
+    put16(q, 16'h8100);
+    put16(q, 16'h0003);
+    put16(q, 16'h86DD);
+    ipv6(q, 124, 60);
+    put8(q, 43);
+    put8(q, 3);
+    fill(q, 30, 0);
+    put8(q, 6);
+    put8(q, 0);
+    fill(q, 6, 0);
+    tcp(q, 443, 1025, 32'h0000_1000, 32'h0, 6, 8'h02, 16'h7210);
+    put8(q, 1);
+    put8(q, 3);
+    put8(q, 3);
+    put8(q, 9);
+    fill(q, 60, 8'h20);
+    d.zone       = 4'd9;
+    d.vlan_outer = '{valid: 1'b1, vid: 12'd100};
+    d.vlan_inner = '{valid: 1'b1, vid: 12'd3};
+    d.wscale     = 9;
+    add_case("ipv6_long_first_header_syn_two_tags", q, 1, d);
+
+    // Six 8-byte headers, then a SYN at byte 102 with its shift at byte 125
+    q = {};
+    macs(q);
+    put16(q, 16'h86DD);
+    ipv6(q, 48 + 24 + 30, 0);
+    for (int h = 0; h < 6; h++) begin
+      put8(q, (h == 5) ? 6 : 60);
+      put8(q, 0);
+      fill(q, 6, 0);
+    end
+    tcp(q, 22, 60000, 32'hFFFF_FFFF, 32'h0, 6, 8'h02, 16'h0400);
+    put8(q, 1);
+    put8(q, 3);
+    put8(q, 3);
+    put8(q, 2);
+    fill(q, 30, 8'h31);
+    d              = untagged(PARSE_OK);
+    d.ipv6         = 1'b1;
+    d.src_addr     = Ipv6Src;
+    d.dst_addr     = Ipv6Dst;
+    d.protocol     = 6;
+    d.l4_valid     = 1'b1;
+    d.src_port     = 22;
+    d.dst_port     = 60000;
+    d.tcp_flags    = 8'h02;
+    d.seq          = 32'hFFFF_FFFF;
+    d.window       = 16'h0400;
+    d.wscale_valid = 1'b1;
+    d.wscale       = 2;
+    d.payload_len  = 30;
+    add_case("ipv6_six_headers_syn", q, 0, d);
+
+    // Hop-by-hop, then a non-first fragment of UDP
+    q = {};
+    macs(q);
+    put16(q, 16'h86DD);
+    ipv6(q, 16 + 40, 0);
+    put8(q, 44);
+    put8(q, 0);
+    fill(q, 6, 0);
+    put8(q, 17);
+    put8(q, 0);
+    put16(q, 16'h0051);
+    put32(q, 32'h0000_0042);
+    fill(q, 40, 8'h44);
+    d             = untagged(PARSE_OK);
+    d.ipv6        = 1'b1;
+    d.src_addr    = Ipv6Src;
+    d.dst_addr    = Ipv6Dst;
+    d.protocol    = 17;
+    d.payload_len = 40;
+    d.frag        = FRAG_NONFIRST;
+    add_case("ipv6_hop_then_nonfirst_fragment", q, 0, d);
+
     // UDP in a long IPv4 frame, back to back with the previous frame
     q = {};
     macs(q);
