@@ -75,7 +75,9 @@ module vfw_acl_prog
     target_busy    = 1'b0;
     read_done_next = 1'b0;
 
-    if (cmd_valid) begin
+    // The command stays on the port through its completion cycle, when it
+    // is not run again.
+    if (cmd_valid && !cmd_done) begin
       unique case (cmd.op)
         ACL_CMD_COLUMN: begin
           target_busy = slice_busy;
@@ -130,7 +132,9 @@ module vfw_acl_prog
     end
   end
 
-  assign cmd_ready = finish;
+  // Ready is the registered completion, so no input reaches it through
+  // logic. Each command takes one cycle more than its writes.
+  assign cmd_ready = cmd_done;
 
   // ==========================================================================
   // Assertions
@@ -144,6 +148,9 @@ module vfw_acl_prog
   always_ff @(posedge clk) begin
     cmd_past <= cmd;
   end
+
+  a_done_with_command :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> cmd_valid);
 
   a_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
