@@ -459,19 +459,10 @@ module vfw_parser
   );
 
   // ==========================================================================
-  // Ages 5 to 10: L4 header and TCP options
+  // Age 7: addresses
   // ==========================================================================
 
-  // L4 starts at byte 4 * l4_word + 2. The word is taken from the chain after
-  // its third cycle, when every chain that leaves room for a TCP header is
-  // done. A UDP or ICMP header may still follow a longer chain at word 7 or 8
-  // after the fixed header, so the first bytes at those two words are kept
-  // aside and swapped in at age 8.
-  localparam int unsigned LateBytes = 6;
-  localparam int unsigned LateFirst = 110 - RawFirst;
-  localparam int unsigned LatePadBytes = RawBytes + 16;
-
-  // Addresses, eight bytes into the network header
+  // The addresses start eight bytes into the network header
   logic [        31:0][7:0] l3_late;
   logic [AddrBits-1:0]      src_addr;
   logic [AddrBits-1:0]      dst_addr;
@@ -499,6 +490,19 @@ module vfw_parser
   end
 
   assign fixed_new = '{early: early_q[EarlyCopies-1], src_addr: src_addr, dst_addr: dst_addr};
+
+  // ==========================================================================
+  // Ages 5 to 10: L4 header and TCP options
+  // ==========================================================================
+
+  // L4 starts at byte 4 * l4_word + 2. The word is taken from the chain after
+  // its third cycle, when every chain that leaves room for a TCP header is
+  // done. A UDP or ICMP header may still follow a longer chain at word 7 or 8
+  // after the fixed header, so the first bytes at those two words are kept
+  // aside and swapped in at age 8.
+  localparam int unsigned LateBytes = 6;
+  localparam int unsigned LateFirst = 110 - RawFirst;
+  localparam int unsigned LatePadBytes = RawBytes + 16;
 
   logic [4:0] l4_word;
   logic [7:0] option_start;
