@@ -75,6 +75,37 @@ module vfw_acl_search
 
   assign entry_position = AclIntervalBits'(entry_number >> ({1'b0, entry_zeros} + 4'd1));
 
+  logic deep_boundary;
+
+  assign deep_boundary = boundary_write && (entry_zeros == 3'd0);
+
+  // Writes to levels 0 to 6 land one cycle after the command, from these
+  // registers, to keep the placement logic off the table write decode.
+  logic                       level_write_q;
+  logic                       level_field_q;
+  logic                       level_generation_q;
+  logic [                2:0] level_zeros_q;
+  logic [AclIntervalBits-1:0] level_position_q;
+  logic [     L4PortBits-1:0] level_boundary_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_write_q <= 1'b0;
+    end else begin
+      level_write_q <= boundary_write && !deep_boundary;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (boundary_write) begin
+      level_field_q      <= table_field;
+      level_generation_q <= table_generation;
+      level_zeros_q      <= entry_zeros;
+      level_position_q   <= entry_position;
+      level_boundary_q   <= table_boundary;
+    end
+  end
+
   // ==========================================================================
   // Deep table writes
   // ==========================================================================
@@ -85,7 +116,6 @@ module vfw_acl_search
   // that generation reads the RAM and writes it back on the next cycle, so
   // searches never wait. The generation being rebuilt is not searched, so
   // its writes go through at once.
-  logic                     deep_boundary;
   logic                     deep_request;
   logic                     deep_busy;
   logic                     deep_read;
@@ -95,7 +125,6 @@ module vfw_acl_search
   logic [         1:0][1:0] deep_write_field;
   logic [DeepBits-1:0]      deep_addr;
 
-  assign deep_boundary = boundary_write && (entry_zeros == 3'd0);
   assign deep_request = deep_boundary || pointer_write;
   assign deep_busy = pointer_write
       ? stage_valid[Levels-1] && (stage_q[Levels-1].generation == table_generation)
@@ -158,9 +187,9 @@ module vfw_acl_search
             .read (valid_next[0]),
             .raddr(stage_next[0].generation),
             .rdata(rdata),
-            .write(boundary_write && (table_field == f[0]) && (32'(entry_zeros) == Shift)),
-            .waddr(table_generation),
-            .wdata(table_boundary)
+            .write(level_write_q && (level_field_q == f[0]) && (32'(level_zeros_q) == Shift)),
+            .waddr(level_generation_q),
+            .wdata(level_boundary_q)
         );
 
         assign boundary = rdata;
@@ -174,8 +203,9 @@ module vfw_acl_search
         // Level n is read from stage n - 1, whose prefix has n - 1 bits
         assign raddr = Width'((32'(stage_q[level-1].generation) << (level - 1))
                             | 32'(stage_q[level-1].interval[f] >> (Shift + 2)));
-        assign waddr = Width'((32'(table_generation) << (level - 1)) | 32'(entry_position >> 1));
-        assign write = boundary_write && (table_field == f[0]) && (32'(entry_zeros) == Shift);
+        assign waddr = Width'((32'(level_generation_q) << (level - 1))
+                            | 32'(level_position_q >> 1));
+        assign write = level_write_q && (level_field_q == f[0]) && (32'(level_zeros_q) == Shift);
 
         for (genvar h = 0; h < 2; h++) begin : g_half
           vfw_ram_1r1w #(
@@ -186,9 +216,9 @@ module vfw_acl_search
               .read (stage_valid[level-1]),
               .raddr(raddr),
               .rdata(rdata[h]),
-              .write(write && (entry_position[0] == h[0])),
+              .write(write && (level_position_q[0] == h[0])),
               .waddr(waddr),
-              .wdata(table_boundary)
+              .wdata(level_boundary_q)
           );
         end
 
