@@ -504,6 +504,35 @@ class vfw_parser_directed;
     b.protocol = 8'd59; b.payload_bytes = 30;
     add("chain ends at byte 126, next header out of sight", b, no_l4(7, 59, 30, FRAG_NONE, 1));
 
+    // Next chain header at the end of a known-length frame
+    b = new(); b.ethertype = EthIpv6; b.version = 6; b.add_ext(ExtRouting, 8);
+    b.add_ext(ExtDestOpts, 0); b.length_forced = 1'b1; b.length_value = 73; b.frame_cut = 127;
+    add("chain header at byte 126, length byte past a 127-byte frame", b,
+        status_only(PARSE_MALFORMED, 7, 1));
+
+    b = new(); b.ethertype = EthIpv6; b.version = 6; b.add_ext(ExtRouting, 8);
+    b.add_ext(ExtDestOpts, 0); b.length_forced = 1'b1; b.length_value = 74; b.frame_cut = 128;
+    add("chain header at byte 126 of a 128-byte frame", b, status_only(PARSE_MALFORMED, 7, 1));
+
+    b = new(); b.ethertype = EthIpv6; b.version = 6; b.add_ext(ExtRouting, 8);
+    b.add_ext(ExtDestOpts, 0); b.length_forced = 1'b1; b.length_value = 72; b.frame_cut = 126;
+    add("chain header starts at the end of a 126-byte frame", b, status_only(PARSE_MALFORMED, 7, 1));
+
+    b = new(); b.ethertype = EthIpv6; b.version = 6; b.add_ext(ExtRouting, 8);
+    b.add_ext(ExtDestOpts, 0); b.length_forced = 1'b1; b.length_value = 72; b.payload_bytes = 100;
+    add("long frame, chain header starts where the payload length ends", b,
+        status_only(PARSE_MALFORMED, 7, 1));
+
+    b = new(); b.ethertype = EthIpv6; b.version = 6; b.add_ext(ExtRouting, 8);
+    b.add_fragment(13'd0, 1'b1); b.length_forced = 1'b1; b.length_value = 74; b.frame_cut = 128;
+    add("fragment header at byte 126 of a 128-byte frame", b, status_only(PARSE_MALFORMED, 7, 1));
+
+    b = new(); b.ethertype = EthIpv6; b.version = 6; b.tags = 1; b.set_tag(0, TagC, 12'h010);
+    b.add_ext(ExtRouting, 7); b.add_ext(ExtDestOpts, 0); b.length_forced = 1'b1;
+    b.length_value = 64; b.frame_cut = 122;
+    h = status_only(PARSE_MALFORMED, 1, 1); h.outer_vid = 12'h010;
+    add("tagged, chain header starts at the end of a 122-byte frame", b, h);
+
     // Cases the rules leave open; the scoreboard takes either reading
     b = new(); b.ethertype = EthIpv6; b.version = 6; b.tags = 1; b.set_tag(0, TagC, 12'h030);
     b.add_ext(ExtRouting, 6); b.protocol = ProtoTcp; b.data_offset = 4; b.payload_bytes = 50;
