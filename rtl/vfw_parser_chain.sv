@@ -70,12 +70,9 @@ module vfw_parser_chain
   } walk_t;
 
   function automatic logic [1:0] header_kind(logic [7:0] value);
-    case (value)
-      8'd0:         return KindHop;
-      8'd43, 8'd60: return KindOption;
-      8'd44:        return KindFrag;
-      default:      return KindOther;
-    endcase
+    return (value == 8'd0) ? KindHop
+        : ((value == 8'd43) || (value == 8'd60)) ? KindOption
+        : (value == 8'd44) ? KindFrag : KindOther;
   endfunction
 
   // Last word end that still lies within the parse depth
