@@ -279,6 +279,28 @@ module vfw_acl
   a_response_after_latency :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> ##Latency rsp_valid);
 
+  // Search to lookup distance per tag
+  longint unsigned cycle_count;
+  longint unsigned searched_at [2**AclStoreTagBits];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_count <= 64'(AclSearchDistance);
+      for (int t = 0; t < 2 ** AclStoreTagBits; t++) begin
+        searched_at[t] <= 0;
+      end
+    end else begin
+      cycle_count <= cycle_count + 1;
+      if (search_valid && running_q) begin
+        searched_at[search.tag[AclStoreTagBits-1:0]] <= cycle_count;
+      end
+    end
+  end
+
+  a_search_distance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> cycle_count >= searched_at[req.tag[AclStoreTagBits-1:0]] + 64'(AclSearchDistance));
+
   a_search_generation :
   assert property (@(posedge clk) disable iff (!rst_n)
       started_q[0] |-> store_generation == generation_q);
