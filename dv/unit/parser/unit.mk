@@ -37,6 +37,7 @@ test-parser: $(addprefix parser-run-,$(PARSER_RUNS)) $(addprefix parser-random-i
 	@echo "PASS: test-parser"
 
 test-parser-known-failing: $(addprefix parser-run-,$(PARSER_KNOWN_FAILING))
+	@echo "known-failing parser runs: $(words $(PARSER_KNOWN_FAILING))"
 
 # The same testbench under Verilator, which also gives line and branch coverage
 PARSER_VERILATOR := $(PARSER_BUILD)/verilator
