@@ -100,6 +100,9 @@ top-overload:
 top-reset-boundary:
 	@$(call top_sim,reset-boundary,18,reset_boundary,reset_boundary,)
 
+top-buffer-pages:
+	@$(call top_sim,buffer-pages,19,buffer_pages,buffer_pages,)
+
 top-registers:
 	@$(call top_sim,registers,10,registers,registers,)
 
@@ -175,12 +178,12 @@ test-top-known-failing: $(TOP_KNOWN_FAILING)
         top-host-backpressure top-reset-traffic top-first-cycle top-registers top-random-init \
         top-buffer-pressure top-parse-cases top-first-cycle-short top-first-cycle-access \
         top-error-storm \
-        top-buffer-reserve top-reset-mid-frame top-overload top-reset-boundary \
+        top-buffer-reserve top-reset-mid-frame top-overload top-reset-boundary top-buffer-pages \
         top-verilator test-top-known-failing $(TOP_LOOKUP) \
         $(TOP_LINE_RATE) $(TOP_RANDOM)
 
 TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-classify top-vlan-zone top-rx-error \
              top-host-backpressure top-reset-traffic top-registers top-buffer-pressure \
              top-parse-cases top-first-cycle-access top-error-storm top-buffer-reserve \
-             top-overload top-reset-boundary \
+             top-overload top-reset-boundary top-buffer-pages \
              $(TOP_RANDOM)

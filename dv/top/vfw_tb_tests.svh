@@ -72,6 +72,7 @@ class vfw_tests;
       "reset_mid_frame":  reset_mid_frame();
       "overload":         overload();
       "reset_boundary":   reset_boundary();
+      "buffer_pages":     buffer_pages();
       default: $fatal(1, "unknown test %s", name);
     endcase
     env.finish();
@@ -647,6 +648,41 @@ class vfw_tests;
              env.sb.received[0], lost[1]);
     if (lost[0] == 0) env.fail("port 0 lost nothing, so the buffer never ran out");
     if (lost[1] != 0) env.fail("port 1 lost frames while only port 0 was stopped");
+  endtask
+
+  // Frames held in the buffer by a stopped TX1, one at a time: each takes one
+  // page per four beats, plus at most one for its start inside a page
+  // (section 4.4), and every page comes back once TX1 runs. The page count
+  // of a frame is taken from BUF_FREE before and after it.
+  task buffer_pages();
+    bit [31:0] free;
+    bit [31:0] held_free;
+    start_clean();
+    zones_all(ZONE_BYPASS);
+    env.tx[1].add_pause(env.cif.cycle + 5, 1000000);
+    env.cycles(20);
+    env.read(RegBufFree, held_free);
+    if (held_free != 512) env.fail($sformatf("BUF_FREE %0d held_free any frame", held_free));
+    for (int i = 0; i < 40; i++) begin
+      int       length = $urandom_range(60, 600);
+      vfw_frame f = udp(length, 0);
+      int       least = f.beats() / 4 + (f.beats() % 4 != 0);
+      env.send(0, f);
+      while (!env.rx[0].idle()) env.cycles(1);
+      env.cycles(40);
+      env.read(RegBufFree, free);
+      // The head frame's first pages may already be read ahead by the lane
+      // and freed, so its count is not checked.
+      if (i > 0 && (held_free - free < least || held_free - free > least + 1))
+        env.fail($sformatf("frame of %0d beats took %0d pages, expected %0d or %0d", f.beats(),
+                           held_free - free, least, least + 1));
+      held_free = free;
+    end
+    $display("BUFFER: 40 frames held in %0d pages", 512 - free);
+    env.tx[1].pause_left = 0;
+    finish_traffic();
+    env.read(RegBufFree, free);
+    if (free != 512) env.fail($sformatf("BUF_FREE %0d after TX1 ran again", free));
   endtask
 
   // Reserves of 300 pages for port 0 and 64 for port 1 leave 148 shared.
