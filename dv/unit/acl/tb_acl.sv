@@ -111,6 +111,11 @@ module tb_acl
     vfw_acl_key_t key;
   } expect_t;
 
+  // Reset release
+  bit          offer_at_release;
+  int unsigned offer_tag;
+  longint      release_cycle;
+
   // Traffic settings
   bit          search_on;
   int unsigned search_percent;
@@ -165,6 +170,18 @@ module tb_acl
       search       <= '0;
       req          <= '0;
       traffic_reset();
+      // A lookup offered while the reset is still on, so it is there in the
+      // first cycle after the reset ends, for a tag searched long before
+      if (offer_at_release) begin
+        vfw_acl_req_t next;
+        next            = '0;
+        next.key        = tag_state[offer_tag].key;
+        next.generation = tag_state[offer_tag].generation;
+        next.tag        = AclTagBits'(offer_tag);
+        req_valid <= 1'b1;
+        req       <= next;
+        tag_in_request = int'(offer_tag);
+      end
     end else begin
       // Lookup accepted in the cycle that ends here
       if (req_valid && req_ready) begin
@@ -178,6 +195,7 @@ module tb_acl
         lookups_started++;
         in_flight[req.generation]++;
         tag_in_request = -1;
+        check(cycle > release_cycle, "lookup accepted in the first cycle after reset");
         check(cycle >= tag_state[req.tag].searched + AclSearchDistance, $sformatf(
               "tag %0d looked up %0d cycles after its search",
               req.tag,
@@ -297,9 +315,20 @@ module tb_acl
       cmd_queue.delete();
       // A completion in flight at the reset is lost with its command
       cmds_done = cmds_accepted;
+      // A membership clear offered through the reset
+      if (offer_at_release) begin
+        vfw_acl_cmd_t clear;
+        clear            = '0;
+        clear.op         = ACL_CMD_MEMBER;
+        clear.generation = 1'b1;
+        cmd_queue.push_back(clear);
+        cmd_valid <= 1'b1;
+        cmd       <= clear;
+      end
     end else begin
       if (cmd_done) cmds_done++;
       if (cmd_valid && cmd_ready) begin
+        check(cycle > release_cycle, "command accepted in the first cycle after reset");
         cmds_accepted++;
         void'(cmd_queue.pop_front());
       end
@@ -491,6 +520,8 @@ module tb_acl
     lookup_percent    = 100;
     use_generation    = '{1'b1, 1'b0};
     pending_cap       = 24;
+    offer_at_release  = 1'b0;
+    release_cycle     = 0;
     latency_min       = 0;
     latency_max       = 0;
     $display("%s: %0d rules, %0d groups", NAME, CFG.rules, Groups);
@@ -671,9 +702,14 @@ module tb_acl
     live_rules[1].delete();
     #0.1;
     check(!req_ready && !cmd_ready, "ready while in reset");
+    offer_tag = 0;
+    while (tag_state[offer_tag].searched == 0) offer_tag++;
+    offer_at_release = 1'b1;
     repeat (3) @(posedge clk);
     check(!req_ready && !cmd_ready, "ready while in reset");
+    release_cycle = cycle;
     #0.4 rst_n = 1'b1;
+    offer_at_release = 1'b0;
     // Lookups waiting from the first cycle after reset all miss
     hits_seen = 0;
     use_generation = '{1'b1, 1'b1};
