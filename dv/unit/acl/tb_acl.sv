@@ -504,7 +504,6 @@ module tb_acl
     build_status_e status;
     real           rate;
     longint        pending_before;
-    longint        done_before;
 
     model             = new();
     loader            = new(CFG.rules);
@@ -592,9 +591,8 @@ module tb_acl
       model.clear(1'b1);
       status = loader.fresh_build(1'b1, set, slot_of);
       check(status == BUILD_OK, "flood build refused");
-      live_rules[1] = set;
+      live_rules[1]  = set;
       pending_before = cmd_queue.size() + loader.commands.size();
-      done_before    = cmds_done;
       send_commands();
     end
     measure_rate(4000, rate);
