@@ -36,7 +36,9 @@ all: lint test elab
 # ============================================================================
 
 # SYNCASYNCNET: assertions read the asynchronous reset through disable iff,
-# which Verilator reports as a synchronous use of an asynchronous net.
+# and the parser gates its descriptor valid with the reset so that nothing
+# leaves it before the first clock edge of a power-up reset. Verilator
+# reports both as a synchronous use of an asynchronous net.
 VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
 
 lint: lint-full lint-layout lint-acl
