@@ -174,16 +174,15 @@ TOP_KNOWN_FAILING := top-first-cycle top-first-cycle-short top-reset-mid-frame t
 
 test-top-known-failing: $(TOP_KNOWN_FAILING)
 
-.PHONY: top-selftest top-line-rate-mixed top-tx-pause top-classify top-vlan-zone top-rx-error \
-        top-host-backpressure top-reset-traffic top-first-cycle top-registers top-random-init \
-        top-buffer-pressure top-parse-cases top-first-cycle-short top-first-cycle-access \
-        top-error-storm \
-        top-buffer-reserve top-reset-mid-frame top-overload top-reset-boundary top-buffer-pages \
-        top-verilator test-top-known-failing $(TOP_LOOKUP) \
-        $(TOP_LINE_RATE) $(TOP_RANDOM)
+.PHONY: top-selftest top-line-rate-mixed top-tx-pause top-classify top-vlan-zone \
+        top-parse-cases top-rx-error top-error-storm top-host-backpressure \
+        top-buffer-pressure top-buffer-reserve top-buffer-pages top-overload \
+        top-reset-traffic top-reset-mid-frame top-reset-boundary top-first-cycle \
+        top-first-cycle-short top-first-cycle-access top-registers top-random-init \
+        top-verilator test-top-known-failing $(TOP_LOOKUP) $(TOP_LINE_RATE) $(TOP_RANDOM)
 
-TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-classify top-vlan-zone top-rx-error \
-             top-host-backpressure top-reset-traffic top-registers top-buffer-pressure \
-             top-parse-cases top-first-cycle-access top-error-storm top-buffer-reserve \
-             top-overload top-reset-boundary top-buffer-pages \
+TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-classify \
+             top-vlan-zone top-parse-cases top-rx-error top-error-storm top-host-backpressure \
+             top-buffer-pressure top-buffer-reserve top-buffer-pages top-overload \
+             top-reset-traffic top-reset-boundary top-first-cycle-access top-registers \
              $(TOP_RANDOM)
