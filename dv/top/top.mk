@@ -8,7 +8,7 @@ TOP_TB       := vfw_tb
 TOP_SELFTEST := dv/top/selftest.f
 
 # Figures printed by the tests, copied from each log to the make output
-TOP_FIGURES := '^(LINE_RATE|LATENCY|CLASSIFY|RX_ERROR|HOST|BUFFER|OVERLOAD|RESET_BOUNDARY|PARSE_CASES|SELFTEST|FLOOD):'
+TOP_FIGURES := '^(LINE_RATE|LATENCY|CLASSIFY|RX_ERROR|HOST|BUFFER|OVERLOAD|RESET_BOUNDARY|REGISTERS|PARSE_CASES|SELFTEST|FLOOD):'
 
 # $(call top_sim,LOG,SEED,TEST,PASS_NAME,EXTRA): run one test, keep its log,
 # and pass only on a zero exit and the test's own PASS line.
@@ -106,6 +106,13 @@ top-buffer-pages:
 top-registers:
 	@$(call top_sim,registers,10,registers,registers,)
 
+# The layout build (256 rules, 2,048 slots) through the same tests
+top-layout-registers:
+	@$(call top_sim,layout-registers,10,registers,registers,+define+VFW_LAYOUT)
+
+top-layout-classify:
+	@$(call top_sim,layout-classify,3,classify,classify,+define+VFW_LAYOUT)
+
 top-random-init:
 	@$(call top_sim_random,random-init,9,smoke,smoke,)
 
@@ -179,10 +186,11 @@ test-top-known-failing: $(TOP_KNOWN_FAILING)
         top-buffer-pressure top-buffer-reserve top-buffer-pages top-overload \
         top-reset-traffic top-reset-mid-frame top-reset-boundary top-first-cycle \
         top-first-cycle-short top-first-cycle-access top-registers top-random-init \
+        top-layout-registers top-layout-classify \
         top-verilator test-top-known-failing $(TOP_LOOKUP) $(TOP_LINE_RATE) $(TOP_RANDOM)
 
 TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-classify \
              top-vlan-zone top-parse-cases top-rx-error top-error-storm top-host-backpressure \
              top-buffer-pressure top-buffer-reserve top-buffer-pages top-overload \
              top-reset-traffic top-reset-boundary top-first-cycle-access top-registers \
-             $(TOP_RANDOM)
+             top-layout-registers top-layout-classify $(TOP_RANDOM)

@@ -792,15 +792,17 @@ class vfw_tests;
     // Reset values
     expect_read(RegId, VfwIdValue);
     expect_read(RegId | 16'h3, VfwIdValue);
-    expect_read(RegConfigRules, 32'd1024);
-    expect_read(RegConfigSlots, 32'd16384);
+    $display("REGISTERS: built for %0d rules and %0d slots", VfwCfgDefault.rules,
+             VfwCfgDefault.buckets * 4);
+    expect_read(RegConfigRules, VfwCfgDefault.rules);
+    expect_read(RegConfigSlots, VfwCfgDefault.buckets * 4);
     expect_read(RegCtrl, 32'h0);
     expect_read(RegStatus, 32'h0);
     expect_read(RegIrqStatus, 32'h0);
     expect_read(RegIrqEnable, 32'h0);
-    expect_read(RegBufReserve0, 32'd64);
-    expect_read(RegBufReserve1, 32'd64);
-    expect_read(RegBufFree, 32'd512);
+    expect_read(RegBufReserve0, VfwCfgDefault.reserve_pages);
+    expect_read(RegBufReserve1, VfwCfgDefault.reserve_pages);
+    expect_read(RegBufFree, VfwCfgDefault.pages);
     expect_read(RegTickDivider, 32'd57500);
     for (int z = 0; z < Zones; z++) expect_read(vfw_regs::zone_addr(z), 32'h10);
     for (int i = 0; i < VlanMapEntries; i++) begin
