@@ -113,6 +113,9 @@ top-layout-registers:
 top-layout-classify:
 	@$(call top_sim,layout-classify,3,classify,classify,+define+VFW_LAYOUT)
 
+top-reset-access:
+	@$(call top_sim,reset-access,20,reset_access,reset_access,)
+
 top-random-init:
 	@$(call top_sim_random,random-init,9,smoke,smoke,)
 
@@ -186,11 +189,11 @@ test-top-known-failing: $(TOP_KNOWN_FAILING)
         top-buffer-pressure top-buffer-reserve top-buffer-pages top-overload \
         top-reset-traffic top-reset-mid-frame top-reset-boundary top-first-cycle \
         top-first-cycle-short top-first-cycle-access top-registers top-random-init \
-        top-layout-registers top-layout-classify \
+        top-layout-registers top-layout-classify top-reset-access \
         top-verilator test-top-known-failing $(TOP_LOOKUP) $(TOP_LINE_RATE) $(TOP_RANDOM)
 
 TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-classify \
              top-vlan-zone top-parse-cases top-rx-error top-error-storm top-host-backpressure \
              top-buffer-pressure top-buffer-reserve top-buffer-pages top-overload \
              top-reset-traffic top-reset-boundary top-first-cycle-access top-registers \
-             top-layout-registers top-layout-classify $(TOP_RANDOM)
+             top-reset-access top-layout-registers top-layout-classify $(TOP_RANDOM)

@@ -62,6 +62,7 @@ class vfw_tests;
       "reset_boundary":    reset_boundary();
       "first_cycle":       first_cycle();
       "registers":         registers();
+      "reset_access":      reset_access();
       "smoke":             smoke();
       "random":            random_mix();
       "syn_ack_early":     syn_ack_early();
@@ -909,6 +910,51 @@ class vfw_tests;
     env.drain();
     env.check_counters();
     expect_read(RegBufFree, 32'd512);
+  endtask
+
+  // Transfers cut by reset are abandoned without a response, and a counter
+  // read during the clearing pass is answered when it ends (registers
+  // section 5).
+  task reset_access();
+    virtual vfw_tb_axil_if bus = env.axil.vif;
+    int                    stray = 0;
+    longint                counter;
+    start_clean();
+    for (int round = 0; round < 6; round++) begin
+      bit read_side = round[0];
+      int hold = round / 2;
+      env.axil.idle_bus();
+      env.cycles(2);
+      if (read_side) begin
+        bus.arvalid <= 1;
+        bus.araddr  <= RegId;
+        do env.cycles(1); while (!bus.arready);
+        bus.arvalid <= 0;
+      end else begin
+        bus.awvalid <= 1;
+        bus.awaddr  <= vfw_regs::zone_addr(4);
+        bus.wvalid  <= 1;
+        bus.wdata   <= 32'h22;
+        bus.wstrb   <= 4'hf;
+        do env.cycles(1); while (!(bus.awready && bus.wready));
+        bus.awvalid <= 0;
+        bus.wvalid  <= 0;
+      end
+      env.cycles(hold);
+      env.reset(3);
+      bus.bready <= 1;
+      bus.rready <= 1;
+      repeat (40) begin
+        env.cycles(1);
+        if (bus.bvalid || bus.rvalid) stray++;
+      end
+      bus.bready <= 0;
+      bus.rready <= 0;
+      env.read_counter(round % 2, CntRxFrames, counter);
+      if (counter != 0) env.fail($sformatf("rx_frames %0d after reset", counter));
+      expect_read(vfw_regs::zone_addr(4), 32'h10);
+    end
+    if (stray != 0) env.fail($sformatf("%0d response cycles after transfers cut by reset", stray));
   endtask
 
   // ==========================================================================
