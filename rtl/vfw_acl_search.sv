@@ -10,6 +10,7 @@ module vfw_acl_search
     parameter  type         search_t   = vfw_acl_search_t,
     localparam int unsigned Levels     = AclSearchLevels,
     localparam int unsigned DeepWidth  = 64,
+    localparam int unsigned DeepLevel  = 6,
     localparam int unsigned DeepDepth  = 32,
     localparam int unsigned DeepBits   = $clog2(DeepDepth),
     localparam int unsigned StoreDepth = 2 ** AclStoreTagBits,
@@ -77,7 +78,7 @@ module vfw_acl_search
 
   logic deep_boundary;
 
-  assign deep_boundary = boundary_write && (entry_zeros == 3'd0);
+  assign deep_boundary = boundary_write && (32'(entry_zeros) <= Levels - 1 - DeepLevel);
 
   // Writes to levels 0 to 6 land one cycle after the command, from these
   // registers, to keep the placement logic off the table write decode.
@@ -110,8 +111,9 @@ module vfw_acl_search
   // Deep table writes
   // ==========================================================================
 
-  // Level 7 and the row pointers are packed four and eight to a 64-bit word,
-  // one RAM per field and generation, so they fit one-read one-write macros
+  // Levels 6 and 7 and the row pointers are packed four, four and eight to a
+  // 64-bit word, one RAM per field and generation, so they fit one-read
+  // one-write macros
   // with no write mask. An entry write reads its word while no search of
   // that generation reads the RAM and writes it back on the next cycle, so
   // searches never wait. The generation being rebuilt is not searched, so
@@ -126,15 +128,25 @@ module vfw_acl_search
   logic [DeepBits-1:0]      deep_addr;
 
   assign deep_request = deep_boundary || pointer_write;
-  assign deep_busy = pointer_write
-      ? stage_valid[Levels-1] && (stage_q[Levels-1].generation == table_generation)
-      : stage_valid[Levels-2] && (stage_q[Levels-2].generation == table_generation);
+  // The level n table is read by searches in stage n - 1, level 7 - tz
+  always_comb begin
+    deep_busy = stage_valid[Levels-1] && (stage_q[Levels-1].generation == table_generation);
+    if (!pointer_write) begin
+      deep_busy = 1'b0;
+      for (int level = DeepLevel; level < Levels; level++) begin
+        if (32'(entry_zeros) == Levels - 1 - level) begin
+          deep_busy = stage_valid[level-1] && (stage_q[level-1].generation == table_generation);
+        end
+      end
+    end
+  end
   assign deep_read = deep_request && !deep_read_q && !deep_busy;
   assign deep_write = deep_request && deep_read_q;
   assign table_done = (boundary_write && !deep_boundary) || deep_write;
 
+  // Level n word is position[n-1:2], so level 6 uses the low four bits
   assign deep_addr = pointer_write ? table_index[AclIntervalBits-1:3]
-                                   : entry_position[AclIntervalBits-2:2];
+                                   : entry_position[DeepBits+1:2];
 
   // Per field and generation
   for (genvar f = 0; f < 2; f++) begin : g_deep_select
@@ -194,7 +206,7 @@ module vfw_acl_search
 
         assign boundary = rdata;
 
-      end else if (level < Levels - 1) begin : g_inner
+      end else if (level < DeepLevel) begin : g_inner
         logic [      1:0][L4PortBits-1:0] rdata;
         logic [Width-1:0]                 raddr;
         logic [Width-1:0]                 waddr;
@@ -225,24 +237,30 @@ module vfw_acl_search
         assign boundary = rdata[stage_q[level].interval[f][Shift+1]];
 
       end else begin : g_deep
+        localparam int unsigned Depth = 2 ** (level - 2);
+        localparam int unsigned Bits = level - 2;
+
         logic [1:0][DeepWidth-1:0] rdata;
         logic [1:0]                entry;
         logic                      generation;
+        logic                      mine;
 
-        // Word interval[7:3] holds the entries for interval[2:1], the last
-        // of them picked once level 6 has compared.
-        assign entry      = stage_q[level].interval[f][2:1];
+        // Level n word interval[7:10-n] holds the entries for the next two
+        // bits, the last of them picked once level n - 1 has compared.
+        assign entry      = stage_q[level].interval[f][Shift+2-:2];
         assign generation = stage_q[level].generation;
+        assign mine       = !pointer_write && (32'(entry_zeros) == Shift);
 
         for (genvar g = 0; g < 2; g++) begin : g_generation
           logic [DeepWidth-1:0] wdata;
-          logic [ DeepBits-1:0] raddr;
+          logic [     Bits-1:0] raddr;
           logic                 table_read;
           logic                 search_read;
 
-          assign table_read = deep_read_field[f][g] && !pointer_write;
+          assign table_read = deep_read_field[f][g] && mine;
           assign search_read = stage_valid[level-1] && (stage_q[level-1].generation == g[0]);
-          assign raddr = table_read ? deep_addr : stage_q[level-1].interval[f][AclIntervalBits-1:3];
+          assign raddr = table_read ? Bits'(deep_addr)
+                                    : stage_q[level-1].interval[f][AclIntervalBits-1-:Bits];
 
           always_comb begin
             wdata = rdata[g];
@@ -251,15 +269,15 @@ module vfw_acl_search
 
           vfw_ram_1r1w #(
               .WIDTH      (DeepWidth),
-              .DEPTH      (DeepDepth),
+              .DEPTH      (Depth),
               .FORCE_MACRO(1'b1)
           ) u_level (
               .clk  (clk),
               .read (search_read || table_read),
               .raddr(raddr),
               .rdata(rdata[g]),
-              .write(deep_write_field[f][g] && !pointer_write),
-              .waddr(deep_addr),
+              .write(deep_write_field[f][g] && mine),
+              .waddr(Bits'(deep_addr)),
               .wdata(wdata)
           );
         end
