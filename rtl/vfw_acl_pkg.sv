@@ -10,22 +10,24 @@ package vfw_acl_pkg;
   // Geometry
   // ==========================================================================
 
-  localparam int unsigned AclSlices = 68;
-  localparam int unsigned AclSliceRows = 16;
-  localparam int unsigned AclGroupRules = 256;
-  localparam int unsigned AclGroupBits = 2;
-  localparam int unsigned AclPortRows = 256;
-  localparam int unsigned AclRowBits = 8;
-  localparam int unsigned AclIntervalBits = 8;
-  localparam int unsigned AclSearchLevels = 8;
-  localparam int unsigned AclStoreTagBits = 7;
-  localparam int unsigned AclLookupPeriod = 4;
-  localparam int unsigned AclClusterSlices = 8;
-  localparam int unsigned AclClusters = (AclSlices + AclClusterSlices - 1) / AclClusterSlices;
+  // verilog_format: off
+  localparam int unsigned AclSlices         = 68;
+  localparam int unsigned AclSliceRows      = 16;
+  localparam int unsigned AclGroupRules     = 256;
+  localparam int unsigned AclGroupBits      = 2;
+  localparam int unsigned AclPortRows       = 256;
+  localparam int unsigned AclRowBits        = 8;
+  localparam int unsigned AclIntervalBits   = 8;
+  localparam int unsigned AclSearchLevels   = 8;
+  localparam int unsigned AclStoreTagBits   = 7;
+  localparam int unsigned AclLookupPeriod   = 4;
+  localparam int unsigned AclClusterSlices  = 8;
+  localparam int unsigned AclClusters       = (AclSlices + AclClusterSlices - 1) / AclClusterSlices;
 
   // Search result is stored per tag this many cycles after the search is
   // accepted, so a lookup of the same tag may start this many cycles later.
   localparam int unsigned AclSearchDistance = 10;
+  // verilog_format: on
 
   // ==========================================================================
   // Ternary part of the key
