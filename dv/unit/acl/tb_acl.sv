@@ -701,7 +701,9 @@ module tb_acl
     #0.1;
     check(!req_ready && !cmd_ready, "ready while in reset");
     offer_tag = 0;
-    while (tag_state[offer_tag].searched == 0) offer_tag++;
+    while (tag_state[offer_tag].searched == 0 || tag_state[offer_tag].searched + 20 > cycle) begin
+      offer_tag++;
+    end
     offer_at_release = 1'b1;
     repeat (3) @(posedge clk);
     check(!req_ready && !cmd_ready, "ready while in reset");
