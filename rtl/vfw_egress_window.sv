@@ -59,7 +59,6 @@ module vfw_egress_window
   typedef struct packed {
     logic [FrameLenBits-1:0] length;
     logic                    error;
-    logic                    no_buffer;
   } ending_t;
 
   // ==========================================================================
@@ -76,6 +75,7 @@ module vfw_egress_window
   logic     [DEPTH-1:0] decided_q;
   logic     [DEPTH-1:0] ended_q;
   logic     [DEPTH-1:0] discarded_q;
+  logic     [DEPTH-1:0] no_buffer_q;
   verdict_t             verdict_q      [DEPTH];
   ending_t              ending_q       [DEPTH];
 
@@ -123,7 +123,7 @@ module vfw_egress_window
   assign head_action    = verdict_q[head_index].action;
   assign head_mirror    = verdict_q[head_index].mirror;
   assign head_error     = ending_q[head_index].error;
-  assign head_no_buffer = ending_q[head_index].no_buffer;
+  assign head_no_buffer = no_buffer_q[head_index];
   assign head_open      = head_q != tail_q;
   assign head_decided   = decided_q[head_index];
   assign head_ended     = ended_q[head_index];
@@ -168,6 +168,7 @@ module vfw_egress_window
   logic        [FrameLenBits-1:0] retire_length;
   logic                           retire_no_buffer;
   logic                           retire_dropped;
+  logic                           retire_lost;
   logic                           retire_fire;
 
   assign retire_action     = verdict_q[retire_index].action;
@@ -176,8 +177,12 @@ module vfw_egress_window
   assign retire_rule_valid = verdict_q[retire_index].rule_valid;
   assign retire_rule       = verdict_q[retire_index].rule;
   assign retire_length     = ending_q[retire_index].length;
-  assign retire_no_buffer  = ending_q[retire_index].no_buffer;
+  assign retire_no_buffer  = no_buffer_q[retire_index];
   assign retire_dropped    = discarded_q[retire_index];
+
+  // A frame tail-dropped after its release was cut short on TX, and it
+  // counts as no_buffer like one discarded whole.
+  assign retire_lost       = retire_dropped || retire_no_buffer;
 
   // The eof is awaited as well because a truncated frame can finish on the
   // lane before its eof comes in, and the entry must not be reused until then.
@@ -194,15 +199,15 @@ module vfw_egress_window
   always_ff @(posedge clk) begin
     if (retire_fire) begin
       fate.port <= PORT;
-      fate.dropped <= retire_dropped;
-      fate.to_tx <= !retire_dropped && (retire_action == ACT_FORWARD);
-      fate.to_host    <= !retire_dropped
+      fate.dropped <= retire_lost;
+      fate.to_tx <= !retire_lost && (retire_action == ACT_FORWARD);
+      fate.to_host    <= !retire_lost
           && ((retire_action == ACT_PUNT)
               || ((retire_action == ACT_FORWARD) && retire_mirror));
       fate.rule_valid <= retire_rule_valid;
       fate.rule <= retire_rule;
       fate.length <= retire_length;
-      if (!retire_dropped) begin
+      if (!retire_lost) begin
         fate.reason <= DROP_NONE;
       end else if (retire_no_buffer) begin
         fate.reason <= DROP_NO_BUFFER;
@@ -270,7 +275,8 @@ module vfw_egress_window
       };
     end
     if (eof_valid) begin
-      ending_q[eof_index] <= '{length: eof.length, error: eof.error, no_buffer: eof.no_buffer};
+      ending_q[eof_index]    <= '{length: eof.length, error: eof.error};
+      no_buffer_q[eof_index] <= eof.no_buffer;
     end
   end
 

@@ -28,5 +28,6 @@ bind vfw_egress_window vfw_egress_window_check #(
     .retire_q      (retire_q),
     .decided_q     (decided_q),
     .ended_q       (ended_q),
-    .discarded_q   (discarded_q)
+    .discarded_q   (discarded_q),
+    .no_buffer_q   (no_buffer_q)
 );

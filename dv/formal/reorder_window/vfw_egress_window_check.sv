@@ -34,7 +34,8 @@ module vfw_egress_window_check
     input logic [IndexBits:0] retire_q,
     input logic [  DEPTH-1:0] decided_q,
     input logic [  DEPTH-1:0] ended_q,
-    input logic [  DEPTH-1:0] discarded_q
+    input logic [  DEPTH-1:0] discarded_q,
+    input logic [  DEPTH-1:0] no_buffer_q
 );
 
   typedef logic [IndexBits-1:0] index_t;
@@ -56,6 +57,7 @@ module vfw_egress_window_check
   logic     [DEPTH-1:0] ended_seen_q;
   logic     [DEPTH-1:0] done_seen_q;
   logic     [DEPTH-1:0] discard_seen_q;
+  logic     [DEPTH-1:0] no_buffer_seen_q;
   logic     [      1:0] release_wait_q;
   logic     [      1:0] retire_wait_q;
 
@@ -94,18 +96,19 @@ module vfw_egress_window_check
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      allocs_q       <= '0;
-      releases_q     <= '0;
-      dones_q        <= '0;
-      eofs_q         <= '0;
-      retires_q      <= '0;
-      released_q     <= '0;
-      decided_seen_q <= '0;
-      ended_seen_q   <= '0;
-      done_seen_q    <= '0;
-      discard_seen_q <= '0;
-      release_wait_q <= '0;
-      retire_wait_q  <= '0;
+      allocs_q         <= '0;
+      releases_q       <= '0;
+      dones_q          <= '0;
+      eofs_q           <= '0;
+      retires_q        <= '0;
+      released_q       <= '0;
+      decided_seen_q   <= '0;
+      ended_seen_q     <= '0;
+      done_seen_q      <= '0;
+      discard_seen_q   <= '0;
+      no_buffer_seen_q <= '0;
+      release_wait_q   <= '0;
+      retire_wait_q    <= '0;
     end else begin
       if (alloc_grant) begin
         allocs_q <= allocs_q + 1'b1;
@@ -120,8 +123,9 @@ module vfw_egress_window_check
         done_seen_q[done_entry] <= 1'b1;
       end
       if (eof_valid) begin
-        eofs_q                  <= eofs_q + 1'b1;
-        ended_seen_q[eof_index] <= 1'b1;
+        eofs_q                      <= eofs_q + 1'b1;
+        ended_seen_q[eof_index]     <= 1'b1;
+        no_buffer_seen_q[eof_index] <= eof.no_buffer;
       end
       if (decision_valid) begin
         decided_seen_q[decision_index] <= 1'b1;
@@ -228,7 +232,7 @@ module vfw_egress_window_check
           && released_q[retire_index]
           && done_seen_q[retire_index]
           && ended_seen_q[retire_index]
-          && fate.dropped == discard_seen_q[retire_index]));
+          && fate.dropped == (discard_seen_q[retire_index] || no_buffer_seen_q[retire_index])));
 
   // A decided and ended head is released, and a finished entry retired,
   // within two cycles
@@ -320,6 +324,10 @@ module vfw_egress_window_check
 
     i_ended :
     assert property (@(posedge clk) !rst_n || ended_q[i] == (ended_seen_q[i] && !retiring));
+
+    i_no_buffer :
+    assert property (@(posedge clk) !rst_n || !ended_seen_q[i]
+        || no_buffer_q[i] == no_buffer_seen_q[i]);
 
     i_discarded :
     assert property (@(posedge clk) !rst_n || !released_q[i]

@@ -104,9 +104,14 @@ package tb_egress_pkg;
       return value;
     endfunction
 
+    // A tail-dropped frame counts as no_buffer even when it was cut short on TX
+    function bit lost();
+      return discard || no_buffer;
+    endfunction
+
     // Outcome after the contract's precedence, given the release
     function vfw_reason_e drop_reason();
-      if (!discard) return DROP_NONE;
+      if (!lost()) return DROP_NONE;
       if (no_buffer) return DROP_NO_BUFFER;
       if (!passes()) return reason;
       return DROP_RX_ERROR;

@@ -296,11 +296,11 @@ module tb_egress_port
     check(frame.done_cycle >= 0 && frame.done_cycle < now, "fate before lane_done");
     check(frame.eof_cycle >= 0 && frame.eof_cycle < now, "fate before eof");
     check(fate.port == PORT, "fate port");
-    check(fate.dropped == frame.discard, $sformatf("fate dropped of frame %0d", frame.id));
+    check(fate.dropped == frame.lost(), $sformatf("fate dropped of frame %0d", frame.id));
     check(fate.reason == frame.drop_reason(), $sformatf(
           "fate reason %0d, expected %0d", fate.reason, frame.drop_reason()));
-    check(fate.to_tx == frame.to_tx, "fate to_tx");
-    check(fate.to_host == frame.to_host, "fate to_host");
+    check(fate.to_tx == (frame.to_tx && !frame.lost()), "fate to_tx");
+    check(fate.to_host == (frame.to_host && !frame.lost()), "fate to_host");
     check(fate.rule_valid == frame.rule_valid && fate.rule == frame.rule, "fate rule");
     check(fate.length == FrameLenBits'(frame.length), "fate length");
     frame.fated = 1'b1;
