@@ -222,18 +222,17 @@ module vfw_pkt_buf_free_list #(
 `ifndef SYNTHESIS
 
   // Shadow of the pages handed out, and how often each page sits in the list
-  logic        [PAGES-1:0] owned_q;
-  logic        [PAGES-1:0] walked;
-  logic        [PAGES-1:0] conserved_page;
-  logic                    conserved;
-  logic                    put_owned;
-  logic                    put_distinct;
-  logic                    take_legal;
-  logic                    no_put_in_walk;
-  logic                    counts_match;
-  logic                    queue_bounded;
-  logic                    no_ram_collision;
-  int unsigned             copies           [PAGES];
+  logic [PAGES-1:0] owned_q;
+  logic [PAGES-1:0] walked;
+  logic [PAGES-1:0] conserved_page;
+  logic             conserved;
+  logic             put_owned;
+  logic             put_distinct;
+  logic             take_legal;
+  logic             no_put_in_walk;
+  logic             counts_match;
+  logic             queue_bounded;
+  logic             no_ram_collision;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,34 +252,45 @@ module vfw_pkt_buf_free_list #(
     end
   end
 
+  // Each held copy is marked in a page bitmap, and a second mark is a duplicate
+  localparam int unsigned Sources = PAGES + 2 + QueueDepth;
+
+  logic [Sources-1:0]                    source_valid;
+  logic [Sources-1:0][PageIndexBits-1:0] source_page;
+  logic [  PAGES-1:0]                    held;
+  logic                                  duplicate;
+
   always_comb begin
-    for (int unsigned p = 0; p < PAGES; p++) begin
-      copies[p] = 0;
-      walked[p] = !walking_q || (p < 2 * int'(walk_row_q));
-    end
-    for (int unsigned e = 0; e < PAGES; e++) begin
-      logic [PageIndexBits-1:0] entry;
-      entry = read_entry_q + PageIndexBits'(e);
-      if (e < int'(count_q)) begin
-        copies[half_q[entry[0]][entry[PageIndexBits-1:1]]] += 1;
-      end
+    for (int unsigned x = 0; x < PAGES; x++) begin
+      logic [PageIndexBits-1:0] offset;
+      offset          = PageIndexBits'(x) - read_entry_q;
+      source_valid[x] = CountBits'(offset) < count_q;
+      source_page[x]  = half_q[x%2][x/2];
     end
     for (int unsigned k = 0; k < 2; k++) begin
-      if (k < int'(flight_q)) begin
-        copies[arrival_page[k]] += 1;
-      end
+      source_valid[PAGES+k] = k < int'(flight_q);
+      source_page[PAGES+k]  = arrival_page[k];
     end
     for (int unsigned j = 0; j < QueueDepth; j++) begin
-      if (j < int'(queue_count_q)) begin
-        copies[queue_q[j]] += 1;
+      source_valid[PAGES+2+j] = j < int'(queue_count_q);
+      source_page[PAGES+2+j]  = queue_q[j];
+    end
+    held      = '0;
+    duplicate = 1'b0;
+    for (int unsigned i = 0; i < Sources; i++) begin
+      if (source_valid[i]) begin
+        if (held[source_page[i]]) duplicate = 1'b1;
+        held[source_page[i]] = 1'b1;
       end
     end
     for (int unsigned p = 0; p < PAGES; p++) begin
-      conserved_page[p] = (copies[p] + int'(owned_q[p])) == int'(walked[p]);
+      walked[p] = !walking_q || (p < 2 * int'(walk_row_q));
     end
   end
 
-  assign conserved = &conserved_page;
+  assign conserved_page = ~((held | owned_q) ^ walked) & ~(held & owned_q);
+
+  assign conserved = (&conserved_page) && !duplicate;
   assign put_owned = (!put_valid[0] || owned_q[put_page[0]])
                   && (!put_valid[1] || owned_q[put_page[1]]);
   assign put_distinct = !(&put_valid) || (put_page[0] != put_page[1]);
@@ -290,12 +300,21 @@ module vfw_pkt_buf_free_list #(
   assign no_put_in_walk = !walking_q || (put_valid == 2'b00);
   assign counts_match = 32'(free_count_q) == (32'(count_q) + 32'(queue_count_q) + 32'(flight_q));
   assign queue_bounded = (32'(queue_count_q) + 32'(flight_q) <= QueueDepth)
-                      && (32'(count_q) <= PAGES);
+                      && (flight_q != 2'd3) && (32'(count_q) <= PAGES);
   assign no_ram_collision = ((half_read & half_write) == 2'b00)
                          || ((!half_read[0] || !half_write[0] || half_read_row[0] != half_write_row[0])
                           && (!half_read[1] || !half_write[1] || half_read_row[1] != half_write_row[1]));
 
 `ifdef FORMAL
+
+  // The proof starts in reset
+  logic formal_started_q = 1'b0;
+
+  always @(posedge clk) formal_started_q <= 1'b1;
+
+  always_comb begin
+    if (!formal_started_q) assume (!rst_n);
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -307,6 +326,15 @@ module vfw_pkt_buf_free_list #(
       assert (counts_match);
       assert (queue_bounded);
       assert (no_ram_collision);
+    end
+  end
+
+  // Reachability of the interesting corners
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (ready && take_count == 2'd2);
+      cover (ready && free_count_q == '0);
+      cover (ready && (&put_valid) && free_count_q == CountBits'(PAGES - 2));
     end
   end
 

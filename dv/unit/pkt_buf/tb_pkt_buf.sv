@@ -224,8 +224,11 @@ module tb_pkt_buf;
           wr_handle[p].index <= WindowBits'(frame.index);
           beat_index++;
           if (beat_index == frame.beats.size()) begin
-            frame    = null;
-            gap_left = (gap_mode[p] == GAP_RANDOM) ? pick_gap() : 0;
+            frame = null;
+            // A line-rate source sometimes stalls and then catches up with zero idle
+            if (gap_mode[p] == GAP_RANDOM) gap_left = pick_gap();
+            else if (gap_mode[p] == GAP_LINE_RATE && $urandom_range(49) == 0) gap_left = 20;
+            else gap_left = 0;
           end
         end
       end
