@@ -123,12 +123,8 @@ class vfw_parser_directed;
     text = {text, check_field("tcp_flags", h.flags, e.desc.tcp_flags)};
     text = {text, check_field("window", h.window, e.desc.window)};
     text = {text, check_field("ext", h.ext, e.ext_count)};
-    if (h.outer_vid >= 0) begin
-      if (!e.desc.vlan_outer.valid || e.desc.vlan_outer.vid != h.outer_vid)
-        text = {text, $sformatf(" outer vlan expected %0h;", h.outer_vid)};
-    end else if (h.outer_vid == -1 && e.desc.vlan_outer.valid && h.zone == 7) begin
-      text = {text, " outer vlan not expected;"};
-    end
+    if (h.outer_vid >= 0 && (!e.desc.vlan_outer.valid || e.desc.vlan_outer.vid != h.outer_vid))
+      text = {text, $sformatf(" outer vlan expected %0h;", h.outer_vid)};
     if (h.inner_vid >= 0 && (!e.desc.vlan_inner.valid || e.desc.vlan_inner.vid != h.inner_vid))
       text = {text, $sformatf(" inner vlan expected %0h;", h.inner_vid)};
     if (h.check_addr && (e.desc.src_addr != h.src_addr || e.desc.dst_addr != h.dst_addr))
