@@ -178,9 +178,8 @@ top-verilator:
 	  +verilator+coverage+file+$(TOP_VERILATOR)/classify.dat > $(TOP_VERILATOR)/classify.log 2>&1
 	grep -q '^PASS: classify$$' $(TOP_VERILATOR)/classify.log
 
-# Known failing: the reset cases found at the top, and the lookup path
-TOP_KNOWN_FAILING := top-first-cycle top-first-cycle-short top-reset-mid-frame top-random-init \
-                     $(TOP_LOOKUP)
+# Known failing: the start from a random state, and the lookup path
+TOP_KNOWN_FAILING := top-random-init $(TOP_LOOKUP)
 
 test-top-known-failing: $(TOP_KNOWN_FAILING)
 
@@ -195,5 +194,6 @@ test-top-known-failing: $(TOP_KNOWN_FAILING)
 TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-classify \
              top-vlan-zone top-parse-cases top-rx-error top-error-storm top-host-backpressure \
              top-buffer-pressure top-buffer-reserve top-buffer-pages top-overload \
-             top-reset-traffic top-reset-boundary top-first-cycle-access top-registers \
+             top-reset-traffic top-reset-mid-frame top-reset-boundary top-first-cycle \
+             top-first-cycle-short top-first-cycle-access top-registers \
              top-reset-access top-layout-registers top-layout-classify $(TOP_RANDOM)
