@@ -582,21 +582,24 @@ module tb_pkt_buf;
     rst_n = 1'b0;
     reserve_pages[0] = CountBits'(CFG.reserve_pages);
     reserve_pages[1] = CountBits'(CFG.reserve_pages);
-    for (int p = 0; p < Ports; p++) begin
-      set_traffic(p, LEN_FIXED, 60, 60, GAP_RANDOM, CMD_HOLD, READY_HIGH, 0, 0, 0);
-    end
+    // Frames arrive from the first cycle after reset, during the init walk
+    errors_before = errors;
     reset_model();
+    for (int p = 0; p < Ports; p++) begin
+      set_traffic(p, LEN_RANDOM, 0, 512, GAP_RANDOM, CMD_FORWARD, READY_HIGH, 40, 10, 0);
+    end
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
-
-    // Init walk
     walk_start = cycle;
     while (free_pages != CountBits'(CFG.pages)) begin
       @(posedge clk);
       if (cycle - walk_start > 4 * CFG.pages) $fatal(1, "init walk did not finish");
     end
     $display("init walk: %0d cycles until all %0d pages are free", cycle - walk_start, CFG.pages);
-    repeat (4) @(posedge clk);
+    wait_idle("during_walk", WatchdogCycles);
+    if (no_buffer_eofs[0] == 0 || no_buffer_eofs[1] == 0) fail("no frame was dropped during the walk");
+    if (no_buffer_eofs[0] == 40 || no_buffer_eofs[1] == 40) fail("no frame got through after the walk");
+    finish_phase("during_walk", errors_before);
 
     // Random traffic, random commands and backpressure
     errors_before = errors;
