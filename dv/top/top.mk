@@ -95,7 +95,7 @@ top-reset-mid-frame:
 	@$(call top_sim,reset-mid-frame,1,reset_mid_frame,reset_mid_frame,)
 
 top-overload:
-	@$(call top_sim,overload,17,overload,overload,)
+	@$(call top_sim,overload,17,overload,overload,+WATCHDOG=400000)
 
 top-reset-boundary:
 	@$(call top_sim,reset-boundary,18,reset_boundary,reset_boundary,)

@@ -249,6 +249,7 @@ class vfw_env;
 
   task finish();
     int n = total_errors();
+    $display("CYCLES: %0d of the %0d-cycle watchdog", cif.cycle, watchdog_cycles);
     if (n == 0) begin
       $display("PASS: %s", test_name);
       $display("1 passed, 0 failed");
