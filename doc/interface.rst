@@ -569,7 +569,9 @@ release and ``m_axis_event_tvalid`` stays low.
 The register map, the counter layout and the snapshot read rule are given in
 the register chapter (``doc/registers.rst``). Every counter named in this
 document is a 64-bit counter of frames or bytes in that chapter's counter
-table.
+table. The registers of the lookup path (hash keys, idle timeouts,
+``EVICT_IDLE``, ``RANDOM_THRESHOLD``, token buckets and the rule loader) and
+the per-rule counters are added with that path and are not in this release.
 
 11. Resources shared by concurrent requests
 ===========================================
