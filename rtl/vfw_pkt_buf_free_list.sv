@@ -177,21 +177,32 @@ module vfw_pkt_buf_free_list #(
   assign arrival_page[0] = half_rdata[flight_half_q];
   assign arrival_page[1] = half_rdata[!flight_half_q];
 
+  // Arrivals join behind the held entries, then the taken entries drop off
+  logic [QueueDepth+1:0][PageIndexBits-1:0] queue_joined;
+  logic [QueueDepth-1:0][PageIndexBits-1:0] queue_next;
+
+  always_comb begin
+    for (int unsigned i = 0; i < QueueDepth + 2; i++) begin
+      if (i < QueueDepth && QueueBits'(i) < queue_count_q) begin
+        queue_joined[i] = queue_q[i%QueueDepth];
+      end else if (QueueBits'(i) == queue_count_q) begin
+        queue_joined[i] = arrival_page[0];
+      end else begin
+        queue_joined[i] = arrival_page[1];
+      end
+    end
+    for (int unsigned j = 0; j < QueueDepth; j++) begin
+      queue_next[j] = queue_joined[j+int'(take_count)];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_count_q <= '0;
       queue_q       <= '0;
     end else begin
-      for (int unsigned j = 0; j < QueueDepth; j++) begin
-        int unsigned source;
-        source = j + int'(take_count);
-        if (source < int'(queue_count_q)) begin
-          queue_q[j] <= queue_q[source];
-        end else if (source < int'(queue_count_q) + int'(flight_q)) begin
-          queue_q[j] <= arrival_page[source-int'(queue_count_q)];
-        end
-      end
       queue_count_q <= queue_count_q + QueueBits'(flight_q) - QueueBits'(take_count);
+      queue_q       <= queue_next;
     end
   end
 
