@@ -1034,11 +1034,11 @@ class vfw_tests;
     if (!ready) env.fail("STATUS.table_ready did not rise after reset");
   endtask
 
-  // Rule loading is placed by the register chapter, which does not give the
-  // rule staging and commit registers yet, so the step fails.
+  // The rule loader's registers come with the lookup path (interface section
+  // 10) and are not in the register map yet, so the step fails.
   task load_rules(vfw_rule rules[$], output bit loaded);
     loaded = 0;
-    env.fail("rule staging and commit registers are not specified");
+    env.fail("the rule loader registers are not in the register map");
   endtask
 
   function vfw_rule allow_all();
