@@ -53,7 +53,7 @@ module vfw_pkt_buf
     logic                     done;
     logic                     no_buffer;
     logic                     error;
-    logic [4:0]               last_bytes;
+    logic [4:0]               last_bytes;  // 0 stands for 32
   } record_t;
 
   // ==========================================================================

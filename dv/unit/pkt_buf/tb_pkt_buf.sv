@@ -147,6 +147,7 @@ module tb_pkt_buf;
       int unsigned roll;
       int unsigned length;
       if (len_mode[p] == LEN_FIXED) return len_fixed[p];
+      if (len_mode[p] == LEN_EDGES) return EdgeLengths[$urandom_range(3)];
       roll = $urandom_range(99);
       if (roll < 60) length = $urandom_range(60, 256);
       else if (roll < 92) length = $urandom_range(257, 1518);
@@ -475,6 +476,17 @@ module tb_pkt_buf;
     end
   end
 
+  // Largest number of frames waiting in one phase
+  int unsigned max_pending[Ports];
+
+  for (genvar p = 0; p < Ports; p++) begin : g_pending
+    always @(posedge clk) begin
+      if (done_order[p].size() + cmd_order[p].size() > max_pending[p]) begin
+        max_pending[p] <= done_order[p].size() + cmd_order[p].size();
+      end
+    end
+  end
+
   // Frames that arrived long ago and are still not fully handled
   function automatic int lagging(int p);
     int count;
@@ -565,7 +577,10 @@ module tb_pkt_buf;
 
   task automatic start_phase();
     reset_model();
-    for (int p = 0; p < Ports; p++) pause_at[p].delete();
+    for (int p = 0; p < Ports; p++) begin
+      pause_at[p].delete();
+      max_pending[p] = 0;
+    end
   endtask
 
   // ==========================================================================
@@ -597,8 +612,10 @@ module tb_pkt_buf;
     end
     $display("init walk: %0d cycles until all %0d pages are free", cycle - walk_start, CFG.pages);
     wait_idle("during_walk", WatchdogCycles);
-    if (no_buffer_eofs[0] == 0 || no_buffer_eofs[1] == 0) fail("no frame was dropped during the walk");
-    if (no_buffer_eofs[0] == 40 || no_buffer_eofs[1] == 40) fail("no frame got through after the walk");
+    if (no_buffer_eofs[0] == 0 || no_buffer_eofs[1] == 0)
+      fail("no frame was dropped during the walk");
+    if (no_buffer_eofs[0] == 40 || no_buffer_eofs[1] == 40)
+      fail("no frame got through after the walk");
     finish_phase("during_walk", errors_before);
 
     // Random traffic, random commands and backpressure
@@ -622,6 +639,17 @@ module tb_pkt_buf;
     if (forwarded[0] != 2000 || forwarded[1] != 2000) fail("not every frame forwarded");
     finish_phase("line_rate_forward", errors_before);
 
+    // Line rate with frame lengths that once made a stream fall behind
+    errors_before = errors;
+    start_phase();
+    for (int p = 0; p < Ports; p++) begin
+      set_traffic(p, LEN_EDGES, 0, 0, GAP_LINE_RATE, CMD_FORWARD, READY_HIGH, 2000, 5, 1);
+    end
+    wait_idle("line_rate_mixed", WatchdogCycles);
+    if (no_buffer_eofs[0] + no_buffer_eofs[1] != 0) fail("frames lost at line rate");
+    if (forwarded[0] != 2000 || forwarded[1] != 2000) fail("not every frame forwarded");
+    finish_phase("line_rate_mixed", errors_before);
+
     // Line rate with 60-byte frames, discarded
     errors_before = errors;
     start_phase();
@@ -643,6 +671,17 @@ module tb_pkt_buf;
     if (no_buffer_eofs[0] + no_buffer_eofs[1] != 0) fail("frames lost in cut-through");
     finish_phase("cut_through", errors_before);
 
+    // Line rate with random lengths, discarded
+    errors_before = errors;
+    start_phase();
+    for (int p = 0; p < Ports; p++) begin
+      set_traffic(p, LEN_RANDOM, 0, MaxFrameBytes, GAP_LINE_RATE, CMD_DISCARD, READY_HIGH, 1000, 5,
+                  1);
+    end
+    wait_idle("line_rate_discard_mixed", WatchdogCycles);
+    if (no_buffer_eofs[0] + no_buffer_eofs[1] != 0) fail("frames lost at line rate");
+    finish_phase("line_rate_discard_mixed", errors_before);
+
     // 64-byte frames every 4 or 5 cycles, four 100-cycle pauses
     errors_before = errors;
     start_phase();
@@ -651,6 +690,10 @@ module tb_pkt_buf;
       for (int k = 0; k < 4; k++) pause_at[p].push_back(cycle + 300 + 600 * k);
     end
     wait_idle("pause_recovery", WatchdogCycles);
+    for (int p = 0; p < Ports; p++) begin
+      $display("pause_recovery: port %0d held up to %0d frames", p, max_pending[p]);
+      if (max_pending[p] < 15) fail("pauses did not build a backlog");
+    end
     if (no_buffer_eofs[0] + no_buffer_eofs[1] != 0) fail("frames lost around the pauses");
     finish_phase("pause_recovery", errors_before);
 

@@ -12,8 +12,12 @@ package tb_pkt_buf_pkg;
 
   typedef enum int {
     LEN_RANDOM,
-    LEN_FIXED
+    LEN_FIXED,
+    LEN_EDGES
   } len_mode_e;
+
+  // Stream lengths of 64, 66, 129 and 153-byte wire frames
+  localparam int unsigned EdgeLengths[4] = '{60, 62, 125, 149};
 
   typedef enum int {
     GAP_RANDOM,
