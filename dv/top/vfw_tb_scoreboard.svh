@@ -55,7 +55,6 @@ class vfw_scoreboard;
   int               tx_frames[Ports];
   int               host_frames;
   int               events;
-  byte unsigned     event_words[$];
 
   function new(vfw_model model);
     this.model = model;
@@ -123,10 +122,13 @@ class vfw_scoreboard;
       item.drop_alts.push_back(alt.reason);
     end
     if (alt.action == ACT_FORWARD && item.decision.action == ACT_DROP && !item.alt_forward) begin
+      int p = item.frame.port;
+      int k = tx_queue[p].size();
       item.alt_forward = 1;
       item.may_drop    = 1;
       item.to_tx       = 1;
-      tx_queue[item.frame.port].push_back(item);
+      while (k > 0 && tx_queue[p][k-1].seq > item.seq) k--;
+      tx_queue[p].insert(k, item);
     end
   endfunction
 

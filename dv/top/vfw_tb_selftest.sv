@@ -282,6 +282,49 @@ module vfw_tb_selftest;
     $display("SELFTEST: a scoreboard error is expected next");
     sb.tx_frame(1, g);
     check(sb.errors == 1, "a changed byte is caught");
+
+    // A drop the specification leaves open, resolved by the counters
+    begin
+      vfw_scoreboard    open_sb = new(model);
+      vfw_tb_decision_t deny = '{action: ACT_DROP, mirror: 0, reason: DROP_ACL_DENY,
+                                 source: SRC_DEFAULT, zone: 0, rule_valid: 0, rule: 0,
+                                 generation: 0};
+      longint           counts[SbBuckets];
+      open_sb.quiet = 1;
+      f = gen.ip(100).build(0);
+      f.first_cycle = 5000;
+      open_sb.rx_frame(f);
+      open_sb.allow_outcome(f, deny);
+      open_sb.final_check();
+      foreach (counts[b]) counts[b] = 0;
+      counts[DROP_ACL_DENY] = 1;
+      open_sb.check_counts(0, counts);
+      check(open_sb.errors == 0, "an open drop counted once");
+      counts[DROP_ACL_DENY] = 0;
+      open_sb.check_counts(0, counts);
+      check(open_sb.errors == 1, "an open drop counted nowhere is caught");
+    end
+
+    // Host metadata of a punt
+    begin
+      vfw_scoreboard punt_sb = new(model);
+      longint        words[$];
+      punt_sb.quiet = 1;
+      model.zone_cfg[0] = '{mode: ZONE_STATEFUL, non_ip_action: ACT_PUNT,
+                            no_match_action: ACT_DROP, mirror: 1'b0};
+      f = gen.non_ip(200).build(1);
+      f.first_cycle = 6000;
+      punt_sb.rx_frame(f);
+      words = '{0, 0, 0, 0, 0, 0, 0};
+      g = f.copy();
+      punt_sb.host_frame(g, {10'h0, 1'b0, 1'b0, 10'h0, 3'(SRC_NON_IP), 4'd0, 1'b0, 1'b1, 1'b0},
+                         words);
+      check(punt_sb.errors == 0, "punt with its metadata");
+      punt_sb.rx_frame(f);
+      punt_sb.host_frame(g, {10'h0, 1'b0, 1'b0, 10'h0, 3'(SRC_NON_IP), 4'd0, 1'b1, 1'b1, 1'b0},
+                         words);
+      check(punt_sb.errors == 1, "a punt marked as a mirror copy is caught");
+    end
   endtask
 
   // ==========================================================================
