@@ -198,17 +198,25 @@ module vfw_pkt_buf
   // ==========================================================================
 
   localparam int unsigned QuotaBits = CountBits + 2;
+  localparam int unsigned Thresholds = 6;
+  localparam int signed LowestThreshold = -2;
 
-  logic                                           free_ready;
-  logic        [          1:0]                    take_avail;
-  logic        [          1:0][PageIndexBits-1:0] take_page;
-  logic        [          1:0]                    take_count;
-  logic        [    Ports-1:0][    CountBits-1:0] used_q;
-  logic        [    Ports-1:0]                    own_reserve;
-  logic signed [QuotaBits-1:0]                    pool;
-  logic signed [QuotaBits-1:0]                    shared_left;
-  logic signed [QuotaBits-1:0]                    shared_after_first;
-  logic        [    Ports-1:0][    QuotaBits-1:0] excess;
+  logic                                            free_ready;
+  logic        [           1:0]                    take_avail;
+  logic        [           1:0][PageIndexBits-1:0] take_page;
+  logic        [           1:0]                    take_count;
+  logic        [     Ports-1:0][    CountBits-1:0] used_q;
+  logic        [     Ports-1:0]                    own_reserve;
+  logic        [     Ports-1:0]                    past_reserve;
+  logic signed [ QuotaBits-1:0]                    pool;
+  logic signed [ QuotaBits-1:0]                    shared_left;
+  logic        [     Ports-1:0][    QuotaBits-1:0] excess;
+  logic        [Thresholds-1:0]                    above_q;
+  logic signed [           2:0]                    step;
+  logic signed [           2:0]                    step_q;
+  logic        [           2:0]                    step_index;
+  logic                                            pool_one;
+  logic                                            pool_two;
 
   vfw_pkt_buf_free_list #(
       .PAGES(CFG.pages)
@@ -232,17 +240,48 @@ module vfw_pkt_buf
       pool = '0;
     end
     for (int unsigned p = 0; p < Ports; p++) begin
-      own_reserve[p] = used_q[p] < reserve_pages[p];
-      excess[p]      = own_reserve[p] ? '0 : QuotaBits'(used_q[p]) - QuotaBits'(reserve_pages[p]);
+      own_reserve[p]  = used_q[p] < reserve_pages[p];
+      past_reserve[p] = used_q[p] > reserve_pages[p];
+      excess[p]       = own_reserve[p] ? '0 : QuotaBits'(used_q[p]) - QuotaBits'(reserve_pages[p]);
     end
     shared_left = pool - $signed(excess[0]) - $signed(excess[1]);
   end
 
-  assign page_grant[0] = page_need[0] && take_avail[0] && (own_reserve[0] || shared_left > 0);
-  assign shared_after_first = shared_left - QuotaBits'(page_grant[0] && !own_reserve[0]);
+  // The pool sum is too deep to sit in front of the grants, so it is compared
+  // one cycle early against every value it can have moved by, and the last
+  // step picks the answer. A reserve write reaches this check a cycle late.
+  always_comb begin
+    step = '0;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      if (page_grant[p] && !free_valid[p] && !own_reserve[p]) begin
+        step = step + 3'sd1;
+      end else if (free_valid[p] && !page_grant[p] && past_reserve[p]) begin
+        step = step - 3'sd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      above_q <= '0;
+      step_q  <= '0;
+    end else begin
+      for (int i = 0; i < Thresholds; i++) begin
+        above_q[i] <= shared_left > QuotaBits'(i + LowestThreshold);
+      end
+      step_q <= step;
+    end
+  end
+
+  assign step_index = 3'(step_q - 3'(LowestThreshold));
+  assign pool_one = above_q[step_index];
+  assign pool_two = above_q[step_index+3'd1];
+
+  assign page_grant[0] = page_need[0] && take_avail[0] && (own_reserve[0] || pool_one);
   assign page_grant[1] = page_need[1]
                       && (page_grant[0] ? take_avail[1] : take_avail[0])
-                      && (own_reserve[1] || shared_after_first > 0);
+                      && (own_reserve[1]
+                          || ((page_grant[0] && !own_reserve[0]) ? pool_two : pool_one));
   assign page_new[0] = take_page[0];
   assign page_new[1] = page_grant[0] ? take_page[1] : take_page[0];
   assign take_count = 2'(page_grant[0]) + 2'(page_grant[1]);
@@ -469,6 +508,14 @@ module vfw_pkt_buf
     else $error("used page count out of range");
 
   end
+
+  a_pool_check_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rst_n
+  ) && $stable(
+      reserve_pages
+  )) |-> ((pool_one == (shared_left > 0)) && (pool_two == (shared_left > 1))))
+  else $error("registered shared pool check differs from the pool sum");
 
   a_pages_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
