@@ -232,7 +232,7 @@ module vfw_pkt_buf_free_list #(
 
 `ifndef SYNTHESIS
 
-  // Shadow of the pages handed out, and how often each page sits in the list
+  // Shadow of the pages handed out
   logic [PAGES-1:0] owned_q;
   logic [PAGES-1:0] walked;
   logic [PAGES-1:0] conserved_page;
