@@ -280,6 +280,11 @@ module vfw_tcp_step
         UPDATE_RESPOND: begin
           updated.lower = seg.upper ? originator_kept : responder_syn;
           updated.upper = seg.upper ? responder_syn : originator_kept;
+          if (seg.upper) begin
+            updated.upper_raw = 1'b1;
+          end else begin
+            updated.lower_raw = 1'b1;
+          end
         end
         UPDATE_DATA: begin
           if (seg.upper) begin
