@@ -15,6 +15,10 @@ test-tcp:
 	  grep -q "^PASS: test-tcp" $(TCP_BUILD)/sim_$$seed.log || exit 1; \
 	  grep -q "^[0-9]* passed, 0 failed" $(TCP_BUILD)/sim_$$seed.log || exit 1; \
 	done
+	set -o pipefail; $(call sim_run_random,$(TCP_FILES),tb_tcp,7,vfw_tcp_prep,+SEED=7) 2>&1 \
+	  | tee $(TCP_BUILD)/sim_random_7.log
+	grep -q "^PASS: test-tcp" $(TCP_BUILD)/sim_random_7.log
+	grep -q "^[0-9]* passed, 0 failed" $(TCP_BUILD)/sim_random_7.log
 
 # The same testbench under Verilator, with line coverage
 TCP_VERILATOR := $(TCP_BUILD)/verilator
