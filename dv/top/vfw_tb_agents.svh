@@ -23,6 +23,7 @@ class vfw_rx_driver;
   vfw_scoreboard         sb;
 
   bit                    line_pacing = 1;
+  bit                    user_noise;
   longint                start_at;
   longint                next_start;
   longint                last_start_cycle;
@@ -102,7 +103,9 @@ class vfw_rx_driver;
           vif.tdata  <= data;
           vif.tkeep  <= keep;
           vif.tlast  <= last;
-          vif.tuser  <= {31'h0, last & f.error};
+          // The error flag counts on the last beat only, so other beats may
+          // carry any value when asked
+          vif.tuser  <= {31'h0, last ? f.error : (user_noise & $urandom_range(0, 1))};
         end
         sent++;
         sent_bytes += f.length();

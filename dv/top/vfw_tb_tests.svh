@@ -502,12 +502,15 @@ class vfw_tests;
   endtask
 
   // ==========================================================================
-  // Errored frames back to back at line rate, mirrored and punted
+  // Errored frames back to back at line rate, mirrored and punted, with the
+  // error flag toggling on beats other than the last
   // ==========================================================================
 
   task error_storm();
     start_clean();
     env.sb.allow_host_cut = 1;
+    env.rx[0].user_noise = 1;
+    env.rx[1].user_noise = 1;
     for (int z = 0; z < Zones; z++) env.set_zone(z, ZONE_BYPASS, ACT_FORWARD, z[0]);
     env.set_zone(2, ZONE_STATEFUL, ACT_PUNT, 0);
     for (int p = 0; p < Ports; p++) begin
