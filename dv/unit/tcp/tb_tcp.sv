@@ -204,6 +204,7 @@ module tb_tcp;
         plan.directed_handshakes();
         plan.directed_windows();
         plan.directed_closing();
+        plan.directed_back_to_back();
         $display("directed: %0d operations, %0d stated intents", plan.ops.size() - mark,
                  plan.intents);
         idle_percent = 0;

@@ -356,6 +356,45 @@ package tb_tcp_plan_pkg;
     endfunction
 
     // ========================================================================
+    // Segments that rely on the update of the one just before
+    // ========================================================================
+
+    // Driven with no idle cycle, each segment below is accepted only if the
+    // update of the previous one was forwarded to it.
+    function void directed_back_to_back();
+      bit [31:0] ack_of_data;
+      for (int a = 0; a < 2; a++) begin
+        fresh("back to back");
+        handshake("b2b", a[0], 32'h0abc_0000, 32'h0def_0000);
+        seg("a data", make_seg(a[0], FlagPshAck, edge_of(a[0]), edge_of(!a[0]), 1000), 1,
+            TCP_ESTABLISHED);
+        seg("b acks a data", make_seg(!a[0], FlagAck, edge_of(!a[0]), edge_of(a[0])), 1,
+            TCP_ESTABLISHED);
+        ack_of_data = edge_of(a[0]);
+        seg("b window to zero", make_seg(!a[0], FlagAck, edge_of(!a[0]), ack_of_data, 0, 16'd0), 1,
+            TCP_ESTABLISHED);
+        seg("a data into zero window", make_seg(a[0], FlagPshAck, edge_of(a[0]), edge_of(!a[0]), 1),
+            0);
+        seg("b window open", make_seg(!a[0], FlagAck, edge_of(!a[0]), ack_of_data, 0, 16'd10), 1,
+            TCP_ESTABLISHED);
+        seg("a data into open window", make_seg(a[0], FlagPshAck, edge_of(a[0]), edge_of(!a[0]), 10
+            ), 1, TCP_ESTABLISHED);
+        seg("a fin", make_seg(a[0], FlagFinAck, edge_of(a[0]), edge_of(!a[0])), 1, TCP_FIN_WAIT);
+        seg("b fin", make_seg(!a[0], FlagFinAck, edge_of(!a[0]), edge_of(a[0])), 1, TCP_CLOSING);
+        seg("a acks b fin", make_seg(a[0], FlagAck, edge_of(a[0]), edge_of(!a[0])), 1,
+            TCP_TIME_WAIT);
+        seg("a syn beyond", make_seg(a[0], FlagSyn, edge_of(a[0]) + 1000, 0), 1, TCP_SYN_SENT);
+        seg("b syn-ack", make_seg(!a[0], FlagSynAck, 32'h0111_0000, edge_of(a[0])), 1,
+            TCP_SYN_RECV);
+        seg("a ack", make_seg(a[0], FlagAck, edge_of(a[0]), edge_of(!a[0])), 1, TCP_ESTABLISHED);
+        seg("b data", make_seg(!a[0], FlagPshAck, edge_of(!a[0]), edge_of(a[0]), 700), 1,
+            TCP_ESTABLISHED);
+        seg("b rst at new edge", make_seg(!a[0], FlagRst, edge_of(!a[0]), 0), 1, TCP_CLOSED);
+        seg("a data after rst", make_seg(a[0], FlagAck, edge_of(a[0]), edge_of(!a[0])), 0);
+      end
+    endfunction
+
+    // ========================================================================
     // Random connections with corruption
     // ========================================================================
 
