@@ -205,9 +205,16 @@ class vfw_env;
   // ==========================================================================
 
   task check_counters();
-    longint counts[SbBuckets];
-    longint value;
+    longint    counts[SbBuckets];
+    longint    value;
+    bit [31:0] status;
     sb.final_check();
+
+    // The datapath tests expect the table never to become ready in this
+    // release, and say so plainly when it does
+    read(RegStatus, status);
+    if (status[StatusTableReady] && !model.table_ready)
+      fail("STATUS.table_ready rose while the model took the table as not ready");
     for (int p = 0; p < Ports; p++) begin
       for (int b = 0; b < SbBuckets; b++) counts[b] = 0;
       for (int b = 1; b <= DROP_ZONE_DEFAULT; b++) read_counter(p, b, counts[b]);
