@@ -106,6 +106,7 @@ module vfw_pkt_buf_lane
   logic                     stage_valid_q;
   logic                     room;
   logic                     forward;
+  logic                     closing_q;
   logic                     beat_ready;
   logic                     is_last;
   logic                     read_now;
@@ -121,7 +122,7 @@ module vfw_pkt_buf_lane
 
   assign lane_bank  = cycle + 2'(PHASE);
   assign room       = (32'(out_count_q) + 32'(stage_valid_q)) < OutDepth;
-  assign forward    = act_valid_q && !act_cmd_q.discard && rec_started_q;
+  assign forward    = act_valid_q && !act_cmd_q.discard && rec_started_q && !closing_q;
 
   assign beat_ready = rec_q.written > beat_q;
   assign is_last    = rec_q.done && !rec_q.no_buffer && (rec_q.written == beat_q + 1'b1);
@@ -140,7 +141,7 @@ module vfw_pkt_buf_lane
 
   assign read_now     = forward && room && beat_ready && (lane_bank == slot);
   assign truncate_now = forward && room && !beat_ready && rec_q.no_buffer;
-  assign forward_end  = (read_now && is_last) || truncate_now;
+  assign forward_end  = read_now && is_last;
 
   assign bank_read    = read_now;
   assign bank         = lane_bank;
@@ -152,7 +153,6 @@ module vfw_pkt_buf_lane
 
   logic                     discard;
   logic                     walk_q;
-  logic                     drain_q;
   logic                     link_armed_q;
   logic [PageCountBits-1:0] pages_left_q;
   logic [PageCountBits-1:0] pages_total;
@@ -161,9 +161,9 @@ module vfw_pkt_buf_lane
   logic                     discard_step;
   logic                     discard_last;
   logic                     discard_end;
-  logic                     discard_done;
+  logic                     close_done;
 
-  assign discard = act_valid_q && act_cmd_q.discard && !drain_q;
+  assign discard = act_valid_q && act_cmd_q.discard && !closing_q;
   assign output_empty = (out_count_q == '0) && !stage_valid_q;
 
   // Pages held are those of the beats written, from the start slot on
@@ -174,9 +174,11 @@ module vfw_pkt_buf_lane
   assign discard_last = discard && walk_q && (pages_left_q == PageCountBits'(1));
   assign discard_step = discard && walk_q && !discard_last && (lane_bank == 2'd0) && link_armed_q;
   assign discard_end = (discard_start && (pages_total <= PageCountBits'(1))) || discard_last;
-  assign discard_done = (discard_end || drain_q) && output_empty;
+  // A discarded or truncated frame is done once its beats have left and the
+  // writer has reported its end, so the window never sees lane_done first.
+  assign close_done = (discard_end && output_empty) || (closing_q && rec_q.done && output_empty);
 
-  assign act_end = forward_end || discard_done;
+  assign act_end = forward_end || close_done;
 
   // ==========================================================================
   // Walk state
@@ -191,7 +193,7 @@ module vfw_pkt_buf_lane
       link_q       <= '0;
       link_armed_q <= 1'b0;
       walk_q       <= 1'b0;
-      drain_q      <= 1'b0;
+      closing_q    <= 1'b0;
       pages_left_q <= '0;
     end else begin
       if (lane_bank == 2'd3) begin
@@ -203,7 +205,7 @@ module vfw_pkt_buf_lane
         first_page_q <= 1'b1;
         link_armed_q <= 1'b0;
         walk_q       <= 1'b0;
-        drain_q      <= 1'b0;
+        closing_q    <= 1'b0;
       end else begin
         if (read_now) begin
           beat_q <= beat_q + 1'b1;
@@ -227,7 +229,7 @@ module vfw_pkt_buf_lane
           link_armed_q <= 1'b1;
         end
 
-        drain_q <= drain_q ? !output_empty : (discard_end && !output_empty);
+        closing_q <= closing_q ? !close_done : ((discard_end && !close_done) || truncate_now);
       end
     end
   end
@@ -253,7 +255,7 @@ module vfw_pkt_buf_lane
     end
   end
 
-  assign record_clear       = forward_end || discard_end;
+  assign record_clear       = forward_end || close_done;
   assign record_clear_index = act_cmd_q.index;
 
   // ==========================================================================
@@ -284,7 +286,6 @@ module vfw_pkt_buf_lane
       stage.beat.beat.last  = 1'b1;
       stage.beat.beat.error = 1'b1;
       stage.beat.truncated  = 1'b1;
-      stage.frame_end       = 1'b1;
     end else begin
       stage.beat.beat.keep  = is_last ? KeepBits'(last_keep) : '1;
       stage.beat.beat.last  = is_last;
@@ -365,7 +366,7 @@ module vfw_pkt_buf_lane
     if (out_pop && out_head.frame_end) begin
       done_valid = 1'b1;
       done_index = out_head.index;
-    end else if (discard_done) begin
+    end else if (close_done) begin
       done_valid = 1'b1;
     end
   end
@@ -390,7 +391,7 @@ module vfw_pkt_buf_lane
 
   a_one_done_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !((out_pop && out_head.frame_end) && discard_done))
+      !((out_pop && out_head.frame_end) && close_done))
   else $error("two frames done in one cycle");
 
   a_truncate_at_page_edge :

@@ -466,6 +466,9 @@ module tb_pkt_buf;
               && !(lane_valid[p] && lane_ready[p] && lane_beat[p].beat.last)) begin
             fail($sformatf("port %0d: lane_done before frame %0d left", p, f.index));
           end
+          if (f.truncated && !f.eof_seen) begin
+            fail($sformatf("port %0d: truncated frame %0d done before its eof", p, f.index));
+          end
           if (f.discard && !f.eof_seen) begin
             fail($sformatf("port %0d: discard of frame %0d done before its eof", p, f.index));
           end
