@@ -1,0 +1,920 @@
+// ============================================================================
+// tb_conn_table.sv : connection table unit testbench
+// ============================================================================
+
+module tb_conn_table;
+
+  import vfw_pkg::*;
+  import vfw_conn_pkg::*;
+  import tb_conn_table_pkg::*;
+
+  localparam vfw_cfg_t CFG = VfwCfgDefault;
+  localparam int unsigned Rows = CFG.buckets / Banks;
+  localparam int unsigned Capacity = CFG.buckets * Ways;
+  localparam int unsigned Promote = 16;
+  localparam int unsigned Halves = 2;
+  localparam int unsigned OccupancyBits = $clog2(Capacity) + 1;
+  localparam int unsigned IdleTimeout = 50_000;
+  localparam int unsigned RunLimit = 4_000_000;
+
+  logic clk;
+  logic rst_n;
+  int   cycle = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Unit under test
+  // ==========================================================================
+
+  logic                                flush;
+  logic                                ready;
+  vfw_overflow_e                       overflow;
+  logic            [TimestampBits-1:0] now;
+  logic            [TimestampBits-1:0] evict_idle;
+  logic            [OccupancyBits-1:0] occupancy;
+  logic            [       Halves-1:0] lookup_valid;
+  logic            [       Halves-1:0] lookup_ready;
+  vfw_bank_req_t   [       Halves-1:0] lookup_req;
+  logic            [       Halves-1:0] lookup_rsp_valid;
+  vfw_bank_rsp_t   [       Halves-1:0] lookup_rsp;
+  logic                                insert_valid;
+  logic                                insert_ready;
+  vfw_insert_req_t                     insert_req;
+  logic                                insert_rsp_valid;
+  vfw_insert_rsp_t                     insert_rsp;
+  logic                                op_valid;
+  logic                                op_ready;
+  vfw_bank_req_t                       op_req;
+  logic                                op_rsp_valid;
+  vfw_bank_rsp_t                       op_rsp;
+
+  vfw_conn_table #(
+      .CFG           (CFG),
+      .PROMOTE_CYCLES(Promote),
+      .req_t         (vfw_bank_req_t),
+      .rsp_t         (vfw_bank_rsp_t),
+      .insert_req_t  (vfw_insert_req_t),
+      .insert_rsp_t  (vfw_insert_rsp_t)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .ready           (ready),
+      .overflow        (overflow),
+      .now             (now),
+      .evict_idle      (evict_idle),
+      .occupancy       (occupancy),
+      .lookup_valid    (lookup_valid),
+      .lookup_ready    (lookup_ready),
+      .lookup_req      (lookup_req),
+      .lookup_rsp_valid(lookup_rsp_valid),
+      .lookup_rsp      (lookup_rsp),
+      .insert_valid    (insert_valid),
+      .insert_ready    (insert_ready),
+      .insert_req      (insert_req),
+      .insert_rsp_valid(insert_rsp_valid),
+      .insert_rsp      (insert_rsp),
+      .op_valid        (op_valid),
+      .op_ready        (op_ready),
+      .op_req          (op_req),
+      .op_rsp_valid    (op_rsp_valid),
+      .op_rsp          (op_rsp)
+  );
+
+  // ==========================================================================
+  // Checking state
+  // ==========================================================================
+
+  int unsigned errors;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $error("[%0d] %s", cycle, message);
+  endfunction
+
+  tb_conn_model                      model;
+
+  // Requests waiting to be offered, and responses expected in order
+  vfw_bank_req_t                     lookup_q          [Halves] [$];
+  vfw_insert_req_t                   insert_q          [     $];
+  vfw_bank_req_t                     op_q              [     $];
+  vfw_bank_rsp_t                     lookup_expect     [Halves] [$];
+  vfw_insert_rsp_t                   insert_expect     [     $];
+  vfw_insert_req_t                   insert_sent       [     $];
+  vfw_bank_rsp_t                     op_expect         [     $];
+
+  // Driver throttles in percent
+  int unsigned                       lookup_percent;
+  int unsigned                       insert_percent;
+  int unsigned                       op_percent;
+
+  bit                                lookup_fired      [Halves];
+  bit                                insert_fired;
+  bit                                op_fired;
+  logic            [BankTagBits-1:0] next_tag;
+
+  // Caller behaviour on an eviction candidate
+  bit                                auto_evict;
+  int unsigned                       retry_limit;
+  int unsigned                       insert_tries_q    [     $];
+  int unsigned                       insert_tries_sent [     $];
+  int unsigned                       insert_tries;
+
+  // Statistics of the current phase
+  int unsigned                       results           [     3];
+  int unsigned                       op_waiting;
+  int                                op_offer_cycle;
+  int unsigned                       op_delay_max;
+  int                                last_op_delay;
+  int                                insert_fire_cycle;
+  int                                lookup_fire_cycle [Halves];
+  int                                op_fire_cycle;
+  int unsigned                       fires_lookup;
+  int unsigned                       fires_insert;
+  int unsigned                       fires_op;
+
+  function automatic logic [BankTagBits-1:0] take_tag();
+    next_tag = next_tag + 1'b1;
+    return next_tag;
+  endfunction
+
+  // Random traffic settings
+  int unsigned gen_lookups;
+  int unsigned gen_inserts;
+  int unsigned gen_ops;
+  int unsigned hot_rows;
+  int unsigned hot_percent;
+  int unsigned pair_percent;
+  int unsigned delete_percent;
+  int unsigned write_percent;
+  int unsigned age_min;
+  int unsigned age_max;
+  int unsigned hot_bank_mask;
+
+  // ==========================================================================
+  // Request builders
+  // ==========================================================================
+
+  function automatic vfw_bank_req_t read_req(int unsigned bank, int unsigned row);
+    vfw_bank_req_t req;
+    req      = '0;
+    req.op   = BANK_READ;
+    req.bank = BankBits'(bank);
+    req.row  = BucketRowBits'(row);
+    req.way  = WayBits'($urandom_range(3));
+    req.tag  = take_tag();
+    return req;
+  endfunction
+
+  function automatic vfw_insert_req_t make_insert(int unsigned bank, int unsigned row,
+                                                  int unsigned other_bank, int unsigned other_row,
+                                                  bit pair, int unsigned age_high);
+    vfw_insert_req_t req;
+    logic [15:0] seen;
+    seen           = 16'(now - 16'($urandom_range(age_high, (age_min <= age_high) ? age_min : 0)));
+    req            = '0;
+    req.bank       = BankBits'(bank);
+    req.row        = BucketRowBits'(row);
+    req.other_bank = BankBits'(other_bank);
+    req.other_row  = BucketRowBits'(other_row);
+    req.pair       = pair;
+    req.data[0]    = random_slot(pair, 1'b0, seen);
+    req.data[1]    = pair ? random_slot(1'b1, 1'b1, seen) : slot_bits_t'({$urandom(), $urandom()});
+    req.tag        = take_tag();
+    return req;
+  endfunction
+
+  function automatic void entry_place(int unsigned entry, output int unsigned bank,
+                                      output int unsigned row, output int unsigned way);
+    way  = entry % Ways;
+    row  = (entry / Ways) % Rows;
+    bank = entry / Ways / Rows;
+  endfunction
+
+  // Delete or write-back of a live entry that no other request has claimed
+  function automatic bit claim_request(bit delete, output vfw_bank_req_t req);
+    int unsigned entry;
+    int unsigned bank;
+    int unsigned row;
+    int unsigned way;
+    bit          pair;
+    if (model.live.size() == 0) return 0;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      entry = model.live[$urandom_range(model.live.size()-1)];
+      if (!model.claimed.exists(entry)) begin
+        model.claimed[entry] = 1;
+        entry_place(entry, bank, row, way);
+        pair     = slot_ipv6(model.get(bank, row, way));
+        req      = '0;
+        req.op   = delete ? BANK_DELETE : BANK_WRITE;
+        req.bank = BankBits'(bank);
+        req.row  = BucketRowBits'(row);
+        req.way  = WayBits'(way);
+        req.pair = pair;
+        req.tag  = take_tag();
+        if (!delete) begin
+          req.data[0] = random_slot(pair, 1'b0, 16'(now - 16'($urandom_range(age_max, age_min))));
+          req.data[1] = pair ? random_slot(1'b1, 1'b1, now) :
+              slot_bits_t'({$urandom(), $urandom()});
+        end
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void offer_insert(vfw_insert_req_t req);
+    insert_q.push_back(req);
+    insert_tries_q.push_back(0);
+  endfunction
+
+  // ==========================================================================
+  // Random traffic
+  // ==========================================================================
+
+
+  function automatic int unsigned pick_row();
+    if ($urandom_range(99) < hot_percent) return $urandom_range(hot_rows - 1);
+    return $urandom_range(Rows - 1);
+  endfunction
+
+  function automatic int unsigned pick_bank(int unsigned half);
+    int unsigned bank;
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      bank = half * 4 + $urandom_range(3);
+      if (hot_bank_mask[bank]) return bank;
+    end
+    return half * 4;
+  endfunction
+
+  task automatic top_up();
+    vfw_bank_req_t req;
+    int unsigned   first;
+    for (int p = 0; p < Halves; p++) begin
+      while (gen_lookups > 0 && lookup_q[p].size() < 2) begin
+        lookup_q[p].push_back(read_req(pick_bank(p), pick_row()));
+        gen_lookups--;
+      end
+    end
+    while (gen_inserts > 0 && insert_q.size() < 2) begin
+      first = $urandom_range(1);
+      offer_insert(make_insert(
+                   pick_bank(
+                       first
+                   ),
+                   pick_row(),
+                   pick_bank(
+                       1 - first
+                   ),
+                   pick_row(),
+                   $urandom_range(
+                       99
+                   ) < pair_percent,
+                   age_max
+                   ));
+      gen_inserts--;
+    end
+    while (gen_ops > 0 && op_q.size() < 2) begin
+      int unsigned choice;
+      bit          claimed;
+      choice  = $urandom_range(99);
+      claimed = 0;
+      if (choice < delete_percent + write_percent) begin
+        claimed = claim_request(choice < delete_percent, req);
+      end
+      if (!claimed) req = read_req(pick_bank($urandom_range(1)), pick_row());
+      op_q.push_back(req);
+      gen_ops--;
+    end
+  endtask
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      lookup_valid = '0;
+      insert_valid = 1'b0;
+      op_valid     = 1'b0;
+      lookup_fired = '{default: 1'b0};
+      insert_fired = 1'b0;
+      op_fired     = 1'b0;
+    end else begin
+      top_up();
+      for (int p = 0; p < Halves; p++) begin
+        if (!lookup_valid[p] || lookup_fired[p]) begin
+          lookup_valid[p] = 1'b0;
+          if (lookup_q[p].size() > 0 && $urandom_range(99) < lookup_percent) begin
+            lookup_req[p]   = lookup_q[p].pop_front();
+            lookup_valid[p] = 1'b1;
+          end
+        end
+        lookup_fired[p] = 1'b0;
+      end
+      if (!insert_valid || insert_fired) begin
+        insert_valid = 1'b0;
+        if (insert_q.size() > 0 && $urandom_range(99) < insert_percent) begin
+          insert_req   = insert_q.pop_front();
+          insert_tries = insert_tries_q.pop_front();
+          insert_valid = 1'b1;
+        end
+      end
+      insert_fired = 1'b0;
+      if (!op_valid || op_fired) begin
+        op_valid = 1'b0;
+        if (op_q.size() > 0 && $urandom_range(99) < op_percent) begin
+          op_req   = op_q.pop_front();
+          op_valid = 1'b1;
+        end
+      end
+      op_fired = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Monitor and model update
+  // ==========================================================================
+
+  function automatic vfw_bank_rsp_t read_expect(vfw_bank_req_t req, bit with_data);
+    vfw_bank_rsp_t rsp;
+    rsp      = '0;
+    rsp.op   = req.op;
+    rsp.bank = req.bank;
+    rsp.row  = req.row;
+    rsp.ways = with_data ? model.bucket(req.bank, req.row) : '0;
+    rsp.ok   = 1'b1;
+    rsp.way  = req.way;
+    rsp.tag  = req.tag;
+    return rsp;
+  endfunction
+
+  // The caller frees the ways an eviction names and tries the insert again
+  task automatic handle_evict(vfw_insert_rsp_t rsp, vfw_insert_req_t req, int unsigned tries);
+    int unsigned   base;
+    int unsigned   entry;
+    vfw_bank_req_t del;
+    for (int w = rsp.way; w <= rsp.way + rsp.pair; w++) begin
+      base  = slot_second(model.get(rsp.bank, rsp.row, w)) ? w - 1 : w;
+      entry = model.index(rsp.bank, rsp.row, base);
+      if (model.is_live(entry) && !model.claimed.exists(entry)) begin
+        model.claimed[entry] = 1;
+        del                  = '0;
+        del.op               = BANK_DELETE;
+        del.bank             = rsp.bank;
+        del.row              = rsp.row;
+        del.way              = WayBits'(base);
+        del.pair             = slot_ipv6(model.get(rsp.bank, rsp.row, base));
+        del.tag              = take_tag();
+        op_q.push_back(del);
+      end
+    end
+    if (tries < retry_limit) begin
+      insert_q.push_back(req);
+      insert_tries_q.push_back(tries + 1);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Accepted requests, in acceptance order
+      if (insert_valid && insert_ready) begin
+        insert_expect.push_back(model.insert(insert_req, overflow, now, evict_idle));
+        insert_sent.push_back(insert_req);
+        insert_tries_sent.push_back(insert_tries);
+        insert_fired      = 1'b1;
+        insert_fire_cycle = cycle;
+        fires_insert++;
+      end
+      for (int p = 0; p < Halves; p++) begin
+        if (lookup_valid[p] && lookup_ready[p]) begin
+          lookup_expect[p].push_back(read_expect(lookup_req[p], 1'b1));
+          lookup_fired[p]      = 1'b1;
+          lookup_fire_cycle[p] = cycle;
+          fires_lookup++;
+        end
+      end
+      if (op_valid && !op_waiting) begin
+        op_waiting     = 1;
+        op_offer_cycle = cycle;
+      end
+      if (op_valid && op_ready) begin
+        op_expect.push_back(read_expect(op_req, op_req.op == BANK_READ));
+        if (op_req.op == BANK_WRITE) begin
+          model.write(op_req.bank, op_req.row, op_req.way, op_req.pair, op_req.data[0],
+                      op_req.data[1]);
+          model.claimed.delete(model.index(op_req.bank, op_req.row, op_req.way));
+        end else if (op_req.op == BANK_DELETE) begin
+          model.delete_entry(op_req.bank, op_req.row, op_req.way, op_req.pair);
+        end
+        op_fired      = 1'b1;
+        op_fire_cycle = cycle;
+        last_op_delay = cycle - op_offer_cycle;
+        if (last_op_delay > op_delay_max) op_delay_max = last_op_delay;
+        op_waiting = 0;
+        fires_op++;
+      end
+
+      // Responses
+      for (int p = 0; p < Halves; p++) begin
+        if (lookup_rsp_valid[p]) begin
+          if (lookup_expect[p].size() == 0) begin
+            fail($sformatf("lookup response %0d without a request", p));
+          end else if (lookup_rsp[p] !== lookup_expect[p][0]) begin
+            fail($sformatf(
+                 "lookup %0d tag %0d bank %0d row %0d: response differs from the model",
+                 p,
+                 lookup_expect[p][0].tag,
+                 lookup_expect[p][0].bank,
+                 lookup_expect[p][0].row
+                 ));
+            void'(lookup_expect[p].pop_front());
+          end else begin
+            void'(lookup_expect[p].pop_front());
+          end
+        end
+      end
+      if (op_rsp_valid) begin
+        if (op_expect.size() == 0) begin
+          fail("other response without a request");
+        end else begin
+          if (op_rsp !== op_expect[0]) begin
+            fail($sformatf(
+                 "other op %s tag %0d bank %0d row %0d: response differs from the model",
+                 op_expect[0].op.name(),
+                 op_expect[0].tag,
+                 op_expect[0].bank,
+                 op_expect[0].row
+                 ));
+          end
+          void'(op_expect.pop_front());
+        end
+      end
+      if (insert_rsp_valid) begin
+        if (insert_expect.size() == 0) begin
+          fail("insert response without a request");
+        end else begin
+          vfw_insert_rsp_t expected;
+          vfw_insert_req_t sent;
+          int unsigned     tries;
+          expected = insert_expect.pop_front();
+          sent     = insert_sent.pop_front();
+          tries    = insert_tries_sent.pop_front();
+          if (insert_rsp !== expected) begin
+            fail($sformatf(
+                 "insert tag %0d: got %s bank %0d row %0d way %0d pair %0d, model %s bank %0d row %0d way %0d pair %0d",
+                 expected.tag,
+                 insert_rsp.result.name(),
+                 insert_rsp.bank,
+                 insert_rsp.row,
+                 insert_rsp.way,
+                 insert_rsp.pair,
+                 expected.result.name(),
+                 expected.bank,
+                 expected.row,
+                 expected.way,
+                 expected.pair
+                 ));
+          end
+          results[expected.result]++;
+          if (expected.result == INSERT_EVICT && auto_evict) handle_evict(expected, sent, tries);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Phase helpers
+  // ==========================================================================
+
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned errors_before;
+
+  function automatic bit quiet();
+    bit idle;
+    idle = (gen_lookups == 0) && (gen_inserts == 0) && (gen_ops == 0);
+    idle &= (insert_q.size() == 0) && (op_q.size() == 0) && !insert_valid && !op_valid;
+    idle &= (insert_expect.size() == 0) && (op_expect.size() == 0);
+    for (int p = 0; p < Halves; p++) begin
+      idle &= (lookup_q[p].size() == 0) && !lookup_valid[p] && (lookup_expect[p].size() == 0);
+    end
+    return idle;
+  endfunction
+
+  task automatic wait_idle(string name);
+    int start;
+    start = cycle;
+    while (!quiet()) begin
+      @(posedge clk);
+      if (cycle - start > IdleTimeout) begin
+        $fatal(1, "%s: watchdog, not idle after %0d cycles", name, IdleTimeout);
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic check_occupancy(string name);
+    if (32'(occupancy) != model.used_slots) begin
+      fail($sformatf("%s: occupancy %0d, model %0d", name, occupancy, model.used_slots));
+    end
+  endtask
+
+  // Every bucket read back through both lookup ports
+  task automatic sweep(string name);
+    int unsigned saved;
+    saved = lookup_percent;
+    lookup_percent = 100;
+    for (int b = 0; b < Banks; b++) begin
+      for (int r = 0; r < Rows; r++) lookup_q[b/4].push_back(read_req(b, r));
+    end
+    wait_idle(name);
+    lookup_percent = saved;
+    check_occupancy(name);
+  endtask
+
+  task automatic start_phase(string name);
+    errors_before = errors;
+    results = '{default: 0};
+    op_delay_max = 0;
+    fires_lookup = 0;
+    fires_insert = 0;
+    fires_op = 0;
+    lookup_percent = 100;
+    insert_percent = 100;
+    op_percent = 100;
+    auto_evict = 0;
+    retry_limit = 2;
+    hot_rows = 4;
+    hot_percent = 0;
+    pair_percent = 30;
+    delete_percent = 0;
+    write_percent = 0;
+    age_min = 0;
+    age_max = 4000;
+    hot_bank_mask = 8'hFF;
+    $display("phase %s", name);
+  endtask
+
+  task automatic finish_phase(string name);
+    $display(
+        "%s: lookups %0d, inserts %0d, other %0d, written %0d, full %0d, evict %0d, longest other wait %0d, occupancy %0d",
+        name, fires_lookup, fires_insert, fires_op, results[INSERT_WRITTEN], results[INSERT_FULL],
+        results[INSERT_EVICT], op_delay_max, occupancy);
+    if (op_delay_max > Promote + 3) begin
+      fail($sformatf("%s: other operation waited %0d cycles", name, op_delay_max));
+    end
+    if (errors == errors_before) begin
+      passed++;
+      $display("ok: %s", name);
+    end else begin
+      failed++;
+      $display("not ok: %s (%0d errors)", name, errors - errors_before);
+    end
+  endtask
+
+  // Cycles with ready low, counted from the next clock edge
+  task automatic measure_walk(string name, int unsigned low_min, int unsigned low_max);
+    int unsigned low;
+    low = 0;
+    forever begin
+      @(posedge clk);
+      if (ready) break;
+      low++;
+      if (low > 4 * Rows + 100) $fatal(1, "%s: walk never ended", name);
+    end
+    $display("%s: ready low for %0d cycles", name, low);
+    if (low < low_min || low > low_max) begin
+      fail($sformatf(
+           "%s: ready low for %0d cycles, expected %0d to %0d", name, low, low_min, low_max));
+    end
+  endtask
+
+  task automatic clear_traffic();
+    gen_lookups = 0;
+    gen_inserts = 0;
+    gen_ops = 0;
+    for (int p = 0; p < Halves; p++) begin
+      lookup_q[p].delete();
+      lookup_expect[p].delete();
+    end
+    insert_q.delete();
+    insert_expect.delete();
+    insert_sent.delete();
+    insert_tries_q.delete();
+    insert_tries_sent.delete();
+    op_q.delete();
+    op_expect.delete();
+    op_waiting = 0;
+  endtask
+
+  task automatic do_flush(string name, int unsigned low_max);
+    @(negedge clk);
+    flush = 1'b1;
+    model.clear();
+    @(negedge clk);
+    flush = 1'b0;
+    measure_walk(name, Rows, low_max);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  initial begin
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    next_tag = '0;
+    model = new(Rows);
+    rst_n = 1'b0;
+    flush = 1'b0;
+    overflow = OVERFLOW_REFUSE;
+    now = 16'd50000;
+    evict_idle = 16'd1000;
+    lookup_valid = '0;
+    insert_valid = 1'b0;
+    op_valid = 1'b0;
+    lookup_req = '0;
+    insert_req = '0;
+    op_req = '0;
+    clear_traffic();
+
+    // Initialization walk after power-up
+    start_phase("init_walk");
+    repeat (4) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    measure_walk("init_walk", Rows, Rows);
+    check_occupancy("init_walk");
+    sweep("init_walk");
+    finish_phase("init_walk");
+
+    // Insert, lookup read and other read offered to one bank together
+    start_phase("priority");
+    @(negedge clk);
+    offer_insert(make_insert(2, 5, 6, 7, 1'b0, 100));
+    lookup_q[0].push_back(read_req(2, 9));
+    op_q.push_back(read_req(2, 11));
+    wait_idle("priority");
+    if (!(lookup_fire_cycle[0] == insert_fire_cycle + 1 && op_fire_cycle == insert_fire_cycle + 2))
+    begin
+      fail($sformatf(
+           "priority: insert %0d, lookup %0d, other %0d",
+           insert_fire_cycle,
+           lookup_fire_cycle[0],
+           op_fire_cycle
+           ));
+    end
+    // A read of the inserted bucket is held until the write
+    @(negedge clk);
+    offer_insert(make_insert(2, 5, 6, 7, 1'b0, 100));
+    lookup_q[0].push_back(read_req(2, 5));
+    wait_idle("priority");
+    if (lookup_fire_cycle[0] < insert_fire_cycle + 3) begin
+      fail($sformatf(
+           "priority: read of a locked bucket at %0d, insert at %0d",
+           lookup_fire_cycle[0],
+           insert_fire_cycle
+           ));
+    end
+    finish_phase("priority");
+
+    // Reads on every cycle hold an other operation until its promotion
+    start_phase("promotion");
+    for (int i = 0; i < 200; i++) lookup_q[0].push_back(read_req(1, $urandom_range(Rows - 1)));
+    repeat (20) @(negedge clk);
+    op_q.push_back(read_req(1, 3));
+    wait_idle("promotion");
+    if (last_op_delay != Promote) begin
+      fail($sformatf("promotion: other read waited %0d cycles, expected %0d", last_op_delay, Promote
+           ));
+    end
+    // Inserts and reads on one bank, other operations behind them
+    for (int i = 0; i < 300; i++) begin
+      lookup_q[0].push_back(read_req(1, $urandom_range(Rows - 1)));
+      offer_insert(make_insert(
+                   1,
+                   $urandom_range(
+                       Rows - 1
+                   ),
+                   4 + $urandom_range(
+                       3
+                   ),
+                   $urandom_range(
+                       Rows - 1
+                   ),
+                   $urandom_range(
+                       1
+                   ),
+                   100
+                   ));
+    end
+    hot_rows = Rows;
+    hot_bank_mask = 8'h02;
+    gen_ops = 60;
+    delete_percent = 30;
+    write_percent = 30;
+    wait_idle("promotion");
+    sweep("promotion");
+    finish_phase("promotion");
+
+    // Concurrent inserts to one bucket pair, mixed IPv4 and IPv6
+    start_phase("same_bucket");
+    do_flush("same_bucket", Rows);
+    for (int round = 0; round < 20; round++) begin
+      int unsigned bank;
+      int unsigned row;
+      int unsigned other_bank;
+      int unsigned other_row;
+      bank = $urandom_range(3);
+      row = $urandom_range(Rows - 1);
+      other_bank = 4 + $urandom_range(3);
+      other_row = $urandom_range(Rows - 1);
+      for (int i = 0; i < 10; i++) begin
+        offer_insert(make_insert(bank, row, other_bank, other_row, $urandom_range(99) < 30, 100));
+      end
+      // A read of each bucket right behind the inserts
+      lookup_q[0].push_back(read_req(bank, row));
+      lookup_q[1].push_back(read_req(other_bank, other_row));
+      wait_idle("same_bucket");
+    end
+    // Two keys offered for the last free way
+    begin
+      int unsigned written_before;
+      vfw_insert_req_t first;
+      sweep("same_bucket");
+      do_flush("same_bucket", Rows);
+      first = make_insert(0, 0, 4, 0, 1'b0, 100);
+      for (int i = 0; i < 7; i++) offer_insert(make_insert(0, 0, 4, 0, 1'b0, 100));
+      wait_idle("same_bucket");
+      written_before = results[INSERT_WRITTEN];
+      offer_insert(first);
+      offer_insert(make_insert(0, 0, 4, 0, 1'b0, 100));
+      wait_idle("same_bucket");
+      if (results[INSERT_WRITTEN] != written_before + 1) begin
+        fail("same_bucket: the last free way was not taken exactly once");
+      end
+    end
+    sweep("same_bucket");
+    finish_phase("same_bucket");
+
+    // Buckets filled under each overflow policy
+    for (int policy = 0; policy < 3; policy++) begin
+      string name;
+      vfw_overflow_e mode;
+      mode = vfw_overflow_e'(policy);
+      name = $sformatf("fill_%s", mode.name());
+      start_phase(name);
+      do_flush(name, Rows);
+      overflow = mode;
+      now = 16'($urandom());
+      evict_idle = 16'd1000;
+      auto_evict = (mode == OVERFLOW_EVICT);
+      hot_rows = 2;
+      hot_percent = 100;
+      hot_bank_mask = 8'h33;
+      pair_percent = 40;
+      age_max = 3000;
+      gen_inserts = 400;
+      gen_ops = 100;
+      delete_percent = 10;
+      write_percent = 20;
+      gen_lookups = 200;
+      wait_idle(name);
+      if (results[INSERT_FULL] == 0) fail($sformatf("%s: no insert found both buckets full", name));
+      if (mode == OVERFLOW_EVICT && results[INSERT_EVICT] == 0) begin
+        fail($sformatf("%s: no eviction candidate returned", name));
+      end
+      sweep(name);
+      finish_phase(name);
+    end
+
+    // Every port at once over hot and cold buckets
+    for (int run = 0; run < 2; run++) begin
+      string name;
+      name = $sformatf("random_mix_%0d", run);
+      start_phase(name);
+      overflow = OVERFLOW_EVICT;
+      auto_evict = 1;
+      now = 16'($urandom());
+      evict_idle = 16'($urandom_range(3000));
+      lookup_percent = 60 + $urandom_range(40);
+      insert_percent = 40 + $urandom_range(60);
+      op_percent = 60 + $urandom_range(40);
+      hot_rows = 3;
+      hot_percent = 60;
+      pair_percent = 30;
+      delete_percent = 25;
+      write_percent = 25;
+      gen_lookups = 6000;
+      gen_inserts = 3000;
+      gen_ops = 3000;
+      wait_idle(name);
+      sweep(name);
+      finish_phase(name);
+    end
+
+    // Flush offered with an insert in the pipeline, from the same cycle on
+    start_phase("flush");
+    overflow = OVERFLOW_REFUSE;
+    for (int k = 0; k < 8; k++) begin
+      do_flush("flush", Rows);
+      @(negedge clk);
+      #0.1;
+      insert_req   = make_insert(k % 4, k / 4, 4 + k % 4, k / 4, k[0], 100);
+      insert_tries = 0;
+      insert_valid = 1'b1;
+      repeat (k % 4) begin
+        @(negedge clk);
+        #0.1;
+      end
+      flush = 1'b1;
+      @(negedge clk);
+      #0.1;
+      flush = 1'b0;
+      model.clear();
+      measure_walk("flush", Rows, Rows + 4);
+      wait_idle("flush");
+      sweep("flush");
+    end
+    if (results[INSERT_WRITTEN] != 8) fail("flush: inserts before the flush were not written");
+    finish_phase("flush");
+
+    // Eviction at the idle boundary, with ties between ways and buckets
+    for (int run = 0; run < 4; run++) begin
+      string name;
+      name = $sformatf("evict_ties_%0d", run);
+      start_phase(name);
+      do_flush(name, Rows);
+      overflow = OVERFLOW_EVICT;
+      auto_evict = 1;
+      now = 16'($urandom());
+      evict_idle = 16'(100 + $urandom_range(2000));
+      age_min = evict_idle - 1;
+      age_max = evict_idle + 1;
+      hot_rows = 1;
+      hot_percent = 100;
+      hot_bank_mask = 8'h11 << (run % 4);
+      pair_percent = 35;
+      gen_inserts = 300;
+      gen_ops = 60;
+      write_percent = 40;
+      delete_percent = 10;
+      gen_lookups = 100;
+      wait_idle(name);
+      if (results[INSERT_EVICT] == 0) fail($sformatf("%s: no eviction candidate returned", name));
+      sweep(name);
+      finish_phase(name);
+    end
+
+    // Reset in the middle of traffic
+    for (int run = 0; run < 3; run++) begin
+      string name;
+      name = $sformatf("reset_mid_traffic_%0d", run);
+      start_phase(name);
+      overflow = OVERFLOW_EVICT;
+      auto_evict = 1;
+      hot_rows = 3;
+      hot_percent = 50;
+      delete_percent = 25;
+      write_percent = 25;
+      gen_lookups = 100000;
+      gen_inserts = 100000;
+      gen_ops = 100000;
+      repeat ($urandom_range(100, 1500)) @(posedge clk);
+      #0.3 rst_n = 1'b0;
+      clear_traffic();
+      model.clear();
+      repeat (3) @(posedge clk);
+      #0.5 rst_n = 1'b1;
+      measure_walk(name, Rows, Rows);
+      sweep(name);
+      gen_lookups = 500;
+      gen_inserts = 300;
+      gen_ops = 300;
+      wait_idle(name);
+      sweep(name);
+      finish_phase(name);
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed == 0 && errors == 0) begin
+      $display("PASS: test-conn_table");
+    end else begin
+      $error("FAIL: test-conn_table (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  // Cycle watchdog over the whole run
+  always @(posedge clk) begin
+    if (cycle > RunLimit) $fatal(1, "watchdog: run exceeded %0d cycles", RunLimit);
+  end
+
+endmodule

@@ -1,0 +1,54 @@
+# ============================================================================
+# unit.mk : connection table unit test
+# ============================================================================
+
+UNIT_TESTS += test-conn_table
+
+CONN_TABLE_BUILD        := $(BUILD)/conn_table
+CONN_TABLE_FILES        := dv/unit/conn_table/files.f
+CONN_TABLE_RTL          := rtl/vfw_conn_table.f
+CONN_TABLE_SEEDS        := 1 2 3
+CONN_TABLE_LAYOUT_SEEDS := 4 5
+
+# $(call conn_table_check,LOG): the run printed its PASS line
+conn_table_check = grep -E "^[0-9]+ passed, [0-9]+ failed" $(1); grep -q "^PASS: test-conn_table$$" $(1)
+
+test-conn_table:
+	@mkdir -p $(CONN_TABLE_BUILD)
+	set -o pipefail; for seed in $(CONN_TABLE_SEEDS); do \
+	  $(call sim_run,$(CONN_TABLE_FILES),tb_conn_table,$$seed,) > $(CONN_TABLE_BUILD)/sim_$$seed.log 2>&1 || exit 1; \
+	  echo "conn_table full size, seed $$seed"; $(call conn_table_check,$(CONN_TABLE_BUILD)/sim_$$seed.log) || exit 1; \
+	done
+	set -o pipefail; for seed in $(CONN_TABLE_LAYOUT_SEEDS); do \
+	  $(call sim_run,$(CONN_TABLE_FILES),tb_conn_table,$$seed,-D VFW_LAYOUT) > $(CONN_TABLE_BUILD)/sim_layout_$$seed.log 2>&1 || exit 1; \
+	  echo "conn_table layout size, seed $$seed"; $(call conn_table_check,$(CONN_TABLE_BUILD)/sim_layout_$$seed.log) || exit 1; \
+	done
+	set -o pipefail; $(call sim_run_random,$(CONN_TABLE_FILES),tb_conn_table,7,vfw_conn_table,) \
+	  > $(CONN_TABLE_BUILD)/sim_random_7.log 2>&1
+	@echo "conn_table from a random start state, seed 7"
+	$(call conn_table_check,$(CONN_TABLE_BUILD)/sim_random_7.log)
+
+# The unit on its own, at both sizes
+lint-conn_table:
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f $(MACRO_F) -f $(CONN_TABLE_RTL) \
+	  --top-module vfw_conn_table
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) +define+VFW_LAYOUT -f $(MACRO_F) \
+	  -f $(CONN_TABLE_RTL) --top-module vfw_conn_table
+	slang --quiet -f $(MACRO_F) -f $(CONN_TABLE_RTL) --top vfw_conn_table
+	slang --quiet -DVFW_LAYOUT -f $(MACRO_F) -f $(CONN_TABLE_RTL) --top vfw_conn_table
+
+# The same testbench under Verilator
+CONN_TABLE_VERILATOR := $(CONN_TABLE_BUILD)/verilator
+
+test-conn_table-verilator:
+	@rm -rf $(CONN_TABLE_VERILATOR)
+	@mkdir -p $(CONN_TABLE_VERILATOR)
+	verilator --binary --timing -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-TIMESCALEMOD \
+	  -j $(JOBS) --Mdir $(CONN_TABLE_VERILATOR) -f $(CONN_TABLE_FILES) --top-module tb_conn_table \
+	  -o tb_conn_table > $(CONN_TABLE_VERILATOR)/build.log 2>&1
+	set -o pipefail; for seed in 1 2; do \
+	  $(CONN_TABLE_VERILATOR)/tb_conn_table +verilator+seed+$$seed > $(CONN_TABLE_VERILATOR)/run_$$seed.log 2>&1 || exit 1; \
+	  echo "conn_table under Verilator, seed $$seed"; $(call conn_table_check,$(CONN_TABLE_VERILATOR)/run_$$seed.log) || exit 1; \
+	done
+
+.PHONY: lint-conn_table test-conn_table-verilator

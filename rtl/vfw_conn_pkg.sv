@@ -1,0 +1,44 @@
+// ============================================================================
+// vfw_conn_pkg.sv : connection table insert types
+// ============================================================================
+
+package vfw_conn_pkg;
+
+  import vfw_pkg::*;
+
+  // ==========================================================================
+  // Insert request and response
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    INSERT_WRITTEN = 2'd0,
+    INSERT_FULL    = 2'd1,
+    INSERT_EVICT   = 2'd2
+  } vfw_insert_result_e;
+
+  // The preferred bucket is tried first. Both buckets lie in opposite halves
+  // of the banks, so the two reads issue in one cycle.
+  typedef struct packed {
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [BankBits-1:0]      other_bank;
+    logic [BucketRowBits-1:0] other_row;
+    logic                     pair;
+    logic [1:0][SlotBits-1:0] data;
+    logic [BankTagBits-1:0]   tag;
+  } vfw_insert_req_t;
+
+  // Written: bank, row, way and pair name the slot taken. Evict: they name
+  // the ways to free, and ways holds that bucket as read. Full: ways holds
+  // the preferred bucket.
+  typedef struct packed {
+    vfw_insert_result_e            result;
+    logic [BankBits-1:0]           bank;
+    logic [BucketRowBits-1:0]      row;
+    logic [WayBits-1:0]            way;
+    logic                          pair;
+    logic [Ways-1:0][SlotBits-1:0] ways;
+    logic [BankTagBits-1:0]        tag;
+  } vfw_insert_rsp_t;
+
+endpackage

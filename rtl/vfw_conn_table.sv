@@ -1,0 +1,519 @@
+// ============================================================================
+// vfw_conn_table.sv : connection table of eight four-way banks
+// ============================================================================
+
+module vfw_conn_table
+  import vfw_pkg::*;
+  import vfw_conn_pkg::*;
+#(
+    parameter  vfw_cfg_t    CFG            = VfwCfgDefault,
+    parameter  int unsigned PROMOTE_CYCLES = 16,
+    parameter  type         req_t          = vfw_bank_req_t,
+    parameter  type         rsp_t          = vfw_bank_rsp_t,
+    parameter  type         insert_req_t   = vfw_insert_req_t,
+    parameter  type         insert_rsp_t   = vfw_insert_rsp_t,
+    localparam int unsigned Halves         = 2,
+    localparam int unsigned OccupancyBits  = $clog2(CFG.buckets * Ways) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic flush,
+    output logic ready,
+
+    input  vfw_overflow_e                     overflow,
+    input  logic          [TimestampBits-1:0] now,
+    input  logic          [TimestampBits-1:0] evict_idle,
+    output logic          [OccupancyBits-1:0] occupancy,
+
+    input  logic [Halves-1:0] lookup_valid,
+    output logic [Halves-1:0] lookup_ready,
+    input  req_t [Halves-1:0] lookup_req,
+    output logic [Halves-1:0] lookup_rsp_valid,
+    output rsp_t [Halves-1:0] lookup_rsp,
+
+    input  logic        insert_valid,
+    output logic        insert_ready,
+    input  insert_req_t insert_req,
+    output logic        insert_rsp_valid,
+    output insert_rsp_t insert_rsp,
+
+    input  logic op_valid,
+    output logic op_ready,
+    input  req_t op_req,
+    output logic op_rsp_valid,
+    output rsp_t op_rsp
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned Rows = CFG.buckets / Banks;
+  localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned HalfBankBits = BankBits - 1;
+  localparam int unsigned PromoteBits = $clog2(PROMOTE_CYCLES + 1);
+  localparam int unsigned LockStages = 2;
+  localparam int unsigned Capacity = CFG.buckets * Ways;
+
+  typedef logic [BankBits-1:0] bank_t;
+  typedef logic [RowBits-1:0] row_t;
+  typedef logic [Ways-1:0][SlotBits-1:0] bucket_t;
+
+  // ==========================================================================
+  // Initialization and flush walk
+  // ==========================================================================
+
+  // The walk clears one row of every bank per cycle. A flush waits for the
+  // insert pipeline to drain so that no insert writes behind the walk.
+  logic walking_q;
+  row_t walk_row_q;
+  logic flush_pending_q;
+  logic open;
+  logic walk_start;
+  logic insert_busy;
+  logic insert_fire;
+
+  assign open       = !walking_q && !flush_pending_q;
+  assign ready      = open;
+  assign walk_start = (flush || flush_pending_q) && !walking_q && !insert_busy && !insert_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walking_q       <= 1'b1;
+      walk_row_q      <= '0;
+      flush_pending_q <= 1'b0;
+    end else begin
+      if (walking_q) begin
+        walk_row_q <= walk_row_q + 1'b1;
+        if (walk_row_q == row_t'(Rows - 1)) begin
+          walking_q <= 1'b0;
+        end
+      end else if (walk_start) begin
+        walking_q  <= 1'b1;
+        walk_row_q <= '0;
+      end
+      flush_pending_q <= (flush || flush_pending_q) && !walk_start;
+    end
+  end
+
+  // ==========================================================================
+  // Insert pipeline
+  // ==========================================================================
+
+  logic    [     Banks-1:0][Ways-1:0][SlotBits-1:0] bank_rdata;
+  logic    [LockStages-1:0]                         lock_valid;
+  logic    [LockStages-1:0][     1:0][BankBits-1:0] lock_bank;
+  logic    [LockStages-1:0][     1:0][ RowBits-1:0] lock_row;
+  logic                                             write_valid;
+  bank_t                                            write_bank;
+  row_t                                             write_row;
+  logic    [      Ways-1:0]                         write_enable;
+  logic                                             write_pair;
+  bucket_t                                          write_data;
+
+  vfw_conn_table_insert #(
+      .ROWS (Rows),
+      .req_t(insert_req_t),
+      .rsp_t(insert_rsp_t)
+  ) u_insert (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .accept      (insert_fire),
+      .req         (insert_req),
+      .bank_rdata  (bank_rdata),
+      .now         (now),
+      .evict_idle  (evict_idle),
+      .overflow    (overflow),
+      .lock_valid  (lock_valid),
+      .lock_bank   (lock_bank),
+      .lock_row    (lock_row),
+      .write_valid (write_valid),
+      .write_bank  (write_bank),
+      .write_row   (write_row),
+      .write_enable(write_enable),
+      .write_pair  (write_pair),
+      .write_data  (write_data),
+      .busy        (insert_busy),
+      .rsp_valid   (insert_rsp_valid),
+      .rsp         (insert_rsp)
+  );
+
+  // ==========================================================================
+  // Bank arbitration
+  // ==========================================================================
+
+  // A bucket read by an insert in stage 1 or 2 is held from every port
+  function automatic logic row_locked(
+      input logic [LockStages-1:0] valid, input logic [LockStages-1:0][1:0][BankBits-1:0] banks,
+      input logic [LockStages-1:0][1:0][RowBits-1:0] rows, input bank_t bank, input row_t row);
+    logic hit;
+    hit = 1'b0;
+    for (int s = 0; s < LockStages; s++) begin
+      for (int k = 0; k < 2; k++) begin
+        hit |= valid[s] && (banks[s][k] == bank) && (rows[s][k] == row);
+      end
+    end
+    return hit;
+  endfunction
+
+  logic [Banks-1:0] write_busy;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      write_busy[b] = write_valid && (write_bank == bank_t'(b));
+    end
+  end
+
+  // Other operations and their promotion
+  bank_t                   op_bank;
+  row_t                    op_row;
+  logic  [PromoteBits-1:0] op_wait_q;
+  logic                    op_promoted;
+  logic                    op_clear;
+  logic                    op_fire;
+
+  assign op_bank = op_req.bank;
+  assign op_row = op_req.row[RowBits-1:0];
+  assign op_promoted = op_valid && (op_wait_q == PromoteBits'(PROMOTE_CYCLES));
+  assign op_clear = open && !write_busy[op_bank] && !row_locked(
+      lock_valid, lock_bank, lock_row, op_bank, op_row
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_wait_q <= '0;
+    end else if (!op_valid || op_fire) begin
+      op_wait_q <= '0;
+    end else if (open && !op_promoted) begin
+      op_wait_q <= op_wait_q + 1'b1;
+    end
+  end
+
+  // Inserts
+  bank_t             insert_bank;
+  bank_t             insert_other_bank;
+  row_t              insert_row;
+  row_t              insert_other_row;
+  logic  [Banks-1:0] insert_reads;
+
+  assign insert_bank = insert_req.bank;
+  assign insert_other_bank = insert_req.other_bank;
+  assign insert_row = insert_req.row[RowBits-1:0];
+  assign insert_other_row = insert_req.other_row[RowBits-1:0];
+
+  assign insert_ready      = open && !write_busy[insert_bank] && !write_busy[insert_other_bank]
+      && !row_locked(
+      lock_valid, lock_bank, lock_row, insert_bank, insert_row
+  ) && !row_locked(
+      lock_valid, lock_bank, lock_row, insert_other_bank, insert_other_row
+  ) && !(op_promoted && ((op_bank == insert_bank) || (op_bank == insert_other_bank)));
+  assign insert_fire = insert_valid && insert_ready;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      insert_reads[b] = insert_fire
+          && ((insert_bank == bank_t'(b)) || (insert_other_bank == bank_t'(b)));
+    end
+  end
+
+  // Lookup reads, one port per half of the banks
+  bank_t [Halves-1:0] lookup_bank;
+  row_t  [Halves-1:0] lookup_row;
+  logic  [Halves-1:0] lookup_fire;
+  logic  [ Banks-1:0] lookup_reads;
+
+  always_comb begin
+    for (int p = 0; p < Halves; p++) begin
+      lookup_bank[p] = lookup_req[p].bank;
+      lookup_row[p] = lookup_req[p].row[RowBits-1:0];
+      lookup_ready[p] = open && !write_busy[lookup_bank[p]] && !insert_reads[lookup_bank[p]]
+          && !row_locked(lock_valid, lock_bank, lock_row, lookup_bank[p], lookup_row[p]) &&
+          !(op_promoted && (op_bank == lookup_bank[p]));
+      lookup_fire[p] = lookup_valid[p] && lookup_ready[p];
+    end
+    for (int b = 0; b < Banks; b++) begin
+      lookup_reads[b] = lookup_fire[b>>HalfBankBits] && (lookup_bank[b>>HalfBankBits] == bank_t'(b));
+    end
+  end
+
+  assign op_ready = op_clear && (op_promoted || (!insert_reads[op_bank] && !lookup_reads[op_bank]));
+  assign op_fire = op_valid && op_ready;
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+
+  logic    [Banks-1:0][Ways-1:0] bank_enable;
+  logic    [Banks-1:0]           bank_write;
+  row_t    [Banks-1:0]           bank_row;
+  bucket_t [Banks-1:0]           bank_wdata;
+  logic    [ Ways-1:0]           op_ways;
+  bucket_t                       op_wdata;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      op_ways[w]  = (WayBits'(w) == op_req.way)
+          || (op_req.pair && (WayBits'(w) == (op_req.way | WayBits'(1))));
+      op_wdata[w] = (op_req.op == BANK_DELETE) ? '0
+          : ((op_req.pair && w[0]) ? op_req.data[1] : op_req.data[0]);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      bank_enable[b] = '0;
+      bank_write[b]  = 1'b0;
+      bank_row[b]    = '0;
+      bank_wdata[b]  = '0;
+      if (walking_q) begin
+        bank_enable[b] = '1;
+        bank_write[b]  = 1'b1;
+        bank_row[b]    = walk_row_q;
+      end else if (write_busy[b]) begin
+        bank_enable[b] = write_enable;
+        bank_write[b]  = 1'b1;
+        bank_row[b]    = write_row;
+        bank_wdata[b]  = write_data;
+      end else if (insert_reads[b]) begin
+        bank_enable[b] = '1;
+        bank_row[b]    = (insert_bank == bank_t'(b)) ? insert_row : insert_other_row;
+      end else if (lookup_reads[b]) begin
+        bank_enable[b] = '1;
+        bank_row[b]    = lookup_row[b>>HalfBankBits];
+      end else if (op_fire && (op_bank == bank_t'(b))) begin
+        bank_row[b] = op_row;
+        if (op_req.op == BANK_READ) begin
+          bank_enable[b] = '1;
+        end else begin
+          bank_enable[b] = op_ways;
+          bank_write[b]  = 1'b1;
+          bank_wdata[b]  = op_wdata;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    vfw_conn_table_bank #(
+        .ROWS(Rows)
+    ) u_bank (
+        .clk   (clk),
+        .enable(bank_enable[b]),
+        .write (bank_write[b]),
+        .row   (bank_row[b]),
+        .wdata (bank_wdata[b]),
+        .rdata (bank_rdata[b])
+    );
+  end
+
+  // ==========================================================================
+  // Read and write responses
+  // ==========================================================================
+
+  // Request fields carried to the response
+  typedef struct packed {
+    vfw_bank_op_e             op;
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [WayBits-1:0]       way;
+    logic [BankTagBits-1:0]   tag;
+  } sent_t;
+
+  logic  [Halves-1:0] lookup_sent_q;
+  sent_t [Halves-1:0] lookup_sent_req_q;
+  logic               op_sent_q;
+  sent_t              op_sent_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_sent_q    <= '0;
+      lookup_rsp_valid <= '0;
+      op_sent_q        <= 1'b0;
+      op_rsp_valid     <= 1'b0;
+    end else begin
+      lookup_sent_q    <= lookup_fire;
+      lookup_rsp_valid <= lookup_sent_q;
+      op_sent_q        <= op_fire;
+      op_rsp_valid     <= op_sent_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Halves; p++) begin
+      if (lookup_fire[p]) begin
+        lookup_sent_req_q[p] <= '{
+            op: lookup_req[p].op,
+            bank: lookup_req[p].bank,
+            row: lookup_req[p].row,
+            way: lookup_req[p].way,
+            tag: lookup_req[p].tag
+        };
+      end
+      if (lookup_sent_q[p]) begin
+        lookup_rsp[p].op   <= lookup_sent_req_q[p].op;
+        lookup_rsp[p].bank <= lookup_sent_req_q[p].bank;
+        lookup_rsp[p].row  <= lookup_sent_req_q[p].row;
+        lookup_rsp[p].ways <= bank_rdata[lookup_sent_req_q[p].bank];
+        lookup_rsp[p].ok   <= 1'b1;
+        lookup_rsp[p].way  <= lookup_sent_req_q[p].way;
+        lookup_rsp[p].tag  <= lookup_sent_req_q[p].tag;
+      end
+    end
+    if (op_fire) begin
+      op_sent_req_q <= '{
+          op: op_req.op,
+          bank: op_req.bank,
+          row: op_req.row,
+          way: op_req.way,
+          tag: op_req.tag
+      };
+    end
+    if (op_sent_q) begin
+      op_rsp.op   <= op_sent_req_q.op;
+      op_rsp.bank <= op_sent_req_q.bank;
+      op_rsp.row  <= op_sent_req_q.row;
+      op_rsp.ways <= (op_sent_req_q.op == BANK_READ) ? bank_rdata[op_sent_req_q.bank] : '0;
+      op_rsp.ok   <= 1'b1;
+      op_rsp.way  <= op_sent_req_q.way;
+      op_rsp.tag  <= op_sent_req_q.tag;
+    end
+  end
+
+  // ==========================================================================
+  // Occupancy
+  // ==========================================================================
+
+  logic [OccupancyBits-1:0] occupancy_q;
+  logic [              1:0] slots_added;
+  logic [              1:0] slots_removed;
+
+  assign slots_added = write_valid ? (write_pair ? 2'd2 : 2'd1) : 2'd0;
+  assign slots_removed = (op_fire && (op_req.op == BANK_DELETE)) ? (op_req.pair ? 2'd2 : 2'd1)
+      : 2'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupancy_q <= '0;
+    end else if (walking_q) begin
+      occupancy_q <= '0;
+    end else begin
+      occupancy_q <= occupancy_q + OccupancyBits'(slots_added) - OccupancyBits'(slots_removed);
+    end
+  end
+
+  assign occupancy = occupancy_q;
+
+  // ==========================================================================
+  // Unused fields
+  // ==========================================================================
+
+  // Rows past the configured depth must be zero; the lookup data is ignored
+  logic unused_fields;
+
+  assign unused_fields = ^{lookup_req[0].data, lookup_req[1].data, lookup_req[0].pair,
+                           lookup_req[1].pair, op_req.row, insert_req.row, insert_req.other_row};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+
+  localparam int unsigned InsertLatency = 5;
+
+  logic [Banks-1:0][2:0] ops_at_bank;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      ops_at_bank[b] = 3'(walking_q) + 3'(write_busy[b]) + 3'(insert_reads[b])
+          + 3'(lookup_reads[b]) + 3'(op_fire && (op_bank == bank_t'(b)));
+    end
+  end
+
+  // Cycles the head other-operation has waited while the table was open
+  int unsigned op_stall_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_stall_q <= 0;
+    end else if (!op_valid || op_fire) begin
+      op_stall_q <= 0;
+    end else if (open) begin
+      op_stall_q <= op_stall_q + 1;
+    end
+  end
+
+  initial begin
+    assert (Rows * Banks == CFG.buckets && Rows == (1 << RowBits) && Rows <= (1 << BucketRowBits))
+    else $error("buckets must be eight banks of a power-of-two row count");
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_check
+    a_one_op_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) ops_at_bank[b] <= 3'd1)
+    else $error("two operations on bank %0d in one cycle", b);
+  end
+
+  for (genvar p = 0; p < Halves; p++) begin : g_lookup_check
+    a_lookup_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_valid[p] && !lookup_ready[p] |=> lookup_valid[p] && $stable(
+        lookup_req[p]
+    ))
+    else $error("lookup request %0d changed while waiting", p);
+
+    a_lookup_half :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_valid[p] |-> (lookup_req[p].bank[BankBits-1] == 1'(p))
+        && (lookup_req[p].op == BANK_READ) && (32'(lookup_req[p].row) < Rows))
+    else $error("lookup request %0d outside its half, not a read, or beyond the rows", p);
+  end
+
+  a_insert_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      insert_valid && !insert_ready |=> insert_valid && $stable(
+      insert_req
+  ))
+  else $error("insert request changed while waiting");
+
+  a_op_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && !op_ready |=> op_valid && $stable(
+      op_req
+  ))
+  else $error("other request changed while waiting");
+
+  a_insert_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      insert_valid |-> (32'(insert_req.row) < Rows) && (32'(insert_req.other_row) < Rows)
+      && (insert_req.bank[BankBits-1] != insert_req.other_bank[BankBits-1]))
+  else $error("insert buckets beyond the rows or in one half");
+
+  a_op_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid |-> (op_req.op != BANK_INSERT) && (32'(op_req.row) < Rows)
+      && !(op_req.pair && op_req.way[0]))
+  else $error("other request is an insert, beyond the rows, or an odd pair");
+
+  a_insert_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) insert_fire |-> ##InsertLatency
+      insert_rsp_valid)
+  else $error("insert not answered");
+
+  a_op_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) op_stall_q <= PROMOTE_CYCLES + 3)
+  else $error("other operation waited past its bound");
+
+  a_occupancy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy_q) <= Capacity)
+  else $error("occupancy above capacity");
+
+  a_no_fire_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !open |-> !insert_fire && !op_fire && (lookup_fire == '0))
+  else $error("request taken while the table is not ready");
+
+`endif
+
+endmodule

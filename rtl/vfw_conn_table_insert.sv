@@ -1,0 +1,454 @@
+// ============================================================================
+// vfw_conn_table_insert.sv : insert read-modify-write pipeline
+// ============================================================================
+
+module vfw_conn_table_insert
+  import vfw_pkg::*;
+  import vfw_conn_pkg::*;
+#(
+    parameter  int unsigned ROWS       = 512,
+    parameter  type         req_t      = vfw_insert_req_t,
+    parameter  type         rsp_t      = vfw_insert_rsp_t,
+    localparam int unsigned RowBits    = (ROWS > 1) ? $clog2(ROWS) : 1,
+    localparam int unsigned LockStages = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic accept,
+    input req_t req,
+
+    input logic [Banks-1:0][Ways-1:0][SlotBits-1:0] bank_rdata,
+
+    input logic          [TimestampBits-1:0] now,
+    input logic          [TimestampBits-1:0] evict_idle,
+    input vfw_overflow_e                     overflow,
+
+    output logic [LockStages-1:0]                    lock_valid,
+    output logic [LockStages-1:0][1:0][BankBits-1:0] lock_bank,
+    output logic [LockStages-1:0][1:0][ RowBits-1:0] lock_row,
+
+    output logic                              write_valid,
+    output logic [BankBits-1:0]               write_bank,
+    output logic [ RowBits-1:0]               write_row,
+    output logic [    Ways-1:0]               write_enable,
+    output logic                              write_pair,
+    output logic [    Ways-1:0][SlotBits-1:0] write_data,
+
+    output logic busy,
+
+    output logic rsp_valid,
+    output rsp_t rsp
+);
+
+  // ==========================================================================
+  // Types
+  // ==========================================================================
+
+  typedef logic [Ways-1:0][SlotBits-1:0] bucket_t;
+  typedef logic [TimestampBits-1:0] age_t;
+
+  // Bucket 0 is the preferred one, bucket 1 the other
+  localparam int unsigned Buckets = 2;
+
+  typedef struct packed {
+    logic               found;
+    logic [WayBits-1:0] way;
+  } choice_t;
+
+  typedef struct packed {
+    logic               found;
+    logic [WayBits-1:0] way;
+    logic               pair;
+    age_t               age;
+  } candidate_t;
+
+  typedef struct packed {
+    logic [BankBits-1:0] bank;
+    logic [RowBits-1:0]  row;
+  } place_t;
+
+  // ==========================================================================
+  // Bucket decode
+  // ==========================================================================
+
+  // Only a few fields of a slot are decoded here
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // IPv6 takes the first free aligned pair. IPv4 takes the first free way
+  // whose partner is in use, else the first free way.
+  function automatic choice_t free_choice(input bucket_t ways, input logic pair);
+    logic      [Ways-1:0] free;
+    logic      [Ways-1:0] half;
+    vfw_slot_t            slot;
+    choice_t              choice;
+    for (int w = 0; w < Ways; w++) begin
+      slot    = vfw_slot_t'(ways[w]);
+      free[w] = !slot.valid;
+    end
+    for (int w = 0; w < Ways; w++) begin
+      half[w] = free[w] && !free[w^1];
+    end
+    choice = '0;
+    if (pair) begin
+      if (free[0] && free[1]) begin
+        choice = '{found: 1'b1, way: WayBits'(0)};
+      end else if (free[2] && free[3]) begin
+        choice = '{found: 1'b1, way: WayBits'(2)};
+      end
+    end else if (|half) begin
+      for (int w = Ways - 1; w >= 0; w--) begin
+        if (half[w]) choice = '{found: 1'b1, way: WayBits'(w)};
+      end
+    end else begin
+      for (int w = Ways - 1; w >= 0; w--) begin
+        if (free[w]) choice = '{found: 1'b1, way: WayBits'(w)};
+      end
+    end
+    return choice;
+  endfunction
+
+  // The older of two candidates, the first one on a tie
+  function automatic candidate_t older(input candidate_t first, input candidate_t second);
+    if (second.found && (!first.found || (second.age > first.age))) begin
+      return second;
+    end
+    return first;
+  endfunction
+
+  // ==========================================================================
+  // Stage 1: bucket reads return
+  // ==========================================================================
+
+  logic s1_valid_q;
+  req_t s1_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      s1_req_q <= req;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: free ways and ages
+  // ==========================================================================
+
+  logic                  s2_valid_q;
+  req_t                  s2_req_q;
+  bucket_t [Buckets-1:0] s2_bucket_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_req_q       <= s1_req_q;
+      s2_bucket_q[0] <= bank_rdata[s1_req_q.bank];
+      s2_bucket_q[1] <= bank_rdata[s1_req_q.other_bank];
+    end
+  end
+
+  choice_t [Buckets-1:0]           s2_choice;
+  age_t    [Buckets-1:0][Ways-1:0] s2_age;
+  logic    [Buckets-1:0][Ways-1:0] s2_occupant;
+  logic    [Buckets-1:0][Ways-1:0] s2_victim_pair;
+
+  always_comb begin
+    vfw_slot_t slot;
+    for (int k = 0; k < Buckets; k++) begin
+      s2_choice[k] = free_choice(s2_bucket_q[k], s2_req_q.pair);
+      for (int w = 0; w < Ways; w++) begin
+        slot                 = vfw_slot_t'(s2_bucket_q[k][w]);
+        s2_age[k][w]         = now - slot.last_seen;
+        s2_occupant[k][w]    = slot.valid && !slot.second_half;
+        s2_victim_pair[k][w] = slot.ipv6;
+      end
+    end
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Stage 3: way taken and written, eviction candidate per bucket
+  // ==========================================================================
+
+  logic                            s3_valid_q;
+  req_t                            s3_req_q;
+  bucket_t [Buckets-1:0]           s3_bucket_q;
+  choice_t [Buckets-1:0]           s3_choice_q;
+  age_t    [Buckets-1:0][Ways-1:0] s3_age_q;
+  logic    [Buckets-1:0][Ways-1:0] s3_occupant_q;
+  logic    [Buckets-1:0][Ways-1:0] s3_victim_pair_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_req_q         <= s2_req_q;
+      s3_bucket_q      <= s2_bucket_q;
+      s3_choice_q      <= s2_choice;
+      s3_age_q         <= s2_age;
+      s3_occupant_q    <= s2_occupant;
+      s3_victim_pair_q <= s2_victim_pair;
+    end
+  end
+
+  // Way taken
+  logic                 s3_written;
+  logic                 s3_target;
+  logic   [WayBits-1:0] s3_way;
+  place_t [Buckets-1:0] s3_place;
+
+  assign s3_place[0] = '{bank: s3_req_q.bank, row: s3_req_q.row[RowBits-1:0]};
+  assign s3_place[1] = '{bank: s3_req_q.other_bank, row: s3_req_q.other_row[RowBits-1:0]};
+  assign s3_written  = s3_choice_q[0].found || s3_choice_q[1].found;
+  assign s3_target   = !s3_choice_q[0].found;
+  assign s3_way      = s3_choice_q[s3_target].way;
+
+  // Write
+  assign write_valid = s3_valid_q && s3_written;
+  assign write_bank  = s3_place[s3_target].bank;
+  assign write_row   = s3_place[s3_target].row;
+  assign write_pair  = s3_req_q.pair;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      write_enable[w] = (WayBits'(w) == s3_way)
+          || (s3_req_q.pair && (WayBits'(w) == (s3_way | WayBits'(1))));
+      write_data[w] = (s3_req_q.pair && w[0]) ? s3_req_q.data[1] : s3_req_q.data[0];
+    end
+  end
+
+  // Eviction candidates. For IPv4 a candidate is one entry, for IPv6 an
+  // aligned pair, aged by its youngest occupant.
+  candidate_t [Buckets-1:0] s3_candidate;
+
+  always_comb begin
+    candidate_t [Ways-1:0] single;
+    candidate_t [     1:0] paired;
+    logic       [Ways-1:0] idle;
+    logic       [     1:0] pair_ok;
+    age_t                  pair_age;
+    for (int k = 0; k < Buckets; k++) begin
+      for (int w = 0; w < Ways; w++) begin
+        idle[w] = s3_occupant_q[k][w] && (s3_age_q[k][w] >= evict_idle);
+        single[w] = '{
+            found: idle[w],
+            way: WayBits'(w),
+            pair: s3_victim_pair_q[k][w],
+            age: s3_age_q[k][w]
+        };
+      end
+      for (int p = 0; p < 2; p++) begin
+        pair_ok[p] = (s3_occupant_q[k][2*p] || s3_occupant_q[k][2*p+1])
+            && (!s3_occupant_q[k][2*p] || idle[2*p])
+            && (!s3_occupant_q[k][2*p+1] || idle[2*p+1]);
+        if (s3_occupant_q[k][2*p] && s3_occupant_q[k][2*p+1]) begin
+          pair_age = (s3_age_q[k][2*p+1] < s3_age_q[k][2*p]) ? s3_age_q[k][2*p+1]
+              : s3_age_q[k][2*p];
+        end else if (s3_occupant_q[k][2*p]) begin
+          pair_age = s3_age_q[k][2*p];
+        end else begin
+          pair_age = s3_age_q[k][2*p+1];
+        end
+        if (s3_req_q.pair) begin
+          paired[p] = '{found: pair_ok[p], way: WayBits'(2 * p), pair: 1'b1, age: pair_age};
+        end else begin
+          paired[p] = older(single[2*p], single[2*p+1]);
+        end
+      end
+      s3_candidate[k] = older(paired[0], paired[1]);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 4: result
+  // ==========================================================================
+
+  logic                         s4_valid_q;
+  logic       [BankTagBits-1:0] s4_tag_q;
+  logic                         s4_written_q;
+  logic                         s4_target_q;
+  logic       [    WayBits-1:0] s4_way_q;
+  logic                         s4_pair_q;
+  place_t     [    Buckets-1:0] s4_place_q;
+  bucket_t    [    Buckets-1:0] s4_bucket_q;
+  candidate_t [    Buckets-1:0] s4_candidate_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid_q) begin
+      s4_tag_q       <= s3_req_q.tag;
+      s4_written_q   <= s3_written;
+      s4_target_q    <= s3_target;
+      s4_way_q       <= s3_way;
+      s4_pair_q      <= s3_req_q.pair;
+      s4_place_q     <= s3_place;
+      s4_bucket_q    <= s3_bucket_q;
+      s4_candidate_q <= s3_candidate;
+    end
+  end
+
+  logic               s4_victim;
+  logic [WayBits-1:0] s4_victim_way;
+  logic               s4_victim_pair;
+  logic               s4_evict;
+
+  assign s4_victim      = s4_candidate_q[1].found
+      && (!s4_candidate_q[0].found || (s4_candidate_q[1].age > s4_candidate_q[0].age));
+  assign s4_victim_way = s4_candidate_q[s4_victim].way;
+  assign s4_victim_pair = s4_candidate_q[s4_victim].pair;
+  assign s4_evict       = (overflow == OVERFLOW_EVICT)
+      && (s4_candidate_q[0].found || s4_candidate_q[1].found);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= s4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4_valid_q) begin
+      rsp.tag <= s4_tag_q;
+      if (s4_written_q) begin
+        rsp.result <= INSERT_WRITTEN;
+        rsp.bank   <= s4_place_q[s4_target_q].bank;
+        rsp.row    <= BucketRowBits'(s4_place_q[s4_target_q].row);
+        rsp.way    <= s4_way_q;
+        rsp.pair   <= s4_pair_q;
+        rsp.ways   <= s4_bucket_q[s4_target_q];
+      end else if (s4_evict) begin
+        rsp.result <= INSERT_EVICT;
+        rsp.bank   <= s4_place_q[s4_victim].bank;
+        rsp.row    <= BucketRowBits'(s4_place_q[s4_victim].row);
+        rsp.way    <= s4_victim_way;
+        rsp.pair   <= s4_victim_pair;
+        rsp.ways   <= s4_bucket_q[s4_victim];
+      end else begin
+        rsp.result <= INSERT_FULL;
+        rsp.bank   <= s4_place_q[0].bank;
+        rsp.row    <= BucketRowBits'(s4_place_q[0].row);
+        rsp.way    <= '0;
+        rsp.pair   <= s4_pair_q;
+        rsp.ways   <= s4_bucket_q[0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Locks and status
+  // ==========================================================================
+
+  // Rows read in stages 1 and 2 are locked. In stage 3 the written bank is
+  // busy with the write, and the other bucket is no longer needed.
+  assign lock_valid      = {s2_valid_q, s1_valid_q};
+  assign lock_bank[0][0] = s1_req_q.bank;
+  assign lock_bank[0][1] = s1_req_q.other_bank;
+  assign lock_row[0][0]  = s1_req_q.row[RowBits-1:0];
+  assign lock_row[0][1]  = s1_req_q.other_row[RowBits-1:0];
+  assign lock_bank[1][0] = s2_req_q.bank;
+  assign lock_bank[1][1] = s2_req_q.other_bank;
+  assign lock_row[1][0]  = s2_req_q.row[RowBits-1:0];
+  assign lock_row[1][1]  = s2_req_q.other_row[RowBits-1:0];
+
+  assign busy            = s1_valid_q || s2_valid_q || s3_valid_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+
+  function automatic logic same_bucket(input place_t first, input place_t second);
+    return (first.bank == second.bank) && (first.row == second.row);
+  endfunction
+
+  place_t [Buckets-1:0] s1_place;
+  place_t [Buckets-1:0] s2_place;
+
+  assign s1_place[0] = '{bank: s1_req_q.bank, row: s1_req_q.row[RowBits-1:0]};
+  assign s1_place[1] = '{bank: s1_req_q.other_bank, row: s1_req_q.other_row[RowBits-1:0]};
+  assign s2_place[0] = '{bank: s2_req_q.bank, row: s2_req_q.row[RowBits-1:0]};
+  assign s2_place[1] = '{bank: s2_req_q.other_bank, row: s2_req_q.other_row[RowBits-1:0]};
+
+  logic s1_s2_overlap;
+  logic s1_s3_overlap;
+  logic s2_s3_overlap;
+
+  always_comb begin
+    s1_s2_overlap = 1'b0;
+    s1_s3_overlap = 1'b0;
+    s2_s3_overlap = 1'b0;
+    for (int i = 0; i < Buckets; i++) begin
+      for (int j = 0; j < Buckets; j++) begin
+        s1_s2_overlap |= same_bucket(s1_place[i], s2_place[j]);
+        s1_s3_overlap |= same_bucket(s1_place[i], s3_place[j]);
+        s2_s3_overlap |= same_bucket(s2_place[i], s3_place[j]);
+      end
+    end
+  end
+
+  a_one_rmw_per_bucket :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s1_valid_q && s2_valid_q && s1_s2_overlap)
+      && !(s1_valid_q && s3_valid_q && s1_s3_overlap)
+      && !(s2_valid_q && s3_valid_q && s2_s3_overlap))
+  else $error("two inserts in flight on one bucket");
+
+  a_buckets_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid_q |-> s1_req_q.bank[BankBits-1] != s1_req_q.other_bank[BankBits-1])
+  else $error("insert buckets in one half of the banks");
+
+  logic write_overlaps_live;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    vfw_slot_t slot;
+    write_overlaps_live = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      slot = vfw_slot_t'(s3_bucket_q[s3_target][w]);
+      write_overlaps_live |= write_enable[w] && slot.valid;
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  a_write_free_way :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !write_overlaps_live)
+  else $error("insert write over a live slot");
+
+  a_pair_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid && write_pair |-> !s3_way[0])
+  else $error("IPv6 insert at an odd way");
+
+`endif
+
+endmodule
