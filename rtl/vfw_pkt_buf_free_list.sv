@@ -136,18 +136,24 @@ module vfw_pkt_buf_free_list #(
     end
   end
 
-  // Each half holds pages/2 entries, small enough to stay in flops
-  logic [PageIndexBits-1:0]                    half_q       [2][HalfDepth];
+  // Each half holds pages/2 entries, small enough to stay in flops. The
+  // halves are separate arrays so that synthesis sees two small memories.
+  logic [PageIndexBits-1:0]                    even_q       [HalfDepth];
+  logic [PageIndexBits-1:0]                    odd_q        [HalfDepth];
   logic [              1:0][PageIndexBits-1:0] half_rdata_q;
 
   always_ff @(posedge clk) begin
-    for (int unsigned h = 0; h < 2; h++) begin
-      if (half_write[h]) begin
-        half_q[h][half_write_row[h]] <= half_write_page[h];
-      end
-      if (half_read[h]) begin
-        half_rdata_q[h] <= half_q[h][half_read_row[h]];
-      end
+    if (half_write[0]) begin
+      even_q[half_write_row[0]] <= half_write_page[0];
+    end
+    if (half_read[0]) begin
+      half_rdata_q[0] <= even_q[half_read_row[0]];
+    end
+    if (half_write[1]) begin
+      odd_q[half_write_row[1]] <= half_write_page[1];
+    end
+    if (half_read[1]) begin
+      half_rdata_q[1] <= odd_q[half_read_row[1]];
     end
   end
 
@@ -276,7 +282,7 @@ module vfw_pkt_buf_free_list #(
       logic [PageIndexBits-1:0] offset;
       offset          = PageIndexBits'(x) - read_entry_q;
       source_valid[x] = CountBits'(offset) < count_q;
-      source_page[x]  = half_q[x%2][x/2];
+      source_page[x]  = (x % 2 == 0) ? even_q[x/2] : odd_q[x/2];
     end
     for (int unsigned k = 0; k < 2; k++) begin
       source_valid[PAGES+k] = k < int'(flight_q);
