@@ -26,7 +26,7 @@ FORMAL     :=
 
 # Every test target exits non-zero on failure, so reaching the last line of ci
 # means all of them passed.
-.PHONY: all ci lint lint-full lint-layout lint-acl test elab formal clean \
+.PHONY: all ci lint lint-full lint-layout lint-units test elab formal clean \
         $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL)
 
 all: lint test elab
@@ -41,7 +41,7 @@ all: lint test elab
 # reports both as a synchronous use of an asynchronous net.
 VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
 
-lint: lint-full lint-layout lint-acl
+lint: lint-full lint-layout lint-units
 
 lint-full:
 	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f $(MACRO_F) -f $(RTL_F) \
@@ -53,14 +53,24 @@ lint-layout:
 	  -f $(MACRO_F) -f $(RTL_F) --top-module $(TOP)
 	slang --quiet -DVFW_LAYOUT -f $(MACRO_F) -f $(RTL_F) --top $(TOP)
 
-# The ACL engine is shipped but not yet instantiated in the top, so it is
-# linted as its own build.
-lint-acl:
-	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f $(MACRO_F) -f rtl/vfw_acl.f \
-	  --top-module vfw_acl
-	verilator --lint-only -Wall $(VERILATOR_WAIVERS) +define+VFW_LAYOUT \
-	  -f $(MACRO_F) -f rtl/vfw_acl.f --top-module vfw_acl
-	slang --quiet -f $(MACRO_F) -f rtl/vfw_acl.f --top vfw_acl
+# Units that are shipped but not yet instantiated in the top are linted as
+# builds of their own, each as TOP:FILELIST.
+STANDALONE := vfw_acl:rtl/vfw_acl.f \
+              vfw_tcp_prep:rtl/vfw_tcp_tracker.f \
+              vfw_tcp_step:rtl/vfw_tcp_tracker.f
+
+standalone_top  = $(word 1,$(subst :, ,$(1)))
+standalone_list = $(word 2,$(subst :, ,$(1)))
+
+lint-units:
+	@set -e; for unit in $(STANDALONE); do \
+	  top=$${unit%%:*}; list=$${unit##*:}; \
+	  echo "lint $$top"; \
+	  verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f $(MACRO_F) -f $$list --top-module $$top; \
+	  verilator --lint-only -Wall $(VERILATOR_WAIVERS) +define+VFW_LAYOUT -f $(MACRO_F) -f $$list \
+	    --top-module $$top; \
+	  slang --quiet -f $(MACRO_F) -f $$list --top $$top; \
+	done
 
 # ============================================================================
 # Tests, proofs, elaboration
@@ -70,7 +80,7 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 
 formal: $(FORMAL)
 
-elab: elab-full elab-layout elab-acl
+elab: elab-full elab-layout elab-units
 
 clean:
 	rm -rf $(BUILD)
