@@ -19,7 +19,7 @@ sim_run_random = $(POPPY) sim -f $(1) --top $(2) --seed $(3) \
 # multiply driven net. The macro models are trusted and read as boxes.
 ELAB_OURS = $(foreach f,$(shell cat $(MACRO_F)),--ours $(f))
 
-.PHONY: elab-full elab-layout elab-acl
+.PHONY: elab-full elab-layout elab-units
 elab-full:
 	$(GATESYN) lint --top $(TOP) --rules chip --no-latches --check-all \
 	  $(ELAB_OURS) -f $(RTL_F)
@@ -28,6 +28,9 @@ elab-layout:
 	$(GATESYN) lint --top $(TOP) --rules chip --no-latches --check-all \
 	  $(ELAB_OURS) -D VFW_LAYOUT -f $(RTL_F)
 
-elab-acl:
-	$(GATESYN) lint --top vfw_acl --rules chip --no-latches --check-all \
-	  $(ELAB_OURS) -f rtl/vfw_acl.f
+elab-units:
+	@set -e; for unit in $(STANDALONE); do \
+	  top=$${unit%%:*}; list=$${unit##*:}; \
+	  echo "elab $$top"; \
+	  $(GATESYN) lint --top $$top --rules chip --no-latches --check-all $(ELAB_OURS) -f $$list; \
+	done
