@@ -32,6 +32,9 @@ TESTS = [
     (r"rtl/vfw_counters", "test-csr"),
     (r"rtl/vfw_ram_", "test-ram"),
     (r"rtl/vfw_acl", "test-acl"),
+    (r"rtl/vfw_tcp_", "test-tcp"),
+    (r"rtl/vfw_flow_ctrl", "mutant-top"),
+    (r"rtl/vfw_rx_gate", "mutant-top"),
 ]
 
 CONTROL_WORDS = re.compile(
@@ -119,6 +122,10 @@ def candidate_lines(path):
                     r"import|end|begin|genvar|assign\s+\w+\s*=\s*'0;)", stripped):
             continue
         if "assert" in stripped or "$" in stripped:
+            continue
+        # Loop bounds and port or parameter connections are structure, not
+        # logic, and a fault there mostly fails to build
+        if re.match(r"^(for\s*\(|\.\w+\s*\()", stripped):
             continue
         result.append((number, text))
     return result

@@ -11,3 +11,9 @@ mutants:
 
 mutants-all:
 	python3 dv/mutants/run.py
+
+# Top-level tests that together exercise the units without a testbench of
+# their own (RX gate and flow controller)
+mutant-top: top-classify top-vlan-zone top-parse-cases top-reset-boundary top-first-cycle-access \
+            top-line-rate-64 top-rx-error
+.PHONY: mutant-top
