@@ -112,6 +112,7 @@ module tb_conn_table;
   // Driver throttles in percent
   int unsigned                       lookup_percent;
   int unsigned                       insert_percent;
+  int unsigned                       insert_spacing;
   int unsigned                       op_percent;
 
   bit                                lookup_fired      [Halves];
@@ -131,6 +132,12 @@ module tb_conn_table;
   int unsigned                       op_waiting;
   int                                op_offer_cycle;
   int unsigned                       op_delay_max;
+  bit                                lookup_waiting    [Halves];
+  int                                lookup_offer      [Halves];
+  int unsigned                       lookup_delay_max;
+  bit                                insert_waiting;
+  int                                insert_offer;
+  int unsigned                       insert_delay_max;
   int                                last_op_delay;
   int                                insert_fire_cycle;
   int                                lookup_fire_cycle [Halves];
@@ -210,14 +217,17 @@ module tb_conn_table;
       if (!model.claimed.exists(entry)) begin
         model.claimed[entry] = 1;
         entry_place(entry, bank, row, way);
-        pair     = slot_ipv6(model.get(bank, row, way));
-        req      = '0;
-        req.op   = delete ? BANK_DELETE : BANK_WRITE;
-        req.bank = BankBits'(bank);
-        req.row  = BucketRowBits'(row);
-        req.way  = WayBits'(way);
-        req.pair = pair;
-        req.tag  = take_tag();
+        pair        = slot_ipv6(model.get(bank, row, way));
+        req         = '0;
+        req.op      = delete ? BANK_DELETE : BANK_WRITE;
+        req.bank    = BankBits'(bank);
+        req.row     = BucketRowBits'(row);
+        req.way     = WayBits'(way);
+        req.pair    = pair;
+        req.tag     = take_tag();
+        // A delete carries stray data, which the unit must not write
+        req.data[0] = random_slot(1'b0, 1'b0, now);
+        req.data[1] = random_slot(1'b1, 1'b1, now);
         if (!delete) begin
           req.data[0] = random_slot(pair, 1'b0, 16'(now - 16'($urandom_range(age_max, age_min))));
           req.data[1] = pair ? random_slot(1'b1, 1'b1, now) :
@@ -320,7 +330,9 @@ module tb_conn_table;
       end
       if (!insert_valid || insert_fired) begin
         insert_valid = 1'b0;
-        if (insert_q.size() > 0 && $urandom_range(99) < insert_percent) begin
+        if (insert_q.size() > 0 && $urandom_range(
+                99
+            ) < insert_percent && cycle - insert_fire_cycle >= insert_spacing) begin
           insert_req   = insert_q.pop_front();
           insert_tries = insert_tries_q.pop_front();
           insert_valid = 1'b1;
@@ -372,6 +384,7 @@ module tb_conn_table;
         del.way              = WayBits'(base);
         del.pair             = slot_ipv6(model.get(rsp.bank, rsp.row, base));
         del.tag              = take_tag();
+        del.data             = {random_slot(1'b1, 1'b1, now), random_slot(1'b0, 1'b0, now)};
         op_q.push_back(del);
       end
     end
@@ -383,6 +396,18 @@ module tb_conn_table;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // Waits from the first cycle a request is offered
+      if (insert_valid && !insert_waiting) begin
+        insert_waiting = 1;
+        insert_offer   = cycle;
+      end
+      for (int p = 0; p < Halves; p++) begin
+        if (lookup_valid[p] && !lookup_waiting[p]) begin
+          lookup_waiting[p] = 1;
+          lookup_offer[p]   = cycle;
+        end
+      end
+
       // Accepted requests, in acceptance order
       if (insert_valid && insert_ready) begin
         insert_expect.push_back(model.insert(insert_req, overflow, now, evict_idle));
@@ -390,6 +415,8 @@ module tb_conn_table;
         insert_tries_sent.push_back(insert_tries);
         insert_fired      = 1'b1;
         insert_fire_cycle = cycle;
+        insert_waiting    = 0;
+        if (cycle - insert_offer > insert_delay_max) insert_delay_max = cycle - insert_offer;
         fires_insert++;
       end
       for (int p = 0; p < Halves; p++) begin
@@ -397,6 +424,10 @@ module tb_conn_table;
           lookup_expect[p].push_back(read_expect(lookup_req[p], 1'b1));
           lookup_fired[p]      = 1'b1;
           lookup_fire_cycle[p] = cycle;
+          lookup_waiting[p]    = 0;
+          if (cycle - lookup_offer[p] > lookup_delay_max) begin
+            lookup_delay_max = cycle - lookup_offer[p];
+          end
           fires_lookup++;
         end
       end
@@ -543,12 +574,15 @@ module tb_conn_table;
     errors_before = errors;
     results = '{default: 0};
     op_delay_max = 0;
+    lookup_delay_max = 0;
+    insert_delay_max = 0;
     fires_lookup = 0;
     fires_insert = 0;
     fires_op = 0;
     lookup_percent = 100;
     insert_percent = 100;
     op_percent = 100;
+    insert_spacing = 0;
     auto_evict = 0;
     retry_limit = 2;
     hot_rows = 4;
@@ -564,9 +598,11 @@ module tb_conn_table;
 
   task automatic finish_phase(string name);
     $display(
-        "%s: lookups %0d, inserts %0d, other %0d, written %0d, full %0d, evict %0d, longest other wait %0d, occupancy %0d",
+        "%s: lookups %0d, inserts %0d, other %0d, written %0d, full %0d, evict %0d, occupancy %0d",
         name, fires_lookup, fires_insert, fires_op, results[INSERT_WRITTEN], results[INSERT_FULL],
-        results[INSERT_EVICT], op_delay_max, occupancy);
+        results[INSERT_EVICT], occupancy);
+    $display("%s: longest wait of a lookup %0d, an insert %0d, an other operation %0d", name,
+             lookup_delay_max, insert_delay_max, op_delay_max);
     if (op_delay_max > Promote + 3) begin
       fail($sformatf("%s: other operation waited %0d cycles", name, op_delay_max));
     end
@@ -612,6 +648,8 @@ module tb_conn_table;
     op_q.delete();
     op_expect.delete();
     op_waiting = 0;
+    insert_waiting = 0;
+    lookup_waiting = '{default: 0};
   endtask
 
   task automatic do_flush(string name, int unsigned low_max);
@@ -820,6 +858,21 @@ module tb_conn_table;
       finish_phase(name);
     end
 
+    // Inserts at the classifier's rate of one per four cycles, reads and
+    // other operations on every cycle
+    start_phase("insert_rate");
+    overflow = OVERFLOW_EVICT;
+    auto_evict = 1;
+    insert_spacing = 4;
+    delete_percent = 30;
+    write_percent = 30;
+    gen_lookups = 20000;
+    gen_inserts = 2000;
+    gen_ops = 4000;
+    wait_idle("insert_rate");
+    sweep("insert_rate");
+    finish_phase("insert_rate");
+
     // Flush offered with an insert in the pipeline, from the same cycle on
     start_phase("flush");
     overflow = OVERFLOW_REFUSE;
@@ -844,6 +897,17 @@ module tb_conn_table;
       sweep("flush");
     end
     if (results[INSERT_WRITTEN] != 8) fail("flush: inserts before the flush were not written");
+    // A flush offered during a walk walks the table once more
+    @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    repeat (9) @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    measure_walk("flush", 2 * Rows - 9, 2 * Rows - 9);
+    sweep("flush");
     finish_phase("flush");
 
     // Eviction at the idle boundary, with ties between ways and buckets

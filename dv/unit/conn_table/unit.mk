@@ -52,3 +52,34 @@ test-conn_table-verilator:
 	done
 
 .PHONY: lint-conn_table test-conn_table-verilator
+
+# ============================================================================
+# Testbench check
+# ============================================================================
+
+# The testbench runs against copies of the unit, each with one deliberate
+# fault from the table. The fault-free copy must pass and every faulty copy
+# must fail at run time. A build error is never taken as a catch.
+CONN_TABLE_CHECK   := $(CONN_TABLE_BUILD)/tb_check
+CONN_TABLE_MUTANTS := $(shell tail -n +2 dv/unit/conn_table/tb_check/mutants.tsv | cut -f1)
+
+test-conn_table-tb-check:
+	@mkdir -p $(CONN_TABLE_CHECK)
+	@set -u; survived=0; \
+	for mutant in none $(CONN_TABLE_MUTANTS); do \
+	  python3 dv/unit/conn_table/tb_check/make_mutant.py $$mutant $(CONN_TABLE_CHECK)/$$mutant || exit 1; \
+	  log=$(CONN_TABLE_CHECK)/$$mutant/sim.log; \
+	  $(call sim_run,$(CONN_TABLE_CHECK)/$$mutant/files.f,tb_conn_table,1,) > $$log 2>&1; rc=$$?; \
+	  if [ $$rc = 0 ] && grep -q "^PASS: test-conn_table$$" $$log; then caught=0; \
+	  elif grep -Eq "^not ok|^FAIL|Time: |watchdog" $$log; then caught=1; \
+	  else echo "$$mutant: no result, see $$log"; exit 1; fi; \
+	  if [ $$mutant = none ]; then \
+	    if [ $$caught = 1 ]; then echo "fault-free copy fails"; exit 1; fi; \
+	  elif [ $$caught = 1 ]; then echo "caught    $$mutant"; \
+	  else echo "SURVIVED  $$mutant"; survived=$$((survived + 1)); fi; \
+	done; \
+	echo "$$survived deliberate faults not caught"; \
+	test $$survived = 0
+	@echo "PASS: test-conn_table-tb-check"
+
+.PHONY: test-conn_table-tb-check
