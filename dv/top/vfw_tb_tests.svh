@@ -94,6 +94,16 @@ class vfw_tests;
     for (int p = 0; p < Ports; p++) env.set_zone_defaults(p, 4'd0, 4'd0);
   endtask
 
+  // Tests whose IP frames meet stateless or stateful zones first let the
+  // table walk after reset finish, so that every frame meets one table state.
+  // The table never becomes ready in this release, and the model follows
+  // whichever state STATUS shows.
+  task settle_table();
+    bit ready;
+    env.wait_table_ready(TableInitCycles, ready);
+    $display("TABLE: %s", ready ? "ready" : "not ready after the walk time");
+  endtask
+
   task finish_traffic(int quiet = 400);
     env.drain(quiet);
     env.check_counters();
@@ -232,6 +242,7 @@ class vfw_tests;
   task classify();
     int counts[4];
     start_clean();
+    settle_table();
     zone_plan();
     for (int phase = 0; phase < 2; phase++) begin
       env.set_ctrl(phase == 1);
@@ -560,6 +571,7 @@ class vfw_tests;
     int           cases = 0;
     vfw_tb_desc_t d;
     start_clean();
+    settle_table();
     zones_all(ZONE_STATEFUL, ACT_DROP);
     env.set_ctrl(0);
     fd = $fopen(path, "r");
@@ -735,6 +747,7 @@ class vfw_tests;
   task overload();
     int lost = 0;
     start_clean();
+    settle_table();
     random_config();
     env.sb.allow_host_cut      = 1;
     env.sb.port_no_buffer      = '{1, 1};
@@ -966,6 +979,7 @@ class vfw_tests;
 
   task smoke();
     start_clean();
+    settle_table();
     zone_plan();
     env.set_ctrl(1);
     for (int i = 0; i < 300; i++) begin
@@ -993,6 +1007,7 @@ class vfw_tests;
 
   task random_mix();
     start_clean();
+    settle_table();
     env.sb.allow_host_cut = 1;
     env.events.stall_percent = 50;
     for (int phase = 0; phase < 3; phase++) begin
