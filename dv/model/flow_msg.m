@@ -753,7 +753,7 @@ begin
     victim := 1 - k;
     assert has_slot(victim) "full bucket with no other key";
     w := slot_way(victim);
-    if !entry[e].evicted & slot[w].idle & sw_op = S_IDLE then
+    if !entry[e].evicted & slot[w].idle & !has_entry(victim) & sw_op = S_IDLE then
       entry[e].st := E_EVICT;
       sw_op    := S_EVICT;
       sw_phase := P_TAKE;
