@@ -21,7 +21,8 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test"]
-RUNTIME_FAILURE = re.compile(r"^\s+Time: |watchdog|^FAIL", re.MULTILINE)
+RUNTIME_FAILURE = re.compile(
+    r"^\s+Time: |watchdog|^FAIL|^\d+ passed, [1-9]\d* failed", re.MULTILINE)
 TIMEOUT_SECONDS = 900
 
 

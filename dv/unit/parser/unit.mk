@@ -16,22 +16,25 @@ PARSER_KNOWN_FAILING :=
 parser_word = $(word $(2),$(subst ., ,$(1)))
 
 # $(call parser_check,LOG,TEST): the run passed if its log ends with the test's
-# PASS line, whatever the simulator's exit code was.
+# PASS line; the caller also requires the simulator's exit code to be 0, so a
+# failed assertion fails the run.
 parser_check = grep -E "^[0-9]+ passed, [0-9]+ failed|^PASS: " $(1); grep -q "^PASS: parser-$(2)$$" $(1)
 
 parser-run-%:
 	@mkdir -p $(PARSER_BUILD)
 	@set -o pipefail; run='$*'; \
 	  $(call sim_run,$(PARSER_FILES),$(PARSER_TOP),$(call parser_word,$*,2),+TEST=$(call parser_word,$*,1) +FRAMES=$(call parser_word,$*,3)) \
-	    > $(PARSER_BUILD)/$*.log 2>&1; \
-	  echo "parser $$run"; $(call parser_check,$(PARSER_BUILD)/$*.log,$(call parser_word,$*,1))
+	    > $(PARSER_BUILD)/$*.log 2>&1; rc=$$?; \
+	  echo "parser $$run, exit $$rc"; $(call parser_check,$(PARSER_BUILD)/$*.log,$(call parser_word,$*,1)) \
+	  && [ $$rc -eq 0 ]
 
 parser-random-init-%:
 	@mkdir -p $(PARSER_BUILD)
 	@set -o pipefail; run='$*'; \
 	  $(call sim_run_random,$(PARSER_FILES),$(PARSER_TOP),$(call parser_word,$*,2),$(PARSER_DUT),+TEST=$(call parser_word,$*,1) +FRAMES=$(call parser_word,$*,3)) \
-	    > $(PARSER_BUILD)/$*.log 2>&1; \
-	  echo "parser $$run from a random start state"; $(call parser_check,$(PARSER_BUILD)/$*.log,$(call parser_word,$*,1))
+	    > $(PARSER_BUILD)/$*.log 2>&1; rc=$$?; \
+	  echo "parser $$run from a random start state, exit $$rc"; \
+	  $(call parser_check,$(PARSER_BUILD)/$*.log,$(call parser_word,$*,1)) && [ $$rc -eq 0 ]
 
 test-parser: $(addprefix parser-run-,$(PARSER_RUNS)) $(addprefix parser-random-init-,$(PARSER_RANDOM_INIT))
 	@echo "PASS: test-parser"
