@@ -455,6 +455,11 @@ class vfw_parser_directed;
     add("routing header ends at byte 134 of a long frame", b, status_only(PARSE_TOO_DEEP, 7, 1));
 
     b = new(); b.ethertype = EthIpv6; b.version = 6; b.add_ext(ExtRouting, 9);
+    b.protocol = ProtoTcp; b.length_forced = 1'b1; b.length_value = 90; b.frame_min = 200;
+    add("routing header past the depth, ip length short of tcp", b,
+        status_only(PARSE_TOO_DEEP, 7, 1));
+
+    b = new(); b.ethertype = EthIpv6; b.version = 6; b.add_ext(ExtRouting, 9);
     b.length_forced = 1'b1; b.length_value = 74; b.frame_cut = 128;
     add("routing header past a 128-byte frame", b, status_only(PARSE_MALFORMED, 7, 1));
 
