@@ -671,6 +671,7 @@ class vfw_tests;
   // (section 4.4), and every page comes back once TX1 runs. The page count
   // of a frame is taken from BUF_FREE before and after it.
   task buffer_pages();
+    int        held_beats = 0;
     bit [31:0] free;
     bit [31:0] held_free;
     start_clean();
@@ -687,12 +688,14 @@ class vfw_tests;
       while (!env.rx[0].idle()) env.cycles(1);
       env.cycles(40);
       env.read(RegBufFree, free);
-      // The head frame's first pages may already be read ahead by the lane
-      // and freed, so its count is not checked.
-      if (i > 0 && (held_free - free < least || held_free - free > least + 1))
+      // The lane reads a few beats ahead of a stopped TX and frees the pages
+      // it has read, so frames that start within the first 16 held beats
+      // are not checked.
+      if (held_beats >= 16 && (held_free - free < least || held_free - free > least + 1))
         env.fail($sformatf("frame of %0d beats took %0d pages, expected %0d or %0d", f.beats(),
                            held_free - free, least, least + 1));
       held_free = free;
+      held_beats += f.beats();
     end
     $display("BUFFER: 40 frames held in %0d pages", 512 - free);
     env.tx[1].pause_left = 0;
