@@ -168,17 +168,23 @@ module vfw_conn_table
   // Other operations and their promotion
   bank_t                   op_bank;
   row_t                    op_row;
+  bank_t                   op_bank_q;
   logic  [PromoteBits-1:0] op_wait_q;
   logic                    op_promoted;
-  logic                    op_clear;
+  logic                    op_locked;
   logic                    op_fire;
 
-  assign op_bank = op_req.bank;
-  assign op_row = op_req.row[RowBits-1:0];
+  assign op_bank     = op_req.bank;
+  assign op_row      = op_req.row[RowBits-1:0];
   assign op_promoted = op_valid && (op_wait_q == PromoteBits'(PROMOTE_CYCLES));
-  assign op_clear = open && !write_busy[op_bank] && !row_locked(
-      lock_valid, lock_bank, lock_row, op_bank, op_row
-  );
+  assign op_locked   = row_locked(lock_valid, lock_bank, lock_row, op_bank, op_row);
+
+  // A promoted request has waited, so it is the one seen a cycle earlier. Its
+  // registered bank holds the other ports off, with no path from op_req to
+  // their readies.
+  always_ff @(posedge clk) begin
+    op_bank_q <= op_bank;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,49 +201,63 @@ module vfw_conn_table
   bank_t             insert_other_bank;
   row_t              insert_row;
   row_t              insert_other_row;
+  logic              insert_locked;
+  logic              insert_held;
+  logic  [Banks-1:0] insert_wants;
   logic  [Banks-1:0] insert_reads;
 
   assign insert_bank = insert_req.bank;
   assign insert_other_bank = insert_req.other_bank;
   assign insert_row = insert_req.row[RowBits-1:0];
   assign insert_other_row = insert_req.other_row[RowBits-1:0];
-
-  assign insert_ready      = open && !write_busy[insert_bank] && !write_busy[insert_other_bank]
-      && !row_locked(
+  assign insert_locked = row_locked(
       lock_valid, lock_bank, lock_row, insert_bank, insert_row
-  ) && !row_locked(
+  ) || row_locked(
       lock_valid, lock_bank, lock_row, insert_other_bank, insert_other_row
-  ) && !(op_promoted && ((op_bank == insert_bank) || (op_bank == insert_other_bank)));
+  );
+  assign insert_held = op_promoted
+      && ((op_bank_q == insert_bank) || (op_bank_q == insert_other_bank));
+  assign insert_ready = open && !write_busy[insert_bank] && !write_busy[insert_other_bank]
+      && !insert_locked && !insert_held;
   assign insert_fire = insert_valid && insert_ready;
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      insert_reads[b] = insert_fire
+      insert_wants[b] = insert_valid
           && ((insert_bank == bank_t'(b)) || (insert_other_bank == bank_t'(b)));
+      insert_reads[b] = insert_wants[b] && insert_ready;
     end
   end
 
-  // Lookup reads, one port per half of the banks
+  // Lookup reads, one port per half of the banks. A lower class yields to a
+  // higher one that wants the bank even when that one is held itself, which
+  // keeps each ready free of the others' readies. The hold lasts at most the
+  // three cycles of an insert in flight.
   bank_t [Halves-1:0] lookup_bank;
   row_t  [Halves-1:0] lookup_row;
+  logic  [Halves-1:0] lookup_locked;
   logic  [Halves-1:0] lookup_fire;
+  logic  [ Banks-1:0] lookup_wants;
   logic  [ Banks-1:0] lookup_reads;
 
   always_comb begin
     for (int p = 0; p < Halves; p++) begin
       lookup_bank[p] = lookup_req[p].bank;
       lookup_row[p] = lookup_req[p].row[RowBits-1:0];
-      lookup_ready[p] = open && !write_busy[lookup_bank[p]] && !insert_reads[lookup_bank[p]]
-          && !row_locked(lock_valid, lock_bank, lock_row, lookup_bank[p], lookup_row[p]) &&
-          !(op_promoted && (op_bank == lookup_bank[p]));
+      lookup_locked[p] = row_locked(lock_valid, lock_bank, lock_row, lookup_bank[p], lookup_row[p]);
+      lookup_ready[p] = open && !write_busy[lookup_bank[p]] && !insert_wants[lookup_bank[p]]
+          && !lookup_locked[p] && !(op_promoted && (op_bank_q == lookup_bank[p]));
       lookup_fire[p] = lookup_valid[p] && lookup_ready[p];
     end
     for (int b = 0; b < Banks; b++) begin
-      lookup_reads[b] = lookup_fire[b>>HalfBankBits] && (lookup_bank[b>>HalfBankBits] == bank_t'(b));
+      lookup_wants[b] = lookup_valid[b>>HalfBankBits]
+          && (lookup_bank[b>>HalfBankBits] == bank_t'(b));
+      lookup_reads[b] = lookup_wants[b] && lookup_ready[b>>HalfBankBits];
     end
   end
 
-  assign op_ready = op_clear && (op_promoted || (!insert_reads[op_bank] && !lookup_reads[op_bank]));
+  assign op_ready = open && !write_busy[op_bank] && !op_locked
+      && (op_promoted || (!insert_wants[op_bank] && !lookup_wants[op_bank]));
   assign op_fire = op_valid && op_ready;
 
   // ==========================================================================
@@ -317,6 +337,7 @@ module vfw_conn_table
     logic [BankBits-1:0]      bank;
     logic [BucketRowBits-1:0] row;
     logic [WayBits-1:0]       way;
+    logic                     pair;
     logic [BankTagBits-1:0]   tag;
   } sent_t;
 
@@ -347,6 +368,7 @@ module vfw_conn_table
             bank: lookup_req[p].bank,
             row: lookup_req[p].row,
             way: lookup_req[p].way,
+            pair: lookup_req[p].pair,
             tag: lookup_req[p].tag
         };
       end
@@ -366,6 +388,7 @@ module vfw_conn_table
           bank: op_req.bank,
           row: op_req.row,
           way: op_req.way,
+          pair: op_req.pair,
           tag: op_req.tag
       };
     end
@@ -389,8 +412,9 @@ module vfw_conn_table
   logic [              1:0] slots_removed;
 
   assign slots_added = write_valid ? (write_pair ? 2'd2 : 2'd1) : 2'd0;
-  assign slots_removed = (op_fire && (op_req.op == BANK_DELETE)) ? (op_req.pair ? 2'd2 : 2'd1)
-      : 2'd0;
+  // Deletes are counted a cycle after acceptance, from the registered request
+  assign slots_removed = (op_sent_q && (op_sent_req_q.op == BANK_DELETE))
+      ? (op_sent_req_q.pair ? 2'd2 : 2'd1) : 2'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -445,6 +469,8 @@ module vfw_conn_table
   end
 
   initial begin
+    assert (PROMOTE_CYCLES >= 1)
+    else $error("promotion needs at least one cycle of waiting");
     assert (Rows * Banks == CFG.buckets && Rows == (1 << RowBits) && Rows <= (1 << BucketRowBits))
     else $error("buckets must be eight banks of a power-of-two row count");
   end

@@ -117,6 +117,27 @@ module vfw_conn_table_insert
   endfunction
 
   // ==========================================================================
+  // Time and policy inputs
+  // ==========================================================================
+
+  // Registered here so that the decode and compare stages start from flops
+  logic          [TimestampBits-1:0] now_q;
+  logic          [TimestampBits-1:0] evict_idle_q;
+  vfw_overflow_e                     overflow_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q        <= '0;
+      evict_idle_q <= '0;
+      overflow_q   <= OVERFLOW_REFUSE;
+    end else begin
+      now_q        <= now;
+      evict_idle_q <= evict_idle;
+      overflow_q   <= overflow;
+    end
+  end
+
+  // ==========================================================================
   // Stage 1: bucket reads return
   // ==========================================================================
 
@@ -172,7 +193,7 @@ module vfw_conn_table_insert
       s2_choice[k] = free_choice(s2_bucket_q[k], s2_req_q.pair);
       for (int w = 0; w < Ways; w++) begin
         slot                 = vfw_slot_t'(s2_bucket_q[k][w]);
-        s2_age[k][w]         = now - slot.last_seen;
+        s2_age[k][w]         = now_q - slot.last_seen;
         s2_occupant[k][w]    = slot.valid && !slot.second_half;
         s2_victim_pair[k][w] = slot.ipv6;
       end
@@ -250,7 +271,7 @@ module vfw_conn_table_insert
     age_t                  pair_age;
     for (int k = 0; k < Buckets; k++) begin
       for (int w = 0; w < Ways; w++) begin
-        idle[w] = s3_occupant_q[k][w] && (s3_age_q[k][w] >= evict_idle);
+        idle[w] = s3_occupant_q[k][w] && (s3_age_q[k][w] >= evict_idle_q);
         single[w] = '{
             found: idle[w],
             way: WayBits'(w),
@@ -324,7 +345,7 @@ module vfw_conn_table_insert
       && (!s4_candidate_q[0].found || (s4_candidate_q[1].age > s4_candidate_q[0].age));
   assign s4_victim_way = s4_candidate_q[s4_victim].way;
   assign s4_victim_pair = s4_candidate_q[s4_victim].pair;
-  assign s4_evict       = (overflow == OVERFLOW_EVICT)
+  assign s4_evict       = (overflow_q == OVERFLOW_EVICT)
       && (s4_candidate_q[0].found || s4_candidate_q[1].found);
 
   always_ff @(posedge clk or negedge rst_n) begin
