@@ -126,8 +126,10 @@ $(TOP_RANDOM): top-random-%:
 # Lookup path (not built yet)
 # ============================================================================
 
-TOP_LOOKUP := top-syn-ack-early top-fcs-segment top-commit-in-flight top-table-full \
-              top-both-directions top-tcp-bidir top-flush-traffic top-syn-flood top-flow-cases
+TOP_FLOW_CASES := $(addprefix top-flow-case-,1 2 3 4 5 6 7 8)
+TOP_LOOKUP     := top-syn-ack-early top-fcs-segment top-commit-in-flight top-table-full \
+                  top-both-directions top-tcp-bidir top-flush-traffic top-syn-flood \
+                  $(TOP_FLOW_CASES)
 
 top-syn-ack-early:
 	@$(call top_sim,syn-ack-early,21,syn_ack_early,syn_ack_early,)
@@ -153,8 +155,9 @@ top-flush-traffic:
 top-syn-flood:
 	@$(call top_sim,syn-flood,28,syn_flood,syn_flood,)
 
-top-flow-cases:
-	@$(call top_sim,flow-cases,29,flow_cases,flow_cases,)
+# The cases of the flow-state models, one target each
+$(TOP_FLOW_CASES): top-flow-case-%:
+	@$(call top_sim,flow-case-$*,3$*,flow_cases,flow_case_$*,+CASE=$*)
 
 # ============================================================================
 # Verilator build of the same testbench

@@ -79,7 +79,40 @@ class vfw_conn;
   // Stateless entries: one decision per direction
   bit                 has_decision[2];
   vfw_tb_decision_t   decision[2];
+  // Provisional until a frame of the originator direction commits
+  bit                 provisional;
+  int                 originators_in_flight;
+
+  function vfw_conn clone();
+    vfw_conn other = new();
+    other.stateless        = stateless;
+    other.originator_upper = originator_upper;
+    other.state            = state;
+    other.dir              = dir;
+    other.fin_upper        = fin_upper;
+    other.rule             = rule;
+    other.rule_valid       = rule_valid;
+    other.generation       = generation;
+    other.action           = action;
+    other.mirror           = mirror;
+    other.last_seen        = last_seen;
+    other.has_decision     = has_decision;
+    other.decision         = decision;
+    other.provisional      = provisional;
+    return other;
+  endfunction
 endclass
+
+// A decided frame whose state update waits for its last beat
+typedef struct {
+  longint       at;
+  string        key;
+  bit           upper;
+  vfw_tb_desc_t desc;
+  bit           error;
+  bit           creates;
+  bit           originator;
+} vfw_tb_commit_t;
 
 // ============================================================================
 // Model
@@ -96,6 +129,7 @@ class vfw_model;
   vfw_rule          rules[2][$];
   int               rule_slot[2][$];
   vfw_conn          conns[string];
+  vfw_tb_commit_t   commits[$];
   int               conn_limit = 16384;
   vfw_parse_model   parser;
 
@@ -123,6 +157,7 @@ class vfw_model;
     table_ready = 0;
     generation  = 0;
     conns.delete();
+    commits.delete();
   endfunction
 
   function vfw_tb_desc_t parse(vfw_frame f);
@@ -137,6 +172,7 @@ class vfw_model;
     vfw_tb_decision_t r;
     vfw_zone_cfg_t    z;
     alt_valid = 0;
+    settle(f.first_cycle);
     d = parse(f);
     z = zone_cfg[d.zone];
     r = '{action: ACT_FORWARD, mirror: 0, reason: DROP_NONE, source: SRC_BYPASS, zone: d.zone,
@@ -241,7 +277,7 @@ class vfw_model;
         c.decision[upper]     = r;
         return r;
       end
-      return conn_hit(c, d, upper);
+      return conn_hit(f, key, c, d, upper);
     end
 
     // Miss
@@ -283,6 +319,8 @@ class vfw_model;
     c.generation       = r.generation;
     c.action           = r.action;
     c.mirror           = r.mirror;
+    c.provisional           = !c.stateless;
+    c.originators_in_flight = 1;
     if (c.stateless) begin
       c.has_decision[upper] = 1;
       c.decision[upper]     = r;
@@ -296,26 +334,71 @@ class vfw_model;
     end else begin
       c.state = PSEUDO_NEW;
     end
-    if (!f.error) conns[key] = c;
+    conns[key] = c;
+    if (!c.stateless) schedule(f, key, upper, d, 1, 1);
     return r;
   endfunction
 
-  // Established hit: the connection's decision, after the TCP check
-  function vfw_tb_decision_t conn_hit(vfw_conn c, vfw_tb_desc_t d, bit upper);
+  // ==========================================================================
+  // Commits at the last beat
+  // ==========================================================================
+
+  // Updates are applied at each frame's last beat, in last-beat order, and
+  // only without the error flag. A check sees the updates of the frames whose
+  // last beat came before the frame's first beat.
+  function void schedule(vfw_frame f, string key, bit upper, vfw_tb_desc_t d, bit creates,
+                         bit originator);
+    vfw_tb_commit_t cm;
+    int             k = commits.size();
+    cm.at         = f.first_cycle + f.beats() - 1;
+    cm.key        = key;
+    cm.upper      = upper;
+    cm.desc       = d;
+    cm.error      = f.error;
+    cm.creates    = creates;
+    cm.originator = originator;
+    while (k > 0 && commits[k-1].at > cm.at) k--;
+    commits.insert(k, cm);
+  endfunction
+
+  function void settle(longint now);
+    while (commits.size() > 0 && commits[0].at < now) begin
+      vfw_tb_commit_t cm = commits.pop_front();
+      vfw_conn        c;
+      if (!conns.exists(cm.key)) continue;
+      c = conns[cm.key];
+      if (cm.originator && c.provisional) begin
+        c.originators_in_flight--;
+        if (!cm.error) c.provisional = 0;
+        else if (c.originators_in_flight == 0) begin
+          conns.delete(cm.key);
+          continue;
+        end
+      end
+      if (cm.error || cm.creates) continue;
+      if (cm.desc.protocol == ProtoTcp) void'(tcp_step(c, cm.desc, cm.upper));
+      else if (cm.upper != c.originator_upper) c.state = PSEUDO_ESTABLISHED;
+    end
+  endfunction
+
+  // Hit: the connection's decision after the TCP check, which runs on a copy
+  // so that the state itself changes only at the frame's last beat
+  function vfw_tb_decision_t conn_hit(vfw_frame f, string key, vfw_conn c, vfw_tb_desc_t d,
+                                      bit upper);
     vfw_tb_decision_t r;
-    bit               ok;
+    bit               ok = 1;
+    bit               originator = (upper == c.originator_upper);
     r = '{action: c.action, mirror: c.mirror, reason: DROP_NONE, source: SRC_CONN, zone: d.zone,
           rule_valid: c.rule_valid, rule: c.rule, generation: c.generation};
-    if (d.protocol != ProtoTcp) begin
-      if (upper != c.originator_upper) c.state = PSEUDO_ESTABLISHED;
-      return r;
-    end
-    ok = tcp_step(c, d, upper);
+    if (d.protocol == ProtoTcp) ok = tcp_step(c.clone(), d, upper);
     if (!ok) begin
       r.action = ACT_DROP;
       r.reason = DROP_TCP_INVALID;
       r.mirror = 0;
+      return r;
     end
+    if (originator && c.provisional) c.originators_in_flight++;
+    schedule(f, key, upper, d, 0, originator);
     return r;
   endfunction
 
@@ -359,7 +442,7 @@ class vfw_model;
     case (c.state)
       TCP_SYN_SENT: begin
         if (orig && syn && !ackf && d.seq == snd.isn) return 1;
-        if (!orig && syn && ackf && d.ack == c.dir[c.originator_upper].isn + 1) begin
+        if (!orig && syn && ackf && acks_syn(c.dir[c.originator_upper], d.ack)) begin
           c.dir[upper].isn        = d.seq;
           c.dir[upper].edge_seq   = seg_end;
           c.dir[upper].window     = d.window;
@@ -372,7 +455,7 @@ class vfw_model;
       end
       TCP_SYN_RECV: begin
         if (!orig && syn && ackf && d.seq == snd.isn) return 1;
-        if (orig && !syn && ackf && d.ack == rcv.isn + 1) begin
+        if (orig && !syn && ackf && acks_syn(rcv, d.ack)) begin
           c.state = TCP_ESTABLISHED;
           advance(c, d, upper, seg_end);
           return 1;
@@ -407,6 +490,12 @@ class vfw_model;
       end
       default: return 0;
     endcase
+  endfunction
+
+  // An acknowledgment of a SYN covers the SYN and at most what the SYN
+  // carried, so it lies from the initial sequence plus one up to the edge
+  function bit acks_syn(vfw_tb_dir_t dir, bit [31:0] ack);
+    return int'(ack - (dir.isn + 1)) >= 0 && int'(dir.edge_seq - ack) >= 0;
   endfunction
 
   function void advance(vfw_conn c, vfw_tb_desc_t d, bit upper, bit [31:0] seg_end);

@@ -241,6 +241,7 @@ module vfw_tb_selftest;
     frames.push_back(segment(1, 8'h04, 90000000, 0)); wanted.push_back(DROP_TCP_INVALID);
     frames.push_back(segment(1, 8'h04, 122, 0));      wanted.push_back(DROP_NONE);
     foreach (frames[i]) begin
+      frames[i].first_cycle = 100 * i;
       r = model.decide(frames[i], d);
       check(r.reason == wanted[i] && (r.action == ACT_DROP) == (wanted[i] != DROP_NONE),
             $sformatf("tracking step %0d: %s %s, wanted %s", i, r.action.name(),
@@ -250,9 +251,38 @@ module vfw_tb_selftest;
         check(r.rule_valid && r.rule == 7, $sformatf("step %0d rule %0d", i, r.rule));
     end
     begin
-      vfw_conn c;
+      vfw_conn  c;
+      vfw_frame late = segment(1, 8'h10, 122, 502);
+      late.first_cycle = 100000;
+      r = model.decide(late, d);
       foreach (model.conns[k]) c = model.conns[k];
       check(c.state == TCP_CLOSED, $sformatf("state after RST %s", c.state.name()));
+      check(r.reason == DROP_TCP_INVALID, "segment on a closed connection");
+    end
+
+    // A SYN that ends in error: its provisional entry serves the SYN-ACK
+    // decided before its last beat, and is gone afterwards
+    begin
+      vfw_model m = new();
+      vfw_frame syn = segment(1, 8'h02, 1000, 0, 1400);
+      vfw_frame synack = segment(0, 8'h12, 7000, 1001);
+      vfw_frame ack = segment(1, 8'h10, 1001, 7001);
+      m.table_ready = 1;
+      m.zone_cfg[0].mode = ZONE_STATEFUL;
+      m.rules[0].push_back(allow);
+      m.rule_slot[0].push_back(0);
+      syn.error = 1;
+      syn.first_cycle = 1000;
+      synack.first_cycle = 1010;
+      ack.first_cycle = 2000;
+      r = m.decide(syn, d);
+      check(r.action == ACT_FORWARD, "errored SYN decided before its last beat");
+      r = m.decide(synack, d);
+      check(r.action == ACT_FORWARD, "SYN-ACK against the provisional entry");
+      r = m.decide(ack, d);
+      check(r.reason == DROP_TCP_NO_CONN && m.conns.num() == 0,
+            $sformatf("ACK after the errored SYN: %s, %0d entries", r.reason.name(),
+                      m.conns.num()));
     end
   endtask
 

@@ -1051,14 +1051,32 @@ class vfw_tests;
     bit ready;
     start_clean();
     zones_all(mode, ACT_DROP);
+    if (plusarg_int("MODEL_ONLY", 0) != 0) begin
+      env.model.table_ready = 1;
+      return;
+    end
     env.wait_table_ready(TableInitCycles, ready);
     if (!ready) env.fail("STATUS.table_ready did not rise after reset");
   endtask
 
   // The rule loader's registers come with the lookup path (interface section
   // 10) and are not in the register map yet, so the step fails.
+  // With +MODEL_ONLY the rules go to the model alone, so that the stimulus of
+  // a lookup test can be checked against the model without the engine.
   task load_rules(vfw_rule rules[$], output bit loaded);
+    bit shadow = !env.model.generation;
+    env.model.rules[shadow].delete();
+    env.model.rule_slot[shadow].delete();
+    foreach (rules[i]) begin
+      env.model.rules[shadow].push_back(rules[i]);
+      env.model.rule_slot[shadow].push_back(i);
+    end
     loaded = 0;
+    if (plusarg_int("MODEL_ONLY", 0) != 0) begin
+      env.model.generation = shadow;
+      loaded = 1;
+      return;
+    end
     env.fail("the rule loader registers are not in the register map");
   endtask
 
@@ -1329,9 +1347,228 @@ class vfw_tests;
     end
   endtask
 
+  // ==========================================================================
+  // Flow-state model cases (Flow-State Model Directed Tests, section 2)
+  // ==========================================================================
+
+  // Hosts A (port 0 side) and B (port 1 side) in both address families
+  bit [127:0] a6 = 128'h2001_0db8_0000_0000_0000_0000_0000_000a;
+  bit [127:0] b6 = 128'h2001_0db8_0000_0000_0000_0000_0000_000b;
+  bit [127:0] a4 = {80'h0, 16'hffff, 32'h0a00_0001};
+  bit [127:0] b4 = {80'h0, 16'hffff, 32'h0a00_0002};
+
+  // Key 0 is TCP over IPv6, A port 1024 to B port 80. A long frame is 1,518
+  // bytes on the wire.
+  function vfw_frame key0(bit from_a, byte unsigned flags, bit [31:0] seq, bit [31:0] ack,
+                          bit long_frame = 0, bit [15:0] a_port = 16'd1024);
+    vfw_packet pkt = new();
+    pkt.l3        = L3_IPV6;
+    pkt.protocol  = ProtoTcp;
+    pkt.src_addr  = from_a ? a6 : b6;
+    pkt.dst_addr  = from_a ? b6 : a6;
+    pkt.src_port  = from_a ? a_port : 16'd80;
+    pkt.dst_port  = from_a ? 16'd80 : a_port;
+    pkt.tcp_flags = flags;
+    pkt.seq       = seq;
+    pkt.ack       = ack;
+    pkt.window    = 16'hffff;
+    pkt.frame_len = long_frame ? 1514 : 60;
+    pkt.payload   = long_frame ? 1514 - 14 - 40 - 20 : 0;
+    return pkt.build(from_a ? 0 : 1);
+  endfunction
+
+  // Key 1 is UDP over IPv4, A port 2000 to B port 53
+  function vfw_frame key1(bit from_a, bit long_frame = 0);
+    vfw_packet pkt = new();
+    pkt.protocol  = ProtoUdp;
+    pkt.src_addr  = from_a ? a4 : b4;
+    pkt.dst_addr  = from_a ? b4 : a4;
+    pkt.src_port  = from_a ? 16'd2000 : 16'd53;
+    pkt.dst_port  = from_a ? 16'd53 : 16'd2000;
+    pkt.frame_len = long_frame ? 1514 : 60;
+    return pkt.build(from_a ? 0 : 1);
+  endfunction
+
+  // Rules allowing every protocol between A and B, both directions and
+  // both families (the setup table allows TCP and UDP, which these cover)
+  task flow_setup(output bit ok);
+    vfw_rule rules[$];
+    bit [127:0] src[4] = '{a6, b6, a4, b4};
+    bit [127:0] dst[4] = '{b6, a6, b4, a4};
+    need_table(ZONE_STATEFUL);
+    env.set_ctrl(0);
+    for (int i = 0; i < 4; i++) begin
+      vfw_rule r = new();
+      r.src_value = src[i];
+      r.src_mask  = '1;
+      r.dst_value = dst[i];
+      r.dst_mask  = '1;
+      rules.push_back(r);
+    end
+    load_rules(rules, ok);
+  endtask
+
+  task key0_established(bit [31:0] a_seq, bit [31:0] b_seq, bit [15:0] a_port = 16'd1024);
+    send_spaced(key0(1, 8'h02, a_seq, 0, 0, a_port));
+    send_spaced(key0(0, 8'h12, b_seq, a_seq + 1, 0, a_port));
+    send_spaced(key0(1, 8'h10, a_seq + 1, b_seq + 1, 0, a_port));
+  endtask
+
+  function vfw_sb_item last_item(int port);
+    return env.sb.items[port][env.sb.items[port].size() - 1];
+  endfunction
+
+  task expect_last(int port, vfw_action_e action, vfw_reason_e reason, string what);
+    vfw_sb_item e = last_item(port);
+    if (e.decision.action != action || e.decision.reason != reason)
+      env.fail($sformatf("%s: the model decides %s %s, the case expects %s %s", what,
+                         e.decision.action.name(), e.decision.reason.name(), action.name(),
+                         reason.name()));
+  endtask
+
   task flow_cases();
+    int number = plusarg_int("CASE", 1);
     bit ok;
-    stateful_setup(ok);
-    if (ok) finish_traffic();
+    env.test_name = $sformatf("flow_case_%0d", number);
+    flow_setup(ok);
+    if (!ok) return;
+    case (number)
+      1: flow_case_stray();
+      2: flow_case_invalid_behind_syn();
+      3: flow_case_syn_error();
+      4: flow_case_aging();
+      5: flow_case_evict();
+      6: flow_case_keep_commit();
+      7: flow_case_both_ports();
+      8: flow_case_same_port();
+      default: env.fail($sformatf("no flow case %0d", number));
+    endcase
+    finish_traffic();
+  endtask
+
+  // 2.1 A SYN right behind a stray SYN+ACK of its key opens the connection
+  task flow_case_stray();
+    env.send(0, key0(1, 8'h12, 5000, 77));
+    env.send(0, key0(1, 8'h02, 1000, 0));
+    env.cycles(100);
+    expect_last(0, ACT_FORWARD, DROP_NONE, "SYN behind a stray SYN+ACK");
+    send_spaced(key0(0, 8'h12, 9000, 1001));
+    expect_last(1, ACT_FORWARD, DROP_NONE, "reply SYN+ACK");
+    send_spaced(key0(1, 8'h10, 1001, 9001));
+    expect_last(0, ACT_FORWARD, DROP_NONE, "ACK");
+  endtask
+
+  // 2.2 An invalid segment right behind an allowed SYN leaves it in syn_sent
+  task flow_case_invalid_behind_syn();
+    for (int round = 0; round < 2; round++) begin
+      bit [15:0] a_port = 16'(1024 + round);
+      env.send(0, key0(1, 8'h02, 1000, 0, 0, a_port));
+      if (round == 0) env.send(0, key0(1, 8'h04, 1000 + 32'h4000_0000, 0, 0, a_port));
+      else env.send(0, key0(1, 8'h12, 3000, 1001, 0, a_port));
+      env.cycles(100);
+      expect_last(0, ACT_DROP, DROP_TCP_INVALID, "segment behind the SYN");
+      send_spaced(key0(0, 8'h12, 9000, 1001, 0, a_port));
+      expect_last(1, ACT_FORWARD, DROP_NONE, "in-window SYN+ACK after it");
+    end
+  endtask
+
+  // 2.3 A long SYN ending in error: the SYN+ACK decided before its last beat
+  // is forwarded, and the ACK afterwards finds no connection
+  task flow_case_syn_error();
+    vfw_frame syn = key0(1, 8'h02, 1000, 0, 1);
+    syn.error = 1;
+    env.send(0, syn);
+    env.cycles(10);
+    env.send(1, key0(0, 8'h12, 9000, 1001));
+    env.cycles(300);
+    expect_last(1, ACT_FORWARD, DROP_NONE, "SYN+ACK against the provisional entry");
+    send_spaced(key0(1, 8'h10, 1001, 9001));
+    expect_last(0, ACT_DROP, DROP_TCP_NO_CONN, "ACK after the errored SYN");
+    if (env.sb.creates != 0) env.fail("a create event for a SYN that ended in error");
+  endtask
+
+  // 2.4 Aging against a refreshing frame. TIMEOUT_EST is not in the register
+  // map yet, so the sweep cannot be placed.
+  task flow_case_aging();
+    key0_established(1000, 9000);
+    env.fail("TIMEOUT_EST is not in the register map");
+  endtask
+
+  // 2.5 Eviction against a refreshing frame. EVICT_IDLE and the hash keys that
+  // place key 1's buckets are not in the register map yet.
+  task flow_case_evict();
+    key0_established(1000, 9000);
+    env.set_ctrl(0, 0, OVERFLOW_EVICT);
+    env.fail("EVICT_IDLE and the hash key registers are not in the register map");
+  endtask
+
+  // 2.6 Keep commit against a RST: the same rule set is committed in keep
+  // mode, a RST goes through during the walk, and the ACK after the walk
+  // meets the closed connection. The walk's visit of key 0 cannot be seen at
+  // the ports, so the RST is swept over 64 cycles after the commit.
+  task flow_case_keep_commit();
+    for (int offset = 0; offset < 64; offset += 8) begin
+      bit        ok;
+      vfw_rule   rules[$];
+      bit [15:0] a_port = 16'(4000 + offset);
+      key0_established(1000, 9000, a_port);
+      env.set_ctrl(0, 0);
+      rules = env.model.rules[env.model.generation];
+      load_rules(rules, ok);
+      if (!ok) return;
+      env.cycles(offset);
+      send_spaced(key0(1, 8'h04, 1001, 0, 0, a_port));
+      expect_last(0, ACT_FORWARD, DROP_NONE, $sformatf("RST at offset %0d", offset));
+      env.cycles(500);
+      send_spaced(key0(1, 8'h10, 1001, 9001, 0, a_port));
+      expect_last(0, ACT_DROP, DROP_TCP_INVALID, "ACK after the walk");
+    end
+  endtask
+
+  // 2.7 One flow from both ports, the short frame just after the long one's
+  // last beat, at offsets of 0 to 8 cycles; UDP on key 1 then TCP on key 0
+  task flow_case_both_ports();
+    send_spaced(key1(1));
+    send_spaced(key1(0));
+    for (int offset = 0; offset <= 8; offset++) begin
+      vfw_frame long_frame = key1(0, 1);
+      env.send(1, long_frame);
+      env.cycles(long_frame.beats() - 14 + offset);
+      env.send(0, key1(1));
+      env.cycles(200);
+      expect_last(0, ACT_FORWARD, DROP_NONE, $sformatf("UDP at offset %0d", offset));
+    end
+    for (int offset = 0; offset <= 8; offset++) begin
+      bit [15:0] a_port = 16'(3000 + offset);
+      vfw_frame  data;
+      key0_established(1000, 9000, a_port);
+      data = key0(0, 8'h18, 9001, 1001, 1, a_port);
+      env.send(1, data);
+      env.cycles(data.beats() - 14 + offset);
+      env.send(0, key0(1, 8'h04, 1001, 0, 0, a_port));
+      env.cycles(200);
+      expect_last(0, ACT_FORWARD, DROP_NONE, $sformatf("RST at offset %0d", offset));
+      expect_last(1, ACT_FORWARD, DROP_NONE, $sformatf("data at offset %0d", offset));
+      send_spaced(key0(1, 8'h10, 1001, 9001 + 1514 - 74, 0, a_port));
+      expect_last(0, ACT_DROP, DROP_TCP_INVALID, "ACK on the closed connection");
+    end
+  endtask
+
+  // 2.8 A 64-byte ACK right behind a long RST on the same port sees the
+  // closed state, while port 1 keeps the lookups busy
+  task flow_case_same_port();
+    key0_established(1000, 9000);
+    env.send(0, key0(1, 8'h04, 1001, 0, 1));
+    env.send(0, key0(1, 8'h10, 1001, 9001));
+    for (int i = 0; i < 40; i++) begin
+      vfw_packet pkt = new();
+      pkt.src_addr = b4;
+      pkt.dst_addr = a4;
+      pkt.src_port = 16'(5000 + i);
+      pkt.dst_port = 16'd7;
+      env.send(1, pkt.build(1));
+    end
+    env.cycles(400);
+    expect_last(0, ACT_DROP, DROP_TCP_INVALID, "ACK behind the long RST");
   endtask
 endclass
