@@ -229,10 +229,7 @@ module vfw_conn_table
     end
   end
 
-  // Lookup reads, one port per half of the banks. A lower class yields to a
-  // higher one that wants the bank even when that one is held itself, which
-  // keeps each ready free of the others' readies. The hold lasts at most the
-  // three cycles of an insert in flight.
+  // Lookup reads, one port per half of the banks
   bank_t [Halves-1:0] lookup_bank;
   row_t  [Halves-1:0] lookup_row;
   logic  [Halves-1:0] lookup_locked;
@@ -245,7 +242,7 @@ module vfw_conn_table
       lookup_bank[p] = lookup_req[p].bank;
       lookup_row[p] = lookup_req[p].row[RowBits-1:0];
       lookup_locked[p] = row_locked(lock_valid, lock_bank, lock_row, lookup_bank[p], lookup_row[p]);
-      lookup_ready[p] = open && !write_busy[lookup_bank[p]] && !insert_wants[lookup_bank[p]]
+      lookup_ready[p] = open && !write_busy[lookup_bank[p]] && !insert_reads[lookup_bank[p]]
           && !lookup_locked[p] && !(op_promoted && (op_bank_q == lookup_bank[p]));
       lookup_fire[p] = lookup_valid[p] && lookup_ready[p];
     end
@@ -256,6 +253,10 @@ module vfw_conn_table
     end
   end
 
+  // An other operation yields to a lookup or insert that wants its bank even
+  // when that one is held itself, which keeps op_ready free of the other
+  // readies. The hold lasts at most the three cycles of an insert in flight,
+  // and promotion bounds the wait in any case.
   assign op_ready = open && !write_busy[op_bank] && !op_locked
       && (op_promoted || (!insert_wants[op_bank] && !lookup_wants[op_bank]));
   assign op_fire = op_valid && op_ready;
@@ -526,6 +527,12 @@ module vfw_conn_table
   assert property (@(posedge clk) disable iff (!rst_n) insert_fire |-> ##InsertLatency
       insert_rsp_valid)
   else $error("insert not answered");
+
+  a_insert_answered_once :
+  assert property (@(posedge clk) disable iff (!rst_n) insert_rsp_valid |-> $past(
+      insert_fire, InsertLatency
+  ))
+  else $error("insert answer without an insert");
 
   a_op_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) op_stall_q <= PROMOTE_CYCLES + 3)

@@ -35,4 +35,18 @@ module vfw_conn_table_bank
     );
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_write_has_way :
+  assert property (@(posedge clk) write |-> (enable != '0))
+  else $error("bank write with no way enabled");
+
+  a_read_all_ways :
+  assert property (@(posedge clk) (enable != '0) && !write |-> (enable == '1))
+  else $error("bank read of only some ways");
+`endif
+
 endmodule
