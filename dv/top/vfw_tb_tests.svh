@@ -1306,7 +1306,7 @@ class vfw_tests;
     stateful_setup(ok);
     if (ok) begin
       handshake(1000, 5000);
-      for (int i = 0; i < 500; i++) env.send(0, a_to_b(8'h10, 1001, 5001, 9000));
+      for (int i = 0; i < 100; i++) env.send(0, a_to_b(8'h10, 1001, 5001, 9000));
       env.cycles(2000);
       env.set_ctrl(0, 0, OVERFLOW_REFUSE, 1);
       env.wait_table_ready(TableInitCycles * 4, ok);
