@@ -68,9 +68,10 @@ class vfw_env;
   // ==========================================================================
 
   // Hold rst_n low for the given cycles and release it just after a rising
-  // edge. Returns once the engine is out of reset: the next beat driven is
+  // edge. Returns once the engine is out of reset, so the next beat driven is
   // sampled in the first cycle after reset.
-  // Frames may start during reset unless held; after the release the next
+  //
+  // Frames may start during reset unless held. After the release the next
   // frame starts no earlier than resume_after cycles into the first cycle.
   // With early > 0 the held frames start early cycles before the first cycle
   // after reset, so that they meet the release at a chosen beat.
@@ -87,8 +88,8 @@ class vfw_env;
     model.reset();
     sb.clear();
     cif.rst_n <= 1'b1;
-    if (early > 0 && cif.cycle != release_cycle) fail($sformatf("reset released at %0d, planned %0d", cif.cycle,
-                                             release_cycle));
+    if (early > 0 && cif.cycle != release_cycle)
+      fail($sformatf("reset released at %0d, planned %0d", cif.cycle, release_cycle));
     sb.accept_from = cif.cycle + 3;
     sb.free_list_ready = sb.accept_from + 512;
     if (early == 0) foreach (rx[p]) rx[p].start_at = cif.cycle + 3 + resume_after;
