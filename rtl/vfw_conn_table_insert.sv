@@ -110,10 +110,12 @@ module vfw_conn_table_insert
 
   // The older of two candidates, the first one on a tie
   function automatic candidate_t older(input candidate_t first, input candidate_t second);
+    candidate_t pick;
+    pick = first;
     if (second.found && (!first.found || (second.age > first.age))) begin
-      return second;
+      pick = second;
     end
-    return first;
+    return pick;
   endfunction
 
   // ==========================================================================

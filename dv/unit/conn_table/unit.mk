@@ -37,18 +37,28 @@ lint-conn_table:
 	slang --quiet -f $(MACRO_F) -f $(CONN_TABLE_RTL) --top vfw_conn_table
 	slang --quiet -DVFW_LAYOUT -f $(MACRO_F) -f $(CONN_TABLE_RTL) --top vfw_conn_table
 
-# The same testbench under Verilator
+# The same testbench under Verilator, which also gives line and toggle
+# coverage of the unit
 CONN_TABLE_VERILATOR := $(CONN_TABLE_BUILD)/verilator
 
 test-conn_table-verilator:
 	@rm -rf $(CONN_TABLE_VERILATOR)
 	@mkdir -p $(CONN_TABLE_VERILATOR)
 	verilator --binary --timing -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-TIMESCALEMOD \
-	  -j $(JOBS) --Mdir $(CONN_TABLE_VERILATOR) -f $(CONN_TABLE_FILES) --top-module tb_conn_table \
-	  -o tb_conn_table > $(CONN_TABLE_VERILATOR)/build.log 2>&1
+	  --coverage-line --coverage-toggle -j $(JOBS) --Mdir $(CONN_TABLE_VERILATOR) \
+	  -f $(CONN_TABLE_FILES) --top-module tb_conn_table -o tb_conn_table \
+	  > $(CONN_TABLE_VERILATOR)/build.log 2>&1
 	set -o pipefail; for seed in 1 2; do \
-	  $(CONN_TABLE_VERILATOR)/tb_conn_table +verilator+seed+$$seed > $(CONN_TABLE_VERILATOR)/run_$$seed.log 2>&1 || exit 1; \
+	  $(CONN_TABLE_VERILATOR)/tb_conn_table +verilator+seed+$$seed \
+	    +verilator+coverage+file+$(CONN_TABLE_VERILATOR)/coverage_$$seed.dat \
+	    > $(CONN_TABLE_VERILATOR)/run_$$seed.log 2>&1 || exit 1; \
 	  echo "conn_table under Verilator, seed $$seed"; $(call conn_table_check,$(CONN_TABLE_VERILATOR)/run_$$seed.log) || exit 1; \
+	done
+	verilator_coverage --annotate $(CONN_TABLE_VERILATOR)/annotated --annotate-min 1 \
+	  $(CONN_TABLE_VERILATOR)/coverage_1.dat $(CONN_TABLE_VERILATOR)/coverage_2.dat \
+	  > $(CONN_TABLE_VERILATOR)/coverage.log 2>&1
+	@for f in vfw_conn_table.sv vfw_conn_table_insert.sv; do \
+	  echo "$$f: $$(grep -c '^%0' $(CONN_TABLE_VERILATOR)/annotated/$$f) lines with a point never reached"; \
 	done
 
 .PHONY: lint-conn_table test-conn_table-verilator
