@@ -45,7 +45,7 @@ test-conn_table-verilator:
 	@rm -rf $(CONN_TABLE_VERILATOR)
 	@mkdir -p $(CONN_TABLE_VERILATOR)
 	verilator --binary --timing -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-TIMESCALEMOD \
-	  --coverage-line --coverage-toggle -j $(JOBS) --Mdir $(CONN_TABLE_VERILATOR) \
+	  --assert --coverage-line --coverage-toggle -j $(JOBS) --Mdir $(CONN_TABLE_VERILATOR) \
 	  -f $(CONN_TABLE_FILES) --top-module tb_conn_table -o tb_conn_table \
 	  > $(CONN_TABLE_VERILATOR)/build.log 2>&1
 	set -o pipefail; for seed in 1 2; do \
