@@ -272,11 +272,13 @@ module vfw_conn_table
   logic    [ Ways-1:0]           op_ways;
   bucket_t                       op_wdata;
 
+  // One write bus for the walk and the other port, so that each bank only
+  // picks between it and the insert write
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       op_ways[w]  = (WayBits'(w) == op_req.way)
           || (op_req.pair && (WayBits'(w) == (op_req.way | WayBits'(1))));
-      op_wdata[w] = (op_req.op == BANK_DELETE) ? '0
+      op_wdata[w] = (walking_q || (op_req.op == BANK_DELETE)) ? '0
           : ((op_req.pair && w[0]) ? op_req.data[1] : op_req.data[0]);
     end
   end
@@ -286,7 +288,7 @@ module vfw_conn_table
       bank_enable[b] = '0;
       bank_write[b]  = 1'b0;
       bank_row[b]    = '0;
-      bank_wdata[b]  = '0;
+      bank_wdata[b]  = write_busy[b] ? write_data : op_wdata;
       if (walking_q) begin
         bank_enable[b] = '1;
         bank_write[b]  = 1'b1;
@@ -295,7 +297,6 @@ module vfw_conn_table
         bank_enable[b] = write_enable;
         bank_write[b]  = 1'b1;
         bank_row[b]    = write_row;
-        bank_wdata[b]  = write_data;
       end else if (insert_reads[b]) begin
         bank_enable[b] = '1;
         bank_row[b]    = (insert_bank == bank_t'(b)) ? insert_row : insert_other_row;
@@ -309,7 +310,6 @@ module vfw_conn_table
         end else begin
           bank_enable[b] = op_ways;
           bank_write[b]  = 1'b1;
-          bank_wdata[b]  = op_wdata;
         end
       end
     end

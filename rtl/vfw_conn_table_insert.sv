@@ -176,11 +176,28 @@ module vfw_conn_table_insert
     end
   end
 
+  // The two buckets lie in opposite halves, so each is picked from its half
+  // and the pair is swapped when the preferred bucket is in the upper half.
+  localparam int unsigned HalfBanks = Banks / 2;
+
+  bucket_t [Buckets-1:0] s1_half_bucket;
+  logic                  s1_upper_first;
+
+  always_comb begin
+    logic [BankBits-2:0] lower;
+    logic [BankBits-2:0] upper;
+    s1_upper_first = s1_req_q.bank[BankBits-1];
+    lower = s1_upper_first ? s1_req_q.other_bank[BankBits-2:0] : s1_req_q.bank[BankBits-2:0];
+    upper = s1_upper_first ? s1_req_q.bank[BankBits-2:0] : s1_req_q.other_bank[BankBits-2:0];
+    s1_half_bucket[0] = bank_rdata[lower];
+    s1_half_bucket[1] = bank_rdata[HalfBanks+32'(upper)];
+  end
+
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
       s2_req_q       <= s1_req_q;
-      s2_bucket_q[0] <= bank_rdata[s1_req_q.bank];
-      s2_bucket_q[1] <= bank_rdata[s1_req_q.other_bank];
+      s2_bucket_q[0] <= s1_half_bucket[s1_upper_first];
+      s2_bucket_q[1] <= s1_half_bucket[!s1_upper_first];
     end
   end
 
