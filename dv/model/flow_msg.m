@@ -246,7 +246,7 @@ begin
   return r;
 end;
 
--- a lookup entry holds the authoritative state; a sweeper entry does not
+-- A lookup entry holds the authoritative state. A sweeper entry does not.
 function state_entry(k : Key) : boolean;
 begin
   return exists e : EIdx do
@@ -537,7 +537,7 @@ begin
   cov_sweep_skip  := false;
   cov_noconn_redo := false;
 
-  -- preset 1: established IPv6 connection; preset 2: IPv4 UDP flow
+  -- preset 1 is an established IPv6 connection, preset 2 an IPv4 UDP flow
   if init = 1 then
     for w : Way do
       slot[w].valid := true;

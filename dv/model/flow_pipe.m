@@ -15,6 +15,7 @@ const
   PORT_GAP : 3;
   PARSE    : 6;
   WB_BOUND : 2;
+  SEEN_AGE : 3;
 
 -- ============================================================================
 -- Types
@@ -40,6 +41,7 @@ type
     checked : boolean;
     queued  : boolean;
     done    : boolean;
+    age     : 0..SEEN_AGE;
   end;
 
   Entry : record
@@ -226,6 +228,13 @@ begin
   no_op(drain_in);
   no_op(issue);
 
+  -- cycles since each last beat
+  for g : FIdx do
+    if frame[g].live & frame[g].tail & frame[g].age < SEEN_AGE then
+      frame[g].age := frame[g].age + 1;
+    end;
+  end;
+
   -- state stage, first half: read the copy before this cycle's write lands,
   -- or take the bypass from the second half
   if s1.kind != O_NONE then
@@ -267,6 +276,7 @@ begin
         if frame[g].live & frame[g].port = q & !frame[g].tail then
           frame[g].tail := true;
           frame[g].err  := t = 2;
+          frame[g].age  := 0;
           parse[q] := 0;
           if t = 1 then ref[frame[g].key][g] := true; end;
           if t = 2 & frame[g].checked then frame[g].done := true; end;
@@ -361,6 +371,7 @@ begin
     frame[f].checked := false;
     frame[f].queued  := false;
     frame[f].done    := false;
+    frame[f].age     := 0;
     if frame[f].tail then
       ref[k][f] := true;
       parse[p] := 0;
@@ -447,6 +458,13 @@ begin
         if g < s1.frame & frame[g].live & frame[g].port = frame[s1.frame].port &
            frame[g].key = frame[s1.frame].key & frame[g].tail & !frame[g].err then
           assert base[g] "check misses an earlier frame of its port";
+        end;
+      end;
+      -- and every update whose last beat is SEEN_AGE or more cycles old
+      for g : FIdx do
+        if g < s1.frame & frame[g].live & frame[g].key = frame[s1.frame].key &
+           frame[g].tail & !frame[g].err & frame[g].age = SEEN_AGE then
+          assert base[g] "check misses an update whose last beat is old";
         end;
       end;
     end;

@@ -41,8 +41,10 @@ model:
 	  "slot holds the committed state" $(MSG_WALK) PLAN_WALK_STALE=true || status=1; \
 	$(MODEL_RUN) $(MODEL_PIPE) pipe pass || status=1; \
 	$(MODEL_RUN) $(MODEL_PIPE) pipe_no_forward \
-	  "entry released with an update lost" FORWARD=false || status=1; \
+	  "entry released with an update lost" FORWARD=false SEEN_AGE=8 || status=1; \
 	$(MODEL_RUN) $(MODEL_PIPE) pipe_short_parse \
 	  "check misses an earlier frame of its port" PARSE=2 || status=1; \
+	$(MODEL_RUN) $(MODEL_PIPE) pipe_seen_age_2 \
+	  "check misses an update whose last beat is old" SEEN_AGE=2 || status=1; \
 	cat $(MODEL_BUILD)/summary.txt; \
 	exit $$status
