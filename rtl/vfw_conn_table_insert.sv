@@ -50,6 +50,7 @@ module vfw_conn_table_insert
 
   // Bucket 0 is the preferred one, bucket 1 the other
   localparam int unsigned Buckets = 2;
+  localparam int unsigned HalfBanks = Banks / 2;
 
   typedef struct packed {
     logic               found;
@@ -160,6 +161,21 @@ module vfw_conn_table_insert
     end
   end
 
+  // The two buckets lie in opposite halves, so each is picked from its half
+  // and the pair is swapped when the preferred bucket is in the upper half.
+  bucket_t [Buckets-1:0] s1_half_bucket;
+  logic                  s1_upper_first;
+
+  always_comb begin
+    logic [BankBits-2:0] lower;
+    logic [BankBits-2:0] upper;
+    s1_upper_first = s1_req_q.bank[BankBits-1];
+    lower = s1_upper_first ? s1_req_q.other_bank[BankBits-2:0] : s1_req_q.bank[BankBits-2:0];
+    upper = s1_upper_first ? s1_req_q.bank[BankBits-2:0] : s1_req_q.other_bank[BankBits-2:0];
+    s1_half_bucket[0] = bank_rdata[lower];
+    s1_half_bucket[1] = bank_rdata[HalfBanks+32'(upper)];
+  end
+
   // ==========================================================================
   // Stage 2: free ways and ages
   // ==========================================================================
@@ -174,23 +190,6 @@ module vfw_conn_table_insert
     end else begin
       s2_valid_q <= s1_valid_q;
     end
-  end
-
-  // The two buckets lie in opposite halves, so each is picked from its half
-  // and the pair is swapped when the preferred bucket is in the upper half.
-  localparam int unsigned HalfBanks = Banks / 2;
-
-  bucket_t [Buckets-1:0] s1_half_bucket;
-  logic                  s1_upper_first;
-
-  always_comb begin
-    logic [BankBits-2:0] lower;
-    logic [BankBits-2:0] upper;
-    s1_upper_first = s1_req_q.bank[BankBits-1];
-    lower = s1_upper_first ? s1_req_q.other_bank[BankBits-2:0] : s1_req_q.bank[BankBits-2:0];
-    upper = s1_upper_first ? s1_req_q.bank[BankBits-2:0] : s1_req_q.other_bank[BankBits-2:0];
-    s1_half_bucket[0] = bank_rdata[lower];
-    s1_half_bucket[1] = bank_rdata[HalfBanks+32'(upper)];
   end
 
   always_ff @(posedge clk) begin
