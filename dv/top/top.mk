@@ -126,7 +126,7 @@ $(TOP_RANDOM): top-random-%:
 # Lookup path (not built yet)
 # ============================================================================
 
-TOP_FLOW_CASES := $(addprefix top-flow-case-,1 2 3 4 5 6 7 8)
+TOP_FLOW_CASES := $(addprefix top-flow-case-,1 2 3 4 5 6 7 8 9)
 TOP_LOOKUP     := top-syn-ack-early top-fcs-segment top-commit-in-flight top-table-full \
                   top-both-directions top-tcp-bidir top-flush-traffic top-syn-flood \
                   $(TOP_FLOW_CASES)

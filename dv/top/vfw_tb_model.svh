@@ -390,7 +390,10 @@ class vfw_model;
     bit               originator = (upper == c.originator_upper);
     r = '{action: c.action, mirror: c.mirror, reason: DROP_NONE, source: SRC_CONN, zone: d.zone,
           rule_valid: c.rule_valid, rule: c.rule, generation: c.generation};
-    if (d.protocol == ProtoTcp) ok = tcp_step(c.clone(), d, upper);
+    if (d.protocol == ProtoTcp) begin
+      ok = tcp_step(c.clone(), d, upper);
+      open_check(f, key, c, d, upper, ok, r);
+    end
     if (!ok) begin
       r.action = ACT_DROP;
       r.reason = DROP_TCP_INVALID;
@@ -400,6 +403,35 @@ class vfw_model;
     if (originator && c.provisional) c.originators_in_flight++;
     schedule(f, key, upper, d, 0, originator);
     return r;
+  endfunction
+
+  // The check runs some cycles after the frame's first beat, so an update
+  // whose last beat falls within check_window cycles after that first beat
+  // may or may not be seen. When seeing it changes the verdict, the other
+  // verdict is offered as an open outcome.
+  int check_window = 24;
+
+  function void open_check(vfw_frame f, string key, vfw_conn c, vfw_tb_desc_t d, bit upper,
+                           bit ok, vfw_tb_decision_t r);
+    vfw_conn later = c.clone();
+    bit      seen = 0;
+    bit      ok_later;
+    foreach (commits[i]) begin
+      if (commits[i].key != key || commits[i].at >= f.first_cycle + check_window) continue;
+      seen = 1;
+      if (!commits[i].error && !commits[i].creates && commits[i].desc.protocol == ProtoTcp)
+        void'(tcp_step(later, commits[i].desc, commits[i].upper));
+    end
+    if (!seen) return;
+    ok_later = tcp_step(later.clone(), d, upper);
+    if (ok_later == ok) return;
+    alt_valid = 1;
+    alt = r;
+    if (!ok_later) begin
+      alt.action = ACT_DROP;
+      alt.reason = DROP_TCP_INVALID;
+      alt.mirror = 0;
+    end
   endfunction
 
   // ==========================================================================

@@ -1441,6 +1441,7 @@ class vfw_tests;
       6: flow_case_keep_commit();
       7: flow_case_both_ports();
       8: flow_case_same_port();
+      9: flow_case_other_port();
       default: env.fail($sformatf("no flow case %0d", number));
     endcase
     finish_traffic();
@@ -1570,5 +1571,27 @@ class vfw_tests;
     end
     env.cycles(400);
     expect_last(0, ACT_DROP, DROP_TCP_INVALID, "ACK behind the long RST");
+  endtask
+
+  // 2.9 An ACK from the other port whose lookup falls 0 to 8 cycles after a
+  // long RST's last beat. The lookup time is taken as 14 cycles after the
+  // first beat. The window in which either verdict is correct is not stated
+  // in the specification, so the model accepts both while the RST's last
+  // beat lies within its check window of the ACK's first beat. An ACK well
+  // after the RST must be dropped.
+  task flow_case_other_port();
+    for (int distance = 0; distance <= 8; distance++) begin
+      bit [15:0] a_port = 16'(5000 + distance);
+      vfw_frame  rst;
+      key0_established(1000, 9000, a_port);
+      rst = key0(1, 8'h04, 1001, 0, 1, a_port);
+      env.send(0, rst);
+      env.cycles(rst.beats() - 14 + distance);
+      env.send(1, key0(0, 8'h10, 9001, 1001, 0, a_port));
+      env.cycles(200);
+      expect_last(0, ACT_FORWARD, DROP_NONE, $sformatf("RST at distance %0d", distance));
+      send_spaced(key0(0, 8'h10, 9001, 1001, 0, a_port));
+      expect_last(1, ACT_DROP, DROP_TCP_INVALID, "ACK well after the RST");
+    end
   endtask
 endclass
