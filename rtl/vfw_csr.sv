@@ -544,8 +544,11 @@ module vfw_csr
 `ifndef SYNTHESIS
   // Assertions sample the reset only to disable themselves.
   /* verilator lint_off SYNCASYNCNET */
+  // Sampled on the falling clock edge, because a simulation that starts with
+  // the reset already low sees no reset edge before the first rising edge,
+  // and the registers take their reset values only at that edge.
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_arready ||
+  assert property (@(negedge clk) !rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_arready ||
                                                s_axil_bvalid || s_axil_rvalid))
   else $error("AXI4-Lite handshake offered in reset");
 

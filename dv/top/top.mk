@@ -182,7 +182,7 @@ top-verilator:
 	grep -q '^PASS: classify$$' $(TOP_VERILATOR)/classify.log
 
 # Known failing: the start from a random state, and the lookup path
-TOP_KNOWN_FAILING := top-random-init $(TOP_LOOKUP)
+TOP_KNOWN_FAILING := $(TOP_LOOKUP)
 
 test-top-known-failing: $(TOP_KNOWN_FAILING)
 
@@ -199,4 +199,5 @@ TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-
              top-buffer-pressure top-buffer-reserve top-buffer-pages top-overload \
              top-reset-traffic top-reset-mid-frame top-reset-boundary top-first-cycle \
              top-first-cycle-short top-first-cycle-access top-registers \
-             top-reset-access top-layout-registers top-layout-classify $(TOP_RANDOM)
+             top-reset-access top-layout-registers top-layout-classify top-random-init \
+             $(TOP_RANDOM)
