@@ -52,11 +52,30 @@ Unit                  Count    Function
 ``vfw_counters``      1        Frame, byte and drop counters per port
 ``vfw_csr``           1        AXI4-Lite registers
 ``vfw_acl``           1        Bit-vector classifier with 1,024 rule slots
+``vfw_conn_table``    1        Eight banks of four-way buckets, inserts, walks
+``vfw_tcp_prep``      1        Segment-only terms of the TCP check
+``vfw_tcp_step``      1        One-cycle TCP check and state update
 ===================== ======== =====================================================
 
-The miss tracker, connection table, TCP tracker, policy loader, aging and
-event units are not built in this release. The ACL engine is built and tested
-on its own and is not yet connected.
+The miss tracker, the lookup part of the flow controller, the policy loader,
+aging and the event unit are not built in this release. The ACL engine, the
+connection table and the TCP tracker are built and tested on their own and
+are not yet connected.
+
+The TCP tracker is split so that the miss tracker can forward state. The
+preparation stages compute every term that depends on the segment alone
+(segment length, sequence end, flag class). The step holds only the compares
+against the current state and the next-state select, so it fits one cycle
+and an update can be forwarded to the next segment of the same connection in
+the following cycle.
+
+The connection table takes lookup reads on two ports, one per bank half,
+inserts on a third and other operations on a fourth. Each bank serves one
+operation per cycle, with inserts first, then lookup reads, then other
+operations, which are promoted after 16 cycles of waiting. An insert reads
+both candidate buckets, locks them while it chooses a way, and answers as
+written, full, or with an eviction candidate for the caller to lock and
+delete.
 
 3. Frame path
 =============

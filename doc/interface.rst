@@ -31,35 +31,35 @@ README lists the part as a known issue.
 
 The following table lists every port of ``vfw_top``. Widths are in bits.
 
-============================ ===== ====== ==========================================
-Port                         Dir   Width  Description
-============================ ===== ====== ==========================================
-``clk``                      in    1      Clock, 575 MHz
-``rst_n``                    in    1      Asynchronous reset, active low
-``s_axis_rx{0,1}_tvalid``    in    1      RX beat valid (no ``tready``)
-``s_axis_rx{0,1}_tdata``     in    256    RX data, byte 0 in bits 7:0
-``s_axis_rx{0,1}_tkeep``     in    32     RX byte enables
-``s_axis_rx{0,1}_tlast``     in    1      Last beat of a frame
-``s_axis_rx{0,1}_tuser``     in    1      Frame error, valid on the last beat
-``m_axis_tx{0,1}_tvalid``    out   1      TX beat valid
-``m_axis_tx{0,1}_tready``    in    1      TX MAC ready
-``m_axis_tx{0,1}_tdata``     out   256    TX data
-``m_axis_tx{0,1}_tkeep``     out   32     TX byte enables
-``m_axis_tx{0,1}_tlast``     out   1      Last beat of a frame
-``m_axis_tx{0,1}_tuser``     out   1      Frame error, valid on the last beat
-``s_axil_*``                 in/out       AXI4-Lite slave, 16-bit address, 32-bit data
-``m_axis_host_tvalid``       out   1      Host copy beat valid
-``m_axis_host_tready``       in    1      Host ready
-``m_axis_host_tdata``        out   256    Host copy data
-``m_axis_host_tkeep``        out   32     Host copy byte enables
-``m_axis_host_tlast``        out   1      Last beat of a copy
-``m_axis_host_tuser``        out   32     Copy metadata (section 6)
-``m_axis_event_tvalid``      out   1      Event beat valid
-``m_axis_event_tready``      in    1      Event sink ready
-``m_axis_event_tdata``       out   64     Event record beat (section 9)
-``m_axis_event_tlast``       out   1      Last beat of a record
-``irq``                      out   1      Level interrupt (section 10)
-============================ ===== ====== ==========================================
+============================ ====== ====== ==========================================
+Port                         Dir    Width  Description
+============================ ====== ====== ==========================================
+``clk``                      in     1      Clock, 575 MHz
+``rst_n``                    in     1      Asynchronous reset, active low
+``s_axis_rx{0,1}_tvalid``    in     1      RX beat valid (no ``tready``)
+``s_axis_rx{0,1}_tdata``     in     256    RX data, byte 0 in bits 7:0
+``s_axis_rx{0,1}_tkeep``     in     32     RX byte enables
+``s_axis_rx{0,1}_tlast``     in     1      Last beat of a frame
+``s_axis_rx{0,1}_tuser``     in     1      Frame error, valid on the last beat
+``m_axis_tx{0,1}_tvalid``    out    1      TX beat valid
+``m_axis_tx{0,1}_tready``    in     1      TX MAC ready
+``m_axis_tx{0,1}_tdata``     out    256    TX data
+``m_axis_tx{0,1}_tkeep``     out    32     TX byte enables
+``m_axis_tx{0,1}_tlast``     out    1      Last beat of a frame
+``m_axis_tx{0,1}_tuser``     out    1      Frame error, valid on the last beat
+``s_axil_*``                 in/out -      AXI4-Lite slave, 16-bit address, 32-bit data
+``m_axis_host_tvalid``       out    1      Host copy beat valid
+``m_axis_host_tready``       in     1      Host ready
+``m_axis_host_tdata``        out    256    Host copy data
+``m_axis_host_tkeep``        out    32     Host copy byte enables
+``m_axis_host_tlast``        out    1      Last beat of a copy
+``m_axis_host_tuser``        out    32     Copy metadata (section 6)
+``m_axis_event_tvalid``      out    1      Event beat valid
+``m_axis_event_tready``      in     1      Event sink ready
+``m_axis_event_tdata``       out    64     Event record beat (section 9)
+``m_axis_event_tlast``       out    1      Last beat of a record
+``irq``                      out    1      Level interrupt (section 10)
+============================ ====== ====== ==========================================
 
 2.2 Stream rules
 ----------------
@@ -185,6 +185,20 @@ Layer 4 (skipped for non-first fragments):
 * The TCP payload length is the IP payload length less the IPv6 extension
   headers and the TCP header. A negative result is malformed.
 
+The following readings settle cases that the rules above leave open.
+
+* A TCP header cut by the depth is too deep, and its data offset is not
+  checked. An IP length too short to hold the L4 bytes is still malformed
+  when those bytes would lie past the depth, because malformed comes first.
+* A window-scale option counts only when all three of its bytes lie inside
+  the TCP header, and the first one found is taken.
+* A second fragment header with offset zero leaves the frame a first
+  fragment.
+* ICMP echo identifiers are taken by protocol number (1 or 58), whatever the
+  IP version.
+* Every frame with ethertype 0x86DD counts as IPv6 for its ACL flags, even
+  when it is malformed.
+
 3.3 Zones
 ---------
 
@@ -193,6 +207,11 @@ untagged zone. A tagged frame takes the zone of the lowest-numbered valid
 entry of its port's VLAN map whose VID equals the outer VID, and its port's
 default zone when none matches. Each zone has a mode (bypass, stateless or
 stateful), a non-IP action, a no-match action and a mirror bit.
+
+A write to the zone, VLAN map or ``CTRL`` registers applies to every frame
+whose first beat arrives at least 20 cycles after the write response. For a
+frame already in flight, whether the old or the new setting applies is
+free.
 
 3.4 Decisions
 -------------
@@ -266,6 +285,11 @@ Index Reason                  Cause
 15    ``zone_default``        Reserved, never counted
 ===== ======================= =================================================
 
+A frame refused with ``window_full`` is not counted in ``rx_frames`` or
+``rx_bytes``. Every other received frame is counted there once, at its last
+beat. ``host_frames`` counts every copy started towards the host, including
+copies later cut, and ``host_cut`` counts the cut ones.
+
 4.4 Buffer space
 ----------------
 
@@ -276,7 +300,8 @@ its first beat does not fall at a page boundary. When a frame needs a page
 that it may not have, it is tail-dropped and counted as ``no_buffer``. If it
 was already being sent, the TX frame ends at once with one extra beat whose
 ``tkeep`` is all ones, whose data is zero and whose ``tuser`` error flag is
-set, and the frame still counts as ``no_buffer``.
+set, and the frame still counts as ``no_buffer``. Such a TX frame may consist
+of that beat alone. It is not counted in ``tx_frames``.
 
 After reset the free list is built in 512 cycles. A frame that needs a page
 before then may be tail-dropped.
@@ -325,7 +350,7 @@ Bits   Field          Meaning
                       4 connection, 5 zone no-match action
 19:10  rule           Rule slot of the decision (when rule valid)
 20     rule valid     The decision came from an ACL rule or connection
-21     generation     Policy generation of the decision
+21     generation     Policy generation in force at the decision
 31:22  reserved       Zero
 ====== ============== ========================================================
 
@@ -452,9 +477,49 @@ last beats, and only when the last beat carries no error flag and the frame
 was not dropped. A frame whose update is not applied still left with the
 check result it had.
 
+The table above is completed by the following rules.
+
+1. A TCP segment with no connection is accepted only as a plain SYN. It
+   creates the connection in syn_sent, its direction becomes the originator,
+   and the originator's edge is its sequence plus its length. The responder
+   starts with edge, window and scale zero.
+2. The window of a SYN or SYN+ACK is kept unscaled until that direction's
+   next accepted segment replaces it.
+3. Window scaling is decided at the SYN+ACK. When it is not in force, both
+   directions' scales are zero.
+4. A SYN+ACK acknowledges the SYN when its acknowledgment equals the
+   originator's edge. A repeated SYN in syn_sent, or a repeated SYN+ACK in
+   syn_recv, is accepted when its end equals its sender's edge (and, for the
+   SYN+ACK, it acknowledges the SYN) and changes nothing.
+5. The originator's ACK of the SYN+ACK has ACK set and SYN, FIN and RST
+   clear, acknowledges the responder's edge exactly, has its end in window,
+   and may carry data.
+6. Outside the handshake an accepted segment carries ACK, has its end in
+   window and an acceptable acknowledgment, checked against the sender's
+   window as it was before the segment.
+7. An accepted segment moves its sender's edge to its end only when the end
+   lies beyond the edge, and always replaces its sender's window.
+8. In fin_wait and closing, in-window segments of either side, a repeated
+   first FIN included, are accepted and keep the state. A FIN of the other
+   side moves fin_wait to closing.
+9. In closing, a segment of the first FIN's side whose acknowledgment equals
+   the other side's edge moves the connection to time_wait. In time_wait,
+   in-window segments without SYN are accepted and keep the state.
+10. An originator plain SYN whose sequence lies 1 to 2^31 - 1 past the
+    originator's edge reopens a time_wait connection as a new one.
+11. A RST is in window when its end passes the sequence rule, and its
+    acknowledgment is not checked. In syn_sent a responder RST is accepted
+    only with ACK set and an acknowledgment equal to the originator's edge.
+    A RST changes only the state, and a closed connection accepts only
+    further in-window RSTs.
+12. SYN with FIN, or a segment with none of SYN, ACK, RST and FIN, is
+    invalid.
+
 UDP and ICMP connections have two pseudo-states, new and established, with
 their own timeouts (``TIMEOUT_UDP_NEW``, ``TIMEOUT_UDP_EST``,
-``TIMEOUT_ICMP``).
+``TIMEOUT_ICMP``). Every UDP and ICMP frame of a connection is accepted; the
+first creates it as new, and a frame of the other direction makes it
+established.
 
 7.7 Stateless zones
 -------------------
@@ -469,8 +534,9 @@ out by ``TIMEOUT_STATELESS``.
 ----------------------------------
 
 After reset, and after a flush requested with ``CTRL.flush``, the table is
-invalid until a walk over every row has ended. The walk takes 4,096 cycles at
-full size after the last in-flight lookup has finished. Meanwhile frames of
+invalid until a walk over every row has ended. The walk clears one row of
+every bank per cycle and takes 512 cycles at full size (64 at the layout
+size) after the last in-flight lookup has finished. Meanwhile frames of
 stateless and stateful zones are dropped as ``not_ready``, or forwarded in
 fail-open mode, and ``STATUS.table_ready`` is low.
 
