@@ -1,5 +1,6 @@
 rtl/vfw_pkg.sv
 rtl/vfw_reset_sync.sv
+rtl/vfw_ram_pkg.sv
 rtl/vfw_ram_1p.sv
 rtl/vfw_ram_1r1w.sv
 rtl/vfw_rx_gate.sv

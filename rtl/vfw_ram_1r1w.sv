@@ -2,7 +2,9 @@
 // vfw_ram_1r1w.sv : one-read one-write RAM wrapper
 // ============================================================================
 
-module vfw_ram_1r1w #(
+module vfw_ram_1r1w
+  import vfw_ram_pkg::*;
+#(
     parameter  int unsigned WIDTH       = 64,
     parameter  int unsigned DEPTH       = 64,
     parameter  bit          FORCE_MACRO = 1'b0,
@@ -23,62 +25,6 @@ module vfw_ram_1r1w #(
 
   // Large arrays are tiled from the register-file macros only. Tiling fits
   // every shape, so the one-port macros are never needed here.
-  localparam int unsigned FlopLimitBits = 4096;
-  localparam int unsigned MacroKinds = 3;
-
-  // Macro shapes in depth x width, as named in the PDK
-  function automatic int unsigned macro_depth(int unsigned kind);
-    case (kind)
-      0:       return 128;
-      1:       return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned kind);
-    case (kind)
-      0:       return 64;
-      1:       return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_tiles(int unsigned kind);
-    int unsigned columns;
-    int unsigned rows;
-    columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
-    rows    = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
-    return columns * rows;
-  endfunction
-
-  function automatic int unsigned macro_waste(int unsigned kind);
-    return macro_tiles(kind) * macro_width(kind) * macro_depth(kind) - WIDTH * DEPTH;
-  endfunction
-
-  // Least wasted bits, then fewest tiles
-  function automatic int unsigned best_macro();
-    int unsigned best;
-    best = 0;
-    for (int unsigned kind = 1; kind < MacroKinds; kind++) begin
-      if ((macro_waste(
-              kind
-          ) < macro_waste(
-              best
-          )) || ((macro_waste(
-              kind
-          ) == macro_waste(
-              best
-          )) && (macro_tiles(
-              kind
-          ) < macro_tiles(
-              best
-          )))) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
-
   localparam bit UseMacro = FORCE_MACRO || (WIDTH * DEPTH > FlopLimitBits);
 
   // ==========================================================================
@@ -110,9 +56,9 @@ module vfw_ram_1r1w #(
 
     // Tile shape
 
-    localparam int unsigned Kind = best_macro();
-    localparam int unsigned TileDepth = macro_depth(Kind);
-    localparam int unsigned TileWidth = macro_width(Kind);
+    localparam int unsigned Kind = best_macro(1'b1, WIDTH, DEPTH);
+    localparam int unsigned TileDepth = macro_depth(1'b1, Kind);
+    localparam int unsigned TileWidth = macro_width(1'b1, Kind);
     localparam int unsigned TileAddrBits = $clog2(TileDepth);
     localparam int unsigned Columns = (WIDTH + TileWidth - 1) / TileWidth;
     localparam int unsigned Rows = (DEPTH + TileDepth - 1) / TileDepth;

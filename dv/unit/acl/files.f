@@ -1,6 +1,7 @@
 -f dv/macros/macros.f
 rtl/vfw_pkg.sv
 rtl/vfw_acl_pkg.sv
+rtl/vfw_ram_pkg.sv
 rtl/vfw_ram_1p.sv
 rtl/vfw_ram_1r1w.sv
 rtl/vfw_acl_search.sv

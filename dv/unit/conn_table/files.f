@@ -1,6 +1,7 @@
 -f dv/macros/macros.f
 rtl/vfw_pkg.sv
 rtl/vfw_conn_pkg.sv
+rtl/vfw_ram_pkg.sv
 rtl/vfw_ram_1p.sv
 rtl/vfw_conn_table_bank.sv
 rtl/vfw_conn_table_insert.sv

@@ -1,5 +1,6 @@
 -f dv/macros/macros.f
 rtl/vfw_pkg.sv
+rtl/vfw_ram_pkg.sv
 rtl/vfw_ram_1p.sv
 rtl/vfw_ram_1r1w.sv
 rtl/vfw_pkt_buf_free_list.sv
