@@ -71,7 +71,7 @@ module vfw_acl
 
   always_ff @(posedge clk) begin
     if (start) begin
-      key_q        <= req.key[$bits(req.key)-1-:$bits(vfw_acl_ternary_t)];
+      key_q        <= req.key.ternary;
       generation_q <= req.generation;
       tag_q        <= req.tag;
     end
@@ -91,7 +91,7 @@ module vfw_acl
         slice_group  = AclGroupBits'(k);
       end
     end
-    slice_key        = start ? req.key[$bits(req.key)-1-:$bits(vfw_acl_ternary_t)] : key_q;
+    slice_key        = start ? req.key.ternary : key_q;
 
     token            = '0;
     token.valid      = slice_lookup;

@@ -30,20 +30,6 @@ package vfw_acl_pkg;
   // verilog_format: on
 
   // ==========================================================================
-  // Ternary part of the key
-  // ==========================================================================
-
-  // Same layout as the upper 272 bits of vfw_acl_key_t, so it casts to the
-  // 68 slice nibbles with the flags nibble in slice 0.
-  typedef struct packed {
-    logic [ZoneBits-1:0]  zone;
-    logic [7:0]           protocol;
-    logic [AddrBits-1:0]  src_addr;
-    logic [AddrBits-1:0]  dst_addr;
-    logic [FlagsBits-1:0] flags;
-  } vfw_acl_ternary_t;
-
-  // ==========================================================================
   // Boundary search request
   // ==========================================================================
 

@@ -375,12 +375,17 @@ package vfw_pkg;
 
   localparam int unsigned AclTagBits = 8;
 
+  // Ternary fields, read as 68 slice nibbles with the flags in slice 0
   typedef struct packed {
-    logic [ZoneBits-1:0]   zone;
-    logic [7:0]            protocol;
-    logic [AddrBits-1:0]   src_addr;
-    logic [AddrBits-1:0]   dst_addr;
-    logic [FlagsBits-1:0]  flags;
+    logic [ZoneBits-1:0]  zone;
+    logic [7:0]           protocol;
+    logic [AddrBits-1:0]  src_addr;
+    logic [AddrBits-1:0]  dst_addr;
+    logic [FlagsBits-1:0] flags;
+  } vfw_acl_ternary_t;
+
+  typedef struct packed {
+    vfw_acl_ternary_t      ternary;
     logic [L4PortBits-1:0] src_port;
     logic [L4PortBits-1:0] dst_port;
   } vfw_acl_key_t;

@@ -35,7 +35,7 @@ package acl_tb_pkg;
     function bit match_key(vfw_acl_key_t key);
       vfw_acl_ternary_t ternary;
       int unsigned      port    [2];
-      ternary = key[$bits(vfw_acl_key_t)-1-:TernaryBits];
+      ternary = key.ternary;
       port[0] = key.src_port;
       port[1] = key.dst_port;
       if (((ternary ^ value) & mask) != '0) return 1'b0;
@@ -575,7 +575,7 @@ package acl_tb_pkg;
         endcase
       end
       key = '0;
-      key[$bits(vfw_acl_key_t)-1-:TernaryBits] = t;
+      key.ternary = t;
       key.src_port = L4PortBits'(port[0]);
       key.dst_port = L4PortBits'(port[1]);
       return key;
@@ -584,7 +584,7 @@ package acl_tb_pkg;
     function vfw_acl_key_t random_key();
       vfw_acl_key_t key;
       key = '0;
-      key[$bits(vfw_acl_key_t)-1-:TernaryBits] = random_ternary();
+      key.ternary = random_ternary();
       key.src_port = L4PortBits'($urandom_range(PortMax));
       key.dst_port = L4PortBits'(port_pool[$urandom_range(port_pool.size()-1)]);
       return key;
