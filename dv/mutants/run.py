@@ -54,7 +54,12 @@ def run_one(row):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "stale", "line no longer holds the recorded text"
+        # The line may have moved with edits above it; follow it only when
+        # its text stands exactly once in the file.
+        places = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return row, "stale", "line gone; the row must leave the table"
+        index = places[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
