@@ -147,7 +147,7 @@ listed in the following table.
        a newer state
      - Data corruption
      - The sweeper re-reads the slot under its lock and confirms key, state
-       and idle time (section 7.9)
+       and idle time (section 7.10)
      - ``make model``
    * - S3
      - A first frame ending in error had already inserted its connection

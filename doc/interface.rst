@@ -105,7 +105,7 @@ the first cycle after reset is accepted when the port was idle, or ended a
 frame, in the last cycle of reset.
 
 After reset the packet buffer builds its free list (section 4.4), and the
-connection table is invalidated by a walk over every row (section 7.8).
+connection table is invalidated by a walk over every row (section 7.9).
 Frames that arrive meanwhile are handled as those sections state.
 
 3. Frame classification
@@ -521,7 +521,29 @@ their own timeouts (``TIMEOUT_UDP_NEW``, ``TIMEOUT_UDP_EST``,
 first creates it as new, and a frame of the other direction makes it
 established.
 
-7.7 Stateless zones
+7.7 Ordering of connection state
+--------------------------------
+
+The following rules hold for every connection and are what a testbench may
+rely on.
+
+1. A key never has more than one table entry, and every change of a
+   connection's entry (state update, insert, idle delete, eviction,
+   revalidation delete, flush) is made under that key's lock in the lookup
+   tracker.
+2. While a key is locked, the lock holds the connection's current state. A
+   frame that arrives after the lock is released either finds a new lock or
+   reads the state that the lock wrote back.
+3. A frame is checked when its lookup completes, against the state at that
+   moment, and its verdict is final then.
+4. A frame's update is applied at its last beat, in the order of last
+   beats, and only when the frame was not dropped and its last beat carries
+   no error flag.
+5. Frames of one connection on both ports at full line rate lose no update.
+6. A connection deleted by a revalidating commit or a flush drops every
+   later frame of it with that cause's reason until the deletion is done.
+
+7.8 Stateless zones
 -------------------
 
 In a stateless zone an entry holds a decision per direction, each with its
@@ -530,7 +552,7 @@ decision takes it. A frame whose direction has none goes to the ACL, and
 later frames of that direction wait for that lookup. Stateless entries age
 out by ``TIMEOUT_STATELESS``.
 
-7.8 Table initialization and flush
+7.9 Table initialization and flush
 ----------------------------------
 
 After reset, and after a flush requested with ``CTRL.flush``, the table is
@@ -544,8 +566,8 @@ A flush stops new lookups, removes every connection with a delete event of
 reason flush, and cancels inserts that have not chosen their way. Frames of
 cancelled inserts are dropped as ``not_ready``.
 
-7.9 Aging and overflow
-----------------------
+7.10 Aging and overflow
+-----------------------
 
 A connection idle for longer than its state's timeout is deleted with a delete
 event. Timeouts count ticks of ``TICK_DIVIDER`` cycles. A connection is
@@ -673,7 +695,7 @@ at once                              becomes the originator, which one is free.
 Update and check of one connection   Checks see every update of a frame whose last
 in one cycle                         beat came earlier. Section 7.6.
 Sweeper and a frame on one           The frame wins. The sweeper re-reads the slot
-connection                           under the connection's lock (section 7.9).
+connection                           under the connection's lock (section 7.10).
 Commit and lookups in flight         Lookups begun before the commit use the old
                                      generation (section 8.2).
 Loader write and lookup on the ACL   The lookup wins. The write waits for an idle
