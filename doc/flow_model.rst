@@ -231,24 +231,26 @@ cycles
 
 The figures in the following table were measured by ``make model`` with two
 verifier threads. Times are wall-clock seconds, and a counterexample's length
-counts its rules after the start state.
+counts its rules after the start state. The whole target took 10 minutes 38
+seconds.
 
 ======================== ============ ======== ===================================
 Run                      States       Time     Result
 ======================== ============ ======== ===================================
-msg_base                 4,854,594    184      pass
-msg_sweep                479,731      12       pass
-msg_walk                 3,113,299    96       pass
-msg_flush                311,205      7        pass
-msg_plan_noconn_share    47,526       1        counterexample, 6 rules
-msg_plan_allow_share     410,004      4        counterexample, 9 rules
-msg_plan_insert_perm     468,791      6        counterexample, 9 rules
-msg_plan_age_stale       72,297       1        counterexample, 9 rules
-msg_plan_evict_stale     240,024      4        counterexample, 14 rules
-msg_plan_walk_stale      389,470      6        counterexample, 10 rules
-pipe                     287,673      25       pass
-pipe_no_forward          1,952        0        counterexample, 12 rules
-pipe_short_parse         4,332        0        counterexample, 7 rules
+msg_base                 4,854,594    139      pass
+msg_sweep                477,013      12       pass
+msg_walk                 3,113,299    101      pass
+msg_flush                311,205      8        pass
+msg_plan_noconn_share    49,683       1        counterexample, 6 rules
+msg_plan_allow_share     379,391      5        counterexample, 9 rules
+msg_plan_insert_perm     389,700      5        counterexample, 9 rules
+msg_plan_age_stale       78,415       1        counterexample, 9 rules
+msg_plan_evict_stale     256,055      4        counterexample, 14 rules
+msg_plan_walk_stale      385,875      5        counterexample, 10 rules
+pipe                     306,397      25       pass
+pipe_no_forward          883          0        counterexample, 8 rules
+pipe_short_parse         25,416       1        counterexample, 7 rules
+pipe_seen_age_2          1,782        0        counterexample, 9 rules
 ======================== ============ ======== ===================================
 
 Every run that is expected to pass finished with no error and every cover
@@ -367,12 +369,12 @@ closed state.
 
 Run ``pipe_no_forward``, property "entry released with an update lost".
 
-1. Port 1 sends a long frame of key 1. Its check passes the state stage.
-2. Its last beat arrives and the update enters the first state stage.
-3. In the next cycle a short frame of key 1 from port 0 enters the first
-   stage, reads the entry copy before the update is written, and writes its
-   own update over it.
-4. The entry writes back and is released without the first frame's update.
+1. Port 0 sends a 64-byte frame of key 1. It misses, its entry reads the
+   slot, and its check and update enter the state stage in one pass.
+2. In the next cycle port 1's 64-byte frame of key 1 enters the first stage
+   while port 0's update is in the second. It reads the entry copy before
+   that update is written and writes its own update over it.
+3. The entry writes back and is released without port 0's update.
 
 This is the fault that the bypass removes, and ``pipe`` shows that the bypass
 is enough.
