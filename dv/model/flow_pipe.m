@@ -8,6 +8,9 @@
 
 -- FORWARD false removes the state-stage bypass. It is a deliberate model
 -- fault, kept to show that the data property catches a lost update.
+-- PORT_GAP is the fewest cycles between two lookups of one port, PARSE the
+-- fewest between a last beat and the port's next lookup. A check must see
+-- every update whose last beat is SEEN_AGE cycles old.
 const
   FORWARD  : true;
   FRAMES   : 3;
