@@ -411,7 +411,10 @@ chosen its way. The connection stays provisional until a frame of the
 originator direction commits without error (its last beat arrives without
 the error flag). When the last originator frame in flight ends in error and
 no such frame has committed, the slot is deleted again and no create event
-is sent. A create event is sent when the connection stops being provisional.
+is sent. Frames already decided keep their decisions without updates, and a
+frame of that key that reaches it after the deletion has begun is dropped as
+``not_ready``. A create event is sent when the connection stops being
+provisional.
 
 7.5 Frames that meet on one flow
 --------------------------------
@@ -430,6 +433,11 @@ pending.
   its connection.
 * A waiting frame of the other direction, or of the other generation, is
   processed as a fresh lookup when the first frame's lookup ends.
+
+A waiting frame processed as a fresh lookup keeps the policy generation it
+was tagged with at its own lookup. A frame of a key whose entry is still
+handing out its waiting frames joins the end of that list, so the frames of
+one key are decided in lookup order.
 
 When both directions' first frames arrive together, the frame that reaches
 the lookup first becomes the originator. Which one that is, is free, and a
@@ -542,6 +550,23 @@ rely on.
 5. Frames of one connection on both ports at full line rate lose no update.
 6. A connection deleted by a revalidating commit or a flush drops every
    later frame of it with that cause's reason until the deletion is done.
+   Frames decided before that keep their decisions, with no update applied.
+7. Aging, eviction and the commit walk lock the key first and read the slot
+   again under the lock. They act only when the key, originator direction
+   and generation still match their first read, and, for aging and
+   eviction, the connection is still in the same state and still idle.
+   Otherwise they skip it, and an insert whose eviction was skipped is
+   refused as ``table_full``. An insert tries eviction at most once.
+8. The commit walk waits at a key whose lock has not finished its bucket
+   read. At a locked connection, keep mode retags the lock's copy, which is
+   then written back, and revalidate mode deletes the connection as rule 6
+   states. Until the walk reaches a connection, its frames are decided by
+   the connection as it stands.
+9. A flush cancels every sweeper operation that does not yet hold its lock.
+10. A check sees every earlier update of a frame of its own port, and every
+    update whose last beat came at least 3 cycles before the check. For an
+    update of the other port whose last beat came within 2 cycles of the
+    check, whether the check sees it is free.
 
 7.8 Stateless zones
 -------------------
@@ -692,8 +717,8 @@ cycle                                the increment; the low and high words alway
                                      come from one snapshot.
 Two frames of one key on both ports  Section 7.5. The first to reach the lookup
 at once                              becomes the originator, which one is free.
-Update and check of one connection   Checks see every update of a frame whose last
-in one cycle                         beat came earlier. Section 7.6.
+Update and check of one connection   Section 7.7, rule 10. Within 2 cycles of the
+at nearly the same time              other port's last beat, visibility is free.
 Sweeper and a frame on one           The frame wins. The sweeper re-reads the slot
 connection                           under the connection's lock (section 7.10).
 Commit and lookups in flight         Lookups begun before the commit use the old
