@@ -1,0 +1,156 @@
+# Velar-FW
+
+Velar-FW is a dual-port 100 GbE inline stateful firewall engine in
+synthesizable SystemVerilog. It sits between two MACs, forwards port 0 to
+port 1 and back, and classifies every frame by zone, parse result, connection
+state and a prioritized ACL of 1,024 rules held in SRAM bit vectors. It runs
+on one 575 MHz clock with 256-bit streams.
+
+```
+ RX0 -> rx_gate -> parser0 --+                  +-> egress0 (window, lane) -> TX1
+            \                 \                 |        \
+             +---> pkt_buf <---+-> flow_ctrl ---+         +-> host_mux -> HOST
+            /   (512 x 128 B)  /       |        |        /
+ RX1 -> rx_gate -> parser1 --+         |        +-> egress1 (window, lane) -> TX0
+                                       |
+          lookup path: miss tracker, connection table, ACL, TCP tracker,
+          policy loader, aging                         events -> EVENT
+ AXI4-Lite -> csr -> zone map, modes, counters
+```
+
+## Features
+
+- Two 256-bit AXI4-Stream RX ports without `tready`, two TX ports that never
+  underrun a started frame, AXI4-Lite control, host punt and mirror stream,
+  event stream.
+- Parser for Ethernet with two VLAN tags, IPv4 with options, IPv6 with
+  hop-by-hop, routing, destination-options and fragment headers, TCP, UDP,
+  ICMP and ICMPv6 to a 128-byte depth.
+- 16 zones chosen from the outer VLAN, each bypass, stateless or stateful,
+  with its own non-IP and no-match actions and mirror bit.
+- 64 KB packet buffer in 512 pages with a per-port reserve, cut-through on
+  decision, tail drop, and a 64-entry reorder window per port.
+- Host copies that are cut and counted rather than stalling TX.
+- Per-port frame, byte and drop-reason counters with snapshot reads.
+- ACL engine with 68 4-bit slices, port-range interval rows and two policy
+  generations; connection table of eight banks with two-choice inserts and
+  IPv6 way pairs; TCP tracker with a one-cycle state step for forwarding
+  (each built and tested on its own, not yet connected).
+
+The specification is [doc/interface.rst](doc/interface.rst), the registers
+are in [doc/registers.rst](doc/registers.rst) and the C header in
+[sw/vfw_regs.h](sw/vfw_regs.h). The tools behind each make target are listed
+in [tools/README.rst](tools/README.rst).
+
+## Build and test
+
+The test command is:
+
+```
+make ci
+```
+
+It runs `lint` (Verilator and slang on the full and layout builds), `elab`
+(synthesis tool design checks), `test` (unit and top-level tests on fixed
+seeds) and `mutants`. Other targets: `formal` (SymbiYosys proofs of the
+free page list and the reorder window), `model` (flow-state protocol models,
+outside CI, needs the Debian package `rumur`), `synth` and `synth-acl`
+(synthesis and area report), `test-top-known-failing` (tests of features not
+yet built).
+
+## Measured results
+
+Each figure below was measured by the make target named beside it, at the
+full configuration unless stated.
+
+| Figure | Requirement | Measured | Target |
+| --- | --- | --- | --- |
+| Line rate, both ports, 64, 66, 129, 153, 1,518 and 9,216-byte frames | 100 Gb/s, zero loss | 100.00 Gb/s, zero loss (bypass zones) | `make top-line-rate-<size>` |
+| First beat in to first beat out under that load | 64 cycles or fewer | 24 (port 0), 26 (port 1), no lookup | `make top-line-rate-<size>` |
+| TX pauses with 64-byte frames every 4 or 5 cycles | no loss | no loss, no `window_full` | `make top-tx-pause` |
+| Parser latency, first beat to descriptor | 16 cycles (budget 12) | 12 cycles | `make test-parser` |
+| ACL lookups | one every 4 cycles | 0.25 per cycle, with loader writes queued | `make test-acl` |
+| ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
+| Standard cells, engine without the lookup path | 400,000 for the whole engine | 120,811 (30,781 flip-flops) | `make synth` |
+| SRAM bits, engine without the lookup path | 7,000,000 for the whole engine | 592,896 | `make synth` |
+| Standard cells, ACL engine alone | (part of the above cap) | 108,627 (14,890 flip-flops) | `make synth-acl` |
+| SRAM bits, ACL engine alone | (part of the above cap) | 1,673,728 | `make synth-acl` |
+| Clock, slow corner, synthesis estimate | 575 MHz | met by 35 ps (engine), 172 ps (ACL) | `make synth`, `make synth-acl` |
+| Mutants | 30 killed or at most 2 waived | 28 killed, 2 waived | `make mutants` |
+
+Synthesis figures are the synthesis tool's estimates before placement. No
+layout has been run (`make pnr` does not exist yet).
+
+## Known issues
+
+Features not yet built:
+
+- The lookup path is not connected: miss tracker, flow controller lookup
+  part, policy loader, aging and admission are not built, and the ACL engine,
+  connection table and TCP tracker exist only as units with their own tests.
+  Frames of stateless and stateful zones are decided as if the connection
+  table were not ready (dropped as `not_ready`, or forwarded in fail-open
+  mode).
+- The event stream is not built; `m_axis_event_tvalid` stays low.
+- Per-rule counters and the retired-rule counter are not built.
+- The hash key, timeout, eviction, token bucket and loader registers are not
+  built, and `CTRL.flush` has no effect.
+- `make pnr`, the equivalence check of a routed netlist, the gate-level test
+  and the coverage target do not exist yet.
+- The ACL command and search types sit in their own package
+  (`rtl/vfw_acl_pkg.sv`) until the loader that uses them is built.
+
+Tests that fail now and are kept out of `make test`:
+
+- The top-level tests of the lookup path (`make test-top-known-failing`) fail
+  because that path is not built; each is listed in `dv/top/top.mk`.
+
+Weaknesses found by tests, probes or reasoning:
+
+- Two mutants (M12, M30 in `dv/mutants/mutants.tsv`) survive and are waived
+  as equivalent by argument, without a proof.
+- ACL column writes at full size wait whenever lookups come every 4 or 5
+  cycles, not only under a flood, because a column write needs two
+  consecutive cycles without a slice read.
+- The ACL's 10-cycle search-to-lookup distance is the caller's duty and is
+  checked only by a simulation assertion.
+- The packet buffer's page link array (512 x 9) is built from 16 register
+  file macros holding 23,552 bits, which is the RAM wrapper's choice for that
+  shape.
+- The packet buffer's discard follows one link every 4 cycles after the
+  second page; 6-beat frames starting in the last bank slot leave little
+  margin (about 7 of 8.5 cycles per frame).
+- Three reads in the packet buffer (lane output FIFO, free list queue, pool
+  check) can pass their array ends by the synthesis tool's reading; the
+  index never does in simulation, but the warning stands.
+- The counters' read path has 2 ps of estimated slack in the balanced
+  synthesis build.
+- One counter snapshot register serves every counter, so a high word read
+  after another counter's low word returns that other counter's high word.
+- The egress test models the packet buffer lane in the testbench; the real
+  lane is exercised only at the top level.
+- Connection table lookup reads have no hard waiting bound, because inserts
+  come first at a bank; the caller's insert rate (one per 4 cycles) keeps
+  the wait short (5 cycles seen), while back-to-back inserts on one bucket
+  pair held a read for about 150 cycles in a stress test.
+- The connection table's occupancy count trusts its caller to delete only
+  live entries of the right shape; its eviction candidate is a snapshot
+  that the caller must re-check under the victim's lock.
+- An insert answers 5 cycles after it is accepted, against 3 in the
+  latency plan.
+- TCP tracking keeps an old retransmission's window, does not check data
+  sent past a side's own FIN, and reopens a closed connection only after it
+  ages out.
+- The ACL engine's full-size flip-flop count (14,890) and the datapath's
+  (30,781, about half of it in the parsers' header copies and the egress
+  windows) leave about 170,000 cells of the 400,000 cap for the lookup path.
+- The flow-state models (`make model`, outside CI, about 11 minutes) check
+  commit, flush and aging in separate runs of two frames each, because a
+  run with all of them and three frames did not finish in 10 minutes. They
+  leave out stateless zones, FIN states, real sequence numbers, admission,
+  per-port caps, counters and events; `doc/flow_model.rst` lists the rest.
+- The 3-cycle visibility bound of the specification (section 7.7, rule 10)
+  was found by the pipeline model with three frames; the miss tracker is not
+  built, so the bound is not yet shown for the design.
+- The nine flow-model cases (`dv/tests/cases/flow_model_cases.rst`) are
+  top-level tests that wait for the lookup path.
