@@ -92,5 +92,6 @@ clean:
 
 ci: lint elab
 	$(MAKE) test
+	$(MAKE) formal
 	$(MAKE) mutants
-	@echo "$(words $(UNIT_TESTS) $(TOP_TESTS) mutants) passed, 0 failed"
+	@echo "$(words $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL) mutants) passed, 0 failed"
