@@ -162,3 +162,18 @@ Lane phase and RAM read             6
 Output                              2
 Bank contention reserve             22
 =================================== ======
+
+6. References
+=============
+
+The bit-vector classifier with 4-bit slices and one column per rule, the
+action memory indexed by rule, the decision cache in front of the
+classifier, the classifier shared by both ports, the connection table's
+overflow responses and the tracking of TCP flags and sequence numbers follow
+M. Twardy, "Rekonfigurowany system ochrony transmisji danych typu Firewall
+dla sieci Ethernet o wielkich przepływnościach implementowany w układach
+FPGA", doctoral thesis, AGH Kraków, 2010, chapter 5 (the firewall engine and
+its cache memory in section 5.2, the hardware packet classifier in section
+5.3, the policy loading block in section 5.4). Its boards, MACs, serial
+loader and sizes are not used, and its goal of swapping a policy without
+stopping traffic is met here by the two policy generations.
