@@ -50,11 +50,12 @@ The test command is:
 make ci
 ```
 
-It runs `lint` (Verilator and slang on the full and layout builds), `elab`
-(synthesis tool design checks), `test` (unit and top-level tests on fixed
-seeds) and `mutants`. Other targets: `formal` (SymbiYosys proofs of the
-free page list and the reorder window), `model` (flow-state protocol models,
-outside CI, needs the Debian package `rumur`), `synth` and `synth-acl`
+It runs `lint` (Verilator and slang on the full and layout builds and on
+each unit not yet in the top), `elab` (synthesis tool design checks), `test`
+(unit and top-level tests on fixed seeds), `formal` (SymbiYosys proofs of the
+free page list and the reorder window) and `mutants`, in about four minutes
+on eight cores. Other targets: `model` (flow-state protocol models, outside
+CI, needs the Debian package `rumur`), `synth` and `synth-acl`
 (synthesis and area report), `test-top-known-failing` (tests of features not
 yet built).
 
