@@ -303,7 +303,7 @@ was already being sent, the TX frame ends at once with one extra beat whose
 set, and the frame still counts as ``no_buffer``. Such a TX frame may consist
 of that beat alone. It is not counted in ``tx_frames``.
 
-After reset the free list is built in 512 cycles. A frame that needs a page
+After reset the free list is built in 256 cycles. A frame that needs a page
 before then may be tail-dropped.
 
 4.5 Release rate and latency
