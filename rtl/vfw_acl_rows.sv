@@ -6,7 +6,7 @@ module vfw_acl_rows
   import vfw_pkg::*;
   import vfw_acl_pkg::*;
 #(
-    parameter vfw_cfg_t CFG = VfwCfgDefault,
+    parameter  vfw_cfg_t    CFG    = VfwCfgDefault,
     localparam int unsigned Groups = CFG.rules / AclGroupRules
 ) (
     input logic clk,

@@ -112,12 +112,11 @@ module vfw_acl_search
   // ==========================================================================
 
   // Levels 6 and 7 and the row pointers are packed four, four and eight to a
-  // 64-bit word, one RAM per field and generation, so they fit one-read
-  // one-write macros
-  // with no write mask. An entry write reads its word while no search of
-  // that generation reads the RAM and writes it back on the next cycle, so
-  // searches never wait. The generation being rebuilt is not searched, so
-  // its writes go through at once.
+  // 64-bit word, one RAM per field and generation, to fit one-read one-write
+  // macros with no write mask. An entry write reads its word while no search
+  // of that generation reads the RAM and writes it back on the next cycle,
+  // so searches never wait. The generation being rebuilt is not searched,
+  // and its writes go through at once.
   logic                     deep_request;
   logic                     deep_busy;
   logic                     deep_read;
@@ -128,7 +127,8 @@ module vfw_acl_search
   logic [DeepBits-1:0]      deep_addr;
 
   assign deep_request = deep_boundary || pointer_write;
-  // The level n table is read by searches in stage n - 1, level 7 - tz
+
+  // Level n is busy while stage n - 1 holds a search of that generation
   always_comb begin
     deep_busy = stage_valid[Levels-1] && (stage_q[Levels-1].generation == table_generation);
     if (!pointer_write) begin
@@ -140,6 +140,7 @@ module vfw_acl_search
       end
     end
   end
+
   assign deep_read = deep_request && !deep_read_q && !deep_busy;
   assign deep_write = deep_request && deep_read_q;
   assign table_done = (boundary_write && !deep_boundary) || deep_write;
@@ -148,7 +149,6 @@ module vfw_acl_search
   assign deep_addr = pointer_write ? table_index[AclIntervalBits-1:3]
                                    : entry_position[DeepBits+1:2];
 
-  // Per field and generation
   for (genvar f = 0; f < 2; f++) begin : g_deep_select
     for (genvar g = 0; g < 2; g++) begin : g_generation
       assign deep_read_field[f][g]  = deep_read && (table_field == f[0])

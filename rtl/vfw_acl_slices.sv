@@ -6,9 +6,9 @@ module vfw_acl_slices
   import vfw_pkg::*;
   import vfw_acl_pkg::*;
 #(
-    parameter vfw_cfg_t CFG = VfwCfgDefault,
-    localparam int unsigned Groups   = CFG.rules / AclGroupRules,
-    localparam int unsigned Depth    = AclSliceRows * Groups,
+    parameter  vfw_cfg_t    CFG           = VfwCfgDefault,
+    localparam int unsigned Groups        = CFG.rules / AclGroupRules,
+    localparam int unsigned Depth         = AclSliceRows * Groups,
     localparam int unsigned SliceAddrBits = $clog2(Depth)
 ) (
     input logic clk,
