@@ -1,5 +1,5 @@
 // ============================================================================
-// vfw_egress.sv : reorder window, TX lane and host copy for one port
+// vfw_egress.sv : per-port reorder window, TX queue and host copy
 // ============================================================================
 
 module vfw_egress

@@ -5,7 +5,7 @@
 module vfw_egress_host_fifo
   import vfw_pkg::*;
 #(
-    parameter int unsigned DEPTH = 64,
+    parameter  int unsigned DEPTH     = 64,
     localparam int unsigned IndexBits = $clog2(DEPTH)
 ) (
     input logic clk,

@@ -303,8 +303,8 @@ module vfw_egress_window
   // Unused inputs
   // ==========================================================================
 
-  // Upper index bits are zero below the full depth; the port bit is checked
-  // by an assertion only.
+  // Upper index bits are zero below the full depth, and the port bit is
+  // checked by an assertion only.
   logic unused_inputs;
 
   assign unused_inputs = ^{decision.handle, eof.handle, eof.length, done_index, meta_index};
