@@ -28,9 +28,9 @@ package vfw_conn_pkg;
     logic [BankTagBits-1:0]   tag;
   } vfw_insert_req_t;
 
-  // Written: bank, row, way and pair name the slot taken. Evict: they name
-  // the ways to free, and ways holds that bucket as read. Full: ways holds
-  // the preferred bucket.
+  // After a write, bank, row, way and pair name the slot taken. After an
+  // eviction they name the ways to free, and ways holds that bucket as read.
+  // When both buckets are full, ways holds the preferred bucket.
   typedef struct packed {
     vfw_insert_result_e            result;
     logic [BankBits-1:0]           bank;

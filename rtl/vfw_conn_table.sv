@@ -413,6 +413,7 @@ module vfw_conn_table
   logic [              1:0] slots_removed;
 
   assign slots_added = write_valid ? (write_pair ? 2'd2 : 2'd1) : 2'd0;
+
   // Deletes are counted a cycle after acceptance, from the registered request
   assign slots_removed = (op_sent_q && (op_sent_req_q.op == BANK_DELETE))
       ? (op_sent_req_q.pair ? 2'd2 : 2'd1) : 2'd0;
@@ -433,7 +434,8 @@ module vfw_conn_table
   // Unused fields
   // ==========================================================================
 
-  // Rows past the configured depth must be zero; the lookup data is ignored
+  // Row bits above the configured depth must be zero, and a lookup carries
+  // no data.
   logic unused_fields;
 
   assign unused_fields = ^{lookup_req[0].data, lookup_req[1].data, lookup_req[0].pair,
