@@ -167,6 +167,7 @@ module vfw_flow_ctrl
   for (genvar p = 0; p < Ports; p++) begin : g_assert
     a_no_overrun :
     assert property (@(posedge clk) disable iff (!rst_n) held_valid_q[p] |-> !desc_valid[p]);
+
     a_port_tag :
     assert property (
       @(posedge clk) disable iff (!rst_n) desc_valid[p] |-> desc[p].handle.port == 1'(p)

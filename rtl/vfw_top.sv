@@ -10,7 +10,7 @@ module vfw_top
     input logic clk,
     input logic rst_n,
 
-    // ------------------------------------------------------------------ RX
+    // RX streams
     input logic                s_axis_rx0_tvalid,
     input logic [BeatBits-1:0] s_axis_rx0_tdata,
     input logic [KeepBits-1:0] s_axis_rx0_tkeep,
@@ -23,7 +23,7 @@ module vfw_top
     input logic                s_axis_rx1_tlast,
     input logic [         0:0] s_axis_rx1_tuser,
 
-    // ------------------------------------------------------------------ TX
+    // TX streams
     output logic                m_axis_tx0_tvalid,
     input  logic                m_axis_tx0_tready,
     output logic [BeatBits-1:0] m_axis_tx0_tdata,
@@ -38,7 +38,7 @@ module vfw_top
     output logic                m_axis_tx1_tlast,
     output logic [         0:0] m_axis_tx1_tuser,
 
-    // ------------------------------------------------------------ AXI4-Lite
+    // AXI4-Lite control
     input  logic                      s_axil_awvalid,
     output logic                      s_axil_awready,
     input  logic [  AxilAddrBits-1:0] s_axil_awaddr,
@@ -59,7 +59,7 @@ module vfw_top
     output logic [  AxilDataBits-1:0] s_axil_rdata,
     output logic [               1:0] s_axil_rresp,
 
-    // ---------------------------------------------------------------- host
+    // Host copy stream
     output logic                    m_axis_host_tvalid,
     input  logic                    m_axis_host_tready,
     output logic [    BeatBits-1:0] m_axis_host_tdata,
@@ -67,7 +67,7 @@ module vfw_top
     output logic                    m_axis_host_tlast,
     output logic [HostUserBits-1:0] m_axis_host_tuser,
 
-    // -------------------------------------------------------------- events
+    // Event stream
     output logic                 m_axis_event_tvalid,
     input  logic                 m_axis_event_tready,
     output logic [EventBits-1:0] m_axis_event_tdata,
@@ -156,14 +156,14 @@ module vfw_top
 
   // Sinks for the controls of units not in this build (lookup path, aging,
   // events) and for status not yet mapped to a register
-  logic unused_controls;
+  logic                                           unused_controls;
 
   assign unused_controls = ^{m_axis_event_tready, revalidate, overflow_policy, tick_divider,
                              used_pages};
 
   // Lookup path state until the connection table is instantiated
-  logic                                           table_ready;
-  logic                                           generation;
+  logic table_ready;
+  logic generation;
 
   assign table_ready         = 1'b0;
   assign generation          = 1'b0;
