@@ -220,7 +220,7 @@ module vfw_parser
     endcase
   end
 
-  // Zone: lowest matching map entry for a tagged frame
+  // Zone of a tagged frame from its lowest matching map entry
   logic [VlanMapEntries-1:0] zone_match;
   logic [VlanMapEntries-1:0] zone_first;
   logic [      ZoneBits-1:0] zone_hit;
