@@ -30,7 +30,7 @@ module vfw_pkt_buf_free_list #(
   localparam int unsigned QueueBits = 3;
 
   // ==========================================================================
-  // Init walk
+  // Initialization walk
   // ==========================================================================
 
   logic               walking_q;
