@@ -10,9 +10,9 @@ package vfw_ram_pkg;
   localparam int unsigned PortMacroKinds = 9;
   localparam int unsigned RegfileMacroKinds = 3;
 
-  // Macro shapes in depth x width, as named in the PDK. One-port kinds are
-  // 64x256, 256x256, 256x32, 256x34, 128x64, 2048x39, 64x21, 64x25, 64x28;
-  // register-file kinds are 128x64, 64x64, 32x46.
+  // Macro shapes in depth x width, as named in the PDK. The one-port kinds
+  // are 64x256, 256x256, 256x32, 256x34, 128x64, 2048x39, 64x21, 64x25 and
+  // 64x28. The register-file kinds are 128x64, 64x64 and 32x46.
   function automatic int unsigned macro_depth(bit regfile, int unsigned kind);
     if (regfile) begin
       case (kind)
