@@ -25,15 +25,15 @@ module vfw_tcp_step
   vfw_dir_state_t receiver;
   logic           sender_raw;
   logic           receiver_raw;
-  logic           from_orig;
+  logic           from_originator;
   logic           from_fin_side;
 
-  assign sender        = seg.upper ? state.upper : state.lower;
-  assign receiver      = seg.upper ? state.lower : state.upper;
-  assign sender_raw    = seg.upper ? state.upper_raw : state.lower_raw;
-  assign receiver_raw  = seg.upper ? state.lower_raw : state.upper_raw;
-  assign from_orig     = seg.upper == state.orig_upper;
-  assign from_fin_side = seg.upper == state.fin_upper;
+  assign sender          = seg.upper ? state.upper : state.lower;
+  assign receiver        = seg.upper ? state.lower : state.upper;
+  assign sender_raw      = seg.upper ? state.upper_raw : state.lower_raw;
+  assign receiver_raw    = seg.upper ? state.lower_raw : state.upper_raw;
+  assign from_originator = seg.upper == state.orig_upper;
+  assign from_fin_side   = seg.upper == state.fin_upper;
 
   // ==========================================================================
   // Scaled windows
@@ -109,7 +109,7 @@ module vfw_tcp_step
   // Updated sides
   // ==========================================================================
 
-  // Data: the edge moves forward only and the window is the latest one seen
+  // A data segment moves the edge forward only and keeps the latest window
   vfw_dir_state_t sender_data;
 
   always_comb begin
@@ -118,14 +118,14 @@ module vfw_tcp_step
     sender_data.window   = seg.window;
   end
 
-  // SYN: the side starts from the segment alone
+  // A SYN starts the side from the segment alone
   vfw_dir_state_t sender_syn;
   vfw_dir_state_t empty_side;
 
   assign sender_syn = '{seq_edge: seg.seq_end, window: seg.window, scale: seg.wscale};
   assign empty_side = '0;
 
-  // SYN+ACK: scaling is in force only when both SYNs carried the option
+  // After a SYN+ACK, scaling is in force only when both SYNs carried the option
   logic           in_force;
   vfw_dir_state_t responder_syn;
   vfw_dir_state_t originator_kept;
@@ -166,7 +166,7 @@ module vfw_tcp_step
     if (is_rst) begin
       // Before the SYN+ACK the responder has no edge, so its RST must
       // acknowledge the SYN instead.
-      if (state.state == TCP_SYN_SENT && !from_orig) begin
+      if (state.state == TCP_SYN_SENT && !from_originator) begin
         tcp_accept = seg.has_ack && ack_exact;
       end else begin
         tcp_accept = seq_in && (state.state inside {TCP_SYN_SENT, TCP_SYN_RECV,
@@ -184,7 +184,7 @@ module vfw_tcp_step
           update     = UPDATE_CREATE;
         end
         TCP_SYN_SENT: begin
-          if (from_orig) begin
+          if (from_originator) begin
             tcp_accept = is_syn && end_same;
             update     = UPDATE_NONE;
           end else begin
@@ -194,7 +194,7 @@ module vfw_tcp_step
           end
         end
         TCP_SYN_RECV: begin
-          if (from_orig) begin
+          if (from_originator) begin
             tcp_accept = is_ack && ack_exact && seq_in;
             tcp_next   = TCP_ESTABLISHED;
             update     = UPDATE_DATA;
@@ -220,7 +220,7 @@ module vfw_tcp_step
         end
         TCP_TIME_WAIT: begin
           if (is_syn) begin
-            tcp_accept = from_orig && seq_beyond;
+            tcp_accept = from_originator && seq_beyond;
             tcp_next   = TCP_SYN_SENT;
             update     = UPDATE_CREATE;
           end else begin
@@ -235,7 +235,7 @@ module vfw_tcp_step
     end
   end
 
-  // UDP and ICMP: established once the other direction has been seen
+  // A UDP or ICMP flow is established once the other direction has been seen
   vfw_tcp_state_e flow_next;
   logic           flow_accept;
 
@@ -244,7 +244,7 @@ module vfw_tcp_step
     flow_next   = state.state;
     unique case (state.state)
       TCP_NONE:         flow_next = FLOW_NEW;
-      FLOW_NEW:         flow_next = from_orig ? FLOW_NEW : FLOW_ESTABLISHED;
+      FLOW_NEW:         flow_next = from_originator ? FLOW_NEW : FLOW_ESTABLISHED;
       FLOW_ESTABLISHED: flow_next = FLOW_ESTABLISHED;
       default:          flow_accept = 1'b0;
     endcase
