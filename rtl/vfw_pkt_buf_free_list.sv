@@ -346,7 +346,7 @@ module vfw_pkt_buf_free_list #(
     end
   end
 
-  // Reachability of the interesting corners
+  // Corner reachability
   always @(posedge clk) begin
     if (rst_n) begin
       cover (ready && take_count == 2'd2);

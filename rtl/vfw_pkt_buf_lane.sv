@@ -44,8 +44,8 @@ module vfw_pkt_buf_lane
   // Sizes
   // ==========================================================================
 
-  // Six entries cover a restart after a full stop: up to three cycles to
-  // reach the next beat's bank plus two cycles of read latency.
+  // Six entries cover a restart after a full stop, which needs up to three
+  // cycles to reach the next beat's bank and two cycles of read latency.
   localparam int unsigned OutDepth = 6;
   localparam int unsigned OutBits = 3;
   localparam int unsigned PageCountBits = BeatCountBits;
