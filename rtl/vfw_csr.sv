@@ -13,7 +13,7 @@ module vfw_csr
 
     input  logic                      s_axil_awvalid,
     output logic                      s_axil_awready,
-    // Word addressed, the two low address bits are ignored
+    // The port is word addressed and ignores the two low address bits
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [  AxilAddrBits-1:0] s_axil_awaddr,
     /* verilator lint_on UNUSEDSIGNAL */
