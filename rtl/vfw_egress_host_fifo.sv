@@ -171,6 +171,11 @@ module vfw_egress_host_fifo
 
 `ifndef SYNTHESIS
 
+  initial begin
+    assert (DEPTH == (1 << IndexBits))
+    else $error("host queue depth must be a power of two");
+  end
+
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) write |-> room_one);
 

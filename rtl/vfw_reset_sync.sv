@@ -22,4 +22,23 @@ module vfw_reset_sync #(
 
   assign rst_n = sync_q[STAGES-1];
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (STAGES >= 2)
+    else $error("reset synchronizer needs at least two stages");
+  end
+
+  // Release only after the asynchronous reset has been high for the chain
+  a_release_late :
+  assert property (@(posedge clk) $rose(rst_n) |-> $past(rst_n_async, STAGES - 1));
+
+  // Assertion follows the asynchronous reset at once
+  a_assert_now :
+  assert property (@(posedge clk) !rst_n_async |-> !rst_n);
+`endif
+
 endmodule
