@@ -13,6 +13,7 @@ package vfw_pkg;
 
   // Struct fields are sized for the full configuration. A smaller
   // configuration only changes table depths, so unused upper bits are zero.
+  // verilog_format: off
   localparam int unsigned BeatBits       = 256;
   localparam int unsigned BeatBytes      = 32;
   localparam int unsigned KeepBits       = BeatBytes;
@@ -46,6 +47,7 @@ package vfw_pkg;
   localparam int unsigned DropReasons    = 16;
   localparam int unsigned ReasonBits     = 4;
   localparam int unsigned FlagsBits      = 4;
+  // verilog_format: on
 
   // ==========================================================================
   // Configuration
@@ -64,6 +66,7 @@ package vfw_pkg;
     int unsigned event_fifo_beats;  // event record FIFO
   } vfw_cfg_t;
 
+  // verilog_format: off
   localparam vfw_cfg_t VfwCfgFull = '{
     rules:            1024,
     buckets:          4096,
@@ -76,7 +79,9 @@ package vfw_pkg;
     host_fifo_beats:  64,
     event_fifo_beats: 64
   };
+  // verilog_format: on
 
+  // verilog_format: off
   localparam vfw_cfg_t VfwCfgLayout = '{
     rules:            256,
     buckets:          512,
@@ -89,6 +94,7 @@ package vfw_pkg;
     host_fifo_beats:  64,
     event_fifo_beats: 64
   };
+  // verilog_format: on
 
   // The layout build selects the reduced size for the whole engine
 `ifdef VFW_LAYOUT
@@ -135,40 +141,44 @@ package vfw_pkg;
     logic [VlanIdBits-1:0] vid;
   } vfw_vlan_t;
 
+  // verilog_format: off
   localparam logic [7:0] ProtoIcmp   = 8'd1;
   localparam logic [7:0] ProtoTcp    = 8'd6;
   localparam logic [7:0] ProtoUdp    = 8'd17;
   localparam logic [7:0] ProtoIcmpV6 = 8'd58;
+  // verilog_format: on
 
   // TCP flag bits as they sit in the header byte
+  // verilog_format: off
   localparam int unsigned TcpFin = 0;
   localparam int unsigned TcpSyn = 1;
   localparam int unsigned TcpRst = 2;
   localparam int unsigned TcpPsh = 3;
   localparam int unsigned TcpAck = 4;
   localparam int unsigned TcpUrg = 5;
+  // verilog_format: on
 
   typedef struct packed {
-    vfw_handle_t           handle;
-    vfw_parse_status_e     status;
-    logic [ZoneBits-1:0]   zone;
-    vfw_vlan_t             vlan_outer;
-    vfw_vlan_t             vlan_inner;
-    logic                  ipv6;
-    logic [AddrBits-1:0]   src_addr;
-    logic [AddrBits-1:0]   dst_addr;
-    logic [7:0]            protocol;
-    logic                  l4_valid;
-    logic [L4PortBits-1:0] src_port;
-    logic [L4PortBits-1:0] dst_port;
-    logic [7:0]            tcp_flags;
-    logic [31:0]           seq;
-    logic [31:0]           ack;
-    logic [15:0]           window;
-    logic                  wscale_valid;
-    logic [3:0]            wscale;
+    vfw_handle_t             handle;
+    vfw_parse_status_e       status;
+    logic [ZoneBits-1:0]     zone;
+    vfw_vlan_t               vlan_outer;
+    vfw_vlan_t               vlan_inner;
+    logic                    ipv6;
+    logic [AddrBits-1:0]     src_addr;
+    logic [AddrBits-1:0]     dst_addr;
+    logic [7:0]              protocol;
+    logic                    l4_valid;
+    logic [L4PortBits-1:0]   src_port;
+    logic [L4PortBits-1:0]   dst_port;
+    logic [7:0]              tcp_flags;
+    logic [31:0]             seq;
+    logic [31:0]             ack;
+    logic [15:0]             window;
+    logic                    wscale_valid;
+    logic [3:0]              wscale;
     logic [FrameLenBits-1:0] payload_len;
-    vfw_frag_e             frag;
+    vfw_frag_e               frag;
   } vfw_desc_t;
 
   // ==========================================================================
@@ -254,11 +264,11 @@ package vfw_pkg;
   } vfw_lane_cmd_t;
 
   typedef struct packed {
-    vfw_beat_t             beat;
-    logic                  to_tx;
-    logic                  to_host;
-    logic                  first;
-    logic                  truncated;
+    vfw_beat_t beat;
+    logic      to_tx;
+    logic      to_host;
+    logic      first;
+    logic      truncated;
   } vfw_lane_beat_t;
 
   // ==========================================================================
@@ -313,27 +323,27 @@ package vfw_pkg;
   // One way of a bucket. An IPv6 entry spans an aligned pair of ways, and
   // the upper addresses' top 96 bits sit in the second way.
   typedef struct packed {
-    logic                  valid;
-    logic                  decision_entry;
-    logic                  ipv6;
-    logic                  second_half;
-    logic                  orig_upper;
-    logic [ZoneBits-1:0]   zone;
-    logic [7:0]            protocol;
-    logic                  generation;
-    logic [RuleBits-1:0]   rule;
-    logic                  rule_valid;
-    vfw_action_e           action;
-    logic                  mirror;
+    logic                     valid;
+    logic                     decision_entry;
+    logic                     ipv6;
+    logic                     second_half;
+    logic                     orig_upper;
+    logic [ZoneBits-1:0]      zone;
+    logic [7:0]               protocol;
+    logic                     generation;
+    logic [RuleBits-1:0]      rule;
+    logic                     rule_valid;
+    vfw_action_e              action;
+    logic                     mirror;
     logic [TimestampBits-1:0] last_seen;
-    logic [TcpStateBits-1:0] state;
-    logic [31:0]           lower_addr;
-    logic [31:0]           upper_addr;
-    logic [L4PortBits-1:0] lower_port;
-    logic [L4PortBits-1:0] upper_port;
-    vfw_dir_state_t        lower_dir;
-    vfw_dir_state_t        upper_dir;
-    logic [3:0]            spare;
+    logic [TcpStateBits-1:0]  state;
+    logic [31:0]              lower_addr;
+    logic [31:0]              upper_addr;
+    logic [L4PortBits-1:0]    lower_port;
+    logic [L4PortBits-1:0]    upper_port;
+    vfw_dir_state_t           lower_dir;
+    vfw_dir_state_t           upper_dir;
+    logic [3:0]               spare;
   } vfw_slot_t;
 
   // ==========================================================================
@@ -360,13 +370,13 @@ package vfw_pkg;
   } vfw_bank_req_t;
 
   typedef struct packed {
-    vfw_bank_op_e                 op;
-    logic [BankBits-1:0]          bank;
-    logic [BucketRowBits-1:0]     row;
+    vfw_bank_op_e                  op;
+    logic [BankBits-1:0]           bank;
+    logic [BucketRowBits-1:0]      row;
     logic [Ways-1:0][SlotBits-1:0] ways;
-    logic                         ok;
-    logic [WayBits-1:0]           way;
-    logic [BankTagBits-1:0]       tag;
+    logic                          ok;
+    logic [WayBits-1:0]            way;
+    logic [BankTagBits-1:0]        tag;
   } vfw_bank_rsp_t;
 
   // ==========================================================================
@@ -391,9 +401,11 @@ package vfw_pkg;
   } vfw_acl_key_t;
 
   // Flags nibble of the ACL key
+  // verilog_format: off
   localparam int unsigned AclFlagIpv6     = 0;
   localparam int unsigned AclFlagFirst    = 1;
   localparam int unsigned AclFlagNonFirst = 2;
+  // verilog_format: on
 
   typedef struct packed {
     vfw_acl_key_t          key;
@@ -456,6 +468,7 @@ package vfw_pkg;
   // Register map (byte offsets on the AXI4-Lite port)
   // ==========================================================================
 
+  // verilog_format: off
   localparam logic [15:0] RegId            = 16'h0000;
   localparam logic [15:0] RegConfigRules   = 16'h0004;
   localparam logic [15:0] RegConfigSlots   = 16'h0008;
@@ -473,10 +486,12 @@ package vfw_pkg;
   localparam logic [15:0] RegZoneDefaults  = 16'h0280;
   localparam logic [15:0] RegCounterBase   = 16'h1000;
   localparam logic [15:0] RegCounterPort   = 16'h0200;
+  // verilog_format: on
 
   localparam logic [31:0] VfwIdValue = 32'h5646_5701;
 
   // Per-port counter indices after the drop reasons
+  // verilog_format: off
   localparam int unsigned CntRxFrames   = 16;
   localparam int unsigned CntRxBytes    = 17;
   localparam int unsigned CntTxFrames   = 18;
@@ -484,18 +499,23 @@ package vfw_pkg;
   localparam int unsigned CntHostFrames = 20;
   localparam int unsigned CntHostCut    = 21;
   localparam int unsigned CntPerPort    = 32;
+  // verilog_format: on
 
   // Control register fields
+  // verilog_format: off
   localparam int unsigned CtrlFailOpen   = 0;
   localparam int unsigned CtrlRevalidate = 1;
   localparam int unsigned CtrlOverflowLo = 2;
   localparam int unsigned CtrlFlush      = 8;
+  // verilog_format: on
 
   // Status and interrupt bits
+  // verilog_format: off
   localparam int unsigned StatusTableReady = 0;
   localparam int unsigned IrqHostCut       = 0;
   localparam int unsigned IrqEventDrop     = 1;
   localparam int unsigned IrqCounterHalf   = 2;
+  // verilog_format: on
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */
