@@ -115,6 +115,13 @@ Weaknesses found by tests, probes or reasoning:
   consecutive cycles without a slice read.
 - The ACL's 10-cycle search-to-lookup distance is the caller's duty and is
   checked only by a simulation assertion.
+- The ACL action memory has no generation of its own, so an action may be
+  rewritten only in a slot that the live generation does not hold. The
+  loader that must keep this rule is not built, and nothing checks it yet.
+- The free page list keeps its two 256 x 9 halves in flops written directly,
+  not through the RAM wrapper.
+- The RAM wrapper leaves same-address read and write forwarding to its
+  callers, and no assertion catches a caller that relies on it.
 - The packet buffer's page link array (512 x 9) is built from 16 register
   file macros holding 23,552 bits, which is the RAM wrapper's choice for that
   shape.
