@@ -544,12 +544,21 @@ module vfw_csr
 `ifndef SYNTHESIS
   // Assertions sample the reset only to disable themselves.
   /* verilator lint_off SYNCASYNCNET */
-  // Sampled on the falling clock edge, because a simulation that starts with
-  // the reset already low sees no reset edge before the first rising edge,
-  // and the registers take their reset values only at that edge.
+  // A simulation that starts with the reset already low sees no reset edge,
+  // so the registers take their reset values only at the first rising edge.
+  // The check starts from the second rising edge spent in reset.
+  // The start value belongs to this simulation-only counter, not to logic.
+  /* verilator lint_off PROCASSINIT */
+  int unsigned reset_edges = 0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    reset_edges <= rst_n ? 0 : reset_edges + 1;
+  end
+
   a_no_ready_in_reset :
-  assert property (@(negedge clk) !rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_arready ||
-                                               s_axil_bvalid || s_axil_rvalid))
+  assert property (@(posedge clk) (!rst_n && reset_edges != 0) |-> !(s_axil_awready ||
+                   s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid))
   else $error("AXI4-Lite handshake offered in reset");
 
   a_bvalid_stable :
