@@ -23,6 +23,7 @@ FORMAL     :=
 -include dv/formal/*/formal.mk
 -include dv/model/model.mk
 -include dv/mutants/mutants.mk
+-include dv/coverage/coverage.mk
 
 # Every test target exits non-zero on failure, so reaching the last line of ci
 # means all of them passed.
