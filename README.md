@@ -54,7 +54,8 @@ It runs `lint` (Verilator and slang on the full and layout builds and on
 each unit not yet in the top), `elab` (synthesis tool design checks), `test`
 (unit and top-level tests on fixed seeds), `formal` (SymbiYosys proofs of the
 free page list and the reorder window) and `mutants`, in about four minutes
-on eight cores. Other targets: `model` (flow-state protocol models, outside
+on eight cores. Other targets: `coverage` (line and branch coverage under
+Verilator, outside CI for now), `model` (flow-state protocol models, outside
 CI, needs the Debian package `rumur`), `synth` and `synth-acl`
 (synthesis and area report), `test-top-known-failing` (tests of features not
 yet built).
@@ -78,6 +79,7 @@ full configuration unless stated.
 | SRAM bits, ACL engine alone | (part of the above cap) | 1,673,728 | `make synth-acl` |
 | Clock, slow corner, synthesis estimate | 575 MHz | met by 35 ps (engine), 172 ps (ACL) | `make synth`, `make synth-acl` |
 | Mutants | 30 killed or at most 2 waived | 28 killed, 2 waived | `make mutants` |
+| Line and branch coverage of the RTL, assertions excluded | 90% | 99.6% of lines, 100% of branches | `make coverage` |
 
 Synthesis figures are the synthesis tool's estimates before placement. No
 layout has been run (`make pnr` does not exist yet).
@@ -96,8 +98,13 @@ Features not yet built:
 - Per-rule counters and the retired-rule counter are not built.
 - The hash key, timeout, eviction, token bucket and loader registers are not
   built, and `CTRL.flush` has no effect.
-- `make pnr`, the equivalence check of a routed netlist, the gate-level test
-  and the coverage target do not exist yet.
+- `make pnr`, the equivalence check of a routed netlist and the gate-level
+  test do not exist yet, and `make coverage` is not yet part of CI.
+- Coverage is counted from Verilator's line and branch points merged over
+  every unit and top-level testbench; a unit that is not yet in the top is
+  covered by its own testbench only. One line of the flow controller (the
+  decision for a ready table) cannot be reached until the lookup path
+  exists.
 - The ACL command and search types sit in their own package
   (`rtl/vfw_acl_pkg.sv`) until the loader that uses them is built.
 
