@@ -42,20 +42,21 @@ all: lint test elab
 # reports both as a synchronous use of an asynchronous net.
 VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
 
+# $(call lint_build,TOP,FILELIST,DEFINE): Verilator and slang on one build
+lint_build = verilator --lint-only -Wall $(VERILATOR_WAIVERS) $(if $(3),+define+$(3)) \
+  -f $(MACRO_F) -f $(2) --top-module $(1) && \
+  slang --quiet $(if $(3),-D$(3)) -f $(MACRO_F) -f $(2) --top $(1)
+
 lint: lint-full lint-layout lint-units
 
 lint-full:
-	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f $(MACRO_F) -f $(RTL_F) \
-	  --top-module $(TOP)
-	slang --quiet -f $(MACRO_F) -f $(RTL_F) --top $(TOP)
+	$(call lint_build,$(TOP),$(RTL_F),)
 
 lint-layout:
-	verilator --lint-only -Wall $(VERILATOR_WAIVERS) +define+VFW_LAYOUT \
-	  -f $(MACRO_F) -f $(RTL_F) --top-module $(TOP)
-	slang --quiet -DVFW_LAYOUT -f $(MACRO_F) -f $(RTL_F) --top $(TOP)
+	$(call lint_build,$(TOP),$(RTL_F),VFW_LAYOUT)
 
 # Units that are shipped but not yet instantiated in the top are linted as
-# builds of their own, each as TOP:FILELIST.
+# builds of their own, each as TOP:FILELIST, at both sizes.
 STANDALONE := vfw_acl:rtl/vfw_acl.f \
               vfw_tcp_prep:rtl/vfw_tcp_tracker.f \
               vfw_tcp_step:rtl/vfw_tcp_tracker.f \
@@ -65,14 +66,9 @@ standalone_top  = $(word 1,$(subst :, ,$(1)))
 standalone_list = $(word 2,$(subst :, ,$(1)))
 
 lint-units:
-	@set -e; for unit in $(STANDALONE); do \
-	  top=$${unit%%:*}; list=$${unit##*:}; \
-	  echo "lint $$top"; \
-	  verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f $(MACRO_F) -f $$list --top-module $$top; \
-	  verilator --lint-only -Wall $(VERILATOR_WAIVERS) +define+VFW_LAYOUT -f $(MACRO_F) -f $$list \
-	    --top-module $$top; \
-	  slang --quiet -f $(MACRO_F) -f $$list --top $$top; \
-	done
+	$(foreach unit,$(STANDALONE),\
+	  $(call lint_build,$(call standalone_top,$(unit)),$(call standalone_list,$(unit)),) && \
+	  $(call lint_build,$(call standalone_top,$(unit)),$(call standalone_list,$(unit)),VFW_LAYOUT) &&) true
 
 # ============================================================================
 # Tests, proofs, elaboration
