@@ -29,8 +29,6 @@ elab-layout:
 	  $(ELAB_OURS) -D VFW_LAYOUT -f $(RTL_F)
 
 elab-units:
-	@set -e; for unit in $(STANDALONE); do \
-	  top=$${unit%%:*}; list=$${unit##*:}; \
-	  echo "elab $$top"; \
-	  $(GATESYN) lint --top $$top --rules chip --no-latches --check-all $(ELAB_OURS) -f $$list; \
-	done
+	$(foreach unit,$(STANDALONE),\
+	  $(GATESYN) lint --top $(call standalone_top,$(unit)) --rules chip --no-latches --check-all \
+	    $(ELAB_OURS) -f $(call standalone_list,$(unit)) &&) true
