@@ -441,9 +441,42 @@ package vfw_pkg;
     DELETE_HOST       = 4'd5
   } vfw_delete_e;
 
+  // Event sources: the lookup path and the sweeper
+  localparam int unsigned EventSources = 2;
+
+  // One event as its source raises it. The events unit adds the timestamp.
+  typedef struct packed {
+    vfw_event_e            kind;
+    logic [3:0]            detail;
+    logic [ZoneBits-1:0]   zone;
+    logic [7:0]            protocol;
+    logic                  ipv6;
+    logic                  port;
+    logic [RuleBits-1:0]   rule;
+    logic                  generation;
+    logic [AddrBits-1:0]   lower_addr;
+    logic [AddrBits-1:0]   upper_addr;
+    logic [L4PortBits-1:0] lower_port;
+    logic [L4PortBits-1:0] upper_port;
+  } vfw_event_t;
+
   // ==========================================================================
   // Control
   // ==========================================================================
+
+  // Register window access, from the AXI4-Lite slave to a unit that owns a
+  // block of addresses. One response per accepted request, in order.
+  typedef struct packed {
+    logic                      write;
+    logic [AxilAddrBits-1:0]   addr;
+    logic [AxilDataBits-1:0]   data;
+    logic [AxilDataBits/8-1:0] strb;
+  } vfw_reg_req_t;
+
+  typedef struct packed {
+    logic [AxilDataBits-1:0] data;
+    logic                    error;
+  } vfw_reg_rsp_t;
 
   typedef struct packed {
     vfw_zone_mode_e mode;
@@ -480,12 +513,24 @@ package vfw_pkg;
   localparam logic [15:0] RegBufReserve1   = 16'h0024;
   localparam logic [15:0] RegBufFree       = 16'h0028;
   localparam logic [15:0] RegTickDivider   = 16'h0030;
+  localparam logic [15:0] RegOccupancy     = 16'h0034;
   localparam logic [15:0] RegZoneCfgBase   = 16'h0100;
   localparam logic [15:0] RegVlanMap0Base  = 16'h0200;
   localparam logic [15:0] RegVlanMap1Base  = 16'h0240;
   localparam logic [15:0] RegZoneDefaults  = 16'h0280;
+  localparam logic [15:0] RegHashKeyBase   = 16'h0300;
+  localparam logic [15:0] RegTimeoutBase   = 16'h0340;
+  localparam logic [15:0] RegEvictIdle     = 16'h0360;
+  localparam logic [15:0] RegRandomLimit   = 16'h0364;
+  localparam logic [15:0] RegMissCap       = 16'h0368;
+  localparam logic [15:0] RegLoaderBase    = 16'h0400;
+  localparam logic [15:0] RegLoaderLast    = 16'h04FF;
+  localparam logic [15:0] RegEventMask     = 16'h0500;
+  localparam logic [15:0] RegEventDrops    = 16'h0504;
   localparam logic [15:0] RegCounterBase   = 16'h1000;
   localparam logic [15:0] RegCounterPort   = 16'h0200;
+  localparam logic [15:0] RegRuleCntBase   = 16'h3FF0;
+  localparam logic [15:0] RegRuleCntLast   = 16'h7FFF;
   // verilog_format: on
 
   localparam logic [31:0] VfwIdValue = 32'h5646_5701;
@@ -509,9 +554,51 @@ package vfw_pkg;
   localparam int unsigned CtrlFlush      = 8;
   // verilog_format: on
 
+  // Rule loader registers, inside its window
+  // verilog_format: off
+  localparam logic [15:0] RegLoadCmd       = 16'h0400;
+  localparam logic [15:0] RegLoadStatus    = 16'h0404;
+  localparam logic [15:0] RegRuleSlot      = 16'h0408;
+  localparam logic [15:0] RegRuleAction    = 16'h040C;
+  localparam logic [15:0] RegRuleSrcBase   = 16'h0410;
+  localparam logic [15:0] RegRuleSrcMask   = 16'h0420;
+  localparam logic [15:0] RegRuleDstBase   = 16'h0430;
+  localparam logic [15:0] RegRuleDstMask   = 16'h0440;
+  localparam logic [15:0] RegRuleMisc      = 16'h0450;
+  localparam logic [15:0] RegRuleMiscMask  = 16'h0454;
+  localparam logic [15:0] RegRuleSport     = 16'h0458;
+  localparam logic [15:0] RegRuleDport     = 16'h045C;
+  localparam logic [15:0] RegLoadFree      = 16'h0460;
+  localparam logic [15:0] RegLoadRows      = 16'h0464;
+  // verilog_format: on
+
+  typedef enum logic [3:0] {
+    LOAD_NONE        = 4'd0,
+    LOAD_BEGIN_FRESH = 4'd1,
+    LOAD_BEGIN_EDIT  = 4'd2,
+    LOAD_ADD         = 4'd3,
+    LOAD_REMOVE      = 4'd4,
+    LOAD_COMMIT      = 4'd5,
+    LOAD_ABORT       = 4'd6
+  } vfw_load_cmd_e;
+
+  typedef enum logic [3:0] {
+    LOAD_OK              = 4'd0,
+    LOAD_ERR_BUSY        = 4'd1,
+    LOAD_ERR_NO_BUILD    = 4'd2,
+    LOAD_ERR_SLOT        = 4'd3,
+    LOAD_ERR_NO_ROW      = 4'd4,
+    LOAD_ERR_DRAINING    = 4'd5,
+    LOAD_ERR_RANGE       = 4'd6,
+    LOAD_ERR_OP          = 4'd7,
+    LOAD_ERR_NO_BOUNDARY = 4'd8,
+    LOAD_ERR_NOT_MEMBER  = 4'd9
+  } vfw_load_error_e;
+
   // Status and interrupt bits
   // verilog_format: off
   localparam int unsigned StatusTableReady = 0;
+  localparam int unsigned StatusTableEmpty = 1;
   localparam int unsigned IrqHostCut       = 0;
   localparam int unsigned IrqEventDrop     = 1;
   localparam int unsigned IrqCounterHalf   = 2;
