@@ -2,16 +2,15 @@
 // vfw_flow_ctrl.sv : descriptor intake, dispatch and decisions
 // ============================================================================
 
-// The key fields of the descriptor, the no-match action and the sizes feed
-// the lookup path, which this build does not instantiate yet.
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNUSEDPARAM */
 module vfw_flow_ctrl
   import vfw_pkg::*;
+  import vfw_lookup_pkg::*;
 #(
-    parameter vfw_cfg_t CFG        = VfwCfgFull,
-    parameter type      desc_t     = vfw_desc_t,
-    parameter type      decision_t = vfw_decision_t
+    parameter vfw_cfg_t    CFG             = VfwCfgFull,
+    parameter type         desc_t          = vfw_desc_t,
+    parameter type         decision_t      = vfw_decision_t,
+    parameter type         lookup_result_t = vfw_lookup_decision_t,
+    parameter int unsigned QUEUE_DEPTH     = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +22,20 @@ module vfw_flow_ctrl
     input logic                      fail_open,
     input logic                      table_ready,
     input logic                      generation,
+
+    // Frames for the lookup path, tagged with the generation in force
+    output logic          lookup_valid,
+    output desc_t         lookup_desc,
+    output logic          lookup_generation,
+    output vfw_zone_cfg_t lookup_zone,
+
+    // Decisions of the lookup path: tracker refusals and the state stage
+    input logic           busy_valid,
+    input lookup_result_t busy_result,
+    input logic           state_valid,
+    input lookup_result_t state_result,
+
+    output logic [1:0] generation_busy,
 
     output logic      [Ports-1:0] decision_valid,
     output decision_t [Ports-1:0] decision
@@ -90,8 +103,10 @@ module vfw_flow_ctrl
 
   vfw_zone_cfg_t zone;
   decision_t     verdict;
+  logic          needs_lookup;
 
   assign zone = zone_cfg[pick.zone];
+  assign needs_lookup = zone.mode != ZONE_BYPASS && pick.status == PARSE_OK && table_ready;
 
   always_comb begin
     verdict            = '0;
@@ -125,37 +140,93 @@ module vfw_flow_ctrl
         verdict.action = ACT_DROP;
         verdict.reason = DROP_NOT_READY;
       end
-    end else begin
-      // The lookup path is not instantiated, so the table never reports
-      // ready and this branch is unreachable until it is.
-      verdict.source = SRC_FAIL_MODE;
-      verdict.action = ACT_DROP;
-      verdict.reason = DROP_NOT_READY;
     end
-
     verdict.mirror = zone.mirror && verdict.action == ACT_FORWARD;
   end
 
   // ==========================================================================
-  // Output
+  // Lookup path
   // ==========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decision_valid <= '0;
+      lookup_valid <= 1'b0;
     end else begin
-      for (int p = 0; p < Ports; p++) begin
-        decision_valid[p] <= pick_valid && pick.handle.port == 1'(p);
-      end
+      lookup_valid <= pick_valid && needs_lookup;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < Ports; p++) begin
-      if (pick_valid && pick.handle.port == 1'(p)) begin
-        decision[p] <= verdict;
+    if (pick_valid) begin
+      lookup_desc       <= pick;
+      lookup_generation <= generation;
+      lookup_zone       <= zone;
+    end
+  end
+
+  // Lookups in flight per generation, from the tag to the decision. At most
+  // both windows' frames are in flight, so the count never wraps.
+  localparam int unsigned FlightBits = WindowBits + 2;
+
+  logic [1:0][FlightBits-1:0] flight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else begin
+      for (int g = 0; g < 2; g++) begin
+        flight_q[g] <= flight_q[g]
+            + FlightBits'(pick_valid && needs_lookup && generation == 1'(g))
+            - FlightBits'(busy_valid && busy_result.tag_generation == 1'(g))
+            - FlightBits'(state_valid && state_result.tag_generation == 1'(g));
       end
     end
+  end
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      generation_busy[g] = flight_q[g] != '0;
+    end
+  end
+
+  // ==========================================================================
+  // Decision queues
+  // ==========================================================================
+
+  // A port gets decisions from intake, from the tracker and from the state
+  // stage, up to three in a cycle, and gives one per cycle to its window.
+  // Intake and tracker decisions together come at most once every other
+  // cycle per port, because each is one descriptor of that port.
+  localparam int unsigned Sources = 3;
+  localparam int unsigned CountBits = $clog2(QUEUE_DEPTH + 1);
+
+  logic [Ports-1:0][CountBits-1:0] queue_count;
+
+  for (genvar p = 0; p < Ports; p++) begin : g_queue
+    logic      [Sources-1:0] push;
+    decision_t [Sources-1:0] push_data;
+
+    assign push[0]      = pick_valid && !needs_lookup && pick.handle.port == 1'(p);
+    assign push_data[0] = verdict;
+    assign push[1]      = busy_valid && busy_result.decision.handle.port == 1'(p);
+    assign push_data[1] = busy_result.decision;
+    assign push[2]      = state_valid && state_result.decision.handle.port == 1'(p);
+    assign push_data[2] = state_result.decision;
+
+    vfw_lookup_fifo #(
+        .DEPTH (QUEUE_DEPTH),
+        .WRITES(Sources),
+        .data_t(decision_t)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (push),
+        .push_data(push_data),
+        .pop      (decision_valid[p]),
+        .out_valid(decision_valid[p]),
+        .out_data (decision[p]),
+        .count    (queue_count[p])
+    );
   end
 
   // ==========================================================================
@@ -174,10 +245,10 @@ module vfw_flow_ctrl
     );
   end
 
-  a_one_decision :
-  assert property (@(posedge clk) disable iff (!rst_n) !(decision_valid[0] && decision_valid[1]));
+  a_flight_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(flight_q[0]) + 32'(flight_q[1]) <= 2 * (2 ** WindowBits))
+  else $error("flow_ctrl: more lookups in flight than handles");
 `endif
 
 endmodule
-/* verilator lint_on UNUSEDPARAM */
-/* verilator lint_on UNUSEDSIGNAL */

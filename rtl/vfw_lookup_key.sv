@@ -1,0 +1,357 @@
+// ============================================================================
+// vfw_lookup_key.sv : key normalization, keyed hashes and segment prep
+// ============================================================================
+
+module vfw_lookup_key
+  import vfw_pkg::*;
+  import vfw_acl_pkg::*;
+  import vfw_tcp_pkg::*;
+  import vfw_lookup_pkg::*;
+#(
+    parameter  vfw_cfg_t    CFG      = VfwCfgDefault,
+    parameter  type         desc_t   = vfw_desc_t,
+    parameter  type         req_t    = vfw_lookup_req_t,
+    parameter  type         search_t = vfw_acl_search_t,
+    localparam int unsigned Stages   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic          in_valid,
+    input desc_t         in_desc,
+    input logic          in_generation,
+    input vfw_zone_cfg_t in_zone,
+
+    input logic [3:0][31:0] hash_key,
+
+    output logic    search_valid,
+    output search_t search,
+
+    output logic out_valid,
+    output req_t out_req
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned Rows = CFG.buckets / Banks;
+  localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned EndpointBits = AddrBits + L4PortBits;
+  localparam int unsigned Words = (EndpointBits + 31) / 32;
+
+  typedef logic [Words*32-1:0] endpoint_t;
+  typedef logic [Words-1:0][31:0] words_t;
+
+  function automatic logic [31:0] rotl(input logic [31:0] value, input int unsigned amount);
+    return (value << amount) | (value >> (32 - amount));
+  endfunction
+
+  // ==========================================================================
+  // Stage 1: symmetric terms and endpoint compare
+  // ==========================================================================
+
+  // The hash input is the sum and the difference-free xor of the two
+  // endpoints word by word, so both directions hash alike without waiting
+  // for the normalization.
+  endpoint_t src_endpoint;
+  endpoint_t dst_endpoint;
+  words_t    src_words;
+  words_t    dst_words;
+
+  assign src_endpoint = endpoint_t'({in_desc.src_addr, in_desc.src_port});
+  assign dst_endpoint = endpoint_t'({in_desc.dst_addr, in_desc.dst_port});
+  assign src_words    = src_endpoint;
+  assign dst_words    = dst_endpoint;
+
+  logic                      s1_valid_q;
+  desc_t                     s1_desc_q;
+  logic                      s1_generation_q;
+  vfw_zone_cfg_t             s1_zone_q;
+  words_t                    s1_sum_q;
+  words_t                    s1_mix_q;
+  logic          [Words-1:0] s1_less_q;
+  logic          [Words-1:0] s1_equal_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      s1_desc_q       <= in_desc;
+      s1_generation_q <= in_generation;
+      s1_zone_q       <= in_zone;
+      for (int w = 0; w < Words; w++) begin
+        s1_sum_q[w]   <= src_words[w] + dst_words[w];
+        s1_mix_q[w]   <= src_words[w] ^ dst_words[w];
+        s1_less_q[w]  <= src_words[w] < dst_words[w];
+        s1_equal_q[w] <= src_words[w] == dst_words[w];
+      end
+    end
+  end
+
+  // Boundary search on every lookup, tagged with the frame handle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_valid <= 1'b0;
+    end else begin
+      search_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      search            <= '0;
+      search.src_port   <= in_desc.src_port;
+      search.dst_port   <= in_desc.dst_port;
+      search.generation <= in_generation;
+      search.tag        <= AclTagBits'(in_desc.handle);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: normalization and keyed first round
+  // ==========================================================================
+
+  // The source is the lower endpoint when it compares below the destination
+  // from the top word down, or equal to it.
+  logic src_lower;
+
+  always_comb begin
+    src_lower = 1'b1;
+    for (int w = 0; w < Words; w++) begin
+      if (!s1_equal_q[w]) begin
+        src_lower = s1_less_q[w];
+      end
+    end
+  end
+
+  logic [1:0][Words-1:0][31:0] round;
+  logic [1:0][     31:0]       meta;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      for (int w = 0; w < Words; w++) begin
+        round[h][w] = (s1_sum_q[w] ^ hash_key[(w+2*h)%4]) +
+            rotl(s1_mix_q[w] ^ hash_key[(w+2*h+1)%4], 7 + 2 * h);
+      end
+      meta[h] = {s1_desc_q.zone, s1_desc_q.protocol, 3'd0, s1_desc_q.ipv6, 16'h5a17}
+          ^ hash_key[(3*h+1)%4];
+    end
+  end
+
+  logic                                 s2_valid_q;
+  desc_t                                s2_desc_q;
+  logic                                 s2_generation_q;
+  vfw_zone_cfg_t                        s2_zone_q;
+  logic                                 s2_upper_q;
+  logic          [1:0][Words-1:0][31:0] s2_round_q;
+  logic          [1:0][     31:0]       s2_meta_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_desc_q       <= s1_desc_q;
+      s2_generation_q <= s1_generation_q;
+      s2_zone_q       <= s1_zone_q;
+      s2_upper_q      <= !src_lower;
+      s2_round_q      <= round;
+      s2_meta_q       <= meta;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: fold
+  // ==========================================================================
+
+  logic [1:0][31:0] fold;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      fold[h] = s2_meta_q[h];
+      for (int w = 0; w < Words; w++) begin
+        fold[h] ^= rotl(s2_round_q[h][w], 6 * w + 3 * h + 1);
+      end
+    end
+  end
+
+  logic                              s3_valid_q;
+  desc_t                             s3_desc_q;
+  logic                              s3_generation_q;
+  vfw_zone_cfg_t                     s3_zone_q;
+  logic                              s3_upper_q;
+  logic          [1:0][HashBits-1:0] s3_fold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_desc_q       <= s2_desc_q;
+      s3_generation_q <= s2_generation_q;
+      s3_zone_q       <= s2_zone_q;
+      s3_upper_q      <= s2_upper_q;
+      s3_fold_q       <= fold;
+    end
+  end
+
+  // Segment terms run beside the last two stages
+  vfw_tcp_seg_t  seg;
+  logic          prep_valid;
+  vfw_tcp_prep_t prep;
+  logic          prep_tag;
+
+  always_comb begin
+    seg              = '0;
+    seg.tcp          = s2_desc_q.protocol == ProtoTcp;
+    seg.upper        = s2_upper_q;
+    seg.flags        = s2_desc_q.tcp_flags;
+    seg.seq          = s2_desc_q.seq;
+    seg.ack          = s2_desc_q.ack;
+    seg.window       = s2_desc_q.window;
+    seg.wscale_valid = s2_desc_q.wscale_valid;
+    seg.wscale       = s2_desc_q.wscale;
+    seg.payload_len  = s2_desc_q.payload_len;
+  end
+
+  vfw_tcp_prep #(
+      .seg_t (vfw_tcp_seg_t),
+      .prep_t(vfw_tcp_prep_t),
+      .tag_t (logic)
+  ) u_prep (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s2_valid_q),
+      .in_seg   (seg),
+      .in_tag   (1'b0),
+      .out_valid(prep_valid),
+      .out_seg  (prep),
+      .out_tag  (prep_tag)
+  );
+
+  // ==========================================================================
+  // Stage 4: final round, key and request
+  // ==========================================================================
+
+  logic [1:0][HashBits-1:0] hash;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      hash[h] = s3_fold_q[h] + (rotl(s3_fold_q[h], 13 + 4 * h) ^ hash_key[(h+2)%4]);
+    end
+  end
+
+  vfw_key_t     key;
+  vfw_acl_key_t acl_key;
+
+  always_comb begin
+    key                                    = '0;
+    key.zone                               = s3_desc_q.zone;
+    key.protocol                           = s3_desc_q.protocol;
+    key.ipv6                               = s3_desc_q.ipv6;
+    key.lower_addr                         = s3_upper_q ? s3_desc_q.dst_addr : s3_desc_q.src_addr;
+    key.upper_addr                         = s3_upper_q ? s3_desc_q.src_addr : s3_desc_q.dst_addr;
+    key.lower_port                         = s3_upper_q ? s3_desc_q.dst_port : s3_desc_q.src_port;
+    key.upper_port                         = s3_upper_q ? s3_desc_q.src_port : s3_desc_q.dst_port;
+
+    acl_key                                = '0;
+    acl_key.ternary.zone                   = s3_desc_q.zone;
+    acl_key.ternary.protocol               = s3_desc_q.protocol;
+    acl_key.ternary.src_addr               = s3_desc_q.src_addr;
+    acl_key.ternary.dst_addr               = s3_desc_q.dst_addr;
+    acl_key.ternary.flags[AclFlagIpv6]     = s3_desc_q.ipv6;
+    acl_key.ternary.flags[AclFlagFirst]    = s3_desc_q.frag == FRAG_FIRST;
+    acl_key.ternary.flags[AclFlagNonFirst] = s3_desc_q.frag == FRAG_NONFIRST;
+    acl_key.src_port                       = s3_desc_q.src_port;
+    acl_key.dst_port                       = s3_desc_q.dst_port;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= s3_valid_q;
+    end
+  end
+
+  req_t req_q;
+
+  always_ff @(posedge clk) begin
+    if (s3_valid_q) begin
+      req_q.handle          <= s3_desc_q.handle;
+      req_q.key             <= key;
+      req_q.upper           <= s3_upper_q;
+      req_q.acl_key         <= acl_key;
+      req_q.rec.bank1       <= {1'b0, hash[0][1:0]};
+      req_q.rec.row1        <= BucketRowBits'(hash[0][2+:RowBits]);
+      req_q.rec.bank2       <= {1'b1, hash[1][1:0]};
+      req_q.rec.row2        <= BucketRowBits'(hash[1][2+:RowBits]);
+      req_q.rec.generation  <= s3_generation_q;
+      req_q.rec.stateless   <= s3_zone_q.mode == ZONE_STATELESS;
+      req_q.rec.fragment    <= s3_desc_q.frag == FRAG_NONFIRST;
+      req_q.rec.zone        <= s3_desc_q.zone;
+      req_q.rec.no_match    <= s3_zone_q.no_match_action;
+      req_q.rec.zone_mirror <= s3_zone_q.mirror;
+      req_q.rec.seg         <= '0;
+    end
+  end
+
+  // The prep output lands in the same cycle as the stage 4 registers
+  always_comb begin
+    out_req         = req_q;
+    out_req.rec.seg = prep;
+  end
+
+  // ==========================================================================
+  // Unused fields
+  // ==========================================================================
+
+  // VLANs are consumed by the zone lookup, the parse status by intake, and
+  // the upper hash bits are spare.
+  logic unused_fields;
+
+  assign unused_fields = ^{s3_desc_q.vlan_outer, s3_desc_q.vlan_inner, s3_desc_q.status,
+                           s3_desc_q.l4_valid, s3_zone_q.non_ip_action, s3_zone_q.mode,
+                           s3_desc_q.tcp_flags, s3_desc_q.seq, s3_desc_q.ack, s3_desc_q.window,
+                           s3_desc_q.wscale_valid, s3_desc_q.wscale, s3_desc_q.payload_len,
+                           hash[0][HashBits-1:2+RowBits], hash[1][HashBits-1:2+RowBits],
+                           s1_zone_q.non_ip_action, prep_tag};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_prep_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) prep_valid == out_valid)
+  else $error("key: segment prep out of step with the key stages");
+
+  a_rows_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> 32'(out_req.rec.row1) < Rows && 32'(out_req.rec.row2) < Rows)
+  else $error("key: bucket row beyond the table");
+
+  initial begin
+    assert (Stages == 4 && PrepStages == 2)
+    else $error("key: prep must take the last two of the four stages");
+  end
+`endif
+
+endmodule

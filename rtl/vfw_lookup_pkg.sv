@@ -1,0 +1,184 @@
+// ============================================================================
+// vfw_lookup_pkg.sv : lookup path request, record and operation types
+// ============================================================================
+
+/* verilator lint_off UNUSEDPARAM */
+package vfw_lookup_pkg;
+
+  import vfw_pkg::*;
+  import vfw_tcp_pkg::*;
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int unsigned HandleBits   = 1 + WindowBits;
+  localparam int unsigned Handles      = 2 ** HandleBits;
+  localparam int unsigned HashBits     = 32;
+  localparam int unsigned InflightBits = HandleBits + 1;
+  localparam int unsigned HighAddrBits = AddrBits - 32;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Lookup request, from the key pipeline to the lookup core
+  // ==========================================================================
+
+  // Fields the core needs to decide a frame at any later time
+  typedef struct packed {
+    logic                     generation;   // policy generation tagged at intake
+    logic                     stateless;    // zone mode stateless
+    logic                     fragment;     // non-first fragment, never cached
+    logic [ZoneBits-1:0]      zone;
+    vfw_action_e              no_match;     // zone no-match action
+    logic                     zone_mirror;
+    logic [BankBits-1:0]      bank1;        // both buckets, for the insert
+    logic [BucketRowBits-1:0] row1;
+    logic [BankBits-1:0]      bank2;
+    logic [BucketRowBits-1:0] row2;
+    vfw_tcp_prep_t            seg;          // prepared segment, upper set
+  } vfw_frame_rec_t;
+
+  typedef struct packed {
+    vfw_handle_t    handle;
+    vfw_key_t       key;      // normalized
+    logic           upper;    // source is the upper endpoint
+    vfw_acl_key_t   acl_key;  // frame orientation
+    vfw_frame_rec_t rec;
+  } vfw_lookup_req_t;
+
+  // A decision of the lookup path with the generation its lookup was tagged
+  // with, which the connection decisions do not carry
+  typedef struct packed {
+    vfw_decision_t decision;
+    logic          tag_generation;
+  } vfw_lookup_decision_t;
+
+  // ==========================================================================
+  // Second way of an IPv6 connection
+  // ==========================================================================
+
+  // The four leading flags sit where vfw_slot_t has them
+  typedef struct packed {
+    logic                    valid;
+    logic                    decision_entry;
+    logic                    ipv6;
+    logic                    second_half;
+    logic [59:0]             spare;
+    logic [HighAddrBits-1:0] lower_high;
+    logic [HighAddrBits-1:0] upper_high;
+  } vfw_slot_high_t;
+
+  // Bucket read of a new entry
+  typedef struct packed {
+    logic [TrackerBits-1:0]   entry;
+    vfw_handle_t              handle;
+    vfw_key_t                 key;
+    logic [BankBits-1:0]      bank1;
+    logic [BucketRowBits-1:0] row1;
+    logic [BankBits-1:0]      bank2;
+    logic [BucketRowBits-1:0] row2;
+  } vfw_read_t;
+
+  // ==========================================================================
+  // State stage operations
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    OP_CHECK     = 3'd0,  // lookup of a resident entry
+    OP_RESOLVE   = 3'd1,  // bucket reads of a new entry compared
+    OP_ACL       = 3'd2,  // ACL answer for a first frame or an uncached frame
+    OP_INSERTED  = 3'd3,  // insert answer
+    OP_APPLY     = 3'd4,  // end of frame of a checked frame
+    OP_POP       = 3'd5,  // next waiting frame of a resolved entry
+    OP_WRITEBACK = 3'd6   // entry idle and changed
+  } vfw_state_op_e;
+
+  // Entry life
+  typedef enum logic [2:0] {
+    PHASE_FREE     = 3'd0,
+    PHASE_READ     = 3'd1,  // bucket reads outstanding
+    PHASE_ACL      = 3'd2,  // waiting for the ACL or the insert
+    PHASE_RESIDENT = 3'd3,  // holds the connection state
+    PHASE_DROPPED  = 3'd4   // first frame dropped, waiting frames handed out
+  } vfw_entry_phase_e;
+
+  // Bucket compare result
+  typedef struct packed {
+    logic [TrackerBits-1:0]   entry;
+    vfw_handle_t              handle;
+    logic                     hit;
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [WayBits-1:0]       way;
+    vfw_slot_t                slot;
+  } vfw_resolve_t;
+
+  // ACL answer with what the request carried
+  typedef struct packed {
+    vfw_handle_t            handle;
+    logic                   has_entry;
+    logic [TrackerBits-1:0] entry;
+    vfw_acl_key_t           acl_key;
+    logic                   upper;
+    vfw_acl_rsp_t           rsp;
+  } vfw_acl_result_t;
+
+  // Frame waiting for the ACL
+  typedef struct packed {
+    vfw_handle_t            handle;
+    logic                   has_entry;
+    logic [TrackerBits-1:0] entry;
+  } vfw_acl_wait_t;
+
+  // Insert with what its answer needs
+  typedef struct packed {
+    vfw_handle_t              handle;
+    logic [TrackerBits-1:0]   entry;
+    logic [1:0][SlotBits-1:0] data;
+  } vfw_insert_info_t;
+
+  // Insert answer with what the request carried
+  typedef struct packed {
+    vfw_handle_t              handle;
+    logic [TrackerBits-1:0]   entry;
+    logic [1:0][SlotBits-1:0] data;
+    logic                     written;
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [WayBits-1:0]       way;
+  } vfw_inserted_t;
+
+  // Frame that finished its last beat while its update was pending
+  typedef struct packed {
+    vfw_handle_t            handle;
+    logic [TrackerBits-1:0] entry;
+    logic                   error;
+    logic                   noop;
+  } vfw_apply_t;
+
+  // Change of one entry made by the state stage, applied by the tracker
+  typedef struct packed {
+    logic                     valid;
+    logic [TrackerBits-1:0]   entry;
+    logic                     done;              // one frame of the entry finished
+    logic                     pop;               // head of the waiting list taken
+    logic                     set_phase;
+    vfw_entry_phase_e         phase;
+    logic                     set_first;         // new first frame
+    vfw_handle_t              first;
+    logic                     first_upper;
+    logic                     first_generation;
+    vfw_reason_e              drop_reason;       // with PHASE_DROPPED
+    logic                     set_location;
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [WayBits-1:0]       way;
+    logic                     changed;           // state copy written
+    logic                     clean;             // state copy equals the slot
+    logic                     writeback;         // write-back issued
+    logic                     resolved_hit;      // no longer held by a miss
+  } vfw_entry_cmd_t;
+
+endpackage
+/* verilator lint_on UNUSEDPARAM */

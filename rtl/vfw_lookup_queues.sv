@@ -1,0 +1,406 @@
+// ============================================================================
+// vfw_lookup_queues.sv : per-port ACL queues, ACL and insert requests
+// ============================================================================
+
+// Sizes follow the handle and window widths, so the configuration is unused
+/* verilator lint_off UNUSEDPARAM */
+module vfw_lookup_queues
+  import vfw_pkg::*;
+  import vfw_conn_pkg::*;
+  import vfw_lookup_pkg::*;
+#(
+    parameter  vfw_cfg_t    CFG          = VfwCfgDefault,
+    parameter  type         acl_req_t    = vfw_acl_req_t,
+    parameter  type         acl_rsp_t    = vfw_acl_rsp_t,
+    parameter  type         insert_req_t = vfw_insert_req_t,
+    parameter  type         insert_rsp_t = vfw_insert_rsp_t,
+    localparam int unsigned Delay        = 4,
+    localparam int unsigned Flights      = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Frame keys, written for every lookup
+    input logic         key_write,
+    input vfw_handle_t  key_handle,
+    input vfw_acl_key_t key_acl,
+    input logic         key_upper,
+    input logic         key_generation,
+
+    // Frames for the ACL: uncached ones from the match stage, which are
+    // delayed to keep their search distance, and first frames from the state
+    // stage
+    input logic          match_push,
+    input vfw_acl_wait_t match_wait,
+    input logic          state_push,
+    input vfw_acl_wait_t state_wait,
+
+    output logic     acl_req_valid,
+    input  logic     acl_req_ready,
+    output acl_req_t acl_req,
+    input  logic     acl_rsp_valid,
+    input  acl_rsp_t acl_rsp,
+
+    output logic            result_valid,
+    output vfw_acl_result_t result,
+    input  logic            result_take,
+
+    // Inserts
+    input  logic                   insert_push,
+    input  insert_req_t            insert_push_req,
+    input  vfw_insert_info_t       insert_push_info,
+    output logic             [1:0] insert_count,
+    output logic                   insert_idle,
+
+    output logic        insert_valid,
+    input  logic        insert_ready,
+    output insert_req_t insert_req,
+    input  logic        insert_rsp_valid,
+    input  insert_rsp_t insert_rsp,
+
+    output logic          inserted_valid,
+    output vfw_inserted_t inserted,
+    input  logic          inserted_take
+);
+
+  localparam int unsigned WaitDepth = 2 ** WindowBits;
+  localparam int unsigned WaitCountBits = $clog2(WaitDepth + 1);
+  localparam int unsigned FlightBits = $clog2(Flights + 1);
+
+  // ==========================================================================
+  // Frame key store
+  // ==========================================================================
+
+  typedef struct packed {
+    vfw_acl_key_t acl_key;
+    logic         upper;
+    logic         generation;
+  } frame_key_t;
+
+  logic                        key_read;
+  logic       [HandleBits-1:0] key_raddr;
+  frame_key_t                  key_rdata;
+  frame_key_t                  key_wdata;
+
+  assign key_wdata = '{acl_key: key_acl, upper: key_upper, generation: key_generation};
+
+  vfw_ram_1r1w #(
+      .WIDTH($bits(frame_key_t)),
+      .DEPTH(Handles)
+  ) u_keys (
+      .clk  (clk),
+      .read (key_read),
+      .raddr(key_raddr),
+      .rdata(key_rdata),
+      .write(key_write),
+      .waddr(HandleBits'(key_handle)),
+      .wdata(key_wdata)
+  );
+
+  // ==========================================================================
+  // Per-port queues
+  // ==========================================================================
+
+  logic          [Delay-1:0] delay_valid_q;
+  vfw_acl_wait_t [Delay-1:0] delay_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_valid_q <= '0;
+    end else begin
+      delay_valid_q <= {delay_valid_q[Delay-2:0], match_push};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    delay_wait_q <= {delay_wait_q[Delay-2:0], match_wait};
+  end
+
+  logic          [Ports-1:0]                    wait_valid;
+  vfw_acl_wait_t [Ports-1:0]                    wait_head;
+  logic          [Ports-1:0]                    wait_pop;
+  logic          [Ports-1:0][WaitCountBits-1:0] wait_count;
+
+  // Every queued frame holds its own handle of its port, so a queue as deep
+  // as the reorder window never overflows.
+  for (genvar p = 0; p < Ports; p++) begin : g_queue
+    logic          [1:0] push;
+    vfw_acl_wait_t [1:0] push_data;
+
+    assign push[0]      = delay_valid_q[Delay-1] && delay_wait_q[Delay-1].handle.port == 1'(p);
+    assign push[1]      = state_push && state_wait.handle.port == 1'(p);
+    assign push_data[0] = delay_wait_q[Delay-1];
+    assign push_data[1] = state_wait;
+
+    vfw_lookup_fifo #(
+        .DEPTH (WaitDepth),
+        .WRITES(2),
+        .data_t(vfw_acl_wait_t)
+    ) u_wait (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (push),
+        .push_data(push_data),
+        .pop      (wait_pop[p]),
+        .out_valid(wait_valid[p]),
+        .out_data (wait_head[p]),
+        .count    (wait_count[p])
+    );
+  end
+
+  // ==========================================================================
+  // Request issue
+  // ==========================================================================
+
+  // Round robin between the ports. The pick reads the frame key, and the
+  // request register holds it until the ACL takes it.
+  logic                           last_port_q;
+  logic                           pick_port;
+  logic                           pick;
+  logic                           read_valid_q;
+  vfw_acl_wait_t                  read_wait_q;
+  logic                           req_valid_q;
+  vfw_acl_wait_t                  req_wait_q;
+  logic          [FlightBits-1:0] flight_count;
+  logic                           req_fire;
+  logic                           outstanding_room;
+
+  assign req_fire = req_valid_q && acl_req_ready;
+  assign outstanding_room = 32'(flight_count) + 32'(req_valid_q) + 32'(read_valid_q) < Flights;
+
+  always_comb begin
+    if (wait_valid[0] && wait_valid[1]) begin
+      pick_port = !last_port_q;
+    end else begin
+      pick_port = wait_valid[1];
+    end
+    pick = (|wait_valid) && outstanding_room && !read_valid_q && (!req_valid_q || req_fire);
+    for (int p = 0; p < Ports; p++) begin
+      wait_pop[p] = pick && pick_port == 1'(p);
+    end
+  end
+
+  assign key_read  = pick;
+  assign key_raddr = HandleBits'(wait_head[pick_port].handle);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_port_q  <= 1'b1;
+      read_valid_q <= 1'b0;
+      req_valid_q  <= 1'b0;
+    end else begin
+      if (pick) begin
+        last_port_q <= pick_port;
+      end
+      read_valid_q <= pick;
+      if (read_valid_q) begin
+        req_valid_q <= 1'b1;
+      end else if (req_fire) begin
+        req_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  logic     req_upper_q;
+  acl_req_t req_q;
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      read_wait_q <= wait_head[pick_port];
+    end
+    if (read_valid_q) begin
+      req_wait_q       <= read_wait_q;
+      req_upper_q      <= key_rdata.upper;
+      req_q            <= '0;
+      req_q.key        <= key_rdata.acl_key;
+      req_q.tag        <= AclTagBits'(read_wait_q.handle);
+      req_q.generation <= key_rdata.generation;
+    end
+  end
+
+  assign acl_req_valid = req_valid_q;
+  assign acl_req       = req_q;
+
+  // ==========================================================================
+  // Flights and answers
+  // ==========================================================================
+
+  typedef struct packed {
+    vfw_acl_wait_t wait_entry;
+    vfw_acl_key_t  acl_key;
+    logic          upper;
+  } flight_t;
+
+  logic    flight_valid;
+  flight_t flight_head;
+  logic [FlightBits-1:0] answer_count;
+  flight_t flight_push;
+
+  assign flight_push = '{wait_entry: req_wait_q, acl_key: req_q.key, upper: req_upper_q};
+  logic    rsp_valid;
+  acl_rsp_t rsp_head;
+
+  vfw_lookup_fifo #(
+      .DEPTH (Flights),
+      .WRITES(1),
+      .data_t(flight_t)
+  ) u_flights (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (req_fire),
+      .push_data(flight_push),
+      .pop      (result_take),
+      .out_valid(flight_valid),
+      .out_data (flight_head),
+      .count    (flight_count)
+  );
+
+  vfw_lookup_fifo #(
+      .DEPTH (Flights),
+      .WRITES(1),
+      .data_t(acl_rsp_t)
+  ) u_answers (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (acl_rsp_valid),
+      .push_data(acl_rsp),
+      .pop      (result_take),
+      .out_valid(rsp_valid),
+      .out_data (rsp_head),
+      .count    (answer_count)
+  );
+
+  assign result_valid     = rsp_valid;
+  assign result.handle    = flight_head.wait_entry.handle;
+  assign result.has_entry = flight_head.wait_entry.has_entry;
+  assign result.entry     = flight_head.wait_entry.entry;
+  assign result.acl_key   = flight_head.acl_key;
+  assign result.upper     = flight_head.upper;
+  assign result.rsp       = rsp_head;
+
+  // ==========================================================================
+  // Inserts
+  // ==========================================================================
+
+  localparam int unsigned InsertDepth = 2;
+
+  typedef struct packed {
+    insert_req_t      req;
+    vfw_insert_info_t info;
+  } insert_t;
+
+  logic    insert_head_valid;
+  insert_t insert_head;
+  insert_t insert_new;
+
+  assign insert_new = '{req: insert_push_req, info: insert_push_info};
+  logic                              insert_fire;
+  logic             [FlightBits-1:0] insert_flight_count;
+  logic                              insert_flight_valid;
+  vfw_insert_info_t                  insert_flight_head;
+  logic                              insert_answer_valid;
+  logic             [FlightBits-1:0] insert_answer_count;
+  insert_rsp_t                       insert_answer;
+
+  vfw_lookup_fifo #(
+      .DEPTH (InsertDepth),
+      .WRITES(1),
+      .data_t(insert_t)
+  ) u_inserts (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (insert_push),
+      .push_data(insert_new),
+      .pop      (insert_fire),
+      .out_valid(insert_head_valid),
+      .out_data (insert_head),
+      .count    (insert_count)
+  );
+
+  assign insert_idle  = !insert_head_valid && insert_flight_count == '0;
+  assign insert_valid = insert_head_valid && 32'(insert_flight_count) < Flights;
+  assign insert_req   = insert_head.req;
+  assign insert_fire  = insert_valid && insert_ready;
+
+  vfw_lookup_fifo #(
+      .DEPTH (Flights),
+      .WRITES(1),
+      .data_t(vfw_insert_info_t)
+  ) u_insert_flights (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (insert_fire),
+      .push_data(insert_head.info),
+      .pop      (inserted_take),
+      .out_valid(insert_flight_valid),
+      .out_data (insert_flight_head),
+      .count    (insert_flight_count)
+  );
+
+  vfw_lookup_fifo #(
+      .DEPTH (Flights),
+      .WRITES(1),
+      .data_t(insert_rsp_t)
+  ) u_insert_answers (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (insert_rsp_valid),
+      .push_data(insert_rsp),
+      .pop      (inserted_take),
+      .out_valid(insert_answer_valid),
+      .out_data (insert_answer),
+      .count    (insert_answer_count)
+  );
+
+  assign inserted_valid   = insert_answer_valid;
+  assign inserted.handle  = insert_flight_head.handle;
+  assign inserted.entry   = insert_flight_head.entry;
+  assign inserted.data    = insert_flight_head.data;
+  assign inserted.written = insert_answer.result == INSERT_WRITTEN;
+  assign inserted.bank    = insert_answer.bank;
+  assign inserted.row     = insert_answer.row;
+  assign inserted.way     = insert_answer.way;
+
+  // ==========================================================================
+  // Unused fields
+  // ==========================================================================
+
+  // The insert answer's bucket copy serves eviction, which is not built here
+  logic unused_fields;
+
+  assign unused_fields = ^{wait_count, answer_count, insert_answer_count, insert_answer.ways,
+                           insert_answer.tag, insert_answer.pair};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_result_paired :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> flight_valid)
+  else $error("queues: ACL answer without a request");
+
+  a_result_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> rsp_head.tag == AclTagBits'(flight_head.wait_entry.handle))
+  else $error("queues: ACL answer for another frame");
+
+  a_inserted_paired :
+  assert property (@(posedge clk) disable iff (!rst_n) insert_answer_valid |-> insert_flight_valid)
+  else $error("queues: insert answer without a request");
+
+  a_key_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      key_read && key_write |-> key_raddr != HandleBits'(key_handle))
+  else $error("queues: frame key read in the cycle it is written");
+
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acl_req_valid && !acl_req_ready |=> acl_req_valid && $stable(
+      acl_req
+  ))
+  else $error("queues: ACL request changed while waiting");
+`endif
+
+endmodule
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,939 @@
+// ============================================================================
+// vfw_lookup_state.sv : state stage of tracker entries
+// ============================================================================
+
+module vfw_lookup_state
+  import vfw_pkg::*;
+  import vfw_conn_pkg::*;
+  import vfw_tcp_pkg::*;
+  import vfw_lookup_pkg::*;
+#(
+    parameter  vfw_cfg_t    CFG          = VfwCfgDefault,
+    parameter  type         req_t        = vfw_lookup_req_t,
+    parameter  type         cmd_t        = vfw_entry_cmd_t,
+    parameter  type         decision_t   = vfw_lookup_decision_t,
+    parameter  type         event_t      = vfw_event_t,
+    parameter  type         eof_t        = vfw_eof_t,
+    parameter  type         bank_req_t   = vfw_bank_req_t,
+    parameter  type         insert_req_t = vfw_insert_req_t,
+    localparam int unsigned Entries      = CFG.tracker_entries,
+    localparam int unsigned EntryBits    = TrackerBits,
+    localparam int unsigned BusyPoints   = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [TimestampBits-1:0] now,
+
+    // Match stage: every lookup writes its record, a resident hit is checked
+    input logic                 match_valid,
+    input req_t                 match_req,
+    input logic                 match_check,
+    input logic                 match_join,
+    input logic [EntryBits-1:0] match_entry,
+
+    // Operations waiting for the stage
+    input  logic         resolve_valid,
+    input  vfw_resolve_t resolve,
+    output logic         resolve_take,
+
+    input  logic            acl_valid,
+    input  vfw_acl_result_t acl,
+    output logic            acl_take,
+
+    input  logic          inserted_valid,
+    input  vfw_inserted_t inserted,
+    output logic          inserted_take,
+
+    input  logic                        pop_valid,
+    input  logic        [EntryBits-1:0] pop_entry,
+    input  vfw_handle_t                 pop_handle,
+    input  logic                        pop_dropped,
+    input  vfw_reason_e                 pop_reason,
+    input  logic                        pop_first_upper,
+    input  logic                        pop_first_generation,
+    output logic                        pop_take,
+
+    input  logic                     writeback_valid,
+    input  logic [    EntryBits-1:0] writeback_entry,
+    input  logic [     BankBits-1:0] writeback_bank,
+    input  logic [BucketRowBits-1:0] writeback_row,
+    input  logic [      WayBits-1:0] writeback_way,
+    output logic                     writeback_take,
+
+    // End-of-frame reports and the decisions that left for egress
+    input logic        [Ports-1:0] eof_valid,
+    input eof_t        [Ports-1:0] eof,
+    input logic        [Ports-1:0] released_valid,
+    input vfw_handle_t [Ports-1:0] released_handle,
+
+    // Entry changes and entries in the stage
+    output cmd_t                                 cmd,
+    output logic [BusyPoints-1:0]                busy_valid,
+    output logic [BusyPoints-1:0][EntryBits-1:0] busy_entry,
+
+    // First frames for the ACL
+    output logic          acl_push,
+    output vfw_acl_wait_t acl_push_wait,
+
+    // Inserts
+    input  logic             [1:0] insert_count,
+    output logic                   insert_push,
+    output insert_req_t            insert_push_req,
+    output vfw_insert_info_t       insert_push_info,
+
+    // Write-backs to the table
+    output logic      op_valid,
+    input  logic      op_ready,
+    output bank_req_t op_req,
+
+    output logic      decision_valid,
+    output decision_t decision,
+
+    output logic   event_valid,
+    output event_t event_out
+);
+
+  typedef logic [EntryBits-1:0] entry_t;
+  typedef logic [HandleBits-1:0] handle_bits_t;
+
+  // ==========================================================================
+  // Slot and TCP state
+  // ==========================================================================
+
+  // The helpers below read only some fields of their arguments
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic vfw_tcp_state_t slot_state(input vfw_slot_t slot);
+    vfw_tcp_state_t state;
+    state.state          = vfw_tcp_state_e'(slot.state);
+    state.orig_upper     = slot.orig_upper;
+    state.wscale_offered = slot.spare[3];
+    state.fin_upper      = slot.spare[2];
+    state.lower_raw      = slot.spare[1];
+    state.upper_raw      = slot.spare[0];
+    state.lower          = slot.lower_dir;
+    state.upper          = slot.upper_dir;
+    return state;
+  endfunction
+
+  function automatic vfw_slot_t with_state(input vfw_slot_t slot, input vfw_tcp_state_t state);
+    vfw_slot_t next;
+    next            = slot;
+    next.state      = state.state;
+    next.orig_upper = state.orig_upper;
+    next.spare      = {state.wscale_offered, state.fin_upper, state.lower_raw, state.upper_raw};
+    next.lower_dir  = state.lower;
+    next.upper_dir  = state.upper;
+    return next;
+  endfunction
+
+  function automatic logic [AddrBits-1:0] mapped(input logic ipv6, input logic [31:0] low,
+                                                 input logic [HighAddrBits-1:0] high);
+    return ipv6 ? {high, low} : {80'd0, 16'hFFFF, low};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Per-frame status
+  // ==========================================================================
+
+  // A handle's frame is done with once both its decision has left and its
+  // last beat is in. Both bits then clear, so the flags always belong to the
+  // frame that holds the handle now.
+  logic       [Handles-1:0] eof_seen_q;
+  logic       [Handles-1:0] eof_error_q;
+  logic       [Handles-1:0] released_q;
+  logic       [Handles-1:0] apply_pending_q;
+  logic       [Handles-1:0] apply_noop_q;
+  logic       [Handles-1:0] decided_q;
+  entry_t                   handle_entry_q  [Handles];
+
+  logic       [  Ports-1:0] apply_push;
+  vfw_apply_t [  Ports-1:0] apply_push_data;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      handle_bits_t h;
+      h                         = handle_bits_t'(eof[p].handle);
+      apply_push[p]             = eof_valid[p] && apply_pending_q[h];
+      apply_push_data[p].handle = eof[p].handle;
+      apply_push_data[p].entry  = handle_entry_q[h];
+      apply_push_data[p].error  = eof[p].error || eof[p].no_buffer;
+      apply_push_data[p].noop   = apply_noop_q[h];
+    end
+  end
+
+  // Set by the stage below
+  logic         set_pending;
+  handle_bits_t set_pending_handle;
+  logic         set_pending_noop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eof_seen_q      <= '0;
+      eof_error_q     <= '0;
+      released_q      <= '0;
+      apply_pending_q <= '0;
+      apply_noop_q    <= '0;
+      decided_q       <= '0;
+    end else begin
+      logic [Handles-1:0] seen;
+      logic [Handles-1:0] decided;
+      logic [Handles-1:0] released;
+      seen     = eof_seen_q;
+      released = released_q;
+      decided  = decided_q;
+      if (decision_valid) begin
+        decided[handle_bits_t'(decision.decision.handle)] = 1'b1;
+      end
+      for (int p = 0; p < Ports; p++) begin
+        handle_bits_t h;
+        h = handle_bits_t'(eof[p].handle);
+        if (eof_valid[p]) begin
+          seen[h] = 1'b1;
+          eof_error_q[h]     <= eof[p].error || eof[p].no_buffer;
+          apply_pending_q[h] <= 1'b0;
+        end
+        if (released_valid[p]) begin
+          released[handle_bits_t'(released_handle[p])] = 1'b1;
+          decided[handle_bits_t'(released_handle[p])]  = 1'b0;
+        end
+      end
+      for (int h = 0; h < Handles; h++) begin
+        if (seen[h] && released[h]) begin
+          seen[h]     = 1'b0;
+          released[h] = 1'b0;
+        end
+      end
+      eof_seen_q <= seen;
+      released_q <= released;
+      decided_q  <= decided;
+      if (set_pending) begin
+        apply_pending_q[set_pending_handle] <= 1'b1;
+        apply_noop_q[set_pending_handle]    <= set_pending_noop;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (match_valid && match_join) begin
+      handle_entry_q[handle_bits_t'(match_req.handle)] <= match_entry;
+    end
+  end
+
+  // Updates whose last beat came after their check
+  localparam int unsigned ApplyDepth = 8;
+
+  logic                                  apply_valid;
+  vfw_apply_t                            apply_head;
+  logic       [$clog2(ApplyDepth+1)-1:0] apply_count;
+  logic                                  apply_take;
+
+  vfw_lookup_fifo #(
+      .DEPTH (ApplyDepth),
+      .WRITES(Ports),
+      .data_t(vfw_apply_t)
+  ) u_applies (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (apply_push),
+      .push_data(apply_push_data),
+      .pop      (apply_take),
+      .out_valid(apply_valid),
+      .out_data (apply_head),
+      .count    (apply_count)
+  );
+
+  // ==========================================================================
+  // Arbitration
+  // ==========================================================================
+
+  // A resident hit is taken the cycle it is matched, so the lookup stream
+  // never waits. The rest follow in a fixed order: updates, bucket results,
+  // insert answers, ACL answers, waiting frames, write-backs.
+  typedef struct packed {
+    vfw_state_op_e            kind;
+    entry_t                   entry;
+    logic                     has_entry;
+    vfw_handle_t              handle;
+    vfw_frame_rec_t           rec;                   // CHECK only, read from the RAM otherwise
+    vfw_resolve_t             resolve;
+    vfw_acl_result_t          acl;
+    vfw_inserted_t            inserted;
+    logic                     pop_dropped;
+    vfw_reason_e              pop_reason;
+    logic                     pop_first_upper;
+    logic                     pop_first_generation;
+    logic                     apply_error;
+    logic                     apply_noop;
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [WayBits-1:0]       way;
+  } op_t;
+
+  localparam int unsigned InsertDepth = 2;
+
+  logic op_room;
+  logic insert_room;
+  logic check_now;
+  op_t  pick;
+  logic pick_valid;
+
+  assign check_now = match_valid && match_check;
+
+  always_comb begin
+    pick           = '0;
+    pick_valid     = 1'b1;
+    apply_take     = 1'b0;
+    resolve_take   = 1'b0;
+    inserted_take  = 1'b0;
+    acl_take       = 1'b0;
+    pop_take       = 1'b0;
+    writeback_take = 1'b0;
+    if (check_now) begin
+      pick.kind      = OP_CHECK;
+      pick.entry     = match_entry;
+      pick.has_entry = 1'b1;
+      pick.handle    = match_req.handle;
+      pick.rec       = match_req.rec;
+    end else if (apply_valid) begin
+      apply_take       = 1'b1;
+      pick.kind        = OP_APPLY;
+      pick.entry       = apply_head.entry;
+      pick.has_entry   = 1'b1;
+      pick.handle      = apply_head.handle;
+      pick.apply_error = apply_head.error;
+      pick.apply_noop  = apply_head.noop;
+    end else if (resolve_valid) begin
+      resolve_take   = 1'b1;
+      pick.kind      = OP_RESOLVE;
+      pick.entry     = resolve.entry;
+      pick.has_entry = 1'b1;
+      pick.handle    = resolve.handle;
+      pick.resolve   = resolve;
+    end else if (inserted_valid) begin
+      inserted_take  = 1'b1;
+      pick.kind      = OP_INSERTED;
+      pick.entry     = inserted.entry;
+      pick.has_entry = 1'b1;
+      pick.handle    = inserted.handle;
+      pick.inserted  = inserted;
+    end else if (acl_valid && insert_room) begin
+      acl_take       = 1'b1;
+      pick.kind      = OP_ACL;
+      pick.entry     = acl.entry;
+      pick.has_entry = acl.has_entry;
+      pick.handle    = acl.handle;
+      pick.acl       = acl;
+    end else if (pop_valid) begin
+      pop_take                  = 1'b1;
+      pick.kind                 = OP_POP;
+      pick.entry                = pop_entry;
+      pick.has_entry            = 1'b1;
+      pick.handle               = pop_handle;
+      pick.pop_dropped          = pop_dropped;
+      pick.pop_reason           = pop_reason;
+      pick.pop_first_upper      = pop_first_upper;
+      pick.pop_first_generation = pop_first_generation;
+    end else if (writeback_valid && op_room) begin
+      writeback_take = 1'b1;
+      pick.kind      = OP_WRITEBACK;
+      pick.entry     = writeback_entry;
+      pick.has_entry = 1'b1;
+      pick.bank      = writeback_bank;
+      pick.row       = writeback_row;
+      pick.way       = writeback_way;
+    end else begin
+      pick_valid = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Read stage: record and state copy
+  // ==========================================================================
+
+  logic read_valid_q;
+  op_t  read_op_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      read_op_q <= pick;
+    end
+  end
+
+  vfw_frame_rec_t rec_rdata;
+  vfw_slot_t      copy_rdata;
+  logic           copy_write;
+  entry_t         copy_waddr;
+  vfw_slot_t      copy_wdata;
+
+  vfw_ram_1r1w #(
+      .WIDTH($bits(vfw_frame_rec_t)),
+      .DEPTH(Handles)
+  ) u_records (
+      .clk  (clk),
+      .read (pick_valid && pick.kind != OP_CHECK),
+      .raddr(handle_bits_t'(pick.handle)),
+      .rdata(rec_rdata),
+      .write(match_valid),
+      .waddr(handle_bits_t'(match_req.handle)),
+      .wdata(match_req.rec)
+  );
+
+  vfw_ram_1r1w #(
+      .WIDTH(SlotBits),
+      .DEPTH(Entries)
+  ) u_copies (
+      .clk  (clk),
+      .read (pick_valid && pick.has_entry),
+      .raddr(pick.entry),
+      .rdata(copy_rdata),
+      .write(copy_write),
+      .waddr(copy_waddr),
+      .wdata(copy_wdata)
+  );
+
+  // ==========================================================================
+  // Step stage
+  // ==========================================================================
+
+  // The copy written in the previous cycle was read stale by the operation
+  // now here, so it is forwarded.
+  logic           forward_valid_q;
+  entry_t         forward_entry_q;
+  vfw_slot_t      forward_slot_q;
+
+  op_t            op;
+  vfw_frame_rec_t rec;
+  vfw_slot_t      current;
+  handle_bits_t   handle;
+  logic           eof_in;
+  logic           eof_error;
+
+  assign op     = read_op_q;
+  assign rec    = (op.kind == OP_CHECK) ? op.rec : rec_rdata;
+  assign handle = handle_bits_t'(op.handle);
+
+  always_comb begin
+    current = (forward_valid_q && forward_entry_q == op.entry) ? forward_slot_q : copy_rdata;
+    eof_in = eof_seen_q[handle];
+    eof_error = eof_error_q[handle];
+    for (int p = 0; p < Ports; p++) begin
+      if (eof_valid[p] && handle_bits_t'(eof[p].handle) == handle) begin
+        eof_in    = 1'b1;
+        eof_error = eof[p].error || eof[p].no_buffer;
+      end
+    end
+  end
+
+  // One step serves every operation: the state it starts from depends on
+  // the operation
+  logic           fresh;
+  vfw_slot_t      base;
+  vfw_tcp_state_t step_in;
+  logic           step_accept;
+  vfw_tcp_state_t step_next;
+
+  always_comb begin
+    fresh = (op.kind == OP_RESOLVE && !op.resolve.hit) || (op.kind == OP_POP && op.pop_dropped);
+    base = (op.kind == OP_RESOLVE) ? op.resolve.slot : current;
+    step_in = fresh ? '0 : slot_state(base);
+  end
+
+  vfw_tcp_step #(
+      .prep_t (vfw_tcp_prep_t),
+      .state_t(vfw_tcp_state_t)
+  ) u_step (
+      .seg_valid(read_valid_q),
+      .seg      (rec.seg),
+      .state    (step_in),
+      .accept   (step_accept),
+      .next     (step_next)
+  );
+
+  // ==========================================================================
+  // Outcome
+  // ==========================================================================
+
+  decision_t verdict;
+  logic      verdict_valid;
+  cmd_t      change;
+  logic      write_copy;
+  vfw_slot_t copy_next;
+  logic      pending_now;
+  logic      pending_noop;
+  logic      to_acl;
+  logic      insert_now;
+  logic      writeback_now;
+  logic      deny_event;
+  logic      create_event;
+
+  // Decision of a frame against a connection
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic decision_t connection_decision(
+      input vfw_handle_t frame, input vfw_frame_rec_t record, input vfw_slot_t slot,
+      input vfw_source_e source);
+    decision_t result;
+    result                     = '0;
+    result.tag_generation      = record.generation;
+    result.decision.handle     = frame;
+    result.decision.action     = slot.action;
+    result.decision.mirror     = (slot.mirror || record.zone_mirror) && slot.action == ACT_FORWARD;
+    result.decision.reason     = DROP_NONE;
+    result.decision.source     = source;
+    result.decision.zone       = record.zone;
+    result.decision.rule_valid = slot.rule_valid;
+    result.decision.rule       = slot.rule;
+    result.decision.generation = slot.generation;
+    return result;
+  endfunction
+
+  function automatic decision_t drop_decision(input vfw_handle_t frame,
+                                              input vfw_frame_rec_t record,
+                                              input vfw_reason_e reason, input vfw_source_e source);
+    decision_t result;
+    result                     = '0;
+    result.tag_generation      = record.generation;
+    result.decision.handle     = frame;
+    result.decision.action     = ACT_DROP;
+    result.decision.reason     = reason;
+    result.decision.source     = source;
+    result.decision.zone       = record.zone;
+    result.decision.generation = record.generation;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ACL answer as an action, with the zone no-match action on a miss
+  logic        acl_allow;
+  vfw_action_e acl_action;
+
+  always_comb begin
+    acl_action = op.acl.rsp.hit ? op.acl.rsp.action : rec.no_match;
+    acl_allow  = acl_action != ACT_DROP;
+  end
+
+  // New connection slot from the frame key, the ACL answer and the initial
+  // state that the first frame's check left in the copy
+  vfw_slot_t      new_slot;
+  vfw_slot_high_t new_high;
+
+  always_comb begin
+    logic [  AddrBits-1:0] lower_addr;
+    logic [  AddrBits-1:0] upper_addr;
+    logic [L4PortBits-1:0] lower_port;
+    logic [L4PortBits-1:0] upper_port;
+    lower_addr = op.acl.upper ? op.acl.acl_key.ternary.dst_addr : op.acl.acl_key.ternary.src_addr;
+    upper_addr = op.acl.upper ? op.acl.acl_key.ternary.src_addr : op.acl.acl_key.ternary.dst_addr;
+    lower_port = op.acl.upper ? op.acl.acl_key.dst_port : op.acl.acl_key.src_port;
+    upper_port = op.acl.upper ? op.acl.acl_key.src_port : op.acl.acl_key.dst_port;
+
+    new_slot = current;
+    new_slot.valid = 1'b1;
+    new_slot.decision_entry = 1'b0;
+    new_slot.ipv6 = op.acl.acl_key.ternary.flags[AclFlagIpv6];
+    new_slot.second_half = 1'b0;
+    new_slot.zone = op.acl.acl_key.ternary.zone;
+    new_slot.protocol = op.acl.acl_key.ternary.protocol;
+    new_slot.generation = rec.generation;
+    new_slot.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
+    new_slot.rule_valid = op.acl.rsp.hit;
+    new_slot.action = acl_action;
+    new_slot.mirror = op.acl.rsp.hit && op.acl.rsp.mirror;
+    new_slot.last_seen = now;
+    new_slot.lower_addr = lower_addr[31:0];
+    new_slot.upper_addr = upper_addr[31:0];
+    new_slot.lower_port = lower_port;
+    new_slot.upper_port = upper_port;
+
+    new_high = '0;
+    new_high.valid = 1'b1;
+    new_high.ipv6 = 1'b1;
+    new_high.second_half = 1'b1;
+    new_high.lower_high = lower_addr[AddrBits-1:32];
+    new_high.upper_high = upper_addr[AddrBits-1:32];
+  end
+
+  // Decision of the first frame once its insert has a way
+  vfw_slot_t inserted_slot;
+  vfw_slot_high_t inserted_high;
+
+  assign inserted_slot = vfw_slot_t'(op.inserted.data[0]);
+  assign inserted_high = vfw_slot_high_t'(op.inserted.data[1]);
+
+  always_comb begin
+    vfw_slot_t checked;
+    verdict           = '0;
+    verdict_valid     = 1'b0;
+    change            = '0;
+    change.valid      = read_valid_q && op.has_entry;
+    change.entry      = op.entry;
+    write_copy        = 1'b0;
+    copy_next         = current;
+    pending_now       = 1'b0;
+    pending_noop      = 1'b0;
+    to_acl            = 1'b0;
+    insert_now        = 1'b0;
+    writeback_now     = 1'b0;
+    deny_event        = 1'b0;
+    create_event      = 1'b0;
+    checked           = with_state(base, step_next);
+    checked.last_seen = now;
+
+    if (read_valid_q) begin
+      unique case (op.kind)
+        OP_CHECK, OP_POP, OP_RESOLVE: begin
+          change.pop = op.kind == OP_POP;
+          if (op.kind == OP_RESOLVE && op.resolve.hit) begin
+            change.set_phase    = 1'b1;
+            change.phase        = PHASE_RESIDENT;
+            change.set_location = 1'b1;
+            change.bank         = op.resolve.bank;
+            change.row          = op.resolve.row;
+            change.way          = op.resolve.way;
+            change.resolved_hit = 1'b1;
+            change.clean        = 1'b1;
+            write_copy          = 1'b1;
+            copy_next           = op.resolve.slot;
+          end
+          if (fresh) begin
+            // A first frame: only a frame the tracker accepts with no
+            // connection opens one, and its ACL lookup starts now.
+            if (op.kind == OP_POP && op.pop_dropped && op.pop_reason != DROP_TCP_NO_CONN
+                && rec.seg.upper == op.pop_first_upper
+                && rec.generation == op.pop_first_generation) begin
+              verdict_valid = 1'b1;
+              verdict       = drop_decision(op.handle, rec, op.pop_reason, SRC_RULE);
+              change.done   = 1'b1;
+            end else if (step_accept) begin
+              write_copy              = 1'b1;
+              copy_next               = with_state('0, step_next);
+              change.set_phase        = 1'b1;
+              change.phase            = PHASE_ACL;
+              change.set_first        = 1'b1;
+              change.first            = op.handle;
+              change.first_upper      = rec.seg.upper;
+              change.first_generation = rec.generation;
+              to_acl                  = 1'b1;
+            end else begin
+              verdict_valid      = 1'b1;
+              verdict            = drop_decision(op.handle, rec, DROP_TCP_NO_CONN, SRC_CONN);
+              change.done        = 1'b1;
+              change.set_phase   = 1'b1;
+              change.phase       = PHASE_DROPPED;
+              change.drop_reason = DROP_TCP_NO_CONN;
+            end
+          end else begin
+            // Check against the connection, and apply at once when the
+            // last beat is already in
+            verdict_valid = 1'b1;
+            if (step_accept) begin
+              verdict = connection_decision(op.handle, rec, base, SRC_CONN);
+              if (eof_in) begin
+                change.done = 1'b1;
+                if (!eof_error) begin
+                  write_copy     = 1'b1;
+                  copy_next      = checked;
+                  change.changed = 1'b1;
+                  change.clean   = 1'b0;
+                end
+              end else begin
+                pending_now = 1'b1;
+              end
+            end else begin
+              verdict     = drop_decision(op.handle, rec, DROP_TCP_INVALID, SRC_CONN);
+              change.done = 1'b1;
+            end
+          end
+        end
+
+        OP_ACL: begin
+          if (!op.has_entry) begin
+            // Uncached frame, decided by the ACL alone
+            verdict_valid = 1'b1;
+            if (acl_allow) begin
+              verdict.tag_generation = rec.generation;
+              verdict.decision.handle = op.handle;
+              verdict.decision.action = acl_action;
+              verdict.decision.mirror     = (op.acl.rsp.hit && op.acl.rsp.mirror || rec.zone_mirror)
+                  && acl_action == ACT_FORWARD;
+              verdict.decision.source = op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT;
+              verdict.decision.zone = rec.zone;
+              verdict.decision.rule_valid = op.acl.rsp.hit;
+              verdict.decision.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
+              verdict.decision.generation = rec.generation;
+            end else begin
+              verdict = drop_decision(op.handle, rec, DROP_ACL_DENY,
+                                      op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT);
+              verdict.decision.rule_valid = op.acl.rsp.hit;
+              verdict.decision.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
+              deny_event = 1'b1;
+            end
+          end else if (acl_allow) begin
+            // Admission admits every allowed flow until the token buckets and
+            // the random policy are built
+            insert_now = 1'b1;
+          end else begin
+            verdict_valid = 1'b1;
+            verdict = drop_decision(op.handle, rec, DROP_ACL_DENY,
+                                    op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT);
+            verdict.decision.rule_valid = op.acl.rsp.hit;
+            verdict.decision.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
+            deny_event = 1'b1;
+            change.done = 1'b1;
+            change.set_phase = 1'b1;
+            change.phase = PHASE_DROPPED;
+            change.drop_reason = DROP_ACL_DENY;
+          end
+        end
+
+        OP_INSERTED: begin
+          verdict_valid = 1'b1;
+          if (op.inserted.written) begin
+            verdict = connection_decision(op.handle, rec, inserted_slot,
+                                          inserted_slot.rule_valid ? SRC_RULE : SRC_DEFAULT);
+            change.set_phase = 1'b1;
+            change.phase = PHASE_RESIDENT;
+            change.set_location = 1'b1;
+            change.bank = op.inserted.bank;
+            change.row = op.inserted.row;
+            change.way = op.inserted.way;
+            change.resolved_hit = 1'b1;
+            change.clean = 1'b1;
+            write_copy = 1'b1;
+            copy_next = inserted_slot;
+            create_event = 1'b1;
+            // The insert already wrote the first frame's state
+            if (eof_in) begin
+              change.done = 1'b1;
+            end else begin
+              pending_now  = 1'b1;
+              pending_noop = 1'b1;
+            end
+          end else begin
+            verdict            = drop_decision(op.handle, rec, DROP_TABLE_FULL, SRC_RULE);
+            change.done        = 1'b1;
+            change.set_phase   = 1'b1;
+            change.phase       = PHASE_DROPPED;
+            change.drop_reason = DROP_TABLE_FULL;
+          end
+        end
+
+        OP_APPLY: begin
+          change.done = 1'b1;
+          if (!op.apply_error && !op.apply_noop && step_accept) begin
+            write_copy     = 1'b1;
+            copy_next      = checked;
+            change.changed = 1'b1;
+          end
+        end
+
+        OP_WRITEBACK: begin
+          writeback_now    = 1'b1;
+          change.writeback = 1'b1;
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign copy_write         = write_copy;
+  assign copy_waddr         = op.entry;
+  assign copy_wdata         = copy_next;
+
+  assign set_pending        = pending_now;
+  assign set_pending_handle = handle;
+  assign set_pending_noop   = pending_noop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_valid_q <= 1'b0;
+    end else begin
+      forward_valid_q <= write_copy;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    forward_entry_q <= op.entry;
+    forward_slot_q  <= copy_next;
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd            <= '0;
+      decision_valid <= 1'b0;
+      event_valid    <= 1'b0;
+      acl_push       <= 1'b0;
+      insert_push    <= 1'b0;
+    end else begin
+      cmd            <= change;
+      decision_valid <= verdict_valid;
+      event_valid    <= deny_event || create_event;
+      acl_push       <= to_acl;
+      insert_push    <= insert_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    decision                   <= verdict;
+    acl_push_wait.handle       <= op.handle;
+    acl_push_wait.has_entry    <= 1'b1;
+    acl_push_wait.entry        <= op.entry;
+
+    insert_push_req            <= '0;
+    insert_push_req.bank       <= rec.bank1;
+    insert_push_req.row        <= rec.row1;
+    insert_push_req.other_bank <= rec.bank2;
+    insert_push_req.other_row  <= rec.row2;
+    insert_push_req.pair       <= new_slot.ipv6;
+    insert_push_req.data[0]    <= new_slot;
+    insert_push_req.data[1]    <= new_slot.ipv6 ? SlotBits'(new_high) : '0;
+    insert_push_req.tag        <= BankTagBits'(op.entry);
+    insert_push_info.handle    <= op.handle;
+    insert_push_info.entry     <= op.entry;
+    insert_push_info.data[0]   <= new_slot;
+    insert_push_info.data[1]   <= new_slot.ipv6 ? SlotBits'(new_high) : '0;
+
+    event_out                  <= '0;
+    if (create_event) begin
+      event_out.kind <= EVENT_CREATE;
+      event_out.zone <= inserted_slot.zone;
+      event_out.protocol <= inserted_slot.protocol;
+      event_out.ipv6 <= inserted_slot.ipv6;
+      event_out.port <= op.handle.port;
+      event_out.rule <= inserted_slot.rule;
+      event_out.generation <= inserted_slot.generation;
+      event_out.lower_addr <= mapped(
+          inserted_slot.ipv6, inserted_slot.lower_addr, inserted_high.lower_high
+      );
+      event_out.upper_addr <= mapped(
+          inserted_slot.ipv6, inserted_slot.upper_addr, inserted_high.upper_high
+      );
+      event_out.lower_port <= inserted_slot.lower_port;
+      event_out.upper_port <= inserted_slot.upper_port;
+    end else begin
+      event_out.kind       <= EVENT_DENY;
+      event_out.zone       <= new_slot.zone;
+      event_out.protocol   <= new_slot.protocol;
+      event_out.ipv6       <= new_slot.ipv6;
+      event_out.port       <= op.handle.port;
+      event_out.rule       <= new_slot.rule;
+      event_out.generation <= rec.generation;
+      event_out.lower_addr <= mapped(new_slot.ipv6, new_slot.lower_addr, new_high.lower_high);
+      event_out.upper_addr <= mapped(new_slot.ipv6, new_slot.upper_addr, new_high.upper_high);
+      event_out.lower_port <= new_slot.lower_port;
+      event_out.upper_port <= new_slot.upper_port;
+    end
+  end
+
+  // Write-backs wait for the table's other port
+  localparam int unsigned OpDepth = 2;
+  localparam int unsigned OpCountBits = $clog2(OpDepth + 1);
+
+  logic                        writeback_push_q;
+  bank_req_t                   writeback_req_q;
+  logic      [OpCountBits-1:0] op_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writeback_push_q <= 1'b0;
+    end else begin
+      writeback_push_q <= writeback_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    writeback_req_q         <= '0;
+    writeback_req_q.op      <= BANK_WRITE;
+    writeback_req_q.bank    <= op.bank;
+    writeback_req_q.row     <= op.row;
+    writeback_req_q.way     <= op.way;
+    writeback_req_q.pair    <= 1'b0;
+    writeback_req_q.data[0] <= current;
+    writeback_req_q.tag     <= BankTagBits'(op.entry);
+  end
+
+  vfw_lookup_fifo #(
+      .DEPTH (OpDepth),
+      .WRITES(1),
+      .data_t(bank_req_t)
+  ) u_ops (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (writeback_push_q),
+      .push_data(writeback_req_q),
+      .pop      (op_valid && op_ready),
+      .out_valid(op_valid),
+      .out_data (op_req),
+      .count    (op_count)
+  );
+
+  // Room counts the inserts still in the stage
+  assign insert_room = 32'(insert_count) + 32'(insert_push) + 32'(read_valid_q
+      && op.kind == OP_ACL) < InsertDepth;
+
+  // Room counts the write-backs still in the two stages ahead of the queue
+  assign op_room = 32'(op_count) + 32'(writeback_push_q) + 32'(read_valid_q
+      && op.kind == OP_WRITEBACK) < OpDepth;
+
+  assign busy_valid[0] = read_valid_q && op.has_entry;
+  assign busy_entry[0] = op.entry;
+  assign busy_valid[1] = writeback_push_q;
+  assign busy_entry[1] = entry_t'(writeback_req_q.tag);
+
+  // ==========================================================================
+  // Unused fields
+  // ==========================================================================
+
+  // A checked lookup brings its record, and the rest of the request is used
+  // by the tracker and the queues. The second way of an insert only feeds the
+  // create event's upper address bits.
+  logic unused_fields;
+
+  assign unused_fields = ^{match_req.key, match_req.acl_key, match_req.upper, apply_count,
+                           inserted_high.valid, inserted_high.decision_entry, inserted_high.ipv6,
+                           inserted_high.second_half, inserted_high.spare};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_record_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && pick.kind != OP_CHECK && match_valid
+      |-> pick.handle != match_req.handle)
+  else $error("state: frame record read in the cycle it is written");
+
+  a_one_decision_per_handle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_valid |-> !decided_q[handle_bits_t'(decision.decision.handle)])
+  else $error("state: second decision for one frame");
+
+  a_pending_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      set_pending |-> !apply_pending_q[set_pending_handle])
+  else $error("state: update pending twice for one frame");
+
+  a_check_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) check_now |-> pick_valid
+      && pick.kind == OP_CHECK)
+  else $error("state: resident hit not taken in its cycle");
+
+`endif
+
+endmodule

@@ -1,0 +1,462 @@
+// ============================================================================
+// vfw_miss_tracker.sv : in-flight flow entries, key match and merge lists
+// ============================================================================
+
+module vfw_miss_tracker
+  import vfw_pkg::*;
+  import vfw_lookup_pkg::*;
+#(
+    parameter  vfw_cfg_t    CFG        = VfwCfgDefault,
+    parameter  type         req_t      = vfw_lookup_req_t,
+    parameter  type         cmd_t      = vfw_entry_cmd_t,
+    localparam int unsigned Entries    = CFG.tracker_entries,
+    localparam int unsigned EntryBits  = TrackerBits,
+    localparam int unsigned BusyPoints = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [5:0] miss_cap,
+
+    // Lookups from the key pipeline
+    input logic req_valid,
+    input req_t req,
+
+    // Match result, one cycle after the compare stage
+    output logic                 match_valid,
+    output req_t                 match_req,
+    output logic                 match_check,     // resident entry, check now
+    output logic                 match_append,    // joins the waiting list
+    output logic                 match_alloc,     // new entry, read the buckets
+    output logic                 match_uncached,  // fragment or stateless
+    output logic                 match_busy,      // no entry for the miss
+    output logic [EntryBits-1:0] match_entry,
+    input  logic                 read_room,
+
+    // Entry changes from the state stage
+    input cmd_t cmd,
+
+    // Entries with an operation in the state stage
+    input logic [BusyPoints-1:0]                busy_valid,
+    input logic [BusyPoints-1:0][EntryBits-1:0] busy_entry,
+
+    // Next waiting frame of a resolved entry
+    output logic                        pop_valid,
+    output logic        [EntryBits-1:0] pop_entry,
+    output vfw_handle_t                 pop_handle,
+    output logic                        pop_dropped,
+    output vfw_reason_e                 pop_reason,
+    output logic                        pop_first_upper,
+    output logic                        pop_first_generation,
+    input  logic                        pop_take,
+
+    // Idle changed entry to write back
+    output logic                     writeback_valid,
+    output logic [    EntryBits-1:0] writeback_entry,
+    output logic [     BankBits-1:0] writeback_bank,
+    output logic [BucketRowBits-1:0] writeback_row,
+    output logic [      WayBits-1:0] writeback_way,
+    input  logic                     writeback_take,
+    input  logic                     writeback_ack,
+    input  logic [    EntryBits-1:0] writeback_ack_entry,
+
+    output logic empty,
+    output logic [Ports-1:0][EntryBits:0] miss_held_count
+);
+
+  // ==========================================================================
+  // Entry state
+  // ==========================================================================
+
+  typedef logic [EntryBits-1:0] entry_t;
+  typedef logic [HandleBits-1:0] handle_bits_t;
+  typedef logic [InflightBits-1:0] count_t;
+
+  vfw_key_t                             key_q             [Entries];
+  vfw_entry_phase_e                     phase_q           [Entries];
+  logic                                 port_q            [Entries];
+  logic                                 miss_held_q       [Entries];
+  logic                                 first_upper_q     [Entries];
+  logic                                 first_generation_q[Entries];
+  vfw_reason_e                          reason_q          [Entries];
+  count_t                               inflight_q        [Entries];
+  count_t                               waiting_q         [Entries];
+  handle_bits_t                         head_q            [Entries];
+  handle_bits_t                         tail_q            [Entries];
+  logic                                 pop_busy_q        [Entries];
+  logic                                 dirty_q           [Entries];
+  logic                                 writeback_q       [Entries];
+  logic             [     BankBits-1:0] bank_q            [Entries];
+  logic             [BucketRowBits-1:0] row_q             [Entries];
+  logic             [      WayBits-1:0] way_q             [Entries];
+
+  // Waiting-list links, one per frame handle
+  handle_bits_t                         link_q            [Handles];
+
+  logic             [      Entries-1:0] live;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      live[e] = phase_q[e] != PHASE_FREE;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: full-key compare
+  // ==========================================================================
+
+  logic                 alloc_now;
+  entry_t               alloc_entry;
+  logic                 m1_valid_q;
+  req_t                 m1_req_q;
+  logic   [Entries-1:0] m1_match_q;
+  logic                 m1_forward_q;
+  entry_t               m1_forward_entry_q;
+  logic                 cacheable;
+
+  assign cacheable = !req.rec.fragment && !req.rec.stateless;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m1_valid_q <= 1'b0;
+    end else begin
+      m1_valid_q <= req_valid;
+    end
+  end
+
+  // The allocation made in this cycle is not in the key array yet, so the
+  // compare also looks at the key being allocated.
+  always_ff @(posedge clk) begin
+    if (req_valid) begin
+      m1_req_q <= req;
+      for (int e = 0; e < Entries; e++) begin
+        m1_match_q[e] <= cacheable && live[e] && (key_q[e] == req.key);
+      end
+      m1_forward_q       <= cacheable && alloc_now && (m1_req_q.key == req.key);
+      m1_forward_entry_q <= alloc_entry;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: hit, join or allocate
+  // ==========================================================================
+
+  logic   [Entries-1:0] hit_vector;
+  logic                 hit;
+  entry_t               hit_entry;
+  logic                 free_found;
+  entry_t               free_entry;
+  logic                 cap_ok;
+
+  always_comb begin
+    hit_vector = m1_match_q & live;
+    hit        = m1_forward_q || (|hit_vector);
+    hit_entry  = m1_forward_entry_q;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (hit_vector[e]) hit_entry = entry_t'(e);
+    end
+    free_found = 1'b0;
+    free_entry = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (!live[e]) begin
+        free_found = 1'b1;
+        free_entry = entry_t'(e);
+      end
+    end
+  end
+
+  assign cap_ok = 32'(miss_held_count[m1_req_q.handle.port]) < 32'(miss_cap);
+
+  always_comb begin
+    match_valid    = m1_valid_q;
+    match_req      = m1_req_q;
+    match_check    = 1'b0;
+    match_append   = 1'b0;
+    match_alloc    = 1'b0;
+    match_uncached = 1'b0;
+    match_busy     = 1'b0;
+    match_entry    = hit_entry;
+    if (m1_valid_q) begin
+      if (m1_req_q.rec.fragment || m1_req_q.rec.stateless) begin
+        match_uncached = 1'b1;
+      end else if (hit) begin
+        if (phase_q[hit_entry] == PHASE_RESIDENT && waiting_q[hit_entry] == '0) begin
+          match_check = 1'b1;
+        end else begin
+          match_append = 1'b1;
+        end
+      end else if (free_found && cap_ok && read_room) begin
+        match_alloc = 1'b1;
+        match_entry = free_entry;
+      end else begin
+        match_busy = 1'b1;
+      end
+    end
+  end
+
+  assign alloc_now   = match_alloc;
+  assign alloc_entry = free_entry;
+
+  // ==========================================================================
+  // Waiting frames and write-backs to hand out
+  // ==========================================================================
+
+  logic [Entries-1:0] busy;
+
+  always_comb begin
+    busy = '0;
+    for (int k = 0; k < BusyPoints; k++) begin
+      if (busy_valid[k]) busy[busy_entry[k]] = 1'b1;
+    end
+    if (cmd.valid) busy[cmd.entry] = 1'b1;
+  end
+
+  logic [Entries-1:0] pop_ready;
+  logic [Entries-1:0] writeback_ready;
+  logic [Entries-1:0] release_ready;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      pop_ready[e] = (phase_q[e] == PHASE_RESIDENT || phase_q[e] == PHASE_DROPPED)
+          && waiting_q[e] != '0 && !pop_busy_q[e];
+      writeback_ready[e] = phase_q[e] == PHASE_RESIDENT && inflight_q[e] == '0 && dirty_q[e]
+          && !writeback_q[e] && !busy[e];
+      release_ready[e] = inflight_q[e] == '0 && !busy[e] && !writeback_q[e]
+          && !(match_valid && (match_check || match_append) && match_entry == entry_t'(e))
+          && (phase_q[e] == PHASE_DROPPED || (phase_q[e] == PHASE_RESIDENT && !dirty_q[e]));
+    end
+  end
+
+  always_comb begin
+    pop_valid       = 1'b0;
+    pop_entry       = '0;
+    writeback_valid = 1'b0;
+    writeback_entry = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (pop_ready[e]) begin
+        pop_valid = 1'b1;
+        pop_entry = entry_t'(e);
+      end
+      if (writeback_ready[e]) begin
+        writeback_valid = 1'b1;
+        writeback_entry = entry_t'(e);
+      end
+    end
+    pop_handle           = vfw_handle_t'(head_q[pop_entry]);
+    pop_dropped          = phase_q[pop_entry] == PHASE_DROPPED;
+    pop_reason           = reason_q[pop_entry];
+    pop_first_upper      = first_upper_q[pop_entry];
+    pop_first_generation = first_generation_q[pop_entry];
+    writeback_bank       = bank_q[writeback_entry];
+    writeback_row        = row_q[writeback_entry];
+    writeback_way        = way_q[writeback_entry];
+  end
+
+  // ==========================================================================
+  // Entry updates
+  // ==========================================================================
+
+  logic         join_now;
+  logic         append_now;
+  handle_bits_t join_handle;
+
+  assign join_now    = match_valid && (match_check || match_append);
+  assign append_now  = match_valid && match_append;
+  assign join_handle = handle_bits_t'(m1_req_q.handle);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < Entries; e++) begin
+        phase_q[e]     <= PHASE_FREE;
+        miss_held_q[e] <= 1'b0;
+        inflight_q[e]  <= '0;
+        waiting_q[e]   <= '0;
+        pop_busy_q[e]  <= 1'b0;
+        dirty_q[e]     <= 1'b0;
+        writeback_q[e] <= 1'b0;
+      end
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        logic   popped;
+        logic   appended;
+        logic   finished;
+        count_t waiting;
+        popped   = cmd.valid && cmd.pop && cmd.entry == entry_t'(e);
+        appended = append_now && match_entry == entry_t'(e);
+        finished = cmd.valid && cmd.done && cmd.entry == entry_t'(e);
+        waiting  = waiting_q[e];
+
+        if (match_alloc && free_entry == entry_t'(e)) begin
+          phase_q[e]     <= PHASE_READ;
+          miss_held_q[e] <= 1'b1;
+          inflight_q[e]  <= count_t'(1);
+          waiting_q[e]   <= '0;
+          pop_busy_q[e]  <= 1'b0;
+          dirty_q[e]     <= 1'b0;
+          writeback_q[e] <= 1'b0;
+        end else if (live[e]) begin
+          inflight_q[e] <= inflight_q[e] + count_t'(join_now && match_entry == entry_t'(e))
+              - count_t'(finished);
+          waiting_q[e] <= waiting + count_t'(appended) - count_t'(popped);
+          if (pop_take && pop_entry == entry_t'(e)) begin
+            pop_busy_q[e] <= 1'b1;
+          end else if (popped) begin
+            pop_busy_q[e] <= 1'b0;
+          end
+          if (cmd.valid && cmd.entry == entry_t'(e)) begin
+            if (cmd.set_phase) phase_q[e] <= cmd.phase;
+            if (cmd.resolved_hit) miss_held_q[e] <= 1'b0;
+            if (cmd.clean || cmd.writeback) dirty_q[e] <= 1'b0;
+            if (cmd.changed) dirty_q[e] <= 1'b1;
+            if (cmd.writeback) writeback_q[e] <= 1'b1;
+          end
+          if (writeback_ack && writeback_ack_entry == entry_t'(e)) begin
+            writeback_q[e] <= 1'b0;
+          end
+          if (release_ready[e]) begin
+            phase_q[e]     <= PHASE_FREE;
+            miss_held_q[e] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Data fields need no reset
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < Entries; e++) begin
+      logic popped;
+      logic appended;
+      popped   = cmd.valid && cmd.pop && cmd.entry == entry_t'(e);
+      appended = append_now && match_entry == entry_t'(e);
+
+      if (match_alloc && free_entry == entry_t'(e)) begin
+        key_q[e]              <= m1_req_q.key;
+        port_q[e]             <= m1_req_q.handle.port;
+        first_upper_q[e]      <= m1_req_q.upper;
+        first_generation_q[e] <= m1_req_q.rec.generation;
+        reason_q[e]           <= DROP_NONE;
+      end else begin
+        if (cmd.valid && cmd.entry == entry_t'(e)) begin
+          if (cmd.set_first) begin
+            first_upper_q[e]      <= cmd.first_upper;
+            first_generation_q[e] <= cmd.first_generation;
+          end
+          if (cmd.set_phase) reason_q[e] <= cmd.drop_reason;
+          if (cmd.set_location) begin
+            bank_q[e] <= cmd.bank;
+            row_q[e]  <= cmd.row;
+            way_q[e]  <= cmd.way;
+          end
+        end
+      end
+
+      // A pop that empties the list leaves the head to the next append
+      if (popped) begin
+        if (waiting_q[e] == count_t'(1)) begin
+          head_q[e] <= join_handle;
+        end else begin
+          head_q[e] <= link_q[head_q[e]];
+        end
+      end else if (appended && waiting_q[e] == '0) begin
+        head_q[e] <= join_handle;
+      end
+      if (appended) begin
+        tail_q[e] <= join_handle;
+      end
+    end
+
+    if (append_now) begin
+      link_q[tail_q[match_entry]] <= join_handle;
+    end
+  end
+
+  // ==========================================================================
+  // Occupancy
+  // ==========================================================================
+
+  always_comb begin
+    miss_held_count = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (miss_held_q[e]) begin
+        miss_held_count[port_q[e]] = miss_held_count[port_q[e]] + 1'b1;
+      end
+    end
+  end
+
+  assign empty = live == '0;
+
+  // ==========================================================================
+  // Unused fields
+  // ==========================================================================
+
+  // The state stage keeps the first frame's handle itself
+  logic unused_fields;
+
+  assign unused_fields = ^{cmd.first, cmd.drop_reason == DROP_NONE && !cmd.set_phase};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // No two live entries with one key, checked on every allocation
+  logic alloc_key_taken;
+
+  always_comb begin
+    alloc_key_taken = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      alloc_key_taken |= live[e] && key_q[e] == m1_req_q.key;
+    end
+  end
+
+  a_one_entry_per_key :
+  assert property (@(posedge clk) disable iff (!rst_n) match_alloc |-> !alloc_key_taken)
+  else $error("tracker: second entry allocated for one key");
+
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) match_valid |-> $onehot(
+      {match_check, match_append, match_alloc, match_uncached, match_busy}
+  ))
+  else $error("tracker: lookup without exactly one outcome");
+
+  a_cmd_live :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.valid |-> live[cmd.entry])
+  else $error("tracker: state stage changed a free entry");
+
+  a_done_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd.valid && cmd.done |-> inflight_q[cmd.entry] != '0)
+  else $error("tracker: frame finished on an entry with none in flight");
+
+  a_pop_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd.valid && cmd.pop |-> waiting_q[cmd.entry] != '0)
+  else $error("tracker: pop of an empty waiting list");
+
+  a_pop_take :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_take |-> pop_valid)
+  else $error("tracker: pop taken with none offered");
+
+  a_writeback_take :
+  assert property (@(posedge clk) disable iff (!rst_n) writeback_take |-> writeback_valid)
+  else $error("tracker: write-back taken with none offered");
+
+  a_writeback_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writeback_ack |-> writeback_q[writeback_ack_entry])
+  else $error("tracker: write-back acknowledged that was not issued");
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry_check
+    a_waiting_within_inflight :
+    assert property (@(posedge clk) disable iff (!rst_n) live[e] |-> waiting_q[e] <= inflight_q[e])
+    else $error("tracker: more waiting frames than frames in flight on entry %0d", e);
+
+    a_no_release_pending_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_ready[e] && live[e] |-> !writeback_q[e])
+    else $error("tracker: entry %0d released before its write-back was acknowledged", e);
+  end
+`endif
+
+endmodule
