@@ -369,18 +369,22 @@ module vfw_lookup_state
     end
   end
 
+  logic           record_read;
   vfw_frame_rec_t rec_rdata;
-  vfw_slot_t      copy_rdata;
-  logic           copy_write;
-  entry_t         copy_waddr;
-  vfw_slot_t      copy_wdata;
+
+  assign record_read = pick_valid && pick.kind != OP_CHECK && pick.kind != OP_WRITEBACK;
+
+  vfw_slot_t copy_rdata;
+  logic      copy_write;
+  entry_t    copy_waddr;
+  vfw_slot_t copy_wdata;
 
   vfw_ram_1r1w #(
       .WIDTH($bits(vfw_frame_rec_t)),
       .DEPTH(Handles)
   ) u_records (
       .clk  (clk),
-      .read (pick_valid && pick.kind != OP_CHECK),
+      .read (record_read),
       .raddr(handle_bits_t'(pick.handle)),
       .rdata(rec_rdata),
       .write(match_valid),
@@ -437,6 +441,7 @@ module vfw_lookup_state
   // One step serves every operation: the state it starts from depends on
   // the operation
   logic           fresh;
+  logic           step_valid;
   vfw_slot_t      base;
   vfw_tcp_state_t step_in;
   logic           step_accept;
@@ -446,13 +451,15 @@ module vfw_lookup_state
     fresh = (op.kind == OP_RESOLVE && !op.resolve.hit) || (op.kind == OP_POP && op.pop_dropped);
     base = (op.kind == OP_RESOLVE) ? op.resolve.slot : current;
     step_in = fresh ? '0 : slot_state(base);
+    step_valid = read_valid_q && (op.kind inside {OP_CHECK, OP_POP, OP_RESOLVE}
+        || (op.kind == OP_APPLY && !op.apply_error && !op.apply_noop));
   end
 
   vfw_tcp_step #(
       .prep_t (vfw_tcp_prep_t),
       .state_t(vfw_tcp_state_t)
   ) u_step (
-      .seg_valid(read_valid_q),
+      .seg_valid(step_valid),
       .seg      (rec.seg),
       .state    (step_in),
       .accept   (step_accept),
@@ -649,8 +656,12 @@ module vfw_lookup_state
                 pending_now = 1'b1;
               end
             end else begin
-              verdict     = drop_decision(op.handle, rec, DROP_TCP_INVALID, SRC_CONN);
-              change.done = 1'b1;
+              // The drop still names the connection's rule
+              verdict                 = connection_decision(op.handle, rec, base, SRC_CONN);
+              verdict.decision.action = ACT_DROP;
+              verdict.decision.reason = DROP_TCP_INVALID;
+              verdict.decision.mirror = 1'b0;
+              change.done             = 1'b1;
             end
           end
         end
@@ -915,8 +926,7 @@ module vfw_lookup_state
 `ifndef SYNTHESIS
   a_record_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_valid && pick.kind != OP_CHECK && match_valid
-      |-> pick.handle != match_req.handle)
+      record_read && match_valid |-> pick.handle != match_req.handle)
   else $error("state: frame record read in the cycle it is written");
 
   a_one_decision_per_handle :

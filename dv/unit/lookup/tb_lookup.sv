@@ -1,0 +1,739 @@
+// ============================================================================
+// tb_lookup.sv : lookup path unit testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_lookup
+  import vfw_pkg::*;
+  import vfw_acl_pkg::*;
+  import vfw_conn_pkg::*;
+  import vfw_tcp_pkg::*;
+  import vfw_lookup_pkg::*;
+  import acl_tb_pkg::*;
+  import tb_tcp_pkg::*;
+  import tb_lookup_pkg::*;
+#(
+    parameter vfw_cfg_t CFG  = VfwCfgFull,
+    parameter string    NAME = "lookup"
+);
+
+  // verilog_format: off
+  localparam int unsigned ParseDelay   = 12;
+  localparam int unsigned Watchdog     = 400_000;
+  localparam int unsigned FlowCount    = 48;
+  localparam int unsigned FlowGuard    = 6;
+  localparam int unsigned StatefulZone = 0;
+  localparam int unsigned StatelessZone = 1;
+  localparam int unsigned BypassZone   = 2;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Clock, reset, units
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #0.87 clk = !clk;
+
+  logic                 [Ports-1:0]       desc_valid;
+  vfw_desc_t            [Ports-1:0]       desc;
+  logic                 [Ports-1:0]       decision_valid;
+  vfw_decision_t        [Ports-1:0]       decision;
+  logic                 [Ports-1:0]       eof_valid;
+  vfw_eof_t             [Ports-1:0]       eof;
+  vfw_zone_cfg_t        [Zones-1:0]       zone_cfg;
+  logic                                   fail_open;
+  logic                                   table_ready;
+  logic                 [      1:0]       generation_busy;
+  logic                 [      3:0][31:0] hash_key;
+
+  logic                                   lookup_valid;
+  vfw_desc_t                              lookup_desc;
+  logic                                   lookup_generation;
+  vfw_zone_cfg_t                          lookup_zone;
+  logic                                   busy_valid;
+  vfw_lookup_decision_t                   busy_result;
+  logic                                   state_valid;
+  vfw_lookup_decision_t                   state_result;
+  vfw_handle_t          [Ports-1:0]       released_handle;
+
+  vfw_flow_ctrl #(
+      .CFG(CFG)
+  ) u_flow_ctrl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .desc_valid       (desc_valid),
+      .desc             (desc),
+      .zone_cfg         (zone_cfg),
+      .fail_open        (fail_open),
+      .table_ready      (table_ready),
+      .generation       (1'b0),
+      .lookup_valid     (lookup_valid),
+      .lookup_desc      (lookup_desc),
+      .lookup_generation(lookup_generation),
+      .lookup_zone      (lookup_zone),
+      .busy_valid       (busy_valid),
+      .busy_result      (busy_result),
+      .state_valid      (state_valid),
+      .state_result     (state_result),
+      .generation_busy  (generation_busy),
+      .decision_valid   (decision_valid),
+      .decision         (decision)
+  );
+
+  for (genvar p = 0; p < Ports; p++) begin : g_released
+    assign released_handle[p] = decision[p].handle;
+  end
+
+  logic                                           search_valid;
+  vfw_acl_search_t                                search;
+  logic                                           acl_req_valid;
+  logic                                           acl_req_ready;
+  vfw_acl_req_t                                   acl_req;
+  logic                                           acl_rsp_valid;
+  vfw_acl_rsp_t                                   acl_rsp;
+  logic                                           cmd_valid;
+  logic                                           cmd_ready;
+  vfw_acl_cmd_t                                   cmd;
+  logic                                           cmd_done;
+
+  logic            [                         1:0] lookup_bank_valid;
+  logic            [                         1:0] lookup_bank_ready;
+  vfw_bank_req_t   [                         1:0] lookup_bank_req;
+  logic            [                         1:0] lookup_bank_rsp_valid;
+  vfw_bank_rsp_t   [                         1:0] lookup_bank_rsp;
+  logic                                           insert_valid;
+  logic                                           insert_ready;
+  vfw_insert_req_t                                insert_req;
+  logic                                           insert_rsp_valid;
+  vfw_insert_rsp_t                                insert_rsp;
+  logic                                           op_valid;
+  logic                                           op_ready;
+  vfw_bank_req_t                                  op_req;
+  logic                                           op_rsp_valid;
+  vfw_bank_rsp_t                                  op_rsp;
+  logic            [           TimestampBits-1:0] now;
+  logic            [           TimestampBits-1:0] table_now;
+  logic                                           event_valid;
+  vfw_event_t                                     event_out;
+  logic                                           tracker_empty;
+  logic            [$clog2(CFG.buckets * Ways):0] occupancy;
+
+  vfw_lookup #(
+      .CFG(CFG)
+  ) u_lookup (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (lookup_valid),
+      .in_desc         (lookup_desc),
+      .in_generation   (lookup_generation),
+      .in_zone         (lookup_zone),
+      .hash_key        (hash_key),
+      .miss_cap        (6'd24),
+      .fail_open       (fail_open),
+      .tick_divider    (16'd100),
+      .search_valid    (search_valid),
+      .search          (search),
+      .acl_req_valid   (acl_req_valid),
+      .acl_req_ready   (acl_req_ready),
+      .acl_req         (acl_req),
+      .acl_rsp_valid   (acl_rsp_valid),
+      .acl_rsp         (acl_rsp),
+      .lookup_valid    (lookup_bank_valid),
+      .lookup_ready    (lookup_bank_ready),
+      .lookup_req      (lookup_bank_req),
+      .lookup_rsp_valid(lookup_bank_rsp_valid),
+      .lookup_rsp      (lookup_bank_rsp),
+      .insert_valid    (insert_valid),
+      .insert_ready    (insert_ready),
+      .insert_req      (insert_req),
+      .insert_rsp_valid(insert_rsp_valid),
+      .insert_rsp      (insert_rsp),
+      .op_valid        (op_valid),
+      .op_ready        (op_ready),
+      .op_req          (op_req),
+      .op_rsp_valid    (op_rsp_valid),
+      .op_rsp          (op_rsp),
+      .now             (now),
+      .table_now       (table_now),
+      .eof_valid       (eof_valid),
+      .eof             (eof),
+      .released_valid  (decision_valid),
+      .released_handle (released_handle),
+      .busy_valid      (busy_valid),
+      .busy_result     (busy_result),
+      .state_valid     (state_valid),
+      .state_result    (state_result),
+      .event_valid     (event_valid),
+      .event_out       (event_out),
+      .tracker_empty   (tracker_empty)
+  );
+
+  vfw_acl #(
+      .CFG(CFG)
+  ) u_acl (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .search_valid(search_valid),
+      .search      (search),
+      .req_valid   (acl_req_valid),
+      .req_ready   (acl_req_ready),
+      .req         (acl_req),
+      .rsp_valid   (acl_rsp_valid),
+      .rsp         (acl_rsp),
+      .cmd_valid   (cmd_valid),
+      .cmd_ready   (cmd_ready),
+      .cmd         (cmd),
+      .cmd_done    (cmd_done)
+  );
+
+  vfw_conn_table #(
+      .CFG(CFG)
+  ) u_table (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (1'b0),
+      .ready           (table_ready),
+      .overflow        (OVERFLOW_REFUSE),
+      .now             (table_now),
+      .evict_idle      (16'd0),
+      .occupancy       (occupancy),
+      .lookup_valid    (lookup_bank_valid),
+      .lookup_ready    (lookup_bank_ready),
+      .lookup_req      (lookup_bank_req),
+      .lookup_rsp_valid(lookup_bank_rsp_valid),
+      .lookup_rsp      (lookup_bank_rsp),
+      .insert_valid    (insert_valid),
+      .insert_ready    (insert_ready),
+      .insert_req      (insert_req),
+      .insert_rsp_valid(insert_rsp_valid),
+      .insert_rsp      (insert_rsp),
+      .op_valid        (op_valid),
+      .op_ready        (op_ready),
+      .op_req          (op_req),
+      .op_rsp_valid    (op_rsp_valid),
+      .op_rsp          (op_rsp)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+
+  tb_lookup_model model;
+  acl_loader      loader;
+  int unsigned    passed;
+  int unsigned    failed;
+  longint         cycle;
+  int unsigned    next_id;
+
+  tb_frame        by_handle      [Ports] [64];
+  bit             handle_used    [Ports] [64];
+  tb_frame        desc_queue     [Ports] [ $];
+  tb_frame        eof_queue      [Ports] [ $];
+  longint         rx_free_at     [Ports];
+  longint         last_desc      [Ports];
+  int unsigned    decided_count;
+  int unsigned    sent_count;
+  int unsigned    busy_count;
+  int unsigned    created_events;
+  int unsigned    deny_events;
+  int unsigned    max_queue;
+
+  task automatic check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s: cycle %0d %s", NAME, cycle, what);
+    end
+  endtask
+
+  function automatic string show(vfw_decision_t d);
+    return $sformatf(
+        "action %0d reason %0d source %0d zone %0d rule %0d/%0d gen %0d mirror %0d",
+        d.action,
+        d.reason,
+        d.source,
+        d.zone,
+        d.rule_valid,
+        d.rule,
+        d.generation,
+        d.mirror
+    );
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) begin
+      $error("%s: watchdog at cycle %0d", NAME, cycle);
+      $fatal(1, "FAIL: %s", NAME);
+    end
+  end
+
+  // ==========================================================================
+  // Parser and packet buffer stand-ins
+  // ==========================================================================
+
+  // Descriptors leave at most every other cycle per port, the parse delay
+  // after the first beat. Last beats follow the frame length.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid <= '0;
+      eof_valid  <= '0;
+    end else begin
+      for (int p = 0; p < Ports; p++) begin
+        desc_valid[p] <= 1'b0;
+        eof_valid[p]  <= 1'b0;
+        if (desc_queue[p].size() != 0 && desc_queue[p][0].desc_cycle <= cycle
+            && last_desc[p] + 2 <= cycle) begin
+          tb_frame f;
+          f = desc_queue[p].pop_front();
+          desc_valid[p] <= 1'b1;
+          desc[p]       <= f.desc;
+          last_desc[p] = cycle;
+        end
+        if (eof_queue[p].size() != 0 && eof_queue[p][0].eof_cycle <= cycle) begin
+          tb_frame f;
+          f = eof_queue[p].pop_front();
+          eof_valid[p]     <= 1'b1;
+          eof[p].handle    <= f.desc.handle;
+          eof[p].length    <= FrameLenBits'(f.beats * 32);
+          eof[p].error     <= f.error;
+          eof[p].no_buffer <= 1'b0;
+          f.eof_sent = 1;
+          finish(f);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Window stand-in
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (decision_valid[p]) begin
+          tb_frame f;
+          int      h;
+          h = decision[p].handle.index;
+          check(decision[p].handle.port == 1'(p), "decision on the wrong port");
+          check(handle_used[p][h], $sformatf("decision for unused handle %0d/%0d", p, h));
+          if (handle_used[p][h]) begin
+            f = by_handle[p][h];
+            check(!f.decided, $sformatf("second decision for frame %0d", f.id));
+            f.decided = 1;
+            f.got = decision[p];
+            judge(f);
+            finish(f);
+          end
+        end
+      end
+      if (event_valid) begin
+        if (event_out.kind == EVENT_CREATE) created_events++;
+        if (event_out.kind == EVENT_DENY) deny_events++;
+      end
+      for (int p = 0; p < Ports; p++) begin
+        if (32'(u_flow_ctrl.queue_count[p]) > max_queue)
+          max_queue = 32'(u_flow_ctrl.queue_count[p]);
+      end
+    end
+  end
+
+  // Outcome against the model. A miss may be refused for want of a tracker
+  // entry, and such a frame leaves no connection behind.
+  function automatic void judge(tb_frame f);
+    vfw_decision_t want;
+    vfw_decision_t got;
+    want = f.wanted;
+    got  = f.got;
+    decided_count++;
+    if (f.busy_allowed && got.reason == DROP_CLASSIFIER_BUSY && got.action == ACT_DROP) begin
+      busy_count++;
+      check(got.source == SRC_FAIL_MODE, "classifier_busy without the fail-mode source");
+      return;
+    end
+    check(
+        got.action == want.action && got.reason == want.reason && got.source == want.source
+          && got.zone == want.zone && got.rule_valid == want.rule_valid
+          && (!want.rule_valid || got.rule == want.rule) && got.mirror == want.mirror
+          && (want.source == SRC_BYPASS || got.generation == want.generation),
+        $sformatf(
+        "frame %0d flow %0d port %0d: got %s, expected %s",
+        f.id,
+        f.flow,
+        f.desc.handle.port,
+        show(
+            got
+        ),
+        show(
+            want
+        )
+        ));
+  endfunction
+
+  // A frame is done once decided and fully received; the model then takes
+  // its effect and the flow may send again.
+  int unsigned flow_busy    [int unsigned];
+  longint      flow_ready_at[int unsigned];
+
+  function automatic void finish(tb_frame f);
+    if (!(f.decided && f.eof_sent)) return;
+    model.commit(f);
+    handle_used[f.desc.handle.port][f.desc.handle.index] = 0;
+    if (f.flow >= 0) begin
+      flow_busy[f.flow]     = 0;
+      flow_ready_at[f.flow] = cycle + FlowGuard;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Frame sending
+  // ==========================================================================
+
+  function automatic int free_handle(int port);
+    for (int h = 0; h < 64; h++) begin
+      int k;
+      k = (h + int'(next_id)) % 64;
+      if (!handle_used[port][k]) return k;
+    end
+    return -1;
+  endfunction
+
+  // Starts a frame on its port as soon as the port and a handle are free
+  task automatic send(tb_frame f, int port);
+    int h;
+    while (rx_free_at[port] > cycle || free_handle(port) < 0) @(posedge clk);
+    h = free_handle(port);
+    f.id = next_id++;
+    f.desc.handle = '{port: 1'(port), index: WindowBits'(h)};
+    handle_used[port][h] = 1;
+    by_handle[port][h] = f;
+    f.first_cycle = cycle;
+    f.desc_cycle = cycle + ParseDelay;
+    f.eof_cycle = cycle + f.beats - 1;
+    rx_free_at[port] = f.eof_cycle + 1;
+    model.decide(f);
+    desc_queue[port].push_back(f);
+    eof_queue[port].push_back(f);
+    sent_count++;
+  endtask
+
+  // ==========================================================================
+  // Flows
+  // ==========================================================================
+
+  typedef struct {
+    bit                tcp;
+    bit [7:0]          protocol;
+    bit                ipv6;
+    bit [AddrBits-1:0] addr[2];
+    bit [15:0]         port[2];
+    int unsigned       zone;
+    int unsigned       sent;
+  } flow_t;
+
+  flow_t flows[FlowCount];
+
+  function automatic bit [AddrBits-1:0] v4(bit [31:0] a);
+    return {80'd0, 16'hFFFF, a};
+  endfunction
+
+  function automatic void make_flows();
+    for (int i = 0; i < FlowCount; i++) begin
+      int kind;
+      kind = $urandom_range(0, 9);
+      flows[i].ipv6 = $urandom_range(0, 3) == 0;
+      for (int s = 0; s < 2; s++) begin
+        bit [31:0] host;
+        host = 32'h0A00_0000 | 32'($urandom_range(1, 40));
+        flows[i].addr[s] = flows[i].ipv6 ? {16'hFD00, 80'($urandom), host} : v4(host);
+        flows[i].port[s] = 16'($urandom_range(1000, 1100));
+      end
+      flows[i].port[1] = (kind < 2) ? 16'd23 : (kind < 3) ? 16'd53 : flows[i].port[1];
+      if (kind < 6) begin
+        flows[i].tcp = 1;
+        flows[i].protocol = ProtoTcp;
+      end else if (kind < 9) begin
+        flows[i].protocol = ProtoUdp;
+      end else begin
+        flows[i].protocol = ProtoIcmp;
+      end
+      flows[i].zone = ($urandom_range(0, 7) == 0) ? StatelessZone : StatefulZone;
+      flows[i].sent = 0;
+    end
+  endfunction
+
+  // Next segment of a flow, built from the model's view of the connection so
+  // that most segments are valid, with some strays and bad ones mixed in
+  function automatic tb_frame next_frame(int i, int side, int stray_percent);
+    tb_frame     f;
+    vfw_desc_t   d;
+    string       key;
+    bit          upper;
+    tb_tcp_model tcp;
+    f = new();
+    f.flow = i;
+    d = '0;
+    d.status = PARSE_OK;
+    d.zone = flows[i].zone;
+    d.ipv6 = flows[i].ipv6;
+    d.protocol = flows[i].protocol;
+    d.l4_valid = 1;
+    d.src_addr = flows[i].addr[side];
+    d.dst_addr = flows[i].addr[1-side];
+    d.src_port = flows[i].port[side];
+    d.dst_port = flows[i].port[1-side];
+    d.window = 16'($urandom_range(1000, 65535));
+    d.payload_len = FrameLenBits'($urandom_range(0, 3) == 0 ? $urandom_range(1, 1400) : 0);
+    d.frag = FRAG_NONE;
+    if (flows[i].tcp) begin
+      key = tb_lookup_model::key_of(d, upper);
+      tcp = model.conns.exists(key) ? model.conns[key].tcp : null;
+      if (tcp == null || tcp.code == TCP_NONE) begin
+        d.tcp_flags = ($urandom_range(0, 99) < stray_percent) ? 8'h10 : 8'h02;
+        d.seq = $urandom;
+        d.wscale_valid = $urandom_range(0, 1);
+        d.wscale = 4'($urandom_range(0, 14));
+        d.payload_len = 0;
+      end else begin
+        int s;
+        s = upper;
+        if (tcp.code == TCP_SYN_SENT) begin
+          d.tcp_flags = (upper != tcp.orig) ? 8'h12 : 8'h02;
+          d.seq = (upper != tcp.orig) ? $urandom : tcp.edge_of[s] - 1;
+          d.ack = tcp.edge_of[1-s];
+          d.payload_len = 0;
+        end else begin
+          d.tcp_flags = 8'h10;
+          d.seq = tcp.edge_of[s];
+          d.ack = tcp.edge_of[1-s];
+          if ($urandom_range(0, 19) == 0) d.tcp_flags = 8'h11;
+          if ($urandom_range(0, 29) == 0) d.tcp_flags = 8'h14;
+        end
+        if ($urandom_range(0, 99) < stray_percent) d.seq = d.seq + 32'h4000_0000;
+      end
+    end else if (flows[i].protocol == ProtoIcmp) begin
+      d.src_port = {8'd8, 8'd0};
+      d.dst_port = 16'd7;
+    end
+    f.desc  = d;
+    f.beats = ($urandom_range(0, 3) == 0) ? $urandom_range(6, 60) : $urandom_range(2, 3);
+    return f;
+  endfunction
+
+  // ==========================================================================
+  // Rules
+  // ==========================================================================
+
+  function automatic acl_rule rule_for(int zone, int protocol, int lo, int hi, vfw_action_e action,
+                                       bit mirror);
+    acl_rule r;
+    r = new();
+    if (zone >= 0) begin
+      r.value.zone = ZoneBits'(zone);
+      r.mask.zone  = '1;
+    end
+    if (protocol >= 0) begin
+      r.value.protocol = 8'(protocol);
+      r.mask.protocol  = '1;
+    end
+    r.lo[1]  = lo;
+    r.hi[1]  = hi;
+    r.action = action;
+    r.mirror = mirror;
+    return r;
+  endfunction
+
+  task automatic load_rules();
+    acl_rule     set    [$];
+    int unsigned slot_of[$];
+    acl_rule     r;
+    set.push_back(rule_for(-1, ProtoTcp, 23, 23, ACT_DROP, 0));
+    set.push_back(rule_for(StatefulZone, ProtoUdp, 53, 53, ACT_PUNT, 0));
+    r = rule_for(-1, -1, 0, 65535, ACT_DROP, 0);
+    r.value.src_addr = v4(32'h0A00_0007);
+    r.mask.src_addr = '1;
+    set.push_back(r);
+    set.push_back(rule_for(StatefulZone, ProtoTcp, 1000, 1060, ACT_FORWARD, 1));
+    set.push_back(rule_for(-1, ProtoUdp, 1000, 1040, ACT_FORWARD, 0));
+    set.push_back(rule_for(StatelessZone, -1, 1050, 1100, ACT_FORWARD, 1));
+    set.push_back(rule_for(StatefulZone, ProtoIcmp, 0, 65535, ACT_FORWARD, 0));
+    r = rule_for(StatefulZone, ProtoTcp, 1061, 1100, ACT_FORWARD, 0);
+    set.push_back(r);
+    loader.init_tables();
+    void'(loader.fresh_build(1'b0, set, slot_of));
+    foreach (slot_of[k]) model.rules[slot_of[k]] = set[k];
+    while (loader.commands.size() != 0) begin
+      cmd_valid <= 1'b1;
+      cmd       <= loader.commands[0];
+      @(posedge clk);
+      while (!cmd_ready) @(posedge clk);
+      void'(loader.commands.pop_front());
+    end
+    cmd_valid <= 1'b0;
+    repeat (20) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  task automatic wait_idle(int limit = 20000);
+    int waited;
+    waited = 0;
+    while (waited < limit) begin
+      bit busy;
+      busy = 0;
+      for (int p = 0; p < Ports; p++) begin
+        busy |= desc_queue[p].size() != 0 || eof_queue[p].size() != 0;
+        for (int h = 0; h < 64; h++) busy |= handle_used[p][h];
+      end
+      if (!busy && tracker_empty) return;
+      @(posedge clk);
+      waited++;
+    end
+    check(0, "lookup path did not go idle");
+  endtask
+
+  // Random flows on both ports; each flow sends a frame only when its
+  // previous frame is done, so the model sees one order of events.
+  task automatic random_phase(int frames, int stray_percent, int error_percent);
+    int sent;
+    sent = 0;
+    while (sent < frames) begin
+      int i;
+      i = $urandom_range(0, FlowCount - 1);
+      if (!flow_busy.exists(i)) flow_busy[i] = 0;
+      if (!flow_ready_at.exists(i)) flow_ready_at[i] = 0;
+      if (flow_busy[i] || flow_ready_at[i] > cycle) begin
+        if ($urandom_range(0, 3) == 0) @(posedge clk);
+        continue;
+      end
+      begin
+        tb_frame f;
+        int      side;
+        side = $urandom_range(0, 1);
+        f = next_frame(i, side, stray_percent);
+        f.error = $urandom_range(0, 99) < error_percent;
+        flow_busy[i] = 1;
+        fork
+          automatic tb_frame frame = f;
+          automatic int port = $urandom_range(0, 1);
+          send(frame, port);
+        join_none
+        sent++;
+      end
+      if ($urandom_range(0, 1) == 0) @(posedge clk);
+    end
+  endtask
+
+  // Frames that need no lookup, mixed with lookups on the same ports
+  task automatic bypass_phase(int frames);
+    for (int k = 0; k < frames; k++) begin
+      tb_frame f;
+      f = next_frame($urandom_range(0, FlowCount - 1), 0, 0);
+      f.flow = -1;
+      f.desc.zone = BypassZone;
+      f.beats = 2;
+      fork
+        automatic tb_frame frame = f;
+        automatic int port = k % 2;
+        send(frame, port);
+      join_none
+      @(posedge clk);
+    end
+  endtask
+
+  // Non-first fragments go to the ACL with zero ports
+  task automatic fragment_phase(int frames);
+    for (int k = 0; k < frames; k++) begin
+      tb_frame f;
+      f = next_frame($urandom_range(0, FlowCount - 1), 0, 0);
+      f.flow = -1;
+      f.desc.frag = FRAG_NONFIRST;
+      f.desc.src_port = 0;
+      f.desc.dst_port = 0;
+      f.desc.zone = StatefulZone;
+      fork
+        automatic tb_frame frame = f;
+        automatic int port = k % 2;
+        send(frame, port);
+      join_none
+      repeat (3) @(posedge clk);
+    end
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    model  = new();
+    loader = new(CFG.rules);
+    for (int z = 0; z < Zones; z++) begin
+      zone_cfg[z] = '{
+          mode: ZONE_BYPASS,
+          non_ip_action: ACT_FORWARD,
+          no_match_action: ACT_DROP,
+          mirror: 1'b0
+      };
+    end
+    zone_cfg[StatefulZone] = '{
+        mode: ZONE_STATEFUL,
+        non_ip_action: ACT_DROP,
+        no_match_action: ACT_DROP,
+        mirror: 1'b0
+    };
+    zone_cfg[StatelessZone] = '{
+        mode: ZONE_STATELESS,
+        non_ip_action: ACT_DROP,
+        no_match_action: ACT_FORWARD,
+        mirror: 1'b1
+    };
+    foreach (zone_cfg[z]) model.zone_cfg[z] = zone_cfg[z];
+    fail_open = 1'b0;
+    hash_key  = {32'h1234_5678, 32'h9abc_def0, 32'h0f1e_2d3c, 32'h4b5a_6978};
+    cmd_valid = 1'b0;
+    cmd       = '0;
+    for (int p = 0; p < Ports; p++) begin
+      rx_free_at[p] = 0;
+      last_desc[p]  = -10;
+      for (int h = 0; h < 64; h++) handle_used[p][h] = 0;
+    end
+    make_flows();
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!table_ready) @(posedge clk);
+    load_rules();
+
+    $display("%s: phase random", NAME);
+    random_phase(3000, 5, 5);
+    wait_idle();
+    $display("%s: phase bypass and fragments", NAME);
+    bypass_phase(40);
+    fragment_phase(40);
+    random_phase(1000, 2, 2);
+    wait_idle();
+
+    check(decided_count == sent_count, $sformatf(
+          "%0d frames sent, %0d decided", sent_count, decided_count));
+    check(generation_busy == 2'b00, "lookups still counted in flight");
+    $display(
+        "%s: %0d frames, %0d refused as busy, %0d create and %0d deny events, decision queue peak %0d",
+        NAME, sent_count, busy_count, created_events, deny_events, max_queue);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed == 0) $display("PASS: %s", NAME);
+    else $display("FAIL: %s", NAME);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,214 @@
+// ============================================================================
+// tb_lookup_pkg.sv : lookup path reference model and frame records
+// ============================================================================
+
+package tb_lookup_pkg;
+
+  import vfw_pkg::*;
+  import vfw_tcp_pkg::*;
+  import acl_tb_pkg::*;
+  import tb_tcp_pkg::*;
+
+  // ==========================================================================
+  // Frames
+  // ==========================================================================
+
+  class tb_frame;
+    int unsigned   id;
+    int unsigned   flow;  // flow index, or -1 for none
+    vfw_desc_t     desc;
+    int unsigned   beats;
+    bit            error;
+    longint        first_cycle;
+    longint        desc_cycle;
+    longint        eof_cycle;
+    bit            eof_sent;
+    bit            decided;
+    vfw_decision_t got;
+
+    // Expected outcome and its open alternative
+    vfw_decision_t wanted;
+    bit            creates;  // an allowed miss that opens a connection
+    bit            busy_allowed;  // a miss may be refused for want of an entry
+    bit            hit;  // checked against an existing connection
+    bit            accepted;  // passed its check
+  endclass
+
+  // ==========================================================================
+  // Connections
+  // ==========================================================================
+
+  class tb_conn;
+    bit          upper_orig;
+    bit          rule_valid;
+    int unsigned rule;
+    bit          generation;
+    vfw_action_e action;
+    bit          mirror;
+    tb_tcp_model tcp;
+  endclass
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+
+  // Decisions follow the decision list and the lookup path of the
+  // specification: rules are scanned in slot order, connections sit in an
+  // associative array by normalized key, and TCP segments go through the
+  // tracker model of the TCP unit testbench.
+  class tb_lookup_model;
+    vfw_zone_cfg_t zone_cfg                                      [Zones];
+    acl_rule       rules[int unsigned];  // generation 0, by slot
+    tb_conn        conns[string];
+
+    static function string key_of(vfw_desc_t d, output bit upper);
+      bit [143:0] src;
+      bit [143:0] dst;
+      src   = {d.src_addr, d.src_port};
+      dst   = {d.dst_addr, d.dst_port};
+      upper = src > dst;
+      if (upper) return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, dst, src);
+      return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, src, dst);
+    endfunction
+
+    static function vfw_acl_key_t acl_key(vfw_desc_t d);
+      vfw_acl_key_t key;
+      key                                = '0;
+      key.ternary.zone                   = d.zone;
+      key.ternary.protocol               = d.protocol;
+      key.ternary.src_addr               = d.src_addr;
+      key.ternary.dst_addr               = d.dst_addr;
+      key.ternary.flags[AclFlagIpv6]     = d.ipv6;
+      key.ternary.flags[AclFlagFirst]    = d.frag == FRAG_FIRST;
+      key.ternary.flags[AclFlagNonFirst] = d.frag == FRAG_NONFIRST;
+      key.src_port                       = d.src_port;
+      key.dst_port                       = d.dst_port;
+      return key;
+    endfunction
+
+    static function vfw_tcp_seg_t segment(vfw_desc_t d, bit upper);
+      vfw_tcp_seg_t seg;
+      seg.tcp          = d.protocol == ProtoTcp;
+      seg.upper        = upper;
+      seg.flags        = d.tcp_flags;
+      seg.seq          = d.seq;
+      seg.ack          = d.ack;
+      seg.window       = d.window;
+      seg.wscale_valid = d.wscale_valid;
+      seg.wscale       = d.wscale;
+      seg.payload_len  = d.payload_len;
+      return seg;
+    endfunction
+
+    // Linear scan in slot order
+    function vfw_decision_t acl(vfw_desc_t d);
+      vfw_decision_t r;
+      vfw_acl_key_t  key;
+      int unsigned   slots[$];
+      key = acl_key(d);
+      r = '0;
+      r.handle = d.handle;
+      r.zone = d.zone;
+      r.action = zone_cfg[d.zone].no_match_action;
+      r.source = SRC_DEFAULT;
+      foreach (rules[slot]) slots.push_back(slot);
+      slots.sort();
+      foreach (slots[k]) begin
+        if (rules[slots[k]].match_key(key)) begin
+          r.action     = rules[slots[k]].action;
+          r.mirror     = rules[slots[k]].mirror;
+          r.source     = SRC_RULE;
+          r.rule_valid = 1'b1;
+          r.rule       = RuleBits'(slots[k]);
+          break;
+        end
+      end
+      if (r.action == ACT_DROP) r.reason = DROP_ACL_DENY;
+      return r;
+    endfunction
+
+    static function bit plain_syn(vfw_desc_t d);
+      return d.tcp_flags[TcpSyn] && !d.tcp_flags[TcpAck] && !d.tcp_flags[TcpRst]
+          && !d.tcp_flags[TcpFin];
+    endfunction
+
+    // Expected decision of a frame whose key has nothing in flight
+    function void decide(tb_frame f);
+      vfw_decision_t r;
+      vfw_zone_cfg_t z;
+      string         key;
+      bit            upper;
+      z = zone_cfg[f.desc.zone];
+      f.creates = 0;
+      f.busy_allowed = 0;
+      f.hit = 0;
+      f.accepted = 0;
+      r = '0;
+      r.handle = f.desc.handle;
+      r.zone = f.desc.zone;
+      if (z.mode == ZONE_BYPASS) begin
+        r.source = SRC_BYPASS;
+      end else if (f.desc.frag == FRAG_NONFIRST || z.mode == ZONE_STATELESS) begin
+        r = acl(f.desc);
+        f.busy_allowed = 1;
+      end else begin
+        key = key_of(f.desc, upper);
+        if (conns.exists(key)) begin
+          tb_conn      c;
+          tb_tcp_model copy;
+          c = conns[key];
+          f.hit = 1;
+          copy = new c.tcp;
+          f.accepted = copy.apply(segment(f.desc, upper));
+          r.action = c.action;
+          r.mirror = c.mirror;
+          r.source = SRC_CONN;
+          r.rule_valid = c.rule_valid;
+          r.rule = c.rule_valid ? RuleBits'(c.rule) : '0;
+          r.generation = c.generation;
+          if (!f.accepted) begin
+            r.action = ACT_DROP;
+            r.reason = DROP_TCP_INVALID;
+            r.mirror = 0;
+          end
+        end else if (f.desc.protocol == ProtoTcp && !plain_syn(f.desc)) begin
+          r.action = ACT_DROP;
+          r.reason = DROP_TCP_NO_CONN;
+          r.source = SRC_CONN;
+          f.busy_allowed = 1;
+        end else begin
+          r = acl(f.desc);
+          f.busy_allowed = 1;
+          f.creates = r.action != ACT_DROP;
+        end
+      end
+      if (r.action == ACT_FORWARD && z.mirror) r.mirror = 1;
+      if (r.action != ACT_FORWARD) r.mirror = 0;
+      f.wanted = r;
+    endfunction
+
+    // Effect of a decided frame whose last beat is in
+    function void commit(tb_frame f);
+      string  key;
+      bit     upper;
+      tb_conn c;
+      key = key_of(f.desc, upper);
+      if (f.got.reason == DROP_CLASSIFIER_BUSY) return;
+      if (f.creates) begin
+        c            = new();
+        c.upper_orig = upper;
+        c.rule_valid = f.wanted.rule_valid;
+        c.rule       = f.wanted.rule;
+        c.generation = f.wanted.generation;
+        c.action     = f.wanted.action;
+        c.mirror     = f.wanted.rule_valid && f.wanted.action == ACT_FORWARD && acl(f.desc).mirror;
+        c.tcp        = new();
+        void'(c.tcp.apply(segment(f.desc, upper)));
+        conns[key] = c;
+      end else if (f.hit && f.accepted && !f.error) begin
+        void'(conns[key].tcp.apply(segment(f.desc, upper)));
+      end
+    endfunction
+  endclass
+
+endpackage
