@@ -57,10 +57,7 @@ lint-layout:
 
 # Units that are shipped but not yet instantiated in the top are linted as
 # builds of their own, each as TOP:FILELIST, at both sizes.
-STANDALONE := vfw_acl:rtl/vfw_acl.f \
-              vfw_tcp_prep:rtl/vfw_tcp_tracker.f \
-              vfw_tcp_step:rtl/vfw_tcp_tracker.f \
-              vfw_conn_table:rtl/vfw_conn_table.f
+STANDALONE :=
 
 standalone_top  = $(word 1,$(subst :, ,$(1)))
 standalone_list = $(word 2,$(subst :, ,$(1)))

@@ -1,4 +1,8 @@
 rtl/vfw_pkg.sv
+rtl/vfw_acl_pkg.sv
+rtl/vfw_conn_pkg.sv
+rtl/vfw_tcp_pkg.sv
+rtl/vfw_lookup_pkg.sv
 rtl/vfw_reset_sync.sv
 rtl/vfw_ram_pkg.sv
 rtl/vfw_ram_1p.sv
@@ -17,6 +21,24 @@ rtl/vfw_egress_host_fifo.sv
 rtl/vfw_egress_window.sv
 rtl/vfw_egress.sv
 rtl/vfw_host_mux.sv
+rtl/vfw_acl_search.sv
+rtl/vfw_acl_slices.sv
+rtl/vfw_acl_rows.sv
+rtl/vfw_acl_match.sv
+rtl/vfw_acl_prog.sv
+rtl/vfw_acl.sv
+rtl/vfw_conn_table_bank.sv
+rtl/vfw_conn_table_insert.sv
+rtl/vfw_conn_table.sv
+rtl/vfw_tcp_prep.sv
+rtl/vfw_tcp_step.sv
+rtl/vfw_lookup_fifo.sv
+rtl/vfw_lookup_key.sv
+rtl/vfw_miss_tracker.sv
+rtl/vfw_lookup_read.sv
+rtl/vfw_lookup_queues.sv
+rtl/vfw_lookup_state.sv
+rtl/vfw_lookup.sv
 rtl/vfw_flow_ctrl.sv
 rtl/vfw_counters.sv
 rtl/vfw_csr.sv

@@ -2,6 +2,8 @@
 // vfw_flow_ctrl.sv : descriptor intake, dispatch and decisions
 // ============================================================================
 
+// Sizes come from the package widths, so the configuration is unused
+/* verilator lint_off UNUSEDPARAM */
 module vfw_flow_ctrl
   import vfw_pkg::*;
   import vfw_lookup_pkg::*;
@@ -229,6 +231,11 @@ module vfw_flow_ctrl
     );
   end
 
+  // Queue fill is observed by the unit testbench for its peak
+  logic unused_count;
+
+  assign unused_count = ^queue_count;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -252,3 +259,4 @@ module vfw_flow_ctrl
 `endif
 
 endmodule
+/* verilator lint_on UNUSEDPARAM */

@@ -4,6 +4,9 @@
 
 module vfw_top
   import vfw_pkg::*;
+  import vfw_acl_pkg::*;
+  import vfw_conn_pkg::*;
+  import vfw_lookup_pkg::*;
 #(
     parameter vfw_cfg_t CFG = VfwCfgDefault
 ) (
@@ -77,6 +80,7 @@ module vfw_top
 );
 
   localparam int unsigned CountBits = $clog2(CFG.pages) + 1;
+  localparam int unsigned OccupancyBits = $clog2(CFG.buckets * Ways) + 1;
 
   // ==========================================================================
   // Reset
@@ -94,109 +98,171 @@ module vfw_top
   // Nets between units
   // ==========================================================================
 
-  logic           [    Ports-1:0]                 rx_tvalid;
-  logic           [    Ports-1:0][  BeatBits-1:0] rx_tdata;
-  logic           [    Ports-1:0][  KeepBits-1:0] rx_tkeep;
-  logic           [    Ports-1:0]                 rx_tlast;
-  logic           [    Ports-1:0]                 rx_tuser;
+  logic                 [        Ports-1:0]                 rx_tvalid;
+  logic                 [        Ports-1:0][  BeatBits-1:0] rx_tdata;
+  logic                 [        Ports-1:0][  KeepBits-1:0] rx_tkeep;
+  logic                 [        Ports-1:0]                 rx_tlast;
+  logic                 [        Ports-1:0]                 rx_tuser;
 
-  logic           [    Ports-1:0]                 alloc_req;
-  logic           [    Ports-1:0]                 alloc_grant;
-  logic           [    Ports-1:0][WindowBits-1:0] alloc_index;
-  logic           [    Ports-1:0]                 gate_valid;
-  logic           [    Ports-1:0]                 gate_sof;
-  vfw_beat_t      [    Ports-1:0]                 gate_beat;
-  logic           [    Ports-1:0][WindowBits-1:0] gate_index;
-  vfw_handle_t    [    Ports-1:0]                 gate_handle;
-  logic           [    Ports-1:0]                 window_full;
+  logic                 [        Ports-1:0]                 alloc_req;
+  logic                 [        Ports-1:0]                 alloc_grant;
+  logic                 [        Ports-1:0][WindowBits-1:0] alloc_index;
+  logic                 [        Ports-1:0]                 gate_valid;
+  logic                 [        Ports-1:0]                 gate_sof;
+  vfw_beat_t            [        Ports-1:0]                 gate_beat;
+  logic                 [        Ports-1:0][WindowBits-1:0] gate_index;
+  vfw_handle_t          [        Ports-1:0]                 gate_handle;
+  logic                 [        Ports-1:0]                 window_full;
 
-  logic           [    Ports-1:0]                 desc_valid;
-  vfw_desc_t      [    Ports-1:0]                 desc;
-  logic           [    Ports-1:0]                 decision_valid;
-  vfw_decision_t  [    Ports-1:0]                 decision;
+  logic                 [        Ports-1:0]                 desc_valid;
+  vfw_desc_t            [        Ports-1:0]                 desc;
+  logic                 [        Ports-1:0]                 decision_valid;
+  vfw_decision_t        [        Ports-1:0]                 decision;
 
-  logic           [    Ports-1:0]                 eof_valid;
-  vfw_eof_t       [    Ports-1:0]                 eof;
-  logic           [    Ports-1:0]                 lane_cmd_valid;
-  logic           [    Ports-1:0]                 lane_cmd_ready;
-  vfw_lane_cmd_t  [    Ports-1:0]                 lane_cmd;
-  logic           [    Ports-1:0]                 lane_valid;
-  logic           [    Ports-1:0]                 lane_ready;
-  vfw_lane_beat_t [    Ports-1:0]                 lane_beat;
-  logic           [    Ports-1:0]                 lane_done_valid;
-  logic           [    Ports-1:0][WindowBits-1:0] lane_done_index;
+  logic                 [        Ports-1:0]                 eof_valid;
+  vfw_eof_t             [        Ports-1:0]                 eof;
+  logic                 [        Ports-1:0]                 lane_cmd_valid;
+  logic                 [        Ports-1:0]                 lane_cmd_ready;
+  vfw_lane_cmd_t        [        Ports-1:0]                 lane_cmd;
+  logic                 [        Ports-1:0]                 lane_valid;
+  logic                 [        Ports-1:0]                 lane_ready;
+  vfw_lane_beat_t       [        Ports-1:0]                 lane_beat;
+  logic                 [        Ports-1:0]                 lane_done_valid;
+  logic                 [        Ports-1:0][WindowBits-1:0] lane_done_index;
 
-  logic           [    Ports-1:0]                 tx_valid;
-  logic           [    Ports-1:0]                 tx_ready;
-  vfw_beat_t      [    Ports-1:0]                 tx_beat;
-  logic           [    Ports-1:0]                 host_valid;
-  logic           [    Ports-1:0]                 host_ready;
-  vfw_beat_t      [    Ports-1:0]                 host_beat;
-  vfw_host_user_t [    Ports-1:0]                 host_user;
-  logic           [    Ports-1:0]                 fate_valid;
-  vfw_fate_t      [    Ports-1:0]                 fate;
-  logic           [    Ports-1:0]                 host_cut;
+  logic                 [        Ports-1:0]                 tx_valid;
+  logic                 [        Ports-1:0]                 tx_ready;
+  vfw_beat_t            [        Ports-1:0]                 tx_beat;
+  logic                 [        Ports-1:0]                 host_valid;
+  logic                 [        Ports-1:0]                 host_ready;
+  vfw_beat_t            [        Ports-1:0]                 host_beat;
+  vfw_host_user_t       [        Ports-1:0]                 host_user;
+  logic                 [        Ports-1:0]                 fate_valid;
+  vfw_fate_t            [        Ports-1:0]                 fate;
+  logic                 [        Ports-1:0]                 host_cut;
 
-  vfw_zone_cfg_t  [    Zones-1:0]                 zone_cfg;
-  vfw_zone_map_t  [    Ports-1:0]                 zone_map;
-  logic                                           fail_open;
-  logic                                           revalidate;
-  vfw_overflow_e                                  overflow_policy;
-  logic           [         15:0]                 tick_divider;
-  logic           [    Ports-1:0][ CountBits-1:0] reserve_pages;
-  logic           [CountBits-1:0]                 free_pages;
-  logic           [    Ports-1:0][ CountBits-1:0] used_pages;
+  vfw_zone_cfg_t        [        Zones-1:0]                 zone_cfg;
+  vfw_zone_map_t        [        Ports-1:0]                 zone_map;
+  logic                                                     fail_open;
+  logic                                                     revalidate;
+  vfw_overflow_e                                            overflow_policy;
+  logic                 [             15:0]                 tick_divider;
+  logic                 [        Ports-1:0][ CountBits-1:0] reserve_pages;
+  logic                 [    CountBits-1:0]                 free_pages;
+  logic                 [        Ports-1:0][ CountBits-1:0] used_pages;
 
-  logic                                           cnt_rd_req;
-  logic                                           cnt_rd_port;
-  logic           [          4:0]                 cnt_rd_index;
-  logic                                           cnt_rd_valid;
-  logic           [         63:0]                 cnt_rd_data;
-  logic                                           counter_half;
+  logic                                                     cnt_rd_req;
+  logic                                                     cnt_rd_port;
+  logic                 [              4:0]                 cnt_rd_index;
+  logic                                                     cnt_rd_valid;
+  logic                 [             63:0]                 cnt_rd_data;
+  logic                                                     counter_half;
 
-  // Sinks for the controls of units not in this build (lookup path, aging,
-  // events) and for status not yet mapped to a register
-  logic                                           unused_controls;
+  // Lookup path
+  logic                                                     table_ready;
+  logic                                                     generation;
+  logic                 [              1:0]                 generation_busy;
+  logic                                                     lookup_valid;
+  vfw_desc_t                                                lookup_desc;
+  logic                                                     lookup_generation;
+  vfw_zone_cfg_t                                            lookup_zone;
+  logic                                                     busy_valid;
+  vfw_lookup_decision_t                                     busy_result;
+  logic                                                     state_valid;
+  vfw_lookup_decision_t                                     state_result;
+  vfw_handle_t          [        Ports-1:0]                 released_handle;
+  logic                                                     event_valid;
+  vfw_event_t                                               event_out;
+  logic                                                     tracker_empty;
+  logic                 [TimestampBits-1:0]                 now;
+  logic                 [TimestampBits-1:0]                 table_now;
+  logic                 [OccupancyBits-1:0]                 occupancy;
 
-  assign unused_controls = ^{m_axis_event_tready, revalidate, overflow_policy, tick_divider,
-                             used_pages};
+  logic                                                     search_valid;
+  vfw_acl_search_t                                          search;
+  logic                                                     acl_req_valid;
+  logic                                                     acl_req_ready;
+  vfw_acl_req_t                                             acl_req;
+  logic                                                     acl_rsp_valid;
+  vfw_acl_rsp_t                                             acl_rsp;
+  logic                                                     acl_cmd_valid;
+  logic                                                     acl_cmd_ready;
+  vfw_acl_cmd_t                                             acl_cmd;
+  logic                                                     acl_cmd_done;
 
-  // Lookup path state until the connection table is instantiated
-  logic table_ready;
-  logic generation;
+  logic                 [              1:0]                 bank_lookup_valid;
+  logic                 [              1:0]                 bank_lookup_ready;
+  vfw_bank_req_t        [              1:0]                 bank_lookup_req;
+  logic                 [              1:0]                 bank_lookup_rsp_valid;
+  vfw_bank_rsp_t        [              1:0]                 bank_lookup_rsp;
+  logic                                                     insert_valid;
+  logic                                                     insert_ready;
+  vfw_insert_req_t                                          insert_req;
+  logic                                                     insert_rsp_valid;
+  vfw_insert_rsp_t                                          insert_rsp;
+  logic                                                     op_valid;
+  logic                                                     op_ready;
+  vfw_bank_req_t                                            op_req;
+  logic                                                     op_rsp_valid;
+  vfw_bank_rsp_t                                            op_rsp;
 
-  assign table_ready         = 1'b0;
-  assign generation          = 1'b0;
+  // Settings whose registers come with the rule loader. Until then the hash
+  // keys are zero, the miss cap is the configured one, rules are never
+  // loaded and generation 0 stays in force.
+  logic                 [              3:0][          31:0] hash_key;
+  logic                 [              5:0]                 miss_cap;
+
+  // The rule loader also fills the ACL tables after reset, so until it is
+  // built the lookup path stays closed and every lookup frame takes the
+  // not-ready rule.
+  logic                                                     policy_ready;
+  logic                                                     lookup_open;
+
+  assign policy_ready  = 1'b0;
+  assign lookup_open   = table_ready && policy_ready;
+  assign hash_key      = '0;
+  assign miss_cap      = 6'(CFG.miss_cap);
+  assign generation    = 1'b0;
+  assign acl_cmd_valid = 1'b0;
+  assign acl_cmd       = '0;
+
+  // Sinks for the controls of units not in this build (aging, events, rule
+  // loader) and for status not yet mapped to a register
+  logic unused_controls;
+
+  assign unused_controls = ^{m_axis_event_tready, revalidate, used_pages, generation_busy,
+                             event_valid, event_out, tracker_empty, occupancy, acl_cmd_ready,
+                             acl_cmd_done, now};
 
   // ==========================================================================
   // Port bundling
   // ==========================================================================
 
-  assign rx_tvalid           = {s_axis_rx1_tvalid, s_axis_rx0_tvalid};
-  assign rx_tdata            = {s_axis_rx1_tdata, s_axis_rx0_tdata};
-  assign rx_tkeep            = {s_axis_rx1_tkeep, s_axis_rx0_tkeep};
-  assign rx_tlast            = {s_axis_rx1_tlast, s_axis_rx0_tlast};
-  assign rx_tuser            = {s_axis_rx1_tuser[0], s_axis_rx0_tuser[0]};
+  assign rx_tvalid = {s_axis_rx1_tvalid, s_axis_rx0_tvalid};
+  assign rx_tdata = {s_axis_rx1_tdata, s_axis_rx0_tdata};
+  assign rx_tkeep = {s_axis_rx1_tkeep, s_axis_rx0_tkeep};
+  assign rx_tlast = {s_axis_rx1_tlast, s_axis_rx0_tlast};
+  assign rx_tuser = {s_axis_rx1_tuser[0], s_axis_rx0_tuser[0]};
 
   // Frames received on port 0 leave on TX1 and the reverse
-  assign m_axis_tx1_tvalid   = tx_valid[0];
-  assign m_axis_tx1_tdata    = tx_beat[0].data;
-  assign m_axis_tx1_tkeep    = tx_beat[0].keep;
-  assign m_axis_tx1_tlast    = tx_beat[0].last;
+  assign m_axis_tx1_tvalid = tx_valid[0];
+  assign m_axis_tx1_tdata = tx_beat[0].data;
+  assign m_axis_tx1_tkeep = tx_beat[0].keep;
+  assign m_axis_tx1_tlast = tx_beat[0].last;
   assign m_axis_tx1_tuser[0] = tx_beat[0].error;
-  assign tx_ready[0]         = m_axis_tx1_tready;
+  assign tx_ready[0] = m_axis_tx1_tready;
 
-  assign m_axis_tx0_tvalid   = tx_valid[1];
-  assign m_axis_tx0_tdata    = tx_beat[1].data;
-  assign m_axis_tx0_tkeep    = tx_beat[1].keep;
-  assign m_axis_tx0_tlast    = tx_beat[1].last;
+  assign m_axis_tx0_tvalid = tx_valid[1];
+  assign m_axis_tx0_tdata = tx_beat[1].data;
+  assign m_axis_tx0_tkeep = tx_beat[1].keep;
+  assign m_axis_tx0_tlast = tx_beat[1].last;
   assign m_axis_tx0_tuser[0] = tx_beat[1].error;
-  assign tx_ready[1]         = m_axis_tx0_tready;
+  assign tx_ready[1] = m_axis_tx0_tready;
 
   // Event records are not produced until the events unit is built
   assign m_axis_event_tvalid = 1'b0;
-  assign m_axis_event_tdata  = '0;
-  assign m_axis_event_tlast  = 1'b0;
+  assign m_axis_event_tdata = '0;
+  assign m_axis_event_tlast = 1'b0;
 
   // ==========================================================================
   // Per-port ingress and egress
@@ -316,16 +382,133 @@ module vfw_top
       .desc_t    (vfw_desc_t),
       .decision_t(vfw_decision_t)
   ) u_flow_ctrl (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .desc_valid    (desc_valid),
-      .desc          (desc),
-      .zone_cfg      (zone_cfg),
-      .fail_open     (fail_open),
-      .table_ready   (table_ready),
-      .generation    (generation),
-      .decision_valid(decision_valid),
-      .decision      (decision)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .desc_valid       (desc_valid),
+      .desc             (desc),
+      .zone_cfg         (zone_cfg),
+      .fail_open        (fail_open),
+      .table_ready      (lookup_open),
+      .generation       (generation),
+      .lookup_valid     (lookup_valid),
+      .lookup_desc      (lookup_desc),
+      .lookup_generation(lookup_generation),
+      .lookup_zone      (lookup_zone),
+      .busy_valid       (busy_valid),
+      .busy_result      (busy_result),
+      .state_valid      (state_valid),
+      .state_result     (state_result),
+      .generation_busy  (generation_busy),
+      .decision_valid   (decision_valid),
+      .decision         (decision)
+  );
+
+  for (genvar p = 0; p < Ports; p++) begin : g_released
+    assign released_handle[p] = decision[p].handle;
+  end
+
+  // ==========================================================================
+  // Lookup path
+  // ==========================================================================
+
+  vfw_lookup #(
+      .CFG            (CFG),
+      .desc_t         (vfw_desc_t),
+      .eof_t          (vfw_eof_t),
+      .lookup_result_t(vfw_lookup_decision_t),
+      .event_t        (vfw_event_t)
+  ) u_lookup (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .in_valid        (lookup_valid),
+      .in_desc         (lookup_desc),
+      .in_generation   (lookup_generation),
+      .in_zone         (lookup_zone),
+      .hash_key        (hash_key),
+      .miss_cap        (miss_cap),
+      .fail_open       (fail_open),
+      .tick_divider    (tick_divider),
+      .search_valid    (search_valid),
+      .search          (search),
+      .acl_req_valid   (acl_req_valid),
+      .acl_req_ready   (acl_req_ready),
+      .acl_req         (acl_req),
+      .acl_rsp_valid   (acl_rsp_valid),
+      .acl_rsp         (acl_rsp),
+      .lookup_valid    (bank_lookup_valid),
+      .lookup_ready    (bank_lookup_ready),
+      .lookup_req      (bank_lookup_req),
+      .lookup_rsp_valid(bank_lookup_rsp_valid),
+      .lookup_rsp      (bank_lookup_rsp),
+      .insert_valid    (insert_valid),
+      .insert_ready    (insert_ready),
+      .insert_req      (insert_req),
+      .insert_rsp_valid(insert_rsp_valid),
+      .insert_rsp      (insert_rsp),
+      .op_valid        (op_valid),
+      .op_ready        (op_ready),
+      .op_req          (op_req),
+      .op_rsp_valid    (op_rsp_valid),
+      .op_rsp          (op_rsp),
+      .now             (now),
+      .table_now       (table_now),
+      .eof_valid       (eof_valid),
+      .eof             (eof),
+      .released_valid  (decision_valid),
+      .released_handle (released_handle),
+      .busy_valid      (busy_valid),
+      .busy_result     (busy_result),
+      .state_valid     (state_valid),
+      .state_result    (state_result),
+      .event_valid     (event_valid),
+      .event_out       (event_out),
+      .tracker_empty   (tracker_empty)
+  );
+
+  vfw_acl #(
+      .CFG(CFG)
+  ) u_acl (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .search_valid(search_valid),
+      .search      (search),
+      .req_valid   (acl_req_valid),
+      .req_ready   (acl_req_ready),
+      .req         (acl_req),
+      .rsp_valid   (acl_rsp_valid),
+      .rsp         (acl_rsp),
+      .cmd_valid   (acl_cmd_valid),
+      .cmd_ready   (acl_cmd_ready),
+      .cmd         (acl_cmd),
+      .cmd_done    (acl_cmd_done)
+  );
+
+  vfw_conn_table #(
+      .CFG(CFG)
+  ) u_conn_table (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .flush           (1'b0),
+      .ready           (table_ready),
+      .overflow        (overflow_policy),
+      .now             (table_now),
+      .evict_idle      ('0),
+      .occupancy       (occupancy),
+      .lookup_valid    (bank_lookup_valid),
+      .lookup_ready    (bank_lookup_ready),
+      .lookup_req      (bank_lookup_req),
+      .lookup_rsp_valid(bank_lookup_rsp_valid),
+      .lookup_rsp      (bank_lookup_rsp),
+      .insert_valid    (insert_valid),
+      .insert_ready    (insert_ready),
+      .insert_req      (insert_req),
+      .insert_rsp_valid(insert_rsp_valid),
+      .insert_rsp      (insert_rsp),
+      .op_valid        (op_valid),
+      .op_ready        (op_ready),
+      .op_req          (op_req),
+      .op_rsp_valid    (op_rsp_valid),
+      .op_rsp          (op_rsp)
   );
 
   vfw_host_mux u_host_mux (
@@ -396,7 +579,7 @@ module vfw_top
       .tick_divider    (tick_divider),
       .reserve_pages   (reserve_pages),
       .free_pages      (free_pages),
-      .table_ready     (table_ready),
+      .table_ready     (lookup_open),
       .cnt_rd_req      (cnt_rd_req),
       .cnt_rd_port     (cnt_rd_port),
       .cnt_rd_index    (cnt_rd_index),
