@@ -168,6 +168,8 @@ module vfw_lookup
   vfw_reason_e                                        pop_reason;
   logic                                               pop_first_upper;
   logic                                               pop_first_generation;
+  logic                                               pop_rule_valid;
+  logic            [     RuleBits-1:0]                pop_rule;
   logic                                               pop_take;
 
   logic                                               writeback_valid;
@@ -207,6 +209,8 @@ module vfw_lookup
       .pop_reason          (pop_reason),
       .pop_first_upper     (pop_first_upper),
       .pop_first_generation(pop_first_generation),
+      .pop_rule_valid      (pop_rule_valid),
+      .pop_rule            (pop_rule),
       .pop_take            (pop_take),
       .writeback_valid     (writeback_valid),
       .writeback_entry     (writeback_entry),
@@ -381,6 +385,8 @@ module vfw_lookup
       .pop_reason          (pop_reason),
       .pop_first_upper     (pop_first_upper),
       .pop_first_generation(pop_first_generation),
+      .pop_rule_valid      (pop_rule_valid),
+      .pop_rule            (pop_rule),
       .pop_take            (pop_take),
       .writeback_valid     (writeback_valid),
       .writeback_entry     (writeback_entry),

@@ -170,6 +170,8 @@ package vfw_lookup_pkg;
     logic                     first_upper;
     logic                     first_generation;
     vfw_reason_e              drop_reason;       // with PHASE_DROPPED
+    logic                     drop_rule_valid;
+    logic [RuleBits-1:0]      drop_rule;
     logic                     set_location;
     logic [BankBits-1:0]      bank;
     logic [BucketRowBits-1:0] row;

@@ -52,6 +52,8 @@ module vfw_lookup_state
     input  vfw_reason_e                 pop_reason,
     input  logic                        pop_first_upper,
     input  logic                        pop_first_generation,
+    input  logic                        pop_rule_valid,
+    input  logic        [ RuleBits-1:0] pop_rule,
     output logic                        pop_take,
 
     input  logic                     writeback_valid,
@@ -264,6 +266,8 @@ module vfw_lookup_state
     vfw_reason_e              pop_reason;
     logic                     pop_first_upper;
     logic                     pop_first_generation;
+    logic                     pop_rule_valid;
+    logic [RuleBits-1:0]      pop_rule;
     logic                     apply_error;
     logic                     apply_noop;
     logic [BankBits-1:0]      bank;
@@ -335,6 +339,8 @@ module vfw_lookup_state
       pick.pop_reason           = pop_reason;
       pick.pop_first_upper      = pop_first_upper;
       pick.pop_first_generation = pop_first_generation;
+      pick.pop_rule_valid       = pop_rule_valid;
+      pick.pop_rule             = pop_rule;
     end else if (writeback_valid && op_room) begin
       writeback_take = 1'b1;
       pick.kind      = OP_WRITEBACK;
@@ -617,9 +623,13 @@ module vfw_lookup_state
             if (op.kind == OP_POP && op.pop_dropped && op.pop_reason != DROP_TCP_NO_CONN
                 && rec.seg.upper == op.pop_first_upper
                 && rec.generation == op.pop_first_generation) begin
+              // Same direction and generation: the first frame's outcome
               verdict_valid = 1'b1;
-              verdict       = drop_decision(op.handle, rec, op.pop_reason, SRC_RULE);
-              change.done   = 1'b1;
+              verdict = drop_decision(op.handle, rec, op.pop_reason,
+                                      op.pop_rule_valid ? SRC_RULE : SRC_DEFAULT);
+              verdict.decision.rule_valid = op.pop_rule_valid;
+              verdict.decision.rule = op.pop_rule;
+              change.done = 1'b1;
             end else if (step_accept) begin
               write_copy              = 1'b1;
               copy_next               = with_state('0, step_next);
@@ -703,6 +713,8 @@ module vfw_lookup_state
             change.set_phase = 1'b1;
             change.phase = PHASE_DROPPED;
             change.drop_reason = DROP_ACL_DENY;
+            change.drop_rule_valid = op.acl.rsp.hit;
+            change.drop_rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
           end
         end
 
@@ -730,10 +742,15 @@ module vfw_lookup_state
               pending_noop = 1'b1;
             end
           end else begin
-            verdict            = drop_decision(op.handle, rec, DROP_TABLE_FULL, SRC_RULE);
-            change.done        = 1'b1;
-            change.set_phase   = 1'b1;
-            change.phase       = PHASE_DROPPED;
+            verdict = drop_decision(op.handle, rec, DROP_TABLE_FULL,
+                                    inserted_slot.rule_valid ? SRC_RULE : SRC_DEFAULT);
+            verdict.decision.rule_valid = inserted_slot.rule_valid;
+            verdict.decision.rule = inserted_slot.rule;
+            change.done = 1'b1;
+            change.drop_rule_valid = inserted_slot.rule_valid;
+            change.drop_rule = inserted_slot.rule;
+            change.set_phase = 1'b1;
+            change.phase = PHASE_DROPPED;
             change.drop_reason = DROP_TABLE_FULL;
           end
         end

@@ -48,6 +48,8 @@ module vfw_miss_tracker
     output vfw_reason_e                 pop_reason,
     output logic                        pop_first_upper,
     output logic                        pop_first_generation,
+    output logic                        pop_rule_valid,
+    output logic        [ RuleBits-1:0] pop_rule,
     input  logic                        pop_take,
 
     // Idle changed entry to write back
@@ -72,26 +74,39 @@ module vfw_miss_tracker
   typedef logic [HandleBits-1:0] handle_bits_t;
   typedef logic [InflightBits-1:0] count_t;
 
-  vfw_key_t                             key_q             [Entries];
-  vfw_entry_phase_e                     phase_q           [Entries];
-  logic                                 port_q            [Entries];
-  logic                                 miss_held_q       [Entries];
-  logic                                 first_upper_q     [Entries];
-  logic                                 first_generation_q[Entries];
-  vfw_reason_e                          reason_q          [Entries];
-  count_t                               inflight_q        [Entries];
-  count_t                               waiting_q         [Entries];
-  handle_bits_t                         head_q            [Entries];
-  handle_bits_t                         tail_q            [Entries];
-  logic                                 pop_busy_q        [Entries];
-  logic                                 dirty_q           [Entries];
-  logic                                 writeback_q       [Entries];
-  logic             [     BankBits-1:0] bank_q            [Entries];
-  logic             [BucketRowBits-1:0] row_q             [Entries];
-  logic             [      WayBits-1:0] way_q             [Entries];
+  vfw_key_t                             key_q              [Entries];
+  vfw_entry_phase_e                     phase_q            [Entries];
+  logic                                 port_q             [Entries];
+  logic                                 miss_held_q        [Entries];
+  logic                                 first_upper_q      [Entries];
+  logic                                 first_generation_q [Entries];
+  vfw_reason_e                          reason_q           [Entries];
+  count_t                               inflight_q         [Entries];
+  count_t                               waiting_q          [Entries];
+  handle_bits_t                         head_q             [Entries];
+  handle_bits_t                         tail_q             [Entries];
+  logic                                 pop_busy_q         [Entries];
+  logic                                 dirty_q            [Entries];
+  logic                                 writeback_q        [Entries];
+  logic             [     BankBits-1:0] bank_q             [Entries];
+  logic             [BucketRowBits-1:0] row_q              [Entries];
+  logic             [      WayBits-1:0] way_q              [Entries];
 
   // Waiting-list links, one per frame handle
-  handle_bits_t                         link_q            [Handles];
+  handle_bits_t                         link_q             [Handles];
+
+  // Outcome of a dropped first frame, kept for the waiting frames that share
+  // it even after a waiting frame of the other direction has started its own
+  // lookup through the entry
+  logic                                 drop_valid_q       [Entries];
+  logic                                 drop_upper_q       [Entries];
+  logic                                 drop_generation_q  [Entries];
+  logic                                 drop_rule_valid_q  [Entries];
+  logic             [     RuleBits-1:0] drop_rule_q        [Entries];
+
+  // Direction and generation of every waiting frame
+  logic             [      Handles-1:0] frame_upper_q;
+  logic             [      Handles-1:0] frame_generation_q;
 
   logic             [      Entries-1:0] live;
 
@@ -212,13 +227,24 @@ module vfw_miss_tracker
   end
 
   logic [Entries-1:0] pop_ready;
+  logic [Entries-1:0] head_shares;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      head_shares[e] = drop_valid_q[e] && reason_q[e] != DROP_TCP_NO_CONN
+          && frame_upper_q[head_q[e]] == drop_upper_q[e]
+          && frame_generation_q[head_q[e]] == drop_generation_q[e];
+    end
+  end
+
   logic [Entries-1:0] writeback_ready;
   logic [Entries-1:0] release_ready;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      pop_ready[e] = (phase_q[e] == PHASE_RESIDENT || phase_q[e] == PHASE_DROPPED)
-          && waiting_q[e] != '0 && !pop_busy_q[e];
+      pop_ready[e] = waiting_q[e] != '0 && !pop_busy_q[e]
+          && (phase_q[e] == PHASE_RESIDENT || phase_q[e] == PHASE_DROPPED
+              || (phase_q[e] == PHASE_ACL && head_shares[e]));
       writeback_ready[e] = phase_q[e] == PHASE_RESIDENT && inflight_q[e] == '0 && dirty_q[e]
           && !writeback_q[e] && !busy[e];
       release_ready[e] = inflight_q[e] == '0 && !busy[e] && !writeback_q[e]
@@ -243,10 +269,12 @@ module vfw_miss_tracker
       end
     end
     pop_handle           = vfw_handle_t'(head_q[pop_entry]);
-    pop_dropped          = phase_q[pop_entry] == PHASE_DROPPED;
+    pop_dropped          = phase_q[pop_entry] != PHASE_RESIDENT;
     pop_reason           = reason_q[pop_entry];
-    pop_first_upper      = first_upper_q[pop_entry];
-    pop_first_generation = first_generation_q[pop_entry];
+    pop_first_upper      = drop_upper_q[pop_entry];
+    pop_first_generation = drop_generation_q[pop_entry];
+    pop_rule_valid       = drop_rule_valid_q[pop_entry];
+    pop_rule             = drop_rule_q[pop_entry];
     writeback_bank       = bank_q[writeback_entry];
     writeback_row        = row_q[writeback_entry];
     writeback_way        = way_q[writeback_entry];
@@ -267,13 +295,14 @@ module vfw_miss_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int e = 0; e < Entries; e++) begin
-        phase_q[e]     <= PHASE_FREE;
-        miss_held_q[e] <= 1'b0;
-        inflight_q[e]  <= '0;
-        waiting_q[e]   <= '0;
-        pop_busy_q[e]  <= 1'b0;
-        dirty_q[e]     <= 1'b0;
-        writeback_q[e] <= 1'b0;
+        phase_q[e]      <= PHASE_FREE;
+        drop_valid_q[e] <= 1'b0;
+        miss_held_q[e]  <= 1'b0;
+        inflight_q[e]   <= '0;
+        waiting_q[e]    <= '0;
+        pop_busy_q[e]   <= 1'b0;
+        dirty_q[e]      <= 1'b0;
+        writeback_q[e]  <= 1'b0;
       end
     end else begin
       for (int e = 0; e < Entries; e++) begin
@@ -287,13 +316,14 @@ module vfw_miss_tracker
         waiting  = waiting_q[e];
 
         if (match_alloc && free_entry == entry_t'(e)) begin
-          phase_q[e]     <= PHASE_READ;
-          miss_held_q[e] <= 1'b1;
-          inflight_q[e]  <= count_t'(1);
-          waiting_q[e]   <= '0;
-          pop_busy_q[e]  <= 1'b0;
-          dirty_q[e]     <= 1'b0;
-          writeback_q[e] <= 1'b0;
+          phase_q[e]      <= PHASE_READ;
+          drop_valid_q[e] <= 1'b0;
+          miss_held_q[e]  <= 1'b1;
+          inflight_q[e]   <= count_t'(1);
+          waiting_q[e]    <= '0;
+          pop_busy_q[e]   <= 1'b0;
+          dirty_q[e]      <= 1'b0;
+          writeback_q[e]  <= 1'b0;
         end else if (live[e]) begin
           inflight_q[e] <= inflight_q[e] + count_t'(join_now && match_entry == entry_t'(e))
               - count_t'(finished);
@@ -304,7 +334,11 @@ module vfw_miss_tracker
             pop_busy_q[e] <= 1'b0;
           end
           if (cmd.valid && cmd.entry == entry_t'(e)) begin
-            if (cmd.set_phase) phase_q[e] <= cmd.phase;
+            if (cmd.set_phase) begin
+              phase_q[e] <= cmd.phase;
+              if (cmd.phase == PHASE_DROPPED) drop_valid_q[e] <= 1'b1;
+              if (cmd.phase == PHASE_RESIDENT) drop_valid_q[e] <= 1'b0;
+            end
             if (cmd.resolved_hit) miss_held_q[e] <= 1'b0;
             if (cmd.clean || cmd.writeback) dirty_q[e] <= 1'b0;
             if (cmd.changed) dirty_q[e] <= 1'b1;
@@ -342,7 +376,13 @@ module vfw_miss_tracker
             first_upper_q[e]      <= cmd.first_upper;
             first_generation_q[e] <= cmd.first_generation;
           end
-          if (cmd.set_phase) reason_q[e] <= cmd.drop_reason;
+          if (cmd.set_phase && cmd.phase == PHASE_DROPPED) begin
+            reason_q[e]          <= cmd.drop_reason;
+            drop_upper_q[e]      <= first_upper_q[e];
+            drop_generation_q[e] <= first_generation_q[e];
+            drop_rule_valid_q[e] <= cmd.drop_rule_valid;
+            drop_rule_q[e]       <= cmd.drop_rule;
+          end
           if (cmd.set_location) begin
             bank_q[e] <= cmd.bank;
             row_q[e]  <= cmd.row;
@@ -369,6 +409,10 @@ module vfw_miss_tracker
     if (append_now) begin
       link_q[tail_q[match_entry]] <= join_handle;
     end
+    if (join_now) begin
+      frame_upper_q[join_handle]      <= m1_req_q.upper;
+      frame_generation_q[join_handle] <= m1_req_q.rec.generation;
+    end
   end
 
   // ==========================================================================
@@ -393,7 +437,7 @@ module vfw_miss_tracker
   // The state stage keeps the first frame's handle itself
   logic unused_fields;
 
-  assign unused_fields = ^{cmd.first, cmd.drop_reason == DROP_NONE && !cmd.set_phase};
+  assign unused_fields = ^{cmd.first};
 
   // ==========================================================================
   // Assertions

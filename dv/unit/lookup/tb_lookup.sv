@@ -240,6 +240,10 @@ module tb_lookup
   int unsigned    created_events;
   int unsigned    deny_events;
   int unsigned    max_queue;
+  int unsigned    appended;
+  int unsigned    popped;
+  int unsigned    shared_behind;
+  int unsigned    deferred;
 
   task automatic check(bit condition, string what);
     if (condition) begin
@@ -332,6 +336,11 @@ module tb_lookup
           end
         end
       end
+      if (u_lookup.match_valid && u_lookup.match_append) appended++;
+      if (u_lookup.pop_take) popped++;
+      if (u_lookup.pop_take && u_lookup.u_tracker.phase_q[u_lookup.pop_entry] == PHASE_ACL)
+        shared_behind++;
+      if (u_lookup.u_state.read_valid_q && u_lookup.u_state.op.kind == OP_APPLY) deferred++;
       if (event_valid) begin
         if (event_out.kind == EVENT_CREATE) created_events++;
         if (event_out.kind == EVENT_DENY) deny_events++;
@@ -382,7 +391,7 @@ module tb_lookup
 
   function automatic void finish(tb_frame f);
     if (!(f.decided && f.eof_sent)) return;
-    model.commit(f);
+    if (!f.committed) model.commit(f);
     handle_used[f.desc.handle.port][f.desc.handle.index] = 0;
     if (f.flow >= 0) begin
       flow_busy[f.flow]     = 0;
@@ -404,8 +413,11 @@ module tb_lookup
   endfunction
 
   // Starts a frame on its port as soon as the port and a handle are free
+  int unsigned pending_sends;
+
   task automatic send(tb_frame f, int port);
     int h;
+    pending_sends++;
     while (rx_free_at[port] > cycle || free_handle(port) < 0) @(posedge clk);
     h = free_handle(port);
     f.id = next_id++;
@@ -416,10 +428,11 @@ module tb_lookup
     f.desc_cycle = cycle + ParseDelay;
     f.eof_cycle = cycle + f.beats - 1;
     rx_free_at[port] = f.eof_cycle + 1;
-    model.decide(f);
+    if (!f.preset) model.decide(f);
     desc_queue[port].push_back(f);
     eof_queue[port].push_back(f);
     sent_count++;
+    pending_sends--;
   endtask
 
   // ==========================================================================
@@ -552,6 +565,11 @@ module tb_lookup
     acl_rule     set    [$];
     int unsigned slot_of[$];
     acl_rule     r;
+    set.push_back(rule_for(StatefulZone, ProtoUdp, 7777, 7777, ACT_DROP, 0));
+    r = rule_for(StatefulZone, ProtoUdp, 0, 65535, ACT_FORWARD, 0);
+    r.lo[0] = 7777;
+    r.hi[0] = 7777;
+    set.push_back(r);
     set.push_back(rule_for(-1, ProtoTcp, 23, 23, ACT_DROP, 0));
     set.push_back(rule_for(StatefulZone, ProtoUdp, 53, 53, ACT_PUNT, 0));
     r = rule_for(-1, -1, 0, 65535, ACT_DROP, 0);
@@ -592,7 +610,7 @@ module tb_lookup
         busy |= desc_queue[p].size() != 0 || eof_queue[p].size() != 0;
         for (int h = 0; h < 64; h++) busy |= handle_used[p][h];
       end
-      if (!busy && tracker_empty) return;
+      if (!busy && tracker_empty && pending_sends == 0) return;
       @(posedge clk);
       waited++;
     end
@@ -668,6 +686,118 @@ module tb_lookup
   endtask
 
   // ==========================================================================
+  // Frames that meet on one flow
+  // ==========================================================================
+
+  function automatic tb_frame directed(bit [31:0] src, bit [15:0] sport, bit [31:0] dst,
+                                       bit [15:0] dport, bit [7:0] protocol, bit [7:0] flags,
+                                       bit [31:0] seq, bit [31:0] ack);
+    tb_frame f;
+    f = new();
+    f.flow = -1;
+    f.desc = '0;
+    f.desc.status = PARSE_OK;
+    f.desc.zone = StatefulZone;
+    f.desc.protocol = protocol;
+    f.desc.l4_valid = 1;
+    f.desc.src_addr = v4(src);
+    f.desc.dst_addr = v4(dst);
+    f.desc.src_port = sport;
+    f.desc.dst_port = dport;
+    f.desc.tcp_flags = flags;
+    f.desc.seq = seq;
+    f.desc.ack = ack;
+    f.desc.window = 16'd20000;
+    f.beats = 2;
+    return f;
+  endfunction
+
+  // The expected outcomes of a group are taken from the model in the order
+  // the specification processes the frames, each seeing the effect of the
+  // ones before it.
+  function automatic void expect_in_order(tb_frame group[$]);
+    foreach (group[k]) begin
+      model.decide(group[k]);
+      group[k].preset = 1;
+      group[k].got = group[k].wanted;
+      model.commit(group[k]);
+      group[k].committed = 1;
+    end
+  endfunction
+
+  task automatic send_group(tb_frame group[$], int ports[$], int gaps[$]);
+    foreach (group[k]) begin
+      fork
+        automatic tb_frame frame = group[k];
+        automatic int port = ports[k];
+        send(frame, port);
+      join_none
+      repeat (gaps[k]) @(posedge clk);
+    end
+    @(posedge clk);
+    wait_idle();
+  endtask
+
+  task automatic merge_cases();
+    tb_frame group[$];
+    bit [31:0] a;
+    bit [31:0] b;
+    for (int round = 0; round < 8; round++) begin
+      a = 32'h0A01_0000 + 32'(round * 4);
+      b = a + 1;
+
+      // SYN+ACK reaching the lookup while its SYN is still in the ACL
+      group = '{
+          directed(a, 16'd1010, b, 16'd1020, ProtoTcp, 8'h02, 32'd1000, 32'd0),
+          directed(b, 16'd1020, a, 16'd1010, ProtoTcp, 8'h12, 32'd5000, 32'd1001)
+      };
+      expect_in_order(group);
+      send_group(group, '{0, 1}, '{1, 0});
+      group = '{directed(a, 16'd1010, b, 16'd1020, ProtoTcp, 8'h10, 32'd1001, 32'd5001)};
+      expect_in_order(group);
+      send_group(group, '{0}, '{0});
+
+      // Stray ACK with a SYN of the same direction right behind it
+      group = '{
+          directed(a, 16'd1030, b, 16'd1040, ProtoTcp, 8'h10, 32'd7000, 32'd9),
+          directed(a, 16'd1030, b, 16'd1040, ProtoTcp, 8'h02, 32'd7000, 32'd0)
+      };
+      expect_in_order(group);
+      send_group(group, '{0, 0}, '{1, 0});
+
+      // Asymmetric rules: A to B denied, B to A allowed. The second A to B
+      // frame shares the deny, the reply opens the connection.
+      group = '{
+          directed(a, 16'd2000 + 16'(round), b, 16'd7777, ProtoUdp, 8'h00, 32'd0, 32'd0),
+          directed(a, 16'd2000 + 16'(round), b, 16'd7777, ProtoUdp, 8'h00, 32'd0, 32'd0),
+          directed(b, 16'd7777, a, 16'd2000 + 16'(round), ProtoUdp, 8'h00, 32'd0, 32'd0)
+      };
+      expect_in_order(group);
+      send_group(group, '{0, 0, 1}, '{1, 1, 0});
+
+      // Both directions of a UDP flow back to back on both ports
+      group.delete();
+      for (int k = 0; k < 12; k++) begin
+        group.push_back(directed(
+                        k % 2 ? a : b,
+                        k % 2 ? 16'd1001 : 16'd1002,
+                        k % 2 ? b : a,
+                        k % 2 ? 16'd1002 : 16'd1001,
+                        ProtoUdp,
+                        8'h00,
+                        32'd0,
+                        32'd0
+                        ));
+      end
+      // The first frame opens the flow on its own, the rest follow at once
+      expect_in_order(group);
+      send_group(group[0:0], '{0}, '{0});
+      send_group(group[1:$], '{1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1},
+                 '{2, 0, 2, 0, 2, 0, 2, 0, 2, 0, 2});
+    end
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -715,6 +845,8 @@ module tb_lookup
     while (!table_ready) @(posedge clk);
     load_rules();
 
+    $display("%s: phase merge", NAME);
+    merge_cases();
     $display("%s: phase random", NAME);
     random_phase(3000, 5, 5);
     wait_idle();
@@ -730,6 +862,11 @@ module tb_lookup
     $display(
         "%s: %0d frames, %0d refused as busy, %0d create and %0d deny events, decision queue peak %0d",
         NAME, sent_count, busy_count, created_events, deny_events, max_queue);
+    $display(
+        "%s: %0d frames waited behind a lookup, %0d handed out, %0d of them while the entry was in the ACL again, %0d updates applied after the check",
+        NAME, appended, popped, shared_behind, deferred);
+    check(appended != 0 && popped == appended && shared_behind != 0 && deferred != 0,
+          "merge, re-lookup or deferred update never exercised");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS: %s", NAME);
     else $display("FAIL: %s", NAME);

@@ -24,6 +24,8 @@ package tb_lookup_pkg;
     longint        eof_cycle;
     bit            eof_sent;
     bit            decided;
+    bit            preset;  // expected outcome set by a directed case
+    bit            committed;  // model effect already taken
     vfw_decision_t got;
 
     // Expected outcome and its open alternative
