@@ -6,6 +6,7 @@ module vfw_lookup
   import vfw_pkg::*;
   import vfw_acl_pkg::*;
   import vfw_conn_pkg::*;
+  import vfw_tcp_pkg::*;
   import vfw_lookup_pkg::*;
 #(
     parameter  vfw_cfg_t    CFG             = VfwCfgDefault,
@@ -200,6 +201,8 @@ module vfw_lookup
       .match_entry         (match_entry),
       .read_room           (read_room),
       .cmd                 (cmd),
+      .open_valid          (open_valid),
+      .open_entry          (open_entry),
       .busy_valid          (busy_point_valid),
       .busy_entry          (busy_point_entry),
       .pop_valid           (pop_valid),
@@ -257,6 +260,7 @@ module vfw_lookup
   assign read_new = '{
           entry: match_entry,
           handle: match_req.handle,
+          may_open: !match_req.rec.seg.tcp || match_req.rec.seg.kind == SEG_SYN,
           key: match_req.key,
           bank1: match_req.rec.bank1,
           row1: match_req.rec.row1,
@@ -293,18 +297,21 @@ module vfw_lookup
 
   assign uncached_wait = '{handle: match_req.handle, has_entry: 1'b0, entry: '0};
 
-  logic                   state_acl_push;
-  vfw_acl_wait_t          state_acl_wait;
-  logic                   acl_result_valid;
-  vfw_acl_result_t        acl_result;
-  logic                   acl_result_take;
-  logic                   insert_push;
-  insert_req_t            insert_push_req;
-  vfw_insert_info_t       insert_push_info;
-  logic             [1:0] insert_count;
-  logic                   inserted_valid;
-  vfw_inserted_t          inserted;
-  logic                   inserted_take;
+  logic                             state_acl_push;
+  vfw_acl_wait_t                    state_acl_wait;
+  logic                             open_valid;
+  logic             [EntryBits-1:0] open_entry;
+  vfw_acl_wait_t                    open_wait;
+  logic                             acl_result_valid;
+  vfw_acl_result_t                  acl_result;
+  logic                             acl_result_take;
+  logic                             insert_push;
+  insert_req_t                      insert_push_req;
+  vfw_insert_info_t                 insert_push_info;
+  logic             [          1:0] insert_count;
+  logic                             inserted_valid;
+  vfw_inserted_t                    inserted;
+  logic                             inserted_take;
 
   vfw_lookup_queues #(
       .CFG         (CFG),
@@ -324,6 +331,8 @@ module vfw_lookup
       .match_wait      (uncached_wait),
       .state_push      (state_acl_push),
       .state_wait      (state_acl_wait),
+      .open_push       (open_valid),
+      .open_wait       (open_wait),
       .acl_req_valid   (acl_req_valid),
       .acl_req_ready   (acl_req_ready),
       .acl_req         (acl_req),
@@ -401,6 +410,9 @@ module vfw_lookup
       .cmd                 (cmd),
       .busy_valid          (busy_point_valid),
       .busy_entry          (busy_point_entry),
+      .open_valid          (open_valid),
+      .open_entry          (open_entry),
+      .open_wait           (open_wait),
       .acl_push            (state_acl_push),
       .acl_push_wait       (state_acl_wait),
       .insert_count        (insert_count),

@@ -73,6 +73,7 @@ package vfw_lookup_pkg;
   typedef struct packed {
     logic [TrackerBits-1:0]   entry;
     vfw_handle_t              handle;
+    logic                     may_open;
     vfw_key_t                 key;
     logic [BankBits-1:0]      bank1;
     logic [BucketRowBits-1:0] row1;
@@ -107,6 +108,7 @@ package vfw_lookup_pkg;
   typedef struct packed {
     logic [TrackerBits-1:0]   entry;
     vfw_handle_t              handle;
+    logic                     may_open;  // a miss that can open a connection
     logic                     hit;
     logic [BankBits-1:0]      bank;
     logic [BucketRowBits-1:0] row;

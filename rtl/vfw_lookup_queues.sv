@@ -34,6 +34,8 @@ module vfw_lookup_queues
     input vfw_acl_wait_t match_wait,
     input logic          state_push,
     input vfw_acl_wait_t state_wait,
+    input logic          open_push,
+    input vfw_acl_wait_t open_wait,
 
     output logic     acl_req_valid,
     input  logic     acl_req_ready,
@@ -124,17 +126,19 @@ module vfw_lookup_queues
   // Every queued frame holds its own handle of its port, so a queue as deep
   // as the reorder window never overflows.
   for (genvar p = 0; p < Ports; p++) begin : g_queue
-    logic          [1:0] push;
-    vfw_acl_wait_t [1:0] push_data;
+    logic          [2:0] push;
+    vfw_acl_wait_t [2:0] push_data;
 
     assign push[0]      = delay_valid_q[Delay-1] && delay_wait_q[Delay-1].handle.port == 1'(p);
     assign push[1]      = state_push && state_wait.handle.port == 1'(p);
     assign push_data[0] = delay_wait_q[Delay-1];
     assign push_data[1] = state_wait;
+    assign push[2]      = open_push && open_wait.handle.port == 1'(p);
+    assign push_data[2] = open_wait;
 
     vfw_lookup_fifo #(
         .DEPTH (WaitDepth),
-        .WRITES(2),
+        .WRITES(3),
         .data_t(vfw_acl_wait_t)
     ) u_wait (
         .clk      (clk),

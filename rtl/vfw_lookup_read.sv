@@ -167,7 +167,8 @@ module vfw_lookup_read
 
   always_ff @(posedge clk) begin
     result_q.entry  <= current.entry;
-    result_q.handle <= current.handle;
+    result_q.handle   <= current.handle;
+    result_q.may_open <= current.may_open;
     result_q.hit    <= hit;
     result_q.bank   <= lookup_rsp[hit_half].bank;
     result_q.row    <= lookup_rsp[hit_half].row;

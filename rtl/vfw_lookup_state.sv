@@ -74,8 +74,13 @@ module vfw_lookup_state
     output logic [BusyPoints-1:0]                busy_valid,
     output logic [BusyPoints-1:0][EntryBits-1:0] busy_entry,
 
+    // Misses that can open a connection go to the ACL at once
+    output logic                          open_valid,
+    output logic          [EntryBits-1:0] open_entry,
+    output vfw_acl_wait_t                 open_wait,
+
     // First frames for the ACL
-    output logic          acl_push,
+    output logic acl_push,
     output vfw_acl_wait_t acl_push_wait,
 
     // Inserts
@@ -251,8 +256,10 @@ module vfw_lookup_state
   // ==========================================================================
 
   // A resident hit is taken the cycle it is matched, so the lookup stream
-  // never waits. The rest follow in a fixed order: updates, bucket results,
-  // insert answers, ACL answers, waiting frames, write-backs.
+  // never waits. Updates and waiting frames follow, each bounded by the frame
+  // rate. Bucket results, insert answers, ACL answers and write-backs share
+  // the cycles left in turn, so that a flood of new flows cannot hold back
+  // the frames waiting behind them or the release of idle entries.
   typedef struct packed {
     vfw_state_op_e            kind;
     entry_t                   entry;
@@ -277,9 +284,61 @@ module vfw_lookup_state
 
   localparam int unsigned InsertDepth = 2;
 
+  // A bucket miss that a plain SYN or a non-TCP frame can open needs no step
+  // yet: the ACL answer's operation computes the first state. Taking it here
+  // keeps a flood of new flows to two stage cycles per flow.
+  logic resolve_open;
+
+  assign resolve_open = resolve_valid && !resolve.hit && resolve.may_open;
+  assign open_valid   = resolve_open;
+  assign open_entry   = resolve.entry;
+  assign open_wait    = '{handle: resolve.handle, has_entry: 1'b1, entry: resolve.entry};
+
+  localparam int unsigned Lows = 4;
+  localparam int unsigned LowResolve = 0;
+  localparam int unsigned LowInserted = 1;
+  localparam int unsigned LowAcl = 2;
+  localparam int unsigned LowWriteback = 3;
+
   logic op_room;
   logic insert_room;
   logic check_now;
+  logic [Lows-1:0] low_request;
+  logic [Lows-1:0] low_grant;
+  logic [1:0] low_next_q;
+  logic low_open;
+
+  assign low_open = !(match_valid && match_check) && !apply_valid && !pop_valid;
+  assign low_request = {
+    writeback_valid && op_room,
+    acl_valid && insert_room,
+    inserted_valid,
+    resolve_valid && !resolve_open
+  };
+
+
+  // Round robin from the one after the last grant
+  always_comb begin
+    low_grant = '0;
+    for (int k = Lows - 1; k >= 0; k--) begin
+      logic [1:0] candidate;
+      candidate = low_next_q + 2'(k);
+      if (low_open && low_request[candidate]) begin
+        low_grant = '0;
+        low_grant[candidate] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_next_q <= '0;
+    end else begin
+      for (int k = 0; k < Lows; k++) begin
+        if (low_grant[k]) low_next_q <= 2'(k + 1);
+      end
+    end
+  end
   op_t  pick;
   logic pick_valid;
 
@@ -289,7 +348,7 @@ module vfw_lookup_state
     pick           = '0;
     pick_valid     = 1'b1;
     apply_take     = 1'b0;
-    resolve_take   = 1'b0;
+    resolve_take   = resolve_open;
     inserted_take  = 1'b0;
     acl_take       = 1'b0;
     pop_take       = 1'b0;
@@ -308,27 +367,6 @@ module vfw_lookup_state
       pick.handle      = apply_head.handle;
       pick.apply_error = apply_head.error;
       pick.apply_noop  = apply_head.noop;
-    end else if (resolve_valid) begin
-      resolve_take   = 1'b1;
-      pick.kind      = OP_RESOLVE;
-      pick.entry     = resolve.entry;
-      pick.has_entry = 1'b1;
-      pick.handle    = resolve.handle;
-      pick.resolve   = resolve;
-    end else if (inserted_valid) begin
-      inserted_take  = 1'b1;
-      pick.kind      = OP_INSERTED;
-      pick.entry     = inserted.entry;
-      pick.has_entry = 1'b1;
-      pick.handle    = inserted.handle;
-      pick.inserted  = inserted;
-    end else if (acl_valid && insert_room) begin
-      acl_take       = 1'b1;
-      pick.kind      = OP_ACL;
-      pick.entry     = acl.entry;
-      pick.has_entry = acl.has_entry;
-      pick.handle    = acl.handle;
-      pick.acl       = acl;
     end else if (pop_valid) begin
       pop_take                  = 1'b1;
       pick.kind                 = OP_POP;
@@ -341,7 +379,28 @@ module vfw_lookup_state
       pick.pop_first_generation = pop_first_generation;
       pick.pop_rule_valid       = pop_rule_valid;
       pick.pop_rule             = pop_rule;
-    end else if (writeback_valid && op_room) begin
+    end else if (low_grant[LowResolve]) begin
+      resolve_take   = 1'b1;
+      pick.kind      = OP_RESOLVE;
+      pick.entry     = resolve.entry;
+      pick.has_entry = 1'b1;
+      pick.handle    = resolve.handle;
+      pick.resolve   = resolve;
+    end else if (low_grant[LowInserted]) begin
+      inserted_take  = 1'b1;
+      pick.kind      = OP_INSERTED;
+      pick.entry     = inserted.entry;
+      pick.has_entry = 1'b1;
+      pick.handle    = inserted.handle;
+      pick.inserted  = inserted;
+    end else if (low_grant[LowAcl]) begin
+      acl_take       = 1'b1;
+      pick.kind      = OP_ACL;
+      pick.entry     = acl.entry;
+      pick.has_entry = acl.has_entry;
+      pick.handle    = acl.handle;
+      pick.acl       = acl;
+    end else if (low_grant[LowWriteback]) begin
       writeback_take = 1'b1;
       pick.kind      = OP_WRITEBACK;
       pick.entry     = writeback_entry;
@@ -454,10 +513,12 @@ module vfw_lookup_state
   vfw_tcp_state_t step_next;
 
   always_comb begin
-    fresh = (op.kind == OP_RESOLVE && !op.resolve.hit) || (op.kind == OP_POP && op.pop_dropped);
+    fresh = (op.kind == OP_RESOLVE && !op.resolve.hit) || (op.kind == OP_POP && op.pop_dropped)
+        || op.kind == OP_ACL;
     base = (op.kind == OP_RESOLVE) ? op.resolve.slot : current;
     step_in = fresh ? '0 : slot_state(base);
     step_valid = read_valid_q && (op.kind inside {OP_CHECK, OP_POP, OP_RESOLVE}
+        || (op.kind == OP_ACL && op.has_entry)
         || (op.kind == OP_APPLY && !op.apply_error && !op.apply_noop));
   end
 
@@ -549,7 +610,7 @@ module vfw_lookup_state
     lower_port = op.acl.upper ? op.acl.acl_key.dst_port : op.acl.acl_key.src_port;
     upper_port = op.acl.upper ? op.acl.acl_key.src_port : op.acl.acl_key.dst_port;
 
-    new_slot = current;
+    new_slot = with_state('0, step_next);
     new_slot.valid = 1'b1;
     new_slot.decision_entry = 1'b0;
     new_slot.ipv6 = op.acl.acl_key.ternary.flags[AclFlagIpv6];
@@ -656,7 +717,7 @@ module vfw_lookup_state
               verdict = connection_decision(op.handle, rec, base, SRC_CONN);
               if (eof_in) begin
                 change.done = 1'b1;
-                if (!eof_error) begin
+                if (!eof_error && checked != base) begin
                   write_copy     = 1'b1;
                   copy_next      = checked;
                   change.changed = 1'b1;
@@ -757,7 +818,7 @@ module vfw_lookup_state
 
         OP_APPLY: begin
           change.done = 1'b1;
-          if (!op.apply_error && !op.apply_noop && step_accept) begin
+          if (!op.apply_error && !op.apply_noop && step_accept && checked != base) begin
             write_copy     = 1'b1;
             copy_next      = checked;
             change.changed = 1'b1;

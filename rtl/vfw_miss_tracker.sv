@@ -9,6 +9,7 @@ module vfw_miss_tracker
     parameter  vfw_cfg_t    CFG        = VfwCfgDefault,
     parameter  type         req_t      = vfw_lookup_req_t,
     parameter  type         cmd_t      = vfw_entry_cmd_t,
+    parameter  int unsigned SPARE      = 16,
     localparam int unsigned Entries    = CFG.tracker_entries,
     localparam int unsigned EntryBits  = TrackerBits,
     localparam int unsigned BusyPoints = 2
@@ -33,8 +34,11 @@ module vfw_miss_tracker
     output logic [EntryBits-1:0] match_entry,
     input  logic                 read_room,
 
-    // Entry changes from the state stage
-    input cmd_t cmd,
+    // Entry changes from the state stage, and misses that go to the ACL
+    // without passing through it
+    input cmd_t                 cmd,
+    input logic                 open_valid,
+    input logic [EntryBits-1:0] open_entry,
 
     // Entries with an operation in the state stage
     input logic [BusyPoints-1:0]                busy_valid,
@@ -226,6 +230,12 @@ module vfw_miss_tracker
     if (cmd.valid) busy[cmd.entry] = 1'b1;
   end
 
+  // A clean idle connection stays resident, so that its next frame needs no
+  // bucket read, until fewer than SPARE entries are free.
+  logic short_of_entries;
+
+  assign short_of_entries = 32'($countones(~live)) < SPARE;
+
   logic [Entries-1:0] pop_ready;
   logic [Entries-1:0] head_shares;
 
@@ -249,7 +259,8 @@ module vfw_miss_tracker
           && !writeback_q[e] && !busy[e];
       release_ready[e] = inflight_q[e] == '0 && !busy[e] && !writeback_q[e]
           && !(match_valid && (match_check || match_append) && match_entry == entry_t'(e))
-          && (phase_q[e] == PHASE_DROPPED || (phase_q[e] == PHASE_RESIDENT && !dirty_q[e]));
+          && (phase_q[e] == PHASE_DROPPED
+              || (phase_q[e] == PHASE_RESIDENT && !dirty_q[e] && short_of_entries));
     end
   end
 
@@ -343,6 +354,9 @@ module vfw_miss_tracker
             if (cmd.clean || cmd.writeback) dirty_q[e] <= 1'b0;
             if (cmd.changed) dirty_q[e] <= 1'b1;
             if (cmd.writeback) writeback_q[e] <= 1'b1;
+          end
+          if (open_valid && open_entry == entry_t'(e)) begin
+            phase_q[e] <= PHASE_ACL;
           end
           if (writeback_ack && writeback_ack_entry == entry_t'(e)) begin
             writeback_q[e] <= 1'b0;
@@ -477,6 +491,12 @@ module vfw_miss_tracker
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd.valid && cmd.pop |-> waiting_q[cmd.entry] != '0)
   else $error("tracker: pop of an empty waiting list");
+
+  a_open_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_valid |-> phase_q[open_entry] == PHASE_READ
+      && !(cmd.valid && cmd.entry == open_entry))
+  else $error("tracker: miss sent to the ACL from an entry not reading its buckets");
 
   a_pop_take :
   assert property (@(posedge clk) disable iff (!rst_n) pop_take |-> pop_valid)

@@ -331,12 +331,52 @@ module tb_lookup
             check(!f.decided, $sformatf("second decision for frame %0d", f.id));
             f.decided = 1;
             f.got = decision[p];
+            if (cycle - f.first_cycle > latency_max[p]) latency_max[p] = cycle - f.first_cycle;
+            if ($test$plusargs("TRACE") && cycle - f.first_cycle > 60)
+              $display(
+                  "slow: frame %0d port %0d handle %0d first %0d decided %0d",
+                  f.id,
+                  p,
+                  h,
+                  f.first_cycle,
+                  cycle
+              );
             judge(f);
             finish(f);
           end
         end
       end
       if (u_lookup.match_valid && u_lookup.match_append) appended++;
+      if ($test$plusargs("TRACE") && cycle > 40150 && cycle < 40320) begin
+        $display(
+            "c %0d: sx %0d kind %0d entry %0d | rdq %0d resq %0d lkv %b lkr %b | acl q %0d %0d | ins %b/%b",
+            cycle, u_lookup.u_state.read_valid_q, u_lookup.u_state.op.kind,
+            u_lookup.u_state.op.entry, u_lookup.u_read.read_count, u_lookup.u_read.queue_count,
+            lookup_bank_valid, lookup_bank_ready, u_lookup.u_queues.wait_count[0],
+            u_lookup.u_queues.wait_count[1], insert_valid, insert_ready);
+      end
+      if (u_lookup.match_valid && u_lookup.match_busy && u_lookup.match_req.handle.port == 0 && $test$plusargs(
+              "TRACE"
+          ))
+        $display(
+            "busy %0d: free %0d cap %0d/%0d room %0d",
+            cycle,
+            u_lookup.u_tracker.free_found,
+            u_lookup.u_tracker.miss_held_count[0],
+            u_lookup.u_tracker.miss_held_count[1],
+            u_lookup.read_room
+        );
+      if ($test$plusargs("TRACE2") && u_lookup.match_valid && u_lookup.match_req.handle.port == 0)
+        $display(
+            "m2 %0d: handle %0d check %0d append %0d alloc %0d busy %0d entry %0d",
+            cycle,
+            u_lookup.match_req.handle.index,
+            u_lookup.match_check,
+            u_lookup.match_append,
+            u_lookup.match_alloc,
+            u_lookup.match_busy,
+            u_lookup.match_entry
+        );
       if (u_lookup.pop_take) popped++;
       if (u_lookup.pop_take && u_lookup.u_tracker.phase_q[u_lookup.pop_entry] == PHASE_ACL)
         shared_behind++;
@@ -610,7 +650,10 @@ module tb_lookup
         busy |= desc_queue[p].size() != 0 || eof_queue[p].size() != 0;
         for (int h = 0; h < 64; h++) busy |= handle_used[p][h];
       end
-      if (!busy && tracker_empty && pending_sends == 0) return;
+      if (!busy && pending_sends == 0) begin
+        repeat (40) @(posedge clk);
+        return;
+      end
       @(posedge clk);
       waited++;
     end
@@ -798,6 +841,93 @@ module tb_lookup
   endtask
 
   // ==========================================================================
+  // Load
+  // ==========================================================================
+
+  // Established UDP flows at the full descriptor rate of both ports, with a
+  // random-tuple SYN flood on port 1 when asked. Frames of an established
+  // UDP flow decide alike in any order, so they need not wait for each other.
+  longint latency_max [Ports];
+  longint acl_starts;
+  longint load_start;
+  real    acl_rate;
+
+  always @(posedge clk) begin
+    if (acl_req_valid && acl_req_ready) acl_starts++;
+  end
+
+  task automatic load_phase(int frames, bit flood);
+    tb_frame group [$];
+    int      hosts;
+    hosts = 24;
+    for (int k = 0; k < hosts; k++) begin
+      bit [31:0] a;
+      a = 32'h0A02_0000 + 32'(k * 2);
+      group = '{
+          directed(a, 16'd1001, a + 1, 16'd1002, ProtoUdp, 8'h00, 32'd0, 32'd0),
+          directed(a + 1, 16'd1002, a, 16'd1001, ProtoUdp, 8'h00, 32'd0, 32'd0)
+      };
+      expect_in_order(group);
+      send_group(group, '{0, 1}, '{4, 0});
+    end
+    latency_max = '{0, 0};
+    acl_starts  = 0;
+    load_start  = cycle;
+    fork
+      for (int n = 0; n < frames; n++) begin
+        for (int p = 0; p < Ports; p++) begin
+          if (!(flood && p == 1)) begin
+            tb_frame f;
+            bit [31:0] a;
+            a = 32'h0A02_0000 + 32'($urandom_range(0, hosts - 1) * 2);
+            f = p == 0 ? directed(a, 16'd1001, a + 1, 16'd1002, ProtoUdp, 8'h00, 32'd0, 32'd0) :
+                directed(a + 1, 16'd1002, a, 16'd1001, ProtoUdp, 8'h00, 32'd0, 32'd0);
+            f.beats = 3;
+            fork
+              automatic tb_frame frame = f;
+              automatic int port = p;
+              send(frame, port);
+            join_none
+          end
+        end
+        repeat (3) @(posedge clk);
+        if (n % 2 == 0) @(posedge clk);
+      end
+      if (flood) begin
+        for (int n = 0; n < frames; n++) begin
+          tb_frame f;
+          f = directed(
+              $urandom,
+              16'($urandom_range(
+                  1000, 1060
+              )),
+              32'h0A03_0000 | 32'($urandom_range(
+                  0, 255
+              )),
+              16'($urandom_range(
+                  1000, 1060
+              )),
+              ProtoTcp,
+              8'h02,
+              $urandom,
+              32'd0
+          );
+          f.beats = 3;
+          fork
+            automatic tb_frame frame = f;
+            send(frame, 1);
+          join_none
+          repeat (3) @(posedge clk);
+          if (n % 2 == 0) @(posedge clk);
+        end
+      end
+    join
+    acl_rate = real'(acl_starts) / real'(cycle - load_start);
+    @(posedge clk);
+    wait_idle();
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -850,12 +980,26 @@ module tb_lookup
     $display("%s: phase random", NAME);
     random_phase(3000, 5, 5);
     wait_idle();
+    $display("%s: phase load", NAME);
+    load_phase(1500, 0);
+    $display("%s: hits on both ports, worst decision latency %0d and %0d cycles", NAME,
+             latency_max[0], latency_max[1]);
+    $display("%s: phase flood", NAME);
+    load_phase(1500, 1);
+    $display(
+        "%s: hits on port 0 beside a flood on port 1, worst decision latency %0d cycles, %0.3f ACL lookups per cycle",
+        NAME, latency_max[0], acl_rate);
+    check(acl_rate > 0.24, "ACL below one lookup every four cycles under the flood");
     $display("%s: phase bypass and fragments", NAME);
     bypass_phase(40);
     fragment_phase(40);
     random_phase(1000, 2, 2);
     wait_idle();
 
+    for (int e = 0; e < CFG.tracker_entries; e++) begin
+      check(u_lookup.u_tracker.inflight_q[e] == 0 && u_lookup.u_tracker.waiting_q[e] == 0,
+            $sformatf("tracker entry %0d still holds frames", e));
+    end
     check(decided_count == sent_count, $sformatf(
           "%0d frames sent, %0d decided", sent_count, decided_count));
     check(generation_busy == 2'b00, "lookups still counted in flight");
