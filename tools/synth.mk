@@ -20,7 +20,7 @@ SYNTH_MACRO_LIBS := $(foreach f,$(shell cat $(MACRO_F)),\
 SYNTH_LIB_ARGS := $(foreach f,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(f))
 SYNTH_BOXES    := $(foreach f,$(shell cat $(MACRO_F)),--blackbox $(basename $(notdir $(f))))
 
-.PHONY: synth synth-acl
+.PHONY: synth synth-acl synth-tcp
 synth:
 	mkdir -p $(SYNTH_BUILD)
 	$(GATESYN) --top $(TOP) $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc \
@@ -41,3 +41,19 @@ synth-acl:
 	$(GATESYN) counts $(SYNTH_LIB_ARGS) --top vfw_acl -o $(SYNTH_BUILD)/acl/counts.txt \
 	  $(SYNTH_BUILD)/acl/vfw_acl.v > $(SYNTH_BUILD)/acl/counts.log 2>&1
 	python3 syn/area_report.py $(SYNTH_BUILD)/acl/counts.txt
+
+# TCP step between its registers, as the forwarded state stage holds it. Both
+# slacks must be met: the estimate of the layout (FLOW-040) and the worst
+# slack before repair.
+SYNTH_THREADS      ?= 4
+TCP_TIMING_SOURCES := $(shell cat rtl/vfw_tcp_tracker.f) dv/unit/tcp/tcp_step_timing.sv
+
+synth-tcp:
+	mkdir -p $(SYNTH_BUILD)/tcp
+	$(GATESYN) tools/synth_unit.tcl tcp_step_timing $(SYNTH_BUILD)/tcp syn/vfw.sdc \
+	  "$(SYNTH_CELL_LIBS)" "$(TCP_TIMING_SOURCES)" $(SYNTH_THREADS) \
+	  > $(SYNTH_BUILD)/tcp/synth.log 2>&1
+	grep "\[FLOW-040\]" $(SYNTH_BUILD)/tcp/synth.log
+	grep "^unit worst slack" $(SYNTH_BUILD)/tcp/synth.log
+	grep -q "\[FLOW-040\].* is met with" $(SYNTH_BUILD)/tcp/synth.log
+	grep -q "^unit worst slack [0-9]" $(SYNTH_BUILD)/tcp/synth.log
