@@ -44,7 +44,8 @@ synth-acl:
 
 # TCP step between its registers, as the forwarded state stage holds it. Both
 # slacks must be met: the estimate of the layout (FLOW-040) and the worst
-# slack before repair.
+# slack before repair. A second build for speed shows the shortest period the
+# logic reaches, because the balanced build spends spare time on area.
 SYNTH_THREADS      ?= 4
 TCP_TIMING_SOURCES := $(shell cat rtl/vfw_tcp_tracker.f) dv/unit/tcp/tcp_step_timing.sv
 
@@ -57,3 +58,8 @@ synth-tcp:
 	grep "^unit worst slack" $(SYNTH_BUILD)/tcp/synth.log
 	grep -q "\[FLOW-040\].* is met with" $(SYNTH_BUILD)/tcp/synth.log
 	grep -q "^unit worst slack [0-9]" $(SYNTH_BUILD)/tcp/synth.log
+	mkdir -p $(SYNTH_BUILD)/tcp/speed
+	$(GATESYN) tools/synth_unit.tcl tcp_step_timing $(SYNTH_BUILD)/tcp/speed syn/vfw.sdc \
+	  "$(SYNTH_CELL_LIBS)" "$(TCP_TIMING_SOURCES)" $(SYNTH_THREADS) speed \
+	  > $(SYNTH_BUILD)/tcp/speed/synth.log 2>&1
+	grep "\[FLOW-040\]" $(SYNTH_BUILD)/tcp/speed/synth.log

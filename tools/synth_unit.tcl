@@ -3,7 +3,11 @@
 # ============================================================================
 
 # Arguments: top, output folder, constraints, Liberty files, sources, threads
-lassign $argv top out_dir sdc libs sources threads
+# and the goal (balanced unless given)
+lassign $argv top out_dir sdc libs sources threads goal
+if {$goal eq ""} {
+  set goal balanced
+}
 
 # ============================================================================
 # Read
@@ -20,7 +24,7 @@ read_sdc $sdc
 # Build and report
 # ============================================================================
 
-synthesize
+synthesize -goal $goal
 report_results
 report_estimate
 report_checks -digits 0
