@@ -63,6 +63,15 @@ package vfw_tcp_pkg;
     SEG_OTHER   = 3'd5
   } vfw_tcp_class_e;
 
+  // Segment class, one bit each, decoded ahead of the step
+  typedef struct packed {
+    logic syn;
+    logic syn_ack;
+    logic ack;
+    logic fin;
+    logic rst;
+  } vfw_tcp_kind_bits_t;
+
   // Segment fields taken from the descriptor
   typedef struct packed {
     logic                    tcp;
@@ -81,6 +90,7 @@ package vfw_tcp_pkg;
     logic                  tcp;
     logic                  upper;
     vfw_tcp_class_e        kind;
+    vfw_tcp_kind_bits_t    kind_bits;
     logic                  has_ack;
     logic [SeqBits-1:0]    seq;
     logic [SeqBits-1:0]    seq_end;

@@ -51,6 +51,16 @@ module vfw_tcp_prep
     end
   end
 
+  vfw_tcp_kind_bits_t kind_bits;
+
+  assign kind_bits = '{
+          syn: kind == SEG_SYN,
+          syn_ack: kind == SEG_SYN_ACK,
+          ack: kind == SEG_ACK,
+          fin: kind == SEG_FIN,
+          rst: kind == SEG_RST
+      };
+
   logic [  SeqBits-1:0] length;
   logic [ScaleBits-1:0] wscale;
 
@@ -75,6 +85,7 @@ module vfw_tcp_prep
       seg_1_q.tcp          <= in_seg.tcp;
       seg_1_q.upper        <= in_seg.upper;
       seg_1_q.kind         <= kind;
+      seg_1_q.kind_bits    <= kind_bits;
       seg_1_q.has_ack      <= ack;
       seg_1_q.seq          <= in_seg.seq;
       seg_1_q.seq_end      <= '0;
@@ -122,6 +133,11 @@ module vfw_tcp_prep
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_seg.kind == SEG_SYN |-> !out_seg.has_ack)
   else $error("prep: plain SYN with ACK");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $onehot0(
+      out_seg.kind_bits
+  ) && (out_seg.kind_bits == '0) == (out_seg.kind == SEG_OTHER))
+  else $error("prep: class bits disagree with the class");
 `endif
 
 endmodule

@@ -18,20 +18,46 @@ module vfw_tcp_step
 );
 
   // ==========================================================================
+  // State decode
+  // ==========================================================================
+
+  logic in_none;
+  logic in_syn_sent;
+  logic in_syn_recv;
+  logic in_established;
+  logic in_fin_wait;
+  logic in_closing;
+  logic in_time_wait;
+  logic in_closed;
+  logic in_flow_new;
+  logic in_flow_established;
+  logic in_tcp;
+  logic in_open;
+
+  assign in_none             = state.state == TCP_NONE;
+  assign in_syn_sent         = state.state == TCP_SYN_SENT;
+  assign in_syn_recv         = state.state == TCP_SYN_RECV;
+  assign in_established      = state.state == TCP_ESTABLISHED;
+  assign in_fin_wait         = state.state == TCP_FIN_WAIT;
+  assign in_closing          = state.state == TCP_CLOSING;
+  assign in_time_wait        = state.state == TCP_TIME_WAIT;
+  assign in_closed           = state.state == TCP_CLOSED;
+  assign in_flow_new         = state.state == FLOW_NEW;
+  assign in_flow_established = state.state == FLOW_ESTABLISHED;
+  assign in_tcp              = in_syn_sent || in_syn_recv || in_open || in_closed;
+  assign in_open             = in_established || in_fin_wait || in_closing || in_time_wait;
+
+  // ==========================================================================
   // Sender and receiver sides
   // ==========================================================================
 
   vfw_dir_state_t sender;
   vfw_dir_state_t receiver;
-  logic           sender_raw;
-  logic           receiver_raw;
   logic           from_originator;
   logic           from_fin_side;
 
   assign sender          = seg.upper ? state.upper : state.lower;
   assign receiver        = seg.upper ? state.lower : state.upper;
-  assign sender_raw      = seg.upper ? state.upper_raw : state.lower_raw;
-  assign receiver_raw    = seg.upper ? state.lower_raw : state.upper_raw;
   assign from_originator = seg.upper == state.orig_upper;
   assign from_fin_side   = seg.upper == state.fin_upper;
 
@@ -39,17 +65,27 @@ module vfw_tcp_step
   // Scaled windows
   // ==========================================================================
 
-  // A window taken from a SYN or SYN+ACK is never scaled. When scaling is not
-  // in force both scales are held at zero.
+  // Both endpoints' windows are shifted straight from the state and selected
+  // afterwards, so the shifters do not wait for the direction select. A window
+  // taken from a SYN or SYN+ACK is never scaled, and when scaling is not in
+  // force both scales are held at zero.
+  logic [SeqBits-1:0] lower_window;
+  logic [SeqBits-1:0] upper_window;
+  logic [SeqBits-1:0] lower_span;
+  logic [SeqBits-1:0] upper_span;
+
+  assign lower_window = SeqBits'(state.lower.window) << (state.lower_raw ? '0 : state.lower.scale);
+  assign upper_window = SeqBits'(state.upper.window) << (state.upper_raw ? '0 : state.upper.scale);
+  assign lower_span   = (|lower_window[SeqBits-1:TcpWinBits]) ? lower_window : MinWinSpan;
+  assign upper_span   = (|upper_window[SeqBits-1:TcpWinBits]) ? upper_window : MinWinSpan;
+
   logic [SeqBits-1:0] receiver_window;
   logic [SeqBits-1:0] receiver_span;
-  logic [SeqBits-1:0] sender_window;
   logic [SeqBits-1:0] sender_span;
 
-  assign receiver_window = SeqBits'(receiver.window) << (receiver_raw ? '0 : receiver.scale);
-  assign sender_window   = SeqBits'(sender.window) << (sender_raw ? '0 : sender.scale);
-  assign receiver_span   = (|receiver_window[SeqBits-1:TcpWinBits]) ? receiver_window : MinWinSpan;
-  assign sender_span     = (|sender_window[SeqBits-1:TcpWinBits]) ? sender_window : MinWinSpan;
+  assign receiver_window = seg.upper ? lower_window : upper_window;
+  assign receiver_span   = seg.upper ? lower_span : upper_span;
+  assign sender_span     = seg.upper ? upper_span : lower_span;
 
   // ==========================================================================
   // Compares
@@ -86,24 +122,61 @@ module vfw_tcp_step
   assign ack_in       = !ack_over[SeqBits-1] && !ack_margin[SeqBits-1];
   assign ack_exact    = seg.ack == receiver.seq_edge;
   assign end_same     = seg.seq_end == sender.seq_edge;
-  assign seq_beyond   = beyond[SeqBits-1];
   assign window_ok    = seq_in && seg.has_ack && ack_in;
+  assign seq_beyond   = beyond[SeqBits-1];
 
   // ==========================================================================
-  // Segment class
+  // Rows by shape
   // ==========================================================================
 
-  logic is_syn;
-  logic is_syn_ack;
-  logic is_ack;
-  logic is_fin;
-  logic is_rst;
+  // Each shape is a row of the transition table before its sequence and
+  // acknowledgment tests. At most one holds for a segment, and it is known
+  // from the class, the state and the direction alone.
+  logic shape_create;
+  logic shape_syn_again;
+  logic shape_respond;
+  logic shape_syn_ack_again;
+  logic shape_confirm;
+  logic shape_data;
+  logic shape_reopen;
+  logic shape_reset_early;
+  logic shape_reset;
 
-  assign is_syn     = seg.kind == SEG_SYN;
-  assign is_syn_ack = seg.kind == SEG_SYN_ACK;
-  assign is_ack     = seg.kind == SEG_ACK;
-  assign is_fin     = seg.kind == SEG_FIN;
-  assign is_rst     = seg.kind == SEG_RST;
+  assign shape_create        = in_none && seg.kind_bits.syn;
+  assign shape_syn_again     = in_syn_sent && from_originator && seg.kind_bits.syn;
+  assign shape_respond       = in_syn_sent && !from_originator && seg.kind_bits.syn_ack;
+  assign shape_syn_ack_again = in_syn_recv && !from_originator && seg.kind_bits.syn_ack;
+  assign shape_confirm       = in_syn_recv && from_originator && seg.kind_bits.ack;
+  assign shape_data          = in_open && (seg.kind_bits.ack || seg.kind_bits.fin);
+  assign shape_reopen        = in_time_wait && from_originator && seg.kind_bits.syn;
+  assign shape_reset_early   = in_syn_sent && !from_originator && seg.kind_bits.rst;
+  assign shape_reset         = in_tcp && !shape_reset_early && seg.kind_bits.rst;
+
+  // ==========================================================================
+  // Verdict
+  // ==========================================================================
+
+  logic data_ok;
+  logic reopen_ok;
+  logic tcp_accept;
+  logic flow_accept;
+
+  assign data_ok = window_ok;
+  assign reopen_ok = shape_reopen && seq_beyond;
+
+  assign tcp_accept = shape_create
+      || (shape_syn_again && end_same)
+      || (shape_respond && ack_exact)
+      || (shape_syn_ack_again && ack_exact && end_same)
+      || (shape_confirm && ack_exact && seq_in)
+      || (shape_data && data_ok)
+      || reopen_ok
+      || (shape_reset_early && seg.has_ack && ack_exact)
+      || (shape_reset && seq_in);
+
+  assign flow_accept = in_none || in_flow_new || in_flow_established;
+
+  assign accept = seg.tcp ? tcp_accept : flow_accept;
 
   // ==========================================================================
   // Updated sides
@@ -140,114 +213,44 @@ module vfw_tcp_step
   end
 
   // ==========================================================================
-  // Transition
+  // State code after an accepted segment
   // ==========================================================================
 
-  typedef enum logic [2:0] {
-    UPDATE_NONE,
-    UPDATE_CREATE,
-    UPDATE_RESPOND,
-    UPDATE_DATA,
-    UPDATE_STATE
-  } update_e;
-
-  vfw_tcp_state_e tcp_next;
-  update_e        update;
-  logic           tcp_accept;
-  logic           closing_done;
-
-  assign closing_done = from_fin_side && ack_exact;
+  vfw_tcp_state_e data_code;
+  vfw_tcp_state_e tcp_code;
+  vfw_tcp_state_e flow_code;
 
   always_comb begin
-    tcp_accept = 1'b0;
-    tcp_next   = state.state;
-    update     = UPDATE_NONE;
-
-    if (is_rst) begin
-      // Before the SYN+ACK the responder has no edge, so its RST must
-      // acknowledge the SYN instead.
-      if (state.state == TCP_SYN_SENT && !from_originator) begin
-        tcp_accept = seg.has_ack && ack_exact;
-      end else begin
-        tcp_accept = seq_in && (state.state inside {TCP_SYN_SENT, TCP_SYN_RECV,
-                                                    TCP_ESTABLISHED, TCP_FIN_WAIT,
-                                                    TCP_CLOSING, TCP_TIME_WAIT,
-                                                    TCP_CLOSED});
-      end
-      tcp_next = TCP_CLOSED;
-      update   = UPDATE_STATE;
-    end else begin
-      unique case (state.state)
-        TCP_NONE: begin
-          tcp_accept = is_syn;
-          tcp_next   = TCP_SYN_SENT;
-          update     = UPDATE_CREATE;
-        end
-        TCP_SYN_SENT: begin
-          if (from_originator) begin
-            tcp_accept = is_syn && end_same;
-            update     = UPDATE_NONE;
-          end else begin
-            tcp_accept = is_syn_ack && ack_exact;
-            tcp_next   = TCP_SYN_RECV;
-            update     = UPDATE_RESPOND;
-          end
-        end
-        TCP_SYN_RECV: begin
-          if (from_originator) begin
-            tcp_accept = is_ack && ack_exact && seq_in;
-            tcp_next   = TCP_ESTABLISHED;
-            update     = UPDATE_DATA;
-          end else begin
-            tcp_accept = is_syn_ack && ack_exact && end_same;
-            update     = UPDATE_NONE;
-          end
-        end
-        TCP_ESTABLISHED: begin
-          tcp_accept = (is_ack || is_fin) && window_ok;
-          tcp_next   = is_fin ? TCP_FIN_WAIT : TCP_ESTABLISHED;
-          update     = UPDATE_DATA;
-        end
-        TCP_FIN_WAIT: begin
-          tcp_accept = (is_ack || is_fin) && window_ok;
-          tcp_next   = (is_fin && !from_fin_side) ? TCP_CLOSING : TCP_FIN_WAIT;
-          update     = UPDATE_DATA;
-        end
-        TCP_CLOSING: begin
-          tcp_accept = (is_ack || is_fin) && window_ok;
-          tcp_next   = closing_done ? TCP_TIME_WAIT : TCP_CLOSING;
-          update     = UPDATE_DATA;
-        end
-        TCP_TIME_WAIT: begin
-          if (is_syn) begin
-            tcp_accept = from_originator && seq_beyond;
-            tcp_next   = TCP_SYN_SENT;
-            update     = UPDATE_CREATE;
-          end else begin
-            tcp_accept = (is_ack || is_fin) && window_ok;
-            update     = UPDATE_DATA;
-          end
-        end
-        default: begin
-          tcp_accept = 1'b0;
-        end
-      endcase
+    data_code = state.state;
+    if (in_established) begin
+      data_code = seg.kind_bits.fin ? TCP_FIN_WAIT : TCP_ESTABLISHED;
+    end else if (in_fin_wait && seg.kind_bits.fin && !from_fin_side) begin
+      data_code = TCP_CLOSING;
+    end else if (in_closing && from_fin_side && ack_exact) begin
+      data_code = TCP_TIME_WAIT;
     end
   end
 
-  // A UDP or ICMP flow is established once the other direction has been seen
-  vfw_tcp_state_e flow_next;
-  logic           flow_accept;
+  always_comb begin
+    tcp_code = state.state;
+    if (seg.kind_bits.rst) begin
+      tcp_code = TCP_CLOSED;
+    end else if (shape_create || shape_reopen) begin
+      tcp_code = TCP_SYN_SENT;
+    end else if (shape_respond) begin
+      tcp_code = TCP_SYN_RECV;
+    end else if (shape_confirm) begin
+      tcp_code = TCP_ESTABLISHED;
+    end else if (shape_data) begin
+      tcp_code = data_code;
+    end
+  end
 
   always_comb begin
-    flow_accept = 1'b1;
-    flow_next   = state.state;
-    unique case (state.state)
-      TCP_NONE:         flow_next = FLOW_NEW;
-      FLOW_NEW:         flow_next = from_originator ? FLOW_NEW : FLOW_ESTABLISHED;
-      FLOW_ESTABLISHED: flow_next = FLOW_ESTABLISHED;
-      default:          flow_accept = 1'b0;
-    endcase
+    flow_code = FLOW_ESTABLISHED;
+    if (in_none || (in_flow_new && from_originator)) begin
+      flow_code = FLOW_NEW;
+    end
   end
 
   // ==========================================================================
@@ -259,53 +262,45 @@ module vfw_tcp_step
   always_comb begin
     updated = state;
     if (!seg.tcp) begin
-      updated.state = flow_next;
-      if (state.state == TCP_NONE) begin
+      if (in_none) begin
         updated            = '0;
-        updated.state      = FLOW_NEW;
         updated.orig_upper = seg.upper;
       end
+      updated.state = flow_code;
     end else begin
-      updated.state = tcp_next;
-      unique case (update)
-        UPDATE_CREATE: begin
-          updated.orig_upper     = seg.upper;
-          updated.wscale_offered = seg.wscale_valid;
-          updated.fin_upper      = 1'b0;
-          updated.lower_raw      = 1'b1;
-          updated.upper_raw      = 1'b1;
-          updated.lower          = seg.upper ? empty_side : sender_syn;
-          updated.upper          = seg.upper ? sender_syn : empty_side;
+      updated.state = tcp_code;
+      if (shape_create || shape_reopen) begin
+        updated.orig_upper     = seg.upper;
+        updated.wscale_offered = seg.wscale_valid;
+        updated.fin_upper      = 1'b0;
+        updated.lower_raw      = 1'b1;
+        updated.upper_raw      = 1'b1;
+        updated.lower          = seg.upper ? empty_side : sender_syn;
+        updated.upper          = seg.upper ? sender_syn : empty_side;
+      end else if (shape_respond) begin
+        updated.lower = seg.upper ? originator_kept : responder_syn;
+        updated.upper = seg.upper ? responder_syn : originator_kept;
+        if (seg.upper) begin
+          updated.upper_raw = 1'b1;
+        end else begin
+          updated.lower_raw = 1'b1;
         end
-        UPDATE_RESPOND: begin
-          updated.lower = seg.upper ? originator_kept : responder_syn;
-          updated.upper = seg.upper ? responder_syn : originator_kept;
-          if (seg.upper) begin
-            updated.upper_raw = 1'b1;
-          end else begin
-            updated.lower_raw = 1'b1;
-          end
+      end else if (shape_confirm || shape_data) begin
+        if (seg.upper) begin
+          updated.upper     = sender_data;
+          updated.upper_raw = 1'b0;
+        end else begin
+          updated.lower     = sender_data;
+          updated.lower_raw = 1'b0;
         end
-        UPDATE_DATA: begin
-          if (seg.upper) begin
-            updated.upper     = sender_data;
-            updated.upper_raw = 1'b0;
-          end else begin
-            updated.lower     = sender_data;
-            updated.lower_raw = 1'b0;
-          end
-          if (state.state == TCP_ESTABLISHED && seg.kind == SEG_FIN) begin
-            updated.fin_upper = seg.upper;
-          end
+        if (in_established && seg.kind_bits.fin) begin
+          updated.fin_upper = seg.upper;
         end
-        default: begin
-        end
-      endcase
+      end
     end
   end
 
-  assign accept = seg.tcp ? tcp_accept : flow_accept;
-  assign next   = accept ? updated : state;
+  assign next = accept ? updated : state;
 
   // ==========================================================================
   // Assertions
@@ -318,6 +313,22 @@ module vfw_tcp_step
                                      TCP_FIN_WAIT, TCP_CLOSING, TCP_TIME_WAIT, TCP_CLOSED,
                                      FLOW_NEW, FLOW_ESTABLISHED})
       else $error("step: illegal state code %0d", state.state);
+      assert #0 ((seg.kind_bits == '0) == (seg.kind == SEG_OTHER))
+      else $error("step: class bits disagree with the class");
+      assert #0 ($countones(
+          {
+            shape_create,
+            shape_syn_again,
+            shape_respond,
+            shape_syn_ack_again,
+            shape_confirm,
+            shape_data,
+            shape_reopen,
+            shape_reset_early,
+            shape_reset
+          }
+      ) <= 1)
+      else $error("step: two rows hold for one segment");
       assert #0 (accept || next == state)
       else $error("step: rejected segment changed the state");
       assert #0 (!accept || next.state != TCP_NONE)
