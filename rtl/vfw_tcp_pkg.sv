@@ -18,6 +18,7 @@ package vfw_tcp_pkg;
 
   localparam logic [ScaleBits-1:0] MaxScale = 4'd14;
   localparam logic [SeqBits-1:0] MinWinSpan = 32'd65535;
+  localparam logic [SeqBits-1:0] HalfSpace = 32'h8000_0000;
 
   // ==========================================================================
   // Connection states

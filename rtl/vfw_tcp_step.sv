@@ -14,6 +14,7 @@ module vfw_tcp_step
     input state_t state,
 
     output logic   accept,
+    output logic   reopen,
     output state_t next
 );
 
@@ -53,13 +54,17 @@ module vfw_tcp_step
 
   vfw_dir_state_t sender;
   vfw_dir_state_t receiver;
+  logic           sender_raw;
   logic           from_originator;
   logic           from_fin_side;
+  logic           fin_sent;
 
   assign sender          = seg.upper ? state.upper : state.lower;
   assign receiver        = seg.upper ? state.lower : state.upper;
+  assign sender_raw      = seg.upper ? state.upper_raw : state.lower_raw;
   assign from_originator = seg.upper == state.orig_upper;
   assign from_fin_side   = seg.upper == state.fin_upper;
+  assign fin_sent        = in_closing || in_time_wait || (in_fin_wait && from_fin_side);
 
   // ==========================================================================
   // Scaled windows
@@ -114,6 +119,7 @@ module vfw_tcp_step
   logic ack_in;
   logic ack_exact;
   logic end_same;
+  logic half_away;
   logic seq_beyond;
   logic window_ok;
 
@@ -123,7 +129,11 @@ module vfw_tcp_step
   assign ack_exact    = seg.ack == receiver.seq_edge;
   assign end_same     = seg.seq_end == sender.seq_edge;
   assign window_ok    = seq_in && seg.has_ack && ack_in;
-  assign seq_beyond   = beyond[SeqBits-1];
+
+  // The sign of the difference alone would also take a sequence exactly half
+  // the space away as beyond, so that one equality is taken out.
+  assign half_away    = seg.seq == (sender.seq_edge ^ HalfSpace);
+  assign seq_beyond   = beyond[SeqBits-1] && !half_away;
 
   // ==========================================================================
   // Rows by shape
@@ -148,7 +158,7 @@ module vfw_tcp_step
   assign shape_syn_ack_again = in_syn_recv && !from_originator && seg.kind_bits.syn_ack;
   assign shape_confirm       = in_syn_recv && from_originator && seg.kind_bits.ack;
   assign shape_data          = in_open && (seg.kind_bits.ack || seg.kind_bits.fin);
-  assign shape_reopen        = in_time_wait && from_originator && seg.kind_bits.syn;
+  assign shape_reopen        = (in_time_wait || in_closed) && from_originator && seg.kind_bits.syn;
   assign shape_reset_early   = in_syn_sent && !from_originator && seg.kind_bits.rst;
   assign shape_reset         = in_tcp && !shape_reset_early && seg.kind_bits.rst;
 
@@ -156,12 +166,14 @@ module vfw_tcp_step
   // Verdict
   // ==========================================================================
 
+  // Data past a side's own FIN is refused, because that side has no sequence
+  // space left beyond its FIN.
   logic data_ok;
   logic reopen_ok;
   logic tcp_accept;
   logic flow_accept;
 
-  assign data_ok = window_ok;
+  assign data_ok = window_ok && !(fin_sent && seq_advanced);
   assign reopen_ok = shape_reopen && seq_beyond;
 
   assign tcp_accept = shape_create
@@ -177,18 +189,26 @@ module vfw_tcp_step
   assign flow_accept = in_none || in_flow_new || in_flow_established;
 
   assign accept = seg.tcp ? tcp_accept : flow_accept;
+  assign reopen = seg.tcp && reopen_ok;
 
   // ==========================================================================
   // Updated sides
   // ==========================================================================
 
-  // A data segment moves the edge forward only and keeps the latest window
+  // A data segment moves the edge forward only. Its window replaces the
+  // sender's only when its end is at or beyond the edge, so an old
+  // retransmission keeps the window and the raw mark of the newer segment.
+  logic           window_taken;
   vfw_dir_state_t sender_data;
+  logic           sender_data_raw;
+
+  assign window_taken = seq_advanced || end_same;
 
   always_comb begin
     sender_data          = sender;
     sender_data.seq_edge = seq_advanced ? seg.seq_end : sender.seq_edge;
-    sender_data.window   = seg.window;
+    sender_data.window   = window_taken ? seg.window : sender.window;
+    sender_data_raw      = window_taken ? 1'b0 : sender_raw;
   end
 
   // A SYN starts the side from the segment alone
@@ -288,10 +308,10 @@ module vfw_tcp_step
       end else if (shape_confirm || shape_data) begin
         if (seg.upper) begin
           updated.upper     = sender_data;
-          updated.upper_raw = 1'b0;
+          updated.upper_raw = sender_data_raw;
         end else begin
           updated.lower     = sender_data;
-          updated.lower_raw = 1'b0;
+          updated.lower_raw = sender_data_raw;
         end
         if (in_established && seg.kind_bits.fin) begin
           updated.fin_upper = seg.upper;
@@ -331,6 +351,8 @@ module vfw_tcp_step
       else $error("step: two rows hold for one segment");
       assert #0 (accept || next == state)
       else $error("step: rejected segment changed the state");
+      assert #0 (!reopen || (accept && next.state == TCP_SYN_SENT))
+      else $error("step: reopen without a new connection");
       assert #0 (!accept || next.state != TCP_NONE)
       else $error("step: accepted segment left no connection");
       assert #0 (!(accept && seg.tcp) || next.state inside {TCP_SYN_SENT, TCP_SYN_RECV,

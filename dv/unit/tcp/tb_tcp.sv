@@ -44,6 +44,7 @@ module tb_tcp;
   tag_t           prep_tag;
   logic           step_valid;
   logic           step_accept;
+  logic           step_reopen;
   vfw_tcp_state_t step_next;
   vfw_tcp_state_t state_q;
   logic           load_now;
@@ -66,6 +67,7 @@ module tb_tcp;
       .seg      (prep_seg),
       .state    (state_q),
       .accept   (step_accept),
+      .reopen   (step_reopen),
       .next     (step_next)
   );
 
@@ -104,6 +106,8 @@ module tb_tcp;
   int accepts_by_code[16];
   int rejects_by_code[16];
   int reached_code[16];
+  int reopens_by_code[16];
+  int syns_kept_by_code[16];
   bit step_valid_d = 0;
 
   function automatic void check(bit ok, string what, int id);
@@ -130,6 +134,17 @@ module tb_tcp;
         check(step_next == op.next, $sformatf(
               "next state %p, model %p, before %p, seg %p", step_next, op.next, op.state, prep_seg),
               id);
+        check(step_reopen == op.reopen, $sformatf("reopen %0b, model %0b", step_reopen, op.reopen),
+              id);
+        if (op.intent_reopen != Dc) begin
+          check(op.reopen == op.intent_reopen[0], $sformatf(
+                "model reopen %0b, test means %0d", op.reopen, op.intent_reopen), id);
+        end
+        if (op.reopen) begin
+          reopens_by_code[op.state.state]++;
+        end else if (op.seg.tcp && op.seg.flags == FlagSyn) begin
+          syns_kept_by_code[op.state.state]++;
+        end
         if (op.intent != Dc) begin
           check(op.accept == op.intent[0], $sformatf(
                 "model accept %0b, test means %0d", op.accept, op.intent), id);
@@ -205,6 +220,9 @@ module tb_tcp;
         plan.directed_windows();
         plan.directed_closing();
         plan.directed_back_to_back();
+        plan.directed_retransmissions();
+        plan.directed_past_fin();
+        plan.directed_reopen();
         $display("directed: %0d operations, %0d stated intents", plan.ops.size() - mark,
                  plan.intents);
         idle_percent = 0;
@@ -248,13 +266,21 @@ module tb_tcp;
     end
     check(back_to_back > 1000, $sformatf("only %0d back-to-back steps", back_to_back), 0);
 
+    // Reopen must be seen where rule 10 allows it, and plain SYNs that do not
+    // reopen must be seen in every state after the handshake
+    check(reopens_by_code[TCP_TIME_WAIT] > 0, "no reopen from time_wait", 0);
+    check(reopens_by_code[TCP_CLOSED] > 0, "no reopen from closed", 0);
+    for (int c = int'(TCP_ESTABLISHED); c <= int'(TCP_CLOSED); c++) begin
+      check(syns_kept_by_code[c] > 0, $sformatf("no plain SYN without reopen in state %0d", c), 0);
+    end
+
     $display("segments %0d: %0d accepted, %0d rejected, %0d on the cycle after another",
              accepted + rejected, accepted, rejected, back_to_back);
     for (int c = int'(TCP_NONE); c <= int'(FLOW_ESTABLISHED); c++) begin
       vfw_tcp_state_e code;
       code = vfw_tcp_state_e'(c);
-      $display("  state %-16s accepted %6d rejected %6d reached %6d", code.name(),
-               accepts_by_code[c], rejects_by_code[c], reached_code[c]);
+      $display("  state %-16s accepted %6d rejected %6d reached %6d reopened %5d", code.name(),
+               accepts_by_code[c], rejects_by_code[c], reached_code[c], reopens_by_code[c]);
     end
     passed = checks - errors;
     failed = errors;

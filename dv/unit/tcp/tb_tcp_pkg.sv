@@ -59,10 +59,11 @@ package tb_tcp_pkg;
     bit                    orig;
     bit                    offered;
     bit                    fin_side;
-    bit             [31:0] edge_of  [2];
-    bit             [15:0] win      [2];
-    bit             [ 3:0] scale    [2];
-    bit                    raw      [2];
+    bit             [31:0] edge_of                                           [2];
+    bit             [15:0] win                                               [2];
+    bit             [ 3:0] scale                                             [2];
+    bit                    raw                                               [2];
+    bit                    reopened;  // last segment reopened the connection
 
     function new();
       clear();
@@ -70,6 +71,7 @@ package tb_tcp_pkg;
 
     function void clear();
       code     = TCP_NONE;
+      reopened = 0;
       orig     = 0;
       offered  = 0;
       fin_side = 0;
@@ -172,10 +174,30 @@ package tb_tcp_pkg;
       raw[1-s]     = 1;
     endfunction
 
+    // An end short of the edge is an old retransmission. It moves nothing and
+    // leaves the window, and with it the unscaled mark of a SYN window.
     function void advance(int s, bit [31:0] seg_end, bit [15:0] window);
-      if (distance(seg_end, edge_of[s]) > 0) edge_of[s] = seg_end;
-      win[s] = window;
-      raw[s] = 0;
+      longint d;
+      d = distance(seg_end, edge_of[s]);
+      if (d > 0) edge_of[s] = seg_end;
+      if (d >= 0) begin
+        win[s] = window;
+        raw[s] = 0;
+      end
+    endfunction
+
+    // A side has sent its FIN in fin_wait when it is the first FIN's side,
+    // and in closing and time_wait always
+    function bit sent_fin(int s);
+      if (code == TCP_CLOSING || code == TCP_TIME_WAIT) return 1;
+      return code == TCP_FIN_WAIT && s[0] == fin_side;
+    endfunction
+
+    // Rule 10: a sequence 1 to 2^31 - 1 past the originator's edge
+    function bit beyond_edge(int s, bit [31:0] seq);
+      bit [31:0] d;
+      d = seq - edge_of[s];
+      return d >= 32'd1 && d <= 32'h7fff_ffff;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -198,9 +220,10 @@ package tb_tcp_pkg;
       bit        by_orig;
       bit        ok;
 
-      s       = seg.upper;
-      r       = 1 - s;
-      by_orig = (seg.upper == orig);
+      s        = seg.upper;
+      r        = 1 - s;
+      by_orig  = (seg.upper == orig);
+      reopened = 0;
 
       if (!seg.tcp) begin
         case (code)
@@ -272,14 +295,23 @@ package tb_tcp_pkg;
           return 1;
         end
 
+        TCP_CLOSED: begin
+          if (!(plain_syn && by_orig && beyond_edge(s, seg.seq))) return 0;
+          open(s, seg_end, seg, shift);
+          reopened = 1;
+          return 1;
+        end
+
         TCP_ESTABLISHED, TCP_FIN_WAIT, TCP_CLOSING, TCP_TIME_WAIT: begin
           if (code == TCP_TIME_WAIT && plain_syn) begin
-            if (!by_orig || distance(seg.seq, edge_of[s]) <= 0) return 0;
+            if (!(by_orig && beyond_edge(s, seg.seq))) return 0;
             open(s, seg_end, seg, shift);
+            reopened = 1;
             return 1;
           end
           if (!(data || fin_data)) return 0;
           if (!(seq_fits(s, seg_end) && ack_fits(s, seg.ack))) return 0;
+          if (sent_fin(s) && distance(seg_end, edge_of[s]) > 0) return 0;
           if (code == TCP_ESTABLISHED && fin_data) begin
             code     = TCP_FIN_WAIT;
             fin_side = seg.upper;
@@ -304,14 +336,16 @@ package tb_tcp_pkg;
   // ==========================================================================
 
   typedef struct {
-    bit             load;         // replace the connection state
-    vfw_tcp_state_t state;        // state to load
+    bit             load;           // replace the connection state
+    vfw_tcp_state_t state;          // state to load
     vfw_tcp_seg_t   seg;
     string          name;
-    int             intent;       // accept the test means to see, or Dc
+    int             intent;         // accept the test means to see, or Dc
     int             intent_code;
-    bit             accept;       // from the model
-    vfw_tcp_state_t next;         // from the model
+    int             intent_reopen;
+    bit             accept;         // from the model
+    bit             reopen;         // from the model
+    vfw_tcp_state_t next;           // from the model
   } tb_op_t;
 
   function automatic vfw_tcp_seg_t make_seg(

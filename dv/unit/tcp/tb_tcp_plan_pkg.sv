@@ -27,14 +27,16 @@ package tb_tcp_plan_pkg;
 
     function void load(vfw_tcp_state_t state, string name = "load");
       tb_op_t op;
-      op.load        = 1;
-      op.state       = state;
-      op.seg         = '0;
-      op.name        = name;
-      op.intent      = Dc;
-      op.intent_code = Dc;
+      op.load          = 1;
+      op.state         = state;
+      op.seg           = '0;
+      op.name          = name;
+      op.intent        = Dc;
+      op.intent_code   = Dc;
+      op.intent_reopen = Dc;
       model.load(state);
       op.accept = 0;
+      op.reopen = 0;
       op.next   = state;
       ops.push_back(op);
     endfunction
@@ -45,18 +47,22 @@ package tb_tcp_plan_pkg;
 
     // Offer a segment. The model gives the expected verdict and state, and a
     // directed step also states the verdict it means to see.
-    function void seg(string name, vfw_tcp_seg_t s, int intent = Dc, int intent_code = Dc);
+    function void seg(string name, vfw_tcp_seg_t s, int intent = Dc, int intent_code = Dc,
+                      int intent_reopen = Dc);
       tb_op_t op;
-      op.load        = 0;
-      op.state       = model.packed_state();
-      op.seg         = s;
-      op.name        = name;
-      op.intent      = intent;
-      op.intent_code = intent_code;
-      op.accept      = model.apply(s);
-      op.next        = model.packed_state();
+      op.load          = 0;
+      op.state         = model.packed_state();
+      op.seg           = s;
+      op.name          = name;
+      op.intent        = intent;
+      op.intent_code   = intent_code;
+      op.intent_reopen = intent_reopen;
+      op.accept        = model.apply(s);
+      op.reopen        = model.reopened;
+      op.next          = model.packed_state();
       if (intent != Dc) intents++;
       if (intent_code != Dc) intents++;
+      if (intent_reopen != Dc) intents++;
       ops.push_back(op);
     endfunction
 
@@ -313,7 +319,9 @@ package tb_tcp_plan_pkg;
         seg("rst at window bottom", make_seg(!a[0], FlagRst, edge_of(!a[0]) - 65535, 0), 1,
             TCP_CLOSED);
         seg("data after rst", make_seg(a[0], FlagAck, edge_of(a[0]), edge_of(!a[0])), 0);
-        seg("syn after rst", make_seg(a[0], FlagSyn, edge_of(a[0]) + 10, 0), 0);
+        seg("responder syn after rst", make_seg(!a[0], FlagSyn, edge_of(!a[0]) + 10, 0), 0, Dc, 0);
+        seg("syn at edge after rst", make_seg(a[0], FlagSyn, edge_of(a[0]), 0), 0, Dc, 0);
+        seg("syn after rst", make_seg(a[0], FlagSyn, edge_of(a[0]) + 10, 0), 1, TCP_SYN_SENT, 1);
         seg("rst again", make_seg(a[0], FlagRstAck, edge_of(a[0]), edge_of(!a[0])), 1, TCP_CLOSED);
 
         fresh("rst syn_sent");
@@ -352,6 +360,219 @@ package tb_tcp_plan_pkg;
           u.upper = a[0];
           seg("after reply", u, 1, FLOW_ESTABLISHED);
         end
+      end
+    endfunction
+
+    // ========================================================================
+    // Old retransmissions keep the window
+    // ========================================================================
+
+    // Side a's data crosses 2^32. Each window check below is accepted only
+    // with the window that the rules leave in place.
+    function void directed_retransmissions();
+      longint wa;
+      int     shift_a;
+      for (int a = 0; a < 2; a++) begin
+        for (int scaled = 0; scaled < 2; scaled++) begin
+          shift_a = scaled ? 2 : 0;
+          fresh(scaled ? "retransmission scaled" : "retransmission unscaled");
+          handshake("rtx", a[0], 32'hffff_fe00, 32'h4000_0000, scaled ? 2 : -1, scaled ? 3 : -1,
+                    16'd2000, 16'd6000);
+
+          // The responder's window is still the raw SYN+ACK window
+          seg("b old segment", make_seg(
+              !a[0], FlagPshAck, edge_of(!a[0]) - 20, edge_of(a[0]), 10, 16'd1), 1,
+              TCP_ESTABLISHED);
+          seg("a one past the raw window", make_seg(
+              a[0], FlagPshAck, edge_of(a[0]) + 1, edge_of(!a[0]), 6000), 0);
+          seg("a data across zero to the raw window top", make_seg(
+              a[0], FlagPshAck, edge_of(a[0]), edge_of(!a[0]), 6000, 16'd2000), 1, TCP_ESTABLISHED);
+
+          // An older copy of that data, with a smaller window
+          seg("a old retransmission", make_seg(
+              a[0], FlagPshAck, edge_of(a[0]) - 6000, edge_of(!a[0]), 500, 16'd100), 1,
+              TCP_ESTABLISHED);
+          wa = 64'd2000 << shift_a;
+          seg("b one past the kept window", make_seg(
+              !a[0], FlagPshAck, edge_of(!a[0]) + 1, edge_of(a[0]), int'(wa)), 0);
+          seg("b to the top of the kept window", make_seg(
+              !a[0], FlagPshAck, edge_of(!a[0]), edge_of(a[0]), int'(wa), 16'd6000), 1,
+              TCP_ESTABLISHED);
+
+          // A copy that ends at the edge replaces the window
+          seg("a retransmission ending at the edge", make_seg(
+              a[0], FlagPshAck, edge_of(a[0]) - 300, edge_of(!a[0]), 300, 16'd50), 1,
+              TCP_ESTABLISHED);
+          wa = 64'd50 << shift_a;
+          seg("b one past the new window", make_seg(
+              !a[0], FlagPshAck, edge_of(!a[0]), edge_of(a[0]), int'(wa) + 1), 0);
+          seg("b to the top of the new window", make_seg(
+              !a[0], FlagPshAck, edge_of(!a[0]), edge_of(a[0]), int'(wa)), 1, TCP_ESTABLISHED);
+
+          // A pure ACK behind the edge keeps the window, one at the edge takes it
+          seg("a old pure ack", make_seg(
+              a[0], FlagAck, edge_of(a[0]) - 1, edge_of(!a[0]), 0, 16'd3000), 1, TCP_ESTABLISHED);
+          seg("b still held to the small window", make_seg(
+              !a[0], FlagPshAck, edge_of(!a[0]), edge_of(a[0]), int'(wa) + 1), 0);
+          seg("a pure ack at the edge", make_seg(
+              a[0], FlagAck, edge_of(a[0]), edge_of(!a[0]), 0, 16'd3000), 1, TCP_ESTABLISHED);
+          wa = 64'd3000 << shift_a;
+          seg("b to the top of the ack window", make_seg(
+              !a[0], FlagPshAck, edge_of(!a[0]), edge_of(a[0]), int'(wa)), 1, TCP_ESTABLISHED);
+
+          // An old FIN-less copy in fin_wait keeps the window too
+          seg("a fin", make_seg(a[0], FlagFinAck, edge_of(a[0]), edge_of(!a[0]), 0, 16'd10), 1,
+              TCP_FIN_WAIT);
+          seg("a old data after its fin", make_seg(
+              a[0], FlagPshAck, edge_of(a[0]) - 200, edge_of(!a[0]), 100, 16'd3000), 1,
+              TCP_FIN_WAIT);
+          wa = 64'd10 << shift_a;
+          seg("b one past the fin window", make_seg(
+              !a[0], FlagPshAck, edge_of(!a[0]), edge_of(a[0]), int'(wa) + 1), 0);
+          seg("b to the top of the fin window", make_seg(
+              !a[0], FlagPshAck, edge_of(!a[0]), edge_of(a[0]), int'(wa)), 1, TCP_FIN_WAIT);
+        end
+      end
+    endfunction
+
+    // ========================================================================
+    // Data past a side's own FIN
+    // ========================================================================
+
+    // The first FIN takes the last sequence number below 2^32, so the edge
+    // after it is zero.
+    function void directed_past_fin();
+      bit [31:0] isn_a;
+      bit [31:0] isn_b;
+      bit [31:0] fin_ack;
+      for (int a = 0; a < 2; a++) begin
+        for (int f = 0; f < 2; f++) begin
+          bit x;
+          bit y;
+          x     = f[0] ? !a[0] : a[0];
+          y     = !x;
+          isn_a = (x == a[0]) ? 32'hffff_fffe : 32'h0123_0000;
+          isn_b = (x == a[0]) ? 32'h0123_0000 : 32'hffff_fffe;
+
+          // FIN from x, then from y
+          fresh("past fin");
+          handshake("past fin", a[0], isn_a, isn_b, a ? 5 : -1, a ? 5 : -1);
+          seg("x fin at the top of the space", make_seg(x, FlagFinAck, edge_of(x), edge_of(y)), 1,
+              TCP_FIN_WAIT);
+          seg("x data past own fin", make_seg(x, FlagPshAck, edge_of(x), edge_of(y), 10), 0);
+          seg("x data across own fin", make_seg(x, FlagPshAck, edge_of(x) - 1, edge_of(y), 5), 0);
+          seg("x second fin past the first", make_seg(x, FlagFinAck, edge_of(x), edge_of(y)), 0);
+          seg("x ack at own fin", make_seg(x, FlagAck, edge_of(x), edge_of(y)), 1, TCP_FIN_WAIT);
+          seg("x fin again", make_seg(x, FlagFinAck, edge_of(x) - 1, edge_of(y)), 1, TCP_FIN_WAIT);
+          seg("x old data below own fin", make_seg(x, FlagPshAck, edge_of(x) - 21, edge_of(y), 20),
+              1, TCP_FIN_WAIT);
+          seg("y data before its fin", make_seg(y, FlagPshAck, edge_of(y), edge_of(x), 300), 1,
+              TCP_FIN_WAIT);
+          seg("y fin", make_seg(y, FlagFinAck, edge_of(y), edge_of(x)), 1, TCP_CLOSING);
+          seg("y data past own fin in closing", make_seg(y, FlagPshAck, edge_of(y), edge_of(x), 1),
+              0);
+          seg("x data past own fin in closing", make_seg(x, FlagPshAck, edge_of(x), edge_of(y), 1),
+              0);
+          seg("y ack at own fin in closing", make_seg(y, FlagAck, edge_of(y), edge_of(x)), 1,
+              TCP_CLOSING);
+          seg("x ack of y fin", make_seg(x, FlagAck, edge_of(x), edge_of(y)), 1, TCP_TIME_WAIT);
+          seg("x data past fin in time_wait", make_seg(x, FlagPshAck, edge_of(x), edge_of(y), 1),
+              0);
+          seg("y data past fin in time_wait", make_seg(y, FlagPshAck, edge_of(y), edge_of(x), 1),
+              0);
+          seg("y fin past own fin in time_wait", make_seg(y, FlagFinAck, edge_of(y), edge_of(x)),
+              0);
+          seg("y ack in time_wait", make_seg(y, FlagAck, edge_of(y), edge_of(x)), 1, TCP_TIME_WAIT);
+
+          // Simultaneous close
+          fresh("past fin simultaneous");
+          handshake("past fin sim", a[0], isn_a, isn_b, a ? 5 : -1, a ? 5 : -1);
+          fin_ack = edge_of(x);
+          seg("x fin", make_seg(x, FlagFinAck, edge_of(x), edge_of(y)), 1, TCP_FIN_WAIT);
+          seg("y fin crossing", make_seg(y, FlagFinAck, edge_of(y), fin_ack), 1, TCP_CLOSING);
+          seg("x data past own fin", make_seg(x, FlagPshAck, edge_of(x), edge_of(y), 100), 0);
+          seg("y data past own fin", make_seg(y, FlagPshAck, edge_of(y), edge_of(x), 100), 0);
+          seg("y ack of x fin", make_seg(y, FlagAck, edge_of(y), edge_of(x)), 1, TCP_CLOSING);
+          seg("x ack of y fin", make_seg(x, FlagAck, edge_of(x), edge_of(y)), 1, TCP_TIME_WAIT);
+          seg("x data past own fin in time_wait", make_seg(
+              x, FlagPshAck, edge_of(x), edge_of(y), 100), 0);
+          seg("y data past own fin in time_wait", make_seg(
+              y, FlagPshAck, edge_of(y), edge_of(x), 100), 0);
+          seg("y fin again in time_wait", make_seg(y, FlagFinAck, edge_of(y) - 1, edge_of(x)), 1,
+              TCP_TIME_WAIT);
+        end
+      end
+    endfunction
+
+    // ========================================================================
+    // Reopen
+    // ========================================================================
+
+    // Close by FINs from x and then from the other side
+    function void close_by(bit x);
+      seg("close fin", make_seg(x, FlagFinAck, edge_of(x), edge_of(!x)), 1, TCP_FIN_WAIT);
+      seg("close fin back", make_seg(!x, FlagFinAck, edge_of(!x), edge_of(x)), 1, TCP_CLOSING);
+      seg("close last ack", make_seg(x, FlagAck, edge_of(x), edge_of(!x)), 1, TCP_TIME_WAIT);
+    endfunction
+
+    // Plain SYNs that must not reopen: the responder's, and the originator's
+    // at, behind or half the space past its edge. Other SYN forms never do.
+    function void syns_refused(string state_name, bit a);
+      seg({"responder syn beyond in ", state_name}, make_seg(!a, FlagSyn, edge_of(!a) + 1000, 0), 0,
+          Dc, 0);
+      seg({"syn at edge in ", state_name}, make_seg(a, FlagSyn, edge_of(a), 0), 0, Dc, 0);
+      seg({"syn behind edge in ", state_name}, make_seg(a, FlagSyn, edge_of(a) - 1, 0), 0, Dc, 0);
+      seg({"syn half the space past edge in ", state_name}, make_seg(
+          a, FlagSyn, edge_of(a) + 32'h8000_0000, 0), 0, Dc, 0);
+      seg({"syn-ack beyond in ", state_name}, make_seg(a, FlagSynAck, edge_of(a) + 1000, edge_of(!a)
+          ), 0, Dc, 0);
+      seg({"syn with fin beyond in ", state_name}, make_seg(a, 8'h03, edge_of(a) + 1000, 0), 0, Dc,
+          0);
+    endfunction
+
+    function void directed_reopen();
+      for (int a = 0; a < 2; a++) begin
+        // From time_wait, at both ends of the allowed distance
+        fresh("reopen time_wait");
+        handshake("reopen tw", a[0], 32'h3000_0000, 32'h9000_0000);
+        seg("syn beyond on established", make_seg(a[0], FlagSyn, edge_of(a[0]) + 1000, 0), 0, Dc,
+            0);
+        seg("a fin", make_seg(a[0], FlagFinAck, edge_of(a[0]), edge_of(!a[0])), 1, TCP_FIN_WAIT);
+        seg("syn beyond in fin_wait", make_seg(a[0], FlagSyn, edge_of(a[0]) + 1000, 0), 0, Dc, 0);
+        seg("b fin", make_seg(!a[0], FlagFinAck, edge_of(!a[0]), edge_of(a[0])), 1, TCP_CLOSING);
+        seg("syn beyond in closing", make_seg(a[0], FlagSyn, edge_of(a[0]) + 1000, 0), 0, Dc, 0);
+        seg("a ack of b fin", make_seg(a[0], FlagAck, edge_of(a[0]), edge_of(!a[0])), 1,
+            TCP_TIME_WAIT);
+        syns_refused("time_wait", a[0]);
+        seg("syn just under half the space past edge", make_seg(
+            a[0], FlagSyn, edge_of(a[0]) + 32'h7fff_ffff, 0, 0, 16'd1000, 1, 4), 1, TCP_SYN_SENT,
+            1);
+        seg("syn again after reopen", make_seg(
+            a[0], FlagSyn, edge_of(a[0]) - 1, 0, 0, 16'd1000, 1, 4), 1, TCP_SYN_SENT, 0);
+
+        // From closed, across 2^32
+        fresh("reopen closed");
+        handshake("reopen closed", a[0], 32'hffff_ffe0, 32'h0000_7000);
+        seg("b rst", make_seg(!a[0], FlagRst, edge_of(!a[0]), 0), 1, TCP_CLOSED);
+        syns_refused("closed", a[0]);
+        seg("syn across zero in closed", make_seg(a[0], FlagSyn, 32'h0000_0010, 0), 1, TCP_SYN_SENT,
+            1);
+        seg("syn-ack after reopen", make_seg(!a[0], FlagSynAck, 32'h0bad_0000, 32'h0000_0011), 1,
+            TCP_SYN_RECV, 0);
+        seg("ack after reopen", make_seg(a[0], FlagAck, 32'h0000_0011, 32'h0bad_0001), 1,
+            TCP_ESTABLISHED, 0);
+
+        // From closed straight after the SYN, at the smallest distance
+        fresh("reopen after refused syn");
+        seg("syn", make_seg(a[0], FlagSyn, 32'h5000_0000, 0), 1, TCP_SYN_SENT, 0);
+        seg("syn other seq in syn_sent", make_seg(a[0], FlagSyn, 32'h5000_0100, 0), 0, Dc, 0);
+        seg("responder rst acking syn", make_seg(!a[0], FlagRstAck, 0, 32'h5000_0001), 1,
+            TCP_CLOSED, 0);
+        seg("syn one past edge", make_seg(a[0], FlagSyn, 32'h5000_0002, 0), 1, TCP_SYN_SENT, 1);
+
+        // A first SYN is a new connection, not a reopen
+        fresh("first syn");
+        seg("first syn", make_seg(a[0], FlagSyn, 32'h0000_0000, 0), 1, TCP_SYN_SENT, 0);
       end
     endfunction
 
@@ -445,6 +666,13 @@ package tb_tcp_plan_pkg;
           s       = make_seg(x, FlagPshAck, nxt[x], nxt[!x], payload, win[x]);
           emit(s, corrupt_percent, history);
           nxt[x] += 32'(payload);
+
+          // Now and then an old copy behind the edge, with another window
+          if (payload > 1 && rng.chance(15)) begin
+            s = make_seg(x, FlagPshAck, nxt[x] - 32'(payload), nxt[!x], payload - 1,
+                         16'(rng.range(0, 65535)));
+            emit(s, corrupt_percent, history);
+          end
         end
 
         // Close by FINs, crossing FINs or a reset, and sometimes reopen
@@ -456,6 +684,10 @@ package tb_tcp_plan_pkg;
             x = rng.chance(50);
             emit(make_seg(x, FlagFinAck, nxt[x], nxt[!x], 0, win[x]), corrupt_percent, history);
             nxt[x] += 1;
+            if (rng.chance(30)) begin
+              emit(make_seg(x, FlagPshAck, nxt[x], nxt[!x], int'(rng.range(1, 100)), win[x]),
+                   corrupt_percent, history);
+            end
             emit(make_seg(!x, FlagAck, nxt[!x], nxt[x], 0, win[!x]), corrupt_percent, history);
             emit(make_seg(!x, FlagFinAck, nxt[!x], nxt[x], 0, win[!x]), corrupt_percent, history);
             nxt[!x] += 1;

@@ -17,12 +17,14 @@ module tcp_step_timing
     input vfw_tcp_state_t load_state,
 
     output logic           accept,
+    output logic           reopen,
     output vfw_tcp_state_t state
 );
 
   logic           seg_valid_q;
   vfw_tcp_prep_t  seg_q;
   logic           step_accept;
+  logic           step_reopen;
   vfw_tcp_state_t step_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -42,6 +44,7 @@ module tcp_step_timing
       .seg      (seg_q),
       .state    (state),
       .accept   (step_accept),
+      .reopen   (step_reopen),
       .next     (step_next)
   );
 
@@ -52,6 +55,7 @@ module tcp_step_timing
       state <= step_next;
     end
     accept <= seg_valid_q && step_accept;
+    reopen <= seg_valid_q && step_reopen;
   end
 
 endmodule
