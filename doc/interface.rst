@@ -475,6 +475,7 @@ fin_wait      In-window segment, FIN of other side    closing       ``TIMEOUT_FI
 closing       ACK of the second FIN                  time_wait     ``TIMEOUT_CLOSE``
 any           RST whose sequence is in window         closed        ``TIMEOUT_CLOSE``
 time_wait     Originator plain SYN beyond the edge   syn_sent      ``TIMEOUT_SYN``
+closed        Originator plain SYN beyond the edge   syn_sent      ``TIMEOUT_SYN``
 ============= ====================================== ============= =================
 
 A SYN of either direction on an established connection is dropped as
@@ -506,20 +507,29 @@ The table above is completed by the following rules.
    window and an acceptable acknowledgment, checked against the sender's
    window as it was before the segment.
 7. An accepted segment moves its sender's edge to its end only when the end
-   lies beyond the edge, and always replaces its sender's window.
+   lies beyond the edge. It replaces its sender's window only when its end
+   lies at or beyond the edge. An old retransmission, whose end lies below
+   the edge, leaves the window unchanged, and a window taken from a SYN stays
+   unscaled (rule 2).
 8. In fin_wait and closing, in-window segments of either side, a repeated
-   first FIN included, are accepted and keep the state. A FIN of the other
-   side moves fin_wait to closing.
+   first FIN included, are accepted and keep the state, except as rule 9
+   states. A FIN of the other side moves fin_wait to closing.
 9. In closing, a segment of the first FIN's side whose acknowledgment equals
    the other side's edge moves the connection to time_wait. In time_wait,
-   in-window segments without SYN are accepted and keep the state.
+   in-window segments without SYN are accepted and keep the state. The first
+   FIN's side has sent its FIN in fin_wait, and both sides have in closing
+   and time_wait. A segment of a side that has sent its FIN is dropped as
+   ``tcp_invalid`` when its end lies beyond that side's edge.
 10. An originator plain SYN whose sequence lies 1 to 2^31 - 1 past the
-    originator's edge reopens a time_wait connection as a new one.
+    originator's edge reopens a time_wait or closed connection. The
+    connection restarts in syn_sent as rule 1 creates it, and the frame is
+    looked up in the ACL as a miss is (section 7.4). A SYN exactly 2^31 past
+    the edge does not reopen.
 11. A RST is in window when its end passes the sequence rule, and its
     acknowledgment is not checked. In syn_sent a responder RST is accepted
     only with ACK set and an acknowledgment equal to the originator's edge.
     A RST changes only the state, and a closed connection accepts only
-    further in-window RSTs.
+    further in-window RSTs and the reopening SYN of rule 10.
 12. SYN with FIN, or a segment with none of SYN, ACK, RST and FIN, is
     invalid.
 
