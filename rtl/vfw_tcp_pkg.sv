@@ -18,6 +18,7 @@ package vfw_tcp_pkg;
 
   localparam logic [ScaleBits-1:0] MaxScale = 4'd14;
   localparam logic [SeqBits-1:0] MinWinSpan = 32'd65535;
+  localparam logic [SeqBits-1:0] HalfSpace = 32'h8000_0000;
 
   // ==========================================================================
   // Connection states
@@ -63,6 +64,15 @@ package vfw_tcp_pkg;
     SEG_OTHER   = 3'd5
   } vfw_tcp_class_e;
 
+  // Segment class, one bit each, decoded ahead of the step
+  typedef struct packed {
+    logic syn;
+    logic syn_ack;
+    logic ack;
+    logic fin;
+    logic rst;
+  } vfw_tcp_kind_bits_t;
+
   // Segment fields taken from the descriptor
   typedef struct packed {
     logic                    tcp;
@@ -81,6 +91,7 @@ package vfw_tcp_pkg;
     logic                  tcp;
     logic                  upper;
     vfw_tcp_class_e        kind;
+    vfw_tcp_kind_bits_t    kind_bits;
     logic                  has_ack;
     logic [SeqBits-1:0]    seq;
     logic [SeqBits-1:0]    seq_end;
