@@ -510,6 +510,7 @@ module vfw_lookup_state
   vfw_slot_t      base;
   vfw_tcp_state_t step_in;
   logic           step_accept;
+  logic           step_reopen;
   vfw_tcp_state_t step_next;
 
   always_comb begin
@@ -530,6 +531,7 @@ module vfw_lookup_state
       .seg      (rec.seg),
       .state    (step_in),
       .accept   (step_accept),
+      .reopen   (step_reopen),
       .next     (step_next)
   );
 
@@ -993,7 +995,9 @@ module vfw_lookup_state
   // create event's upper address bits.
   logic unused_fields;
 
-  assign unused_fields = ^{match_req.key, match_req.acl_key, match_req.upper, apply_count,
+  // A reopening SYN is decided by the connection's own rule; the lookup of
+  // the reopened flow through the ACL is not built yet.
+  assign unused_fields = ^{step_reopen, match_req.key, match_req.acl_key, match_req.upper, apply_count,
                            inserted_high.valid, inserted_high.decision_entry, inserted_high.ipv6,
                            inserted_high.second_half, inserted_high.spare};
 
