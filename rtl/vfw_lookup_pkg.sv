@@ -159,6 +159,29 @@ package vfw_lookup_pkg;
     logic                   noop;
   } vfw_apply_t;
 
+  // One operation taken by the state stage
+  typedef struct packed {
+    vfw_state_op_e            kind;
+    logic [TrackerBits-1:0]   entry;
+    logic                     has_entry;
+    vfw_handle_t              handle;
+    vfw_frame_rec_t           rec;                   // check only, read from the RAM otherwise
+    vfw_resolve_t             resolve;
+    vfw_acl_result_t          acl;
+    vfw_inserted_t            inserted;
+    logic                     pop_dropped;
+    vfw_reason_e              pop_reason;
+    logic                     pop_first_upper;
+    logic                     pop_first_generation;
+    logic                     pop_rule_valid;
+    logic [RuleBits-1:0]      pop_rule;
+    logic                     apply_error;
+    logic                     apply_noop;
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [WayBits-1:0]       way;
+  } vfw_state_req_t;
+
   // Change of one entry made by the state stage, applied by the tracker
   typedef struct packed {
     logic                     valid;
@@ -183,6 +206,78 @@ package vfw_lookup_pkg;
     logic                     writeback;         // write-back issued
     logic                     resolved_hit;      // no longer held by a miss
   } vfw_entry_cmd_t;
+
+  // ==========================================================================
+  // Slot, TCP state and decision helpers
+  // ==========================================================================
+
+  // The helpers below read only some fields of their arguments
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic vfw_tcp_state_t slot_state(input vfw_slot_t slot);
+    vfw_tcp_state_t state;
+    state.state          = vfw_tcp_state_e'(slot.state);
+    state.orig_upper     = slot.orig_upper;
+    state.wscale_offered = slot.spare[3];
+    state.fin_upper      = slot.spare[2];
+    state.lower_raw      = slot.spare[1];
+    state.upper_raw      = slot.spare[0];
+    state.lower          = slot.lower_dir;
+    state.upper          = slot.upper_dir;
+    return state;
+  endfunction
+
+  function automatic vfw_slot_t with_state(input vfw_slot_t slot, input vfw_tcp_state_t state);
+    vfw_slot_t next;
+    next            = slot;
+    next.state      = state.state;
+    next.orig_upper = state.orig_upper;
+    next.spare      = {state.wscale_offered, state.fin_upper, state.lower_raw, state.upper_raw};
+    next.lower_dir  = state.lower;
+    next.upper_dir  = state.upper;
+    return next;
+  endfunction
+
+  function automatic logic [AddrBits-1:0] mapped(input logic ipv6, input logic [31:0] low,
+                                                 input logic [HighAddrBits-1:0] high);
+    return ipv6 ? {high, low} : {80'd0, 16'hFFFF, low};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decision of a frame against a connection
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic vfw_lookup_decision_t connection_decision(
+      input vfw_handle_t frame, input vfw_frame_rec_t record, input vfw_slot_t slot,
+      input vfw_source_e source);
+    vfw_lookup_decision_t result;
+    result                     = '0;
+    result.tag_generation      = record.generation;
+    result.decision.handle     = frame;
+    result.decision.action     = slot.action;
+    result.decision.mirror     = (slot.mirror || record.zone_mirror) && slot.action == ACT_FORWARD;
+    result.decision.reason     = DROP_NONE;
+    result.decision.source     = source;
+    result.decision.zone       = record.zone;
+    result.decision.rule_valid = slot.rule_valid;
+    result.decision.rule       = slot.rule;
+    result.decision.generation = slot.generation;
+    return result;
+  endfunction
+
+  function automatic vfw_lookup_decision_t drop_decision(
+      input vfw_handle_t frame, input vfw_frame_rec_t record, input vfw_reason_e reason,
+      input vfw_source_e source);
+    vfw_lookup_decision_t result;
+    result                     = '0;
+    result.tag_generation      = record.generation;
+    result.decision.handle     = frame;
+    result.decision.action     = ACT_DROP;
+    result.decision.reason     = reason;
+    result.decision.source     = source;
+    result.decision.zone       = record.zone;
+    result.decision.generation = record.generation;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */

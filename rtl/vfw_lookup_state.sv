@@ -105,313 +105,105 @@ module vfw_lookup_state
   typedef logic [HandleBits-1:0] handle_bits_t;
 
   // ==========================================================================
-  // Slot and TCP state
-  // ==========================================================================
-
-  // The helpers below read only some fields of their arguments
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic vfw_tcp_state_t slot_state(input vfw_slot_t slot);
-    vfw_tcp_state_t state;
-    state.state          = vfw_tcp_state_e'(slot.state);
-    state.orig_upper     = slot.orig_upper;
-    state.wscale_offered = slot.spare[3];
-    state.fin_upper      = slot.spare[2];
-    state.lower_raw      = slot.spare[1];
-    state.upper_raw      = slot.spare[0];
-    state.lower          = slot.lower_dir;
-    state.upper          = slot.upper_dir;
-    return state;
-  endfunction
-
-  function automatic vfw_slot_t with_state(input vfw_slot_t slot, input vfw_tcp_state_t state);
-    vfw_slot_t next;
-    next            = slot;
-    next.state      = state.state;
-    next.orig_upper = state.orig_upper;
-    next.spare      = {state.wscale_offered, state.fin_upper, state.lower_raw, state.upper_raw};
-    next.lower_dir  = state.lower;
-    next.upper_dir  = state.upper;
-    return next;
-  endfunction
-
-  function automatic logic [AddrBits-1:0] mapped(input logic ipv6, input logic [31:0] low,
-                                                 input logic [HighAddrBits-1:0] high);
-    return ipv6 ? {high, low} : {80'd0, 16'hFFFF, low};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ==========================================================================
   // Per-frame status
   // ==========================================================================
 
-  // A handle's frame is done with once both its decision has left and its
-  // last beat is in. Both bits then clear, so the flags always belong to the
-  // frame that holds the handle now.
-  logic       [Handles-1:0] eof_seen_q;
-  logic       [Handles-1:0] eof_error_q;
-  logic       [Handles-1:0] released_q;
-  logic       [Handles-1:0] apply_pending_q;
-  logic       [Handles-1:0] apply_noop_q;
-  logic       [Handles-1:0] decided_q;
-  entry_t                   handle_entry_q  [Handles];
-
-  logic       [  Ports-1:0] apply_push;
-  vfw_apply_t [  Ports-1:0] apply_push_data;
-
-  always_comb begin
-    for (int p = 0; p < Ports; p++) begin
-      handle_bits_t h;
-      h                         = handle_bits_t'(eof[p].handle);
-      apply_push[p]             = eof_valid[p] && apply_pending_q[h];
-      apply_push_data[p].handle = eof[p].handle;
-      apply_push_data[p].entry  = handle_entry_q[h];
-      apply_push_data[p].error  = eof[p].error || eof[p].no_buffer;
-      apply_push_data[p].noop   = apply_noop_q[h];
-    end
-  end
-
-  // Set by the stage below
   logic         set_pending;
   handle_bits_t set_pending_handle;
   logic         set_pending_noop;
+  logic         apply_valid;
+  vfw_apply_t   apply_head;
+  logic         apply_take;
+  handle_bits_t status_handle;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eof_seen_q      <= '0;
-      eof_error_q     <= '0;
-      released_q      <= '0;
-      apply_pending_q <= '0;
-      apply_noop_q    <= '0;
-      decided_q       <= '0;
-    end else begin
-      logic [Handles-1:0] seen;
-      logic [Handles-1:0] decided;
-      logic [Handles-1:0] released;
-      seen     = eof_seen_q;
-      released = released_q;
-      decided  = decided_q;
-      if (decision_valid) begin
-        decided[handle_bits_t'(decision.decision.handle)] = 1'b1;
-      end
-      for (int p = 0; p < Ports; p++) begin
-        handle_bits_t h;
-        h = handle_bits_t'(eof[p].handle);
-        if (eof_valid[p]) begin
-          seen[h] = 1'b1;
-          eof_error_q[h]     <= eof[p].error || eof[p].no_buffer;
-          apply_pending_q[h] <= 1'b0;
-        end
-        if (released_valid[p]) begin
-          released[handle_bits_t'(released_handle[p])] = 1'b1;
-          decided[handle_bits_t'(released_handle[p])]  = 1'b0;
-        end
-      end
-      for (int h = 0; h < Handles; h++) begin
-        if (seen[h] && released[h]) begin
-          seen[h]     = 1'b0;
-          released[h] = 1'b0;
-        end
-      end
-      eof_seen_q <= seen;
-      released_q <= released;
-      decided_q  <= decided;
-      if (set_pending) begin
-        apply_pending_q[set_pending_handle] <= 1'b1;
-        apply_noop_q[set_pending_handle]    <= set_pending_noop;
-      end
-    end
-  end
 
-  always_ff @(posedge clk) begin
-    if (match_valid && match_join) begin
-      handle_entry_q[handle_bits_t'(match_req.handle)] <= match_entry;
-    end
-  end
-
-  // Updates whose last beat came after their check
-  localparam int unsigned ApplyDepth = 8;
-
-  logic                                  apply_valid;
-  vfw_apply_t                            apply_head;
-  logic       [$clog2(ApplyDepth+1)-1:0] apply_count;
-  logic                                  apply_take;
-
-  vfw_lookup_fifo #(
-      .DEPTH (ApplyDepth),
-      .WRITES(Ports),
-      .data_t(vfw_apply_t)
-  ) u_applies (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (apply_push),
-      .push_data(apply_push_data),
-      .pop      (apply_take),
-      .out_valid(apply_valid),
-      .out_data (apply_head),
-      .count    (apply_count)
+  vfw_lookup_frames #(
+      .CFG  (CFG),
+      .eof_t(eof_t)
+  ) u_frames (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .eof_valid         (eof_valid),
+      .eof               (eof),
+      .released_valid    (released_valid),
+      .released_handle   (released_handle),
+      .decided           (decision_valid),
+      .decided_handle    (decision.decision.handle),
+      .join_valid        (match_valid && match_join),
+      .join_handle       (match_req.handle),
+      .join_entry        (match_entry),
+      .set_pending       (set_pending),
+      .set_pending_handle(set_pending_handle),
+      .set_pending_noop  (set_pending_noop),
+      .query_handle      (status_handle),
+      .query_eof         (eof_in),
+      .query_error       (eof_error),
+      .apply_valid       (apply_valid),
+      .apply_head        (apply_head),
+      .apply_take        (apply_take)
   );
 
   // ==========================================================================
   // Arbitration
   // ==========================================================================
 
-  // A resident hit is taken the cycle it is matched, so the lookup stream
-  // never waits. Updates and waiting frames follow, each bounded by the frame
-  // rate. Bucket results, insert answers, ACL answers and write-backs share
-  // the cycles left in turn, so that a flood of new flows cannot hold back
-  // the frames waiting behind them or the release of idle entries.
-  typedef struct packed {
-    vfw_state_op_e            kind;
-    entry_t                   entry;
-    logic                     has_entry;
-    vfw_handle_t              handle;
-    vfw_frame_rec_t           rec;                   // CHECK only, read from the RAM otherwise
-    vfw_resolve_t             resolve;
-    vfw_acl_result_t          acl;
-    vfw_inserted_t            inserted;
-    logic                     pop_dropped;
-    vfw_reason_e              pop_reason;
-    logic                     pop_first_upper;
-    logic                     pop_first_generation;
-    logic                     pop_rule_valid;
-    logic [RuleBits-1:0]      pop_rule;
-    logic                     apply_error;
-    logic                     apply_noop;
-    logic [BankBits-1:0]      bank;
-    logic [BucketRowBits-1:0] row;
-    logic [WayBits-1:0]       way;
-  } op_t;
-
   localparam int unsigned InsertDepth = 2;
 
-  // A bucket miss that a plain SYN or a non-TCP frame can open needs no step
-  // yet: the ACL answer's operation computes the first state. Taking it here
-  // keeps a flood of new flows to two stage cycles per flow.
-  logic resolve_open;
-
-  assign resolve_open = resolve_valid && !resolve.hit && resolve.may_open;
-  assign open_valid   = resolve_open;
-  assign open_entry   = resolve.entry;
-  assign open_wait    = '{handle: resolve.handle, has_entry: 1'b1, entry: resolve.entry};
-
-  localparam int unsigned Lows = 4;
-  localparam int unsigned LowResolve = 0;
-  localparam int unsigned LowInserted = 1;
-  localparam int unsigned LowAcl = 2;
-  localparam int unsigned LowWriteback = 3;
+  typedef vfw_state_req_t op_t;
 
   logic op_room;
   logic insert_room;
   logic check_now;
-  logic [Lows-1:0] low_request;
-  logic [Lows-1:0] low_grant;
-  logic [1:0] low_next_q;
-  logic low_open;
-
-  assign low_open = !(match_valid && match_check) && !apply_valid && !pop_valid;
-  assign low_request = {
-    writeback_valid && op_room,
-    acl_valid && insert_room,
-    inserted_valid,
-    resolve_valid && !resolve_open
-  };
-
-
-  // Round robin from the one after the last grant
-  always_comb begin
-    low_grant = '0;
-    for (int k = Lows - 1; k >= 0; k--) begin
-      logic [1:0] candidate;
-      candidate = low_next_q + 2'(k);
-      if (low_open && low_request[candidate]) begin
-        low_grant = '0;
-        low_grant[candidate] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      low_next_q <= '0;
-    end else begin
-      for (int k = 0; k < Lows; k++) begin
-        if (low_grant[k]) low_next_q <= 2'(k + 1);
-      end
-    end
-  end
   op_t  pick;
   logic pick_valid;
 
   assign check_now = match_valid && match_check;
 
-  always_comb begin
-    pick           = '0;
-    pick_valid     = 1'b1;
-    apply_take     = 1'b0;
-    resolve_take   = resolve_open;
-    inserted_take  = 1'b0;
-    acl_take       = 1'b0;
-    pop_take       = 1'b0;
-    writeback_take = 1'b0;
-    if (check_now) begin
-      pick.kind      = OP_CHECK;
-      pick.entry     = match_entry;
-      pick.has_entry = 1'b1;
-      pick.handle    = match_req.handle;
-      pick.rec       = match_req.rec;
-    end else if (apply_valid) begin
-      apply_take       = 1'b1;
-      pick.kind        = OP_APPLY;
-      pick.entry       = apply_head.entry;
-      pick.has_entry   = 1'b1;
-      pick.handle      = apply_head.handle;
-      pick.apply_error = apply_head.error;
-      pick.apply_noop  = apply_head.noop;
-    end else if (pop_valid) begin
-      pop_take                  = 1'b1;
-      pick.kind                 = OP_POP;
-      pick.entry                = pop_entry;
-      pick.has_entry            = 1'b1;
-      pick.handle               = pop_handle;
-      pick.pop_dropped          = pop_dropped;
-      pick.pop_reason           = pop_reason;
-      pick.pop_first_upper      = pop_first_upper;
-      pick.pop_first_generation = pop_first_generation;
-      pick.pop_rule_valid       = pop_rule_valid;
-      pick.pop_rule             = pop_rule;
-    end else if (low_grant[LowResolve]) begin
-      resolve_take   = 1'b1;
-      pick.kind      = OP_RESOLVE;
-      pick.entry     = resolve.entry;
-      pick.has_entry = 1'b1;
-      pick.handle    = resolve.handle;
-      pick.resolve   = resolve;
-    end else if (low_grant[LowInserted]) begin
-      inserted_take  = 1'b1;
-      pick.kind      = OP_INSERTED;
-      pick.entry     = inserted.entry;
-      pick.has_entry = 1'b1;
-      pick.handle    = inserted.handle;
-      pick.inserted  = inserted;
-    end else if (low_grant[LowAcl]) begin
-      acl_take       = 1'b1;
-      pick.kind      = OP_ACL;
-      pick.entry     = acl.entry;
-      pick.has_entry = acl.has_entry;
-      pick.handle    = acl.handle;
-      pick.acl       = acl;
-    end else if (low_grant[LowWriteback]) begin
-      writeback_take = 1'b1;
-      pick.kind      = OP_WRITEBACK;
-      pick.entry     = writeback_entry;
-      pick.has_entry = 1'b1;
-      pick.bank      = writeback_bank;
-      pick.row       = writeback_row;
-      pick.way       = writeback_way;
-    end else begin
-      pick_valid = 1'b0;
-    end
-  end
+  vfw_lookup_arbiter #(
+      .CFG(CFG)
+  ) u_arbiter (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .check_valid         (check_now),
+      .check_entry         (match_entry),
+      .check_handle        (match_req.handle),
+      .check_rec           (match_req.rec),
+      .apply_valid         (apply_valid),
+      .apply_head          (apply_head),
+      .apply_take          (apply_take),
+      .pop_valid           (pop_valid),
+      .pop_entry           (pop_entry),
+      .pop_handle          (pop_handle),
+      .pop_dropped         (pop_dropped),
+      .pop_reason          (pop_reason),
+      .pop_first_upper     (pop_first_upper),
+      .pop_first_generation(pop_first_generation),
+      .pop_rule_valid      (pop_rule_valid),
+      .pop_rule            (pop_rule),
+      .pop_take            (pop_take),
+      .resolve_valid       (resolve_valid),
+      .resolve             (resolve),
+      .resolve_take        (resolve_take),
+      .inserted_valid      (inserted_valid),
+      .inserted            (inserted),
+      .inserted_take       (inserted_take),
+      .acl_valid           (acl_valid),
+      .acl                 (acl),
+      .acl_take            (acl_take),
+      .insert_room         (insert_room),
+      .writeback_valid     (writeback_valid),
+      .writeback_entry     (writeback_entry),
+      .writeback_bank      (writeback_bank),
+      .writeback_row       (writeback_row),
+      .writeback_way       (writeback_way),
+      .writeback_take      (writeback_take),
+      .op_room             (op_room),
+      .open_valid          (open_valid),
+      .open_entry          (open_entry),
+      .open_wait           (open_wait),
+      .pick_valid          (pick_valid),
+      .pick                (pick)
+  );
 
   // ==========================================================================
   // Read stage: record and state copy
@@ -487,20 +279,14 @@ module vfw_lookup_state
   logic           eof_in;
   logic           eof_error;
 
-  assign op     = read_op_q;
-  assign rec    = (op.kind == OP_CHECK) ? op.rec : rec_rdata;
-  assign handle = handle_bits_t'(op.handle);
+  assign op            = read_op_q;
+  assign rec           = (op.kind == OP_CHECK) ? op.rec : rec_rdata;
+  assign handle        = handle_bits_t'(op.handle);
+  assign status_handle = handle;
 
   always_comb begin
     current = (forward_valid_q && forward_entry_q == op.entry) ? forward_slot_q : copy_rdata;
-    eof_in = eof_seen_q[handle];
-    eof_error = eof_error_q[handle];
-    for (int p = 0; p < Ports; p++) begin
-      if (eof_valid[p] && handle_bits_t'(eof[p].handle) == handle) begin
-        eof_in    = 1'b1;
-        eof_error = eof[p].error || eof[p].no_buffer;
-      end
-    end
+
   end
 
   // One step serves every operation: the state it starts from depends on
@@ -539,54 +325,19 @@ module vfw_lookup_state
   // Outcome
   // ==========================================================================
 
-  decision_t verdict;
-  logic      verdict_valid;
-  cmd_t      change;
-  logic      write_copy;
-  vfw_slot_t copy_next;
-  logic      pending_now;
-  logic      pending_noop;
-  logic      to_acl;
-  logic      insert_now;
-  logic      writeback_now;
-  logic      deny_event;
-  logic      create_event;
+  decision_t   verdict;
+  logic        verdict_valid;
+  cmd_t        change;
+  logic        write_copy;
+  vfw_slot_t   copy_next;
+  logic        pending_now;
+  logic        pending_noop;
+  logic        to_acl;
+  logic        insert_now;
+  logic        writeback_now;
+  logic        deny_event;
+  logic        create_event;
 
-  // Decision of a frame against a connection
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic decision_t connection_decision(
-      input vfw_handle_t frame, input vfw_frame_rec_t record, input vfw_slot_t slot,
-      input vfw_source_e source);
-    decision_t result;
-    result                     = '0;
-    result.tag_generation      = record.generation;
-    result.decision.handle     = frame;
-    result.decision.action     = slot.action;
-    result.decision.mirror     = (slot.mirror || record.zone_mirror) && slot.action == ACT_FORWARD;
-    result.decision.reason     = DROP_NONE;
-    result.decision.source     = source;
-    result.decision.zone       = record.zone;
-    result.decision.rule_valid = slot.rule_valid;
-    result.decision.rule       = slot.rule;
-    result.decision.generation = slot.generation;
-    return result;
-  endfunction
-
-  function automatic decision_t drop_decision(input vfw_handle_t frame,
-                                              input vfw_frame_rec_t record,
-                                              input vfw_reason_e reason, input vfw_source_e source);
-    decision_t result;
-    result                     = '0;
-    result.tag_generation      = record.generation;
-    result.decision.handle     = frame;
-    result.decision.action     = ACT_DROP;
-    result.decision.reason     = reason;
-    result.decision.source     = source;
-    result.decision.zone       = record.zone;
-    result.decision.generation = record.generation;
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ACL answer as an action, with the zone no-match action on a miss
   logic        acl_allow;
@@ -997,7 +748,7 @@ module vfw_lookup_state
 
   // A reopening SYN is decided by the connection's own rule; the lookup of
   // the reopened flow through the ACL is not built yet.
-  assign unused_fields = ^{step_reopen, match_req.key, match_req.acl_key, match_req.upper, apply_count,
+  assign unused_fields = ^{step_reopen, match_req.key, match_req.acl_key, match_req.upper, 
                            inserted_high.valid, inserted_high.decision_entry, inserted_high.ipv6,
                            inserted_high.second_half, inserted_high.spare};
 
@@ -1010,21 +761,6 @@ module vfw_lookup_state
   assert property (@(posedge clk) disable iff (!rst_n)
       record_read && match_valid |-> pick.handle != match_req.handle)
   else $error("state: frame record read in the cycle it is written");
-
-  a_one_decision_per_handle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decision_valid |-> !decided_q[handle_bits_t'(decision.decision.handle)])
-  else $error("state: second decision for one frame");
-
-  a_pending_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      set_pending |-> !apply_pending_q[set_pending_handle])
-  else $error("state: update pending twice for one frame");
-
-  a_check_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) check_now |-> pick_valid
-      && pick.kind == OP_CHECK)
-  else $error("state: resident hit not taken in its cycle");
 
 `endif
 

@@ -245,14 +245,14 @@ module tb_lookup
   int unsigned    shared_behind;
   int unsigned    deferred;
 
-  task automatic check(bit condition, string what);
+  function automatic void check(bit condition, string what);
     if (condition) begin
       passed++;
     end else begin
       failed++;
       $error("%s: cycle %0d %s", NAME, cycle, what);
     end
-  endtask
+  endfunction
 
   function automatic string show(vfw_decision_t d);
     return $sformatf(
