@@ -166,6 +166,7 @@ module vfw_lookup
   logic            [    EntryBits-1:0]                pop_entry;
   vfw_handle_t                                        pop_handle;
   logic                                               pop_dropped;
+  logic                                               pop_doomed;
   vfw_reason_e                                        pop_reason;
   logic                                               pop_first_upper;
   logic                                               pop_first_generation;
@@ -209,6 +210,7 @@ module vfw_lookup
       .pop_entry           (pop_entry),
       .pop_handle          (pop_handle),
       .pop_dropped         (pop_dropped),
+      .pop_doomed          (pop_doomed),
       .pop_reason          (pop_reason),
       .pop_first_upper     (pop_first_upper),
       .pop_first_generation(pop_first_generation),
@@ -221,7 +223,7 @@ module vfw_lookup
       .writeback_row       (writeback_row),
       .writeback_way       (writeback_way),
       .writeback_take      (writeback_take),
-      .writeback_ack       (op_rsp_valid && op_rsp.op == BANK_WRITE),
+      .writeback_ack       (op_rsp_valid),
       .writeback_ack_entry (EntryBits'(op_rsp.tag)),
       .empty               (tracker_empty),
       .miss_held_count     (miss_held_count)
@@ -391,6 +393,7 @@ module vfw_lookup
       .pop_entry           (pop_entry),
       .pop_handle          (pop_handle),
       .pop_dropped         (pop_dropped),
+      .pop_doomed          (pop_doomed),
       .pop_reason          (pop_reason),
       .pop_first_upper     (pop_first_upper),
       .pop_first_generation(pop_first_generation),
@@ -449,8 +452,9 @@ module vfw_lookup
   else $error("lookup: ACL lookups closer than its period");
 
   a_op_answer_write :
-  assert property (@(posedge clk) disable iff (!rst_n) op_rsp_valid |-> op_rsp.op == BANK_WRITE)
-  else $error("lookup: table answered an operation that was not a write-back");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_rsp_valid |-> op_rsp.op == BANK_WRITE || op_rsp.op == BANK_DELETE)
+  else $error("lookup: table answered an operation that was not a write-back or delete");
 
   a_one_decision_stream :
   assert property (@(posedge clk) disable iff (!rst_n)

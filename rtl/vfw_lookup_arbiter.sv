@@ -28,6 +28,7 @@ module vfw_lookup_arbiter
     input  logic        [EntryBits-1:0] pop_entry,
     input  vfw_handle_t                 pop_handle,
     input  logic                        pop_dropped,
+    input  logic                        pop_doomed,
     input  vfw_reason_e                 pop_reason,
     input  logic                        pop_first_upper,
     input  logic                        pop_first_generation,
@@ -159,6 +160,7 @@ module vfw_lookup_arbiter
       pick.has_entry            = 1'b1;
       pick.handle               = pop_handle;
       pick.pop_dropped          = pop_dropped;
+      pick.pop_doomed           = pop_doomed;
       pick.pop_reason           = pop_reason;
       pick.pop_first_upper      = pop_first_upper;
       pick.pop_first_generation = pop_first_generation;

@@ -101,7 +101,8 @@ package vfw_lookup_pkg;
     PHASE_READ     = 3'd1,  // bucket reads outstanding
     PHASE_ACL      = 3'd2,  // waiting for the ACL or the insert
     PHASE_RESIDENT = 3'd3,  // holds the connection state
-    PHASE_DROPPED  = 3'd4   // first frame dropped, waiting frames handed out
+    PHASE_DROPPED  = 3'd4,  // first frame dropped, waiting frames handed out
+    PHASE_DOOMED   = 3'd5   // slot being deleted, waiting frames dropped
   } vfw_entry_phase_e;
 
   // Bucket compare result
@@ -151,6 +152,21 @@ package vfw_lookup_pkg;
     logic [WayBits-1:0]       way;
   } vfw_inserted_t;
 
+  // State copy of an entry: the connection's first way, the second way's
+  // address bits for its create event, where it sits, and whether it is
+  // still provisional
+  typedef struct packed {
+    logic                     provisional;
+    logic                     doomed;
+    logic [InflightBits-1:0]  originators;  // originator frames in flight
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [WayBits-1:0]       way;
+    logic [HighAddrBits-1:0]  lower_high;
+    logic [HighAddrBits-1:0]  upper_high;
+    vfw_slot_t                slot;
+  } vfw_entry_copy_t;
+
   // Frame that finished its last beat while its update was pending
   typedef struct packed {
     vfw_handle_t            handle;
@@ -170,6 +186,7 @@ package vfw_lookup_pkg;
     vfw_acl_result_t          acl;
     vfw_inserted_t            inserted;
     logic                     pop_dropped;
+    logic                     pop_doomed;
     vfw_reason_e              pop_reason;
     logic                     pop_first_upper;
     logic                     pop_first_generation;

@@ -49,6 +49,7 @@ module vfw_lookup_state
     input  logic        [EntryBits-1:0] pop_entry,
     input  vfw_handle_t                 pop_handle,
     input  logic                        pop_dropped,
+    input  logic                        pop_doomed,
     input  vfw_reason_e                 pop_reason,
     input  logic                        pop_first_upper,
     input  logic                        pop_first_generation,
@@ -175,6 +176,7 @@ module vfw_lookup_state
       .pop_entry           (pop_entry),
       .pop_handle          (pop_handle),
       .pop_dropped         (pop_dropped),
+      .pop_doomed          (pop_doomed),
       .pop_reason          (pop_reason),
       .pop_first_upper     (pop_first_upper),
       .pop_first_generation(pop_first_generation),
@@ -231,10 +233,12 @@ module vfw_lookup_state
 
   assign record_read = pick_valid && pick.kind != OP_CHECK && pick.kind != OP_WRITEBACK;
 
-  vfw_slot_t copy_rdata;
-  logic      copy_write;
-  entry_t    copy_waddr;
-  vfw_slot_t copy_wdata;
+  typedef vfw_entry_copy_t copy_t;
+
+  copy_t  copy_rdata;
+  logic   copy_write;
+  entry_t copy_waddr;
+  copy_t  copy_wdata;
 
   vfw_ram_1r1w #(
       .WIDTH($bits(vfw_frame_rec_t)),
@@ -250,7 +254,7 @@ module vfw_lookup_state
   );
 
   vfw_ram_1r1w #(
-      .WIDTH(SlotBits),
+      .WIDTH($bits(copy_t)),
       .DEPTH(Entries)
   ) u_copies (
       .clk  (clk),
@@ -270,11 +274,11 @@ module vfw_lookup_state
   // now here, so it is forwarded.
   logic           forward_valid_q;
   entry_t         forward_entry_q;
-  vfw_slot_t      forward_slot_q;
+  copy_t          forward_slot_q;
 
   op_t            op;
   vfw_frame_rec_t rec;
-  vfw_slot_t      current;
+  copy_t          current;
   handle_bits_t   handle;
   logic           eof_in;
   logic           eof_error;
@@ -300,9 +304,10 @@ module vfw_lookup_state
   vfw_tcp_state_t step_next;
 
   always_comb begin
-    fresh = (op.kind == OP_RESOLVE && !op.resolve.hit) || (op.kind == OP_POP && op.pop_dropped)
+    fresh = (op.kind == OP_RESOLVE && !op.resolve.hit)
+        || (op.kind == OP_POP && op.pop_dropped && !op.pop_doomed)
         || op.kind == OP_ACL;
-    base = (op.kind == OP_RESOLVE) ? op.resolve.slot : current;
+    base = (op.kind == OP_RESOLVE) ? op.resolve.slot : current.slot;
     step_in = fresh ? '0 : slot_state(base);
     step_valid = read_valid_q && (op.kind inside {OP_CHECK, OP_POP, OP_RESOLVE}
         || (op.kind == OP_ACL && op.has_entry)
@@ -329,7 +334,9 @@ module vfw_lookup_state
   logic        verdict_valid;
   cmd_t        change;
   logic        write_copy;
-  vfw_slot_t   copy_next;
+  copy_t       copy_next;
+  logic        originator;
+  logic        doom;
   logic        pending_now;
   logic        pending_noop;
   logic        to_acl;
@@ -412,6 +419,8 @@ module vfw_lookup_state
     writeback_now     = 1'b0;
     deny_event        = 1'b0;
     create_event      = 1'b0;
+    doom              = 1'b0;
+    originator        = rec.seg.upper == base.orig_upper;
     checked           = with_state(base, step_next);
     checked.last_seen = now;
 
@@ -429,9 +438,17 @@ module vfw_lookup_state
             change.resolved_hit = 1'b1;
             change.clean        = 1'b1;
             write_copy          = 1'b1;
-            copy_next           = op.resolve.slot;
+            copy_next           = '0;
+            copy_next.bank      = op.resolve.bank;
+            copy_next.row       = op.resolve.row;
+            copy_next.way       = op.resolve.way;
+            copy_next.slot      = op.resolve.slot;
           end
-          if (fresh) begin
+          if (op.kind == OP_POP && op.pop_doomed) begin
+            verdict_valid = 1'b1;
+            verdict       = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
+            change.done   = 1'b1;
+          end else if (fresh) begin
             // A first frame: only a frame the tracker accepts with no
             // connection opens one, and its ACL lookup starts now.
             if (op.kind == OP_POP && op.pop_dropped && op.pop_reason != DROP_TCP_NO_CONN
@@ -446,7 +463,8 @@ module vfw_lookup_state
               change.done = 1'b1;
             end else if (step_accept) begin
               write_copy              = 1'b1;
-              copy_next               = with_state('0, step_next);
+              copy_next               = '0;
+              copy_next.slot          = with_state('0, step_next);
               change.set_phase        = 1'b1;
               change.phase            = PHASE_ACL;
               change.set_first        = 1'b1;
@@ -472,12 +490,28 @@ module vfw_lookup_state
                 change.done = 1'b1;
                 if (!eof_error && checked != base) begin
                   write_copy     = 1'b1;
-                  copy_next      = checked;
+                  copy_next.slot = checked;
                   change.changed = 1'b1;
                   change.clean   = 1'b0;
                 end
+                // A provisional connection is kept by the first originator
+                // frame that ends clean, and deleted when the last one in
+                // flight ends in error
+                if (copy_next.provisional && originator) begin
+                  write_copy = 1'b1;
+                  if (!eof_error) begin
+                    copy_next.provisional = 1'b0;
+                    create_event          = 1'b1;
+                  end else if (copy_next.originators == '0) begin
+                    doom = 1'b1;
+                  end
+                end
               end else begin
                 pending_now = 1'b1;
+                if (copy_next.provisional && originator) begin
+                  write_copy            = 1'b1;
+                  copy_next.originators = copy_next.originators + 1'b1;
+                end
               end
             end else begin
               // The drop still names the connection's rule
@@ -546,14 +580,28 @@ module vfw_lookup_state
             change.resolved_hit = 1'b1;
             change.clean = 1'b1;
             write_copy = 1'b1;
-            copy_next = inserted_slot;
-            create_event = 1'b1;
-            // The insert already wrote the first frame's state
+            copy_next = '0;
+            copy_next.provisional = 1'b1;
+            copy_next.bank = op.inserted.bank;
+            copy_next.row = op.inserted.row;
+            copy_next.way = op.inserted.way;
+            copy_next.lower_high = inserted_high.lower_high;
+            copy_next.upper_high = inserted_high.upper_high;
+            copy_next.slot = inserted_slot;
+            // The insert already wrote the first frame's state, so its last
+            // beat only settles the provisional flag
             if (eof_in) begin
               change.done = 1'b1;
+              if (!eof_error) begin
+                copy_next.provisional = 1'b0;
+                create_event          = 1'b1;
+              end else begin
+                doom = 1'b1;
+              end
             end else begin
-              pending_now  = 1'b1;
-              pending_noop = 1'b1;
+              pending_now           = 1'b1;
+              pending_noop          = 1'b1;
+              copy_next.originators = 1;
             end
           end else begin
             verdict = drop_decision(op.handle, rec, DROP_TABLE_FULL,
@@ -571,10 +619,22 @@ module vfw_lookup_state
 
         OP_APPLY: begin
           change.done = 1'b1;
-          if (!op.apply_error && !op.apply_noop && step_accept && checked != base) begin
-            write_copy     = 1'b1;
-            copy_next      = checked;
-            change.changed = 1'b1;
+          if (!current.doomed) begin
+            if (!op.apply_error && !op.apply_noop && step_accept && checked != base) begin
+              write_copy     = 1'b1;
+              copy_next.slot = checked;
+              change.changed = 1'b1;
+            end
+            if (current.provisional && originator) begin
+              write_copy            = 1'b1;
+              copy_next.originators = current.originators - 1'b1;
+              if (!op.apply_error) begin
+                copy_next.provisional = 1'b0;
+                create_event          = 1'b1;
+              end else if (current.originators == InflightBits'(1)) begin
+                doom = 1'b1;
+              end
+            end
           end
         end
 
@@ -586,6 +646,19 @@ module vfw_lookup_state
         default: begin
         end
       endcase
+
+      // Deleting a provisional slot: the frames still to come on the entry
+      // are dropped as not ready until the delete is acknowledged
+      if (doom) begin
+        write_copy         = 1'b1;
+        copy_next.doomed   = 1'b1;
+        change.set_phase   = 1'b1;
+        change.phase       = PHASE_DOOMED;
+        change.drop_reason = DROP_NOT_READY;
+        change.writeback   = 1'b1;
+        change.clean       = 1'b1;
+        change.changed     = 1'b0;
+      end
     end
   end
 
@@ -653,20 +726,20 @@ module vfw_lookup_state
     event_out                  <= '0;
     if (create_event) begin
       event_out.kind <= EVENT_CREATE;
-      event_out.zone <= inserted_slot.zone;
-      event_out.protocol <= inserted_slot.protocol;
-      event_out.ipv6 <= inserted_slot.ipv6;
+      event_out.zone <= copy_next.slot.zone;
+      event_out.protocol <= copy_next.slot.protocol;
+      event_out.ipv6 <= copy_next.slot.ipv6;
       event_out.port <= op.handle.port;
-      event_out.rule <= inserted_slot.rule;
-      event_out.generation <= inserted_slot.generation;
+      event_out.rule <= copy_next.slot.rule;
+      event_out.generation <= copy_next.slot.generation;
       event_out.lower_addr <= mapped(
-          inserted_slot.ipv6, inserted_slot.lower_addr, inserted_high.lower_high
+          copy_next.slot.ipv6, copy_next.slot.lower_addr, copy_next.lower_high
       );
       event_out.upper_addr <= mapped(
-          inserted_slot.ipv6, inserted_slot.upper_addr, inserted_high.upper_high
+          copy_next.slot.ipv6, copy_next.slot.upper_addr, copy_next.upper_high
       );
-      event_out.lower_port <= inserted_slot.lower_port;
-      event_out.upper_port <= inserted_slot.upper_port;
+      event_out.lower_port <= copy_next.slot.lower_port;
+      event_out.upper_port <= copy_next.slot.upper_port;
     end else begin
       event_out.kind       <= EVENT_DENY;
       event_out.zone       <= new_slot.zone;
@@ -682,8 +755,11 @@ module vfw_lookup_state
     end
   end
 
-  // Write-backs wait for the table's other port
-  localparam int unsigned OpDepth = 2;
+  // Write-backs and deletes wait for the table's other port. Write-backs
+  // leave two places free, one for each delete that the stage can start
+  // before the queue drains.
+  localparam int unsigned OpDepth = 4;
+  localparam int unsigned WritebackPlaces = 2;
   localparam int unsigned OpCountBits = $clog2(OpDepth + 1);
 
   logic                        writeback_push_q;
@@ -694,19 +770,26 @@ module vfw_lookup_state
     if (!rst_n) begin
       writeback_push_q <= 1'b0;
     end else begin
-      writeback_push_q <= writeback_now;
+      writeback_push_q <= writeback_now || doom;
     end
   end
 
   always_ff @(posedge clk) begin
-    writeback_req_q         <= '0;
-    writeback_req_q.op      <= BANK_WRITE;
-    writeback_req_q.bank    <= op.bank;
-    writeback_req_q.row     <= op.row;
-    writeback_req_q.way     <= op.way;
-    writeback_req_q.pair    <= 1'b0;
-    writeback_req_q.data[0] <= current;
-    writeback_req_q.tag     <= BankTagBits'(op.entry);
+    writeback_req_q     <= '0;
+    writeback_req_q.tag <= BankTagBits'(op.entry);
+    if (doom) begin
+      writeback_req_q.op   <= BANK_DELETE;
+      writeback_req_q.bank <= copy_next.bank;
+      writeback_req_q.row  <= copy_next.row;
+      writeback_req_q.way  <= copy_next.way;
+      writeback_req_q.pair <= copy_next.slot.ipv6;
+    end else begin
+      writeback_req_q.op      <= BANK_WRITE;
+      writeback_req_q.bank    <= op.bank;
+      writeback_req_q.row     <= op.row;
+      writeback_req_q.way     <= op.way;
+      writeback_req_q.data[0] <= current.slot;
+    end
   end
 
   vfw_lookup_fifo #(
@@ -730,7 +813,7 @@ module vfw_lookup_state
 
   // Room counts the write-backs still in the two stages ahead of the queue
   assign op_room = 32'(op_count) + 32'(writeback_push_q) + 32'(read_valid_q
-      && op.kind == OP_WRITEBACK) < OpDepth;
+      && op.kind == OP_WRITEBACK) < WritebackPlaces;
 
   assign busy_valid[0] = read_valid_q && op.has_entry;
   assign busy_entry[0] = op.entry;

@@ -49,6 +49,7 @@ module vfw_miss_tracker
     output logic        [EntryBits-1:0] pop_entry,
     output vfw_handle_t                 pop_handle,
     output logic                        pop_dropped,
+    output logic                        pop_doomed,
     output vfw_reason_e                 pop_reason,
     output logic                        pop_first_upper,
     output logic                        pop_first_generation,
@@ -254,12 +255,12 @@ module vfw_miss_tracker
     for (int e = 0; e < Entries; e++) begin
       pop_ready[e] = waiting_q[e] != '0 && !pop_busy_q[e]
           && (phase_q[e] == PHASE_RESIDENT || phase_q[e] == PHASE_DROPPED
-              || (phase_q[e] == PHASE_ACL && head_shares[e]));
+              || phase_q[e] == PHASE_DOOMED || (phase_q[e] == PHASE_ACL && head_shares[e]));
       writeback_ready[e] = phase_q[e] == PHASE_RESIDENT && inflight_q[e] == '0 && dirty_q[e]
           && !writeback_q[e] && !busy[e];
       release_ready[e] = inflight_q[e] == '0 && !busy[e] && !writeback_q[e]
           && !(match_valid && (match_check || match_append) && match_entry == entry_t'(e))
-          && (phase_q[e] == PHASE_DROPPED
+          && (phase_q[e] == PHASE_DROPPED || phase_q[e] == PHASE_DOOMED
               || (phase_q[e] == PHASE_RESIDENT && !dirty_q[e] && short_of_entries));
     end
   end
@@ -281,6 +282,7 @@ module vfw_miss_tracker
     end
     pop_handle           = vfw_handle_t'(head_q[pop_entry]);
     pop_dropped          = phase_q[pop_entry] != PHASE_RESIDENT;
+    pop_doomed           = phase_q[pop_entry] == PHASE_DOOMED;
     pop_reason           = reason_q[pop_entry];
     pop_first_upper      = drop_upper_q[pop_entry];
     pop_first_generation = drop_generation_q[pop_entry];

@@ -244,6 +244,7 @@ module tb_lookup
   int unsigned    popped;
   int unsigned    shared_behind;
   int unsigned    deferred;
+  int unsigned    deletes;
 
   function automatic void check(bit condition, string what);
     if (condition) begin
@@ -378,6 +379,7 @@ module tb_lookup
             u_lookup.match_entry
         );
       if (u_lookup.pop_take) popped++;
+      if (op_valid && op_ready && op_req.op == BANK_DELETE) deletes++;
       if (u_lookup.pop_take && u_lookup.u_tracker.phase_q[u_lookup.pop_entry] == PHASE_ACL)
         shared_behind++;
       if (u_lookup.u_state.read_valid_q && u_lookup.u_state.op.kind == OP_APPLY) deferred++;
@@ -818,6 +820,38 @@ module tb_lookup
       expect_in_order(group);
       send_group(group, '{0, 0, 1}, '{1, 1, 0});
 
+      // A long SYN that ends in error while its SYN+ACK waits behind it: the
+      // SYN+ACK is checked against the provisional connection, which is
+      // deleted at the SYN's last beat, so a later ACK finds none
+      group = '{
+          directed(a, 16'd1044, b, 16'd1045, ProtoTcp, 8'h02, 32'd3000, 32'd0),
+          directed(b, 16'd1045, a, 16'd1044, ProtoTcp, 8'h12, 32'd8000, 32'd3001)
+      };
+      group[0].beats = 70;
+      group[0].error = 1;
+      model.decide(group[0]);
+      group[0].preset = 1;
+      group[0].got = group[0].wanted;
+      group[0].error = 0;
+      model.commit(group[0]);
+      group[0].error = 1;
+      model.decide(group[1]);
+      group[1].preset = 1;
+      group[1].got = group[1].wanted;
+      model.commit(group[1]);
+      group[1].committed = 1;
+      begin
+        bit    upper;
+        string key;
+        key = tb_lookup_model::key_of(group[0].desc, upper);
+        model.conns.delete(key);
+      end
+      group[0].committed = 1;
+      send_group(group, '{0, 1}, '{2, 0});
+      group = '{directed(a, 16'd1044, b, 16'd1045, ProtoTcp, 8'h10, 32'd3001, 32'd8001)};
+      expect_in_order(group);
+      send_group(group, '{0}, '{0});
+
       // Both directions of a UDP flow back to back on both ports
       group.delete();
       for (int k = 0; k < 12; k++) begin
@@ -1009,8 +1043,10 @@ module tb_lookup
     $display(
         "%s: %0d frames waited behind a lookup, %0d handed out, %0d of them while the entry was in the ACL again, %0d updates applied after the check",
         NAME, appended, popped, shared_behind, deferred);
-    check(appended != 0 && popped == appended && shared_behind != 0 && deferred != 0,
-          "merge, re-lookup or deferred update never exercised");
+    $display("%s: %0d provisional connections deleted", NAME, deletes);
+    check(
+        appended != 0 && popped == appended && shared_behind != 0 && deferred != 0 && deletes != 0,
+        "merge, re-lookup, deferred update or provisional delete never exercised");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS: %s", NAME);
     else $display("FAIL: %s", NAME);

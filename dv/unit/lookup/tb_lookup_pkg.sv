@@ -196,7 +196,11 @@ package tb_lookup_pkg;
       tb_conn c;
       key = key_of(f.desc, upper);
       if (f.got.reason == DROP_CLASSIFIER_BUSY) return;
-      if (f.creates) begin
+      if (f.creates && f.error) begin
+        // A provisional connection whose only originator frame ended in
+        // error is deleted again
+        conns.delete(key);
+      end else if (f.creates) begin
         c            = new();
         c.upper_orig = upper;
         c.rule_valid = f.wanted.rule_valid;
