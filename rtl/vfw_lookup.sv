@@ -38,6 +38,13 @@ module vfw_lookup
     input logic              fail_open,
     input logic [15:0]       tick_divider,
 
+    // Flush request, the table's flush and readiness, and whether lookups
+    // may start
+    input  logic flush,
+    output logic table_flush,
+    input  logic table_ready,
+    output logic open,
+
     // ACL
     output logic     search_valid,
     output search_t  search,
@@ -109,7 +116,6 @@ module vfw_lookup
   end
 
   // The table's time input may change only while no insert is in flight
-  logic insert_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,6 +124,45 @@ module vfw_lookup
       table_now <= now;
     end
   end
+
+  // ==========================================================================
+  // Flush
+  // ==========================================================================
+
+  // A flush closes the lookup path, lets every tracker entry finish and go,
+  // cancels inserts that the table has not taken, and only then walks the
+  // table, so that no write of an entry lands behind the walk.
+  typedef enum logic [1:0] {
+    FLUSH_IDLE  = 2'd0,
+    FLUSH_DRAIN = 2'd1,
+    FLUSH_WALK  = 2'd2,
+    FLUSH_WAIT  = 2'd3
+  } flush_state_e;
+
+  flush_state_e flush_state_q;
+  logic         flushing;
+  logic         tracker_empty_now;
+  logic         insert_idle;
+
+  assign flushing    = flush_state_q != FLUSH_IDLE;
+  assign open        = !flushing;
+  assign table_flush = flush_state_q == FLUSH_DRAIN && tracker_empty_now && insert_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_state_q <= FLUSH_IDLE;
+    end else begin
+      unique case (flush_state_q)
+        FLUSH_IDLE:  if (flush) flush_state_q <= FLUSH_DRAIN;
+        FLUSH_DRAIN: if (table_flush) flush_state_q <= FLUSH_WALK;
+        FLUSH_WALK:  if (!table_ready) flush_state_q <= FLUSH_WAIT;
+        FLUSH_WAIT:  if (table_ready) flush_state_q <= FLUSH_IDLE;
+        default:     flush_state_q <= FLUSH_IDLE;
+      endcase
+    end
+  end
+
+  assign tracker_empty = tracker_empty_now;
 
   // ==========================================================================
   // Key
@@ -190,6 +235,7 @@ module vfw_lookup
       .clk                 (clk),
       .rst_n               (rst_n),
       .miss_cap            (miss_cap),
+      .flushing            (flushing),
       .req_valid           (key_valid),
       .req                 (key_req),
       .match_valid         (match_valid),
@@ -225,7 +271,7 @@ module vfw_lookup
       .writeback_take      (writeback_take),
       .writeback_ack       (op_rsp_valid),
       .writeback_ack_entry (EntryBits'(op_rsp.tag)),
-      .empty               (tracker_empty),
+      .empty               (tracker_empty_now),
       .miss_held_count     (miss_held_count)
   );
 
@@ -239,14 +285,15 @@ module vfw_lookup
   end
 
   always_ff @(posedge clk) begin
-    busy_result                     <= '0;
-    busy_result.tag_generation      <= match_req.rec.generation;
-    busy_result.decision.handle     <= match_req.handle;
-    busy_result.decision.action     <= fail_open ? ACT_FORWARD : ACT_DROP;
-    busy_result.decision.reason     <= fail_open ? DROP_NONE : DROP_CLASSIFIER_BUSY;
-    busy_result.decision.source     <= SRC_FAIL_MODE;
-    busy_result.decision.zone       <= match_req.rec.zone;
-    busy_result.decision.mirror     <= fail_open && match_req.rec.zone_mirror;
+    busy_result <= '0;
+    busy_result.tag_generation <= match_req.rec.generation;
+    busy_result.decision.handle <= match_req.handle;
+    busy_result.decision.action <= fail_open ? ACT_FORWARD : ACT_DROP;
+    busy_result.decision.reason         <= fail_open ? DROP_NONE
+        : (flushing ? DROP_NOT_READY : DROP_CLASSIFIER_BUSY);
+    busy_result.decision.source <= SRC_FAIL_MODE;
+    busy_result.decision.zone <= match_req.rec.zone;
+    busy_result.decision.mirror <= fail_open && match_req.rec.zone_mirror;
     busy_result.decision.generation <= match_req.rec.generation;
   end
 
@@ -329,6 +376,7 @@ module vfw_lookup
       .key_acl         (match_req.acl_key),
       .key_upper       (match_req.upper),
       .key_generation  (match_req.rec.generation),
+      .flushing        (flushing),
       .match_push      (match_valid && match_uncached),
       .match_wait      (uncached_wait),
       .state_push      (state_acl_push),
@@ -375,6 +423,7 @@ module vfw_lookup
       .clk                 (clk),
       .rst_n               (rst_n),
       .now                 (now),
+      .flushing            (flushing),
       .match_valid         (match_valid),
       .match_req           (match_req),
       .match_check         (match_check),

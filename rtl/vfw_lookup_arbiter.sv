@@ -56,6 +56,7 @@ module vfw_lookup_arbiter
     input  logic [      WayBits-1:0] writeback_way,
     output logic                     writeback_take,
     input  logic                     op_room,
+    input  logic                     flushing,
 
     // Misses that go to the ACL without a stage cycle
     output logic                          open_valid,
@@ -82,7 +83,7 @@ module vfw_lookup_arbiter
   // keeps a flood of new flows to two stage cycles per flow.
   logic resolve_open;
 
-  assign resolve_open = resolve_valid && !resolve.hit && resolve.may_open;
+  assign resolve_open = resolve_valid && !resolve.hit && resolve.may_open && !flushing;
   assign open_valid   = resolve_open;
   assign open_entry   = resolve.entry;
   assign open_wait    = '{handle: resolve.handle, has_entry: 1'b1, entry: resolve.entry};

@@ -138,6 +138,7 @@ package vfw_lookup_pkg;
   typedef struct packed {
     vfw_handle_t              handle;
     logic [TrackerBits-1:0]   entry;
+    logic                     cancelled;
     logic [1:0][SlotBits-1:0] data;
   } vfw_insert_info_t;
 
@@ -146,6 +147,7 @@ package vfw_lookup_pkg;
     vfw_handle_t              handle;
     logic [TrackerBits-1:0]   entry;
     logic [1:0][SlotBits-1:0] data;
+    logic                     cancelled;  // dropped from the queue by a flush
     logic                     written;
     logic [BankBits-1:0]      bank;
     logic [BucketRowBits-1:0] row;

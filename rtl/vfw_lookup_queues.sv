@@ -27,6 +27,9 @@ module vfw_lookup_queues
     input logic         key_upper,
     input logic         key_generation,
 
+    // Inserts not yet taken by the table are cancelled by a flush
+    input logic flushing,
+
     // Frames for the ACL: uncached ones from the match stage, which are
     // delayed to keep their search distance, and first frames from the state
     // stage
@@ -293,9 +296,11 @@ module vfw_lookup_queues
     vfw_insert_info_t info;
   } insert_t;
 
-  logic    insert_head_valid;
-  insert_t insert_head;
-  insert_t insert_new;
+  logic             insert_head_valid;
+  insert_t          insert_head;
+  logic             insert_cancel;
+  vfw_insert_info_t insert_flight_new;
+  insert_t          insert_new;
 
   assign insert_new = '{req: insert_push_req, info: insert_push_info};
   logic                              insert_fire;
@@ -315,16 +320,22 @@ module vfw_lookup_queues
       .rst_n    (rst_n),
       .push     (insert_push),
       .push_data(insert_new),
-      .pop      (insert_fire),
+      .pop      (insert_fire || insert_cancel),
       .out_valid(insert_head_valid),
       .out_data (insert_head),
       .count    (insert_count)
   );
 
-  assign insert_idle  = !insert_head_valid && insert_flight_count == '0;
-  assign insert_valid = insert_head_valid && 32'(insert_flight_count) < Flights;
-  assign insert_req   = insert_head.req;
-  assign insert_fire  = insert_valid && insert_ready;
+  assign insert_idle   = !insert_head_valid && insert_flight_count == '0;
+  assign insert_valid  = insert_head_valid && 32'(insert_flight_count) < Flights && !flushing;
+  assign insert_req    = insert_head.req;
+  assign insert_fire   = insert_valid && insert_ready;
+  assign insert_cancel = insert_head_valid && 32'(insert_flight_count) < Flights && flushing;
+
+  always_comb begin
+    insert_flight_new           = insert_head.info;
+    insert_flight_new.cancelled = insert_cancel;
+  end
 
   vfw_lookup_fifo #(
       .DEPTH (Flights),
@@ -333,8 +344,8 @@ module vfw_lookup_queues
   ) u_insert_flights (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (insert_fire),
-      .push_data(insert_head.info),
+      .push     (insert_fire || insert_cancel),
+      .push_data(insert_flight_new),
       .pop      (inserted_take),
       .out_valid(insert_flight_valid),
       .out_data (insert_flight_head),
@@ -350,20 +361,22 @@ module vfw_lookup_queues
       .rst_n    (rst_n),
       .push     (insert_rsp_valid),
       .push_data(insert_rsp),
-      .pop      (inserted_take),
+      .pop      (inserted_take && !insert_flight_head.cancelled),
       .out_valid(insert_answer_valid),
       .out_data (insert_answer),
       .count    (insert_answer_count)
   );
 
-  assign inserted_valid   = insert_answer_valid;
-  assign inserted.handle  = insert_flight_head.handle;
-  assign inserted.entry   = insert_flight_head.entry;
-  assign inserted.data    = insert_flight_head.data;
-  assign inserted.written = insert_answer.result == INSERT_WRITTEN;
-  assign inserted.bank    = insert_answer.bank;
-  assign inserted.row     = insert_answer.row;
-  assign inserted.way     = insert_answer.way;
+  assign inserted_valid     = insert_flight_valid
+      && (insert_flight_head.cancelled || insert_answer_valid);
+  assign inserted.cancelled = insert_flight_head.cancelled;
+  assign inserted.handle = insert_flight_head.handle;
+  assign inserted.entry = insert_flight_head.entry;
+  assign inserted.data = insert_flight_head.data;
+  assign inserted.written = !insert_flight_head.cancelled && insert_answer.result == INSERT_WRITTEN;
+  assign inserted.bank = insert_answer.bank;
+  assign inserted.row = insert_answer.row;
+  assign inserted.way = insert_answer.way;
 
   // ==========================================================================
   // Unused fields
@@ -390,7 +403,8 @@ module vfw_lookup_queues
   else $error("queues: ACL answer for another frame");
 
   a_inserted_paired :
-  assert property (@(posedge clk) disable iff (!rst_n) insert_answer_valid |-> insert_flight_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      insert_answer_valid |-> insert_flight_valid && !insert_flight_head.cancelled)
   else $error("queues: insert answer without a request");
 
   a_key_read_write :

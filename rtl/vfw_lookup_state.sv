@@ -24,6 +24,7 @@ module vfw_lookup_state
     input logic rst_n,
 
     input logic [TimestampBits-1:0] now,
+    input logic                     flushing,
 
     // Match stage: every lookup writes its record, a resident hit is checked
     input logic                 match_valid,
@@ -200,6 +201,7 @@ module vfw_lookup_state
       .writeback_way       (writeback_way),
       .writeback_take      (writeback_take),
       .op_room             (op_room),
+      .flushing            (flushing),
       .open_valid          (open_valid),
       .open_entry          (open_entry),
       .open_wait           (open_wait),
@@ -444,7 +446,19 @@ module vfw_lookup_state
             copy_next.way       = op.resolve.way;
             copy_next.slot      = op.resolve.slot;
           end
-          if (op.kind == OP_POP && op.pop_doomed) begin
+          if ((op.kind == OP_POP && (op.pop_doomed || flushing))
+              || (op.kind == OP_RESOLVE && flushing)) begin
+            // The entry is doomed by a delete or a flush, and the frame
+            // is not looked up
+            verdict_valid = 1'b1;
+            verdict       = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
+            change.done   = 1'b1;
+            if (op.kind == OP_RESOLVE) begin
+              change.set_phase   = 1'b1;
+              change.phase       = PHASE_DROPPED;
+              change.drop_reason = DROP_NOT_READY;
+            end
+          end else if (op.kind == OP_POP && op.pop_doomed) begin
             verdict_valid = 1'b1;
             verdict       = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
             change.done   = 1'b1;
@@ -546,6 +560,13 @@ module vfw_lookup_state
               verdict.decision.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
               deny_event = 1'b1;
             end
+          end else if (flushing) begin
+            verdict_valid      = 1'b1;
+            verdict            = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
+            change.done        = 1'b1;
+            change.set_phase   = 1'b1;
+            change.phase       = PHASE_DROPPED;
+            change.drop_reason = DROP_NOT_READY;
           end else if (acl_allow) begin
             // Admission admits every allowed flow until the token buckets and
             // the random policy are built
@@ -603,6 +624,12 @@ module vfw_lookup_state
               pending_noop          = 1'b1;
               copy_next.originators = 1;
             end
+          end else if (op.inserted.cancelled) begin
+            verdict            = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
+            change.done        = 1'b1;
+            change.set_phase   = 1'b1;
+            change.phase       = PHASE_DROPPED;
+            change.drop_reason = DROP_NOT_READY;
           end else begin
             verdict = drop_decision(op.handle, rec, DROP_TABLE_FULL,
                                     inserted_slot.rule_valid ? SRC_RULE : SRC_DEFAULT);
@@ -720,6 +747,7 @@ module vfw_lookup_state
     insert_push_req.tag        <= BankTagBits'(op.entry);
     insert_push_info.handle    <= op.handle;
     insert_push_info.entry     <= op.entry;
+    insert_push_info.cancelled <= 1'b0;
     insert_push_info.data[0]   <= new_slot;
     insert_push_info.data[1]   <= new_slot.ipv6 ? SlotBits'(new_high) : '0;
 

@@ -19,6 +19,9 @@ module vfw_miss_tracker
 
     input logic [5:0] miss_cap,
 
+    // A flush takes no new lookups and lets every entry go once idle
+    input logic flushing,
+
     // Lookups from the key pipeline
     input logic req_valid,
     input req_t req,
@@ -197,7 +200,9 @@ module vfw_miss_tracker
     match_busy     = 1'b0;
     match_entry    = hit_entry;
     if (m1_valid_q) begin
-      if (m1_req_q.rec.fragment || m1_req_q.rec.stateless) begin
+      if (flushing) begin
+        match_busy = 1'b1;
+      end else if (m1_req_q.rec.fragment || m1_req_q.rec.stateless) begin
         match_uncached = 1'b1;
       end else if (hit) begin
         if (phase_q[hit_entry] == PHASE_RESIDENT && waiting_q[hit_entry] == '0) begin
@@ -256,12 +261,14 @@ module vfw_miss_tracker
       pop_ready[e] = waiting_q[e] != '0 && !pop_busy_q[e]
           && (phase_q[e] == PHASE_RESIDENT || phase_q[e] == PHASE_DROPPED
               || phase_q[e] == PHASE_DOOMED || (phase_q[e] == PHASE_ACL && head_shares[e]));
-      writeback_ready[e] = phase_q[e] == PHASE_RESIDENT && inflight_q[e] == '0 && dirty_q[e]
+      // A flush lets dirty entries go without a write, since the walk follows
+      writeback_ready[e] = !flushing && phase_q[e] == PHASE_RESIDENT && inflight_q[e] == '0
+          && dirty_q[e]
           && !writeback_q[e] && !busy[e];
       release_ready[e] = inflight_q[e] == '0 && !busy[e] && !writeback_q[e]
           && !(match_valid && (match_check || match_append) && match_entry == entry_t'(e))
           && (phase_q[e] == PHASE_DROPPED || phase_q[e] == PHASE_DOOMED
-              || (phase_q[e] == PHASE_RESIDENT && !dirty_q[e] && short_of_entries));
+              || (phase_q[e] == PHASE_RESIDENT && ((!dirty_q[e] && short_of_entries) || flushing)));
     end
   end
 

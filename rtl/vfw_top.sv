@@ -217,9 +217,13 @@ module vfw_top
   // not-ready rule.
   logic                                                     policy_ready;
   logic                                                     lookup_open;
+  logic                                                     lookup_path_open;
+  logic                                                     flush_request;
+  logic                                                     table_flush;
 
   assign policy_ready  = 1'b0;
-  assign lookup_open   = table_ready && policy_ready;
+  assign lookup_open   = table_ready && policy_ready && lookup_path_open;
+  assign flush_request = 1'b0;
   assign hash_key      = '0;
   assign miss_cap      = 6'(CFG.miss_cap);
   assign generation    = 1'b0;
@@ -427,6 +431,10 @@ module vfw_top
       .hash_key        (hash_key),
       .miss_cap        (miss_cap),
       .fail_open       (fail_open),
+      .flush           (flush_request),
+      .table_flush     (table_flush),
+      .table_ready     (table_ready),
+      .open            (lookup_path_open),
       .tick_divider    (tick_divider),
       .search_valid    (search_valid),
       .search          (search),
@@ -488,7 +496,7 @@ module vfw_top
   ) u_conn_table (
       .clk             (clk),
       .rst_n           (rst_sync_n),
-      .flush           (1'b0),
+      .flush           (table_flush),
       .ready           (table_ready),
       .overflow        (overflow_policy),
       .now             (table_now),

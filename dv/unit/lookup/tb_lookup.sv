@@ -46,6 +46,9 @@ module tb_lookup
   vfw_zone_cfg_t        [Zones-1:0]       zone_cfg;
   logic                                   fail_open;
   logic                                   table_ready;
+  logic                                   flush_request;
+  logic                                   table_flush;
+  logic                                   lookup_path_open;
   logic                 [      1:0]       generation_busy;
   logic                 [      3:0][31:0] hash_key;
 
@@ -68,7 +71,7 @@ module tb_lookup
       .desc             (desc),
       .zone_cfg         (zone_cfg),
       .fail_open        (fail_open),
-      .table_ready      (table_ready),
+      .table_ready      (table_ready && lookup_path_open),
       .generation       (1'b0),
       .lookup_valid     (lookup_valid),
       .lookup_desc      (lookup_desc),
@@ -133,6 +136,10 @@ module tb_lookup
       .hash_key        (hash_key),
       .miss_cap        (6'd24),
       .fail_open       (fail_open),
+      .flush           (flush_request),
+      .table_flush     (table_flush),
+      .table_ready     (table_ready),
+      .open            (lookup_path_open),
       .tick_divider    (16'd100),
       .search_valid    (search_valid),
       .search          (search),
@@ -194,7 +201,7 @@ module tb_lookup
   ) u_table (
       .clk             (clk),
       .rst_n           (rst_n),
-      .flush           (1'b0),
+      .flush           (table_flush),
       .ready           (table_ready),
       .overflow        (OVERFLOW_REFUSE),
       .now             (table_now),
@@ -245,6 +252,8 @@ module tb_lookup
   int unsigned    shared_behind;
   int unsigned    deferred;
   int unsigned    deletes;
+  int unsigned    flushed_count;
+  bit             hold_sends;
 
   function automatic void check(bit condition, string what);
     if (condition) begin
@@ -402,6 +411,11 @@ module tb_lookup
     want = f.wanted;
     got  = f.got;
     decided_count++;
+    if (f.flushed && got.reason == DROP_NOT_READY && got.action == ACT_DROP) begin
+      flushed_count++;
+      check(got.source == SRC_FAIL_MODE, "not_ready without the fail-mode source");
+      return;
+    end
     if (f.busy_allowed && got.reason == DROP_CLASSIFIER_BUSY && got.action == ACT_DROP) begin
       busy_count++;
       check(got.source == SRC_FAIL_MODE, "classifier_busy without the fail-mode source");
@@ -462,6 +476,7 @@ module tb_lookup
     pending_sends++;
     while (rx_free_at[port] > cycle || free_handle(port) < 0) @(posedge clk);
     h = free_handle(port);
+    if (hold_sends) f.flushed = 1;
     f.id = next_id++;
     f.desc.handle = '{port: 1'(port), index: WindowBits'(h)};
     handle_used[port][h] = 1;
@@ -672,7 +687,7 @@ module tb_lookup
       i = $urandom_range(0, FlowCount - 1);
       if (!flow_busy.exists(i)) flow_busy[i] = 0;
       if (!flow_ready_at.exists(i)) flow_ready_at[i] = 0;
-      if (flow_busy[i] || flow_ready_at[i] > cycle) begin
+      if (hold_sends || flow_busy[i] || flow_ready_at[i] > cycle) begin
         if ($urandom_range(0, 3) == 0) @(posedge clk);
         continue;
       end
@@ -962,6 +977,43 @@ module tb_lookup
   endtask
 
   // ==========================================================================
+  // Flush
+  // ==========================================================================
+
+  // New frames wait while the table is flushed. Frames in flight may be
+  // dropped as not ready, and the table is empty afterwards.
+  task automatic flush_table();
+    int waited;
+    hold_sends = 1;
+    repeat (20) @(posedge clk);
+    for (int p = 0; p < Ports; p++) begin
+      for (int h = 0; h < 64; h++) begin
+        if (handle_used[p][h]) by_handle[p][h].flushed = 1;
+      end
+    end
+    flush_request <= 1'b1;
+    @(posedge clk);
+    flush_request <= 1'b0;
+    waited = 0;
+    while (lookup_path_open && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!lookup_path_open, "flush did not close the lookup path");
+    while (!(lookup_path_open && table_ready) && waited < 50000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(lookup_path_open && table_ready, "flush did not end");
+    check(occupancy == 0, "table not empty after the flush");
+    model.conns.delete();
+    flushes++;
+    hold_sends = 0;
+  endtask
+
+  int unsigned flushes;
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -993,9 +1045,11 @@ module tb_lookup
     };
     foreach (zone_cfg[z]) model.zone_cfg[z] = zone_cfg[z];
     fail_open = 1'b0;
-    hash_key  = {32'h1234_5678, 32'h9abc_def0, 32'h0f1e_2d3c, 32'h4b5a_6978};
+    hash_key = {32'h1234_5678, 32'h9abc_def0, 32'h0f1e_2d3c, 32'h4b5a_6978};
     cmd_valid = 1'b0;
-    cmd       = '0;
+    cmd = '0;
+    flush_request = 1'b0;
+    hold_sends = 0;
     for (int p = 0; p < Ports; p++) begin
       rx_free_at[p] = 0;
       last_desc[p]  = -10;
@@ -1014,6 +1068,19 @@ module tb_lookup
     $display("%s: phase random", NAME);
     random_phase(3000, 5, 5);
     wait_idle();
+    $display("%s: phase flush", NAME);
+    fork
+      random_phase(1500, 5, 5);
+      begin
+        repeat (3000) @(posedge clk);
+        flush_table();
+        repeat (2000) @(posedge clk);
+        flush_table();
+      end
+    join
+    wait_idle();
+    $display("%s: %0d flushes, %0d frames dropped as not ready by them", NAME, flushes,
+             flushed_count);
     $display("%s: phase load", NAME);
     load_phase(1500, 0);
     $display("%s: hits on both ports, worst decision latency %0d and %0d cycles", NAME,

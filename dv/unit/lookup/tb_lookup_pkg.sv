@@ -32,6 +32,7 @@ package tb_lookup_pkg;
     vfw_decision_t wanted;
     bit            creates;  // an allowed miss that opens a connection
     bit            busy_allowed;  // a miss may be refused for want of an entry
+    bit            flushed;  // in flight at a flush, may be dropped as not ready
     bit            hit;  // checked against an existing connection
     bit            accepted;  // passed its check
   endclass
@@ -195,7 +196,7 @@ package tb_lookup_pkg;
       bit     upper;
       tb_conn c;
       key = key_of(f.desc, upper);
-      if (f.got.reason == DROP_CLASSIFIER_BUSY) return;
+      if (f.got.reason == DROP_CLASSIFIER_BUSY || f.got.reason == DROP_NOT_READY) return;
       if (f.creates && f.error) begin
         // A provisional connection whose only originator frame ended in
         // error is deleted again
