@@ -39,6 +39,9 @@ module vfw_flow_ctrl
 
     output logic [1:0] generation_busy,
 
+    // Room for a decision that the lookup path can hold back
+    output logic [Ports-1:0] decision_room,
+
     output logic      [Ports-1:0] decision_valid,
     output decision_t [Ports-1:0] decision
 );
@@ -197,12 +200,23 @@ module vfw_flow_ctrl
 
   // A port gets decisions from intake, from the tracker and from the state
   // stage, up to three in a cycle, and gives one per cycle to its window.
-  // Intake and tracker decisions together come at most once every other
-  // cycle per port, because each is one descriptor of that port.
+  // Only three kinds cannot wait: the intake verdict, the tracker refusal and
+  // the check of a resident hit. Each frame gets at most one of them, 0, 7
+  // or 8 cycles after its pick, and a port's picks are at least two cycles
+  // apart, so over any span they exceed the drain rate by at most four. Every
+  // other state-stage decision is taken only while the queue is at most half
+  // full, and at most three of them are on their way, so the queue never
+  // holds more than half plus seven.
   localparam int unsigned Sources = 3;
   localparam int unsigned CountBits = $clog2(QUEUE_DEPTH + 1);
 
   logic [Ports-1:0][CountBits-1:0] queue_count;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      decision_room[p] = 32'(queue_count[p]) < QUEUE_DEPTH / 2;
+    end
+  end
 
   for (genvar p = 0; p < Ports; p++) begin : g_queue
     logic      [Sources-1:0] push;
@@ -231,10 +245,7 @@ module vfw_flow_ctrl
     );
   end
 
-  // Queue fill is observed by the unit testbench for its peak
-  logic unused_count;
 
-  assign unused_count = ^queue_count;
 
   // ==========================================================================
   // Assertions
@@ -250,6 +261,11 @@ module vfw_flow_ctrl
     assert property (
       @(posedge clk) disable iff (!rst_n) desc_valid[p] |-> desc[p].handle.port == 1'(p)
     );
+  end
+
+  initial begin
+    assert (QUEUE_DEPTH >= 16)
+    else $error("flow_ctrl: decision queues need half their depth plus seven");
   end
 
   a_flight_count :

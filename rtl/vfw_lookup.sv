@@ -33,10 +33,11 @@ module vfw_lookup
     input vfw_zone_cfg_t in_zone,
 
     // Settings
-    input logic [ 3:0][31:0] hash_key,
-    input logic [ 5:0]       miss_cap,
-    input logic              fail_open,
-    input logic [15:0]       tick_divider,
+    input logic [      3:0][31:0] hash_key,
+    input logic [      5:0]       miss_cap,
+    input logic                   fail_open,
+    input logic [     15:0]       tick_divider,
+    input logic [Ports-1:0]       decision_room,
 
     // Flush request, the table's flush and readiness, and whether lookups
     // may start
@@ -424,6 +425,7 @@ module vfw_lookup
       .rst_n               (rst_n),
       .now                 (now),
       .flushing            (flushing),
+      .decision_room       (decision_room),
       .match_valid         (match_valid),
       .match_req           (match_req),
       .match_check         (match_check),

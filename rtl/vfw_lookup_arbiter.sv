@@ -58,6 +58,9 @@ module vfw_lookup_arbiter
     input  logic                     op_room,
     input  logic                     flushing,
 
+    // Room in each port's decision queue for a decision that can wait
+    input logic [Ports-1:0] decision_room,
+
     // Misses that go to the ACL without a stage cycle
     output logic                          open_valid,
     output logic          [EntryBits-1:0] open_entry,
@@ -96,15 +99,17 @@ module vfw_lookup_arbiter
 
   logic [Lows-1:0] low_request;
   logic [Lows-1:0] low_grant;
-  logic [1:0] low_next_q;
-  logic low_open;
+  logic [     1:0] low_next_q;
+  logic            low_open;
+  logic            pop_ready;
 
-  assign low_open = !check_valid && !apply_valid && !pop_valid;
+  assign low_open = !check_valid && !apply_valid && !pop_ready;
+  assign pop_ready = pop_valid && decision_room[pop_handle.port];
   assign low_request = {
     writeback_valid && op_room,
-    acl_valid && insert_room,
-    inserted_valid,
-    resolve_valid && !resolve_open
+    acl_valid && insert_room && decision_room[acl.handle.port],
+    inserted_valid && decision_room[inserted.handle.port],
+    resolve_valid && !resolve_open && decision_room[resolve.handle.port]
   };
 
 
@@ -154,7 +159,7 @@ module vfw_lookup_arbiter
       pick.handle      = apply_head.handle;
       pick.apply_error = apply_head.error;
       pick.apply_noop  = apply_head.noop;
-    end else if (pop_valid) begin
+    end else if (pop_ready) begin
       pop_take                  = 1'b1;
       pick.kind                 = OP_POP;
       pick.entry                = pop_entry;

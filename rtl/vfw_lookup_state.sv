@@ -25,6 +25,7 @@ module vfw_lookup_state
 
     input logic [TimestampBits-1:0] now,
     input logic                     flushing,
+    input logic [        Ports-1:0] decision_room,
 
     // Match stage: every lookup writes its record, a resident hit is checked
     input logic                 match_valid,
@@ -202,6 +203,7 @@ module vfw_lookup_state
       .writeback_take      (writeback_take),
       .op_room             (op_room),
       .flushing            (flushing),
+      .decision_room       (decision_room),
       .open_valid          (open_valid),
       .open_entry          (open_entry),
       .open_wait           (open_wait),

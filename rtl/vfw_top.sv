@@ -218,6 +218,7 @@ module vfw_top
   logic                                                     policy_ready;
   logic                                                     lookup_open;
   logic                                                     lookup_path_open;
+  logic                 [        Ports-1:0]                 decision_room;
   logic                                                     flush_request;
   logic                                                     table_flush;
 
@@ -403,6 +404,7 @@ module vfw_top
       .state_valid      (state_valid),
       .state_result     (state_result),
       .generation_busy  (generation_busy),
+      .decision_room    (decision_room),
       .decision_valid   (decision_valid),
       .decision         (decision)
   );
@@ -435,6 +437,7 @@ module vfw_top
       .table_flush     (table_flush),
       .table_ready     (table_ready),
       .open            (lookup_path_open),
+      .decision_room   (decision_room),
       .tick_divider    (tick_divider),
       .search_valid    (search_valid),
       .search          (search),

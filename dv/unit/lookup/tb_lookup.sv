@@ -49,6 +49,7 @@ module tb_lookup
   logic                                   flush_request;
   logic                                   table_flush;
   logic                                   lookup_path_open;
+  logic                 [Ports-1:0]       decision_room;
   logic                 [      1:0]       generation_busy;
   logic                 [      3:0][31:0] hash_key;
 
@@ -82,6 +83,7 @@ module tb_lookup
       .state_valid      (state_valid),
       .state_result     (state_result),
       .generation_busy  (generation_busy),
+      .decision_room    (decision_room),
       .decision_valid   (decision_valid),
       .decision         (decision)
   );
@@ -140,6 +142,7 @@ module tb_lookup
       .table_flush     (table_flush),
       .table_ready     (table_ready),
       .open            (lookup_path_open),
+      .decision_room   (decision_room),
       .tick_divider    (16'd100),
       .search_valid    (search_valid),
       .search          (search),
