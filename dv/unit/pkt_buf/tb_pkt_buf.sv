@@ -86,6 +86,7 @@ module tb_pkt_buf;
   int unsigned frames_to_send[Ports];
   bit          strict_flow   [Ports];
   int          pause_at      [Ports] [$];
+  int unsigned sweep_next    [Ports];
 
   int unsigned errors;
   int unsigned sent_frames   [Ports];
@@ -148,6 +149,12 @@ module tb_pkt_buf;
       int unsigned length;
       if (len_mode[p] == LEN_FIXED) return len_fixed[p];
       if (len_mode[p] == LEN_EDGES) return EdgeLengths[$urandom_range(3)];
+      // Port 0 sweeps up and port 1 down, so every length meets many others
+      if (len_mode[p] == LEN_SWEEP) begin
+        length = (p == 0) ? len_fixed[p] + sweep_next[p] : len_max[p] - sweep_next[p];
+        sweep_next[p] = (length == ((p == 0) ? len_max[p] : len_fixed[p])) ? 0 : sweep_next[p] + 1;
+        return length;
+      end
       roll = $urandom_range(99);
       if (roll < 60) length = $urandom_range(60, 256);
       else if (roll < 92) length = $urandom_range(257, 1518);
@@ -521,6 +528,7 @@ module tb_pkt_buf;
     strict_flow[p]    = strict;
     start_every[p]    = 4;
     decision_max[p]   = 24;
+    sweep_next[p]     = 0;
   endtask
 
   function automatic bit port_idle(int p);
@@ -662,6 +670,44 @@ module tb_pkt_buf;
     wait_idle("line_rate_discard", WatchdogCycles);
     if (no_buffer_eofs[0] + no_buffer_eofs[1] != 0) fail("frames lost at line rate");
     finish_phase("line_rate_discard", errors_before);
+
+    // Line rate on both ports over every length from 64 to 1,518 wire bytes,
+    // with about half of the frames discarded, so that discards run at the
+    // rate the frames arrive
+    errors_before = errors;
+    start_phase();
+    for (int p = 0; p < Ports; p++) begin
+      set_traffic(p, LEN_SWEEP, 60, 1514, GAP_LINE_RATE, CMD_RANDOM, READY_HIGH, 1455, 5, 1);
+    end
+    wait_idle("line_rate_sweep_half_discard", WatchdogCycles);
+    if (no_buffer_eofs[0] + no_buffer_eofs[1] != 0) fail("frames lost at line rate");
+    if (forwarded[0] + discarded[0] != 1455 || forwarded[1] + discarded[1] != 1455) begin
+      fail("not every frame forwarded or discarded");
+    end
+    for (int p = 0; p < Ports; p++) begin
+      if (discarded[p] < 1455 * 2 / 5 || discarded[p] > 1455 * 3 / 5) begin
+        fail($sformatf("port %0d: %0d of 1455 frames discarded, not about half", p, discarded[p]));
+      end
+    end
+    for (int p = 0; p < Ports; p++) begin
+      $display("line_rate_sweep_half_discard: port %0d held up to %0d frames", p, max_pending[p]);
+    end
+    finish_phase("line_rate_sweep_half_discard", errors_before);
+
+    // Line rate with the shortest 6-beat frames, all discarded. These come
+    // every 8.5 cycles and take three pages when they start in the last bank
+    // slot, the tightest case for the discard walk.
+    errors_before = errors;
+    start_phase();
+    for (int p = 0; p < Ports; p++) begin
+      set_traffic(p, LEN_FIXED, 161, 161, GAP_LINE_RATE, CMD_DISCARD, READY_HIGH, 2000, 0, 1);
+    end
+    wait_idle("line_rate_discard_six_beats", WatchdogCycles);
+    if (no_buffer_eofs[0] + no_buffer_eofs[1] != 0) fail("frames lost at line rate");
+    for (int p = 0; p < Ports; p++) begin
+      $display("line_rate_discard_six_beats: port %0d held up to %0d frames", p, max_pending[p]);
+    end
+    finish_phase("line_rate_discard_six_beats", errors_before);
 
     // Cut-through right behind the writer
     errors_before = errors;

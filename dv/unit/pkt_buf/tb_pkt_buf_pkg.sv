@@ -13,7 +13,8 @@ package tb_pkt_buf_pkg;
   typedef enum int {
     LEN_RANDOM,
     LEN_FIXED,
-    LEN_EDGES
+    LEN_EDGES,
+    LEN_SWEEP
   } len_mode_e;
 
   // Stream lengths of 64, 66, 129 and 153-byte wire frames
