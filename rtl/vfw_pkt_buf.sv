@@ -274,8 +274,20 @@ module vfw_pkt_buf
   end
 
   assign step_index = 3'(step_q - 3'(LowestThreshold));
-  assign pool_one = above_q[step_index];
-  assign pool_two = above_q[step_index+3'd1];
+
+  // Pick by compare, so that no index value reads past the six thresholds
+  always_comb begin
+    pool_one = 1'b0;
+    pool_two = 1'b0;
+    for (int unsigned i = 0; i < Thresholds; i++) begin
+      if (step_index == 3'(i)) begin
+        pool_one = above_q[i];
+      end
+      if (step_index + 3'd1 == 3'(i)) begin
+        pool_two = above_q[i];
+      end
+    end
+  end
 
   assign page_grant[0] = page_need[0] && take_avail[0] && (own_reserve[0] || pool_one);
   assign page_grant[1] = page_need[1]

@@ -197,8 +197,13 @@ module vfw_pkt_buf_free_list #(
         queue_joined[i] = arrival_page[1];
       end
     end
+    // A take of three breaks the caller's contract and shifts by two
     for (int unsigned j = 0; j < QueueDepth; j++) begin
-      queue_next[j] = queue_joined[j+int'(take_count)];
+      case (take_count)
+        2'd0:    queue_next[j] = queue_joined[j];
+        2'd1:    queue_next[j] = queue_joined[j+1];
+        default: queue_next[j] = queue_joined[j+2];
+      endcase
     end
   end
 

@@ -324,8 +324,18 @@ module vfw_pkt_buf_lane
     out_push.beat.beat.data = stage_zero_q ? '0 : bank_data;
   end
 
-  assign out_head = out_q[out_read_q];
-  assign out_pop  = lane_valid && lane_ready;
+  // The pointer never passes the last entry, but a plain index of six entries
+  // by three bits would leave two read values undefined in the netlist.
+  always_comb begin
+    out_head = out_q[0];
+    for (int unsigned i = 1; i < OutDepth; i++) begin
+      if (out_read_q == OutBits'(i)) begin
+        out_head = out_q[i];
+      end
+    end
+  end
+
+  assign out_pop = lane_valid && lane_ready;
 
   function automatic logic [OutBits-1:0] out_next(logic [OutBits-1:0] pointer);
     return (pointer == OutBits'(OutDepth - 1)) ? '0 : pointer + 1'b1;
