@@ -136,28 +136,21 @@ module vfw_pkt_buf_free_list #(
     end
   end
 
-  // Each half holds pages/2 entries, small enough to stay in flops. The
-  // halves are separate arrays so that synthesis sees two small memories.
-  logic [PageIndexBits-1:0]                    even_q       [HalfDepth];
-  logic [PageIndexBits-1:0]                    odd_q        [HalfDepth];
-  logic [              1:0][PageIndexBits-1:0] half_rdata_q;
-
-  always_ff @(posedge clk) begin
-    if (half_write[0]) begin
-      even_q[half_write_row[0]] <= half_write_page[0];
-    end
-    if (half_read[0]) begin
-      half_rdata_q[0] <= even_q[half_read_row[0]];
-    end
-    if (half_write[1]) begin
-      odd_q[half_write_row[1]] <= half_write_page[1];
-    end
-    if (half_read[1]) begin
-      half_rdata_q[1] <= odd_q[half_read_row[1]];
-    end
+  // Each half is its own RAM, so two reads and two writes go in one cycle
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    vfw_ram_1r1w #(
+        .WIDTH(PageIndexBits),
+        .DEPTH(HalfDepth)
+    ) u_ram (
+        .clk  (clk),
+        .read (half_read[h]),
+        .raddr(half_read_row[h]),
+        .rdata(half_rdata[h]),
+        .write(half_write[h]),
+        .waddr(half_write_row[h]),
+        .wdata(half_write_page[h])
+    );
   end
-
-  assign half_rdata = half_rdata_q;
 
   // FIFO pointers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -274,6 +267,22 @@ module vfw_pkt_buf_free_list #(
     end
   end
 
+  // The checks read the halves inside the wrapper, which keeps arrays of
+  // this size in flops
+  localparam bit HalvesInFlops = HalfDepth * PageIndexBits <= vfw_ram_pkg::FlopLimitBits;
+
+  logic [1:0][HalfDepth-1:0][PageIndexBits-1:0] half_content;
+
+  if (HalvesInFlops) begin : g_content
+    for (genvar h = 0; h < 2; h++) begin : g_half_content
+      for (genvar r = 0; r < HalfDepth; r++) begin : g_row
+        assign half_content[h][r] = g_half[h].u_ram.g_flop.mem_q[r];
+      end
+    end
+  end else begin : g_no_content
+    $error("free list checks need both halves in flops");
+  end
+
   // Each held copy is marked in a page bitmap, and a second mark is a duplicate
   localparam int unsigned Sources = PAGES + 2 + QueueDepth;
 
@@ -287,7 +296,7 @@ module vfw_pkt_buf_free_list #(
       logic [PageIndexBits-1:0] offset;
       offset          = PageIndexBits'(x) - read_entry_q;
       source_valid[x] = CountBits'(offset) < count_q;
-      source_page[x]  = (x % 2 == 0) ? even_q[x/2] : odd_q[x/2];
+      source_page[x]  = half_content[x%2][x/2];
     end
     for (int unsigned k = 0; k < 2; k++) begin
       source_valid[PAGES+k] = k < int'(flight_q);

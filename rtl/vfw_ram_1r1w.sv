@@ -170,7 +170,18 @@ module vfw_ram_1r1w
   // Assertions
   // ==========================================================================
 
+`ifdef FORMAL
+
+  // Proofs take only clocked one-expression checks, and see no unknowns
+  always @(posedge clk) begin
+    assert (!read || (32'(raddr) < DEPTH));
+    assert (!write || (32'(waddr) < DEPTH));
+  end
+
+`endif
+
 `ifndef SYNTHESIS
+`ifndef FORMAL
   a_enable_known :
   assert property (@(posedge clk) !$isunknown({read, write}))
   else $error("RAM read or write enable is unknown");
@@ -190,6 +201,7 @@ module vfw_ram_1r1w
   a_waddr_range :
   assert property (@(posedge clk) write |-> (32'(waddr) < DEPTH))
   else $error("RAM write address beyond depth");
+`endif
 `endif
 
 endmodule

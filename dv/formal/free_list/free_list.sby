@@ -19,9 +19,12 @@ cover: depth 40
 smtbmc bitwuzla
 
 [script]
-read_slang --no-synthesis-define -DFORMAL -G PAGES=8 --top vfw_pkt_buf_free_list vfw_pkt_buf_free_list.sv
+read_slang --no-synthesis-define -DFORMAL -G PAGES=8 --top vfw_pkt_buf_free_list \
+  vfw_ram_pkg.sv vfw_ram_1r1w.sv vfw_pkt_buf_free_list.sv
 prep -top vfw_pkt_buf_free_list
 async2sync
 
 [files]
+rtl/vfw_ram_pkg.sv
+rtl/vfw_ram_1r1w.sv
 rtl/vfw_pkt_buf_free_list.sv
