@@ -53,6 +53,16 @@ package vfw_ram_pkg;
     endcase
   endfunction
 
+  // Cell area of each register-file kind in thousandths of a square micron,
+  // from the PDK's Liberty files
+  function automatic int unsigned regfile_area(int unsigned kind);
+    case (kind)
+      0:       return 275188;
+      1:       return 229324;
+      default: return 82413;
+    endcase
+  endfunction
+
   function automatic int unsigned macro_tiles(bit regfile, int unsigned kind, int unsigned width,
                                               int unsigned depth);
     int unsigned columns;
@@ -68,22 +78,42 @@ package vfw_ram_pkg;
         macro_depth(regfile, kind) - width * depth;
   endfunction
 
-  // Least wasted bits, then fewest tiles
+  // Register-file kinds are chosen by least macro area, then least wasted
+  // bits, because the small ones cost more area per bit (a 512 x 9 array
+  // takes 4 tiles of 128 x 64 in less area than 16 tiles of 32 x 46).
+  // One-port kinds are chosen by least wasted bits, which keeps each wide
+  // array in few macros. By area alone the 64 x 256 ACL slices would split
+  // into 13 macros of 64 x 21.
+  function automatic bit better_macro(bit regfile, int unsigned kind, int unsigned best,
+                                      int unsigned width, int unsigned depth);
+    int unsigned area;
+    int unsigned best_area;
+    int unsigned waste;
+    int unsigned best_waste;
+    int unsigned tiles;
+    int unsigned best_tiles;
+    tiles      = macro_tiles(regfile, kind, width, depth);
+    best_tiles = macro_tiles(regfile, best, width, depth);
+    area       = regfile ? tiles * regfile_area(kind) : 0;
+    best_area  = regfile ? best_tiles * regfile_area(best) : 0;
+    waste      = macro_waste(regfile, kind, width, depth);
+    best_waste = macro_waste(regfile, best, width, depth);
+    if (area != best_area) begin
+      return area < best_area;
+    end
+    if (waste != best_waste) begin
+      return waste < best_waste;
+    end
+    return tiles < best_tiles;
+  endfunction
+
   function automatic int unsigned best_macro(bit regfile, int unsigned width, int unsigned depth);
     int unsigned kinds;
     int unsigned best;
     kinds = regfile ? RegfileMacroKinds : PortMacroKinds;
     best  = 0;
     for (int unsigned kind = 1; kind < kinds; kind++) begin
-      int unsigned waste;
-      int unsigned best_waste;
-      waste      = macro_waste(regfile, kind, width, depth);
-      best_waste = macro_waste(regfile, best, width, depth);
-      if ((waste < best_waste) || ((waste == best_waste) && (macro_tiles(
-              regfile, kind, width, depth
-          ) < macro_tiles(
-              regfile, best, width, depth
-          )))) begin
+      if (better_macro(regfile, kind, best, width, depth)) begin
         best = kind;
       end
     end

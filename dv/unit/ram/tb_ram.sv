@@ -4,7 +4,7 @@
 
 module tb_ram;
 
-  localparam int Cases = 11;
+  localparam int Cases = 13;
 
   logic             clk;
   logic [Cases-1:0] done;
@@ -119,6 +119,25 @@ module tb_ram;
       .checks(checks[10]),
       .errors(errors[10])
   );
+  tb_ram_1r1w_case #(
+      .WIDTH(9),
+      .DEPTH(512)
+  ) u_1r1w_links (
+      .clk(clk),
+      .done(done[11]),
+      .checks(checks[11]),
+      .errors(errors[11])
+  );
+  tb_ram_1r1w_case #(
+      .WIDTH(16),
+      .DEPTH(64),
+      .FORCE_MACRO(1'b1)
+  ) u_1r1w_small (
+      .clk(clk),
+      .done(done[12]),
+      .checks(checks[12]),
+      .errors(errors[12])
+  );
 
   // Placement expected from the macro list by hand
   initial begin
@@ -136,8 +155,16 @@ module tb_ram;
     if (u_1r1w_128x64.dut.g_macro.Kind != 0) placement_errors++;
     if (u_1r1w_wide.dut.g_macro.Kind != 1) placement_errors++;
     if (u_1r1w_wide.dut.g_macro.Columns != 2) placement_errors++;
-    if (u_1r1w_deep.dut.g_macro.Kind != 2) placement_errors++;
-    if (u_1r1w_deep.dut.g_macro.Rows != 4) placement_errors++;
+    // Register-file shapes go by least area: one 128 x 64 (275.188 um2)
+    // against four 32 x 46 (329.652 um2) for 128 x 46, four 128 x 64 against
+    // sixteen 32 x 46 for 512 x 9, and two 32 x 46 against one 64 x 64 for
+    // 64 x 16
+    if (u_1r1w_deep.dut.g_macro.Kind != 0) placement_errors++;
+    if (u_1r1w_deep.dut.g_macro.Rows != 1) placement_errors++;
+    if (u_1r1w_links.dut.g_macro.Kind != 0) placement_errors++;
+    if (u_1r1w_links.dut.g_macro.Rows != 4) placement_errors++;
+    if (u_1r1w_small.dut.g_macro.Kind != 2) placement_errors++;
+    if (u_1r1w_small.dut.g_macro.Rows != 2) placement_errors++;
 
     wait (&done);
     begin
@@ -151,7 +178,7 @@ module tb_ram;
         total_errors += errors[i];
       end
       $display("%0d passed, %0d failed", total_checks - total_errors, total_errors);
-      if (total_errors == 0 && total_checks > 11 * 1000) begin
+      if (total_errors == 0 && total_checks > Cases * 1000) begin
         $display("PASS: test-ram");
       end else begin
         $error("FAIL: test-ram");
