@@ -196,6 +196,12 @@ module vfw_egress_host_fifo
       out_user
   ));
 
+  // A read takes only words written in earlier cycles, so the RAM never sees
+  // a read and a write of one word together
+  a_no_read_of_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read && write |-> (read_q[IndexBits-1:0] != write_q[IndexBits-1:0]));
+
 `endif
 
 endmodule
