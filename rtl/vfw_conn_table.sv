@@ -196,6 +196,24 @@ module vfw_conn_table
     end
   end
 
+  // Lookup reads are promoted the same way. A promoted lookup holds new
+  // inserts off its bank, so it waits only for the inserts already in flight.
+  bank_t [Halves-1:0]                  lookup_bank_q;
+  logic  [Halves-1:0][PromoteBits-1:0] lookup_wait_q;
+  logic  [Halves-1:0]                  lookup_promoted;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Halves; p++) begin
+      lookup_bank_q[p] <= lookup_req[p].bank;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < Halves; p++) begin
+      lookup_promoted[p] = lookup_valid[p] && (lookup_wait_q[p] == PromoteBits'(PROMOTE_CYCLES));
+    end
+  end
+
   // Inserts
   bank_t             insert_bank;
   bank_t             insert_other_bank;
@@ -215,8 +233,15 @@ module vfw_conn_table
   ) || row_locked(
       lock_valid, lock_bank, lock_row, insert_other_bank, insert_other_row
   );
-  assign insert_held = op_promoted
-      && ((op_bank_q == insert_bank) || (op_bank_q == insert_other_bank));
+
+  always_comb begin
+    insert_held = op_promoted && ((op_bank_q == insert_bank) || (op_bank_q == insert_other_bank));
+    for (int p = 0; p < Halves; p++) begin
+      insert_held |= lookup_promoted[p]
+          && ((lookup_bank_q[p] == insert_bank) || (lookup_bank_q[p] == insert_other_bank));
+    end
+  end
+
   assign insert_ready = open && !write_busy[insert_bank] && !write_busy[insert_other_bank]
       && !insert_locked && !insert_held;
   assign insert_fire = insert_valid && insert_ready;
@@ -250,6 +275,20 @@ module vfw_conn_table
       lookup_wants[b] = lookup_valid[b>>HalfBankBits]
           && (lookup_bank[b>>HalfBankBits] == bank_t'(b));
       lookup_reads[b] = lookup_wants[b] && lookup_ready[b>>HalfBankBits];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_wait_q <= '0;
+    end else begin
+      for (int p = 0; p < Halves; p++) begin
+        if (!lookup_valid[p] || lookup_fire[p]) begin
+          lookup_wait_q[p] <= '0;
+        end else if (open && !lookup_promoted[p]) begin
+          lookup_wait_q[p] <= lookup_wait_q[p] + 1'b1;
+        end
+      end
     end
   end
 
@@ -449,6 +488,10 @@ module vfw_conn_table
 
   localparam int unsigned InsertLatency = 5;
 
+  // A promoted lookup waits for the last insert write before it, then at most
+  // one cycle for a promoted other operation on its bank
+  localparam int unsigned LookupHoldCycles = 4;
+
   logic [Banks-1:0][2:0] ops_at_bank;
 
   always_comb begin
@@ -468,6 +511,23 @@ module vfw_conn_table
       op_stall_q <= 0;
     end else if (open) begin
       op_stall_q <= op_stall_q + 1;
+    end
+  end
+
+  // Cycles each lookup has waited while the table was open
+  int unsigned lookup_stall_q[Halves];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_stall_q <= '{default: 0};
+    end else begin
+      for (int p = 0; p < Halves; p++) begin
+        if (!lookup_valid[p] || lookup_fire[p]) begin
+          lookup_stall_q[p] <= 0;
+        end else if (open) begin
+          lookup_stall_q[p] <= lookup_stall_q[p] + 1;
+        end
+      end
     end
   end
 
@@ -491,6 +551,11 @@ module vfw_conn_table
         lookup_req[p]
     ))
     else $error("lookup request %0d changed while waiting", p);
+
+    a_lookup_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_stall_q[p] <= PROMOTE_CYCLES + LookupHoldCycles)
+    else $error("lookup read %0d waited past its bound", p);
 
     a_lookup_half :
     assert property (@(posedge clk) disable iff (!rst_n)

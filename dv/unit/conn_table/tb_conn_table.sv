@@ -12,6 +12,7 @@ module tb_conn_table;
   localparam int unsigned Rows = CFG.buckets / Banks;
   localparam int unsigned Capacity = CFG.buckets * Ways;
   localparam int unsigned Promote = 16;
+  localparam int unsigned LookupBound = Promote + 4;
   localparam int unsigned Halves = 2;
   localparam int unsigned OccupancyBits = $clog2(Capacity) + 1;
   localparam int unsigned IdleTimeout = 50_000;
@@ -606,6 +607,9 @@ module tb_conn_table;
     if (op_delay_max > Promote + 3) begin
       fail($sformatf("%s: other operation waited %0d cycles", name, op_delay_max));
     end
+    if (lookup_delay_max > LookupBound) begin
+      fail($sformatf("%s: lookup waited %0d cycles", name, lookup_delay_max));
+    end
     if (errors == errors_before) begin
       passed++;
       $display("ok: %s", name);
@@ -801,6 +805,36 @@ module tb_conn_table;
     end
     sweep("same_bucket");
     finish_phase("same_bucket");
+
+    // Inserts aimed at one bucket pair with reads of both buckets behind
+    // them, back to back and then at the caller's rate of one per four cycles
+    for (int spacing = 0; spacing <= 4; spacing += 4) begin
+      string name;
+      int unsigned bank;
+      int unsigned row;
+      int unsigned other_bank;
+      int unsigned other_row;
+      name = $sformatf("lookup_bound_%0d", spacing);
+      start_phase(name);
+      do_flush(name, Rows);
+      overflow = OVERFLOW_REFUSE;
+      insert_spacing = spacing;
+      bank = $urandom_range(3);
+      row = $urandom_range(Rows - 1);
+      other_bank = 4 + $urandom_range(3);
+      other_row = $urandom_range(Rows - 1);
+      for (int i = 0; i < 400; i++) begin
+        offer_insert(make_insert(bank, row, other_bank, other_row, $urandom_range(99) < 30, 100));
+      end
+      for (int i = 0; i < 100; i++) begin
+        lookup_q[0].push_back(read_req(bank, row));
+        lookup_q[1].push_back(read_req(other_bank, other_row));
+      end
+      wait_idle(name);
+      if (results[INSERT_FULL] == 0) fail($sformatf("%s: the bucket pair never filled", name));
+      sweep(name);
+      finish_phase(name);
+    end
 
     // Buckets filled under each overflow policy
     for (int policy = 0; policy < 3; policy++) begin
