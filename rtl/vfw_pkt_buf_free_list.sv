@@ -137,20 +137,31 @@ module vfw_pkt_buf_free_list #(
   end
 
   // Each half is its own RAM, so two reads and two writes go in one cycle
-  for (genvar h = 0; h < 2; h++) begin : g_half
-    vfw_ram_1r1w #(
-        .WIDTH(PageIndexBits),
-        .DEPTH(HalfDepth)
-    ) u_ram (
-        .clk  (clk),
-        .read (half_read[h]),
-        .raddr(half_read_row[h]),
-        .rdata(half_rdata[h]),
-        .write(half_write[h]),
-        .waddr(half_write_row[h]),
-        .wdata(half_write_page[h])
-    );
-  end
+  vfw_ram_1r1w #(
+      .WIDTH(PageIndexBits),
+      .DEPTH(HalfDepth)
+  ) u_even (
+      .clk  (clk),
+      .read (half_read[0]),
+      .raddr(half_read_row[0]),
+      .rdata(half_rdata[0]),
+      .write(half_write[0]),
+      .waddr(half_write_row[0]),
+      .wdata(half_write_page[0])
+  );
+
+  vfw_ram_1r1w #(
+      .WIDTH(PageIndexBits),
+      .DEPTH(HalfDepth)
+  ) u_odd (
+      .clk  (clk),
+      .read (half_read[1]),
+      .raddr(half_read_row[1]),
+      .rdata(half_rdata[1]),
+      .write(half_write[1]),
+      .waddr(half_write_row[1]),
+      .wdata(half_write_page[1])
+  );
 
   // FIFO pointers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -274,10 +285,9 @@ module vfw_pkt_buf_free_list #(
   logic [1:0][HalfDepth-1:0][PageIndexBits-1:0] half_content;
 
   if (HalvesInFlops) begin : g_content
-    for (genvar h = 0; h < 2; h++) begin : g_half_content
-      for (genvar r = 0; r < HalfDepth; r++) begin : g_row
-        assign half_content[h][r] = g_half[h].u_ram.g_flop.mem_q[r];
-      end
+    for (genvar r = 0; r < HalfDepth; r++) begin : g_row
+      assign half_content[0][r] = u_even.g_flop.mem_q[r];
+      assign half_content[1][r] = u_odd.g_flop.mem_q[r];
     end
   end else begin : g_no_content
     $error("free list checks need both halves in flops");
