@@ -4,8 +4,11 @@ rtl/vfw_ram_pkg.sv
 rtl/vfw_ram_1p.sv
 rtl/vfw_ram_1r1w.sv
 rtl/vfw_rx_gate.sv
+rtl/vfw_parser_pkg.sv
 rtl/vfw_parser_chain.sv
 rtl/vfw_parser_l4.sv
+rtl/vfw_parser_link.sv
+rtl/vfw_parser_desc.sv
 rtl/vfw_parser.sv
 rtl/vfw_pkt_buf_free_list.sv
 rtl/vfw_pkt_buf_records.sv

@@ -4,6 +4,7 @@
 
 module vfw_parser
   import vfw_pkg::*;
+  import vfw_parser_pkg::*;
 #(
     parameter vfw_cfg_t CFG    = VfwCfgFull,
     parameter bit       PORT   = 1'b0,
@@ -84,31 +85,7 @@ module vfw_parser
   // Frame information carried by age
   // ==========================================================================
 
-  typedef struct packed {
-    logic                    nonip;
-    logic                    ipv6;
-    logic [1:0]              offset_select;
-    logic                    length_known;
-    logic [7:0]              frame_length;
-    logic                    malformed;
-    logic                    too_deep;
-    logic                    version_bad;
-    logic [3:0]              ihl;
-    logic [15:0]             ip_length;
-    logic                    fragment_nonzero;
-    logic                    more_fragments;
-    logic [7:0]              protocol;
-    vfw_frag_e               frag;
-    logic [16:0]             l3_end;
-    logic [16:0]             ip_payload;
-    logic [7:0]              option_start;
-    logic [8:0]              l4_start;
-    logic                    parse_l4;
-    logic                    tcp;
-    logic                    icmp_echo;
-    logic [8:0]              option_end;
-    logic [FrameLenBits-1:0] payload_len;
-  } info_t;
+  typedef vfw_parse_info_t info_t;
 
   info_t info   [2:Latency-1];
   info_t info_next[1:Latency-2];
@@ -145,38 +122,10 @@ module vfw_parser
   // Age 0: link layer
   // ==========================================================================
 
-  localparam logic [15:0] EtherTag = 16'h8100;
-  localparam logic [15:0] EtherServiceTag = 16'h88A8;
-  localparam logic [15:0] EtherIpv4 = 16'h0800;
-  localparam logic [15:0] EtherIpv6 = 16'h86DD;
-
   // Network header start
   function automatic logic [5:0] l3_offset_of(logic [1:0] offset_select);
     return 6'd14 + {2'b00, offset_select, 2'b00};
   endfunction
-
-  function automatic logic is_tag(logic [15:0] ether_type);
-    return (ether_type == EtherTag) || (ether_type == EtherServiceTag);
-  endfunction
-
-  logic [15:0] ether_type [3];
-  logic [15:0] tag_control[2];
-  logic        outer_tag;
-  logic        inner_tag;
-  logic [15:0] l3_type;
-
-  always_comb begin
-    for (int t = 0; t < 3; t++) begin
-      ether_type[t] = {beat_bytes[12+4*t], beat_bytes[13+4*t]};
-    end
-    for (int t = 0; t < 2; t++) begin
-      tag_control[t] = {beat_bytes[14+4*t], beat_bytes[15+4*t]};
-    end
-  end
-
-  assign outer_tag = is_tag(ether_type[0]);
-  assign inner_tag = outer_tag && is_tag(ether_type[1]);
-  assign l3_type   = inner_tag ? ether_type[2] : (outer_tag ? ether_type[1] : ether_type[0]);
 
   vfw_handle_t                      handle_q;
   vfw_vlan_t                        vlan_outer_q;
@@ -187,23 +136,33 @@ module vfw_parser
   logic        [HeadBytes-1:0][7:0] head_bytes_q;
   logic                             length_known_q;
   logic        [          7:0]      frame_length_q;
+  logic        [ ZoneBits-1:0]      zone;
 
-  always_ff @(posedge clk) begin
-    if (start) begin
-      handle_q        <= rx_handle;
-      vlan_outer_q    <= '{valid: outer_tag, vid: outer_tag ? tag_control[0][11:0] : '0};
-      vlan_inner_q    <= '{valid: inner_tag, vid: inner_tag ? tag_control[1][11:0] : '0};
-      ipv4_q          <= (l3_type == EtherIpv4) && !(inner_tag && is_tag(ether_type[2]));
-      ipv6_q          <= (l3_type == EtherIpv6) && !(inner_tag && is_tag(ether_type[2]));
-      offset_select_q <= {inner_tag, outer_tag && !inner_tag};
-      head_bytes_q    <= beat_bytes[HeadFirst+:HeadBytes];
-      length_known_q  <= beat_ends;
-      frame_length_q  <= {2'b00, beat_count};
-    end
-  end
+  vfw_parser_link #(
+      .HeadFirst(HeadFirst),
+      .HeadBytes(HeadBytes)
+  ) u_link (
+      .clk          (clk),
+      .start        (start),
+      .beat_ends    (beat_ends),
+      .beat_bytes   (beat_bytes),
+      .beat_count   (beat_count),
+      .rx_handle    (rx_handle),
+      .zone_map     (zone_map),
+      .handle       (handle_q),
+      .vlan_outer   (vlan_outer_q),
+      .vlan_inner   (vlan_inner_q),
+      .ipv4         (ipv4_q),
+      .ipv6         (ipv6_q),
+      .offset_select(offset_select_q),
+      .head_bytes   (head_bytes_q),
+      .length_known (length_known_q),
+      .frame_length (frame_length_q),
+      .zone         (zone)
+  );
 
   // ==========================================================================
-  // Age 1: network header fixed fields and zone
+  // Age 1: network header fixed fields
   // ==========================================================================
 
   // The network header starts at byte 14 + 4 * offset_select, so its first
@@ -218,37 +177,6 @@ module vfw_parser
       2'd1:    l3 = head_bytes_q[13:4];
       default: l3 = head_bytes_q[17:8];
     endcase
-  end
-
-  // Zone of a tagged frame from its lowest matching map entry
-  logic [VlanMapEntries-1:0] zone_match;
-  logic [VlanMapEntries-1:0] zone_first;
-  logic [      ZoneBits-1:0] zone_hit;
-  logic [      ZoneBits-1:0] zone;
-
-  always_comb begin
-    for (int e = 0; e < VlanMapEntries; e++) begin
-      zone_match[e] = zone_map.entries[e].valid && (zone_map.entries[e].vid == vlan_outer_q.vid);
-    end
-  end
-
-  assign zone_first = zone_match & (~zone_match + VlanMapEntries'(1));
-
-  always_comb begin
-    zone_hit = '0;
-    for (int e = 0; e < VlanMapEntries; e++) begin
-      zone_hit = zone_hit | ({ZoneBits{zone_first[e]}} & zone_map.entries[e].zone);
-    end
-  end
-
-  always_comb begin
-    if (!vlan_outer_q.valid) begin
-      zone = zone_map.untagged_zone;
-    end else if (zone_match != '0) begin
-      zone = zone_hit;
-    end else begin
-      zone = zone_map.default_zone;
-    end
   end
 
   always_comb begin
@@ -274,19 +202,8 @@ module vfw_parser
   // descriptor leaves. Each copy is loaded at an odd age and read at the
   // next two, so one copy per two cycles of latency is enough. The
   // addresses join at age 7 from the raw bytes, which are kept until then.
-  typedef struct packed {
-    vfw_handle_t         handle;
-    logic [ZoneBits-1:0] zone;
-    vfw_vlan_t           vlan_outer;
-    vfw_vlan_t           vlan_inner;
-    logic                ipv6;
-  } early_t;
-
-  typedef struct packed {
-    early_t              early;
-    logic [AddrBits-1:0] src_addr;
-    logic [AddrBits-1:0] dst_addr;
-  } fixed_t;
+  typedef vfw_parse_early_t early_t;
+  typedef vfw_parse_fixed_t fixed_t;
 
   localparam int unsigned EarlyCopies = 3;
   localparam int unsigned FixedCopies = (Latency - 2 * EarlyCopies) / 2;
@@ -679,116 +596,31 @@ module vfw_parser
 
   localparam int unsigned Final = Latency - 1;
 
-  // The final age reads only some of the fields carried by every age
-  /* verilator lint_off UNUSEDSIGNAL */
-  info_t             last;
-  /* verilator lint_on UNUSEDSIGNAL */
-  vfw_parse_status_e status;
-  logic              status_ok;
-  logic              l4_valid;
-  logic              tcp_valid;
-  logic              scale_valid;
-
-  assign last      = info[Final];
-  assign status_ok = !last.nonip && !last.malformed && !last.too_deep;
-  assign l4_valid  = status_ok && last.parse_l4;
-  assign tcp_valid = l4_valid && last.tcp;
-
-  always_comb begin
-    if (last.nonip) begin
-      status = PARSE_NON_IP;
-    end else if (last.malformed) begin
-      status = PARSE_MALFORMED;
-    end else if (last.too_deep) begin
-      status = PARSE_TOO_DEEP;
-    end else begin
-      status = PARSE_OK;
-    end
-  end
-
-  assign scale_valid = tcp_valid && head_late[13][TcpSyn] && option_found
-                    && ((9'(option_position) + 9'd3) <= last.option_end);
-
-  // ICMP carries the echo identifier where a transport header has its port
-  logic [L4PortBits-1:0] dst_port;
-
-  always_comb begin
-    dst_port = '0;
-    if (l4_valid && (last.tcp || (last.protocol == ProtoUdp))) begin
-      dst_port = {head_late[2], head_late[3]};
-    end else if (l4_valid && last.icmp_echo) begin
-      dst_port = {head_late[4], head_late[5]};
-    end
-  end
-
-  vfw_parse_status_e                    status_q;
-  logic              [             7:0] protocol_q;
-  logic                                 l4_valid_q;
-  logic              [  L4PortBits-1:0] src_port_q;
-  logic              [  L4PortBits-1:0] dst_port_q;
-  logic              [             7:0] tcp_flags_q;
-  logic              [            31:0] seq_q;
-  logic              [            31:0] ack_q;
-  logic              [            15:0] window_q;
-  logic                                 wscale_valid_q;
-  logic              [             3:0] wscale_q;
-  logic              [FrameLenBits-1:0] payload_len_q;
-  vfw_frag_e                            frag_q;
-
-  always_ff @(posedge clk) begin
-    if (age_q[Final]) begin
-      status_q       <= status;
-      protocol_q     <= status_ok ? last.protocol : '0;
-      l4_valid_q     <= l4_valid;
-      src_port_q     <= l4_valid ? {head_late[0], head_late[1]} : '0;
-      dst_port_q     <= dst_port;
-      tcp_flags_q    <= tcp_valid ? head_late[13] : '0;
-      seq_q          <= tcp_valid ? {head_late[4], head_late[5], head_late[6], head_late[7]} : '0;
-      ack_q          <= tcp_valid ? {head_late[8], head_late[9], head_late[10], head_late[11]} : '0;
-      window_q       <= tcp_valid ? {head_late[14], head_late[15]} : '0;
-      wscale_valid_q <= scale_valid;
-      wscale_q       <= scale_valid ? option_value : '0;
-      payload_len_q  <= status_ok ? last.payload_len : '0;
-      frag_q         <= status_ok ? last.frag : FRAG_NONE;
-    end
-  end
-
-  vfw_desc_t descriptor;
-
-  always_comb begin
-    descriptor              = '0;
-    descriptor.handle       = fixed_q[FixedCopies-1].early.handle;
-    descriptor.status       = status_q;
-    descriptor.zone         = fixed_q[FixedCopies-1].early.zone;
-    descriptor.vlan_outer   = fixed_q[FixedCopies-1].early.vlan_outer;
-    descriptor.vlan_inner   = fixed_q[FixedCopies-1].early.vlan_inner;
-    descriptor.ipv6         = fixed_q[FixedCopies-1].early.ipv6;
-    descriptor.src_addr     = fixed_q[FixedCopies-1].src_addr;
-    descriptor.dst_addr     = fixed_q[FixedCopies-1].dst_addr;
-    descriptor.protocol     = protocol_q;
-    descriptor.l4_valid     = l4_valid_q;
-    descriptor.src_port     = src_port_q;
-    descriptor.dst_port     = dst_port_q;
-    descriptor.tcp_flags    = tcp_flags_q;
-    descriptor.seq          = seq_q;
-    descriptor.ack          = ack_q;
-    descriptor.window       = window_q;
-    descriptor.wscale_valid = wscale_valid_q;
-    descriptor.wscale       = wscale_q;
-    descriptor.payload_len  = payload_len_q;
-    descriptor.frag         = frag_q;
-  end
+  vfw_parser_desc #(
+      .info_t (info_t),
+      .fixed_t(fixed_t),
+      .desc_t (desc_t)
+  ) u_desc (
+      .clk            (clk),
+      .load           (age_q[Final]),
+      .last           (info[Final]),
+      .fixed          (fixed_q[FixedCopies-1]),
+      .head_late      (head_late),
+      .option_found   (option_found),
+      .option_position(option_position),
+      .option_value   (option_value),
+      .desc           (desc)
+  );
 
   // Held low through reset, including a reset that is already low at power
   // up, before the first clock edge has cleared the ages
   assign desc_valid = age_q[Latency] && rst_n;
 
-  // Not needed: the error flag, the IPv4 service and TTL bytes, the late copy
-  // of the TCP data offset and payload length bits past the descriptor width
+  // Not needed: the error flag, the IPv4 service and TTL bytes, and payload
+  // length bits past the descriptor width
   logic unused_bits;
 
-  assign unused_bits = ^{rx_beat.error, l3[1], l3[8], head_late[12], l4_payload[15:FrameLenBits]};
-  assign desc        = descriptor;
+  assign unused_bits = ^{rx_beat.error, l3[1], l3[8], l4_payload[15:FrameLenBits]};
 
   // ==========================================================================
   // Assertions
