@@ -198,6 +198,8 @@ module vfw_conn_table
 
   // Lookup reads are promoted the same way. A promoted lookup holds new
   // inserts off its bank, so it waits only for the inserts already in flight.
+  // A waiting lookup stays valid, so the count alone marks it, with no path
+  // from lookup_valid to the insert ready.
   bank_t [Halves-1:0]                  lookup_bank_q;
   logic  [Halves-1:0][PromoteBits-1:0] lookup_wait_q;
   logic  [Halves-1:0]                  lookup_promoted;
@@ -210,7 +212,7 @@ module vfw_conn_table
 
   always_comb begin
     for (int p = 0; p < Halves; p++) begin
-      lookup_promoted[p] = lookup_valid[p] && (lookup_wait_q[p] == PromoteBits'(PROMOTE_CYCLES));
+      lookup_promoted[p] = lookup_wait_q[p] == PromoteBits'(PROMOTE_CYCLES);
     end
   end
 
