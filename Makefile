@@ -61,7 +61,8 @@ STANDALONE := vfw_acl:rtl/vfw_acl.f \
               vfw_tcp_prep:rtl/vfw_tcp_tracker.f \
               vfw_tcp_step:rtl/vfw_tcp_tracker.f \
               vfw_conn_table:rtl/vfw_conn_table.f \
-              vfw_rule_counters:rtl/vfw_rule_counters.f
+              vfw_rule_counters:rtl/vfw_rule_counters.f \
+              vfw_events:rtl/vfw_events.f
 
 standalone_top  = $(word 1,$(subst :, ,$(1)))
 standalone_list = $(word 2,$(subst :, ,$(1)))

@@ -1,0 +1,6 @@
+-f dv/macros/macros.f
+rtl/vfw_pkg.sv
+rtl/vfw_ram_pkg.sv
+rtl/vfw_ram_1r1w.sv
+rtl/vfw_events.sv
+dv/unit/events/tb_events.sv
