@@ -35,19 +35,19 @@ module vfw_rule_counters
   // Parameters
   // ==========================================================================
 
-  // CounterBanks by the low rule bits, so the two ports mostly reach different
-  // banks. Each bank makes one read-modify-write per cycle.
+  // The counters are banked by the low rule bits, so the two ports mostly
+  // reach different banks. Each bank makes one read-modify-write per cycle.
   // verilog_format: off
-  localparam int unsigned CounterBanks       = 8;
-  localparam int unsigned CounterBankBits    = $clog2(CounterBanks);
-  localparam int unsigned Entries     = CFG.rules / CounterBanks;
-  localparam int unsigned IndexBits   = $clog2(Entries);
+  localparam int unsigned CounterBanks    = 4;
+  localparam int unsigned CounterBankBits = $clog2(CounterBanks);
+  localparam int unsigned Entries         = CFG.rules / CounterBanks;
+  localparam int unsigned IndexBits       = $clog2(Entries);
   localparam int unsigned RuleSlotBits    = CounterBankBits + IndexBits;
-  localparam int unsigned PacketBits  = 2;
-  localparam int unsigned LengthBits  = FrameLenBits + 1;
-  localparam int unsigned CountBits   = 64;
-  localparam int unsigned HalfBits    = 32;
-  localparam int unsigned ReadBound   = 8;
+  localparam int unsigned PacketBits      = 2;
+  localparam int unsigned LengthBits      = FrameLenBits + 1;
+  localparam int unsigned CountBits       = 64;
+  localparam int unsigned HalfBits        = 32;
+  localparam int unsigned ReadBound       = 8;
   // verilog_format: on
 
   // Register window

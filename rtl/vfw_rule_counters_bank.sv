@@ -39,13 +39,13 @@ module vfw_rule_counters_bank #(
   // ==========================================================================
 
   // verilog_format: off
-  localparam int unsigned Slots          = 6;
-  localparam int unsigned SlotBits       = $clog2(Slots);
+  localparam int unsigned Slots           = 8;
+  localparam int unsigned SlotBits        = $clog2(Slots);
   localparam int unsigned PacketDeltaBits = 8;
-  localparam int unsigned ByteDeltaBits  = 22;
-  localparam int unsigned CountBits      = 64;
-  localparam int unsigned HalfBits       = 32;
-  localparam int unsigned WordBits       = 2 * CountBits;
+  localparam int unsigned ByteDeltaBits   = 22;
+  localparam int unsigned CountBits       = 64;
+  localparam int unsigned HalfBits        = 32;
+  localparam int unsigned WordBits        = 2 * CountBits;
   // verilog_format: on
 
   // ==========================================================================

@@ -13,7 +13,7 @@ module tb_rule_counters;
   // verilog_format: off
   localparam vfw_cfg_t    Cfg            = VfwCfgDefault;
   localparam int unsigned Rules          = Cfg.rules;
-  localparam int unsigned PassCycles     = Rules / 8;
+  localparam int unsigned PassCycles     = Rules / 4;
   localparam int unsigned ReadBound      = 8;
   localparam int unsigned MaxLength      = 9216;
   localparam int unsigned WatchdogCycles = 2000000;
@@ -315,6 +315,13 @@ module tb_rule_counters;
           int kind;
           kind = access_kind(pending_req);
           checks++;
+          if (!pending_after_pass && (cycle - reset_cycle > PassCycles + ReadBound)) begin
+            fail($sformatf(
+                 "read of %h in the clearing pass answered at cycle %0d after reset",
+                 pending_req.addr,
+                 cycle - reset_cycle
+                 ));
+          end
           if (pending_after_pass && (cycle - pending_cycle > ReadBound)) begin
             fail($sformatf(
                  "read of %h answered after %0d cycles", pending_req.addr, cycle - pending_cycle));
