@@ -137,6 +137,7 @@ module tb_rule_counters;
   bit                         traffic_on;
   bit                         traffic_counted;
   bit                         carry_mode;
+  bit                         overload_mode;
   int unsigned                traffic_percent;
   int unsigned                hot_rules       [    4];
   logic        [RuleBits-1:0] last_rule       [Ports];
@@ -186,6 +187,15 @@ module tb_rule_counters;
       end
       // Same rule on both ports in one cycle
       if ($urandom_range(99) < 20) next[1].rule = next[0].rule;
+      // Distinct rules with equal low slot bits on both ports, every cycle
+      if (overload_mode) begin
+        valid              = '1;
+        retired            = '0;
+        next[0].rule_valid = 1'b1;
+        next[1].rule_valid = 1'b1;
+        next[0].rule       = RuleBits'(4 * $urandom_range(Rules / 4 - 1));
+        next[1].rule       = RuleBits'(4 * $urandom_range(Rules / 4 - 1));
+      end
       // Long frames on one rule and on the retired counter, to carry into the high words
       if (carry_mode) begin
         valid              = '1;
@@ -490,7 +500,8 @@ module tb_rule_counters;
   initial begin
     if (!$value$plusargs("main_cycles=%d", main_cycles)) main_cycles = 40000;
     if (!$value$plusargs("carry_cycles=%d", carry_cycles)) carry_cycles = 480000;
-    carry_mode = 1'b0;
+    carry_mode    = 1'b0;
+    overload_mode = $test$plusargs("overload");
     $display("main phase %0d cycles, carry phase %0d cycles", main_cycles, carry_cycles);
     errors          = 0;
     checks          = 0;

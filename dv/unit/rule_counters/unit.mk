@@ -50,3 +50,14 @@ test-rule_counters:
 	  echo "rule_counters under Verilator, seed $$seed"; \
 	  $(call rule_counters_check,$(RULE_COUNTERS_VERILATOR)/run_$$seed.log) || exit 1; \
 	done
+
+# Both ports every cycle on distinct rules of one bank. This exceeds what the
+# banks sustain and fails, so it stays out of UNIT_TESTS and is listed as a
+# known issue.
+test-rule_counters-overload:
+	@mkdir -p $(RULE_COUNTERS_BUILD)
+	set -o pipefail; $(call sim_run,$(RULE_COUNTERS_FILES),tb_rule_counters,1,+overload +main_cycles=2000 $(RULE_COUNTERS_SHORT)) \
+	  > $(RULE_COUNTERS_BUILD)/sim_overload.log 2>&1
+	$(call rule_counters_check,$(RULE_COUNTERS_BUILD)/sim_overload.log)
+
+.PHONY: test-rule_counters-overload
