@@ -250,8 +250,10 @@ module vfw_rule_counters
   // ==========================================================================
 
   // A clear is issued in the cycle after its handshake, ahead of everything
-  // else in its bank. Clears are refused while a read waits and in the cycle
-  // after a clear, so neither reads nor pending updates starve.
+  // else in its bank, so updates presented up to the handshake cycle are
+  // lost and later ones are counted. Clears are refused while a read waits
+  // and in the cycle after a clear, so neither reads nor pending updates
+  // starve.
   logic                    banks_ready;
   logic                    clear_q;
   logic [RuleSlotBits-1:0] clear_slot_q;
@@ -269,7 +271,7 @@ module vfw_rule_counters
   end
 
   // ==========================================================================
-  // CounterBanks
+  // Banks
   // ==========================================================================
 
   logic [CounterBanks-1:0]                bank_ready;

@@ -52,6 +52,10 @@ module vfw_rule_counters_bank #(
   // Clearing pass after reset
   // ==========================================================================
 
+  // The pass writes zeros over the RAM, one word per cycle. Updates that
+  // arrive meanwhile wait in the slots. In the engine none arrive, because
+  // the connection table's own walk after reset is at least as long.
+
   logic                 walking_q;
   logic [IndexBits-1:0] walk_index_q;
 
