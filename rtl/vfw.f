@@ -8,8 +8,11 @@ rtl/vfw_ram_pkg.sv
 rtl/vfw_ram_1p.sv
 rtl/vfw_ram_1r1w.sv
 rtl/vfw_rx_gate.sv
+rtl/vfw_parser_pkg.sv
 rtl/vfw_parser_chain.sv
 rtl/vfw_parser_l4.sv
+rtl/vfw_parser_link.sv
+rtl/vfw_parser_desc.sv
 rtl/vfw_parser.sv
 rtl/vfw_pkt_buf_free_list.sv
 rtl/vfw_pkt_buf_records.sv
@@ -43,5 +46,8 @@ rtl/vfw_lookup_state.sv
 rtl/vfw_lookup.sv
 rtl/vfw_flow_ctrl.sv
 rtl/vfw_counters.sv
+rtl/vfw_events.sv
+rtl/vfw_rule_counters_bank.sv
+rtl/vfw_rule_counters.sv
 rtl/vfw_csr.sv
 rtl/vfw_top.sv

@@ -231,13 +231,13 @@ module vfw_top
   assign acl_cmd_valid = 1'b0;
   assign acl_cmd       = '0;
 
-  // Sinks for the controls of units not in this build (aging, events, rule
-  // loader) and for status not yet mapped to a register
+  // Sinks for the controls of units not in this build (aging, rule loader)
+  // and for status not yet mapped to a register
   logic unused_controls;
 
-  assign unused_controls = ^{m_axis_event_tready, revalidate, used_pages, generation_busy,
-                             event_valid, event_out, tracker_empty, occupancy, acl_cmd_ready,
-                             acl_cmd_done, now};
+  assign unused_controls = ^{revalidate, used_pages, generation_busy, tracker_empty, occupancy,
+                             acl_cmd_ready, acl_cmd_done, event_drops, rule_cnt_clear_ready,
+                             rule_cnt_reg_ready, rule_cnt_reg_rsp_valid, rule_cnt_reg_rsp};
 
   // ==========================================================================
   // Port bundling
@@ -264,10 +264,7 @@ module vfw_top
   assign m_axis_tx0_tuser[0] = tx_beat[1].error;
   assign tx_ready[1] = m_axis_tx0_tready;
 
-  // Event records are not produced until the events unit is built
-  assign m_axis_event_tvalid = 1'b0;
-  assign m_axis_event_tdata = '0;
-  assign m_axis_event_tlast = 1'b0;
+
 
   // ==========================================================================
   // Per-port ingress and egress
@@ -412,6 +409,68 @@ module vfw_top
   for (genvar p = 0; p < Ports; p++) begin : g_released
     assign released_handle[p] = decision[p].handle;
   end
+
+  // ==========================================================================
+  // Events and per-rule counters
+  // ==========================================================================
+
+  // The lookup path is event source 0. The sweeper is source 1 and is not
+  // built, and the event type mask and drop count registers come with the
+  // rule loader's registers, so every type is enabled until then.
+  logic       [EventSources-1:0] event_valid_in;
+  vfw_event_t [EventSources-1:0] event_in;
+  logic                          event_drop;
+  logic       [            31:0] event_drops;
+
+  assign event_valid_in = {1'b0, event_valid};
+  assign event_in       = {vfw_event_t'('0), event_out};
+
+  vfw_events #(
+      .CFG    (CFG),
+      .event_t(vfw_event_t)
+  ) u_events (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .event_valid        (event_valid_in),
+      .event_in           (event_in),
+      .now                (now),
+      .type_enable        (4'hF),
+      .m_axis_event_tvalid(m_axis_event_tvalid),
+      .m_axis_event_tready(m_axis_event_tready),
+      .m_axis_event_tdata (m_axis_event_tdata),
+      .m_axis_event_tlast (m_axis_event_tlast),
+      .drop               (event_drop),
+      .drop_count         (event_drops)
+  );
+
+  // Counter clears come from the rule loader and reads through its register
+  // window, neither of which is in this build. No connection points at the
+  // retired-rule counter until the commit walk is built.
+  logic         rule_cnt_clear_ready;
+  logic         rule_cnt_reg_ready;
+  logic         rule_cnt_reg_rsp_valid;
+  vfw_reg_rsp_t rule_cnt_reg_rsp;
+
+  vfw_rule_counters #(
+      .CFG      (CFG),
+      .fate_t   (vfw_fate_t),
+      .reg_req_t(vfw_reg_req_t),
+      .reg_rsp_t(vfw_reg_rsp_t)
+  ) u_rule_counters (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .fate_valid   (fate_valid),
+      .fate         (fate),
+      .fate_retired ('0),
+      .clear_valid  (1'b0),
+      .clear_ready  (rule_cnt_clear_ready),
+      .clear_slot   ('0),
+      .reg_valid    (1'b0),
+      .reg_ready    (rule_cnt_reg_ready),
+      .reg_req      ('0),
+      .reg_rsp_valid(rule_cnt_reg_rsp_valid),
+      .reg_rsp      (rule_cnt_reg_rsp)
+  );
 
   // ==========================================================================
   // Lookup path
@@ -597,7 +656,7 @@ module vfw_top
       .cnt_rd_valid    (cnt_rd_valid),
       .cnt_rd_data     (cnt_rd_data),
       .irq_host_cut    (|host_cut),
-      .irq_event_drop  (1'b0),
+      .irq_event_drop  (event_drop),
       .irq_counter_half(counter_half),
       .irq             (irq)
   );
