@@ -310,7 +310,14 @@ module vfw_lookup
   assign read_new = '{
           entry: match_entry,
           handle: match_req.handle,
-          may_open: !match_req.rec.seg.tcp || match_req.rec.seg.kind == SEG_SYN,
+          may_open:
+          match_req.rec.stateless
+          || !
+          match_req.rec.seg.tcp
+          ||
+          match_req.rec.seg.kind
+          ==
+          SEG_SYN,
           key: match_req.key,
           bank1: match_req.rec.bank1,
           row1: match_req.rec.row1,
@@ -345,7 +352,12 @@ module vfw_lookup
 
   vfw_acl_wait_t uncached_wait;
 
-  assign uncached_wait = '{handle: match_req.handle, has_entry: 1'b0, entry: '0};
+  assign uncached_wait = '{
+          handle: match_req.handle,
+          has_entry: 1'b0,
+          existing: 1'b0,
+          entry: '0
+      };
 
   logic                             state_acl_push;
   vfw_acl_wait_t                    state_acl_wait;

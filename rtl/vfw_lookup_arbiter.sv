@@ -87,9 +87,14 @@ module vfw_lookup_arbiter
   logic resolve_open;
 
   assign resolve_open = resolve_valid && !resolve.hit && resolve.may_open && !flushing;
-  assign open_valid   = resolve_open;
-  assign open_entry   = resolve.entry;
-  assign open_wait    = '{handle: resolve.handle, has_entry: 1'b1, entry: resolve.entry};
+  assign open_valid = resolve_open;
+  assign open_entry = resolve.entry;
+  assign open_wait = '{
+          handle: resolve.handle,
+          has_entry: 1'b1,
+          existing: 1'b0,
+          entry: resolve.entry
+      };
 
   localparam int unsigned Lows = 4;
   localparam int unsigned LowResolve = 0;

@@ -121,6 +121,7 @@ package vfw_lookup_pkg;
   typedef struct packed {
     vfw_handle_t            handle;
     logic                   has_entry;
+    logic                   existing;
     logic [TrackerBits-1:0] entry;
     vfw_acl_key_t           acl_key;
     logic                   upper;
@@ -131,6 +132,7 @@ package vfw_lookup_pkg;
   typedef struct packed {
     vfw_handle_t            handle;
     logic                   has_entry;
+    logic                   existing;   // the entry holds a decision entry
     logic [TrackerBits-1:0] entry;
   } vfw_acl_wait_t;
 
@@ -168,6 +170,18 @@ package vfw_lookup_pkg;
     logic [HighAddrBits-1:0]  upper_high;
     vfw_slot_t                slot;
   } vfw_entry_copy_t;
+
+  // Decision of one direction of a decision entry, in the place of that
+  // direction's TCP fields
+  typedef struct packed {
+    logic                valid;
+    vfw_action_e         action;
+    logic                mirror;
+    logic                rule_valid;
+    logic [RuleBits-1:0] rule;
+    logic                generation;
+    logic [35:0]         spare;
+  } vfw_dir_decision_t;
 
   // Frame that finished its last beat while its update was pending
   typedef struct packed {
@@ -294,6 +308,27 @@ package vfw_lookup_pkg;
     result.decision.source     = source;
     result.decision.zone       = record.zone;
     result.decision.generation = record.generation;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decision of a frame by its direction of a decision entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic vfw_lookup_decision_t entry_decision(
+      input vfw_handle_t frame, input vfw_frame_rec_t record, input vfw_dir_decision_t direction);
+    vfw_lookup_decision_t result;
+    result = '0;
+    result.tag_generation = record.generation;
+    result.decision.handle = frame;
+    result.decision.action = direction.action;
+    result.decision.mirror     = (direction.mirror || record.zone_mirror)
+        && direction.action == ACT_FORWARD;
+    result.decision.reason = (direction.action == ACT_DROP) ? DROP_ACL_DENY : DROP_NONE;
+    result.decision.source = direction.rule_valid ? SRC_RULE : SRC_DEFAULT;
+    result.decision.zone = record.zone;
+    result.decision.rule_valid = direction.rule_valid;
+    result.decision.rule = direction.rule;
+    result.decision.generation = direction.generation;
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

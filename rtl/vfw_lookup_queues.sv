@@ -15,6 +15,7 @@ module vfw_lookup_queues
     parameter  type         insert_req_t = vfw_insert_req_t,
     parameter  type         insert_rsp_t = vfw_insert_rsp_t,
     localparam int unsigned Delay        = 4,
+    localparam int unsigned StateDelay   = 2,
     localparam int unsigned Flights      = 4
 ) (
     input logic clk,
@@ -121,6 +122,23 @@ module vfw_lookup_queues
     delay_wait_q <= {delay_wait_q[Delay-2:0], match_wait};
   end
 
+  // A frame checked against a resident decision entry reaches the state
+  // stage's ACL push two cycles before its search is stored, so it waits too
+  logic          [StateDelay-1:0] state_valid_q;
+  vfw_acl_wait_t [StateDelay-1:0] state_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_valid_q <= '0;
+    end else begin
+      state_valid_q <= {state_valid_q[StateDelay-2:0], state_push};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    state_wait_q <= {state_wait_q[StateDelay-2:0], state_wait};
+  end
+
   logic          [Ports-1:0]                    wait_valid;
   vfw_acl_wait_t [Ports-1:0]                    wait_head;
   logic          [Ports-1:0]                    wait_pop;
@@ -132,11 +150,11 @@ module vfw_lookup_queues
     logic          [2:0] push;
     vfw_acl_wait_t [2:0] push_data;
 
-    assign push[0]      = delay_valid_q[Delay-1] && delay_wait_q[Delay-1].handle.port == 1'(p);
-    assign push[1]      = state_push && state_wait.handle.port == 1'(p);
+    assign push[0] = delay_valid_q[Delay-1] && delay_wait_q[Delay-1].handle.port == 1'(p);
+    assign push[1] = state_valid_q[StateDelay-1] && state_wait_q[StateDelay-1].handle.port == 1'(p);
     assign push_data[0] = delay_wait_q[Delay-1];
-    assign push_data[1] = state_wait;
-    assign push[2]      = open_push && open_wait.handle.port == 1'(p);
+    assign push_data[1] = state_wait_q[StateDelay-1];
+    assign push[2] = open_push && open_wait.handle.port == 1'(p);
     assign push_data[2] = open_wait;
 
     vfw_lookup_fifo #(
@@ -280,6 +298,7 @@ module vfw_lookup_queues
   assign result_valid     = rsp_valid;
   assign result.handle    = flight_head.wait_entry.handle;
   assign result.has_entry = flight_head.wait_entry.has_entry;
+  assign result.existing  = flight_head.wait_entry.existing;
   assign result.entry     = flight_head.wait_entry.entry;
   assign result.acl_key   = flight_head.acl_key;
   assign result.upper     = flight_head.upper;

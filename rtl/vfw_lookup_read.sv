@@ -127,7 +127,7 @@ module vfw_lookup_read
         logic           match;
         slot = vfw_slot_t'(lookup_rsp[h].ways[w]);
         high = vfw_slot_high_t'(lookup_rsp[h].ways[w|1]);
-        match = slot.valid && !slot.second_half && !slot.decision_entry
+        match = slot.valid && !slot.second_half
             && slot.ipv6 == current.key.ipv6
             && slot.zone == current.key.zone && slot.protocol == current.key.protocol
             && slot.lower_addr == current.key.lower_addr[31:0]

@@ -334,21 +334,40 @@ module vfw_lookup_state
   // Outcome
   // ==========================================================================
 
-  decision_t   verdict;
-  logic        verdict_valid;
-  cmd_t        change;
-  logic        write_copy;
-  copy_t       copy_next;
-  logic        originator;
-  logic        doom;
-  logic        pending_now;
-  logic        pending_noop;
-  logic        to_acl;
-  logic        insert_now;
-  logic        writeback_now;
-  logic        deny_event;
-  logic        create_event;
+  decision_t         verdict;
+  logic              verdict_valid;
+  cmd_t              change;
+  logic              write_copy;
+  copy_t             copy_next;
+  logic              originator;
+  logic              doom;
+  logic              pending_now;
+  logic              pending_noop;
+  logic              to_acl;
+  logic              acl_existing;
+  logic              insert_now;
+  logic              writeback_now;
+  logic              deny_event;
+  logic              create_event;
 
+
+  // Decision of the frame's own direction in a decision entry, and the one an
+  // ACL answer gives
+  logic              slot_present;
+  vfw_dir_decision_t direction;
+  vfw_dir_decision_t acl_direction;
+
+  always_comb begin
+    slot_present             = (op.kind == OP_RESOLVE) ? op.resolve.hit : current.slot.valid;
+    direction                = vfw_dir_decision_t'(rec.seg.upper ? base.upper_dir : base.lower_dir);
+    acl_direction            = '0;
+    acl_direction.valid      = 1'b1;
+    acl_direction.action     = acl_action;
+    acl_direction.mirror     = op.acl.rsp.hit && op.acl.rsp.mirror;
+    acl_direction.rule_valid = op.acl.rsp.hit;
+    acl_direction.rule       = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
+    acl_direction.generation = rec.generation;
+  end
 
   // ACL answer as an action, with the zone no-match action on a miss
   logic        acl_allow;
@@ -391,6 +410,14 @@ module vfw_lookup_state
     new_slot.upper_addr = upper_addr[31:0];
     new_slot.lower_port = lower_port;
     new_slot.upper_port = upper_port;
+    if (rec.stateless) begin
+      new_slot.decision_entry = 1'b1;
+      new_slot.state          = '0;
+      new_slot.orig_upper     = op.acl.upper;
+      new_slot.spare          = '0;
+      new_slot.lower_dir      = op.acl.upper ? '0 : vfw_dir_state_t'(acl_direction);
+      new_slot.upper_dir      = op.acl.upper ? vfw_dir_state_t'(acl_direction) : '0;
+    end
 
     new_high = '0;
     new_high.valid = 1'b1;
@@ -419,6 +446,7 @@ module vfw_lookup_state
     pending_now       = 1'b0;
     pending_noop      = 1'b0;
     to_acl            = 1'b0;
+    acl_existing      = 1'b0;
     insert_now        = 1'b0;
     writeback_now     = 1'b0;
     deny_event        = 1'b0;
@@ -460,10 +488,24 @@ module vfw_lookup_state
               change.phase       = PHASE_DROPPED;
               change.drop_reason = DROP_NOT_READY;
             end
-          end else if (op.kind == OP_POP && op.pop_doomed) begin
-            verdict_valid = 1'b1;
-            verdict       = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
-            change.done   = 1'b1;
+          end else if (rec.stateless && !fresh) begin
+            // Decision entry: the frame's direction takes its decision, or
+            // is looked up in the ACL through the entry while later frames
+            // of the key wait
+            if (slot_present && direction.valid) begin
+              verdict_valid = 1'b1;
+              verdict = entry_decision(op.handle, rec, direction);
+              change.done = 1'b1;
+            end else begin
+              change.set_phase        = 1'b1;
+              change.phase            = PHASE_ACL;
+              change.set_first        = 1'b1;
+              change.first            = op.handle;
+              change.first_upper      = rec.seg.upper;
+              change.first_generation = rec.generation;
+              to_acl                  = 1'b1;
+              acl_existing            = 1'b1;
+            end
           end else if (fresh) begin
             // A first frame: only a frame the tracker accepts with no
             // connection opens one, and its ACL lookup starts now.
@@ -477,7 +519,7 @@ module vfw_lookup_state
               verdict.decision.rule_valid = op.pop_rule_valid;
               verdict.decision.rule = op.pop_rule;
               change.done = 1'b1;
-            end else if (step_accept) begin
+            end else if (step_accept || rec.stateless) begin
               write_copy              = 1'b1;
               copy_next               = '0;
               copy_next.slot          = with_state('0, step_next);
@@ -569,6 +611,30 @@ module vfw_lookup_state
             change.set_phase   = 1'b1;
             change.phase       = PHASE_DROPPED;
             change.drop_reason = DROP_NOT_READY;
+          end else if (rec.stateless && op.acl.existing) begin
+            // A direction of an existing decision entry: an allow is kept in
+            // the entry, a deny is looked up again next time
+            verdict_valid = 1'b1;
+            change.done = 1'b1;
+            change.set_phase = 1'b1;
+            change.phase = PHASE_RESIDENT;
+            if (acl_allow) begin
+              verdict = entry_decision(op.handle, rec, acl_direction);
+              write_copy = 1'b1;
+              copy_next.slot.last_seen = now;
+              if (op.acl.upper) begin
+                copy_next.slot.upper_dir = vfw_dir_state_t'(acl_direction);
+              end else begin
+                copy_next.slot.lower_dir = vfw_dir_state_t'(acl_direction);
+              end
+              change.changed = 1'b1;
+            end else begin
+              verdict = drop_decision(op.handle, rec, DROP_ACL_DENY,
+                                      op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT);
+              verdict.decision.rule_valid = op.acl.rsp.hit;
+              verdict.decision.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
+              deny_event = 1'b1;
+            end
           end else if (acl_allow) begin
             // Admission admits every allowed flow until the token buckets and
             // the random policy are built
@@ -612,8 +678,19 @@ module vfw_lookup_state
             copy_next.upper_high = inserted_high.upper_high;
             copy_next.slot = inserted_slot;
             // The insert already wrote the first frame's state, so its last
-            // beat only settles the provisional flag
-            if (eof_in) begin
+            // beat only settles the provisional flag. A decision entry is
+            // never provisional.
+            if (rec.stateless) begin
+              verdict = entry_decision(
+                op.handle,
+                rec,
+                vfw_dir_decision_t'(
+                  rec.seg.upper ? inserted_slot.upper_dir : inserted_slot.lower_dir)
+              );
+              change.done = 1'b1;
+              copy_next.provisional = 1'b0;
+              create_event = 1'b1;
+            end else if (eof_in) begin
               change.done = 1'b1;
               if (!eof_error) begin
                 copy_next.provisional = 1'b0;
@@ -736,6 +813,7 @@ module vfw_lookup_state
     decision                   <= verdict;
     acl_push_wait.handle       <= op.handle;
     acl_push_wait.has_entry    <= 1'b1;
+    acl_push_wait.existing     <= acl_existing;
     acl_push_wait.entry        <= op.entry;
 
     insert_push_req            <= '0;

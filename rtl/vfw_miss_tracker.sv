@@ -137,7 +137,7 @@ module vfw_miss_tracker
   entry_t               m1_forward_entry_q;
   logic                 cacheable;
 
-  assign cacheable = !req.rec.fragment && !req.rec.stateless;
+  assign cacheable = !req.rec.fragment;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,7 +202,7 @@ module vfw_miss_tracker
     if (m1_valid_q) begin
       if (flushing) begin
         match_busy = 1'b1;
-      end else if (m1_req_q.rec.fragment || m1_req_q.rec.stateless) begin
+      end else if (m1_req_q.rec.fragment) begin
         match_uncached = 1'b1;
       end else if (hit) begin
         if (phase_q[hit_entry] == PHASE_RESIDENT && waiting_q[hit_entry] == '0) begin

@@ -345,51 +345,12 @@ module tb_lookup
             f.decided = 1;
             f.got = decision[p];
             if (cycle - f.first_cycle > latency_max[p]) latency_max[p] = cycle - f.first_cycle;
-            if ($test$plusargs("TRACE") && cycle - f.first_cycle > 60)
-              $display(
-                  "slow: frame %0d port %0d handle %0d first %0d decided %0d",
-                  f.id,
-                  p,
-                  h,
-                  f.first_cycle,
-                  cycle
-              );
             judge(f);
             finish(f);
           end
         end
       end
       if (u_lookup.match_valid && u_lookup.match_append) appended++;
-      if ($test$plusargs("TRACE") && cycle > 40150 && cycle < 40320) begin
-        $display(
-            "c %0d: sx %0d kind %0d entry %0d | rdq %0d resq %0d lkv %b lkr %b | acl q %0d %0d | ins %b/%b",
-            cycle, u_lookup.u_state.read_valid_q, u_lookup.u_state.op.kind,
-            u_lookup.u_state.op.entry, u_lookup.u_read.read_count, u_lookup.u_read.queue_count,
-            lookup_bank_valid, lookup_bank_ready, u_lookup.u_queues.wait_count[0],
-            u_lookup.u_queues.wait_count[1], insert_valid, insert_ready);
-      end
-      if (u_lookup.match_valid && u_lookup.match_busy && u_lookup.match_req.handle.port == 0 && $test$plusargs(
-              "TRACE"
-          ))
-        $display(
-            "busy %0d: free %0d cap %0d/%0d room %0d",
-            cycle,
-            u_lookup.u_tracker.free_found,
-            u_lookup.u_tracker.miss_held_count[0],
-            u_lookup.u_tracker.miss_held_count[1],
-            u_lookup.read_room
-        );
-      if ($test$plusargs("TRACE2") && u_lookup.match_valid && u_lookup.match_req.handle.port == 0)
-        $display(
-            "m2 %0d: handle %0d check %0d append %0d alloc %0d busy %0d entry %0d",
-            cycle,
-            u_lookup.match_req.handle.index,
-            u_lookup.match_check,
-            u_lookup.match_append,
-            u_lookup.match_alloc,
-            u_lookup.match_busy,
-            u_lookup.match_entry
-        );
       if (u_lookup.pop_take) popped++;
       if (op_valid && op_ready && op_req.op == BANK_DELETE) deletes++;
       if (u_lookup.pop_take && u_lookup.u_tracker.phase_q[u_lookup.pop_entry] == PHASE_ACL)
