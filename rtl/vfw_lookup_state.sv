@@ -538,6 +538,17 @@ module vfw_lookup_state
               change.phase       = PHASE_DROPPED;
               change.drop_reason = DROP_TCP_NO_CONN;
             end
+          end else if (step_accept && step_reopen && op.kind != OP_RESOLVE) begin
+            // A SYN that reopens a closed connection is looked up in the ACL
+            // as a miss is, and later frames of the key wait for it
+            change.set_phase        = 1'b1;
+            change.phase            = PHASE_ACL;
+            change.set_first        = 1'b1;
+            change.first            = op.handle;
+            change.first_upper      = rec.seg.upper;
+            change.first_generation = rec.generation;
+            to_acl                  = 1'b1;
+            acl_existing            = 1'b1;
           end else begin
             // Check against the connection, and apply at once when the
             // last beat is already in
@@ -611,6 +622,47 @@ module vfw_lookup_state
             change.set_phase   = 1'b1;
             change.phase       = PHASE_DROPPED;
             change.drop_reason = DROP_NOT_READY;
+          end else if (!rec.stateless && op.acl.existing) begin
+            // A reopening SYN: an allow restarts the connection in its slot
+            // with the new rule, a deny leaves it as it was
+            verdict_valid    = 1'b1;
+            change.set_phase = 1'b1;
+            change.phase     = PHASE_RESIDENT;
+            if (acl_allow) begin
+              write_copy = 1'b1;
+              copy_next.slot = with_state(current.slot, step_next);
+              copy_next.slot.generation = rec.generation;
+              copy_next.slot.rule = new_slot.rule;
+              copy_next.slot.rule_valid = new_slot.rule_valid;
+              copy_next.slot.action = new_slot.action;
+              copy_next.slot.mirror = new_slot.mirror;
+              copy_next.slot.last_seen = now;
+              change.changed = 1'b1;
+              verdict = connection_decision(op.handle, rec, copy_next.slot,
+                                            new_slot.rule_valid ? SRC_RULE : SRC_DEFAULT);
+              // Provisional again, as a new connection is
+              copy_next.provisional = 1'b1;
+              if (eof_in) begin
+                change.done = 1'b1;
+                if (!eof_error) begin
+                  copy_next.provisional = 1'b0;
+                  create_event          = 1'b1;
+                end else begin
+                  doom = 1'b1;
+                end
+              end else begin
+                pending_now           = 1'b1;
+                pending_noop          = 1'b1;
+                copy_next.originators = 1;
+              end
+            end else begin
+              verdict = drop_decision(op.handle, rec, DROP_ACL_DENY,
+                                      op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT);
+              verdict.decision.rule_valid = op.acl.rsp.hit;
+              verdict.decision.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
+              deny_event = 1'b1;
+              change.done = 1'b1;
+            end
           end else if (rec.stateless && op.acl.existing) begin
             // A direction of an existing decision entry: an allow is kept in
             // the entry, a deny is looked up again next time
@@ -937,9 +989,7 @@ module vfw_lookup_state
   // create event's upper address bits.
   logic unused_fields;
 
-  // A reopening SYN is decided by the connection's own rule; the lookup of
-  // the reopened flow through the ACL is not built yet.
-  assign unused_fields = ^{step_reopen, match_req.key, match_req.acl_key, match_req.upper, 
+  assign unused_fields = ^{ match_req.key, match_req.acl_key, match_req.upper, 
                            inserted_high.valid, inserted_high.decision_entry, inserted_high.ipv6,
                            inserted_high.second_half, inserted_high.spare};
 

@@ -831,6 +831,24 @@ module tb_lookup
       expect_in_order(group);
       send_group(group, '{0}, '{0});
 
+      // A connection closed by a RST and reopened by a later SYN of its
+      // originator, which is looked up in the ACL again
+      group = '{
+          directed(a, 16'd1050, b, 16'd1051, ProtoTcp, 8'h02, 32'd100, 32'd0),
+          directed(b, 16'd1051, a, 16'd1050, ProtoTcp, 8'h12, 32'd900, 32'd101),
+          directed(a, 16'd1050, b, 16'd1051, ProtoTcp, 8'h10, 32'd101, 32'd901),
+          directed(a, 16'd1050, b, 16'd1051, ProtoTcp, 8'h04, 32'd101, 32'd0),
+          directed(a, 16'd1050, b, 16'd1051, ProtoTcp, 8'h02, 32'd5000, 32'd0),
+          directed(b, 16'd1051, a, 16'd1050, ProtoTcp, 8'h12, 32'd7000, 32'd5001)
+      };
+      foreach (group[k]) begin
+        tb_frame one[$];
+        one = '{group[k]};
+        expect_in_order(one);
+        send_group(one, '{k % 2}, '{0});
+      end
+      check(group[4].wanted.source == SRC_RULE, "reopening SYN not taken to the ACL by the model");
+
       // Both directions of a UDP flow back to back on both ports
       group.delete();
       for (int k = 0; k < 12; k++) begin

@@ -35,6 +35,7 @@ package tb_lookup_pkg;
     bit            flushed;  // in flight at a flush, may be dropped as not ready
     bit            hit;  // checked against an existing connection
     bit            accepted;  // passed its check
+    bit            reopens;  // a SYN that reopens a closed connection
   endclass
 
   // ==========================================================================
@@ -146,6 +147,7 @@ package tb_lookup_pkg;
       f.busy_allowed = 0;
       f.hit = 0;
       f.accepted = 0;
+      f.reopens = 0;
       r = '0;
       r.handle = f.desc.handle;
       r.zone = f.desc.zone;
@@ -169,7 +171,12 @@ package tb_lookup_pkg;
           r.rule_valid = c.rule_valid;
           r.rule = c.rule_valid ? RuleBits'(c.rule) : '0;
           r.generation = c.generation;
-          if (!f.accepted) begin
+          if (f.accepted && copy.reopened) begin
+            // Looked up in the ACL as a miss is
+            f.reopens = 1;
+            r = acl(f.desc);
+            f.creates = r.action != ACT_DROP;
+          end else if (!f.accepted) begin
             r.action = ACT_DROP;
             r.reason = DROP_TCP_INVALID;
             r.mirror = 0;
@@ -197,7 +204,9 @@ package tb_lookup_pkg;
       tb_conn c;
       key = key_of(f.desc, upper);
       if (f.got.reason == DROP_CLASSIFIER_BUSY || f.got.reason == DROP_NOT_READY) return;
-      if (f.creates && f.error) begin
+      if (f.reopens && !f.creates) begin
+        return;
+      end else if (f.creates && f.error) begin
         // A provisional connection whose only originator frame ended in
         // error is deleted again
         conns.delete(key);
