@@ -102,7 +102,12 @@ module vfw_lookup
   // Time
   // ==========================================================================
 
-  logic [15:0] tick_count_q;
+  logic                          insert_idle;
+  logic                          open_valid;
+  logic          [EntryBits-1:0] open_entry;
+  vfw_acl_wait_t                 open_wait;
+
+  logic          [         15:0] tick_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,7 +148,6 @@ module vfw_lookup
   flush_state_e flush_state_q;
   logic         flushing;
   logic         tracker_empty_now;
-  logic         insert_idle;
 
   assign flushing    = flush_state_q != FLUSH_IDLE;
   assign open        = !flushing;
@@ -359,21 +363,18 @@ module vfw_lookup
           entry: '0
       };
 
-  logic                             state_acl_push;
-  vfw_acl_wait_t                    state_acl_wait;
-  logic                             open_valid;
-  logic             [EntryBits-1:0] open_entry;
-  vfw_acl_wait_t                    open_wait;
-  logic                             acl_result_valid;
-  vfw_acl_result_t                  acl_result;
-  logic                             acl_result_take;
-  logic                             insert_push;
-  insert_req_t                      insert_push_req;
-  vfw_insert_info_t                 insert_push_info;
-  logic             [          1:0] insert_count;
-  logic                             inserted_valid;
-  vfw_inserted_t                    inserted;
-  logic                             inserted_take;
+  logic                   state_acl_push;
+  vfw_acl_wait_t          state_acl_wait;
+  logic                   acl_result_valid;
+  vfw_acl_result_t        acl_result;
+  logic                   acl_result_take;
+  logic                   insert_push;
+  insert_req_t            insert_push_req;
+  vfw_insert_info_t       insert_push_info;
+  logic             [1:0] insert_count;
+  logic                   inserted_valid;
+  vfw_inserted_t          inserted;
+  logic                   inserted_take;
 
   vfw_lookup_queues #(
       .CFG         (CFG),

@@ -118,7 +118,8 @@ module vfw_lookup_state
   vfw_apply_t   apply_head;
   logic         apply_take;
   handle_bits_t status_handle;
-
+  logic         eof_in;
+  logic         eof_error;
 
   vfw_lookup_frames #(
       .CFG  (CFG),
@@ -284,8 +285,6 @@ module vfw_lookup_state
   vfw_frame_rec_t rec;
   copy_t          current;
   handle_bits_t   handle;
-  logic           eof_in;
-  logic           eof_error;
 
   assign op            = read_op_q;
   assign rec           = (op.kind == OP_CHECK) ? op.rec : rec_rdata;
@@ -334,22 +333,31 @@ module vfw_lookup_state
   // Outcome
   // ==========================================================================
 
-  decision_t         verdict;
-  logic              verdict_valid;
-  cmd_t              change;
-  logic              write_copy;
-  copy_t             copy_next;
-  logic              originator;
-  logic              doom;
-  logic              pending_now;
-  logic              pending_noop;
-  logic              to_acl;
-  logic              acl_existing;
-  logic              insert_now;
-  logic              writeback_now;
-  logic              deny_event;
-  logic              create_event;
+  decision_t   verdict;
+  logic        verdict_valid;
+  cmd_t        change;
+  logic        write_copy;
+  copy_t       copy_next;
+  logic        originator;
+  logic        doom;
+  logic        pending_now;
+  logic        pending_noop;
+  logic        to_acl;
+  logic        acl_existing;
+  logic        insert_now;
+  logic        writeback_now;
+  logic        deny_event;
+  logic        create_event;
 
+
+  // ACL answer as an action, with the zone no-match action on a miss
+  logic        acl_allow;
+  vfw_action_e acl_action;
+
+  always_comb begin
+    acl_action = op.acl.rsp.hit ? op.acl.rsp.action : rec.no_match;
+    acl_allow  = acl_action != ACT_DROP;
+  end
 
   // Decision of the frame's own direction in a decision entry, and the one an
   // ACL answer gives
@@ -369,14 +377,6 @@ module vfw_lookup_state
     acl_direction.generation = rec.generation;
   end
 
-  // ACL answer as an action, with the zone no-match action on a miss
-  logic        acl_allow;
-  vfw_action_e acl_action;
-
-  always_comb begin
-    acl_action = op.acl.rsp.hit ? op.acl.rsp.action : rec.no_match;
-    acl_allow  = acl_action != ACT_DROP;
-  end
 
   // New connection slot from the frame key, the ACL answer and the initial
   // state that the first frame's check left in the copy

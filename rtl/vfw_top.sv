@@ -222,47 +222,40 @@ module vfw_top
   logic                                                     flush_request;
   logic                                                     table_flush;
 
-  assign policy_ready  = 1'b0;
-  assign lookup_open   = table_ready && policy_ready && lookup_path_open;
-  assign flush_request = 1'b0;
-  assign hash_key      = '0;
-  assign miss_cap      = 6'(CFG.miss_cap);
-  assign generation    = 1'b0;
-  assign acl_cmd_valid = 1'b0;
-  assign acl_cmd       = '0;
+  assign policy_ready        = 1'b0;
+  assign lookup_open         = table_ready && policy_ready && lookup_path_open;
+  assign flush_request       = 1'b0;
+  assign hash_key            = '0;
+  assign miss_cap            = 6'(CFG.miss_cap);
+  assign generation          = 1'b0;
+  assign acl_cmd_valid       = 1'b0;
+  assign acl_cmd             = '0;
 
-  // Sinks for the controls of units not in this build (aging, rule loader)
-  // and for status not yet mapped to a register
-  logic unused_controls;
-
-  assign unused_controls = ^{revalidate, used_pages, generation_busy, tracker_empty, occupancy,
-                             acl_cmd_ready, acl_cmd_done, event_drops, rule_cnt_clear_ready,
-                             rule_cnt_reg_ready, rule_cnt_reg_rsp_valid, rule_cnt_reg_rsp};
 
   // ==========================================================================
   // Port bundling
   // ==========================================================================
 
-  assign rx_tvalid = {s_axis_rx1_tvalid, s_axis_rx0_tvalid};
-  assign rx_tdata = {s_axis_rx1_tdata, s_axis_rx0_tdata};
-  assign rx_tkeep = {s_axis_rx1_tkeep, s_axis_rx0_tkeep};
-  assign rx_tlast = {s_axis_rx1_tlast, s_axis_rx0_tlast};
-  assign rx_tuser = {s_axis_rx1_tuser[0], s_axis_rx0_tuser[0]};
+  assign rx_tvalid           = {s_axis_rx1_tvalid, s_axis_rx0_tvalid};
+  assign rx_tdata            = {s_axis_rx1_tdata, s_axis_rx0_tdata};
+  assign rx_tkeep            = {s_axis_rx1_tkeep, s_axis_rx0_tkeep};
+  assign rx_tlast            = {s_axis_rx1_tlast, s_axis_rx0_tlast};
+  assign rx_tuser            = {s_axis_rx1_tuser[0], s_axis_rx0_tuser[0]};
 
   // Frames received on port 0 leave on TX1 and the reverse
-  assign m_axis_tx1_tvalid = tx_valid[0];
-  assign m_axis_tx1_tdata = tx_beat[0].data;
-  assign m_axis_tx1_tkeep = tx_beat[0].keep;
-  assign m_axis_tx1_tlast = tx_beat[0].last;
+  assign m_axis_tx1_tvalid   = tx_valid[0];
+  assign m_axis_tx1_tdata    = tx_beat[0].data;
+  assign m_axis_tx1_tkeep    = tx_beat[0].keep;
+  assign m_axis_tx1_tlast    = tx_beat[0].last;
   assign m_axis_tx1_tuser[0] = tx_beat[0].error;
-  assign tx_ready[0] = m_axis_tx1_tready;
+  assign tx_ready[0]         = m_axis_tx1_tready;
 
-  assign m_axis_tx0_tvalid = tx_valid[1];
-  assign m_axis_tx0_tdata = tx_beat[1].data;
-  assign m_axis_tx0_tkeep = tx_beat[1].keep;
-  assign m_axis_tx0_tlast = tx_beat[1].last;
+  assign m_axis_tx0_tvalid   = tx_valid[1];
+  assign m_axis_tx0_tdata    = tx_beat[1].data;
+  assign m_axis_tx0_tkeep    = tx_beat[1].keep;
+  assign m_axis_tx0_tlast    = tx_beat[1].last;
   assign m_axis_tx0_tuser[0] = tx_beat[1].error;
-  assign tx_ready[1] = m_axis_tx0_tready;
+  assign tx_ready[1]         = m_axis_tx0_tready;
 
 
 
@@ -660,5 +653,17 @@ module vfw_top
       .irq_counter_half(counter_half),
       .irq             (irq)
   );
+
+  // ==========================================================================
+  // Unused controls
+  // ==========================================================================
+
+  // Sinks for the controls of units not in this build (aging, rule loader)
+  // and for status not yet mapped to a register
+  logic unused_controls;
+
+  assign unused_controls = ^{revalidate, used_pages, generation_busy, tracker_empty, occupancy,
+                             acl_cmd_ready, acl_cmd_done, event_drops, rule_cnt_clear_ready,
+                             rule_cnt_reg_ready, rule_cnt_reg_rsp_valid, rule_cnt_reg_rsp};
 
 endmodule
