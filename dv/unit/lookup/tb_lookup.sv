@@ -344,6 +344,7 @@ module tb_lookup
             check(!f.decided, $sformatf("second decision for frame %0d", f.id));
             f.decided = 1;
             f.got = decision[p];
+            f.decided_cycle = cycle;
             if (cycle - f.first_cycle > latency_max[p]) latency_max[p] = cycle - f.first_cycle;
             judge(f);
             finish(f);
@@ -762,6 +763,20 @@ module tb_lookup
     wait_idle();
   endtask
 
+  // A new flow's first frame on an idle path, first beat to decision
+  longint syn_latency;
+
+  task automatic idle_syn();
+    tb_frame group[$];
+    group = '{
+        directed(32'h0A05_0001, 16'd1010, 32'h0A05_0002, 16'd1020, ProtoTcp, 8'h02, 32'd10, 32'd0)
+    };
+    expect_in_order(group);
+    send_group(group, '{0}, '{0});
+    syn_latency = group[0].decided_cycle - group[0].first_cycle;
+    $display("%s: new flow on an idle path, first beat to decision %0d cycles", NAME, syn_latency);
+  endtask
+
   task automatic merge_cases();
     tb_frame group[$];
     bit [31:0] a;
@@ -1045,6 +1060,7 @@ module tb_lookup
     while (!table_ready) @(posedge clk);
     load_rules();
 
+    idle_syn();
     $display("%s: phase merge", NAME);
     merge_cases();
     $display("%s: phase random", NAME);

@@ -22,6 +22,7 @@ package tb_lookup_pkg;
     longint        first_cycle;
     longint        desc_cycle;
     longint        eof_cycle;
+    longint        decided_cycle;
     bit            eof_sent;
     bit            decided;
     bit            preset;  // expected outcome set by a directed case
