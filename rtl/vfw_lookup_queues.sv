@@ -310,6 +310,14 @@ module vfw_lookup_queues
 
   localparam int unsigned InsertDepth = 2;
 
+  // The answer's copy of the bucket serves eviction only, so it is not kept
+  typedef struct packed {
+    vfw_insert_result_e       result;
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [WayBits-1:0]       way;
+  } answer_t;
+
   typedef struct packed {
     insert_req_t      req;
     vfw_insert_info_t info;
@@ -328,7 +336,8 @@ module vfw_lookup_queues
   vfw_insert_info_t                  insert_flight_head;
   logic                              insert_answer_valid;
   logic             [FlightBits-1:0] insert_answer_count;
-  insert_rsp_t                       insert_answer;
+  answer_t                           insert_answer;
+  answer_t                           insert_answer_new;
 
   vfw_lookup_fifo #(
       .DEPTH (InsertDepth),
@@ -374,19 +383,26 @@ module vfw_lookup_queues
   vfw_lookup_fifo #(
       .DEPTH (Flights),
       .WRITES(1),
-      .data_t(insert_rsp_t)
+      .data_t(answer_t)
   ) u_insert_answers (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (insert_rsp_valid),
-      .push_data(insert_rsp),
+      .push_data(insert_answer_new),
       .pop      (inserted_take && !insert_flight_head.cancelled),
       .out_valid(insert_answer_valid),
       .out_data (insert_answer),
       .count    (insert_answer_count)
   );
 
-  assign inserted_valid     = insert_flight_valid
+  assign insert_answer_new = '{
+          result: insert_rsp.result,
+          bank: insert_rsp.bank,
+          row: insert_rsp.row,
+          way: insert_rsp.way
+      };
+
+  assign inserted_valid = insert_flight_valid
       && (insert_flight_head.cancelled || insert_answer_valid);
   assign inserted.cancelled = insert_flight_head.cancelled;
   assign inserted.handle = insert_flight_head.handle;
@@ -404,8 +420,8 @@ module vfw_lookup_queues
   // The insert answer's bucket copy serves eviction, which is not built here
   logic unused_fields;
 
-  assign unused_fields = ^{wait_count, answer_count, insert_answer_count, insert_answer.ways,
-                           insert_answer.tag, insert_answer.pair};
+  assign unused_fields = ^{wait_count, answer_count, insert_answer_count, insert_rsp.ways,
+                           insert_rsp.tag, insert_rsp.pair};
 
   // ==========================================================================
   // Assertions
