@@ -442,12 +442,39 @@ module vfw_miss_tracker
   // Occupancy
   // ==========================================================================
 
+  // Counted from the flops as a tree and registered. The allocation of the
+  // cycle before is added, so that the cap holds for misses in adjacent
+  // cycles.
+  logic [Ports-1:0][Entries-1:0] held_by;
+  logic [Ports-1:0][EntryBits:0] held_count_q;
+  logic                          alloc_last_q;
+  logic                          alloc_port_q;
+
   always_comb begin
-    miss_held_count = '0;
-    for (int e = 0; e < Entries; e++) begin
-      if (miss_held_q[e]) begin
-        miss_held_count[port_q[e]] = miss_held_count[port_q[e]] + 1'b1;
+    for (int p = 0; p < Ports; p++) begin
+      for (int e = 0; e < Entries; e++) begin
+        held_by[p][e] = miss_held_q[e] && port_q[e] == 1'(p);
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_count_q <= '0;
+      alloc_last_q <= 1'b0;
+      alloc_port_q <= 1'b0;
+    end else begin
+      for (int p = 0; p < Ports; p++) begin
+        held_count_q[p] <= (EntryBits + 1)'($countones(held_by[p]));
+      end
+      alloc_last_q <= match_alloc;
+      alloc_port_q <= m1_req_q.handle.port;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      miss_held_count[p] = held_count_q[p] + (EntryBits + 1)'(alloc_last_q && alloc_port_q == 1'(p));
     end
   end
 
