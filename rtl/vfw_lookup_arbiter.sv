@@ -38,16 +38,14 @@ module vfw_lookup_arbiter
 
     input  logic         resolve_valid,
     input  vfw_resolve_t resolve,
-    output logic         resolve_take,
+    output logic         resolve_open_take,
 
-    input  logic          inserted_valid,
-    input  vfw_inserted_t inserted,
-    output logic          inserted_take,
+    input logic          inserted_valid,
+    input vfw_inserted_t inserted,
 
-    input  logic            acl_valid,
-    input  vfw_acl_result_t acl,
-    output logic            acl_take,
-    input  logic            insert_room,
+    input logic            acl_valid,
+    input vfw_acl_result_t acl,
+    input logic            insert_room,
 
     input  logic                     writeback_valid,
     input  logic [    EntryBits-1:0] writeback_entry,
@@ -60,6 +58,13 @@ module vfw_lookup_arbiter
 
     // Room in each port's decision queue for a decision that can wait
     input logic [Ports-1:0] decision_room,
+
+    // Bucket results, insert answers and ACL answers stay at the head of
+    // their queues until the step stage takes them, so none of them is
+    // picked again while one is there
+    input logic step_resolve,
+    input logic step_inserted,
+    input logic step_acl,
 
     // Misses that go to the ACL without a stage cycle
     output logic                          open_valid,
@@ -86,8 +91,10 @@ module vfw_lookup_arbiter
   // keeps a flood of new flows to two stage cycles per flow.
   logic resolve_open;
 
-  assign resolve_open = resolve_valid && !resolve.hit && resolve.may_open && !flushing;
+  assign resolve_open = resolve_valid && !resolve.hit && resolve.may_open && !flushing
+      && !step_resolve;
   assign open_valid = resolve_open;
+  assign resolve_open_take = resolve_open;
   assign open_entry = resolve.entry;
   assign open_wait = '{
           handle: resolve.handle,
@@ -112,9 +119,9 @@ module vfw_lookup_arbiter
   assign pop_ready = pop_valid && decision_room[pop_handle.port];
   assign low_request = {
     writeback_valid && op_room,
-    acl_valid && insert_room && decision_room[acl.handle.port],
-    inserted_valid && decision_room[inserted.handle.port],
-    resolve_valid && !resolve_open && decision_room[resolve.handle.port]
+    acl_valid && !step_acl && insert_room && decision_room[acl.handle.port],
+    inserted_valid && !step_inserted && decision_room[inserted.handle.port],
+    resolve_valid && !step_resolve && !resolve_open && decision_room[resolve.handle.port]
   };
 
 
@@ -145,9 +152,7 @@ module vfw_lookup_arbiter
     pick           = '0;
     pick_valid     = 1'b1;
     apply_take     = 1'b0;
-    resolve_take   = resolve_open;
-    inserted_take  = 1'b0;
-    acl_take       = 1'b0;
+
     pop_take       = 1'b0;
     writeback_take = 1'b0;
     if (check_valid) begin
@@ -178,26 +183,20 @@ module vfw_lookup_arbiter
       pick.pop_rule_valid       = pop_rule_valid;
       pick.pop_rule             = pop_rule;
     end else if (low_grant[LowResolve]) begin
-      resolve_take   = 1'b1;
       pick.kind      = OP_RESOLVE;
       pick.entry     = resolve.entry;
       pick.has_entry = 1'b1;
       pick.handle    = resolve.handle;
-      pick.resolve   = resolve;
     end else if (low_grant[LowInserted]) begin
-      inserted_take  = 1'b1;
       pick.kind      = OP_INSERTED;
       pick.entry     = inserted.entry;
       pick.has_entry = 1'b1;
       pick.handle    = inserted.handle;
-      pick.inserted  = inserted;
     end else if (low_grant[LowAcl]) begin
-      acl_take       = 1'b1;
       pick.kind      = OP_ACL;
       pick.entry     = acl.entry;
       pick.has_entry = acl.has_entry;
       pick.handle    = acl.handle;
-      pick.acl       = acl;
     end else if (low_grant[LowWriteback]) begin
       writeback_take = 1'b1;
       pick.kind      = OP_WRITEBACK;
@@ -212,6 +211,16 @@ module vfw_lookup_arbiter
   end
 
   // ==========================================================================
+  // Unused fields
+  // ==========================================================================
+
+  // The step stage reads the queue heads itself; only their names and the
+  // fields that steer the order are needed here
+  logic unused_fields;
+
+  assign unused_fields = ^{resolve, inserted, acl};
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -223,7 +232,7 @@ module vfw_lookup_arbiter
 
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      {apply_take, pop_take, resolve_take && !open_valid, inserted_take, acl_take, writeback_take}
+      {apply_take, pop_take, writeback_take}
   ) <= 1)
   else $error("arbiter: two operations taken in one cycle");
 

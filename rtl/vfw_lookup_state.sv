@@ -157,6 +157,10 @@ module vfw_lookup_state
 
   logic op_room;
   logic insert_room;
+  logic resolve_open_take;
+  logic step_resolve;
+  logic step_inserted;
+  logic step_acl;
   logic check_now;
   op_t  pick;
   logic pick_valid;
@@ -188,28 +192,31 @@ module vfw_lookup_state
       .pop_take            (pop_take),
       .resolve_valid       (resolve_valid),
       .resolve             (resolve),
-      .resolve_take        (resolve_take),
+      .resolve_open_take   (resolve_open_take),
       .inserted_valid      (inserted_valid),
       .inserted            (inserted),
-      .inserted_take       (inserted_take),
-      .acl_valid           (acl_valid),
-      .acl                 (acl),
-      .acl_take            (acl_take),
-      .insert_room         (insert_room),
-      .writeback_valid     (writeback_valid),
-      .writeback_entry     (writeback_entry),
-      .writeback_bank      (writeback_bank),
-      .writeback_row       (writeback_row),
-      .writeback_way       (writeback_way),
-      .writeback_take      (writeback_take),
-      .op_room             (op_room),
-      .flushing            (flushing),
-      .decision_room       (decision_room),
-      .open_valid          (open_valid),
-      .open_entry          (open_entry),
-      .open_wait           (open_wait),
-      .pick_valid          (pick_valid),
-      .pick                (pick)
+
+      .acl_valid(acl_valid),
+      .acl      (acl),
+
+      .insert_room    (insert_room),
+      .writeback_valid(writeback_valid),
+      .writeback_entry(writeback_entry),
+      .writeback_bank (writeback_bank),
+      .writeback_row  (writeback_row),
+      .writeback_way  (writeback_way),
+      .writeback_take (writeback_take),
+      .op_room        (op_room),
+      .flushing       (flushing),
+      .decision_room  (decision_room),
+      .step_resolve   (step_resolve),
+      .step_inserted  (step_inserted),
+      .step_acl       (step_acl),
+      .open_valid     (open_valid),
+      .open_entry     (open_entry),
+      .open_wait      (open_wait),
+      .pick_valid     (pick_valid),
+      .pick           (pick)
   );
 
   // ==========================================================================
@@ -286,7 +293,20 @@ module vfw_lookup_state
   copy_t          current;
   handle_bits_t   handle;
 
-  assign op            = read_op_q;
+  // The queue heads of the operation's own kind are taken here
+  always_comb begin
+    op          = read_op_q;
+    op.resolve  = resolve;
+    op.acl      = acl;
+    op.inserted = inserted;
+  end
+
+  assign step_resolve  = read_valid_q && read_op_q.kind == OP_RESOLVE;
+  assign step_inserted = read_valid_q && read_op_q.kind == OP_INSERTED;
+  assign step_acl      = read_valid_q && read_op_q.kind == OP_ACL;
+  assign resolve_take  = resolve_open_take || step_resolve;
+  assign inserted_take = step_inserted;
+  assign acl_take      = step_acl;
   assign rec           = (op.kind == OP_CHECK) ? op.rec : rec_rdata;
   assign handle        = handle_bits_t'(op.handle);
   assign status_handle = handle;
@@ -967,13 +987,27 @@ module vfw_lookup_state
       .count    (op_count)
   );
 
-  // Room counts the inserts still in the stage
-  assign insert_room = 32'(insert_count) + 32'(insert_push) + 32'(read_valid_q
-      && op.kind == OP_ACL) < InsertDepth;
+  // Room is worked out a cycle ahead, from the queue, the push on its way,
+  // the operation in the step stage and the one just picked, and ignores the
+  // queue's pops. It is conservative and keeps the stage's operation out of
+  // the arbiter's path.
+  logic insert_room_q;
+  logic op_room_q;
 
-  // Room counts the write-backs still in the two stages ahead of the queue
-  assign op_room = 32'(op_count) + 32'(writeback_push_q) + 32'(read_valid_q
-      && op.kind == OP_WRITEBACK) < WritebackPlaces;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      insert_room_q <= 1'b1;
+      op_room_q     <= 1'b1;
+    end else begin
+      insert_room_q <= 32'(insert_count) + 32'(insert_push) + 32'(insert_now)
+          + 32'(pick_valid && pick.kind == OP_ACL) < InsertDepth;
+      op_room_q <= 32'(op_count) + 32'(writeback_push_q) + 32'(writeback_now || doom)
+          + 32'(pick_valid && pick.kind == OP_WRITEBACK) < WritebackPlaces;
+    end
+  end
+
+  assign insert_room   = insert_room_q;
+  assign op_room       = op_room_q;
 
   assign busy_valid[0] = read_valid_q && op.has_entry;
   assign busy_entry[0] = op.entry;
