@@ -439,9 +439,8 @@ module tb_lookup
   task automatic send(tb_frame f, int port);
     int h;
     pending_sends++;
-    while (rx_free_at[port] > cycle || free_handle(port) < 0) @(posedge clk);
+    while (rx_free_at[port] > cycle || free_handle(port) < 0 || hold_sends) @(posedge clk);
     h = free_handle(port);
-    if (hold_sends) f.flushed = 1;
     f.id = next_id++;
     f.desc.handle = '{port: 1'(port), index: WindowBits'(h)};
     handle_used[port][h] = 1;
