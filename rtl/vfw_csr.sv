@@ -5,7 +5,9 @@
 module vfw_csr
   import vfw_pkg::*;
 #(
-    parameter vfw_cfg_t CFG = VfwCfgFull,
+    parameter  vfw_cfg_t    CFG       = VfwCfgFull,
+    parameter  type         reg_req_t = vfw_reg_req_t,
+    parameter  type         reg_rsp_t = vfw_reg_rsp_t,
     localparam int unsigned CountBits = $clog2(CFG.pages) + 1
 ) (
     input logic clk,
@@ -58,6 +60,30 @@ module vfw_csr
     input  logic        cnt_rd_valid,
     input  logic [63:0] cnt_rd_data,
 
+    output logic [ 3:0][31:0] hash_key,
+    output logic [ 7:0][15:0] timeout,
+    output logic [15:0]       evict_idle,
+    output logic [15:0]       random_limit,
+    output logic [ 5:0]       miss_cap,
+    output logic              flush,
+    input  logic [15:0]       occupancy,
+    input  logic              table_empty,
+
+    output logic     loader_reg_valid,
+    input  logic     loader_reg_ready,
+    output reg_req_t loader_reg_req,
+    input  logic     loader_reg_rsp_valid,
+    input  reg_rsp_t loader_reg_rsp,
+
+    output logic     rule_cnt_reg_valid,
+    input  logic     rule_cnt_reg_ready,
+    output reg_req_t rule_cnt_reg_req,
+    input  logic     rule_cnt_reg_rsp_valid,
+    input  reg_rsp_t rule_cnt_reg_rsp,
+
+    output logic [ 3:0] event_enable,
+    input  logic [31:0] event_drops,
+
     input  logic irq_host_cut,
     input  logic irq_event_drop,
     input  logic irq_counter_half,
@@ -76,6 +102,22 @@ module vfw_csr
 
   // One tick every 100 us at 575 MHz, so the 16-bit timestamp wraps in 6.5 s
   localparam logic [15:0] TickDividerReset = 16'd57500;
+
+  // Lookup path reset values
+  // verilog_format: off
+  localparam logic [3:0][31:0] HashKeyReset = {
+    32'hC2B2_AE35, 32'h85EB_CA6B, 32'h7F4A_7C15, 32'h9E37_79B9
+  };
+  localparam logic [7:0][15:0] TimeoutReset = {
+    16'd300, 16'd30, 16'd180, 16'd30, 16'd10, 16'd60, 16'd3600, 16'd5
+  };
+  localparam logic [15:0]      EvictIdleReset   = 16'd10;
+  localparam logic [15:0]      RandomLimitReset = 16'(CFG.buckets * Ways * 3 / 4);
+  localparam logic [5:0]       MissCapReset     = 6'(CFG.miss_cap);
+  localparam logic [3:0]       EventMaskReset   = 4'hE;
+  localparam int unsigned      HashKeys         = 4;
+  localparam int unsigned      Timeouts         = 8;
+  // verilog_format: on
 
   // Table windows are aligned to their size
   localparam logic [AxilAddrBits-1:0] TableMask = AxilAddrBits'(Zones * 4 - 1);
@@ -110,7 +152,17 @@ module vfw_csr
     SEL_VLAN_MAP1,
     SEL_ZONE_DEFAULTS,
     SEL_COUNTER_LOW,
-    SEL_COUNTER_HIGH
+    SEL_COUNTER_HIGH,
+    SEL_OCCUPANCY,
+    SEL_HASH_KEY,
+    SEL_TIMEOUT,
+    SEL_EVICT_IDLE,
+    SEL_RANDOM_LIMIT,
+    SEL_MISS_CAP,
+    SEL_EVENT_MASK,
+    SEL_EVENT_DROPS,
+    SEL_LOADER,
+    SEL_RULE_CNT
   } vfw_csr_sel_e;
 
   typedef struct packed {
@@ -120,10 +172,11 @@ module vfw_csr
     logic [4:0]          index;
   } vfw_csr_sel_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     READ_IDLE,
     READ_DECODE,
     READ_COUNTER,
+    READ_WINDOW,
     READ_RESPOND
   } vfw_csr_read_e;
 
@@ -176,6 +229,26 @@ module vfw_csr
       sel.kind = SEL_VLAN_MAP1;
     end else if (word == RegZoneDefaults) begin
       sel.kind = SEL_ZONE_DEFAULTS;
+    end else if (word == RegOccupancy) begin
+      sel.kind = SEL_OCCUPANCY;
+    end else if (word >= RegHashKeyBase && word < RegHashKeyBase + AxilAddrBits'(4 * HashKeys)) begin
+      sel.kind = SEL_HASH_KEY;
+    end else if (word >= RegTimeoutBase && word < RegTimeoutBase + AxilAddrBits'(4 * Timeouts)) begin
+      sel.kind = SEL_TIMEOUT;
+    end else if (word == RegEvictIdle) begin
+      sel.kind = SEL_EVICT_IDLE;
+    end else if (word == RegRandomLimit) begin
+      sel.kind = SEL_RANDOM_LIMIT;
+    end else if (word == RegMissCap) begin
+      sel.kind = SEL_MISS_CAP;
+    end else if (word == RegEventMask) begin
+      sel.kind = SEL_EVENT_MASK;
+    end else if (word == RegEventDrops) begin
+      sel.kind = SEL_EVENT_DROPS;
+    end else if (word >= RegLoaderBase && word <= RegLoaderLast) begin
+      sel.kind = SEL_LOADER;
+    end else if (word >= RegRuleCntBase && word <= RegRuleCntLast) begin
+      sel.kind = SEL_RULE_CNT;
     end else if ((word >= RegCounterBase) && (offset < AxilAddrBits'(Ports * RegCounterPort)) &&
                  (32'(counter) < CounterCount)) begin
       sel.kind = offset[2] ? SEL_COUNTER_HIGH : SEL_COUNTER_LOW;
@@ -212,6 +285,13 @@ module vfw_csr
   logic          [       Ports-1:0][      ZoneBits-1:0] untagged_zone_q;
   logic          [       Ports-1:0][      ZoneBits-1:0] default_zone_q;
   logic          [            31:0]                     snapshot_high_q;
+  logic          [    HashKeys-1:0][              31:0] hash_key_q;
+  logic          [    Timeouts-1:0][              15:0] timeout_q;
+  logic          [            15:0]                     evict_idle_q;
+  logic          [            15:0]                     random_limit_q;
+  logic          [             5:0]                     miss_cap_q;
+  logic          [             3:0]                     event_mask_q;
+  logic                                                 flush_q;
 
   // ==========================================================================
   // Write channel
@@ -224,6 +304,7 @@ module vfw_csr
   logic          [    StrbBits-1:0]                     w_strb_q;
   logic                                                 bvalid_q;
   logic          [             1:0]                     bresp_q;
+  logic                                                 write_wait_q;
 
   logic                                                 write_fire;
   // Counter fields are decoded for reads only
@@ -232,26 +313,49 @@ module vfw_csr
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [AxilDataBits-1:0]                     write_old;
   logic          [AxilDataBits-1:0]                     write_value;
+  logic                                                 write_window;
+  logic                                                 write_refused;
 
-  assign s_axil_awready = active_q && !aw_held_q && !bvalid_q;
-  assign s_axil_wready = active_q && !w_held_q && !bvalid_q;
+  // Window accesses
+  logic                                                 window_write_done;
+  logic                                                 window_read_done;
+  reg_rsp_t                                             window_rsp;
+  reg_req_t                                             window_write_req;
+  reg_req_t                                             window_read_req;
+
+  assign s_axil_awready = active_q && !aw_held_q && !bvalid_q && !write_wait_q;
+  assign s_axil_wready = active_q && !w_held_q && !bvalid_q && !write_wait_q;
   assign s_axil_bvalid = bvalid_q;
   assign s_axil_bresp = bresp_q;
 
   assign write_fire = aw_held_q && w_held_q && !bvalid_q;
   assign write_sel = decode(aw_addr_q);
   assign write_value = merge(write_old, w_data_q, w_strb_q);
+  assign write_window = (write_sel.kind == SEL_LOADER) || (write_sel.kind == SEL_RULE_CNT);
+
+  // The hash keys may change only while no entry was placed with them
+  assign write_refused = (write_sel.kind == SEL_NONE)
+                       || ((write_sel.kind == SEL_HASH_KEY) && !table_empty);
+
+  always_comb begin
+    window_write_req       = '0;
+    window_write_req.write = 1'b1;
+    window_write_req.addr  = {aw_addr_q, 2'b00};
+    window_write_req.data  = w_data_q;
+    window_write_req.strb  = w_strb_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q  <= 1'b0;
+      active_q <= 1'b0;
       aw_held_q <= 1'b0;
       aw_addr_q <= '0;
-      w_held_q  <= 1'b0;
-      w_data_q  <= '0;
-      w_strb_q  <= '0;
-      bvalid_q  <= 1'b0;
-      bresp_q   <= RespOkay;
+      w_held_q <= 1'b0;
+      w_data_q <= '0;
+      w_strb_q <= '0;
+      bvalid_q <= 1'b0;
+      bresp_q <= RespOkay;
+      write_wait_q <= 1'b0;
     end else begin
       active_q <= 1'b1;
 
@@ -268,8 +372,16 @@ module vfw_csr
       if (write_fire) begin
         aw_held_q <= 1'b0;
         w_held_q  <= 1'b0;
-        bvalid_q  <= 1'b1;
-        bresp_q   <= (write_sel.kind == SEL_NONE) ? RespSlverr : RespOkay;
+        if (write_window) begin
+          write_wait_q <= 1'b1;
+        end else begin
+          bvalid_q <= 1'b1;
+          bresp_q  <= write_refused ? RespSlverr : RespOkay;
+        end
+      end else if (window_write_done) begin
+        write_wait_q <= 1'b0;
+        bvalid_q     <= 1'b1;
+        bresp_q      <= window_rsp.error ? RespSlverr : RespOkay;
       end else if (s_axil_bready) begin
         bvalid_q <= 1'b0;
       end
@@ -287,6 +399,14 @@ module vfw_csr
 
   vfw_csr_sel_t                     read_sel;
   logic          [AxilDataBits-1:0] read_value;
+  logic                             read_window;
+
+  assign read_window = (read_sel.kind == SEL_LOADER) || (read_sel.kind == SEL_RULE_CNT);
+
+  always_comb begin
+    window_read_req      = '0;
+    window_read_req.addr = {ar_addr_q, 2'b00};
+  end
 
   assign s_axil_arready = active_q && (read_state_q == READ_IDLE);
   assign s_axil_rvalid = (read_state_q == READ_RESPOND);
@@ -319,6 +439,8 @@ module vfw_csr
           rresp_q <= (read_sel.kind == SEL_NONE) ? RespSlverr : RespOkay;
           if (read_sel.kind == SEL_COUNTER_LOW) begin
             read_state_q <= READ_COUNTER;
+          end else if (read_window) begin
+            read_state_q <= READ_WINDOW;
           end else begin
             rdata_q      <= read_value;
             read_state_q <= READ_RESPOND;
@@ -329,6 +451,13 @@ module vfw_csr
             rdata_q         <= cnt_rd_data[31:0];
             snapshot_high_q <= cnt_rd_data[63:32];
             read_state_q    <= READ_RESPOND;
+          end
+        end
+        READ_WINDOW: begin
+          if (window_read_done) begin
+            rdata_q      <= window_rsp.data;
+            rresp_q      <= window_rsp.error ? RespSlverr : RespOkay;
+            read_state_q <= READ_RESPOND;
           end
         end
         READ_RESPOND: begin
@@ -385,23 +514,32 @@ module vfw_csr
   always_comb begin
     read_value = '0;
     unique case (read_sel.kind)
-      SEL_ID:            read_value = VfwIdValue;
-      SEL_CONFIG_RULES:  read_value = 32'(CFG.rules);
-      SEL_CONFIG_SLOTS:  read_value = 32'(CFG.buckets * Ways);
-      SEL_CTRL:          read_value = ctrl_word();
-      SEL_STATUS:        read_value = 32'(table_ready) << StatusTableReady;
-      SEL_IRQ_STATUS:    read_value = 32'(irq_status_q);
-      SEL_IRQ_ENABLE:    read_value = 32'(irq_enable_q);
-      SEL_BUF_RESERVE0:  read_value = 32'(reserve_q[0]);
-      SEL_BUF_RESERVE1:  read_value = 32'(reserve_q[1]);
-      SEL_BUF_FREE:      read_value = 32'(free_pages);
-      SEL_TICK_DIVIDER:  read_value = 32'(tick_divider_q);
-      SEL_ZONE_CFG:      read_value = zone_cfg_word(zone_cfg_q[read_sel.entry]);
-      SEL_VLAN_MAP0:     read_value = vlan_map_word(vlan_map_q[0][read_sel.entry]);
-      SEL_VLAN_MAP1:     read_value = vlan_map_word(vlan_map_q[1][read_sel.entry]);
+      SEL_ID: read_value = VfwIdValue;
+      SEL_CONFIG_RULES: read_value = 32'(CFG.rules);
+      SEL_CONFIG_SLOTS: read_value = 32'(CFG.buckets * Ways);
+      SEL_CTRL: read_value = ctrl_word();
+      SEL_STATUS:
+      read_value = (32'(table_ready) << StatusTableReady) | (32'(table_empty) << StatusTableEmpty);
+      SEL_IRQ_STATUS: read_value = 32'(irq_status_q);
+      SEL_IRQ_ENABLE: read_value = 32'(irq_enable_q);
+      SEL_BUF_RESERVE0: read_value = 32'(reserve_q[0]);
+      SEL_BUF_RESERVE1: read_value = 32'(reserve_q[1]);
+      SEL_BUF_FREE: read_value = 32'(free_pages);
+      SEL_TICK_DIVIDER: read_value = 32'(tick_divider_q);
+      SEL_ZONE_CFG: read_value = zone_cfg_word(zone_cfg_q[read_sel.entry]);
+      SEL_VLAN_MAP0: read_value = vlan_map_word(vlan_map_q[0][read_sel.entry]);
+      SEL_VLAN_MAP1: read_value = vlan_map_word(vlan_map_q[1][read_sel.entry]);
       SEL_ZONE_DEFAULTS: read_value = zone_defaults_word();
-      SEL_COUNTER_HIGH:  read_value = snapshot_high_q;
-      default:           read_value = '0;
+      SEL_COUNTER_HIGH: read_value = snapshot_high_q;
+      SEL_OCCUPANCY: read_value = 32'(occupancy);
+      SEL_HASH_KEY: read_value = hash_key_q[read_sel.entry[1:0]];
+      SEL_TIMEOUT: read_value = 32'(timeout_q[read_sel.entry[2:0]]);
+      SEL_EVICT_IDLE: read_value = 32'(evict_idle_q);
+      SEL_RANDOM_LIMIT: read_value = 32'(random_limit_q);
+      SEL_MISS_CAP: read_value = 32'(miss_cap_q);
+      SEL_EVENT_MASK: read_value = 32'(event_mask_q);
+      SEL_EVENT_DROPS: read_value = event_drops;
+      default: read_value = '0;
     endcase
   end
 
@@ -418,6 +556,12 @@ module vfw_csr
       SEL_VLAN_MAP0:     write_old = vlan_map_word(vlan_map_q[0][write_sel.entry]);
       SEL_VLAN_MAP1:     write_old = vlan_map_word(vlan_map_q[1][write_sel.entry]);
       SEL_ZONE_DEFAULTS: write_old = zone_defaults_word();
+      SEL_HASH_KEY:      write_old = hash_key_q[write_sel.entry[1:0]];
+      SEL_TIMEOUT:       write_old = 32'(timeout_q[write_sel.entry[2:0]]);
+      SEL_EVICT_IDLE:    write_old = 32'(evict_idle_q);
+      SEL_RANDOM_LIMIT:  write_old = 32'(random_limit_q);
+      SEL_MISS_CAP:      write_old = 32'(miss_cap_q);
+      SEL_EVENT_MASK:    write_old = 32'(event_mask_q);
       default:           write_old = '0;
     endcase
   end
@@ -458,11 +602,19 @@ module vfw_csr
             mirror: 1'b0
         };
       end
-      vlan_map_q <= '0;
+      vlan_map_q     <= '0;
+      hash_key_q     <= HashKeyReset;
+      timeout_q      <= TimeoutReset;
+      evict_idle_q   <= EvictIdleReset;
+      random_limit_q <= RandomLimitReset;
+      miss_cap_q     <= MissCapReset;
+      event_mask_q   <= EventMaskReset;
+      flush_q        <= 1'b0;
     end else begin
       // Set wins over a clear in the same cycle
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       irq_q        <= |(irq_status_q & irq_enable_q);
+      flush_q      <= write_fire && (write_sel.kind == SEL_CTRL) && write_value[CtrlFlush];
 
       if (write_fire) begin
         unique case (write_sel.kind)
@@ -512,6 +664,28 @@ module vfw_csr
               default_zone_q[p]  <= write_value[p*2*ZoneBits+ZoneBits+:ZoneBits];
             end
           end
+          SEL_HASH_KEY: begin
+            if (table_empty) begin
+              hash_key_q[write_sel.entry[1:0]] <= write_value;
+            end
+          end
+          SEL_TIMEOUT: begin
+            timeout_q[write_sel.entry[2:0]] <= write_value[15:0];
+          end
+          SEL_EVICT_IDLE: begin
+            evict_idle_q <= write_value[15:0];
+          end
+          SEL_RANDOM_LIMIT: begin
+            random_limit_q <= write_value[15:0];
+          end
+          SEL_MISS_CAP: begin
+            if (write_value[5:0] != '0) begin
+              miss_cap_q <= write_value[5:0];
+            end
+          end
+          SEL_EVENT_MASK: begin
+            event_mask_q <= write_value[3:0];
+          end
           default: begin
           end
         endcase
@@ -530,6 +704,44 @@ module vfw_csr
   assign reserve_pages   = reserve_q;
   assign zone_cfg        = zone_cfg_q;
   assign irq             = irq_q;
+  assign hash_key        = hash_key_q;
+  assign timeout         = timeout_q;
+  assign evict_idle      = evict_idle_q;
+  assign random_limit    = random_limit_q;
+  assign miss_cap        = miss_cap_q;
+  assign event_enable    = event_mask_q;
+  assign flush           = flush_q;
+
+  // ==========================================================================
+  // Register windows
+  // ==========================================================================
+
+  vfw_csr_window #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_window (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .write_start           (write_fire && write_window),
+      .write_target          (write_sel.kind == SEL_RULE_CNT),
+      .write_req             (window_write_req),
+      .write_done            (window_write_done),
+      .read_start            ((read_state_q == READ_DECODE) && read_window),
+      .read_target           (read_sel.kind == SEL_RULE_CNT),
+      .read_req              (window_read_req),
+      .read_done             (window_read_done),
+      .done_rsp              (window_rsp),
+      .loader_reg_valid      (loader_reg_valid),
+      .loader_reg_ready      (loader_reg_ready),
+      .loader_reg_req        (loader_reg_req),
+      .loader_reg_rsp_valid  (loader_reg_rsp_valid),
+      .loader_reg_rsp        (loader_reg_rsp),
+      .rule_cnt_reg_valid    (rule_cnt_reg_valid),
+      .rule_cnt_reg_ready    (rule_cnt_reg_ready),
+      .rule_cnt_reg_req      (rule_cnt_reg_req),
+      .rule_cnt_reg_rsp_valid(rule_cnt_reg_rsp_valid),
+      .rule_cnt_reg_rsp      (rule_cnt_reg_rsp)
+  );
 
   for (genvar p = 0; p < Ports; p++) begin : g_zone_map
     assign zone_map[p].entries       = vlan_map_q[p];

@@ -158,8 +158,22 @@ module vfw_top
   // events) and for status not yet mapped to a register
   logic                                           unused_controls;
 
+  logic           [          3:0][          31:0] hash_key;
+  logic           [          7:0][          15:0] timeout;
+  logic           [         15:0]                 evict_idle;
+  logic           [         15:0]                 random_limit;
+  logic           [          5:0]                 miss_cap;
+  logic                                           flush;
+  logic                                           loader_reg_valid;
+  vfw_reg_req_t                                   loader_reg_req;
+  logic                                           rule_cnt_reg_valid;
+  vfw_reg_req_t                                   rule_cnt_reg_req;
+  logic           [          3:0]                 event_enable;
+
   assign unused_controls = ^{m_axis_event_tready, revalidate, overflow_policy, tick_divider,
-                             used_pages};
+                             used_pages, hash_key, timeout, evict_idle, random_limit, miss_cap,
+                             flush, loader_reg_valid, loader_reg_req, rule_cnt_reg_valid,
+                             rule_cnt_reg_req, event_enable};
 
   // Lookup path state until the connection table is instantiated
   logic table_ready;
@@ -367,45 +381,65 @@ module vfw_top
   vfw_csr #(
       .CFG(CFG)
   ) u_csr (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awprot   (s_axil_awprot),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arprot   (s_axil_arprot),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .zone_cfg        (zone_cfg),
-      .zone_map        (zone_map),
-      .fail_open       (fail_open),
-      .revalidate      (revalidate),
-      .overflow_policy (overflow_policy),
-      .tick_divider    (tick_divider),
-      .reserve_pages   (reserve_pages),
-      .free_pages      (free_pages),
-      .table_ready     (table_ready),
-      .cnt_rd_req      (cnt_rd_req),
-      .cnt_rd_port     (cnt_rd_port),
-      .cnt_rd_index    (cnt_rd_index),
-      .cnt_rd_valid    (cnt_rd_valid),
-      .cnt_rd_data     (cnt_rd_data),
-      .irq_host_cut    (|host_cut),
-      .irq_event_drop  (1'b0),
-      .irq_counter_half(counter_half),
-      .irq             (irq)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .s_axil_awvalid        (s_axil_awvalid),
+      .s_axil_awready        (s_axil_awready),
+      .s_axil_awaddr         (s_axil_awaddr),
+      .s_axil_awprot         (s_axil_awprot),
+      .s_axil_wvalid         (s_axil_wvalid),
+      .s_axil_wready         (s_axil_wready),
+      .s_axil_wdata          (s_axil_wdata),
+      .s_axil_wstrb          (s_axil_wstrb),
+      .s_axil_bvalid         (s_axil_bvalid),
+      .s_axil_bready         (s_axil_bready),
+      .s_axil_bresp          (s_axil_bresp),
+      .s_axil_arvalid        (s_axil_arvalid),
+      .s_axil_arready        (s_axil_arready),
+      .s_axil_araddr         (s_axil_araddr),
+      .s_axil_arprot         (s_axil_arprot),
+      .s_axil_rvalid         (s_axil_rvalid),
+      .s_axil_rready         (s_axil_rready),
+      .s_axil_rdata          (s_axil_rdata),
+      .s_axil_rresp          (s_axil_rresp),
+      .zone_cfg              (zone_cfg),
+      .zone_map              (zone_map),
+      .fail_open             (fail_open),
+      .revalidate            (revalidate),
+      .overflow_policy       (overflow_policy),
+      .tick_divider          (tick_divider),
+      .reserve_pages         (reserve_pages),
+      .free_pages            (free_pages),
+      .table_ready           (table_ready),
+      .cnt_rd_req            (cnt_rd_req),
+      .cnt_rd_port           (cnt_rd_port),
+      .cnt_rd_index          (cnt_rd_index),
+      .cnt_rd_valid          (cnt_rd_valid),
+      .cnt_rd_data           (cnt_rd_data),
+      .hash_key              (hash_key),
+      .timeout               (timeout),
+      .evict_idle            (evict_idle),
+      .random_limit          (random_limit),
+      .miss_cap              (miss_cap),
+      .flush                 (flush),
+      .occupancy             ('0),
+      .table_empty           (1'b0),
+      .loader_reg_valid      (loader_reg_valid),
+      .loader_reg_ready      (1'b0),
+      .loader_reg_req        (loader_reg_req),
+      .loader_reg_rsp_valid  (1'b0),
+      .loader_reg_rsp        ('0),
+      .rule_cnt_reg_valid    (rule_cnt_reg_valid),
+      .rule_cnt_reg_ready    (1'b0),
+      .rule_cnt_reg_req      (rule_cnt_reg_req),
+      .rule_cnt_reg_rsp_valid(1'b0),
+      .rule_cnt_reg_rsp      ('0),
+      .event_enable          (event_enable),
+      .event_drops           ('0),
+      .irq_host_cut          (|host_cut),
+      .irq_event_drop        (1'b0),
+      .irq_counter_half      (counter_half),
+      .irq                   (irq)
   );
 
 endmodule

@@ -54,48 +54,86 @@ module tb_csr;
   vfw_eof_t      [    Ports-1:0]                eof;
   logic          [    Ports-1:0]                host_cut;
 
+  logic          [          3:0][         31:0] hash_key;
+  logic          [          7:0][         15:0] timeout;
+  logic          [         15:0]                evict_idle;
+  logic          [         15:0]                random_limit;
+  logic          [          5:0]                miss_cap;
+  logic                                         flush;
+  logic          [         15:0]                occupancy;
+  logic                                         table_empty;
+  logic          [          3:0]                event_enable;
+  logic          [         31:0]                event_drops;
+
+  // Register windows: 0 rule loader, 1 rule counters
+  logic          [          1:0]                win_valid;
+  logic          [          1:0]                win_ready;
+  vfw_reg_req_t  [          1:0]                win_req;
+  logic          [          1:0]                win_rsp_valid;
+  vfw_reg_rsp_t  [          1:0]                win_rsp;
+
   vfw_csr #(
       .CFG(Cfg)
   ) u_csr (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_axil_awvalid  (axil.awvalid),
-      .s_axil_awready  (axil.awready),
-      .s_axil_awaddr   (axil.awaddr),
-      .s_axil_awprot   (axil.awprot),
-      .s_axil_wvalid   (axil.wvalid),
-      .s_axil_wready   (axil.wready),
-      .s_axil_wdata    (axil.wdata),
-      .s_axil_wstrb    (axil.wstrb),
-      .s_axil_bvalid   (axil.bvalid),
-      .s_axil_bready   (axil.bready),
-      .s_axil_bresp    (axil.bresp),
-      .s_axil_arvalid  (axil.arvalid),
-      .s_axil_arready  (axil.arready),
-      .s_axil_araddr   (axil.araddr),
-      .s_axil_arprot   (axil.arprot),
-      .s_axil_rvalid   (axil.rvalid),
-      .s_axil_rready   (axil.rready),
-      .s_axil_rdata    (axil.rdata),
-      .s_axil_rresp    (axil.rresp),
-      .zone_cfg        (zone_cfg),
-      .zone_map        (zone_map),
-      .fail_open       (fail_open),
-      .revalidate      (revalidate),
-      .overflow_policy (overflow_policy),
-      .tick_divider    (tick_divider),
-      .reserve_pages   (reserve_pages),
-      .free_pages      (free_pages),
-      .table_ready     (table_ready),
-      .cnt_rd_req      (cnt_rd_req),
-      .cnt_rd_port     (cnt_rd_port),
-      .cnt_rd_index    (cnt_rd_index),
-      .cnt_rd_valid    (cnt_rd_valid),
-      .cnt_rd_data     (cnt_rd_data),
-      .irq_host_cut    (irq_host_cut),
-      .irq_event_drop  (irq_event_drop),
-      .irq_counter_half(counter_half),
-      .irq             (irq)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_axil_awvalid        (axil.awvalid),
+      .s_axil_awready        (axil.awready),
+      .s_axil_awaddr         (axil.awaddr),
+      .s_axil_awprot         (axil.awprot),
+      .s_axil_wvalid         (axil.wvalid),
+      .s_axil_wready         (axil.wready),
+      .s_axil_wdata          (axil.wdata),
+      .s_axil_wstrb          (axil.wstrb),
+      .s_axil_bvalid         (axil.bvalid),
+      .s_axil_bready         (axil.bready),
+      .s_axil_bresp          (axil.bresp),
+      .s_axil_arvalid        (axil.arvalid),
+      .s_axil_arready        (axil.arready),
+      .s_axil_araddr         (axil.araddr),
+      .s_axil_arprot         (axil.arprot),
+      .s_axil_rvalid         (axil.rvalid),
+      .s_axil_rready         (axil.rready),
+      .s_axil_rdata          (axil.rdata),
+      .s_axil_rresp          (axil.rresp),
+      .zone_cfg              (zone_cfg),
+      .zone_map              (zone_map),
+      .fail_open             (fail_open),
+      .revalidate            (revalidate),
+      .overflow_policy       (overflow_policy),
+      .tick_divider          (tick_divider),
+      .reserve_pages         (reserve_pages),
+      .free_pages            (free_pages),
+      .table_ready           (table_ready),
+      .cnt_rd_req            (cnt_rd_req),
+      .cnt_rd_port           (cnt_rd_port),
+      .cnt_rd_index          (cnt_rd_index),
+      .cnt_rd_valid          (cnt_rd_valid),
+      .cnt_rd_data           (cnt_rd_data),
+      .hash_key              (hash_key),
+      .timeout               (timeout),
+      .evict_idle            (evict_idle),
+      .random_limit          (random_limit),
+      .miss_cap              (miss_cap),
+      .flush                 (flush),
+      .occupancy             (occupancy),
+      .table_empty           (table_empty),
+      .loader_reg_valid      (win_valid[0]),
+      .loader_reg_ready      (win_ready[0]),
+      .loader_reg_req        (win_req[0]),
+      .loader_reg_rsp_valid  (win_rsp_valid[0]),
+      .loader_reg_rsp        (win_rsp[0]),
+      .rule_cnt_reg_valid    (win_valid[1]),
+      .rule_cnt_reg_ready    (win_ready[1]),
+      .rule_cnt_reg_req      (win_req[1]),
+      .rule_cnt_reg_rsp_valid(win_rsp_valid[1]),
+      .rule_cnt_reg_rsp      (win_rsp[1]),
+      .event_enable          (event_enable),
+      .event_drops           (event_drops),
+      .irq_host_cut          (irq_host_cut),
+      .irq_event_drop        (irq_event_drop),
+      .irq_counter_half      (counter_half),
+      .irq                   (irq)
   );
 
   vfw_counters #(
@@ -265,6 +303,74 @@ module tb_csr;
   end
 
   // ==========================================================================
+  // Window responders and flush monitor
+  // ==========================================================================
+
+  // Each responder accepts after a random wait and answers in order after
+  // another. It keeps the window contents from the requests it received,
+  // apart from the model's copy, so a corrupted forward shows on a later read.
+  int unsigned window_ready_max;
+  int unsigned window_answer_max;
+  int unsigned window_requests[2];
+  int unsigned window_answers[2];
+  int unsigned flush_pulses;
+
+  for (genvar w = 0; w < 2; w++) begin : g_responder
+    vfw_reg_req_t queue[$];
+    bit [31:0]    mem  [bit [15:0]];
+    int unsigned  answer_wait;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        win_ready[w]     <= 1'b0;
+        win_rsp_valid[w] <= 1'b0;
+        win_rsp[w]       <= '0;
+        queue.delete();
+        answer_wait = 0;
+      end else begin
+        win_rsp_valid[w] <= 1'b0;
+        if (queue.size() != 0) begin
+          if (answer_wait != 0) begin
+            answer_wait--;
+          end else begin
+            vfw_reg_req_t request;
+            vfw_reg_rsp_t answer;
+            request = queue.pop_front();
+            answer  = '0;
+            if (tb_csr_pkg::window_error(request.addr)) begin
+              answer.error = 1'b1;
+            end else if (request.write) begin
+              mem[request.addr] = merge(mem.exists(request.addr) ? mem[request.addr] : '0,
+                                        request.data, request.strb);
+            end else begin
+              answer.data = mem.exists(request.addr) ? mem[request.addr] : '0;
+            end
+            win_rsp_valid[w] <= 1'b1;
+            win_rsp[w]       <= answer;
+            window_answers[w]++;
+            answer_wait = $urandom_range(window_answer_max);
+          end
+        end
+        if (win_valid[w] && win_ready[w]) begin
+          check(win_req[w].addr[1:0] == 2'b00 && regs.window_of(win_req[w].addr) == w, $sformatf(
+                "window %0d got address %h", w, win_req[w].addr));
+          check(win_req[w].write || (win_req[w].data == '0 && win_req[w].strb == '0), $sformatf(
+                "window %0d read carries data %h strobe %h", w, win_req[w].data, win_req[w].strb));
+          if (queue.size() == 0) answer_wait = $urandom_range(window_answer_max);
+          queue.push_back(win_req[w]);
+          window_requests[w]++;
+        end
+        win_ready[w] <= ($urandom_range(window_ready_max) == 0);
+      end
+    end
+  end
+
+  // Counted across resets, so the model's count carries over
+  always @(posedge clk) begin
+    if (rst_n && flush) flush_pulses <= flush_pulses + 1;
+  end
+
+  // ==========================================================================
   // Helpers
   // ==========================================================================
 
@@ -329,7 +435,11 @@ module tb_csr;
     bit ok;
     ok = (fail_open == regs.fail_open) && (revalidate == regs.revalidate) &&
         (overflow_policy == vfw_overflow_e'(regs.overflow)) &&
-        (tick_divider == regs.tick_divider);
+        (tick_divider == regs.tick_divider) && (evict_idle == regs.evict_idle) &&
+        (random_limit == regs.random_threshold) && (miss_cap == regs.miss_cap) &&
+        (event_enable == regs.event_mask);
+    for (int k = 0; k < 4; k++) ok &= (hash_key[k] == regs.hash_key[k]);
+    for (int k = 0; k < 8; k++) ok &= (timeout[k] == regs.timeout[k]);
     for (int p = 0; p < Ports; p++) begin
       ok &= (reserve_pages[p] == regs.reserve[p]);
       ok &= (zone_map[p].untagged_zone == regs.untagged_zone[p]);
@@ -347,6 +457,8 @@ module tb_csr;
       ok &= (zone_cfg[z].mirror == regs.zone_mirror[z]);
     end
     check(ok, {what, ": control outputs differ from the register model"});
+    check(flush_pulses == regs.flushes, $sformatf(
+          "%s: %0d flush pulses, expected %0d", what, flush_pulses, regs.flushes));
   endtask
 
   task automatic check_irq(string what);
@@ -356,7 +468,7 @@ module tb_csr;
   endtask
 
   // Every register address, single registers first
-  localparam int SingleRegisters = 12;
+  localparam int SingleRegisters = 18;
 
   bit [15:0] register_addrs[$];
 
@@ -373,8 +485,16 @@ module tb_csr;
       AddrBufReserve1,
       AddrBufFree,
       AddrTickDivider,
-      AddrZoneDefaults
+      AddrZoneDefaults,
+      AddrOccupancy,
+      AddrEvictIdle,
+      AddrRandomThreshold,
+      AddrMissCap,
+      AddrEventMask,
+      AddrEventDrops
     };
+    for (int i = 0; i < 4; i++) register_addrs.push_back(AddrHashKey + 16'(4 * i));
+    for (int i = 0; i < 8; i++) register_addrs.push_back(AddrTimeout + 16'(4 * i));
     for (int i = 0; i < 16; i++) begin
       register_addrs.push_back(AddrZoneCfg + 16'(4 * i));
       register_addrs.push_back(AddrVlanMap0 + 16'(4 * i));
@@ -391,11 +511,18 @@ module tb_csr;
     ))
       0: addr = counter_addr($urandom_range(1), $urandom_range(31, CountersMapped), 1'($urandom()));
       1: addr = 16'($urandom_range(16'h02FF, 16'h0284));
-      2: addr = 16'h000C;
+      2: addr = $urandom_range(1) ? 16'h000C : 16'($urandom_range(16'h03FC, 16'h036C));
       default: addr = 16'($urandom());
     endcase
     while (regs.kind(addr, port, index) != 0) addr = 16'($urandom());
     return addr;
+  endfunction
+
+  function automatic bit [15:0] window_addr(int w);
+    if (w == 0) return 16'($urandom_range(AddrLoaderLast, AddrLoaderFirst));
+    if ($urandom_range(3) == 0)
+      return 16'($urandom_range(AddrRuleCntFirst + 16'h20, AddrRuleCntFirst));
+    return 16'($urandom_range(AddrRuleCntLast, AddrRuleCntFirst));
   endfunction
 
   task automatic sweep_registers(string what);
@@ -477,13 +604,21 @@ module tb_csr;
         @(negedge clk);
         free_pages       = CountBits'($urandom());
         table_ready      = 1'($urandom());
+        table_empty      = 1'($urandom());
+        occupancy        = 16'($urandom());
+        event_drops      = $urandom();
         regs.free_pages  = free_pages;
         regs.table_ready = table_ready;
+        regs.table_empty = table_empty;
+        regs.occupancy   = occupancy;
+        regs.event_drops = event_drops;
       end
 
       // Single registers as often as the tables
       pick = $urandom_range(99);
-      if (pick < 30) begin
+      if (pick < 12) begin
+        addr = window_addr($urandom_range(1));
+      end else if (pick < 30) begin
         addr = register_addrs[$urandom_range(SingleRegisters-1)];
       end else if (pick < 60) begin
         addr = register_addrs[$urandom_range(register_addrs.size()-1)];
@@ -622,6 +757,10 @@ module tb_csr;
         case (variant)
           0: master.write(AddrTickDivider, 32'h1234, 4'hF, resp);
           1: master.read(counter_addr(1, 17, 1'b0), data, resp);
+          // An answer marked as an error stores nothing, so a write cut by
+          // the reset leaves both copies of the window alike
+          3: master.write(window_addr(variant % 2) | 16'h003C, $urandom(), 4'hF, resp);
+          4: master.read(window_addr(variant % 2), data, resp);
           default: begin
             master.max_delay = 40;
             master.read(AddrId, data, resp);
@@ -642,10 +781,108 @@ module tb_csr;
     case (variant)
       0: expect_write(AddrTickDivider, 32'h0000_4321, 4'h3, "write out of reset");
       1: read_counter(1, 17, "counter out of reset");
+      3: expect_write(window_addr(1), 32'h5A5A_0001, 4'hF, "window write out of reset");
+      4: expect_read(window_addr(0), "window read out of reset");
       default: expect_read(AddrId, "read out of reset");
     endcase
     master.max_delay = 3;
     test_reset_values();
+  endtask
+
+  // Hash keys follow the table's empty flag, and a zero miss cap is kept
+  task automatic test_lookup_registers();
+    bit [15:0] addr;
+    for (int n = 0; n < 60; n++) begin
+      @(negedge clk);
+      table_empty      = 1'($urandom());
+      regs.table_empty = table_empty;
+      case ($urandom_range(
+          3
+      ))
+        0: addr = AddrHashKey + 16'(4 * $urandom_range(3));
+        1: addr = AddrMissCap;
+        2: addr = AddrTimeout + 16'(4 * $urandom_range(7));
+        default: addr = AddrCtrl;
+      endcase
+      if (addr == AddrMissCap && $urandom_range(1)) begin
+        expect_write(addr, 32'hFFFF_FFC0 & $urandom(), 4'hF, "miss cap zero");
+      end else begin
+        expect_write(addr, $urandom(), 4'($urandom()), "lookup register write");
+      end
+      expect_read(addr, "lookup register read back");
+      check_outputs("lookup register");
+    end
+    expect_write(AddrCtrl, 32'h0000_0100, 4'h2, "flush");
+    wait_cycles(2);
+    check_outputs("flush pulse");
+    expect_write(AddrCtrl, 32'h0000_0100, 4'h1, "flush without its byte");
+    wait_cycles(2);
+    check_outputs("flush without its byte");
+    expect_write(AddrCtrl, 32'h0, 4'hF, "controls off");
+  endtask
+
+  // Window accesses under random accept and answer delays, reads and writes
+  // at once on either window, and answers marked as errors
+  task automatic test_windows(int operations);
+    for (int n = 0; n < operations; n++) begin
+      bit [15:0] write_addr;
+      bit [15:0] read_addr;
+      bit [31:0] data;
+      bit [ 3:0] strobe;
+      window_ready_max  = (n % 50 < 10) ? 0 : 6;
+      window_answer_max = (n % 50 < 20) ? 0 : 12;
+      write_addr        = window_addr($urandom_range(1));
+      read_addr         = $urandom_range(1) ? write_addr : window_addr($urandom_range(1));
+      data              = $urandom();
+      strobe            = $urandom_range(1) ? 4'hF : 4'($urandom());
+      case ($urandom_range(
+          3
+      ))
+        0: expect_write(write_addr, data, strobe, "window write");
+        1: expect_read(read_addr, "window read");
+        default: begin
+          // The read sees the old or the new contents
+          bit [31:0] old_value;
+          bit [31:0] seen;
+          bit [ 1:0] old_resp;
+          bit [ 1:0] write_resp;
+          bit [ 1:0] read_resp;
+          bit [ 1:0] expected_write_resp;
+          bit [31:0] new_value;
+          bit [ 1:0] new_resp;
+          old_value = regs.read(read_addr, old_resp);
+          expected_write_resp = regs.write(write_addr, data, strobe);
+          new_value = regs.read(read_addr, new_resp);
+          fork
+            master.write(write_addr, data, strobe, write_resp);
+            master.read(read_addr, seen, read_resp);
+          join
+          check(write_resp == expected_write_resp, $sformatf(
+                "window write %h with a read: resp %0d, expected %0d",
+                write_addr,
+                write_resp,
+                expected_write_resp
+                ));
+          check(read_resp == old_resp && (seen == old_value || seen == new_value), $sformatf(
+                "window read %h during a write: %h/%0d, expected %h or %h/%0d",
+                read_addr,
+                seen,
+                read_resp,
+                old_value,
+                new_value,
+                old_resp
+                ));
+        end
+      endcase
+      if ($urandom_range(7) == 0) expect_read(AddrTickDivider, "register between windows");
+    end
+    window_ready_max  = 3;
+    window_answer_max = 5;
+    wait_cycles(20);
+    for (int w = 0; w < 2; w++) begin
+      check(window_requests[w] == window_answers[w] && window_requests[w] != 0, $sformatf(
+            "window %0d: %0d requests, %0d answers", w, window_requests[w], window_answers[w]));
+    end
   endtask
 
   // ==========================================================================
@@ -653,33 +890,42 @@ module tb_csr;
   // ==========================================================================
 
   initial begin
-    regs     = new(Cfg.rules, Cfg.buckets * 4, Cfg.reserve_pages);
+    regs     = new(Cfg.rules, Cfg.buckets * 4, Cfg.reserve_pages, Cfg.miss_cap);
     counters = new();
     counters.reset();
     master = new(axil, counters);
     build_register_addrs();
 
-    rst_n            = 1'b0;
-    cycle            = 0;
-    traffic_on       = 1'b0;
-    directed_count   = 0;
-    directed_port    = 0;
-    directed_reason  = 0;
-    irq_host_cut     = 1'b0;
-    irq_event_drop   = 1'b0;
-    free_pages       = CountBits'(Cfg.pages);
-    table_ready      = 1'b0;
-    regs.free_pages  = free_pages;
-    regs.table_ready = table_ready;
+    rst_n             = 1'b0;
+    cycle             = 0;
+    traffic_on        = 1'b0;
+    directed_count    = 0;
+    directed_port     = 0;
+    directed_reason   = 0;
+    irq_host_cut      = 1'b0;
+    irq_event_drop    = 1'b0;
+    free_pages        = CountBits'(Cfg.pages);
+    table_ready       = 1'b0;
+    regs.free_pages   = free_pages;
+    regs.table_ready  = table_ready;
+    table_empty       = 1'b0;
+    occupancy         = '0;
+    event_drops       = '0;
+    regs.table_empty  = table_empty;
+    window_ready_max  = 3;
+    window_answer_max = 5;
+    flush_pulses      = 0;
     master.idle();
     quiet_increments();
 
     apply_reset(4);
     test_reset_values();
     test_random_registers(600);
+    test_lookup_registers();
+    test_windows(300);
     test_irq();
     test_counters_under_traffic(150);
-    for (int round = 0; round < 12; round++) test_reset_in_access(round % 3);
+    for (int round = 0; round < 20; round++) test_reset_in_access(round % 5);
     test_random_registers(100);
     test_counters_under_traffic(30);
 

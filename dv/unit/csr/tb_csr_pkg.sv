@@ -42,12 +42,44 @@ package tb_csr_pkg;
   localparam bit [15:0] AddrVlanMap0 = 16'h0200;
   localparam bit [15:0] AddrVlanMap1 = 16'h0240;
   localparam bit [15:0] AddrZoneDefaults = 16'h0280;
+  localparam bit [15:0] AddrOccupancy = 16'h0034;
+  localparam bit [15:0] AddrHashKey = 16'h0300;
+  localparam bit [15:0] AddrTimeout = 16'h0340;
+  localparam bit [15:0] AddrEvictIdle = 16'h0360;
+  localparam bit [15:0] AddrRandomThreshold = 16'h0364;
+  localparam bit [15:0] AddrMissCap = 16'h0368;
+  localparam bit [15:0] AddrLoaderFirst = 16'h0400;
+  localparam bit [15:0] AddrLoaderLast = 16'h04FF;
+  localparam bit [15:0] AddrEventMask = 16'h0500;
+  localparam bit [15:0] AddrEventDrops = 16'h0504;
+  localparam bit [15:0] AddrRuleCntFirst = 16'h3FF0;
+  localparam bit [15:0] AddrRuleCntLast = 16'h7FFF;
   localparam bit [15:0] AddrCounter = 16'h1000;
   localparam bit [15:0] CounterPortSpan = 16'h0200;
   localparam int CountersMapped = 22;
 
   localparam bit [31:0] IdValue = 32'h5646_5701;
   localparam bit [15:0] TickReset = 16'd57500;
+  localparam bit [31:0] HashKeyReset[4] = '{
+      32'h9E37_79B9,
+      32'h7F4A_7C15,
+      32'h85EB_CA6B,
+      32'hC2B2_AE35
+  };
+  localparam bit [15:0] TimeoutReset[8] = '{5, 3600, 60, 10, 30, 180, 30, 300};
+
+  // Kinds of address
+  localparam int KindUnmapped = 0;
+  localparam int KindRegister = 1;
+  localparam int KindCounterLow = 2;
+  localparam int KindCounterHigh = 3;
+  localparam int KindWindow = 4;
+
+  // The window responders of the testbench answer SLVERR for word offsets
+  // whose bits 5:2 are all ones.
+  function automatic bit window_error(bit [15:0] addr);
+    return addr[5:2] == 4'hF;
+  endfunction
 
   function automatic bit [15:0] counter_addr(int port, int index, bit high);
     return AddrCounter + CounterPortSpan * 16'(port) + 16'(8 * index) + (high ? 16'd4 : 16'd0);
@@ -72,28 +104,53 @@ package tb_csr_pkg;
     bit          [ 1:0] overflow;
     bit          [ 2:0] irq_status;
     bit          [ 2:0] irq_enable;
-    bit          [ 9:0] reserve       [ 2];
+    bit          [ 9:0] reserve          [ 2];
     bit          [15:0] tick_divider;
-    bit          [ 1:0] zone_mode     [16];
-    bit          [ 1:0] zone_non_ip   [16];
-    bit          [ 1:0] zone_no_match [16];
-    bit                 zone_mirror   [16];
-    bit                 vlan_valid    [ 2] [16];
-    bit          [ 3:0] vlan_zone     [ 2] [16];
-    bit          [11:0] vlan_vid      [ 2] [16];
-    bit          [ 3:0] untagged_zone [ 2];
-    bit          [ 3:0] default_zone  [ 2];
+    bit          [ 1:0] zone_mode        [16];
+    bit          [ 1:0] zone_non_ip      [16];
+    bit          [ 1:0] zone_no_match    [16];
+    bit                 zone_mirror      [16];
+    bit                 vlan_valid       [ 2]    [16];
+    bit          [ 3:0] vlan_zone        [ 2]    [16];
+    bit          [11:0] vlan_vid         [ 2]    [16];
+    bit          [ 3:0] untagged_zone    [ 2];
+    bit          [ 3:0] default_zone     [ 2];
     bit          [31:0] snapshot_high;
+    bit          [31:0] hash_key         [ 4];
+    bit          [15:0] timeout          [ 8];
+    bit          [15:0] evict_idle;
+    bit          [15:0] random_threshold;
+    bit          [ 5:0] miss_cap;
+    bit          [ 3:0] event_mask;
+    int unsigned        flushes;
+    int unsigned        miss_cap_reset;
+
+    // Contents of the two register windows as the master wrote them
+    bit          [31:0] window_mem       [ 2][bit      [15:0]];
 
     // Inputs the testbench drives
     bit          [ 9:0] free_pages;
     bit                 table_ready;
+    bit                 table_empty;
+    bit          [15:0] occupancy;
+    bit          [31:0] event_drops;
 
-    function new(int unsigned rules, int unsigned slots, int unsigned reserve_pages);
-      config_rules  = rules;
-      config_slots  = slots;
-      reserve_reset = reserve_pages;
+    function new(int unsigned rules, int unsigned slots, int unsigned reserve_pages,
+                 int unsigned miss_cap_value);
+      config_rules   = rules;
+      config_slots   = slots;
+      reserve_reset  = reserve_pages;
+      miss_cap_reset = miss_cap_value;
+      flushes        = 0;
       reset();
+    endfunction
+
+    function int window_of(bit [15:0] addr);
+      bit [15:0] word;
+      word = {addr[15:2], 2'b00};
+      if (word >= AddrLoaderFirst && word <= AddrLoaderLast) return 0;
+      if (word >= AddrRuleCntFirst && word <= AddrRuleCntLast) return 1;
+      return -1;
     endfunction
 
     function void reset();
@@ -121,6 +178,12 @@ package tb_csr_pkg;
         default_zone[p]  = '0;
       end
       snapshot_high = '0;
+      foreach (hash_key[k]) hash_key[k] = HashKeyReset[k];
+      foreach (timeout[k]) timeout[k] = TimeoutReset[k];
+      evict_idle       = 16'd10;
+      random_threshold = 16'(config_slots * 3 / 4);
+      miss_cap         = 6'(miss_cap_reset);
+      event_mask       = 4'hE;
     endfunction
 
     // Kind of an address: 0 unmapped, 1 register, 2 counter low, 3 counter high
@@ -131,8 +194,22 @@ package tb_csr_pkg;
       index = 0;
       if (word inside {AddrId, AddrConfigRules, AddrConfigSlots, AddrCtrl, AddrStatus,
                        AddrIrqStatus, AddrIrqEnable, AddrBufReserve0, AddrBufReserve1,
-                       AddrBufFree, AddrTickDivider, AddrZoneDefaults}) begin
+                       AddrBufFree, AddrTickDivider, AddrZoneDefaults, AddrOccupancy,
+                       AddrEvictIdle, AddrRandomThreshold, AddrMissCap, AddrEventMask,
+                       AddrEventDrops}) begin
         return 1;
+      end
+      if (word >= AddrHashKey && word < AddrHashKey + 16'd16) begin
+        index = int'(word - AddrHashKey) / 4;
+        return 1;
+      end
+      if (word >= AddrTimeout && word < AddrTimeout + 16'd32) begin
+        index = int'(word - AddrTimeout) / 4;
+        return 1;
+      end
+      if (window_of(addr) >= 0) begin
+        port = window_of(addr);
+        return KindWindow;
       end
       if (word >= AddrZoneCfg && word < AddrZoneCfg + 16'd64) begin
         index = int'(word - AddrZoneCfg) / 4;
@@ -190,12 +267,27 @@ package tb_csr_pkg;
       word = {addr[15:2], 2'b00};
       resp = (what == 0) ? Slverr : Okay;
       if (what == 3) return snapshot_high;
+      if (what == KindWindow) begin
+        if (window_error(addr)) begin
+          resp = Slverr;
+          return '0;
+        end
+        return window_mem[port].exists(word) ? window_mem[port][word] : '0;
+      end
       if (what != 1) return '0;
       if (word == AddrId) return IdValue;
       if (word == AddrConfigRules) return config_rules;
       if (word == AddrConfigSlots) return config_slots;
       if (word == AddrCtrl) return ctrl_word();
-      if (word == AddrStatus) return {31'd0, table_ready};
+      if (word == AddrStatus) return {30'd0, table_empty, table_ready};
+      if (word == AddrOccupancy) return {16'd0, occupancy};
+      if (word == AddrEvictIdle) return {16'd0, evict_idle};
+      if (word == AddrRandomThreshold) return {16'd0, random_threshold};
+      if (word == AddrMissCap) return {26'd0, miss_cap};
+      if (word == AddrEventMask) return {28'd0, event_mask};
+      if (word == AddrEventDrops) return event_drops;
+      if (word >= AddrHashKey && word < AddrHashKey + 16'd16) return hash_key[index];
+      if (word >= AddrTimeout && word < AddrTimeout + 16'd32) return {16'd0, timeout[index]};
       if (word == AddrIrqStatus) return {29'd0, irq_status};
       if (word == AddrIrqEnable) return {29'd0, irq_enable};
       if (word == AddrBufReserve0) return {22'd0, reserve[0]};
@@ -216,6 +308,12 @@ package tb_csr_pkg;
       what = kind(addr, port, index);
       word = {addr[15:2], 2'b00};
       if (what == 0) return Slverr;
+      if (what == KindWindow) begin
+        if (window_error(addr)) return Slverr;
+        window_mem[port][word] =
+            merge(window_mem[port].exists(word) ? window_mem[port][word] : '0, data, strobe);
+        return Okay;
+      end
       if (what != 1) return Okay;
 
       if (word == AddrCtrl) begin
@@ -223,6 +321,21 @@ package tb_csr_pkg;
         fail_open  = value[0];
         revalidate = value[1];
         if (value[3:2] != 2'd3) overflow = value[3:2];
+        if (value[8]) flushes++;
+      end else if (word >= AddrHashKey && word < AddrHashKey + 16'd16) begin
+        if (!table_empty) return Slverr;
+        hash_key[index] = merge(hash_key[index], data, strobe);
+      end else if (word >= AddrTimeout && word < AddrTimeout + 16'd32) begin
+        timeout[index] = 16'(merge({16'd0, timeout[index]}, data, strobe));
+      end else if (word == AddrEvictIdle) begin
+        evict_idle = 16'(merge({16'd0, evict_idle}, data, strobe));
+      end else if (word == AddrRandomThreshold) begin
+        random_threshold = 16'(merge({16'd0, random_threshold}, data, strobe));
+      end else if (word == AddrMissCap) begin
+        value = merge({26'd0, miss_cap}, data, strobe);
+        if (value[5:0] != 6'd0) miss_cap = value[5:0];
+      end else if (word == AddrEventMask) begin
+        event_mask = 4'(merge({28'd0, event_mask}, data, strobe));
       end else if (word == AddrIrqStatus) begin
         if (strobe[0]) irq_status &= ~data[2:0];
       end else if (word == AddrIrqEnable) begin
