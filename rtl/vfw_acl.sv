@@ -143,18 +143,24 @@ module vfw_acl
   // Programming
   // ==========================================================================
 
-  logic                                 prog_slice_read;
-  logic                                 prog_slice_write;
-  logic              [             3:0] prog_slice_row;
-  logic              [AclGroupBits-1:0] prog_slice_group;
-  logic                                 prog_row_read;
-  logic                                 prog_row_write;
-  logic              [AclGroupBits-1:0] prog_row_bank;
-  logic              [  AclRowBits-1:0] prog_row_raddr;
-  vfw_acl_row_mode_e                    prog_row_mode;
-  logic                                 member_write;
-  logic                                 action_write;
-  logic              [      Groups-1:0] bank_lookup;
+  logic                                  prog_slice_read;
+  logic                                  prog_slice_write;
+  logic              [              3:0] prog_slice_read_row;
+  logic              [ AclBlockBits-1:0] prog_slice_read_block;
+  logic              [              3:0] prog_slice_write_row;
+  logic              [ AclBlockBits-1:0] prog_slice_write_block;
+  logic              [ AclGroupBits-1:0] prog_slice_group;
+  logic                                  prog_row_read;
+  logic                                  prog_row_write;
+  logic                                  prog_row_hold;
+  logic                                  prog_row_masked;
+  logic              [AclGroupRules-1:0] group_member;
+  logic              [ AclGroupBits-1:0] prog_row_bank;
+  logic              [   AclRowBits-1:0] prog_row_raddr;
+  vfw_acl_row_mode_e                     prog_row_mode;
+  logic                                  member_write;
+  logic                                  action_write;
+  logic              [       Groups-1:0] bank_lookup;
 
   assign bank_lookup = started_q[Groups-1:0];
 
@@ -162,28 +168,33 @@ module vfw_acl
       .CFG  (CFG),
       .cmd_t(cmd_t)
   ) u_prog (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cmd_valid     (cmd_valid && running_q),
-      .cmd_ready     (cmd_ready),
-      .cmd           (cmd),
-      .cmd_done      (cmd_done),
-      .table_done    (table_done),
-      .slice_busy    (slice_lookup),
-      .bank_busy     (bank_lookup),
-      .slice_read    (prog_slice_read),
-      .slice_write   (prog_slice_write),
-      .slice_row     (prog_slice_row),
-      .slice_group   (prog_slice_group),
-      .row_read      (prog_row_read),
-      .row_write     (prog_row_write),
-      .row_bank      (prog_row_bank),
-      .row_raddr     (prog_row_raddr),
-      .row_mode      (prog_row_mode),
-      .boundary_write(boundary_write),
-      .pointer_write (pointer_write),
-      .member_write  (member_write),
-      .action_write  (action_write)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmd_valid        (cmd_valid && running_q),
+      .cmd_ready        (cmd_ready),
+      .cmd              (cmd),
+      .cmd_done         (cmd_done),
+      .table_done       (table_done),
+      .slice_busy       (slice_lookup),
+      .bank_busy        (bank_lookup),
+      .slice_read       (prog_slice_read),
+      .slice_write      (prog_slice_write),
+      .slice_read_row   (prog_slice_read_row),
+      .slice_read_block (prog_slice_read_block),
+      .slice_write_row  (prog_slice_write_row),
+      .slice_write_block(prog_slice_write_block),
+      .slice_group      (prog_slice_group),
+      .row_read         (prog_row_read),
+      .row_write        (prog_row_write),
+      .row_hold         (prog_row_hold),
+      .row_masked       (prog_row_masked),
+      .row_bank         (prog_row_bank),
+      .row_raddr        (prog_row_raddr),
+      .row_mode         (prog_row_mode),
+      .boundary_write   (boundary_write),
+      .pointer_write    (pointer_write),
+      .member_write     (member_write),
+      .action_write     (action_write)
   );
 
   // ==========================================================================
@@ -196,19 +207,22 @@ module vfw_acl
   vfw_acl_slices #(
       .CFG(CFG)
   ) u_slices (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .lookup_read (slice_lookup),
-      .lookup_group(slice_group),
-      .lookup_key  (slice_key),
-      .prog_read   (prog_slice_read),
-      .prog_write  (prog_slice_write),
-      .prog_row    (prog_slice_row),
-      .prog_group  (prog_slice_group),
-      .prog_bit    (cmd.slot[7:0]),
-      .prog_value  (cmd.value),
-      .prog_mask   (cmd.mask),
-      .cluster_q   (cluster_q)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lookup_read     (slice_lookup),
+      .lookup_group    (slice_group),
+      .lookup_key      (slice_key),
+      .prog_read       (prog_slice_read),
+      .prog_write      (prog_slice_write),
+      .prog_read_row   (prog_slice_read_row),
+      .prog_read_block (prog_slice_read_block),
+      .prog_write_row  (prog_slice_write_row),
+      .prog_write_block(prog_slice_write_block),
+      .prog_group      (prog_slice_group),
+      .prog_bit        (cmd.slot[7:0]),
+      .prog_value      (cmd.value),
+      .prog_mask       (cmd.mask),
+      .cluster_q       (cluster_q)
   );
 
   vfw_acl_rows #(
@@ -220,6 +234,9 @@ module vfw_acl
       .lookup_row    (started_q[0] ? store_row : row_q),
       .prog_read     (prog_row_read),
       .prog_write    (prog_row_write),
+      .prog_hold     (prog_row_hold),
+      .prog_masked   (prog_row_masked),
+      .prog_member   (group_member),
       .prog_field    (cmd.field),
       .prog_bank     (prog_row_bank),
       .prog_raddr    (prog_row_raddr),
@@ -248,6 +265,11 @@ module vfw_acl
       .member_generation(cmd.generation),
       .member_slot      (RuleIndexBits'(cmd.slot)),
       .member_value     (cmd.bit_value),
+      .member_whole     (cmd.field),
+      .member_word      (cmd.word),
+      .group_generation (cmd.generation),
+      .group_select     (prog_row_bank),
+      .group_member     (group_member),
       .action_write     (action_write),
       .action_slot      (RuleIndexBits'(cmd.slot)),
       .action           (cmd.action),

@@ -27,6 +27,15 @@ module vfw_acl_match
     input logic                     member_generation,
     input logic [RuleIndexBits-1:0] member_slot,
     input logic                     member_value,
+    input logic                     member_whole,
+    input logic [AclGroupRules-1:0] member_word,
+
+    input  logic                     group_generation,
+    // One group at the layout size leaves the select unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ AclGroupBits-1:0] group_select,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [AclGroupRules-1:0] group_member,
 
     input logic                            action_write,
     input logic        [RuleIndexBits-1:0] action_slot,
@@ -71,26 +80,32 @@ module vfw_acl_match
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       member_q <= '0;
+    end else if (member_write && member_whole) begin
+      member_q[member_generation][(32'(member_slot)/AclGroupRules)*AclGroupRules+:AclGroupRules]
+          <= member_word;
     end else if (member_write) begin
       member_q[member_generation][member_slot] <= member_value;
     end
   end
 
+  assign group_member =
+      member_q[group_generation][32'(group_select)%Groups*AclGroupRules+:AclGroupRules];
+
   // ==========================================================================
   // Final AND and chunk encode
   // ==========================================================================
 
-  logic [AclGroupRules-1:0]                member_word;
+  logic [AclGroupRules-1:0]                member_bits;
   logic [AclGroupRules-1:0]                match;
   logic [       Chunks-1:0]                chunk_any;
   logic [       Chunks-1:0][ChunkBits-1:0] chunk_index;
   logic [       Chunks-1:0]                chunk_any_q;
   logic [       Chunks-1:0][ChunkBits-1:0] chunk_index_q;
 
-  assign member_word = member_q[token_2_q.generation][token_2_q.group*AclGroupRules+:AclGroupRules];
+  assign member_bits = member_q[token_2_q.generation][token_2_q.group*AclGroupRules+:AclGroupRules];
 
   always_comb begin
-    match = member_word & row_word[0] & row_word[1];
+    match = member_bits & row_word[0] & row_word[1];
     for (int c = 0; c < AclClusters; c++) begin
       match &= cluster_q[c];
     end

@@ -24,6 +24,12 @@ package vfw_acl_pkg;
   localparam int unsigned AclClusterSlices  = 8;
   localparam int unsigned AclClusters       = (AclSlices + AclClusterSlices - 1) / AclClusterSlices;
 
+  // A column write moves one block of slices per idle slice cycle. The
+  // block's read words are held in flops until their write.
+  localparam int unsigned AclBlockSlices    = 4;
+  localparam int unsigned AclBlocks         = AclSlices / AclBlockSlices;
+  localparam int unsigned AclBlockBits      = $clog2(AclBlocks);
+
   // Search result is stored per tag this many cycles after the search is
   // accepted, so a lookup of the same tag may start this many cycles later.
   localparam int unsigned AclSearchDistance = 10;
@@ -59,10 +65,10 @@ package vfw_acl_pkg;
   //   COLUMN    slot, value, mask
   //   ROW_BIT   field, row, slot, bit_value
   //   ROW_WORD  field, row, slot (upper bits pick the group), word
-  //   ROW_COPY  field, source_row, row
+  //   ROW_COPY  field, source_row, row, bit_value, generation
   //   BOUNDARY  field, generation, index, boundary
   //   POINTER   field, generation, index, row
-  //   MEMBER    generation, slot, bit_value
+  //   MEMBER    generation, slot, bit_value, field, word
   //   ACTION    slot, action, mirror
   typedef struct packed {
     vfw_acl_op_e                op;
@@ -80,6 +86,11 @@ package vfw_acl_pkg;
     vfw_acl_ternary_t           mask;
     logic [AclGroupRules-1:0]   word;
   } vfw_acl_cmd_t;
+
+  // ROW_COPY with bit_value set copies only the columns that are members of
+  // the generation and keeps the others, so a row shared with the other
+  // generation keeps that generation's bits. MEMBER with field set writes
+  // the whole group of the slot from word.
 
   // One group of one lookup on its way down the match pipeline
   typedef struct packed {

@@ -25,11 +25,16 @@ module vfw_acl_prog
 
     output logic                    slice_read,
     output logic                    slice_write,
-    output logic [             3:0] slice_row,
+    output logic [             3:0] slice_read_row,
+    output logic [AclBlockBits-1:0] slice_read_block,
+    output logic [             3:0] slice_write_row,
+    output logic [AclBlockBits-1:0] slice_write_block,
     output logic [AclGroupBits-1:0] slice_group,
 
     output logic                                 row_read,
     output logic                                 row_write,
+    output logic                                 row_hold,
+    output logic                                 row_masked,
     output logic              [AclGroupBits-1:0] row_bank,
     output logic              [  AclRowBits-1:0] row_raddr,
     output vfw_acl_row_mode_e                    row_mode,
@@ -41,13 +46,43 @@ module vfw_acl_prog
 );
 
   // ==========================================================================
+  // Column position
+  // ==========================================================================
+
+  // A column write reads one block of slices and writes the block read
+  // before it in the same idle cycle, so each idle cycle moves one block
+  // whatever the cycles around it do. held_q says the block at position_q
+  // has been read and waits for its write.
+  logic                    held_q;
+  logic [             3:0] position_row_q;
+  logic [AclBlockBits-1:0] position_block_q;
+  logic [             3:0] next_row;
+  logic [AclBlockBits-1:0] next_block;
+  logic                    position_last;
+  logic                    column_step;
+
+  assign position_last = (position_row_q == 4'd15) && (32'(position_block_q) == AclBlocks - 1);
+
+  always_comb begin
+    next_row   = position_row_q;
+    next_block = position_block_q + 1'b1;
+    if (32'(position_block_q) == AclBlocks - 1) begin
+      next_row   = position_row_q + 4'd1;
+      next_block = '0;
+    end
+  end
+
+  // ==========================================================================
   // Step state
   // ==========================================================================
 
-  // A read-modify-write needs its read and its write in two idle cycles in a
-  // row. When a lookup takes the second cycle the read is repeated.
+  // A row read-modify-write needs its read and its write in two idle cycles
+  // of the bank in a row. When a lookup takes the second cycle the read is
+  // repeated. A masked copy first reads the target row into a holding
+  // register, which keeps it across any wait.
   logic                    read_done_q;
   logic                    read_done_next;
+  logic                    target_held_q;
   logic [             3:0] step_q;
   logic                    finish;
   logic                    step_last;
@@ -57,23 +92,29 @@ module vfw_acl_prog
   assign slot_group = cmd.slot[RuleBits-1-:AclGroupBits];
 
   always_comb begin
-    slice_read     = 1'b0;
-    slice_write    = 1'b0;
-    slice_row      = step_q;
-    slice_group    = slot_group;
-    row_read       = 1'b0;
-    row_write      = 1'b0;
-    row_bank       = slot_group;
-    row_raddr      = cmd.row;
-    row_mode       = ACL_ROW_BIT;
-    boundary_write = 1'b0;
-    pointer_write  = 1'b0;
-    member_write   = 1'b0;
-    action_write   = 1'b0;
-    finish         = 1'b0;
-    step_last      = 1'b1;
-    target_busy    = 1'b0;
-    read_done_next = 1'b0;
+    slice_read        = 1'b0;
+    slice_write       = 1'b0;
+    slice_read_row    = position_row_q;
+    slice_read_block  = position_block_q;
+    slice_write_row   = position_row_q;
+    slice_write_block = position_block_q;
+    slice_group       = slot_group;
+    row_read          = 1'b0;
+    row_write         = 1'b0;
+    row_hold          = 1'b0;
+    row_masked        = 1'b0;
+    row_bank          = slot_group;
+    row_raddr         = cmd.row;
+    row_mode          = ACL_ROW_BIT;
+    boundary_write    = 1'b0;
+    pointer_write     = 1'b0;
+    member_write      = 1'b0;
+    action_write      = 1'b0;
+    finish            = 1'b0;
+    step_last         = 1'b1;
+    target_busy       = 1'b0;
+    read_done_next    = 1'b0;
+    column_step       = 1'b0;
 
     // The command stays on the port through its completion cycle, when it
     // is not run again.
@@ -81,9 +122,13 @@ module vfw_acl_prog
       unique case (cmd.op)
         ACL_CMD_COLUMN: begin
           target_busy = slice_busy;
-          step_last   = step_q == 4'd15;
-          slice_read  = !target_busy && !read_done_q;
-          slice_write = !target_busy && read_done_q;
+          column_step = !target_busy;
+          slice_write = column_step && held_q;
+          slice_read  = column_step && !(held_q && position_last);
+          if (held_q) begin
+            slice_read_row   = next_row;
+            slice_read_block = next_block;
+          end
         end
         ACL_CMD_ROW_BIT: begin
           target_busy = |(bank_busy & (Groups'(1) << row_bank));
@@ -97,12 +142,18 @@ module vfw_acl_prog
         end
         ACL_CMD_ROW_COPY: begin
           row_mode    = ACL_ROW_COPY;
+          row_masked  = cmd.bit_value;
           row_bank    = AclGroupBits'(step_q);
-          row_raddr   = cmd.source_row;
           target_busy = |(bank_busy & (Groups'(1) << row_bank));
           step_last   = 32'(step_q) == Groups - 1;
-          row_read    = !target_busy && !read_done_q;
-          row_write   = !target_busy && read_done_q;
+          if (row_masked && !target_held_q) begin
+            row_hold = !target_busy;
+            row_read = !target_busy;
+          end else begin
+            row_raddr = cmd.source_row;
+            row_read  = !target_busy && !read_done_q;
+            row_write = !target_busy && read_done_q;
+          end
         end
         ACL_CMD_BOUNDARY: boundary_write = 1'b1;
         ACL_CMD_POINTER:  pointer_write = 1'b1;
@@ -110,24 +161,48 @@ module vfw_acl_prog
         default:          action_write = 1'b1;
       endcase
 
-      read_done_next = slice_read || row_read;
+      read_done_next = row_read && !row_hold;
       finish = table_done || member_write || action_write
-            || ((slice_write || row_write) && step_last);
+            || (slice_write && position_last)
+            || (row_write && step_last);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_done_q <= 1'b0;
-      step_q      <= '0;
-      cmd_done    <= 1'b0;
+      read_done_q      <= 1'b0;
+      target_held_q    <= 1'b0;
+      step_q           <= '0;
+      cmd_done         <= 1'b0;
+      held_q           <= 1'b0;
+      position_row_q   <= '0;
+      position_block_q <= '0;
     end else begin
       read_done_q <= read_done_next;
       cmd_done    <= finish;
+
+      if (row_hold) begin
+        target_held_q <= 1'b1;
+      end else if (row_write || finish) begin
+        target_held_q <= 1'b0;
+      end
+
       if (finish) begin
         step_q <= '0;
-      end else if (slice_write || row_write) begin
+      end else if (row_write) begin
         step_q <= step_q + 4'd1;
+      end
+
+      if (finish) begin
+        held_q           <= 1'b0;
+        position_row_q   <= '0;
+        position_block_q <= '0;
+      end else if (column_step) begin
+        held_q <= 1'b1;
+        if (held_q) begin
+          position_row_q   <= next_row;
+          position_block_q <= next_block;
+        end
       end
     end
   end
@@ -158,7 +233,13 @@ module vfw_acl_prog
 
   a_write_after_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (slice_write || row_write) && row_mode != ACL_ROW_WORD |-> read_done_q);
+      row_write && row_mode != ACL_ROW_WORD |-> read_done_q);
+
+  a_column_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_write |-> held_q);
+
+  a_masked_copy_held :
+  assert property (@(posedge clk) disable iff (!rst_n) row_write && row_masked |-> target_held_q);
 
   a_no_slice_access_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n) slice_busy |-> !(slice_read || slice_write));

@@ -17,6 +17,9 @@ module vfw_acl_rows
 
     input logic                                  prog_read,
     input logic                                  prog_write,
+    input logic                                  prog_hold,
+    input logic                                  prog_masked,
+    input logic              [AclGroupRules-1:0] prog_member,
     input logic                                  prog_field,
     input logic              [ AclGroupBits-1:0] prog_bank,
     input logic              [   AclRowBits-1:0] prog_raddr,
@@ -37,7 +40,31 @@ module vfw_acl_rows
   // Row banks, one per field and rule group
   // ==========================================================================
 
-  logic [1:0][Groups-1:0][AclGroupRules-1:0] bank_rdata;
+  logic [              1:0][Groups-1:0][AclGroupRules-1:0] bank_rdata;
+
+  // Target word of a masked copy, read ahead of the source
+  logic                                                    hold_q;
+  logic                                                    hold_field_q;
+  logic [ AclGroupBits-1:0]                                hold_bank_q;
+  logic [AclGroupRules-1:0]                                target_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= prog_hold;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prog_hold) begin
+      hold_field_q <= prog_field;
+      hold_bank_q  <= prog_bank;
+    end
+    if (hold_q) begin
+      target_q <= bank_rdata[hold_field_q][hold_bank_q];
+    end
+  end
 
   for (genvar f = 0; f < 2; f++) begin : g_field
     for (genvar b = 0; b < Groups; b++) begin : g_bank
@@ -57,7 +84,9 @@ module vfw_acl_rows
       always_comb begin
         unique case (prog_mode)
           ACL_ROW_WORD: wdata = prog_word;
-          ACL_ROW_COPY: wdata = bank_rdata[f][b];
+          ACL_ROW_COPY:
+          wdata = prog_masked ? ((bank_rdata[f][b] & prog_member) | (target_q & ~prog_member))
+                              : bank_rdata[f][b];
           default:
           wdata = (bank_rdata[f][b] & ~bit_select) | (bit_select & {AclGroupRules{prog_bit_value}});
         endcase

@@ -20,7 +20,10 @@ module vfw_acl_slices
 
     input logic                                prog_read,
     input logic                                prog_write,
-    input logic             [             3:0] prog_row,
+    input logic             [             3:0] prog_read_row,
+    input logic             [AclBlockBits-1:0] prog_read_block,
+    input logic             [             3:0] prog_write_row,
+    input logic             [AclBlockBits-1:0] prog_write_block,
     input logic             [AclGroupBits-1:0] prog_group,
     input logic             [             7:0] prog_bit,
     input vfw_acl_ternary_t                    prog_value,
@@ -38,30 +41,78 @@ module vfw_acl_slices
   assign mask_nibble  = prog_mask;
 
   // ==========================================================================
+  // Held block
+  // ==========================================================================
+
+  // The words of the block read in the last cycle are on the macro outputs
+  // now, and are kept here for a write in a later idle cycle.
+  logic [     AclSlices-1:0][AclGroupRules-1:0] slice_rdata;
+  logic                                         prog_read_q;
+  logic [  AclBlockBits-1:0]                    prog_read_block_q;
+  logic [AclBlockSlices-1:0][AclGroupRules-1:0] held_q;
+  logic [AclBlockSlices-1:0][AclGroupRules-1:0] block_rdata;
+
+  always_comb begin
+    block_rdata = '0;
+    for (int b = 0; b < AclBlocks; b++) begin
+      if (32'(prog_read_block_q) == b) begin
+        block_rdata = slice_rdata[b*AclBlockSlices+:AclBlockSlices];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_read_q <= 1'b0;
+    end else begin
+      prog_read_q <= prog_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prog_read) begin
+      prog_read_block_q <= prog_read_block;
+    end
+    if (prog_read_q) begin
+      held_q <= block_rdata;
+    end
+  end
+
+  // ==========================================================================
   // Slice RAMs
   // ==========================================================================
 
-  logic [    AclSlices-1:0][AclGroupRules-1:0] slice_rdata;
-  logic [AclGroupRules-1:0]                    bit_select;
-  logic [SliceAddrBits-1:0]                    prog_addr;
-  logic                                        enable;
+  logic [AclGroupRules-1:0] bit_select;
+  logic [SliceAddrBits-1:0] read_addr;
+  logic [SliceAddrBits-1:0] write_addr;
 
   assign bit_select = AclGroupRules'(1) << prog_bit;
-  assign prog_addr  = SliceAddrBits'(32'(prog_row) * Groups + 32'(prog_group));
-  assign enable     = lookup_read | prog_read | prog_write;
+  assign read_addr  = SliceAddrBits'(32'(prog_read_row) * Groups + 32'(prog_group));
+  assign write_addr = SliceAddrBits'(32'(prog_write_row) * Groups + 32'(prog_group));
 
   for (genvar s = 0; s < AclSlices; s++) begin : g_slice
+    localparam int unsigned Block = s / AclBlockSlices;
+    localparam int unsigned Lane = s % AclBlockSlices;
+
+    logic                     reading;
+    logic                     writing;
+    logic                     enable;
     logic [SliceAddrBits-1:0] addr;
+    logic [AclGroupRules-1:0] old_word;
     logic [AclGroupRules-1:0] wdata;
     logic                     column_bit;
 
-    assign addr = lookup_read ? SliceAddrBits'(32'(key_nibble[s]) * Groups + 32'(lookup_group))
-                              : prog_addr;
+    assign reading = prog_read && (32'(prog_read_block) == Block);
+    assign writing = prog_write && (32'(prog_write_block) == Block);
+    assign enable = lookup_read || reading || writing;
+    assign addr    = lookup_read ? SliceAddrBits'(32'(key_nibble[s]) * Groups + 32'(lookup_group))
+                   : (writing ? write_addr : read_addr);
 
-    // The write follows its read by one cycle and takes the read data
-    // straight from the macro, because the macro has no write mask.
-    assign column_bit = ((prog_row ^ value_nibble[s]) & mask_nibble[s]) == 4'h0;
-    assign wdata = (slice_rdata[s] & ~bit_select) | (bit_select & {AclGroupRules{column_bit}});
+    // A write in the cycle after its read takes the word straight from the
+    // macro, because the holding register is loaded only at the end of it.
+    assign old_word = prog_read_q ? slice_rdata[s] : held_q[Lane];
+    assign column_bit = ((prog_write_row ^ value_nibble[s]) & mask_nibble[s]) == 4'h0;
+    assign wdata = (old_word & ~bit_select) | (bit_select & {AclGroupRules{column_bit}});
 
     vfw_ram_1p #(
         .WIDTH      (AclGroupRules),
@@ -70,7 +121,7 @@ module vfw_acl_slices
     ) u_ram (
         .clk   (clk),
         .enable(enable),
-        .write (prog_write),
+        .write (writing),
         .addr  (addr),
         .wdata (wdata),
         .rdata (slice_rdata[s])
@@ -122,8 +173,13 @@ module vfw_acl_slices
   a_no_write_under_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_read |-> !(prog_read || prog_write));
 
-  a_read_or_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(prog_read && prog_write));
+  a_read_and_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prog_read && prog_write |-> prog_read_block != prog_write_block);
+
+  a_write_of_held_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prog_write && prog_read_q |-> prog_write_block == prog_read_block_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

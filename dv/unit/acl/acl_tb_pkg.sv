@@ -221,6 +221,50 @@ package acl_tb_pkg;
       row_copies++;
     endfunction
 
+    // Copy of one generation's columns only, the other columns kept
+    function void put_masked_copy(bit generation, int unsigned field, int unsigned source,
+                                  int unsigned row);
+      vfw_acl_cmd_t cmd;
+      cmd            = blank(ACL_CMD_ROW_COPY);
+      cmd.field      = field[0];
+      cmd.source_row = AclRowBits'(source);
+      cmd.row        = AclRowBits'(row);
+      cmd.bit_value  = 1'b1;
+      cmd.generation = generation;
+      commands.push_back(cmd);
+      for (int s = 0; s < rules; s++) begin
+        if (member[generation][s]) begin
+          image[field][row][s/AclGroupRules][s%AclGroupRules] =
+              image[field][source][s/AclGroupRules][s%AclGroupRules];
+        end
+      end
+      row_copies++;
+    endfunction
+
+    function void put_pointer(bit generation, int unsigned field, int unsigned index,
+                              int unsigned row);
+      vfw_acl_cmd_t cmd;
+      cmd                               = blank(ACL_CMD_POINTER);
+      cmd.field                         = field[0];
+      cmd.generation                    = generation;
+      cmd.index                         = AclIntervalBits'(index);
+      cmd.row                           = AclRowBits'(row);
+      pointer[generation][field][index] = row;
+      commands.push_back(cmd);
+    endfunction
+
+    // Membership of a whole group of 256 slots in one command
+    function void put_group(bit generation, int unsigned group, logic [255:0] word);
+      vfw_acl_cmd_t cmd;
+      cmd            = blank(ACL_CMD_MEMBER);
+      cmd.generation = generation;
+      cmd.field      = 1'b1;
+      cmd.slot       = RuleBits'(group * AclGroupRules);
+      cmd.word       = word;
+      commands.push_back(cmd);
+      for (int k = 0; k < AclGroupRules; k++) member[generation][group*AclGroupRules+k] = word[k];
+    endfunction
+
     // Tables of both generations filled before the first search, as the
     // loader does after power-up: one interval, on row 0
     function void init_tables();

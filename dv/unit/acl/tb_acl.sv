@@ -123,6 +123,8 @@ module tb_acl
   int unsigned lookup_percent;
   bit          use_generation    [  2];
   int unsigned pending_cap;
+  int unsigned lookup_gap;
+  longint      last_offer;
 
   // Traffic state
   bit          tag_pending       [128];
@@ -253,12 +255,14 @@ module tb_acl
         if (lookup_on && pending_order.size() != 0 && $urandom_range(
                 99
             ) < lookup_percent &&
-                cycle + 1 >= tag_state[pending_order[0]].searched + AclSearchDistance) begin
+                cycle + 1 >= tag_state[pending_order[0]].searched + AclSearchDistance &&
+                (lookup_gap == 0 || cycle + 1 >= last_offer + lookup_gap)) begin
           int unsigned  tag;
           vfw_acl_req_t next;
           tag              = pending_order.pop_front();
           tag_pending[tag] = 1'b0;
           tag_in_request   = int'(tag);
+          last_offer       = cycle + 1;
           next             = '0;
           next.key         = tag_state[tag].key;
           next.generation  = tag_state[tag].generation;
@@ -493,6 +497,126 @@ module tb_acl
   endfunction
 
   // ==========================================================================
+  // Load under a lookup every five cycles
+  // ==========================================================================
+
+  // A column write needs 16 rows of AclBlocks idle slice cycles each, and a
+  // lookup every five cycles leaves one such cycle in five. Other commands
+  // need two idle cycles of one row bank, which every period leaves.
+  task automatic load_between_lookups();
+    acl_rule       set     [$];
+    int unsigned   slot_of [$];
+    build_status_e status;
+    longint        start;
+    longint        first;
+    longint        limit;
+    int unsigned   columns;
+    int unsigned   others;
+    real           rate;
+
+    rule_gen.random_set(12, set);
+    retire(1'b1);
+    use_generation = '{1'b1, 1'b0};
+    lookup_gap     = 5;
+    lookup_percent = 100;
+    search_on      = 1'b1;
+    lookup_on      = 1'b1;
+    repeat (200) @(posedge clk);
+
+    model.clear(1'b1);
+    status = loader.fresh_build(1'b1, set, slot_of);
+    check(status == BUILD_OK, "build between lookups refused");
+    live_rules[1] = set;
+    columns       = 0;
+    foreach (loader.commands[k]) if (loader.commands[k].op == ACL_CMD_COLUMN) columns++;
+    others = loader.commands.size() - columns;
+    limit  = longint'(columns) * (16 * (AclBlocks + 1) * 5 + 20) + longint'(others) * 12;
+    start  = cycle;
+    first  = lookups_started;
+    send_commands();
+    while ((cmd_queue.size() != 0 || cmd_valid) && cycle - start < limit) @(posedge clk);
+    rate = real'(lookups_started - first) / real'(cycle - start);
+    $display(
+        "%s: %0d columns and %0d other commands under a lookup every 5 cycles: %0d cycles (bound %0d), lookup rate %.4f",
+        NAME, columns, others, cycle - start, limit, rate);
+    check(cmd_queue.size() == 0 && !cmd_valid, $sformatf(
+          "load under a lookup every 5 cycles left %0d commands after %0d cycles",
+          cmd_queue.size(),
+          cycle - start
+          ));
+    check(rate >= 0.199, $sformatf(
+          "lookup rate %.4f below one per five cycles during the load", rate));
+    lookup_gap = 0;
+    @(posedge clk);
+    commit(1'b1);
+    use_generation = '{1'b1, 1'b1};
+    run_traffic(1500, 100);
+  endtask
+
+  // ==========================================================================
+  // Masked row copy and group membership
+  // ==========================================================================
+
+  // Generation 1 interval 1 of the destination field is moved to a row that
+  // a generation 0 interval reads, by a copy of generation 1's columns only.
+  // Lookups of both generations then check both halves of the copy.
+  task automatic shared_row_copy();
+    acl_rule               set     [          $];
+    int unsigned           slot_of [          $];
+    build_status_e         status;
+    int unsigned           shared;
+    int unsigned           source;
+    logic          [255:0] word;
+    bit                    gen1_row[AclPortRows];
+
+    rule_gen.random_set(RandomRules / 2, set);
+    retire(1'b0);
+    fresh(1'b0, set, status);
+    check(status == BUILD_OK, "fresh build before the shared row copy refused");
+    commit(1'b0);
+    rule_gen.random_set(3, set);
+    retire(1'b1);
+    fresh(1'b1, set, status);
+    check(status == BUILD_OK, "small fresh build before the shared row copy refused");
+    commit(1'b1);
+
+    foreach (gen1_row[r]) gen1_row[r] = 1'b0;
+    for (int i = 0; i <= loader.bounds[1][1].size(); i++) gen1_row[loader.pointer[1][1][i]] = 1'b1;
+    shared = loader.pointer[0][1][loader.bounds[0][1].size()];
+    check(!gen1_row[shared] && loader.bounds[1][1].size() >= 1,
+          "no generation 0 row outside generation 1 for the shared row copy");
+    source = loader.pointer[1][1][1];
+
+    retire(1'b1);
+    loader.put_masked_copy(1'b1, 1, source, shared);
+    loader.put_pointer(1'b1, 1, 1, shared);
+    send_commands();
+    wait_commands_light();
+    use_generation = '{1'b1, 1'b1};
+    run_traffic(3000, 100);
+
+    // Whole-group membership: every other generation 1 member leaves
+    retire(1'b1);
+    for (int g = 0; g < Groups; g++) begin
+      int unsigned kept;
+      kept = 0;
+      for (int k = 0; k < AclGroupRules; k++) begin
+        word[k] = loader.member[1][g*AclGroupRules+k];
+        if (word[k]) begin
+          word[k] = kept[0];
+          kept++;
+        end
+      end
+      loader.put_group(1'b1, g, word);
+    end
+    send_commands();
+    wait_commands_light();
+    commit(1'b1);
+    use_generation = '{1'b1, 1'b1};
+    run_traffic(1500, 100);
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -519,6 +643,8 @@ module tb_acl
     lookup_percent    = 100;
     use_generation    = '{1'b1, 1'b0};
     pending_cap       = 24;
+    lookup_gap        = 0;
+    last_offer        = 0;
     offer_at_release  = 1'b0;
     release_cycle     = 0;
     latency_min       = 0;
@@ -720,6 +846,8 @@ module tb_acl
     check(status == BUILD_OK, "fresh build after reset refused");
     commit(1'b0);
     run_traffic(1500, 100);
+    load_between_lookups();
+    shared_row_copy();
     stop_traffic();
 
     $display("%s: latency %0d to %0d cycles from accept to response (design figure %0d)", NAME,
