@@ -60,7 +60,8 @@ lint-layout:
 STANDALONE := vfw_acl:rtl/vfw_acl.f \
               vfw_tcp_prep:rtl/vfw_tcp_tracker.f \
               vfw_tcp_step:rtl/vfw_tcp_tracker.f \
-              vfw_conn_table:rtl/vfw_conn_table.f
+              vfw_conn_table:rtl/vfw_conn_table.f \
+              vfw_policy_loader:rtl/vfw_policy_loader.f
 
 standalone_top  = $(word 1,$(subst :, ,$(1)))
 standalone_list = $(word 2,$(subst :, ,$(1)))

@@ -2,6 +2,9 @@
 // vfw_acl_pkg.sv : ACL engine search and programming types
 // ============================================================================
 
+// Package constants serve every ACL unit and the loader, so a single unit's
+// lint run sees some of them unused.
+/* verilator lint_off UNUSEDPARAM */
 package vfw_acl_pkg;
 
   import vfw_pkg::*;
@@ -109,3 +112,4 @@ package vfw_acl_pkg;
   } vfw_acl_row_mode_e;
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

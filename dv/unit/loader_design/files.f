@@ -1,0 +1,16 @@
+-f dv/macros/macros.f
+rtl/vfw_pkg.sv
+rtl/vfw_acl_pkg.sv
+rtl/vfw_ram_pkg.sv
+rtl/vfw_ram_1p.sv
+rtl/vfw_ram_1r1w.sv
+rtl/vfw_acl_search.sv
+rtl/vfw_acl_slices.sv
+rtl/vfw_acl_rows.sv
+rtl/vfw_acl_match.sv
+rtl/vfw_acl_prog.sv
+rtl/vfw_acl.sv
+rtl/vfw_policy_loader.sv
+dv/unit/acl/acl_tb_pkg.sv
+dv/unit/loader_design/tb_loader_design.sv
+dv/unit/loader_design/tb_loader_design_tops.sv

@@ -1,0 +1,16 @@
+# ============================================================================
+# unit.mk : policy loader with the ACL engine, directed checks
+# ============================================================================
+
+.PHONY: test-loader-design
+
+LOADER_DESIGN_BUILD := $(BUILD)/loader_design
+LOADER_DESIGN_FILES := dv/unit/loader_design/files.f
+
+test-loader-design:
+	@mkdir -p $(LOADER_DESIGN_BUILD)
+	set -o pipefail; for size in full layout; do \
+	  $(call sim_run,$(LOADER_DESIGN_FILES),tb_loader_design_$$size,$(SEED),) 2>&1 \
+	    | tee $(LOADER_DESIGN_BUILD)/sim_$$size.log; \
+	  grep -q "^PASS: loader_design_$$size$$" $(LOADER_DESIGN_BUILD)/sim_$$size.log || exit 1; \
+	done
