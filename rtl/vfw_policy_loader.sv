@@ -34,7 +34,8 @@ module vfw_policy_loader
     output logic       generation,
     input  logic [1:0] generation_busy,
 
-    // Commit walk by the sweeper, after the old generation has drained
+    // Commit walk by the sweeper, after the old generation has drained, in
+    // the mode of CTRL.revalidate
     input  logic revalidate,
     output logic walk_start,
     output logic walk_revalidate,
@@ -53,19 +54,23 @@ module vfw_policy_loader
   // verilog_format: off
   localparam int unsigned Rows          = AclPortRows;
   localparam int unsigned MaxBoundaries = AclPortRows - 1;
-  localparam int unsigned EntryBits     = L4PortBits + AclRowBits;
+  localparam int unsigned IndexBits     = AclIntervalBits + 1;
+  localparam int unsigned UseBits       = SlotCountBits;
   localparam int unsigned EntryAddrBits = 2 + AclIntervalBits;
   localparam int unsigned RowCountBits  = AclRowBits + 1;
+  localparam int unsigned RangeBits     = 4 * L4PortBits;
   localparam logic [L4PortBits-1:0] PortTop = '1;
   // verilog_format: on
 
-  // One interval of a field: its first port and its row
+  // One interval of a field: its first port, its row, and the number of
+  // shadow rules whose bounds make its first port a boundary
   typedef struct packed {
     logic [L4PortBits-1:0] start;
     logic [AclRowBits-1:0] row;
+    logic [UseBits-1:0]    uses;
   } vfw_interval_t;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     STEP_IDLE,
     STEP_INIT,
     STEP_TABLE_READ,
@@ -80,6 +85,8 @@ module vfw_policy_loader
     STEP_FRESH,
     STEP_COPY_READ,
     STEP_COPY_WRITE,
+    STEP_RANGE_READ,
+    STEP_RANGE_LATCH,
     STEP_SCAN_READ,
     STEP_SCAN_LATCH,
     STEP_SCAN_BIT,
@@ -88,8 +95,12 @@ module vfw_policy_loader
     STEP_ALLOC,
     STEP_SPLIT_COPY,
     STEP_SPLIT_BIT,
+    STEP_USE_READ,
+    STEP_USE_WRITE,
     STEP_MERGE_STEP,
     STEP_MERGE_MOVE,
+    STEP_SHIFT_READ,
+    STEP_SHIFT_WRITE,
     STEP_COLUMN,
     STEP_ACTION,
     STEP_MEMBER,
@@ -98,272 +109,146 @@ module vfw_policy_loader
   } vfw_load_state_e;
 
   // ==========================================================================
-  // Staging registers
-  // ==========================================================================
-
-  logic [RuleBits-1:0]       rule_slot_q;
-  logic [         2:0]       rule_action_q;
-  logic [         3:0][31:0] src_q;
-  logic [         3:0][31:0] src_mask_q;
-  logic [         3:0][31:0] dst_q;
-  logic [         3:0][31:0] dst_mask_q;
-  logic [        31:0]       misc_q;
-  logic [        31:0]       misc_mask_q;
-  logic [         1:0][31:0] range_q;
-
-  // Bits of RULE_MISC that hold a field
-  localparam logic [31:0] MiscBits = 32'h000F_FF0F;
-
-  function automatic vfw_acl_ternary_t ternary(logic [3:0][31:0] src, logic [3:0][31:0] dst,
-                                               logic [3:0] zone, logic [7:0] protocol,
-                                               logic [3:0] flags);
-    vfw_acl_ternary_t value;
-    value.zone     = zone;
-    value.protocol = protocol;
-    value.src_addr = src;
-    value.dst_addr = dst;
-    value.flags    = flags;
-    return value;
-  endfunction
-
-  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
-                                        logic [3:0] strobe);
-    logic [31:0] merged;
-    for (int lane = 0; lane < 4; lane++) begin
-      merged[lane*8+:8] = strobe[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
-    end
-    return merged;
-  endfunction
-
-  // ==========================================================================
-  // State
-  // ==========================================================================
-
-  vfw_load_state_e                                                             state_q;
-  vfw_load_cmd_e                                                               op_q;
-  logic                                                                        busy_q;
-  logic                                                                        open_q;
-  logic                                                                        fresh_q;
-  logic                                                                        draining_q;
-  logic                                                                        generation_q;
-  vfw_load_error_e                                                             result_q;
-  logic            [             15:0]                                         commits_q;
-
-  // Membership and interval rows of both generations, as written to the ACL
-  logic            [              1:0][    CFG.rules-1:0]                      member_q;
-  logic            [              1:0][              1:0][           Rows-1:0] used_q;
-  logic            [              1:0][              1:0][AclIntervalBits-1:0] last_q;
-  logic            [              1:0][SlotCountBits-1:0]                      member_count_q;
-  logic            [SlotCountBits-1:0]                                         both_members_q;
-  logic            [              1:0][              1:0][   RowCountBits-1:0] used_count_q;
-  logic            [              1:0][ RowCountBits-1:0]                      both_rows_q;
-
-  logic                                                                        shadow;
-  logic                                                                        live;
-
-  assign shadow = !generation_q;
-  assign live   = generation_q;
-
-  // ==========================================================================
-  // Free slots and rows
-  // ==========================================================================
-
-  logic [SlotCountBits-1:0]                   free_slots;
-  logic [              1:0][RowCountBits-1:0] free_rows;
-
-  assign free_slots = SlotCountBits'(CFG.rules) - member_count_q[0] - member_count_q[1]
-                    + both_members_q;
-
-  // A fresh build may take any row its own intervals leave, an edit build
-  // only the rows that neither generation uses.
-  for (genvar f = 0; f < 2; f++) begin : g_free_rows
-    assign free_rows[f] = (open_q && fresh_q)
-        ? RowCountBits'(Rows) - used_count_q[shadow][f]
-        : RowCountBits'(Rows) - used_count_q[0][f] - used_count_q[1][f] + both_rows_q[f];
-  end
-
-  // ==========================================================================
   // Register window
   // ==========================================================================
 
-  logic                                accept;
-  logic            [ AxilAddrBits-1:0] offset;
-  logic                                staging;
-  logic                                mapped;
-  logic            [             31:0] read_value;
-  logic                                command_write;
-  logic            [              3:0] command_code;
-  logic                                start;
-  vfw_load_cmd_e                       start_op;
-  vfw_load_error_e                     refusal;
-  logic                                refused;
-  logic                                slot_in_range;
-  logic            [SlotIndexBits-1:0] slot_index;
+  vfw_load_state_e                                        state_q;
+  vfw_load_cmd_e                                          op_q;
+  logic                                                   busy_q;
+  logic                                                   open_q;
+  logic                                                   fresh_q;
+  logic                                                   draining_q;
+  logic                                                   generation_q;
+  vfw_load_error_e                                        result_q;
+  logic             [             15:0]                   commits_q;
+  logic                                                   shadow;
+  logic                                                   live;
 
-  assign offset = {reg_req.addr[AxilAddrBits-1:2], 2'b00};
-  assign staging = (offset >= RegRuleSlot) && (offset <= RegRuleDport);
-  assign mapped  = staging || (offset == RegLoadCmd) || (offset == RegLoadStatus)
-                 || (offset == RegLoadFree) || (offset == RegLoadRows);
+  logic             [SlotCountBits-1:0]                   free_slots;
+  logic             [              1:0][RowCountBits-1:0] free_rows;
+  logic             [              1:0]                   slot_member;
+  logic                                                   start;
+  vfw_load_cmd_e                                          start_op;
+  logic                                                   refused;
+  vfw_load_error_e                                        refusal;
+  logic             [     RuleBits-1:0]                   rule_slot;
+  vfw_action_e                                            rule_action;
+  logic                                                   rule_mirror;
+  vfw_acl_ternary_t                                       rule_value;
+  logic             [SlotIndexBits-1:0]                   slot;
+  vfw_acl_ternary_t                                       rule_mask;
+  logic             [              1:0][  L4PortBits-1:0] rule_low;
+  logic             [              1:0][  L4PortBits-1:0] rule_high;
 
-  // A staging write waits while a command runs, because the command reads
-  // the staged rule until it ends.
-  assign reg_ready = !(busy_q && reg_req.write && staging);
-  assign accept = reg_valid && reg_ready;
+  assign shadow = !generation_q;
+  assign live   = generation_q;
+  assign slot   = rule_slot[SlotIndexBits-1:0];
 
-  always_comb begin
-    read_value = '0;
-    unique case (offset)
-      RegLoadStatus: begin
-        read_value[0]     = busy_q;
-        read_value[1]     = open_q;
-        read_value[2]     = open_q && fresh_q;
-        read_value[3]     = draining_q;
-        read_value[4]     = generation_q;
-        read_value[11:8]  = result_q;
-        read_value[31:16] = commits_q;
-      end
-      RegRuleSlot:     read_value = 32'(rule_slot_q);
-      RegRuleAction:   read_value = 32'(rule_action_q);
-      RegRuleMisc:     read_value = misc_q;
-      RegRuleMiscMask: read_value = misc_mask_q;
-      RegRuleSport:    read_value = range_q[0];
-      RegRuleDport:    read_value = range_q[1];
-      RegLoadFree:     read_value = 32'(free_slots);
-      RegLoadRows:     read_value = (32'(free_rows[1]) << 16) | 32'(free_rows[0]);
-      default: begin
-        if (offset >= RegRuleSrcBase && offset < RegRuleSrcMask) begin
-          read_value = src_q[offset[3:2]];
-        end else if (offset >= RegRuleSrcMask && offset < RegRuleDstBase) begin
-          read_value = src_mask_q[offset[3:2]];
-        end else if (offset >= RegRuleDstBase && offset < RegRuleDstMask) begin
-          read_value = dst_q[offset[3:2]];
-        end else if (offset >= RegRuleDstMask && offset < RegRuleMisc) begin
-          read_value = dst_mask_q[offset[3:2]];
-        end
-      end
-    endcase
-  end
-
-  // Command decision at the write. A command that cannot run only sets the
-  // result; the others start the sequencer.
-  assign command_write = accept && reg_req.write && (offset == RegLoadCmd) && reg_req.strb[0];
-  assign command_code  = reg_req.data[3:0];
-  assign slot_in_range = 32'(rule_slot_q) < CFG.rules;
-  assign slot_index    = rule_slot_q[SlotIndexBits-1:0];
-
-  always_comb begin
-    refusal  = LOAD_OK;
-    start_op = vfw_load_cmd_e'(command_code);
-    if (busy_q) begin
-      refusal = LOAD_ERR_BUSY;
-    end else begin
-      unique case (command_code)
-        LOAD_BEGIN_FRESH, LOAD_BEGIN_EDIT: begin
-          if (open_q) begin
-            refusal = LOAD_ERR_BUSY;
-          end else if (draining_q) begin
-            refusal = LOAD_ERR_DRAINING;
-          end
-        end
-        LOAD_ADD: begin
-          if (!open_q) begin
-            refusal = LOAD_ERR_NO_BUILD;
-          end else if (!slot_in_range || member_q[0][slot_index] || member_q[1][slot_index]) begin
-            refusal = LOAD_ERR_SLOT;
-          end else if (range_q[0][15:0] > range_q[0][31:16]
-                       || range_q[1][15:0] > range_q[1][31:16]) begin
-            refusal = LOAD_ERR_RANGE;
-          end
-        end
-        LOAD_REMOVE: begin
-          if (!open_q) begin
-            refusal = LOAD_ERR_NO_BUILD;
-          end else if (!slot_in_range || !member_q[shadow][slot_index]) begin
-            refusal = LOAD_ERR_NOT_MEMBER;
-          end
-        end
-        LOAD_COMMIT, LOAD_ABORT: begin
-          if (!open_q) begin
-            refusal = LOAD_ERR_NO_BUILD;
-          end
-        end
-        default: refusal = LOAD_ERR_OP;
-      endcase
-    end
-  end
-
-  reg_rsp_t rsp_next;
-
-  always_comb begin
-    rsp_next       = '0;
-    rsp_next.error = !mapped;
-    if (!reg_req.write && mapped) begin
-      rsp_next.data = read_value;
-    end
-  end
-
-  assign refused = refusal != LOAD_OK;
-  assign start   = command_write && !refused;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_rsp_valid <= 1'b0;
-      reg_rsp       <= '0;
-      rule_slot_q   <= '0;
-      rule_action_q <= '0;
-      src_q         <= '0;
-      src_mask_q    <= '0;
-      dst_q         <= '0;
-      dst_mask_q    <= '0;
-      misc_q        <= '0;
-      misc_mask_q   <= '0;
-      range_q       <= '0;
-    end else begin
-      reg_rsp_valid <= accept;
-      if (accept) begin
-        reg_rsp <= rsp_next;
-      end
-
-      if (accept && reg_req.write && staging) begin
-        unique case (offset)
-          RegRuleSlot:
-          rule_slot_q <= RuleBits'(merge(32'(rule_slot_q), reg_req.data, reg_req.strb));
-          RegRuleAction: rule_action_q <= 3'(merge(32'(rule_action_q), reg_req.data, reg_req.strb));
-          RegRuleMisc: misc_q <= merge(misc_q, reg_req.data, reg_req.strb) & MiscBits;
-          RegRuleMiscMask: misc_mask_q <= merge(misc_mask_q, reg_req.data, reg_req.strb) & MiscBits;
-          RegRuleSport: range_q[0] <= merge(range_q[0], reg_req.data, reg_req.strb);
-          RegRuleDport: range_q[1] <= merge(range_q[1], reg_req.data, reg_req.strb);
-          default: begin
-            if (offset >= RegRuleSrcBase && offset < RegRuleSrcMask) begin
-              src_q[offset[3:2]] <= merge(src_q[offset[3:2]], reg_req.data, reg_req.strb);
-            end else if (offset >= RegRuleSrcMask && offset < RegRuleDstBase) begin
-              src_mask_q[offset[3:2]] <= merge(src_mask_q[offset[3:2]], reg_req.data, reg_req.strb);
-            end else if (offset >= RegRuleDstBase && offset < RegRuleDstMask) begin
-              dst_q[offset[3:2]] <= merge(dst_q[offset[3:2]], reg_req.data, reg_req.strb);
-            end else if (offset >= RegRuleDstMask && offset < RegRuleMisc) begin
-              dst_mask_q[offset[3:2]] <= merge(dst_mask_q[offset[3:2]], reg_req.data, reg_req.strb);
-            end
-          end
-        endcase
-      end
-    end
-  end
+  vfw_policy_loader_regs #(
+      .CFG      (CFG),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_valid    (reg_valid),
+      .reg_ready    (reg_ready),
+      .reg_req      (reg_req),
+      .reg_rsp_valid(reg_rsp_valid),
+      .reg_rsp      (reg_rsp),
+      .busy         (busy_q),
+      .open         (open_q),
+      .fresh        (fresh_q),
+      .draining     (draining_q),
+      .generation   (generation_q),
+      .result       (result_q),
+      .commits      (commits_q),
+      .free_slots   (free_slots),
+      .free_rows    (free_rows),
+      .slot_member  (slot_member),
+      .start        (start),
+      .start_op     (start_op),
+      .refused      (refused),
+      .refusal      (refusal),
+      .rule_slot    (rule_slot),
+      .rule_action  (rule_action),
+      .rule_mirror  (rule_mirror),
+      .rule_value   (rule_value),
+      .rule_mask    (rule_mask),
+      .rule_low     (rule_low),
+      .rule_high    (rule_high)
+  );
 
   // ==========================================================================
-  // Interval memory
+  // Membership and row use
   // ==========================================================================
 
-  // Intervals of every generation and field, entry 0 starting at port 0,
-  // addressed {generation, field, index}
+  logic                                                 field_q;
+  logic [   AclGroupBits-1:0]                           group_q;
+  logic [  AclGroupRules-1:0]                           live_group;
+  logic [                1:0][1:0][AclIntervalBits-1:0] last;
+  logic [     AclRowBits-1:0]                           first_free;
+  logic                                                 book_init;
+  logic                                                 member_set;
+  logic                                                 member_clear;
+  logic                                                 shadow_clear;
+  logic                                                 shadow_copy_members;
+  logic                                                 shadow_copy_rows;
+  logic                                                 shadow_fresh;
+  logic                                                 row_take;
+  logic                                                 row_drop;
+  logic [     AclRowBits-1:0]                           book_row;
+  logic                                                 last_write;
+  logic [AclIntervalBits-1:0]                           last_value;
+
+  vfw_policy_loader_book #(
+      .CFG(CFG)
+  ) u_book (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .generation         (generation_q),
+      .fresh              (fresh_q),
+      .fresh_open         (open_q && fresh_q),
+      .init               (book_init),
+      .member_set         (member_set),
+      .member_clear       (member_clear),
+      .slot               (slot),
+      .shadow_clear       (shadow_clear),
+      .shadow_copy_members(shadow_copy_members),
+      .shadow_copy_rows   (shadow_copy_rows),
+      .shadow_fresh       (shadow_fresh),
+      .field              (field_q),
+      .row_take           (row_take),
+      .row_drop           (row_drop),
+      .row                (book_row),
+      .last_write         (last_write),
+      .last_value         (last_value),
+      .slot_member        (slot_member),
+      .group              (group_q),
+      .live_group         (live_group),
+      .last               (last),
+      .free_slots         (free_slots),
+      .free_rows          (free_rows),
+      .first_free         (first_free)
+  );
+
+  // ==========================================================================
+  // Interval and range memories
+  // ==========================================================================
+
+  // Intervals of every generation and field, addressed {generation, field,
+  // index}, and the port ranges of every slot for REMOVE
   logic                              entry_read;
   logic          [EntryAddrBits-1:0] entry_raddr;
   vfw_interval_t                     entry_rdata;
   logic                              entry_write;
   logic          [EntryAddrBits-1:0] entry_waddr;
   vfw_interval_t                     entry_wdata;
+  logic          [    RangeBits-1:0] range_rdata;
+  logic                              range_write;
 
   vfw_ram_1r1w #(
-      .WIDTH(EntryBits),
+      .WIDTH($bits(vfw_interval_t)),
       .DEPTH(2 ** EntryAddrBits)
   ) u_intervals (
       .clk  (clk),
@@ -375,125 +260,113 @@ module vfw_policy_loader
       .wdata(entry_wdata)
   );
 
+  vfw_ram_1r1w #(
+      .WIDTH(RangeBits),
+      .DEPTH(CFG.rules)
+  ) u_ranges (
+      .clk  (clk),
+      .read (state_q == STEP_RANGE_READ),
+      .raddr(slot),
+      .rdata(range_rdata),
+      .write(range_write),
+      .waddr(slot),
+      .wdata({rule_high[1], rule_low[1], rule_high[0], rule_low[0]})
+  );
+
   // ==========================================================================
   // Sequencer registers
   // ==========================================================================
 
-  // Loop state: table or field, and the index within it
-  logic                                                   gen_sel_q;
-  logic                                                   field_q;
-  logic          [AclIntervalBits:0]                      index_q;
-  logic          [AclIntervalBits:0]                      write_index_q;
-  vfw_interval_t                                          entry_q;
-  logic          [ AclGroupBits-1:0]                      group_q;
-  logic                                                   init_q;
+  logic                                            gen_sel_q;
+  logic                                            init_q;
+  logic [      IndexBits-1:0]                      index_q;
+  logic [      IndexBits-1:0]                      write_index_q;
+  logic [     L4PortBits-1:0]                      entry_start_q;
+  logic [     AclRowBits-1:0]                      entry_row_q;
+  logic [                1:0]                      phase_q;
+  logic [                1:0]                      settle_q;
 
-  // Rule being added, per field: range, the intervals that hold its lower
-  // bound and the port past its upper bound, and the rows split off
-  logic          [              1:0][     L4PortBits-1:0] low;
-  logic          [              1:0][     L4PortBits-1:0] high;
-  logic          [              1:0][       L4PortBits:0] past;
-  logic          [              1:0]                      low_found_q;
-  logic          [              1:0]                      past_found_q;
-  logic          [              1:0][AclIntervalBits-1:0] low_index_q;
-  logic          [              1:0][AclIntervalBits-1:0] past_index_q;
-  logic          [              1:0][     AclRowBits-1:0] low_row_q;
-  logic          [              1:0][     AclRowBits-1:0] past_row_q;
-  logic          [              1:0]                      low_needed;
-  logic          [              1:0]                      past_needed;
-  logic          [              1:0][                1:0] need;
-  logic          [              1:0]                      phase_q;
-  logic                                                   upper;
-  logic          [              1:0][     AclRowBits-1:0] new_row_q;
-  logic                                                   low_pending_q;
-  logic                                                   past_pending_q;
+  // Range of the rule being added or removed, and per field the intervals
+  // that start at or hold its lower bound and the port past its upper bound
+  logic [                1:0][     L4PortBits-1:0] low_q;
+  logic [                1:0][     L4PortBits-1:0] high_q;
+  logic [                1:0][       L4PortBits:0] past;
+  logic [                1:0]                      low_bound;
+  logic [                1:0]                      past_bound;
+  logic [                1:0]                      low_found_q;
+  logic [                1:0]                      past_found_q;
+  logic [                1:0][AclIntervalBits-1:0] low_index_q;
+  logic [                1:0][AclIntervalBits-1:0] past_index_q;
+  logic [                1:0][     AclRowBits-1:0] low_row_q;
+  logic [                1:0][     AclRowBits-1:0] past_row_q;
+  logic [                1:0][                1:0] need;
+  logic [                1:0][     AclRowBits-1:0] new_row_q;
+  logic                                            low_pending_q;
+  logic                                            past_pending_q;
+  logic                                            upper;
+  logic                                            phase_bound;
+  logic                                            phase_found;
+  logic [AclIntervalBits-1:0]                      phase_index;
+  logic [      IndexBits-1:0]                      field_last;
 
   for (genvar f = 0; f < 2; f++) begin : g_range
-    assign low[f]         = range_q[f][15:0];
-    assign high[f]        = range_q[f][31:16];
-    assign past[f]        = {1'b0, high[f]} + 17'd1;
-    assign low_needed[f]  = (low[f] != '0) && !low_found_q[f];
-    assign past_needed[f] = (high[f] != PortTop) && !past_found_q[f];
-    assign need[f]        = 2'(low_needed[f]) + 2'(past_needed[f]);
+    assign past[f] = {1'b0, high_q[f]} + 17'd1;
+    assign low_bound[f] = low_q[f] != '0;
+    assign past_bound[f] = high_q[f] != PortTop;
+    assign need[f] = 2'(low_bound[f] && !low_found_q[f]) + 2'(past_bound[f] && !past_found_q[f]);
   end
 
-  // Phase 0 splits off the lower bound, 1 the port past the upper bound,
-  // and 2 inserts both into the interval memory
-  assign upper = phase_q[0];
-
-  // First row an ADD may take in the current field, registered
-  logic [      Rows-1:0] row_free;
-  logic [AclRowBits-1:0] first_free;
-  logic [AclRowBits-1:0] first_free_q;
-
-  assign row_free = ~used_q[shadow][field_q] & (fresh_q ? '1 : ~used_q[live][field_q]);
-
-  always_comb begin
-    first_free = '0;
-    for (int r = Rows - 1; r >= 0; r--) begin
-      if (row_free[r]) begin
-        first_free = AclRowBits'(r);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    first_free_q <= first_free;
-  end
+  // ADD takes phase 0 for the lower bound and 1 for the port past the upper
+  // bound. REMOVE takes them the other way round, so that deleting the upper
+  // entry leaves the lower one in place.
+  assign upper       = (op_q == LOAD_REMOVE) ? !phase_q[0] : phase_q[0];
+  assign phase_bound = upper ? past_bound[field_q] : low_bound[field_q];
+  assign phase_found = upper ? past_found_q[field_q] : low_found_q[field_q];
+  assign phase_index = upper ? past_index_q[field_q] : low_index_q[field_q];
+  assign field_last  = IndexBits'(last[shadow][field_q]);
 
   // ==========================================================================
   // ACL command
   // ==========================================================================
 
-  logic         cmd_fire;
-  logic         cmd_want;
-  cmd_t         cmd_next;
-  logic         cmd_valid_q;
-  cmd_t         cmd_q;
+  logic cmd_want;
+  cmd_t cmd_next;
+  logic cmd_valid_q;
+  cmd_t cmd_q;
+  logic cmd_fire;
+  logic in_range;
 
-  logic         in_range;
-  logic [255:0] group_word;
-
-  assign in_range = (entry_q.start >= low[field_q]) && (entry_q.start <= high[field_q]);
-
-  always_comb begin
-    group_word = '0;
-    for (int g = 0; g < Groups; g++) begin
-      if (32'(group_q) == g && op_q == LOAD_BEGIN_EDIT) begin
-        group_word = member_q[live][g*AclGroupRules+:AclGroupRules];
-      end
-    end
-  end
+  assign in_range = (entry_start_q >= low_q[field_q]) && (entry_start_q <= high_q[field_q]);
 
   always_comb begin
     cmd_want            = 1'b1;
     cmd_next            = '0;
     cmd_next.field      = field_q;
     cmd_next.generation = shadow;
-    cmd_next.slot       = rule_slot_q;
+    cmd_next.slot       = rule_slot;
     unique case (state_q)
       STEP_TABLE_POINTER: begin
         cmd_next.op         = ACL_CMD_POINTER;
         cmd_next.generation = gen_sel_q;
         cmd_next.index      = AclIntervalBits'(index_q);
-        cmd_next.row        = entry_q.row;
+        cmd_next.row        = entry_row_q;
       end
       STEP_TABLE_BOUNDARY: begin
         cmd_next.op = ACL_CMD_BOUNDARY;
         cmd_next.generation = gen_sel_q;
         cmd_next.index = AclIntervalBits'(index_q - 1'b1);
-        cmd_next.boundary   = (index_q <= (AclIntervalBits + 1)'(last_q[gen_sel_q][field_q]))
-                            ? entry_q.start : PortTop;
+        cmd_next.boundary   = (index_q <= IndexBits'(last[gen_sel_q][field_q]))
+                            ? entry_start_q : PortTop;
       end
       STEP_GROUP: begin
         cmd_next.op    = ACL_CMD_MEMBER;
         cmd_next.field = 1'b1;
         cmd_next.slot  = RuleBits'(32'(group_q) * AclGroupRules);
-        cmd_next.word  = group_word;
+        cmd_next.word  = (op_q == LOAD_BEGIN_EDIT) ? live_group : '0;
       end
       STEP_SCAN_BIT: begin
         cmd_next.op        = ACL_CMD_ROW_BIT;
-        cmd_next.row       = entry_q.row;
+        cmd_next.row       = entry_row_q;
         cmd_next.bit_value = in_range;
       end
       STEP_SPLIT_COPY: begin
@@ -508,17 +381,16 @@ module vfw_policy_loader
         cmd_next.bit_value = !upper;
       end
       STEP_COLUMN: begin
-        cmd_next.op = ACL_CMD_COLUMN;
-        cmd_next.value = ternary(src_q, dst_q, misc_q[3:0], misc_q[15:8], misc_q[19:16]);
-        cmd_next.mask = ternary(src_mask_q, dst_mask_q, misc_mask_q[3:0], misc_mask_q[15:8],
-                                misc_mask_q[19:16]);
+        cmd_next.op    = ACL_CMD_COLUMN;
+        cmd_next.value = rule_value;
+        cmd_next.mask  = rule_mask;
       end
       STEP_ACTION: begin
         cmd_next.op     = ACL_CMD_ACTION;
-        cmd_next.action = vfw_action_e'(rule_action_q[1:0]);
-        cmd_next.mirror = rule_action_q[2];
+        cmd_next.action = rule_action;
+        cmd_next.mirror = rule_mirror;
       end
-      // A single slot: field clear, or the whole group would be written
+      // One slot, so field stays clear: with it set the whole group is written
       STEP_MEMBER: begin
         cmd_next.op        = ACL_CMD_MEMBER;
         cmd_next.field     = 1'b0;
@@ -553,14 +425,23 @@ module vfw_policy_loader
   end
 
   // ==========================================================================
-  // Interval memory ports
+  // Memory ports and bookkeeping strobes
   // ==========================================================================
 
   logic [AclIntervalBits-1:0] table_entry;
+  logic                       insert_upper;
+  logic                       insert_lower;
+  logic                       entry_drop;
 
   // Past the last interval the table repeats the last one
-  assign table_entry = (index_q > (AclIntervalBits + 1)'(last_q[gen_sel_q][field_q]))
-                     ? last_q[gen_sel_q][field_q] : AclIntervalBits'(index_q);
+  assign table_entry = (index_q > IndexBits'(last[gen_sel_q][field_q]))
+                     ? last[gen_sel_q][field_q] : AclIntervalBits'(index_q);
+
+  assign insert_upper = past_pending_q && (past_index_q[field_q] == AclIntervalBits'(index_q));
+  assign insert_lower = !past_pending_q && low_pending_q
+                      && (low_index_q[field_q] == AclIntervalBits'(index_q));
+  assign entry_drop   = (state_q == STEP_USE_WRITE) && (op_q == LOAD_REMOVE)
+                      && (entry_rdata.uses == UseBits'(1));
 
   always_comb begin
     entry_read  = 1'b0;
@@ -571,7 +452,7 @@ module vfw_policy_loader
     unique case (state_q)
       STEP_INIT: begin
         entry_write = 1'b1;
-        entry_waddr = {index_q[1], index_q[0], AclIntervalBits'(0)};
+        entry_waddr = {index_q[1:0], AclIntervalBits'(0)};
         entry_wdata = '0;
       end
       STEP_TABLE_READ: begin
@@ -592,31 +473,107 @@ module vfw_policy_loader
         entry_waddr = {shadow, field_q, AclIntervalBits'(index_q)};
       end
       STEP_SCAN_READ:  entry_read = 1'b1;
+      STEP_USE_READ: begin
+        entry_read  = 1'b1;
+        entry_raddr = {shadow, field_q, phase_index};
+      end
+      STEP_USE_WRITE: begin
+        entry_write = !entry_drop;
+        entry_waddr = {shadow, field_q, phase_index};
+        entry_wdata.uses = (op_q == LOAD_REMOVE) ? entry_rdata.uses - 1'b1
+                                                 : entry_rdata.uses + 1'b1;
+      end
       STEP_MERGE_STEP: begin
-        if (past_pending_q && past_index_q[field_q] == AclIntervalBits'(index_q)) begin
+        if (insert_upper) begin
           entry_write = 1'b1;
-          entry_wdata = '{start: past[field_q][15:0], row: new_row_q[1]};
-        end else if (!past_pending_q && low_pending_q
-                     && low_index_q[field_q] == AclIntervalBits'(index_q)) begin
+          entry_wdata = '{start: past[field_q][15:0], row: new_row_q[1], uses: UseBits'(1)};
+        end else if (insert_lower) begin
           entry_write = 1'b1;
-          entry_wdata = '{start: low[field_q], row: new_row_q[0]};
+          entry_wdata = '{start: low_q[field_q], row: new_row_q[0], uses: UseBits'(1)};
         end else if (past_pending_q || low_pending_q) begin
           entry_read = 1'b1;
         end
       end
       STEP_MERGE_MOVE: entry_write = 1'b1;
+      STEP_SHIFT_READ: begin
+        entry_read  = index_q < field_last;
+        entry_raddr = {shadow, field_q, AclIntervalBits'(index_q + 1'b1)};
+      end
+      STEP_SHIFT_WRITE: begin
+        entry_write = 1'b1;
+        entry_waddr = {shadow, field_q, AclIntervalBits'(index_q)};
+      end
       default: begin
       end
     endcase
+  end
+
+  always_comb begin
+    book_init = (state_q == STEP_INIT) && (index_q[1:0] == 2'd3);
+    member_set = (state_q == STEP_MEMBER) && cmd_fire;
+    member_clear = (state_q == STEP_REMOVE) && cmd_fire;
+    shadow_clear        = (state_q == STEP_GROUP) && cmd_fire && (32'(group_q) == Groups - 1)
+                        && (op_q != LOAD_BEGIN_EDIT);
+    shadow_copy_members = (state_q == STEP_GROUP) && cmd_fire && (32'(group_q) == Groups - 1)
+                        && (op_q == LOAD_BEGIN_EDIT);
+    shadow_copy_rows    = (state_q == STEP_COPY_WRITE) && field_q
+                        && (index_q == IndexBits'(last[live][1]));
+    shadow_fresh = (state_q == STEP_FRESH) && index_q[0];
+    row_take            = (state_q == STEP_ALLOC) && phase_bound && !phase_found
+                        && (op_q == LOAD_ADD) && !phase_q[1];
+    row_drop = entry_drop;
+    book_row = row_take ? first_free : entry_rdata.row;
+    range_write = member_set;
+    last_write = 1'b0;
+    last_value = last[shadow][field_q];
+    if (state_q == STEP_MERGE_STEP && !entry_write && !entry_read) begin
+      last_write = 1'b1;
+      last_value = last[shadow][field_q] + AclIntervalBits'(need[field_q]);
+    end
+    if (state_q == STEP_SHIFT_READ && !entry_read) begin
+      last_write = 1'b1;
+      last_value = last[shadow][field_q] - 1'b1;
+    end
   end
 
   // ==========================================================================
   // Sequencer
   // ==========================================================================
 
-  logic                  finish;
-  vfw_load_error_e       finish_result;
-  logic            [1:0] settle_q;
+  logic            finish;
+  vfw_load_error_e finish_result;
+  logic            no_boundary;
+  logic            no_row;
+
+  always_comb begin
+    no_boundary = 1'b0;
+    no_row      = 1'b0;
+    for (int f = 0; f < 2; f++) begin
+      if (32'(last[shadow][f]) + 32'(need[f]) > MaxBoundaries) begin
+        no_boundary = 1'b1;
+      end
+      if (32'(free_rows[f]) < 32'(need[f])) begin
+        no_row = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    finish        = 1'b0;
+    finish_result = LOAD_OK;
+    unique case (state_q)
+      STEP_CHECK: begin
+        finish        = (op_q == LOAD_ADD) && (no_boundary || no_row);
+        finish_result = no_boundary ? LOAD_ERR_NO_BOUNDARY : LOAD_ERR_NO_ROW;
+      end
+      STEP_CLEAR:      finish = clear_ready;
+      STEP_REMOVE:     finish = cmd_fire;
+      STEP_FRESH:      finish = index_q[0];
+      STEP_COPY_WRITE: finish = shadow_copy_rows;
+      STEP_GROUP:      finish = shadow_clear && (op_q == LOAD_ABORT);
+      default:         finish = 1'b0;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -629,57 +586,48 @@ module vfw_policy_loader
       generation_q   <= 1'b0;
       result_q       <= LOAD_OK;
       commits_q      <= '0;
-      member_q       <= '0;
-      used_q         <= '0;
-      last_q         <= '0;
-      member_count_q <= '0;
-      both_members_q <= '0;
-      used_count_q   <= '0;
-      both_rows_q    <= '0;
       gen_sel_q      <= 1'b0;
+      init_q         <= 1'b1;
       field_q        <= 1'b0;
+      group_q        <= '0;
       index_q        <= '0;
       write_index_q  <= '0;
-      entry_q        <= '0;
-      group_q        <= '0;
-      init_q         <= 1'b1;
+      entry_start_q  <= '0;
+      entry_row_q    <= '0;
+      phase_q        <= '0;
+      settle_q       <= '0;
+      low_q          <= '0;
+      high_q         <= '0;
       low_found_q    <= '0;
       past_found_q   <= '0;
       low_index_q    <= '0;
       past_index_q   <= '0;
       low_row_q      <= '0;
       past_row_q     <= '0;
-      phase_q        <= '0;
       new_row_q      <= '0;
       low_pending_q  <= 1'b0;
       past_pending_q <= 1'b0;
-      settle_q       <= '0;
     end else begin
-      if (command_write && refused) begin
+      if (refused) begin
         result_q <= refusal;
-      end
-      if (finish) begin
-        busy_q   <= 1'b0;
-        result_q <= finish_result;
-        state_q  <= STEP_IDLE;
       end
 
       unique case (state_q)
         STEP_IDLE: begin
           if (start) begin
-            busy_q  <= 1'b1;
-            op_q    <= start_op;
-            field_q <= 1'b0;
-            index_q <= '0;
-            group_q <= '0;
+            busy_q       <= 1'b1;
+            op_q         <= start_op;
+            field_q      <= 1'b0;
+            index_q      <= '0;
+            group_q      <= '0;
+            low_found_q  <= '0;
+            past_found_q <= '0;
+            low_q        <= rule_low;
+            high_q       <= rule_high;
             unique case (start_op)
               LOAD_BEGIN_FRESH, LOAD_BEGIN_EDIT, LOAD_ABORT: state_q <= STEP_GROUP;
-              LOAD_ADD: begin
-                low_found_q  <= '0;
-                past_found_q <= '0;
-                state_q      <= STEP_SCAN_READ;
-              end
-              LOAD_REMOVE:                                   state_q <= STEP_REMOVE;
+              LOAD_ADD:                                      state_q <= STEP_SCAN_READ;
+              LOAD_REMOVE:                                   state_q <= STEP_RANGE_READ;
               default: begin
                 gen_sel_q <= shadow;
                 state_q   <= STEP_TABLE_READ;
@@ -688,17 +636,14 @@ module vfw_policy_loader
           end
         end
 
-        // One interval on row 0 for every table, before the first search
+        // One interval on row 0 in every table, before the first search
         STEP_INIT: begin
           index_q <= index_q + 1'b1;
           if (index_q[1:0] == 2'd3) begin
-            used_q <= {4{Rows'(1)}};
-            used_count_q <= {4{RowCountBits'(1)}};
-            both_rows_q <= {2{RowCountBits'(1)}};
-            index_q <= '0;
+            index_q   <= '0;
             gen_sel_q <= 1'b0;
-            field_q <= 1'b0;
-            state_q <= STEP_TABLE_READ;
+            field_q   <= 1'b0;
+            state_q   <= STEP_TABLE_READ;
           end
         end
 
@@ -707,14 +652,15 @@ module vfw_policy_loader
         // --------------------------------------------------------------------
         STEP_TABLE_READ: state_q <= STEP_TABLE_LATCH;
         STEP_TABLE_LATCH: begin
-          entry_q <= entry_rdata;
+          entry_start_q <= entry_rdata.start;
+          entry_row_q <= entry_rdata.row;
           state_q <= STEP_TABLE_POINTER;
         end
         STEP_TABLE_POINTER: begin
           if (cmd_fire) begin
             state_q <= (index_q == '0) ? STEP_TABLE_READ : STEP_TABLE_BOUNDARY;
             if (index_q == '0) begin
-              index_q <= 9'd1;
+              index_q <= IndexBits'(1);
             end
           end
         end
@@ -730,17 +676,15 @@ module vfw_policy_loader
               end
               if (field_q && (!init_q || gen_sel_q)) begin
                 state_q <= init_q ? STEP_IDLE : STEP_FLIP;
+                busy_q  <= !init_q;
                 init_q  <= 1'b0;
-                if (init_q) begin
-                  busy_q <= 1'b0;
-                end
               end
             end
           end
         end
 
         // --------------------------------------------------------------------
-        // Commit and drain
+        // Commit, drain and walk
         // --------------------------------------------------------------------
         STEP_FLIP: begin
           generation_q <= shadow;
@@ -752,6 +696,8 @@ module vfw_policy_loader
           settle_q     <= '0;
           state_q      <= STEP_DRAIN;
         end
+        // Lookups that began in the cycles before the flip are given time
+        // to show in generation_busy
         STEP_DRAIN: begin
           if (settle_q != 2'd3) begin
             settle_q <= settle_q + 2'd1;
@@ -776,39 +722,21 @@ module vfw_policy_loader
             if (32'(group_q) == Groups - 1) begin
               field_q <= 1'b0;
               index_q <= '0;
-              if (op_q == LOAD_BEGIN_EDIT) begin
-                member_q[shadow]       <= member_q[live];
-                member_count_q[shadow] <= member_count_q[live];
-                both_members_q         <= member_count_q[live];
-                state_q                <= STEP_COPY_READ;
-              end else begin
-                member_q[shadow]       <= '0;
-                member_count_q[shadow] <= '0;
-                both_members_q         <= '0;
-                used_q[shadow]         <= '0;
-                used_count_q[shadow]   <= '0;
-                both_rows_q            <= '0;
-                last_q[shadow]         <= '0;
-                if (op_q == LOAD_BEGIN_FRESH) begin
-                  state_q <= STEP_FRESH;
-                end else if (op_q == LOAD_ABORT) begin
-                  open_q <= 1'b0;
-                end else begin
+              unique case (op_q)
+                LOAD_BEGIN_EDIT:  state_q <= STEP_COPY_READ;
+                LOAD_BEGIN_FRESH: state_q <= STEP_FRESH;
+                LOAD_ABORT:       open_q <= 1'b0;
+                default: begin
                   draining_q <= 1'b0;
                   state_q    <= STEP_IDLE;
                 end
-              end
+              endcase
             end
           end
         end
         STEP_FRESH: begin
           index_q <= index_q + 1'b1;
           if (index_q[0]) begin
-            for (int f = 0; f < 2; f++) begin
-              used_q[shadow][f]       <= Rows'(1);
-              used_count_q[shadow][f] <= RowCountBits'(1);
-              both_rows_q[f]          <= RowCountBits'(used_q[live][f][0]);
-            end
             open_q  <= 1'b1;
             fresh_q <= 1'b1;
           end
@@ -817,52 +745,50 @@ module vfw_policy_loader
         STEP_COPY_WRITE: begin
           index_q <= index_q + 1'b1;
           state_q <= STEP_COPY_READ;
-          if (index_q == (AclIntervalBits + 1)'(last_q[live][field_q])) begin
+          if (index_q == IndexBits'(last[live][field_q])) begin
             index_q <= '0;
             field_q <= 1'b1;
             if (field_q) begin
-              used_q[shadow]       <= used_q[live];
-              used_count_q[shadow] <= used_count_q[live];
-              both_rows_q          <= used_count_q[live];
-              last_q[shadow]       <= last_q[live];
-              open_q               <= 1'b1;
-              fresh_q              <= 1'b0;
+              open_q  <= 1'b1;
+              fresh_q <= 1'b0;
             end
           end
         end
 
         // --------------------------------------------------------------------
-        // ADD: the new column's bit on every interval row, and where its
-        // bounds fall
+        // ADD and REMOVE: where the bounds fall, and for ADD the new column's
+        // bit on every interval row
         // --------------------------------------------------------------------
-        STEP_SCAN_READ: state_q <= STEP_SCAN_LATCH;
-        STEP_SCAN_LATCH: begin
-          entry_q <= entry_rdata;
-          if ({1'b0, entry_rdata.start} <= {1'b0, low[field_q]}) begin
-            low_index_q[field_q] <= AclIntervalBits'(index_q);
-            low_row_q[field_q]   <= entry_rdata.row;
-            if (entry_rdata.start == low[field_q]) begin
-              low_found_q[field_q] <= 1'b1;
-            end
-          end
-          if ({1'b0, entry_rdata.start} <= past[field_q]) begin
-            past_index_q[field_q] <= AclIntervalBits'(index_q);
-            past_row_q[field_q]   <= entry_rdata.row;
-            if ({1'b0, entry_rdata.start} == past[field_q]) begin
-              past_found_q[field_q] <= 1'b1;
-            end
-          end
-          state_q <= STEP_SCAN_BIT;
+        STEP_RANGE_READ: state_q <= STEP_RANGE_LATCH;
+        STEP_RANGE_LATCH: begin
+          {high_q[1], low_q[1], high_q[0], low_q[0]} <= range_rdata;
+          state_q <= STEP_SCAN_READ;
         end
-        STEP_SCAN_BIT: begin
-          if (cmd_fire) begin
+        STEP_SCAN_READ:  state_q <= STEP_SCAN_LATCH;
+        STEP_SCAN_LATCH, STEP_SCAN_BIT: begin
+          if (state_q == STEP_SCAN_LATCH) begin
+            entry_start_q <= entry_rdata.start;
+            entry_row_q   <= entry_rdata.row;
+            if ({1'b0, entry_rdata.start} <= {1'b0, low_q[field_q]}) begin
+              low_index_q[field_q] <= AclIntervalBits'(index_q);
+              low_row_q[field_q]   <= entry_rdata.row;
+              low_found_q[field_q] <= entry_rdata.start == low_q[field_q];
+            end
+            if ({1'b0, entry_rdata.start} <= past[field_q]) begin
+              past_index_q[field_q] <= AclIntervalBits'(index_q);
+              past_row_q[field_q]   <= entry_rdata.row;
+              past_found_q[field_q] <= {1'b0, entry_rdata.start} == past[field_q];
+            end
+          end
+          if (state_q == STEP_SCAN_LATCH && op_q == LOAD_ADD) begin
+            state_q <= STEP_SCAN_BIT;
+          end else if (state_q == STEP_SCAN_LATCH || cmd_fire) begin
             index_q <= index_q + 1'b1;
             state_q <= STEP_SCAN_READ;
-            if (index_q == (AclIntervalBits + 1)'(last_q[shadow][field_q])) begin
+            if (index_q == field_last) begin
               index_q <= '0;
-              field_q <= 1'b1;
+              field_q <= !field_q;
               if (field_q) begin
-                field_q <= 1'b0;
                 state_q <= STEP_CHECK;
               end
             end
@@ -874,27 +800,28 @@ module vfw_policy_loader
         end
 
         // --------------------------------------------------------------------
-        // ADD: new intervals split off, one field after the other
+        // ADD: new intervals split off, and uses of existing boundaries.
+        // REMOVE: uses dropped, and boundaries no rule uses deleted.
         // --------------------------------------------------------------------
         STEP_ALLOC: begin
-          if ((phase_q == 2'd0 && low_needed[field_q]) || (phase_q == 2'd1 && past_needed[field_q]))
-          begin
-            new_row_q[upper] <= first_free_q;
-            used_q[shadow][field_q][first_free_q] <= 1'b1;
-            used_count_q[shadow][field_q] <= used_count_q[shadow][field_q] + 1'b1;
-            if (used_q[live][field_q][first_free_q]) begin
-              both_rows_q[field_q] <= both_rows_q[field_q] + 1'b1;
+          if (phase_q[1]) begin
+            if (op_q == LOAD_ADD) begin
+              index_q        <= field_last;
+              write_index_q  <= field_last + IndexBits'(need[field_q]);
+              low_pending_q  <= low_bound[field_q] && !low_found_q[field_q];
+              past_pending_q <= past_bound[field_q] && !past_found_q[field_q];
+              state_q        <= STEP_MERGE_STEP;
+            end else begin
+              field_q <= 1'b1;
+              state_q <= field_q ? STEP_REMOVE : STEP_SETTLE;
             end
-            state_q <= STEP_SPLIT_COPY;
-          end else if (phase_q != 2'd2) begin
+          end else if (!phase_bound) begin
             phase_q <= phase_q + 2'd1;
+          end else if (row_take) begin
+            new_row_q[upper] <= first_free;
+            state_q          <= STEP_SPLIT_COPY;
           end else begin
-            index_q <= (AclIntervalBits + 1)'(last_q[shadow][field_q]);
-            write_index_q  <= (AclIntervalBits + 1)'(last_q[shadow][field_q])
-                            + (AclIntervalBits + 1)'(need[field_q]);
-            low_pending_q <= low_needed[field_q];
-            past_pending_q <= past_needed[field_q];
-            state_q <= STEP_MERGE_STEP;
+            state_q <= STEP_USE_READ;
           end
         end
         STEP_SPLIT_COPY: begin
@@ -908,13 +835,22 @@ module vfw_policy_loader
             state_q <= STEP_ALLOC;
           end
         end
+        STEP_USE_READ: state_q <= STEP_USE_WRITE;
+        STEP_USE_WRITE: begin
+          phase_q <= phase_q + 2'd1;
+          state_q <= STEP_ALLOC;
+          if (entry_drop) begin
+            index_q <= IndexBits'(phase_index);
+            state_q <= STEP_SHIFT_READ;
+          end
+        end
 
         // Insertion from the top down, in place. Entries below the lower
         // insertion keep their place, so the loop ends there.
         STEP_MERGE_STEP: begin
           if (entry_write) begin
             write_index_q <= write_index_q - 1'b1;
-            if (past_pending_q) begin
+            if (insert_upper) begin
               past_pending_q <= 1'b0;
             end else begin
               low_pending_q <= 1'b0;
@@ -922,8 +858,6 @@ module vfw_policy_loader
           end else if (entry_read) begin
             state_q <= STEP_MERGE_MOVE;
           end else begin
-            // The free row search needs a cycle to see the next field
-            last_q[shadow][field_q] <= last_q[shadow][field_q] + AclIntervalBits'(need[field_q]);
             field_q <= 1'b1;
             state_q <= field_q ? STEP_COLUMN : STEP_SETTLE;
           end
@@ -932,6 +866,20 @@ module vfw_policy_loader
           write_index_q <= write_index_q - 1'b1;
           index_q       <= index_q - 1'b1;
           state_q       <= STEP_MERGE_STEP;
+        end
+
+        // Deletion from the entry up, each entry moved down by one
+        STEP_SHIFT_READ: begin
+          if (entry_read) begin
+            state_q <= STEP_SHIFT_WRITE;
+          end else begin
+            phase_q <= phase_q + 2'd1;
+            state_q <= STEP_ALLOC;
+          end
+        end
+        STEP_SHIFT_WRITE: begin
+          index_q <= index_q + 1'b1;
+          state_q <= STEP_SHIFT_READ;
         end
 
         // --------------------------------------------------------------------
@@ -949,21 +897,7 @@ module vfw_policy_loader
         end
         STEP_MEMBER: begin
           if (cmd_fire) begin
-            member_q[shadow][slot_index] <= 1'b1;
-            member_count_q[shadow]       <= member_count_q[shadow] + 1'b1;
-            state_q                      <= STEP_CLEAR;
-          end
-        end
-        STEP_CLEAR: begin
-        end
-
-        STEP_REMOVE: begin
-          if (cmd_fire) begin
-            member_q[shadow][slot_index] <= 1'b0;
-            member_count_q[shadow]       <= member_count_q[shadow] - 1'b1;
-            if (member_q[live][slot_index]) begin
-              both_members_q <= both_members_q - 1'b1;
-            end
+            state_q <= STEP_CLEAR;
           end
         end
 
@@ -971,49 +905,12 @@ module vfw_policy_loader
         end
       endcase
 
-      // Last line wins: the end of a command returns to idle
       if (finish) begin
-        state_q <= STEP_IDLE;
+        busy_q   <= 1'b0;
+        result_q <= finish_result;
+        state_q  <= STEP_IDLE;
       end
     end
-  end
-
-  // ==========================================================================
-  // Command ends
-  // ==========================================================================
-
-  logic no_boundary;
-  logic no_row;
-
-  always_comb begin
-    no_boundary = 1'b0;
-    no_row      = 1'b0;
-    for (int f = 0; f < 2; f++) begin
-      if (32'(last_q[shadow][f]) + 32'(need[f]) > MaxBoundaries) begin
-        no_boundary = 1'b1;
-      end
-      if (32'(free_rows[f]) < 32'(need[f])) begin
-        no_row = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    finish        = 1'b0;
-    finish_result = LOAD_OK;
-    unique case (state_q)
-      STEP_CHECK: begin
-        finish        = no_boundary || no_row;
-        finish_result = no_boundary ? LOAD_ERR_NO_BOUNDARY : LOAD_ERR_NO_ROW;
-      end
-      STEP_CLEAR: finish = clear_ready;
-      STEP_REMOVE: finish = cmd_fire;
-      STEP_FRESH: finish = index_q[0];
-      STEP_COPY_WRITE:
-      finish = field_q && (index_q == (AclIntervalBits + 1)'(last_q[live][field_q]));
-      STEP_GROUP: finish = cmd_fire && (32'(group_q) == Groups - 1) && (op_q == LOAD_ABORT);
-      default: finish = 1'b0;
-    endcase
   end
 
   // ==========================================================================
@@ -1024,7 +921,7 @@ module vfw_policy_loader
   assign walk_start      = state_q == STEP_WALK;
   assign walk_revalidate = revalidate;
   assign clear_valid     = state_q == STEP_CLEAR;
-  assign clear_slot      = rule_slot_q;
+  assign clear_slot      = rule_slot;
 
   // ==========================================================================
   // Assertions
@@ -1044,16 +941,9 @@ module vfw_policy_loader
       cmd_valid && !cmd_ready |=> cmd_valid && cmd == cmd_past)
   else $error("ACL command changed before it was taken");
 
-  a_done_with_ready :
+  a_done_with_command :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> cmd_valid)
   else $error("ACL completion with no command");
-
-  a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      reg_valid && !reg_ready |=> reg_valid && $stable(
-      reg_req
-  ))
-  else $error("register request dropped or changed before ready");
 
   a_no_same_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1067,14 +957,23 @@ module vfw_policy_loader
   ))
   else $error("counter clear dropped before ready");
 
-  a_add_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == STEP_MEMBER |-> !member_q[0][slot_index] && !member_q[1][slot_index])
-  else $error("ADD took a slot of a generation");
-
   a_walk_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> !generation_busy[!generation])
   else $error("commit walk started before the old generation drained");
+
+  a_removed_bounds_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == STEP_USE_READ && op_q == LOAD_REMOVE |-> phase_found)
+  else $error("REMOVE found no interval starting at a bound of its rule");
+
+  a_use_count_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == STEP_USE_WRITE |-> entry_rdata.uses != '0)
+  else $error("boundary with no recorded use");
+
+  a_no_start_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> state_q == STEP_IDLE)
+  else $error("command started while the sequencer was not idle");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

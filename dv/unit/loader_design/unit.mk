@@ -2,7 +2,7 @@
 # unit.mk : policy loader with the ACL engine, directed checks
 # ============================================================================
 
-.PHONY: test-loader-design
+UNIT_TESTS += test-loader-design
 
 LOADER_DESIGN_BUILD := $(BUILD)/loader_design
 LOADER_DESIGN_FILES := dv/unit/loader_design/files.f

@@ -1,0 +1,219 @@
+// ============================================================================
+// vfw_policy_loader_book.sv : loader membership and interval row use
+// ============================================================================
+
+module vfw_policy_loader_book
+  import vfw_pkg::*;
+  import vfw_acl_pkg::*;
+#(
+    parameter  vfw_cfg_t    CFG           = VfwCfgDefault,
+    localparam int unsigned Groups        = CFG.rules / AclGroupRules,
+    localparam int unsigned SlotIndexBits = $clog2(CFG.rules),
+    localparam int unsigned SlotCountBits = SlotIndexBits + 1,
+    localparam int unsigned RowCountBits  = AclRowBits + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic generation,
+    input logic fresh,
+    input logic fresh_open,
+
+    // Changes, all to the shadow generation
+    input logic                       init,
+    input logic                       member_set,
+    input logic                       member_clear,
+    input logic [  SlotIndexBits-1:0] slot,
+    input logic                       shadow_clear,
+    input logic                       shadow_copy_members,
+    input logic                       shadow_copy_rows,
+    input logic                       shadow_fresh,
+    input logic                       field,
+    input logic                       row_take,
+    input logic                       row_drop,
+    input logic [     AclRowBits-1:0] row,
+    input logic                       last_write,
+    input logic [AclIntervalBits-1:0] last_value,
+
+    // Views
+    output logic [              1:0]                                        slot_member,
+    input  logic [ AclGroupBits-1:0]                                        group,
+    output logic [AclGroupRules-1:0]                                        live_group,
+    output logic [              1:0][             1:0][AclIntervalBits-1:0] last,
+    output logic [SlotCountBits-1:0]                                        free_slots,
+    output logic [              1:0][RowCountBits-1:0]                      free_rows,
+    output logic [   AclRowBits-1:0]                                        first_free
+);
+
+  localparam int unsigned Rows = AclPortRows;
+
+  logic                                                             shadow;
+  logic                                                             live;
+
+  logic [              1:0][    CFG.rules-1:0]                      member_q;
+  logic [              1:0][              1:0][           Rows-1:0] used_q;
+  logic [              1:0][              1:0][AclIntervalBits-1:0] last_q;
+  logic [              1:0][SlotCountBits-1:0]                      member_count_q;
+  logic [SlotCountBits-1:0]                                         both_members_q;
+  logic [              1:0][              1:0][   RowCountBits-1:0] used_count_q;
+  logic [              1:0][ RowCountBits-1:0]                      both_rows_q;
+
+  assign shadow = !generation;
+  assign live   = generation;
+
+  // ==========================================================================
+  // Updates
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      member_q       <= '0;
+      used_q         <= '0;
+      last_q         <= '0;
+      member_count_q <= '0;
+      both_members_q <= '0;
+      used_count_q   <= '0;
+      both_rows_q    <= '0;
+    end else begin
+      // Every table starts as one interval on row 0
+      if (init) begin
+        used_q       <= {4{Rows'(1)}};
+        used_count_q <= {4{RowCountBits'(1)}};
+        both_rows_q  <= {2{RowCountBits'(1)}};
+      end
+
+      if (member_set) begin
+        member_q[shadow][slot] <= 1'b1;
+        member_count_q[shadow] <= member_count_q[shadow] + 1'b1;
+      end
+      if (member_clear) begin
+        member_q[shadow][slot] <= 1'b0;
+        member_count_q[shadow] <= member_count_q[shadow] - 1'b1;
+        if (member_q[live][slot]) begin
+          both_members_q <= both_members_q - 1'b1;
+        end
+      end
+
+      if (shadow_clear) begin
+        member_q[shadow]       <= '0;
+        member_count_q[shadow] <= '0;
+        both_members_q         <= '0;
+        used_q[shadow]         <= '0;
+        used_count_q[shadow]   <= '0;
+        both_rows_q            <= '0;
+        last_q[shadow]         <= '0;
+      end
+      if (shadow_copy_members) begin
+        member_q[shadow]       <= member_q[live];
+        member_count_q[shadow] <= member_count_q[live];
+        both_members_q         <= member_count_q[live];
+      end
+      if (shadow_copy_rows) begin
+        used_q[shadow]       <= used_q[live];
+        used_count_q[shadow] <= used_count_q[live];
+        both_rows_q          <= used_count_q[live];
+        last_q[shadow]       <= last_q[live];
+      end
+      if (shadow_fresh) begin
+        for (int f = 0; f < 2; f++) begin
+          used_q[shadow][f]       <= Rows'(1);
+          used_count_q[shadow][f] <= RowCountBits'(1);
+          both_rows_q[f]          <= RowCountBits'(used_q[live][f][0]);
+          last_q[shadow][f]       <= '0;
+        end
+      end
+
+      if (row_take) begin
+        used_q[shadow][field][row]  <= 1'b1;
+        used_count_q[shadow][field] <= used_count_q[shadow][field] + 1'b1;
+        if (used_q[live][field][row]) begin
+          both_rows_q[field] <= both_rows_q[field] + 1'b1;
+        end
+      end
+      if (row_drop) begin
+        used_q[shadow][field][row]  <= 1'b0;
+        used_count_q[shadow][field] <= used_count_q[shadow][field] - 1'b1;
+        if (used_q[live][field][row]) begin
+          both_rows_q[field] <= both_rows_q[field] - 1'b1;
+        end
+      end
+      if (last_write) begin
+        last_q[shadow][field] <= last_value;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Views
+  // ==========================================================================
+
+  assign slot_member = {member_q[1][slot], member_q[0][slot]};
+  assign last        = last_q;
+
+  always_comb begin
+    live_group = '0;
+    for (int g = 0; g < Groups; g++) begin
+      if (32'(group) == g) begin
+        live_group = member_q[live][g*AclGroupRules+:AclGroupRules];
+      end
+    end
+  end
+
+  assign free_slots = SlotCountBits'(CFG.rules) - member_count_q[0] - member_count_q[1]
+                    + both_members_q;
+
+  // A fresh build may take any row its own intervals leave, an edit build
+  // only the rows that neither generation uses.
+  for (genvar f = 0; f < 2; f++) begin : g_free_rows
+    assign free_rows[f] = fresh_open
+        ? RowCountBits'(Rows) - used_count_q[shadow][f]
+        : RowCountBits'(Rows) - used_count_q[0][f] - used_count_q[1][f] + both_rows_q[f];
+  end
+
+  // Lowest row the current field may take, registered, so it is valid one
+  // cycle after a change of field or of row use
+  logic [      Rows-1:0] row_free;
+  logic [AclRowBits-1:0] lowest;
+
+  assign row_free = ~used_q[shadow][field] & (fresh ? '1 : ~used_q[live][field]);
+
+  always_comb begin
+    lowest = '0;
+    for (int r = Rows - 1; r >= 0; r--) begin
+      if (row_free[r]) begin
+        lowest = AclRowBits'(r);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    first_free <= lowest;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset only to disable themselves.
+  /* verilator lint_off SYNCASYNCNET */
+  a_set_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_set |-> !member_q[0][slot] && !member_q[1][slot])
+  else $error("slot made a member while it belongs to a generation");
+
+  a_clear_member :
+  assert property (@(posedge clk) disable iff (!rst_n) member_clear |-> member_q[shadow][slot])
+  else $error("slot taken out of the shadow generation it is not in");
+
+  a_take_free_row :
+  assert property (@(posedge clk) disable iff (!rst_n) row_take |-> row_free[row])
+  else $error("interval row taken while in use");
+
+  a_drop_used_row :
+  assert property (@(posedge clk) disable iff (!rst_n) row_drop |-> used_q[shadow][field][row])
+  else $error("interval row dropped while not in use");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
