@@ -20,7 +20,8 @@ proceed independently. The address and data of a write are taken in either
 order, and each is taken at most once before the write response. The write
 is performed when both are held, and ``bvalid`` is asserted in the following
 cycle. ``rvalid`` is asserted in the second cycle after the read address is
-taken, or later for a counter (section 4.3).
+taken, or later for a counter (section 4.3). An access to a register window
+(section 3.12) waits for the answer of the unit that owns the window.
 
 The responses are given in the following table.
 
@@ -32,6 +33,9 @@ Write of a read-write field     OKAY       Bytes with ``wstrb`` set are written
 Write of a read-only register   OKAY       None
 Read of an unmapped address     SLVERR     Data is 0
 Write of an unmapped address    SLVERR     None
+Write of ``HASH_KEY[k]``        SLVERR     None, while ``STATUS.table_empty``
+                                           is 0 (section 3.10)
+Access inside a window          From unit  Given by the unit (section 3.12)
 =============================== ========== =====================================
 
 A byte whose ``wstrb`` bit is clear keeps its value. A two-bit field written
@@ -45,27 +49,37 @@ The registers are listed in the following table. Offsets are byte offsets,
 ``CFG`` is the configuration the engine was built for, and every address not
 listed is unmapped.
 
-================ =================== ====== ============== =========================================
-Offset           Name                Access Reset          Description
-================ =================== ====== ============== =========================================
-``0x0000``       ``ID``              RO     ``0x56465701`` Block identifier
-``0x0004``       ``CONFIG_RULES``    RO     ``CFG.rules``  ACL rule slots
-``0x0008``       ``CONFIG_SLOTS``    RO     see text       Connection table ways, ``CFG.buckets`` x 4
-``0x0010``       ``CTRL``            RW     ``0x0``        Modes and table flush (section 3.1)
-``0x0014``       ``STATUS``          RO     ``0x0``        Table state (section 3.2)
-``0x0018``       ``IRQ_STATUS``      W1C    ``0x0``        Interrupt causes (section 3.3)
-``0x001C``       ``IRQ_ENABLE``      RW     ``0x0``        Interrupt enables (section 3.3)
-``0x0020``       ``BUF_RESERVE0``    RW     64             Reserved pages of port 0 (section 3.4)
-``0x0024``       ``BUF_RESERVE1``    RW     64             Reserved pages of port 1 (section 3.4)
-``0x0028``       ``BUF_FREE``        RO     see text       Free buffer pages (section 3.4)
-``0x0030``       ``TICK_DIVIDER``    RW     57,500         Cycles per tick (section 3.5)
-``0x0100+4z``    ``ZONE_CFG[z]``     RW     ``0x10``       Zone ``z`` = 0 to 15 (section 3.6)
-``0x0200+4i``    ``VLAN_MAP0[i]``    RW     ``0x0``        Port 0 VLAN entry ``i`` = 0 to 15 (section 3.7)
-``0x0240+4i``    ``VLAN_MAP1[i]``    RW     ``0x0``        Port 1 VLAN entry ``i`` = 0 to 15 (section 3.7)
-``0x0280``       ``ZONE_DEFAULTS``   RW     ``0x0``        Untagged and default zones (section 3.8)
-``0x1000``       counters, port 0    RO     0              Section 4
-``0x1200``       counters, port 1    RO     0              Section 4
-================ =================== ====== ============== =========================================
+================ ====================== ====== ================ =================================================
+Offset           Name                   Access Reset            Description
+================ ====================== ====== ================ =================================================
+``0x0000``       ``ID``                 RO     ``0x56465701``   Block identifier
+``0x0004``       ``CONFIG_RULES``       RO     ``CFG.rules``    ACL rule slots
+``0x0008``       ``CONFIG_SLOTS``       RO     see text         Connection table ways, ``CFG.buckets`` x 4
+``0x0010``       ``CTRL``               RW     ``0x0``          Modes and table flush (section 3.1)
+``0x0014``       ``STATUS``             RO     ``0x0``          Table state (section 3.2)
+``0x0018``       ``IRQ_STATUS``         W1C    ``0x0``          Interrupt causes (section 3.3)
+``0x001C``       ``IRQ_ENABLE``         RW     ``0x0``          Interrupt enables (section 3.3)
+``0x0020``       ``BUF_RESERVE0``       RW     64               Reserved pages of port 0 (section 3.4)
+``0x0024``       ``BUF_RESERVE1``       RW     64               Reserved pages of port 1 (section 3.4)
+``0x0028``       ``BUF_FREE``           RO     see text         Free buffer pages (section 3.4)
+``0x0030``       ``TICK_DIVIDER``       RW     57,500           Cycles per tick (section 3.5)
+``0x0034``       ``OCCUPANCY``          RO     0                Connection table ways in use (section 3.10)
+``0x0100+4z``    ``ZONE_CFG[z]``        RW     ``0x10``         Zone ``z`` = 0 to 15 (section 3.6)
+``0x0200+4i``    ``VLAN_MAP0[i]``       RW     ``0x0``          Port 0 VLAN entry ``i`` = 0 to 15 (section 3.7)
+``0x0240+4i``    ``VLAN_MAP1[i]``       RW     ``0x0``          Port 1 VLAN entry ``i`` = 0 to 15 (section 3.7)
+``0x0280``       ``ZONE_DEFAULTS``      RW     ``0x0``          Untagged and default zones (section 3.8)
+``0x0300+4k``    ``HASH_KEY[k]``        RW     see text         Bucket hash secret ``k`` = 0 to 3 (section 3.10)
+``0x0340+4s``    ``TIMEOUT[s]``         RW     see text         Idle timeout ``s`` = 0 to 7 (section 3.10)
+``0x0360``       ``EVICT_IDLE``         RW     10               Idle ticks of an eviction victim (section 3.10)
+``0x0364``       ``RANDOM_THRESHOLD``   RW     see text         Start of random refusal (section 3.10)
+``0x0368``       ``MISS_CAP``           RW     ``CFG.miss_cap`` Tracker entries per port (section 3.10)
+``0x0400``       rule loader            \-     \-               Window of 256 bytes (chapter 6)
+``0x0500``       ``EVENT_MASK``         RW     ``0xE``          Event types enabled (section 3.11)
+``0x0504``       ``EVENT_DROPS``        RO     0                Event records dropped (section 3.11)
+``0x1000``       counters, port 0       RO     0                Section 4
+``0x1200``       counters, port 1       RO     0                Section 4
+``0x3FF0``       rule counters          \-     \-               Window up to ``0x7FFF`` (section 3.12)
+================ ====================== ====== ================ =================================================
 
 ``CONFIG_RULES`` and ``CONFIG_SLOTS`` read 1,024 and 16,384 in the full
 configuration and 256 and 2,048 in the layout configuration. The reset values
@@ -91,8 +105,9 @@ Bits   Field               Access Reset   Description
 8      ``flush``           WO     0       Write 1 to flush the connection table
 ====== =================== ====== ======= =============================================
 
-``flush`` reads 0. The connection table is not built in this release, so a
-flush request has no effect.
+``flush`` reads 0. A write of 1 to ``flush`` with ``wstrb[1]`` set makes a
+one-cycle flush request to the connection table in the cycle after the
+write is performed.
 
 3.2 STATUS
 ----------
@@ -103,6 +118,8 @@ The fields of ``STATUS`` are given in the following table.
 Bits   Field               Access Reset   Description
 ====== =================== ====== ======= =============================================
 0      ``table_ready``     RO     0       The connection table is ready for lookups
+1      ``table_empty``     RO     0       The table holds no connection and the miss
+                                          tracker no entry
 ====== =================== ====== ======= =============================================
 
 3.3 IRQ_STATUS and IRQ_ENABLE
@@ -227,6 +244,85 @@ Code Policy            Meaning
 2    ``random``        Refuse new connections at random as the table fills
 ==== ================= ==========================================================
 
+3.10 Lookup path registers
+--------------------------
+
+The registers of the connection lookup are given in the following table.
+Every field starts at bit 0, and the bits above it read 0.
+
+===================== ====== ====== ================ ============================================
+Register              Bits   Access Reset            Description
+===================== ====== ====== ================ ============================================
+``OCCUPANCY``         15:0   RO     0                Connection table ways in use, an IPv6
+                                                     entry counting 2
+``HASH_KEY[k]``       31:0   RW     see below        Secret of the two keyed bucket hashes
+``TIMEOUT[s]``        15:0   RW     see below        Idle timeout of state ``s`` in ticks
+``EVICT_IDLE``        15:0   RW     10               Ticks an eviction victim must have been idle
+``RANDOM_THRESHOLD``  15:0   RW     3/4 of ways      Occupancy where random refusal starts
+``MISS_CAP``          5:0    RW     ``CFG.miss_cap`` Tracker entries that one port's misses may
+                                                     hold, 1 to 63
+===================== ====== ====== ================ ============================================
+
+A hash key write is performed only while ``STATUS.table_empty`` is 1, because
+entries already placed were hashed with the old key. Otherwise the write is
+answered with SLVERR and the key is kept. A write of 0 to ``MISS_CAP`` keeps
+its value. ``RANDOM_THRESHOLD`` resets to 12,288 in the full configuration
+and 1,536 in the layout configuration.
+
+The hash keys reset to the values in the following table.
+
+========== ================
+Register   Reset
+========== ================
+HASH_KEY0  ``0x9E3779B9``
+HASH_KEY1  ``0x7F4A7C15``
+HASH_KEY2  ``0x85EBCA6B``
+HASH_KEY3  ``0xC2B2AE35``
+========== ================
+
+The idle timeouts are listed in the following table, in register order.
+
+===== ============ ====================== ======================================
+Index Offset       Register               Reset (ticks)
+===== ============ ====================== ======================================
+0     ``0x0340``   ``TIMEOUT_SYN``        5
+1     ``0x0344``   ``TIMEOUT_EST``        3,600
+2     ``0x0348``   ``TIMEOUT_FIN``        60
+3     ``0x034C``   ``TIMEOUT_CLOSE``      10
+4     ``0x0350``   ``TIMEOUT_UDP_NEW``    30
+5     ``0x0354``   ``TIMEOUT_UDP_EST``    180
+6     ``0x0358``   ``TIMEOUT_ICMP``       30
+7     ``0x035C``   ``TIMEOUT_STATELESS``  300
+===== ============ ====================== ======================================
+
+3.11 EVENT_MASK and EVENT_DROPS
+-------------------------------
+
+Bit ``t`` of ``EVENT_MASK`` (bits 3:0) enables event records of type ``t``
+(1 create, 2 delete, 3 deny). ``EVENT_DROPS`` shows the number of event
+records dropped because the event buffer was full, as the event unit counts
+them.
+
+3.12 Register windows
+---------------------
+
+Two address ranges belong to other units, as the following table shows.
+
+================= ======================= =========================================
+Range             Unit                    Contents
+================= ======================= =========================================
+``0x0400-0x04FF`` Rule loader             Chapter 6
+``0x3FF0-0x7FFF`` Per-rule counters       Given by that unit
+================= ======================= =========================================
+
+An access inside a window is passed to its unit with the word address, and
+for a write with the data and ``wstrb`` as received. The unit answers each
+access once and in order. The AXI4-Lite response is given when the answer
+arrives, with SLVERR when the unit marks the answer as an error, and with
+the unit's data for a read. The slave passes one window access at a time.
+A read and a write that are both waiting go in turn, so neither waits
+behind the other for more than one access.
+
 4. Counters
 ===========
 
@@ -321,3 +417,149 @@ of 64 cycles that writes each word with its pending count instead of adding
 to it. Increments made during the pass are kept in the pending registers, so
 every counter starts from zero and no increment after reset is lost. Counter
 reads issued during the pass are answered when it ends.
+
+6. Rule loader
+==============
+
+6.1 Operation
+-------------
+
+The rule loader writes rules into the policy generation that is not in
+force (the shadow generation) and makes it the generation in force at a
+commit. A rule is staged in the rule registers and then added by writing a
+command to ``LOAD_CMD``. Every ``LOAD_CMD`` write is answered OKAY, and its
+outcome is read from ``LOAD_STATUS`` once ``busy`` is 0.
+
+A rule matches a frame when every ternary field matches under its mask and
+both ports lie in its ranges. Rules sit in slots, and a decision is the
+first matching member rule, lowest slot first, of the generation in force
+when its lookup began. The host therefore places a set's rules in free slots
+in priority order.
+
+A load builds the shadow generation in one of two ways. A fresh build starts
+from an empty shadow with one port interval per field, 0 to 65,535, and
+always has the interval rows it needs. An edit build starts from a copy of
+the live membership, boundaries and rows, and each new boundary then takes a
+row that neither generation uses.
+
+6.2 Registers
+-------------
+
+The loader's registers are listed in the following table. The staging
+registers reset to 0, ``LOAD_CMD`` reads 0, and any other offset in the
+window is answered with SLVERR.
+
+============== ====================== ====== ==============================================
+Offset         Name                   Access Description
+============== ====================== ====== ==============================================
+``0x0400``     ``LOAD_CMD``           WO     Bits 3:0 command (table 6.3.1)
+``0x0404``     ``LOAD_STATUS``        RO     Loader state (section 6.3)
+``0x0408``     ``RULE_SLOT``          RW     Bits 9:0 slot of ``ADD`` and ``REMOVE``
+``0x040C``     ``RULE_ACTION``        RW     Bits 1:0 action (table 3.9.2), bit 2 mirror
+``0x0410+4w``  ``RULE_SRC[w]``        RW     Source address value in IPv4-mapped form,
+                                             word ``w`` holding bits 32w+31 to 32w
+``0x0420+4w``  ``RULE_SRC_MASK[w]``   RW     Source address mask, 1 = bit must match
+``0x0430+4w``  ``RULE_DST[w]``        RW     Destination address value
+``0x0440+4w``  ``RULE_DST_MASK[w]``   RW     Destination address mask
+``0x0450``     ``RULE_MISC``          RW     Bits 3:0 zone, 15:8 protocol, 19:16 flags
+                                             (16 IPv6, 17 first fragment, 18 non-first
+                                             fragment)
+``0x0454``     ``RULE_MISC_MASK``     RW     Mask of ``RULE_MISC``, same layout
+``0x0458``     ``RULE_SPORT``         RW     Source port range, 15:0 low, 31:16 high,
+                                             both included
+``0x045C``     ``RULE_DPORT``         RW     Destination port range, same layout
+``0x0460``     ``LOAD_FREE``          RO     Bits 10:0 slots that are members of
+                                             neither generation
+``0x0464``     ``LOAD_ROWS``          RO     Bits 8:0 free interval rows of the source
+                                             port field, 24:16 of the destination port
+                                             field
+============== ====================== ====== ==============================================
+
+The unused bits of ``RULE_MISC`` and ``RULE_MISC_MASK`` read 0. A write to a
+staging register while ``busy`` is 1 is held, and its response given, until
+the command ends, because the running command reads the staged rule. A
+``LOAD_CMD`` write without ``wstrb[0]`` has no effect. ``LOAD_ROWS`` counts
+the rows an ``ADD`` may take: while a fresh build is open, the rows that no
+shadow interval uses, and otherwise the rows that no interval of either
+generation uses.
+
+6.3 LOAD_STATUS and commands
+----------------------------
+
+The fields of ``LOAD_STATUS`` are given in the following table.
+
+====== =============== ==============================================================
+Bits   Field           Meaning
+====== =============== ==============================================================
+0      ``busy``        A command is running
+1      ``open``        A build is open
+2      ``fresh``       The open build is a fresh build
+3      ``draining``    A commit is finishing: the old generation is draining or the
+                       commit walk is running
+4      ``generation``  Generation in force
+11:8   ``result``      Result of the last command (table 6.3.2)
+31:16  ``commits``     Commits since reset, modulo 65,536
+====== =============== ==============================================================
+
+The loader is busy after reset until it has written the boundary tables of
+both generations, and ``result`` then reads 0.
+
+Table 6.3.1 lists the commands.
+
+==== ================= =====================================================================
+Code Command           Effect
+==== ================= =====================================================================
+1    ``BEGIN_FRESH``   Opens a fresh build with an empty shadow generation
+2    ``BEGIN_EDIT``    Opens an edit build with a copy of the live generation
+3    ``ADD``           Writes the staged rule into ``RULE_SLOT`` and makes it a member of
+                       the shadow generation
+4    ``REMOVE``        Takes ``RULE_SLOT`` out of the shadow generation
+5    ``COMMIT``        Makes the shadow generation the one in force and closes the build
+6    ``ABORT``         Closes the build without a commit
+==== ================= =====================================================================
+
+Table 6.3.2 lists the results. Each command is checked in the order of the
+table, and the first result that applies is given. A command that ends
+with a result other than ``ok`` changes nothing.
+
+==== ================= =====================================================================
+Code Result            Given when
+==== ================= =====================================================================
+1    ``busy``          A command is written while ``busy`` is 1 (it does not run), or a
+                       ``BEGIN`` is written while a build is open
+5    ``draining``      A ``BEGIN`` is written while ``draining`` is 1
+2    ``no_build``      ``ADD``, ``REMOVE``, ``COMMIT`` or ``ABORT`` with no build open
+3    ``slot``          ``ADD`` of a slot past ``CONFIG_RULES`` or a member of either
+                       generation
+6    ``range``         ``ADD`` with a low port above the high port in either range
+9    ``not_member``    ``REMOVE`` of a slot that is not a shadow member
+8    ``no_boundary``   ``ADD`` that would give a field more than 255 boundaries
+4    ``no_row``        ``ADD`` in an edit build that needs more interval rows than are
+                       free
+7    ``op``            Any other code
+0    ``ok``            The command was performed
+==== ================= =====================================================================
+
+A command written while another runs is refused with ``busy``, and the
+running command then writes its own result when it ends.
+
+6.4 Commit
+----------
+
+``COMMIT`` writes the shadow generation's boundary tables and then makes it
+the generation in force between two lookups. Lookups begun before keep the
+old generation. ``busy`` then falls and ``draining`` is set. ``draining``
+stays set until no lookup of the old generation remains and the commit walk
+of the sweeper has ended, its mode taken from ``CTRL.revalidate``. The old
+generation's membership is then cleared, so that its slots and rows become
+free, and ``draining`` falls. A ``BEGIN`` is accepted only after that.
+
+6.5 Sharing the classifier
+--------------------------
+
+Loader writes into the classifier use only cycles that no lookup needs, so
+lookups never wait for a load, and a command can wait indefinitely while
+lookups come every four cycles. With a lookup every five cycles or fewer,
+every command makes progress. The time an ``ADD`` takes grows with the number
+of intervals in the shadow generation's port fields (``make
+test-loader-design`` prints the average).

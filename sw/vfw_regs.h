@@ -22,12 +22,29 @@
 #define VFW_REG_BUF_RESERVE1     0x0024u
 #define VFW_REG_BUF_FREE         0x0028u
 #define VFW_REG_TICK_DIVIDER     0x0030u
+#define VFW_REG_OCCUPANCY        0x0034u
 #define VFW_REG_ZONE_CFG_BASE    0x0100u
 #define VFW_REG_VLAN_MAP0_BASE   0x0200u
 #define VFW_REG_VLAN_MAP1_BASE   0x0240u
 #define VFW_REG_ZONE_DEFAULTS    0x0280u
+#define VFW_REG_HASH_KEY_BASE    0x0300u
+#define VFW_REG_TIMEOUT_BASE     0x0340u
+#define VFW_REG_EVICT_IDLE       0x0360u
+#define VFW_REG_RANDOM_THRESHOLD 0x0364u
+#define VFW_REG_MISS_CAP         0x0368u
+#define VFW_REG_EVENT_MASK       0x0500u
+#define VFW_REG_EVENT_DROPS      0x0504u
 #define VFW_REG_COUNTER_BASE     0x1000u
 #define VFW_REG_COUNTER_PORT     0x0200u
+
+/* Register windows of other units */
+#define VFW_REG_LOADER_FIRST     0x0400u
+#define VFW_REG_LOADER_LAST      0x04FFu
+#define VFW_REG_RULE_CNT_FIRST   0x3FF0u
+#define VFW_REG_RULE_CNT_LAST    0x7FFFu
+
+#define VFW_HASH_KEYS            4u
+#define VFW_TIMEOUTS             8u
 
 #define VFW_ZONES                16u
 #define VFW_VLAN_MAP_ENTRIES     16u
@@ -36,6 +53,8 @@
 #define VFW_REG_ZONE_CFG(z)      (VFW_REG_ZONE_CFG_BASE + 4u * (unsigned)(z))
 #define VFW_REG_VLAN_MAP0(i)     (VFW_REG_VLAN_MAP0_BASE + 4u * (unsigned)(i))
 #define VFW_REG_VLAN_MAP1(i)     (VFW_REG_VLAN_MAP1_BASE + 4u * (unsigned)(i))
+#define VFW_REG_HASH_KEY(k)      (VFW_REG_HASH_KEY_BASE + 4u * (unsigned)(k))
+#define VFW_REG_TIMEOUT(s)       (VFW_REG_TIMEOUT_BASE + 4u * (unsigned)(s))
 
 /* Low word first: its read latches the high word for the next read of +4 */
 #define VFW_REG_COUNTER_LO(p, k) \
@@ -49,6 +68,12 @@
 
 #define VFW_ID_VALUE             0x56465701u
 #define VFW_TICK_DIVIDER_RESET   57500u
+#define VFW_HASH_KEY0_RESET      0x9E3779B9u
+#define VFW_HASH_KEY1_RESET      0x7F4A7C15u
+#define VFW_HASH_KEY2_RESET      0x85EBCA6Bu
+#define VFW_HASH_KEY3_RESET      0xC2B2AE35u
+#define VFW_EVICT_IDLE_RESET     10u
+#define VFW_EVENT_MASK_RESET     0xEu
 
 /* ============================================================================
  * CTRL
@@ -71,6 +96,8 @@
 
 #define VFW_STATUS_TABLE_READY_SHIFT  0u
 #define VFW_STATUS_TABLE_READY_MASK   0x00000001u
+#define VFW_STATUS_TABLE_EMPTY_SHIFT  1u
+#define VFW_STATUS_TABLE_EMPTY_MASK   0x00000002u
 
 #define VFW_IRQ_HOST_CUT_SHIFT        0u
 #define VFW_IRQ_HOST_CUT_MASK         0x00000001u
@@ -119,6 +146,116 @@
 #define VFW_ZONE_DEFAULTS_UNTAGGED_SHIFT(p)  (8u * (unsigned)(p))
 #define VFW_ZONE_DEFAULTS_DEFAULT_SHIFT(p)   (8u * (unsigned)(p) + 4u)
 #define VFW_ZONE_DEFAULTS_ZONE_MASK          0x0000000Fu
+
+/* ============================================================================
+ * Lookup path and event registers
+ * ============================================================================
+ */
+
+#define VFW_OCCUPANCY_MASK         0x0000FFFFu
+#define VFW_TIMEOUT_MASK           0x0000FFFFu
+#define VFW_EVICT_IDLE_MASK        0x0000FFFFu
+#define VFW_RANDOM_THRESHOLD_MASK  0x0000FFFFu
+#define VFW_MISS_CAP_MASK          0x0000003Fu
+#define VFW_EVENT_MASK_MASK        0x0000000Fu
+
+/* Idle timeouts, in register order */
+enum vfw_timeout {
+  VFW_TIMEOUT_SYN       = 0,
+  VFW_TIMEOUT_EST       = 1,
+  VFW_TIMEOUT_FIN       = 2,
+  VFW_TIMEOUT_CLOSE     = 3,
+  VFW_TIMEOUT_UDP_NEW   = 4,
+  VFW_TIMEOUT_UDP_EST   = 5,
+  VFW_TIMEOUT_ICMP      = 6,
+  VFW_TIMEOUT_STATELESS = 7
+};
+
+/* ============================================================================
+ * Rule loader
+ * ============================================================================
+ */
+
+#define VFW_REG_LOAD_CMD            0x0400u
+#define VFW_REG_LOAD_STATUS         0x0404u
+#define VFW_REG_RULE_SLOT           0x0408u
+#define VFW_REG_RULE_ACTION         0x040Cu
+#define VFW_REG_RULE_SRC_BASE       0x0410u
+#define VFW_REG_RULE_SRC_MASK_BASE  0x0420u
+#define VFW_REG_RULE_DST_BASE       0x0430u
+#define VFW_REG_RULE_DST_MASK_BASE  0x0440u
+#define VFW_REG_RULE_MISC           0x0450u
+#define VFW_REG_RULE_MISC_MASK      0x0454u
+#define VFW_REG_RULE_SPORT          0x0458u
+#define VFW_REG_RULE_DPORT          0x045Cu
+#define VFW_REG_LOAD_FREE           0x0460u
+#define VFW_REG_LOAD_ROWS           0x0464u
+
+/* Word w holds address bits 32w+31 to 32w */
+#define VFW_REG_RULE_SRC(w)       (VFW_REG_RULE_SRC_BASE + 4u * (unsigned)(w))
+#define VFW_REG_RULE_SRC_MASK(w)  (VFW_REG_RULE_SRC_MASK_BASE + 4u * (unsigned)(w))
+#define VFW_REG_RULE_DST(w)       (VFW_REG_RULE_DST_BASE + 4u * (unsigned)(w))
+#define VFW_REG_RULE_DST_MASK(w)  (VFW_REG_RULE_DST_MASK_BASE + 4u * (unsigned)(w))
+
+#define VFW_LOAD_CMD_MASK             0x0000000Fu
+#define VFW_LOAD_STATUS_BUSY_MASK     0x00000001u
+#define VFW_LOAD_STATUS_OPEN_MASK     0x00000002u
+#define VFW_LOAD_STATUS_FRESH_MASK    0x00000004u
+#define VFW_LOAD_STATUS_DRAINING_MASK 0x00000008u
+#define VFW_LOAD_STATUS_GEN_MASK      0x00000010u
+#define VFW_LOAD_STATUS_RESULT_SHIFT  8u
+#define VFW_LOAD_STATUS_RESULT_MASK   0x00000F00u
+#define VFW_LOAD_STATUS_COMMITS_SHIFT 16u
+#define VFW_LOAD_STATUS_COMMITS_MASK  0xFFFF0000u
+
+#define VFW_RULE_SLOT_MASK            0x000003FFu
+#define VFW_RULE_ACTION_SHIFT         0u
+#define VFW_RULE_ACTION_MASK          0x00000003u
+#define VFW_RULE_MIRROR_SHIFT         2u
+#define VFW_RULE_MIRROR_MASK          0x00000004u
+
+#define VFW_RULE_MISC_ZONE_SHIFT      0u
+#define VFW_RULE_MISC_ZONE_MASK       0x0000000Fu
+#define VFW_RULE_MISC_PROTOCOL_SHIFT  8u
+#define VFW_RULE_MISC_PROTOCOL_MASK   0x0000FF00u
+#define VFW_RULE_MISC_FLAGS_SHIFT     16u
+#define VFW_RULE_MISC_FLAGS_MASK      0x000F0000u
+#define VFW_RULE_MISC_IPV6            0x00010000u
+#define VFW_RULE_MISC_FIRST_FRAG      0x00020000u
+#define VFW_RULE_MISC_NONFIRST_FRAG   0x00040000u
+
+#define VFW_RULE_PORT_LOW_SHIFT       0u
+#define VFW_RULE_PORT_LOW_MASK        0x0000FFFFu
+#define VFW_RULE_PORT_HIGH_SHIFT      16u
+#define VFW_RULE_PORT_HIGH_MASK       0xFFFF0000u
+
+#define VFW_LOAD_FREE_MASK            0x000007FFu
+#define VFW_LOAD_ROWS_SPORT_SHIFT     0u
+#define VFW_LOAD_ROWS_SPORT_MASK      0x000001FFu
+#define VFW_LOAD_ROWS_DPORT_SHIFT     16u
+#define VFW_LOAD_ROWS_DPORT_MASK      0x01FF0000u
+
+enum vfw_load_cmd {
+  VFW_LOAD_BEGIN_FRESH = 1,
+  VFW_LOAD_BEGIN_EDIT  = 2,
+  VFW_LOAD_ADD         = 3,
+  VFW_LOAD_REMOVE      = 4,
+  VFW_LOAD_COMMIT      = 5,
+  VFW_LOAD_ABORT       = 6
+};
+
+enum vfw_load_result {
+  VFW_LOAD_OK              = 0,
+  VFW_LOAD_ERR_BUSY        = 1,
+  VFW_LOAD_ERR_NO_BUILD    = 2,
+  VFW_LOAD_ERR_SLOT        = 3,
+  VFW_LOAD_ERR_NO_ROW      = 4,
+  VFW_LOAD_ERR_DRAINING    = 5,
+  VFW_LOAD_ERR_RANGE       = 6,
+  VFW_LOAD_ERR_OP          = 7,
+  VFW_LOAD_ERR_NO_BOUNDARY = 8,
+  VFW_LOAD_ERR_NOT_MEMBER  = 9
+};
 
 /* ============================================================================
  * Field values
