@@ -604,5 +604,56 @@ package vfw_pkg;
   localparam int unsigned IrqCounterHalf   = 2;
   // verilog_format: on
 
+  // ==========================================================================
+  // Policy loader
+  // ==========================================================================
+
+  // One interval of a port field: its first port, its row, and the number
+  // of shadow rules whose bounds make its first port a boundary
+  typedef struct packed {
+    logic [L4PortBits-1:0] start;
+    logic [7:0]            row;
+    logic [RuleBits:0]     uses;
+  } vfw_load_interval_t;
+
+  // Sequencer steps
+  typedef enum logic [5:0] {
+    STEP_IDLE,
+    STEP_INIT,
+    STEP_TABLE_READ,
+    STEP_TABLE_LATCH,
+    STEP_TABLE_POINTER,
+    STEP_TABLE_BOUNDARY,
+    STEP_FLIP,
+    STEP_DRAIN,
+    STEP_WALK,
+    STEP_WALK_WAIT,
+    STEP_GROUP,
+    STEP_FRESH,
+    STEP_COPY_READ,
+    STEP_COPY_WRITE,
+    STEP_RANGE_READ,
+    STEP_RANGE_LATCH,
+    STEP_SCAN_READ,
+    STEP_SCAN_LATCH,
+    STEP_SCAN_BIT,
+    STEP_CHECK,
+    STEP_SETTLE,
+    STEP_ALLOC,
+    STEP_SPLIT_COPY,
+    STEP_SPLIT_BIT,
+    STEP_USE_READ,
+    STEP_USE_WRITE,
+    STEP_MERGE_STEP,
+    STEP_MERGE_MOVE,
+    STEP_SHIFT_READ,
+    STEP_SHIFT_WRITE,
+    STEP_COLUMN,
+    STEP_ACTION,
+    STEP_MEMBER,
+    STEP_CLEAR,
+    STEP_REMOVE
+  } vfw_load_step_e;
+
 endpackage
 /* verilator lint_on UNUSEDPARAM */

@@ -55,64 +55,17 @@ module vfw_policy_loader
   localparam int unsigned Rows          = AclPortRows;
   localparam int unsigned MaxBoundaries = AclPortRows - 1;
   localparam int unsigned IndexBits     = AclIntervalBits + 1;
-  localparam int unsigned UseBits       = SlotCountBits;
-  localparam int unsigned EntryAddrBits = 2 + AclIntervalBits;
   localparam int unsigned RowCountBits  = AclRowBits + 1;
   localparam int unsigned RangeBits     = 4 * L4PortBits;
   localparam logic [L4PortBits-1:0] PortTop = '1;
   // verilog_format: on
 
-  // One interval of a field: its first port, its row, and the number of
-  // shadow rules whose bounds make its first port a boundary
-  typedef struct packed {
-    logic [L4PortBits-1:0] start;
-    logic [AclRowBits-1:0] row;
-    logic [UseBits-1:0]    uses;
-  } vfw_interval_t;
-
-  typedef enum logic [5:0] {
-    STEP_IDLE,
-    STEP_INIT,
-    STEP_TABLE_READ,
-    STEP_TABLE_LATCH,
-    STEP_TABLE_POINTER,
-    STEP_TABLE_BOUNDARY,
-    STEP_FLIP,
-    STEP_DRAIN,
-    STEP_WALK,
-    STEP_WALK_WAIT,
-    STEP_GROUP,
-    STEP_FRESH,
-    STEP_COPY_READ,
-    STEP_COPY_WRITE,
-    STEP_RANGE_READ,
-    STEP_RANGE_LATCH,
-    STEP_SCAN_READ,
-    STEP_SCAN_LATCH,
-    STEP_SCAN_BIT,
-    STEP_CHECK,
-    STEP_SETTLE,
-    STEP_ALLOC,
-    STEP_SPLIT_COPY,
-    STEP_SPLIT_BIT,
-    STEP_USE_READ,
-    STEP_USE_WRITE,
-    STEP_MERGE_STEP,
-    STEP_MERGE_MOVE,
-    STEP_SHIFT_READ,
-    STEP_SHIFT_WRITE,
-    STEP_COLUMN,
-    STEP_ACTION,
-    STEP_MEMBER,
-    STEP_CLEAR,
-    STEP_REMOVE
-  } vfw_load_state_e;
 
   // ==========================================================================
   // Register window
   // ==========================================================================
 
-  vfw_load_state_e                                        state_q;
+  vfw_load_step_e                                         state_q;
   vfw_load_cmd_e                                          op_q;
   logic                                                   busy_q;
   logic                                                   open_q;
@@ -233,47 +186,6 @@ module vfw_policy_loader
   );
 
   // ==========================================================================
-  // Interval and range memories
-  // ==========================================================================
-
-  // Intervals of every generation and field, addressed {generation, field,
-  // index}, and the port ranges of every slot for REMOVE
-  logic                              entry_read;
-  logic          [EntryAddrBits-1:0] entry_raddr;
-  vfw_interval_t                     entry_rdata;
-  logic                              entry_write;
-  logic          [EntryAddrBits-1:0] entry_waddr;
-  vfw_interval_t                     entry_wdata;
-  logic          [    RangeBits-1:0] range_rdata;
-  logic                              range_write;
-
-  vfw_ram_1r1w #(
-      .WIDTH($bits(vfw_interval_t)),
-      .DEPTH(2 ** EntryAddrBits)
-  ) u_intervals (
-      .clk  (clk),
-      .read (entry_read),
-      .raddr(entry_raddr),
-      .rdata(entry_rdata),
-      .write(entry_write),
-      .waddr(entry_waddr),
-      .wdata(entry_wdata)
-  );
-
-  vfw_ram_1r1w #(
-      .WIDTH(RangeBits),
-      .DEPTH(CFG.rules)
-  ) u_ranges (
-      .clk  (clk),
-      .read (state_q == STEP_RANGE_READ),
-      .raddr(slot),
-      .rdata(range_rdata),
-      .write(range_write),
-      .waddr(slot),
-      .wdata({rule_high[1], rule_low[1], rule_high[0], rule_low[0]})
-  );
-
-  // ==========================================================================
   // Sequencer registers
   // ==========================================================================
 
@@ -326,187 +238,89 @@ module vfw_policy_loader
   assign field_last  = IndexBits'(last[shadow][field_q]);
 
   // ==========================================================================
-  // ACL command
+  // ACL commands, interval lists and slot ranges
   // ==========================================================================
 
-  logic cmd_want;
-  cmd_t cmd_next;
-  logic cmd_valid_q;
-  cmd_t cmd_q;
-  logic cmd_fire;
-  logic in_range;
+  logic                  cmd_fire;
+  logic [L4PortBits-1:0] entry_start;
+  logic [AclRowBits-1:0] entry_row;
+  logic                  entry_read;
+  logic                  entry_write;
+  logic                  entry_drop;
+  logic                  insert_upper;
+  logic [ RangeBits-1:0] range_rdata;
+  logic                  range_write;
 
-  assign in_range = (entry_start_q >= low_q[field_q]) && (entry_start_q <= high_q[field_q]);
+  vfw_policy_loader_cmd #(
+      .cmd_t(cmd_t)
+  ) u_cmd (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .step            (state_q),
+      .generation      (generation_q),
+      .table_generation(gen_sel_q),
+      .field           (field_q),
+      .index           (index_q),
+      .table_last      (last[gen_sel_q][field_q]),
+      .entry_start     (entry_start_q),
+      .entry_row       (entry_row_q),
+      .group           (group_q),
+      .copy_live       (op_q == LOAD_BEGIN_EDIT),
+      .live_group      (live_group),
+      .slot            (rule_slot),
+      .low             (low_q[field_q]),
+      .high            (high_q[field_q]),
+      .upper           (upper),
+      .split_source    (upper ? past_row_q[field_q] : low_row_q[field_q]),
+      .split_row       (new_row_q[upper]),
+      .value           (rule_value),
+      .mask            (rule_mask),
+      .action          (rule_action),
+      .mirror          (rule_mirror),
+      .cmd_valid       (cmd_valid),
+      .cmd_ready       (cmd_ready),
+      .cmd             (cmd),
+      .cmd_fire        (cmd_fire)
+  );
 
-  always_comb begin
-    cmd_want            = 1'b1;
-    cmd_next            = '0;
-    cmd_next.field      = field_q;
-    cmd_next.generation = shadow;
-    cmd_next.slot       = rule_slot;
-    unique case (state_q)
-      STEP_TABLE_POINTER: begin
-        cmd_next.op         = ACL_CMD_POINTER;
-        cmd_next.generation = gen_sel_q;
-        cmd_next.index      = AclIntervalBits'(index_q);
-        cmd_next.row        = entry_row_q;
-      end
-      STEP_TABLE_BOUNDARY: begin
-        cmd_next.op = ACL_CMD_BOUNDARY;
-        cmd_next.generation = gen_sel_q;
-        cmd_next.index = AclIntervalBits'(index_q - 1'b1);
-        cmd_next.boundary   = (index_q <= IndexBits'(last[gen_sel_q][field_q]))
-                            ? entry_start_q : PortTop;
-      end
-      STEP_GROUP: begin
-        cmd_next.op    = ACL_CMD_MEMBER;
-        cmd_next.field = 1'b1;
-        cmd_next.slot  = RuleBits'(32'(group_q) * AclGroupRules);
-        cmd_next.word  = (op_q == LOAD_BEGIN_EDIT) ? live_group : '0;
-      end
-      STEP_SCAN_BIT: begin
-        cmd_next.op        = ACL_CMD_ROW_BIT;
-        cmd_next.row       = entry_row_q;
-        cmd_next.bit_value = in_range;
-      end
-      STEP_SPLIT_COPY: begin
-        cmd_next.op         = ACL_CMD_ROW_COPY;
-        cmd_next.source_row = upper ? past_row_q[field_q] : low_row_q[field_q];
-        cmd_next.row        = new_row_q[upper];
-        cmd_next.bit_value  = 1'b1;
-      end
-      STEP_SPLIT_BIT: begin
-        cmd_next.op        = ACL_CMD_ROW_BIT;
-        cmd_next.row       = new_row_q[upper];
-        cmd_next.bit_value = !upper;
-      end
-      STEP_COLUMN: begin
-        cmd_next.op    = ACL_CMD_COLUMN;
-        cmd_next.value = rule_value;
-        cmd_next.mask  = rule_mask;
-      end
-      STEP_ACTION: begin
-        cmd_next.op     = ACL_CMD_ACTION;
-        cmd_next.action = rule_action;
-        cmd_next.mirror = rule_mirror;
-      end
-      // One slot, so field stays clear: with it set the whole group is written
-      STEP_MEMBER: begin
-        cmd_next.op        = ACL_CMD_MEMBER;
-        cmd_next.field     = 1'b0;
-        cmd_next.bit_value = 1'b1;
-      end
-      STEP_REMOVE: begin
-        cmd_next.op    = ACL_CMD_MEMBER;
-        cmd_next.field = 1'b0;
-      end
-      default: cmd_want = 1'b0;
-    endcase
-  end
-
-  assign cmd_fire  = cmd_valid_q && cmd_ready;
-  assign cmd_valid = cmd_valid_q;
-  assign cmd       = cmd_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_valid_q <= 1'b0;
-    end else if (cmd_fire) begin
-      cmd_valid_q <= 1'b0;
-    end else if (cmd_want) begin
-      cmd_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!cmd_valid_q && cmd_want) begin
-      cmd_q <= cmd_next;
-    end
-  end
+  vfw_policy_loader_mem #(
+      .CFG(CFG)
+  ) u_mem (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .step            (state_q),
+      .removing        (op_q == LOAD_REMOVE),
+      .generation      (generation_q),
+      .table_generation(gen_sel_q),
+      .field           (field_q),
+      .index           (index_q),
+      .write_index     (AclIntervalBits'(write_index_q)),
+      .table_last      (last[gen_sel_q][field_q]),
+      .field_last      (last[shadow][field_q]),
+      .use_index       (phase_index),
+      .low_pending     (low_pending_q),
+      .past_pending    (past_pending_q),
+      .low_index       (low_index_q[field_q]),
+      .past_index      (past_index_q[field_q]),
+      .low_start       (low_q[field_q]),
+      .past_start      (past[field_q][L4PortBits-1:0]),
+      .new_row         (new_row_q),
+      .entry_start     (entry_start),
+      .entry_row       (entry_row),
+      .entry_read      (entry_read),
+      .entry_write     (entry_write),
+      .entry_drop      (entry_drop),
+      .insert_upper    (insert_upper),
+      .range_read      (state_q == STEP_RANGE_READ),
+      .range_write     (range_write),
+      .slot            (slot),
+      .range_wdata     ({rule_high[1], rule_low[1], rule_high[0], rule_low[0]}),
+      .range_rdata     (range_rdata)
+  );
 
   // ==========================================================================
-  // Memory ports and bookkeeping strobes
+  // Bookkeeping strobes
   // ==========================================================================
-
-  logic [AclIntervalBits-1:0] table_entry;
-  logic                       insert_upper;
-  logic                       insert_lower;
-  logic                       entry_drop;
-
-  // Past the last interval the table repeats the last one
-  assign table_entry = (index_q > IndexBits'(last[gen_sel_q][field_q]))
-                     ? last[gen_sel_q][field_q] : AclIntervalBits'(index_q);
-
-  assign insert_upper = past_pending_q && (past_index_q[field_q] == AclIntervalBits'(index_q));
-  assign insert_lower = !past_pending_q && low_pending_q
-                      && (low_index_q[field_q] == AclIntervalBits'(index_q));
-  assign entry_drop   = (state_q == STEP_USE_WRITE) && (op_q == LOAD_REMOVE)
-                      && (entry_rdata.uses == UseBits'(1));
-
-  always_comb begin
-    entry_read  = 1'b0;
-    entry_raddr = {shadow, field_q, AclIntervalBits'(index_q)};
-    entry_write = 1'b0;
-    entry_waddr = {shadow, field_q, AclIntervalBits'(write_index_q)};
-    entry_wdata = entry_rdata;
-    unique case (state_q)
-      STEP_INIT: begin
-        entry_write = 1'b1;
-        entry_waddr = {index_q[1:0], AclIntervalBits'(0)};
-        entry_wdata = '0;
-      end
-      STEP_TABLE_READ: begin
-        entry_read  = 1'b1;
-        entry_raddr = {gen_sel_q, field_q, table_entry};
-      end
-      STEP_FRESH: begin
-        entry_write = 1'b1;
-        entry_waddr = {shadow, index_q[0], AclIntervalBits'(0)};
-        entry_wdata = '0;
-      end
-      STEP_COPY_READ: begin
-        entry_read  = 1'b1;
-        entry_raddr = {live, field_q, AclIntervalBits'(index_q)};
-      end
-      STEP_COPY_WRITE: begin
-        entry_write = 1'b1;
-        entry_waddr = {shadow, field_q, AclIntervalBits'(index_q)};
-      end
-      STEP_SCAN_READ:  entry_read = 1'b1;
-      STEP_USE_READ: begin
-        entry_read  = 1'b1;
-        entry_raddr = {shadow, field_q, phase_index};
-      end
-      STEP_USE_WRITE: begin
-        entry_write = !entry_drop;
-        entry_waddr = {shadow, field_q, phase_index};
-        entry_wdata.uses = (op_q == LOAD_REMOVE) ? entry_rdata.uses - 1'b1
-                                                 : entry_rdata.uses + 1'b1;
-      end
-      STEP_MERGE_STEP: begin
-        if (insert_upper) begin
-          entry_write = 1'b1;
-          entry_wdata = '{start: past[field_q][15:0], row: new_row_q[1], uses: UseBits'(1)};
-        end else if (insert_lower) begin
-          entry_write = 1'b1;
-          entry_wdata = '{start: low_q[field_q], row: new_row_q[0], uses: UseBits'(1)};
-        end else if (past_pending_q || low_pending_q) begin
-          entry_read = 1'b1;
-        end
-      end
-      STEP_MERGE_MOVE: entry_write = 1'b1;
-      STEP_SHIFT_READ: begin
-        entry_read  = index_q < field_last;
-        entry_raddr = {shadow, field_q, AclIntervalBits'(index_q + 1'b1)};
-      end
-      STEP_SHIFT_WRITE: begin
-        entry_write = 1'b1;
-        entry_waddr = {shadow, field_q, AclIntervalBits'(index_q)};
-      end
-      default: begin
-      end
-    endcase
-  end
 
   always_comb begin
     book_init = (state_q == STEP_INIT) && (index_q[1:0] == 2'd3);
@@ -522,7 +336,7 @@ module vfw_policy_loader
     row_take            = (state_q == STEP_ALLOC) && phase_bound && !phase_found
                         && (op_q == LOAD_ADD) && !phase_q[1];
     row_drop = entry_drop;
-    book_row = row_take ? first_free : entry_rdata.row;
+    book_row = row_take ? first_free : entry_row;
     range_write = member_set;
     last_write = 1'b0;
     last_value = last[shadow][field_q];
@@ -652,8 +466,8 @@ module vfw_policy_loader
         // --------------------------------------------------------------------
         STEP_TABLE_READ: state_q <= STEP_TABLE_LATCH;
         STEP_TABLE_LATCH: begin
-          entry_start_q <= entry_rdata.start;
-          entry_row_q <= entry_rdata.row;
+          entry_start_q <= entry_start;
+          entry_row_q <= entry_row;
           state_q <= STEP_TABLE_POINTER;
         end
         STEP_TABLE_POINTER: begin
@@ -767,17 +581,17 @@ module vfw_policy_loader
         STEP_SCAN_READ:  state_q <= STEP_SCAN_LATCH;
         STEP_SCAN_LATCH, STEP_SCAN_BIT: begin
           if (state_q == STEP_SCAN_LATCH) begin
-            entry_start_q <= entry_rdata.start;
-            entry_row_q   <= entry_rdata.row;
-            if ({1'b0, entry_rdata.start} <= {1'b0, low_q[field_q]}) begin
+            entry_start_q <= entry_start;
+            entry_row_q   <= entry_row;
+            if ({1'b0, entry_start} <= {1'b0, low_q[field_q]}) begin
               low_index_q[field_q] <= AclIntervalBits'(index_q);
-              low_row_q[field_q]   <= entry_rdata.row;
-              low_found_q[field_q] <= entry_rdata.start == low_q[field_q];
+              low_row_q[field_q]   <= entry_row;
+              low_found_q[field_q] <= entry_start == low_q[field_q];
             end
-            if ({1'b0, entry_rdata.start} <= past[field_q]) begin
+            if ({1'b0, entry_start} <= past[field_q]) begin
               past_index_q[field_q] <= AclIntervalBits'(index_q);
-              past_row_q[field_q]   <= entry_rdata.row;
-              past_found_q[field_q] <= {1'b0, entry_rdata.start} == past[field_q];
+              past_row_q[field_q]   <= entry_row;
+              past_found_q[field_q] <= {1'b0, entry_start} == past[field_q];
             end
           end
           if (state_q == STEP_SCAN_LATCH && op_q == LOAD_ADD) begin
@@ -930,25 +744,9 @@ module vfw_policy_loader
 `ifndef SYNTHESIS
   // Assertions sample the reset only to disable themselves.
   /* verilator lint_off SYNCASYNCNET */
-  cmd_t cmd_past;
-
-  always_ff @(posedge clk) begin
-    cmd_past <= cmd;
-  end
-
-  a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && !cmd_ready |=> cmd_valid && cmd == cmd_past)
-  else $error("ACL command changed before it was taken");
-
   a_done_with_command :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> cmd_valid)
   else $error("ACL completion with no command");
-
-  a_no_same_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(entry_read && entry_write && entry_raddr == entry_waddr))
-  else $error("interval memory read and written at one address");
 
   a_clear_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -965,11 +763,6 @@ module vfw_policy_loader
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == STEP_USE_READ && op_q == LOAD_REMOVE |-> phase_found)
   else $error("REMOVE found no interval starting at a bound of its rule");
-
-  a_use_count_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == STEP_USE_WRITE |-> entry_rdata.uses != '0)
-  else $error("boundary with no recorded use");
 
   a_no_start_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state_q == STEP_IDLE)
