@@ -20,5 +20,6 @@ rtl/vfw_host_mux.sv
 rtl/vfw_flow_ctrl.sv
 rtl/vfw_counters.sv
 rtl/vfw_csr_window.sv
+rtl/vfw_csr_lookup.sv
 rtl/vfw_csr.sv
 rtl/vfw_top.sv

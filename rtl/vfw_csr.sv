@@ -103,21 +103,6 @@ module vfw_csr
   // One tick every 100 us at 575 MHz, so the 16-bit timestamp wraps in 6.5 s
   localparam logic [15:0] TickDividerReset = 16'd57500;
 
-  // Lookup path reset values
-  // verilog_format: off
-  localparam logic [3:0][31:0] HashKeyReset = {
-    32'hC2B2_AE35, 32'h85EB_CA6B, 32'h7F4A_7C15, 32'h9E37_79B9
-  };
-  localparam logic [7:0][15:0] TimeoutReset = {
-    16'd300, 16'd30, 16'd180, 16'd30, 16'd10, 16'd60, 16'd3600, 16'd5
-  };
-  localparam logic [15:0]      EvictIdleReset   = 16'd10;
-  localparam logic [15:0]      RandomLimitReset = 16'(CFG.buckets * Ways * 3 / 4);
-  localparam logic [5:0]       MissCapReset     = 6'(CFG.miss_cap);
-  localparam logic [3:0]       EventMaskReset   = 4'hE;
-  localparam int unsigned      HashKeys         = 4;
-  localparam int unsigned      Timeouts         = 8;
-  // verilog_format: on
 
   // Table windows are aligned to their size
   localparam logic [AxilAddrBits-1:0] TableMask = AxilAddrBits'(Zones * 4 - 1);
@@ -153,14 +138,6 @@ module vfw_csr
     SEL_ZONE_DEFAULTS,
     SEL_COUNTER_LOW,
     SEL_COUNTER_HIGH,
-    SEL_OCCUPANCY,
-    SEL_HASH_KEY,
-    SEL_TIMEOUT,
-    SEL_EVICT_IDLE,
-    SEL_RANDOM_LIMIT,
-    SEL_MISS_CAP,
-    SEL_EVENT_MASK,
-    SEL_EVENT_DROPS,
     SEL_LOADER,
     SEL_RULE_CNT
   } vfw_csr_sel_e;
@@ -229,22 +206,6 @@ module vfw_csr
       sel.kind = SEL_VLAN_MAP1;
     end else if (word == RegZoneDefaults) begin
       sel.kind = SEL_ZONE_DEFAULTS;
-    end else if (word == RegOccupancy) begin
-      sel.kind = SEL_OCCUPANCY;
-    end else if (word >= RegHashKeyBase && word < RegHashKeyBase + AxilAddrBits'(4 * HashKeys)) begin
-      sel.kind = SEL_HASH_KEY;
-    end else if (word >= RegTimeoutBase && word < RegTimeoutBase + AxilAddrBits'(4 * Timeouts)) begin
-      sel.kind = SEL_TIMEOUT;
-    end else if (word == RegEvictIdle) begin
-      sel.kind = SEL_EVICT_IDLE;
-    end else if (word == RegRandomLimit) begin
-      sel.kind = SEL_RANDOM_LIMIT;
-    end else if (word == RegMissCap) begin
-      sel.kind = SEL_MISS_CAP;
-    end else if (word == RegEventMask) begin
-      sel.kind = SEL_EVENT_MASK;
-    end else if (word == RegEventDrops) begin
-      sel.kind = SEL_EVENT_DROPS;
     end else if (word >= RegLoaderBase && word <= RegLoaderLast) begin
       sel.kind = SEL_LOADER;
     end else if (word >= RegRuleCntBase && word <= RegRuleCntLast) begin
@@ -285,12 +246,6 @@ module vfw_csr
   logic          [       Ports-1:0][      ZoneBits-1:0] untagged_zone_q;
   logic          [       Ports-1:0][      ZoneBits-1:0] default_zone_q;
   logic          [            31:0]                     snapshot_high_q;
-  logic          [    HashKeys-1:0][              31:0] hash_key_q;
-  logic          [    Timeouts-1:0][              15:0] timeout_q;
-  logic          [            15:0]                     evict_idle_q;
-  logic          [            15:0]                     random_limit_q;
-  logic          [             5:0]                     miss_cap_q;
-  logic          [             3:0]                     event_mask_q;
   logic                                                 flush_q;
 
   // ==========================================================================
@@ -315,6 +270,10 @@ module vfw_csr
   logic          [AxilDataBits-1:0]                     write_value;
   logic                                                 write_window;
   logic                                                 write_refused;
+  logic                                                 lookup_write_hit;
+  logic                                                 lookup_refused;
+  logic                                                 lookup_read_hit;
+  logic          [AxilDataBits-1:0]                     lookup_read_value;
 
   // Window accesses
   logic                                                 window_write_done;
@@ -333,9 +292,7 @@ module vfw_csr
   assign write_value = merge(write_old, w_data_q, w_strb_q);
   assign write_window = (write_sel.kind == SEL_LOADER) || (write_sel.kind == SEL_RULE_CNT);
 
-  // The hash keys may change only while no entry was placed with them
-  assign write_refused = (write_sel.kind == SEL_NONE)
-                       || ((write_sel.kind == SEL_HASH_KEY) && !table_empty);
+  assign write_refused = ((write_sel.kind == SEL_NONE) && !lookup_write_hit) || lookup_refused;
 
   always_comb begin
     window_write_req       = '0;
@@ -436,13 +393,13 @@ module vfw_csr
           end
         end
         READ_DECODE: begin
-          rresp_q <= (read_sel.kind == SEL_NONE) ? RespSlverr : RespOkay;
+          rresp_q <= (read_sel.kind == SEL_NONE && !lookup_read_hit) ? RespSlverr : RespOkay;
           if (read_sel.kind == SEL_COUNTER_LOW) begin
             read_state_q <= READ_COUNTER;
           end else if (read_window) begin
             read_state_q <= READ_WINDOW;
           end else begin
-            rdata_q      <= read_value;
+            rdata_q      <= lookup_read_hit ? lookup_read_value : read_value;
             read_state_q <= READ_RESPOND;
           end
         end
@@ -531,14 +488,6 @@ module vfw_csr
       SEL_VLAN_MAP1: read_value = vlan_map_word(vlan_map_q[1][read_sel.entry]);
       SEL_ZONE_DEFAULTS: read_value = zone_defaults_word();
       SEL_COUNTER_HIGH: read_value = snapshot_high_q;
-      SEL_OCCUPANCY: read_value = 32'(occupancy);
-      SEL_HASH_KEY: read_value = hash_key_q[read_sel.entry[1:0]];
-      SEL_TIMEOUT: read_value = 32'(timeout_q[read_sel.entry[2:0]]);
-      SEL_EVICT_IDLE: read_value = 32'(evict_idle_q);
-      SEL_RANDOM_LIMIT: read_value = 32'(random_limit_q);
-      SEL_MISS_CAP: read_value = 32'(miss_cap_q);
-      SEL_EVENT_MASK: read_value = 32'(event_mask_q);
-      SEL_EVENT_DROPS: read_value = event_drops;
       default: read_value = '0;
     endcase
   end
@@ -556,12 +505,6 @@ module vfw_csr
       SEL_VLAN_MAP0:     write_old = vlan_map_word(vlan_map_q[0][write_sel.entry]);
       SEL_VLAN_MAP1:     write_old = vlan_map_word(vlan_map_q[1][write_sel.entry]);
       SEL_ZONE_DEFAULTS: write_old = zone_defaults_word();
-      SEL_HASH_KEY:      write_old = hash_key_q[write_sel.entry[1:0]];
-      SEL_TIMEOUT:       write_old = 32'(timeout_q[write_sel.entry[2:0]]);
-      SEL_EVICT_IDLE:    write_old = 32'(evict_idle_q);
-      SEL_RANDOM_LIMIT:  write_old = 32'(random_limit_q);
-      SEL_MISS_CAP:      write_old = 32'(miss_cap_q);
-      SEL_EVENT_MASK:    write_old = 32'(event_mask_q);
       default:           write_old = '0;
     endcase
   end
@@ -602,14 +545,8 @@ module vfw_csr
             mirror: 1'b0
         };
       end
-      vlan_map_q     <= '0;
-      hash_key_q     <= HashKeyReset;
-      timeout_q      <= TimeoutReset;
-      evict_idle_q   <= EvictIdleReset;
-      random_limit_q <= RandomLimitReset;
-      miss_cap_q     <= MissCapReset;
-      event_mask_q   <= EventMaskReset;
-      flush_q        <= 1'b0;
+      vlan_map_q <= '0;
+      flush_q    <= 1'b0;
     end else begin
       // Set wins over a clear in the same cycle
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
@@ -664,28 +601,6 @@ module vfw_csr
               default_zone_q[p]  <= write_value[p*2*ZoneBits+ZoneBits+:ZoneBits];
             end
           end
-          SEL_HASH_KEY: begin
-            if (table_empty) begin
-              hash_key_q[write_sel.entry[1:0]] <= write_value;
-            end
-          end
-          SEL_TIMEOUT: begin
-            timeout_q[write_sel.entry[2:0]] <= write_value[15:0];
-          end
-          SEL_EVICT_IDLE: begin
-            evict_idle_q <= write_value[15:0];
-          end
-          SEL_RANDOM_LIMIT: begin
-            random_limit_q <= write_value[15:0];
-          end
-          SEL_MISS_CAP: begin
-            if (write_value[5:0] != '0) begin
-              miss_cap_q <= write_value[5:0];
-            end
-          end
-          SEL_EVENT_MASK: begin
-            event_mask_q <= write_value[3:0];
-          end
           default: begin
           end
         endcase
@@ -704,13 +619,36 @@ module vfw_csr
   assign reserve_pages   = reserve_q;
   assign zone_cfg        = zone_cfg_q;
   assign irq             = irq_q;
-  assign hash_key        = hash_key_q;
-  assign timeout         = timeout_q;
-  assign evict_idle      = evict_idle_q;
-  assign random_limit    = random_limit_q;
-  assign miss_cap        = miss_cap_q;
-  assign event_enable    = event_mask_q;
   assign flush           = flush_q;
+
+  // ==========================================================================
+  // Lookup path and event registers
+  // ==========================================================================
+
+  vfw_csr_lookup #(
+      .CFG(CFG)
+  ) u_lookup (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write        (write_fire && lookup_write_hit),
+      .write_addr   (aw_addr_q),
+      .write_data   (w_data_q),
+      .write_strb   (w_strb_q),
+      .write_hit    (lookup_write_hit),
+      .write_refused(lookup_refused),
+      .read_addr    (ar_addr_q),
+      .read_hit     (lookup_read_hit),
+      .read_value   (lookup_read_value),
+      .occupancy    (occupancy),
+      .table_empty  (table_empty),
+      .event_drops  (event_drops),
+      .hash_key     (hash_key),
+      .timeout      (timeout),
+      .evict_idle   (evict_idle),
+      .random_limit (random_limit),
+      .miss_cap     (miss_cap),
+      .event_enable (event_enable)
+  );
 
   // ==========================================================================
   // Register windows
