@@ -475,7 +475,8 @@ Offset         Name                   Access Description
                                              field
 ============== ====================== ====== ==============================================
 
-The unused bits of ``RULE_MISC`` and ``RULE_MISC_MASK`` read 0. A write to a
+The unused bits of ``RULE_MISC`` and ``RULE_MISC_MASK`` read 0, and an
+action written with the reserved code 3 keeps its value. A write to a
 staging register while ``busy`` is 1 is held, and its response given, until
 the command ends, because the running command reads the staged rule. A
 ``LOAD_CMD`` write without ``wstrb[0]`` has no effect. ``LOAD_ROWS`` counts
@@ -558,8 +559,9 @@ free, and ``draining`` falls. A ``BEGIN`` is accepted only after that.
 --------------------------
 
 Loader writes into the classifier use only cycles that no lookup needs, so
-lookups never wait for a load, and a command can wait indefinitely while
-lookups come every four cycles. With a lookup every five cycles or fewer,
-every command makes progress. The time an ``ADD`` takes grows with the number
-of intervals in the shadow generation's port fields (``make
+lookups never wait for a load, and a command can wait indefinitely while a
+lookup starts every four cycles. When lookups leave at least one cycle in
+five free, every command makes progress. The time an ``ADD`` takes grows with
+the number of intervals in the shadow generation's port fields, because the
+new rule's bit is written on the row of every interval (``make
 test-loader-design`` prints the average).

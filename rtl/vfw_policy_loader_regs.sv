@@ -104,6 +104,10 @@ module vfw_policy_loader_regs
 
   logic [31:0] read_value;
   reg_rsp_t    rsp_next;
+  logic [2:0]  action_word;
+
+  // The reserved action code 3 keeps the action, as the control registers do
+  assign action_word = 3'(merge(32'(rule_action_q), reg_req.data, reg_req.strb));
 
   always_comb begin
     read_value = '0;
@@ -174,7 +178,12 @@ module vfw_policy_loader_regs
         unique case (offset)
           RegRuleSlot:
           rule_slot_q <= RuleBits'(merge(32'(rule_slot_q), reg_req.data, reg_req.strb));
-          RegRuleAction: rule_action_q <= 3'(merge(32'(rule_action_q), reg_req.data, reg_req.strb));
+          RegRuleAction: begin
+            rule_action_q[2] <= action_word[2];
+            if (action_word[1:0] != 2'd3) begin
+              rule_action_q[1:0] <= action_word[1:0];
+            end
+          end
           RegRuleMisc: misc_q <= merge(misc_q, reg_req.data, reg_req.strb) & MiscBits;
           RegRuleMiscMask: misc_mask_q <= merge(misc_mask_q, reg_req.data, reg_req.strb) & MiscBits;
           RegRuleSport: range_q[0] <= merge(range_q[0], reg_req.data, reg_req.strb);

@@ -496,6 +496,36 @@ module tb_loader_design
     traffic(300);
     check(hits_seen == 0, "hit with no rules loaded");
 
+    // Staging registers read back with their own widths
+    begin
+      bit [15:0] addrs[$];
+      bit [31:0] masks[$];
+      addrs = '{RegRuleSlot, RegRuleMisc, RegRuleMiscMask, RegRuleSport, RegRuleDport};
+      masks = '{32'h3FF, 32'hF_FF0F, 32'hF_FF0F, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
+      for (int k = 0; k < 4; k++) begin
+        addrs.push_back(RegRuleSrcBase + 16'(4 * k));
+        addrs.push_back(RegRuleSrcMask + 16'(4 * k));
+        addrs.push_back(RegRuleDstBase + 16'(4 * k));
+        addrs.push_back(RegRuleDstMask + 16'(4 * k));
+        repeat (4) masks.push_back(32'hFFFF_FFFF);
+      end
+      foreach (addrs[k]) begin
+        bit [31:0] data;
+        data = $urandom();
+        reg_write(addrs[k], data);
+        reg_read(addrs[k], value);
+        check(value == (data & masks[k]), $sformatf(
+              "register %h read %h after %h", addrs[k], value, data));
+      end
+      reg_write(RegRuleAction, 32'h6);
+      reg_write(RegRuleAction, 32'h3);
+      reg_read(RegRuleAction, value);
+      check(value == 32'h2, $sformatf("action code 3 gave %h", value));
+      reg_access(1'b1, RegLoadCmd, 32'(LOAD_BEGIN_FRESH), 4'hE, value, error);
+      reg_read(RegLoadStatus, value);
+      check(!error && value[1:0] == 2'b00, "command taken without its byte strobe");
+    end
+
     // Refusals with no build open
     expect_command(LOAD_ADD, LOAD_ERR_NO_BUILD, "no build");
     expect_command(LOAD_REMOVE, LOAD_ERR_NO_BUILD, "no build");
