@@ -650,12 +650,14 @@ module vfw_policy_loader
           end
         end
         STEP_USE_READ: state_q <= STEP_USE_WRITE;
+        // A deleted entry moves to the next phase when its shift ends
         STEP_USE_WRITE: begin
-          phase_q <= phase_q + 2'd1;
-          state_q <= STEP_ALLOC;
           if (entry_drop) begin
             index_q <= IndexBits'(phase_index);
             state_q <= STEP_SHIFT_READ;
+          end else begin
+            phase_q <= phase_q + 2'd1;
+            state_q <= STEP_ALLOC;
           end
         end
 

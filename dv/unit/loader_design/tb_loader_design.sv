@@ -414,6 +414,7 @@ module tb_loader_design
     live_set = set;
     shadow_member.delete();
     wait_drained();
+    model.clear(!generation);
     check(walks == walks_before + 1, "commit without one walk");
   endtask
 
@@ -438,6 +439,72 @@ module tb_loader_design
     reg_read(RegLoadFree, value);
     check(value[10:0] == expected_free, $sformatf(
           "%s: LOAD_FREE %0d, expected %0d", what, value[10:0], expected_free));
+  endtask
+
+  // Boundaries of a generation's members in one field, as the model sees them
+  function automatic int unsigned boundaries(bit gen, int unsigned field);
+    int unsigned list[$];
+    foreach (model.member[gen][slot]) acl_loader::add_bounds(list, model.member[gen][slot], field);
+    acl_loader::sort_unique(list);
+    return list.size();
+  endfunction
+
+  // Free rows while a fresh build is open, or with no build open after the
+  // drain: every row that no interval of the generations in use takes
+  task automatic check_rows(bit gen, string what);
+    bit [31:0] value;
+    int unsigned expected[2];
+    for (int f = 0; f < 2; f++) expected[f] = AclPortRows - (boundaries(gen, f) + 1);
+    reg_read(RegLoadRows, value);
+    check(value[8:0] == expected[0] && value[24:16] == expected[1], $sformatf(
+          "%s: LOAD_ROWS %0d/%0d, expected %0d/%0d",
+          what,
+          value[8:0],
+          value[24:16],
+          expected[0],
+          expected[1]
+          ));
+  endtask
+
+  // Rounds of fresh and edit builds with rules removed again, each checked
+  // by lookups and by the free slot and row counts
+  task automatic random_rounds(int unsigned rounds);
+    acl_rule         set    [$];
+    int unsigned     slots  [$];
+    int unsigned     members[$];
+    vfw_load_error_e result;
+    for (int round = 0; round < rounds; round++) begin
+      bit edit;
+      edit = (round % 2 == 1);
+      model.clear(!generation);
+      shadow_member.delete();
+      if (edit) begin
+        foreach (model.member[generation][slot])
+        model.set(!generation, slot, model.member[generation][slot]);
+        expect_command(LOAD_BEGIN_EDIT, LOAD_OK, "edit round");
+      end else begin
+        expect_command(LOAD_BEGIN_FRESH, LOAD_OK, "fresh round");
+      end
+      rule_gen.random_set($urandom_range(20, 4), set);
+      slots.delete();
+      add_rules(set, slots);
+      members.delete();
+      foreach (model.member[!generation][slot]) members.push_back(slot);
+      members.shuffle();
+      for (int k = 0; k < members.size() / 3; k++) begin
+        reg_write(RegRuleSlot, members[k]);
+        expect_command(LOAD_REMOVE, LOAD_OK, "remove in a round");
+        model.member[!generation].delete(members[k]);
+      end
+      if (!edit) check_rows(!generation, "fresh round");
+      check_free("round");
+      set.delete();
+      foreach (model.member[!generation][slot]) set.push_back(model.member[!generation][slot]);
+      commit_build(set);
+      check_rows(generation, "after a round");
+      check_free("after a round");
+      traffic(800);
+    end
   endtask
 
   // Destination port at least k, as in the design review case
@@ -590,6 +657,8 @@ module tb_loader_design
     shadow_member.delete();
     check_free("after abort");
     traffic(500);
+
+    random_rounds(6);
 
     // An ADD waits out a flood, and ends once lookups leave idle cycles
     rule_gen.random_set(6, set);
