@@ -92,9 +92,20 @@ module vfw_policy_loader_regs
   assign mapped  = staging || (offset == RegLoadCmd) || (offset == RegLoadStatus)
                  || (offset == RegLoadFree) || (offset == RegLoadRows);
 
-  // A staging write waits while a command runs, because the command reads
-  // the staged rule until it ends.
-  assign reg_ready = !(busy && reg_req.write && staging);
+  // No request is taken in reset or in the cycle it ends. A staging write
+  // waits while a command runs, because the command reads the staged rule
+  // until it ends.
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign reg_ready = active_q && !(busy && reg_req.write && staging);
   assign accept = reg_valid && reg_ready;
   assign write = accept && reg_req.write;
 

@@ -720,6 +720,38 @@ module tb_loader_design
       traffic(3000);
     end
 
+    // Reset in the middle of a build under traffic, then a read in the
+    // first cycle after it ends. Memberships start empty again.
+    rule_gen.random_set(6, set);
+    model.clear(!generation);
+    shadow_member.delete();
+    expect_command(LOAD_BEGIN_FRESH, LOAD_OK, "build cut by a reset");
+    stage(3, set[0]);
+    reg_write(RegLoadCmd, 32'(LOAD_ADD));
+    repeat ($urandom_range(300, 20)) @(posedge clk);
+    #0.4 rst_n = 1'b0;
+    model.clear(0);
+    model.clear(1);
+    live_set.delete();
+    shadow_member.delete();
+    repeat (2) @(posedge clk);
+    #0.1;
+    check(!reg_ready && !cmd_valid && !clear_valid && !walk_start, "loader ports active in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    reg_access(1'b0, RegLoadStatus, '0, '0, value, error);
+    check(!error && value[4:1] == 4'b0000 && value[31:8] == '0, $sformatf(
+          "LOAD_STATUS %h in the first access after reset", value));
+    do reg_read(RegLoadStatus, value); while (value[0]);
+    check_free("after a reset");
+    hits_seen = 0;
+    traffic(500);
+    check(hits_seen == 0, "hit after a reset");
+    rule_gen.random_set(10, set);
+    fresh_build(set, slots);
+    commit_build(set);
+    traffic(1500);
+
     traffic_on = 1'b0;
     repeat (100) @(posedge clk);
     check(clears == adds_ok, $sformatf(
