@@ -440,7 +440,8 @@ A load builds the shadow generation in one of two ways. A fresh build starts
 from an empty shadow with one port interval per field, 0 to 65,535, and
 always has the interval rows it needs. An edit build starts from a copy of
 the live membership, boundaries and rows, and each new boundary then takes a
-row that neither generation uses.
+row that neither generation uses. ``REMOVE`` deletes the boundaries that no
+remaining shadow rule uses, and frees their rows.
 
 6.2 Registers
 -------------
@@ -477,8 +478,9 @@ Offset         Name                   Access Description
 
 The unused bits of ``RULE_MISC`` and ``RULE_MISC_MASK`` read 0, and an
 action written with the reserved code 3 keeps its value. A write to a
-staging register while ``busy`` is 1 is held, and its response given, until
-the command ends, because the running command reads the staged rule. A
+staging register while ``busy`` is 1 is held until the command ends, and
+only then performed and answered, because the running command reads the
+staged rule. A
 ``LOAD_CMD`` write without ``wstrb[0]`` has no effect. ``LOAD_ROWS`` counts
 the rows an ``ADD`` may take: while a fresh build is open, the rows that no
 shadow interval uses, and otherwise the rows that no interval of either
