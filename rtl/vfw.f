@@ -49,5 +49,12 @@ rtl/vfw_counters.sv
 rtl/vfw_events.sv
 rtl/vfw_rule_counters_bank.sv
 rtl/vfw_rule_counters.sv
+rtl/vfw_policy_loader_regs.sv
+rtl/vfw_policy_loader_book.sv
+rtl/vfw_policy_loader_cmd.sv
+rtl/vfw_policy_loader_mem.sv
+rtl/vfw_policy_loader.sv
+rtl/vfw_csr_window.sv
+rtl/vfw_csr_lookup.sv
 rtl/vfw_csr.sv
 rtl/vfw_top.sv

@@ -5,7 +5,9 @@
 module vfw_csr
   import vfw_pkg::*;
 #(
-    parameter vfw_cfg_t CFG = VfwCfgFull,
+    parameter  vfw_cfg_t    CFG       = VfwCfgFull,
+    parameter  type         reg_req_t = vfw_reg_req_t,
+    parameter  type         reg_rsp_t = vfw_reg_rsp_t,
     localparam int unsigned CountBits = $clog2(CFG.pages) + 1
 ) (
     input logic clk,
@@ -58,6 +60,30 @@ module vfw_csr
     input  logic        cnt_rd_valid,
     input  logic [63:0] cnt_rd_data,
 
+    output logic [ 3:0][31:0] hash_key,
+    output logic [ 7:0][15:0] timeout,
+    output logic [15:0]       evict_idle,
+    output logic [15:0]       random_limit,
+    output logic [ 5:0]       miss_cap,
+    output logic              flush,
+    input  logic [15:0]       occupancy,
+    input  logic              table_empty,
+
+    output logic     loader_reg_valid,
+    input  logic     loader_reg_ready,
+    output reg_req_t loader_reg_req,
+    input  logic     loader_reg_rsp_valid,
+    input  reg_rsp_t loader_reg_rsp,
+
+    output logic     rule_cnt_reg_valid,
+    input  logic     rule_cnt_reg_ready,
+    output reg_req_t rule_cnt_reg_req,
+    input  logic     rule_cnt_reg_rsp_valid,
+    input  reg_rsp_t rule_cnt_reg_rsp,
+
+    output logic [ 3:0] event_enable,
+    input  logic [31:0] event_drops,
+
     input  logic irq_host_cut,
     input  logic irq_event_drop,
     input  logic irq_counter_half,
@@ -76,6 +102,7 @@ module vfw_csr
 
   // One tick every 100 us at 575 MHz, so the 16-bit timestamp wraps in 6.5 s
   localparam logic [15:0] TickDividerReset = 16'd57500;
+
 
   // Table windows are aligned to their size
   localparam logic [AxilAddrBits-1:0] TableMask = AxilAddrBits'(Zones * 4 - 1);
@@ -110,7 +137,9 @@ module vfw_csr
     SEL_VLAN_MAP1,
     SEL_ZONE_DEFAULTS,
     SEL_COUNTER_LOW,
-    SEL_COUNTER_HIGH
+    SEL_COUNTER_HIGH,
+    SEL_LOADER,
+    SEL_RULE_CNT
   } vfw_csr_sel_e;
 
   typedef struct packed {
@@ -120,10 +149,11 @@ module vfw_csr
     logic [4:0]          index;
   } vfw_csr_sel_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     READ_IDLE,
     READ_DECODE,
     READ_COUNTER,
+    READ_WINDOW,
     READ_RESPOND
   } vfw_csr_read_e;
 
@@ -176,6 +206,10 @@ module vfw_csr
       sel.kind = SEL_VLAN_MAP1;
     end else if (word == RegZoneDefaults) begin
       sel.kind = SEL_ZONE_DEFAULTS;
+    end else if (word >= RegLoaderBase && word <= RegLoaderLast) begin
+      sel.kind = SEL_LOADER;
+    end else if (word >= RegRuleCntBase && word <= RegRuleCntLast) begin
+      sel.kind = SEL_RULE_CNT;
     end else if ((word >= RegCounterBase) && (offset < AxilAddrBits'(Ports * RegCounterPort)) &&
                  (32'(counter) < CounterCount)) begin
       sel.kind = offset[2] ? SEL_COUNTER_HIGH : SEL_COUNTER_LOW;
@@ -212,6 +246,7 @@ module vfw_csr
   logic          [       Ports-1:0][      ZoneBits-1:0] untagged_zone_q;
   logic          [       Ports-1:0][      ZoneBits-1:0] default_zone_q;
   logic          [            31:0]                     snapshot_high_q;
+  logic                                                 flush_q;
 
   // ==========================================================================
   // Write channel
@@ -224,6 +259,7 @@ module vfw_csr
   logic          [    StrbBits-1:0]                     w_strb_q;
   logic                                                 bvalid_q;
   logic          [             1:0]                     bresp_q;
+  logic                                                 write_wait_q;
 
   logic                                                 write_fire;
   // Counter fields are decoded for reads only
@@ -232,26 +268,51 @@ module vfw_csr
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [AxilDataBits-1:0]                     write_old;
   logic          [AxilDataBits-1:0]                     write_value;
+  logic                                                 write_window;
+  logic                                                 write_refused;
+  logic                                                 lookup_write_hit;
+  logic                                                 lookup_refused;
+  logic                                                 lookup_read_hit;
+  logic          [AxilDataBits-1:0]                     lookup_read_value;
 
-  assign s_axil_awready = active_q && !aw_held_q && !bvalid_q;
-  assign s_axil_wready = active_q && !w_held_q && !bvalid_q;
+  // Window accesses
+  logic                                                 window_write_done;
+  logic                                                 window_read_done;
+  reg_rsp_t                                             window_rsp;
+  reg_req_t                                             window_write_req;
+  reg_req_t                                             window_read_req;
+
+  assign s_axil_awready = active_q && !aw_held_q && !bvalid_q && !write_wait_q;
+  assign s_axil_wready = active_q && !w_held_q && !bvalid_q && !write_wait_q;
   assign s_axil_bvalid = bvalid_q;
   assign s_axil_bresp = bresp_q;
 
   assign write_fire = aw_held_q && w_held_q && !bvalid_q;
   assign write_sel = decode(aw_addr_q);
   assign write_value = merge(write_old, w_data_q, w_strb_q);
+  assign write_window = (write_sel.kind == SEL_LOADER) || (write_sel.kind == SEL_RULE_CNT);
+
+  assign write_refused = ((write_sel.kind == SEL_NONE) && !lookup_write_hit) || lookup_refused;
+
+  always_comb begin
+    window_write_req       = '0;
+    window_write_req.write = 1'b1;
+    window_write_req.addr  = {aw_addr_q, 2'b00};
+    window_write_req.data  = w_data_q;
+    window_write_req.strb  = w_strb_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q  <= 1'b0;
+      active_q <= 1'b0;
       aw_held_q <= 1'b0;
       aw_addr_q <= '0;
-      w_held_q  <= 1'b0;
-      w_data_q  <= '0;
-      w_strb_q  <= '0;
-      bvalid_q  <= 1'b0;
-      bresp_q   <= RespOkay;
+      w_held_q <= 1'b0;
+      w_data_q <= '0;
+      w_strb_q <= '0;
+      bvalid_q <= 1'b0;
+      bresp_q <= RespOkay;
+      write_wait_q <= 1'b0;
     end else begin
       active_q <= 1'b1;
 
@@ -268,8 +329,16 @@ module vfw_csr
       if (write_fire) begin
         aw_held_q <= 1'b0;
         w_held_q  <= 1'b0;
-        bvalid_q  <= 1'b1;
-        bresp_q   <= (write_sel.kind == SEL_NONE) ? RespSlverr : RespOkay;
+        if (write_window) begin
+          write_wait_q <= 1'b1;
+        end else begin
+          bvalid_q <= 1'b1;
+          bresp_q  <= write_refused ? RespSlverr : RespOkay;
+        end
+      end else if (window_write_done) begin
+        write_wait_q <= 1'b0;
+        bvalid_q     <= 1'b1;
+        bresp_q      <= window_rsp.error ? RespSlverr : RespOkay;
       end else if (s_axil_bready) begin
         bvalid_q <= 1'b0;
       end
@@ -287,6 +356,14 @@ module vfw_csr
 
   vfw_csr_sel_t                     read_sel;
   logic          [AxilDataBits-1:0] read_value;
+  logic                             read_window;
+
+  assign read_window = (read_sel.kind == SEL_LOADER) || (read_sel.kind == SEL_RULE_CNT);
+
+  always_comb begin
+    window_read_req      = '0;
+    window_read_req.addr = {ar_addr_q, 2'b00};
+  end
 
   assign s_axil_arready = active_q && (read_state_q == READ_IDLE);
   assign s_axil_rvalid = (read_state_q == READ_RESPOND);
@@ -316,11 +393,13 @@ module vfw_csr
           end
         end
         READ_DECODE: begin
-          rresp_q <= (read_sel.kind == SEL_NONE) ? RespSlverr : RespOkay;
+          rresp_q <= (read_sel.kind == SEL_NONE && !lookup_read_hit) ? RespSlverr : RespOkay;
           if (read_sel.kind == SEL_COUNTER_LOW) begin
             read_state_q <= READ_COUNTER;
+          end else if (read_window) begin
+            read_state_q <= READ_WINDOW;
           end else begin
-            rdata_q      <= read_value;
+            rdata_q      <= lookup_read_hit ? lookup_read_value : read_value;
             read_state_q <= READ_RESPOND;
           end
         end
@@ -329,6 +408,13 @@ module vfw_csr
             rdata_q         <= cnt_rd_data[31:0];
             snapshot_high_q <= cnt_rd_data[63:32];
             read_state_q    <= READ_RESPOND;
+          end
+        end
+        READ_WINDOW: begin
+          if (window_read_done) begin
+            rdata_q      <= window_rsp.data;
+            rresp_q      <= window_rsp.error ? RespSlverr : RespOkay;
+            read_state_q <= READ_RESPOND;
           end
         end
         READ_RESPOND: begin
@@ -385,23 +471,24 @@ module vfw_csr
   always_comb begin
     read_value = '0;
     unique case (read_sel.kind)
-      SEL_ID:            read_value = VfwIdValue;
-      SEL_CONFIG_RULES:  read_value = 32'(CFG.rules);
-      SEL_CONFIG_SLOTS:  read_value = 32'(CFG.buckets * Ways);
-      SEL_CTRL:          read_value = ctrl_word();
-      SEL_STATUS:        read_value = 32'(table_ready) << StatusTableReady;
-      SEL_IRQ_STATUS:    read_value = 32'(irq_status_q);
-      SEL_IRQ_ENABLE:    read_value = 32'(irq_enable_q);
-      SEL_BUF_RESERVE0:  read_value = 32'(reserve_q[0]);
-      SEL_BUF_RESERVE1:  read_value = 32'(reserve_q[1]);
-      SEL_BUF_FREE:      read_value = 32'(free_pages);
-      SEL_TICK_DIVIDER:  read_value = 32'(tick_divider_q);
-      SEL_ZONE_CFG:      read_value = zone_cfg_word(zone_cfg_q[read_sel.entry]);
-      SEL_VLAN_MAP0:     read_value = vlan_map_word(vlan_map_q[0][read_sel.entry]);
-      SEL_VLAN_MAP1:     read_value = vlan_map_word(vlan_map_q[1][read_sel.entry]);
+      SEL_ID: read_value = VfwIdValue;
+      SEL_CONFIG_RULES: read_value = 32'(CFG.rules);
+      SEL_CONFIG_SLOTS: read_value = 32'(CFG.buckets * Ways);
+      SEL_CTRL: read_value = ctrl_word();
+      SEL_STATUS:
+      read_value = (32'(table_ready) << StatusTableReady) | (32'(table_empty) << StatusTableEmpty);
+      SEL_IRQ_STATUS: read_value = 32'(irq_status_q);
+      SEL_IRQ_ENABLE: read_value = 32'(irq_enable_q);
+      SEL_BUF_RESERVE0: read_value = 32'(reserve_q[0]);
+      SEL_BUF_RESERVE1: read_value = 32'(reserve_q[1]);
+      SEL_BUF_FREE: read_value = 32'(free_pages);
+      SEL_TICK_DIVIDER: read_value = 32'(tick_divider_q);
+      SEL_ZONE_CFG: read_value = zone_cfg_word(zone_cfg_q[read_sel.entry]);
+      SEL_VLAN_MAP0: read_value = vlan_map_word(vlan_map_q[0][read_sel.entry]);
+      SEL_VLAN_MAP1: read_value = vlan_map_word(vlan_map_q[1][read_sel.entry]);
       SEL_ZONE_DEFAULTS: read_value = zone_defaults_word();
-      SEL_COUNTER_HIGH:  read_value = snapshot_high_q;
-      default:           read_value = '0;
+      SEL_COUNTER_HIGH: read_value = snapshot_high_q;
+      default: read_value = '0;
     endcase
   end
 
@@ -459,10 +546,12 @@ module vfw_csr
         };
       end
       vlan_map_q <= '0;
+      flush_q    <= 1'b0;
     end else begin
       // Set wins over a clear in the same cycle
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       irq_q        <= |(irq_status_q & irq_enable_q);
+      flush_q      <= write_fire && (write_sel.kind == SEL_CTRL) && write_value[CtrlFlush];
 
       if (write_fire) begin
         unique case (write_sel.kind)
@@ -530,6 +619,67 @@ module vfw_csr
   assign reserve_pages   = reserve_q;
   assign zone_cfg        = zone_cfg_q;
   assign irq             = irq_q;
+  assign flush           = flush_q;
+
+  // ==========================================================================
+  // Lookup path and event registers
+  // ==========================================================================
+
+  vfw_csr_lookup #(
+      .CFG(CFG)
+  ) u_lookup (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write        (write_fire && lookup_write_hit),
+      .write_addr   (aw_addr_q),
+      .write_data   (w_data_q),
+      .write_strb   (w_strb_q),
+      .write_hit    (lookup_write_hit),
+      .write_refused(lookup_refused),
+      .read_addr    (ar_addr_q),
+      .read_hit     (lookup_read_hit),
+      .read_value   (lookup_read_value),
+      .occupancy    (occupancy),
+      .table_empty  (table_empty),
+      .event_drops  (event_drops),
+      .hash_key     (hash_key),
+      .timeout      (timeout),
+      .evict_idle   (evict_idle),
+      .random_limit (random_limit),
+      .miss_cap     (miss_cap),
+      .event_enable (event_enable)
+  );
+
+  // ==========================================================================
+  // Register windows
+  // ==========================================================================
+
+  vfw_csr_window #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_window (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .write_start           (write_fire && write_window),
+      .write_target          (write_sel.kind == SEL_RULE_CNT),
+      .write_req             (window_write_req),
+      .write_done            (window_write_done),
+      .read_start            ((read_state_q == READ_DECODE) && read_window),
+      .read_target           (read_sel.kind == SEL_RULE_CNT),
+      .read_req              (window_read_req),
+      .read_done             (window_read_done),
+      .done_rsp              (window_rsp),
+      .loader_reg_valid      (loader_reg_valid),
+      .loader_reg_ready      (loader_reg_ready),
+      .loader_reg_req        (loader_reg_req),
+      .loader_reg_rsp_valid  (loader_reg_rsp_valid),
+      .loader_reg_rsp        (loader_reg_rsp),
+      .rule_cnt_reg_valid    (rule_cnt_reg_valid),
+      .rule_cnt_reg_ready    (rule_cnt_reg_ready),
+      .rule_cnt_reg_req      (rule_cnt_reg_req),
+      .rule_cnt_reg_rsp_valid(rule_cnt_reg_rsp_valid),
+      .rule_cnt_reg_rsp      (rule_cnt_reg_rsp)
+  );
 
   for (genvar p = 0; p < Ports; p++) begin : g_zone_map
     assign zone_map[p].entries       = vlan_map_q[p];

@@ -206,31 +206,37 @@ module vfw_top
   logic                                                     op_rsp_valid;
   vfw_bank_rsp_t                                            op_rsp;
 
-  // Settings whose registers come with the rule loader. Until then the hash
-  // keys are zero, the miss cap is the configured one, rules are never
-  // loaded and generation 0 stays in force.
+  // Lookup path settings and the register windows of the rule loader and
+  // the per-rule counters
   logic                 [              3:0][          31:0] hash_key;
+  logic                 [              7:0][          15:0] timeout;
+  logic                 [             15:0]                 evict_idle;
+  logic                 [             15:0]                 random_limit;
   logic                 [              5:0]                 miss_cap;
+  logic                                                     flush_request;
+  logic                                                     loader_reg_valid;
+  logic                                                     loader_reg_ready;
+  vfw_reg_req_t                                             loader_reg_req;
+  logic                                                     loader_reg_rsp_valid;
+  vfw_reg_rsp_t                                             loader_reg_rsp;
+  logic                                                     rule_cnt_reg_valid;
+  vfw_reg_req_t                                             rule_cnt_reg_req;
+  logic                 [              3:0]                 event_enable;
+  logic                                                     clear_valid;
+  logic                 [     RuleBits-1:0]                 clear_slot;
+  logic                                                     walk_start;
+  logic                                                     walk_revalidate;
+  logic                                                     walk_done_q;
 
-  // The rule loader also fills the ACL tables after reset, so until it is
-  // built the lookup path stays closed and every lookup frame takes the
-  // not-ready rule.
+  // Lookups are open once the table has been walked, the rule loader has
+  // filled the ACL tables after reset, and no flush is under way
   logic                                                     policy_ready;
   logic                                                     lookup_open;
   logic                                                     lookup_path_open;
   logic                 [        Ports-1:0]                 decision_room;
-  logic                                                     flush_request;
   logic                                                     table_flush;
 
-  assign policy_ready        = 1'b0;
   assign lookup_open         = table_ready && policy_ready && lookup_path_open;
-  assign flush_request       = 1'b0;
-  assign hash_key            = '0;
-  assign miss_cap            = 6'(CFG.miss_cap);
-  assign generation          = 1'b0;
-  assign acl_cmd_valid       = 1'b0;
-  assign acl_cmd             = '0;
-
 
   // ==========================================================================
   // Port bundling
@@ -404,12 +410,78 @@ module vfw_top
   end
 
   // ==========================================================================
+  // Rule loader
+  // ==========================================================================
+
+  vfw_policy_loader #(
+      .CFG      (CFG),
+      .reg_req_t(vfw_reg_req_t),
+      .reg_rsp_t(vfw_reg_rsp_t),
+      .cmd_t    (vfw_acl_cmd_t)
+  ) u_policy_loader (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .reg_valid      (loader_reg_valid),
+      .reg_ready      (loader_reg_ready),
+      .reg_req        (loader_reg_req),
+      .reg_rsp_valid  (loader_reg_rsp_valid),
+      .reg_rsp        (loader_reg_rsp),
+      .cmd_valid      (acl_cmd_valid),
+      .cmd_ready      (acl_cmd_ready),
+      .cmd            (acl_cmd),
+      .cmd_done       (acl_cmd_done),
+      .generation     (generation),
+      .generation_busy(generation_busy),
+      .revalidate     (revalidate),
+      .walk_start     (walk_start),
+      .walk_revalidate(walk_revalidate),
+      .walk_done      (walk_done_q),
+      .clear_valid    (clear_valid),
+      .clear_ready    (rule_cnt_clear_ready),
+      .clear_slot     (clear_slot)
+  );
+
+  // The sweeper that walks the table after a commit is not built, so the
+  // walk is answered as done in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_done_q <= 1'b0;
+    end else begin
+      walk_done_q <= walk_start;
+    end
+  end
+
+  // After reset the loader writes one interval on row 0 into every boundary
+  // and pointer table, a pointer for every index and a boundary for every
+  // index but the first, of both fields and both generations. Lookups wait
+  // until those commands have completed, because a search of an unwritten
+  // table reads unknown rows.
+  localparam int unsigned FillCommands = 2 * 2 * (2 * CFG.intervals - 1);
+  localparam int unsigned FillBits = $clog2(FillCommands + 1);
+
+  logic [FillBits-1:0] fill_count_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      fill_count_q <= '0;
+      policy_ready <= 1'b0;
+    end else begin
+      if (acl_cmd_valid && acl_cmd_ready && !policy_ready
+          && (acl_cmd.op == ACL_CMD_BOUNDARY || acl_cmd.op == ACL_CMD_POINTER)) begin
+        fill_count_q <= fill_count_q + 1'b1;
+      end
+      if (32'(fill_count_q) == FillCommands) begin
+        policy_ready <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Events and per-rule counters
   // ==========================================================================
 
   // The lookup path is event source 0. The sweeper is source 1 and is not
-  // built, and the event type mask and drop count registers come with the
-  // rule loader's registers, so every type is enabled until then.
+  // built.
   logic       [EventSources-1:0] event_valid_in;
   vfw_event_t [EventSources-1:0] event_in;
   logic                          event_drop;
@@ -427,7 +499,7 @@ module vfw_top
       .event_valid        (event_valid_in),
       .event_in           (event_in),
       .now                (now),
-      .type_enable        (4'hF),
+      .type_enable        (event_enable),
       .m_axis_event_tvalid(m_axis_event_tvalid),
       .m_axis_event_tready(m_axis_event_tready),
       .m_axis_event_tdata (m_axis_event_tdata),
@@ -436,9 +508,8 @@ module vfw_top
       .drop_count         (event_drops)
   );
 
-  // Counter clears come from the rule loader and reads through its register
-  // window, neither of which is in this build. No connection points at the
-  // retired-rule counter until the commit walk is built.
+  // No connection points at the retired-rule counter until the commit walk
+  // is built
   logic         rule_cnt_clear_ready;
   logic         rule_cnt_reg_ready;
   logic         rule_cnt_reg_rsp_valid;
@@ -455,12 +526,12 @@ module vfw_top
       .fate_valid   (fate_valid),
       .fate         (fate),
       .fate_retired ('0),
-      .clear_valid  (1'b0),
+      .clear_valid  (clear_valid),
       .clear_ready  (rule_cnt_clear_ready),
-      .clear_slot   ('0),
-      .reg_valid    (1'b0),
+      .clear_slot   (clear_slot),
+      .reg_valid    (rule_cnt_reg_valid),
       .reg_ready    (rule_cnt_reg_ready),
-      .reg_req      ('0),
+      .reg_req      (rule_cnt_reg_req),
       .reg_rsp_valid(rule_cnt_reg_rsp_valid),
       .reg_rsp      (rule_cnt_reg_rsp)
   );
@@ -555,7 +626,7 @@ module vfw_top
       .ready           (table_ready),
       .overflow        (overflow_policy),
       .now             (table_now),
-      .evict_idle      ('0),
+      .evict_idle      (evict_idle),
       .occupancy       (occupancy),
       .lookup_valid    (bank_lookup_valid),
       .lookup_ready    (bank_lookup_ready),
@@ -613,57 +684,75 @@ module vfw_top
   vfw_csr #(
       .CFG(CFG)
   ) u_csr (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awprot   (s_axil_awprot),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arprot   (s_axil_arprot),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .zone_cfg        (zone_cfg),
-      .zone_map        (zone_map),
-      .fail_open       (fail_open),
-      .revalidate      (revalidate),
-      .overflow_policy (overflow_policy),
-      .tick_divider    (tick_divider),
-      .reserve_pages   (reserve_pages),
-      .free_pages      (free_pages),
-      .table_ready     (lookup_open),
-      .cnt_rd_req      (cnt_rd_req),
-      .cnt_rd_port     (cnt_rd_port),
-      .cnt_rd_index    (cnt_rd_index),
-      .cnt_rd_valid    (cnt_rd_valid),
-      .cnt_rd_data     (cnt_rd_data),
-      .irq_host_cut    (|host_cut),
-      .irq_event_drop  (event_drop),
-      .irq_counter_half(counter_half),
-      .irq             (irq)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .s_axil_awvalid        (s_axil_awvalid),
+      .s_axil_awready        (s_axil_awready),
+      .s_axil_awaddr         (s_axil_awaddr),
+      .s_axil_awprot         (s_axil_awprot),
+      .s_axil_wvalid         (s_axil_wvalid),
+      .s_axil_wready         (s_axil_wready),
+      .s_axil_wdata          (s_axil_wdata),
+      .s_axil_wstrb          (s_axil_wstrb),
+      .s_axil_bvalid         (s_axil_bvalid),
+      .s_axil_bready         (s_axil_bready),
+      .s_axil_bresp          (s_axil_bresp),
+      .s_axil_arvalid        (s_axil_arvalid),
+      .s_axil_arready        (s_axil_arready),
+      .s_axil_araddr         (s_axil_araddr),
+      .s_axil_arprot         (s_axil_arprot),
+      .s_axil_rvalid         (s_axil_rvalid),
+      .s_axil_rready         (s_axil_rready),
+      .s_axil_rdata          (s_axil_rdata),
+      .s_axil_rresp          (s_axil_rresp),
+      .zone_cfg              (zone_cfg),
+      .zone_map              (zone_map),
+      .fail_open             (fail_open),
+      .revalidate            (revalidate),
+      .overflow_policy       (overflow_policy),
+      .tick_divider          (tick_divider),
+      .reserve_pages         (reserve_pages),
+      .free_pages            (free_pages),
+      .table_ready           (lookup_open),
+      .cnt_rd_req            (cnt_rd_req),
+      .cnt_rd_port           (cnt_rd_port),
+      .cnt_rd_index          (cnt_rd_index),
+      .cnt_rd_valid          (cnt_rd_valid),
+      .cnt_rd_data           (cnt_rd_data),
+      .hash_key              (hash_key),
+      .timeout               (timeout),
+      .evict_idle            (evict_idle),
+      .random_limit          (random_limit),
+      .miss_cap              (miss_cap),
+      .flush                 (flush_request),
+      .occupancy             (16'(occupancy)),
+      .table_empty           (occupancy == '0 && tracker_empty),
+      .loader_reg_valid      (loader_reg_valid),
+      .loader_reg_ready      (loader_reg_ready),
+      .loader_reg_req        (loader_reg_req),
+      .loader_reg_rsp_valid  (loader_reg_rsp_valid),
+      .loader_reg_rsp        (loader_reg_rsp),
+      .rule_cnt_reg_valid    (rule_cnt_reg_valid),
+      .rule_cnt_reg_ready    (rule_cnt_reg_ready),
+      .rule_cnt_reg_req      (rule_cnt_reg_req),
+      .rule_cnt_reg_rsp_valid(rule_cnt_reg_rsp_valid),
+      .rule_cnt_reg_rsp      (rule_cnt_reg_rsp),
+      .event_enable          (event_enable),
+      .event_drops           (event_drops),
+      .irq_host_cut          (|host_cut),
+      .irq_event_drop        (event_drop),
+      .irq_counter_half      (counter_half),
+      .irq                   (irq)
   );
 
   // ==========================================================================
   // Unused controls
   // ==========================================================================
 
-  // Sinks for the controls of units not in this build (aging, rule loader)
-  // and for status not yet mapped to a register
+  // Sinks for the controls of the sweeper, which is not in this build, and
+  // for status not yet mapped to a register
   logic unused_controls;
 
-  assign unused_controls = ^{revalidate, used_pages, generation_busy, tracker_empty, occupancy,
-                             acl_cmd_ready, acl_cmd_done, event_drops, rule_cnt_clear_ready,
-                             rule_cnt_reg_ready, rule_cnt_reg_rsp_valid, rule_cnt_reg_rsp};
+  assign unused_controls = ^{used_pages, timeout, random_limit, walk_revalidate};
 
 endmodule
