@@ -353,492 +353,59 @@ module vfw_lookup_state
   // Outcome
   // ==========================================================================
 
-  decision_t   verdict;
-  logic        verdict_valid;
-  cmd_t        change;
-  logic        write_copy;
-  copy_t       copy_next;
-  logic        originator;
-  logic        doom;
-  logic        pending_now;
-  logic        pending_noop;
-  logic        to_acl;
-  logic        acl_existing;
-  logic        insert_now;
-  logic        writeback_now;
-  logic        deny_event;
-  logic        create_event;
-
-
-  // ACL answer as an action, with the zone no-match action on a miss
-  logic        acl_allow;
-  vfw_action_e acl_action;
-
-  always_comb begin
-    acl_action = op.acl.rsp.hit ? op.acl.rsp.action : rec.no_match;
-    acl_allow  = acl_action != ACT_DROP;
-  end
-
-  // Decision of the frame's own direction in a decision entry, and the one an
-  // ACL answer gives
-  logic              slot_present;
-  vfw_dir_decision_t direction;
-  vfw_dir_decision_t acl_direction;
-
-  always_comb begin
-    slot_present             = (op.kind == OP_RESOLVE) ? op.resolve.hit : current.slot.valid;
-    direction                = vfw_dir_decision_t'(rec.seg.upper ? base.upper_dir : base.lower_dir);
-    acl_direction            = '0;
-    acl_direction.valid      = 1'b1;
-    acl_direction.action     = acl_action;
-    acl_direction.mirror     = op.acl.rsp.hit && op.acl.rsp.mirror;
-    acl_direction.rule_valid = op.acl.rsp.hit;
-    acl_direction.rule       = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
-    acl_direction.generation = rec.generation;
-  end
-
-
-  // New connection slot from the frame key, the ACL answer and the initial
-  // state that the first frame's check left in the copy
+  decision_t      verdict;
+  logic           verdict_valid;
+  cmd_t           change;
+  logic           write_copy;
+  copy_t          copy_next;
+  logic           doom;
+  logic           pending_now;
+  logic           pending_noop;
+  logic           to_acl;
+  logic           acl_existing;
+  logic           insert_now;
+  logic           writeback_now;
+  logic           deny_event;
+  logic           create_event;
   vfw_slot_t      new_slot;
   vfw_slot_high_t new_high;
 
-  always_comb begin
-    logic [  AddrBits-1:0] lower_addr;
-    logic [  AddrBits-1:0] upper_addr;
-    logic [L4PortBits-1:0] lower_port;
-    logic [L4PortBits-1:0] upper_port;
-    lower_addr = op.acl.upper ? op.acl.acl_key.ternary.dst_addr : op.acl.acl_key.ternary.src_addr;
-    upper_addr = op.acl.upper ? op.acl.acl_key.ternary.src_addr : op.acl.acl_key.ternary.dst_addr;
-    lower_port = op.acl.upper ? op.acl.acl_key.dst_port : op.acl.acl_key.src_port;
-    upper_port = op.acl.upper ? op.acl.acl_key.src_port : op.acl.acl_key.dst_port;
-
-    new_slot = with_state('0, step_next);
-    new_slot.valid = 1'b1;
-    new_slot.decision_entry = 1'b0;
-    new_slot.ipv6 = op.acl.acl_key.ternary.flags[AclFlagIpv6];
-    new_slot.second_half = 1'b0;
-    new_slot.zone = op.acl.acl_key.ternary.zone;
-    new_slot.protocol = op.acl.acl_key.ternary.protocol;
-    new_slot.generation = rec.generation;
-    new_slot.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
-    new_slot.rule_valid = op.acl.rsp.hit;
-    new_slot.action = acl_action;
-    new_slot.mirror = op.acl.rsp.hit && op.acl.rsp.mirror;
-    new_slot.last_seen = now;
-    new_slot.lower_addr = lower_addr[31:0];
-    new_slot.upper_addr = upper_addr[31:0];
-    new_slot.lower_port = lower_port;
-    new_slot.upper_port = upper_port;
-    if (rec.stateless) begin
-      new_slot.decision_entry = 1'b1;
-      new_slot.state          = '0;
-      new_slot.orig_upper     = op.acl.upper;
-      new_slot.spare          = '0;
-      new_slot.lower_dir      = op.acl.upper ? '0 : vfw_dir_state_t'(acl_direction);
-      new_slot.upper_dir      = op.acl.upper ? vfw_dir_state_t'(acl_direction) : '0;
-    end
-
-    new_high = '0;
-    new_high.valid = 1'b1;
-    new_high.ipv6 = 1'b1;
-    new_high.second_half = 1'b1;
-    new_high.lower_high = lower_addr[AddrBits-1:32];
-    new_high.upper_high = upper_addr[AddrBits-1:32];
-  end
-
-  // Decision of the first frame once its insert has a way
-  vfw_slot_t inserted_slot;
-  vfw_slot_high_t inserted_high;
-
-  assign inserted_slot = vfw_slot_t'(op.inserted.data[0]);
-  assign inserted_high = vfw_slot_high_t'(op.inserted.data[1]);
-
-  always_comb begin
-    vfw_slot_t checked;
-    verdict           = '0;
-    verdict_valid     = 1'b0;
-    change            = '0;
-    change.valid      = read_valid_q && op.has_entry;
-    change.entry      = op.entry;
-    write_copy        = 1'b0;
-    copy_next         = current;
-    pending_now       = 1'b0;
-    pending_noop      = 1'b0;
-    to_acl            = 1'b0;
-    acl_existing      = 1'b0;
-    insert_now        = 1'b0;
-    writeback_now     = 1'b0;
-    deny_event        = 1'b0;
-    create_event      = 1'b0;
-    doom              = 1'b0;
-    originator        = rec.seg.upper == base.orig_upper;
-    checked           = with_state(base, step_next);
-    checked.last_seen = now;
-
-    if (read_valid_q) begin
-      unique case (op.kind)
-        OP_CHECK, OP_POP, OP_RESOLVE: begin
-          change.pop = op.kind == OP_POP;
-          if (op.kind == OP_RESOLVE && op.resolve.hit) begin
-            change.set_phase    = 1'b1;
-            change.phase        = PHASE_RESIDENT;
-            change.set_location = 1'b1;
-            change.bank         = op.resolve.bank;
-            change.row          = op.resolve.row;
-            change.way          = op.resolve.way;
-            change.resolved_hit = 1'b1;
-            change.clean        = 1'b1;
-            write_copy          = 1'b1;
-            copy_next           = '0;
-            copy_next.bank      = op.resolve.bank;
-            copy_next.row       = op.resolve.row;
-            copy_next.way       = op.resolve.way;
-            copy_next.slot      = op.resolve.slot;
-          end
-          if ((op.kind == OP_POP && (op.pop_doomed || flushing))
-              || (op.kind == OP_RESOLVE && flushing)) begin
-            // The entry is doomed by a delete or a flush, and the frame
-            // is not looked up
-            verdict_valid = 1'b1;
-            verdict       = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
-            change.done   = 1'b1;
-            if (op.kind == OP_RESOLVE) begin
-              change.set_phase   = 1'b1;
-              change.phase       = PHASE_DROPPED;
-              change.drop_reason = DROP_NOT_READY;
-            end
-          end else if (rec.stateless && !fresh) begin
-            // Decision entry: the frame's direction takes its decision, or
-            // is looked up in the ACL through the entry while later frames
-            // of the key wait
-            if (slot_present && direction.valid) begin
-              verdict_valid = 1'b1;
-              verdict = entry_decision(op.handle, rec, direction);
-              change.done = 1'b1;
-            end else begin
-              change.set_phase        = 1'b1;
-              change.phase            = PHASE_ACL;
-              change.set_first        = 1'b1;
-              change.first            = op.handle;
-              change.first_upper      = rec.seg.upper;
-              change.first_generation = rec.generation;
-              to_acl                  = 1'b1;
-              acl_existing            = 1'b1;
-            end
-          end else if (fresh) begin
-            // A first frame: only a frame the tracker accepts with no
-            // connection opens one, and its ACL lookup starts now.
-            if (op.kind == OP_POP && op.pop_dropped && op.pop_reason != DROP_TCP_NO_CONN
-                && rec.seg.upper == op.pop_first_upper
-                && rec.generation == op.pop_first_generation) begin
-              // Same direction and generation: the first frame's outcome
-              verdict_valid = 1'b1;
-              verdict = drop_decision(op.handle, rec, op.pop_reason,
-                                      op.pop_rule_valid ? SRC_RULE : SRC_DEFAULT);
-              verdict.decision.rule_valid = op.pop_rule_valid;
-              verdict.decision.rule = op.pop_rule;
-              change.done = 1'b1;
-            end else if (step_accept || rec.stateless) begin
-              write_copy              = 1'b1;
-              copy_next               = '0;
-              copy_next.slot          = with_state('0, step_next);
-              change.set_phase        = 1'b1;
-              change.phase            = PHASE_ACL;
-              change.set_first        = 1'b1;
-              change.first            = op.handle;
-              change.first_upper      = rec.seg.upper;
-              change.first_generation = rec.generation;
-              to_acl                  = 1'b1;
-            end else begin
-              verdict_valid      = 1'b1;
-              verdict            = drop_decision(op.handle, rec, DROP_TCP_NO_CONN, SRC_CONN);
-              change.done        = 1'b1;
-              change.set_phase   = 1'b1;
-              change.phase       = PHASE_DROPPED;
-              change.drop_reason = DROP_TCP_NO_CONN;
-            end
-          end else if (step_accept && step_reopen && op.kind != OP_RESOLVE) begin
-            // A SYN that reopens a closed connection is looked up in the ACL
-            // as a miss is, and later frames of the key wait for it
-            change.set_phase        = 1'b1;
-            change.phase            = PHASE_ACL;
-            change.set_first        = 1'b1;
-            change.first            = op.handle;
-            change.first_upper      = rec.seg.upper;
-            change.first_generation = rec.generation;
-            to_acl                  = 1'b1;
-            acl_existing            = 1'b1;
-          end else begin
-            // Check against the connection, and apply at once when the
-            // last beat is already in
-            verdict_valid = 1'b1;
-            if (step_accept) begin
-              verdict = connection_decision(op.handle, rec, base, SRC_CONN);
-              if (eof_in) begin
-                change.done = 1'b1;
-                if (!eof_error && checked != base) begin
-                  write_copy     = 1'b1;
-                  copy_next.slot = checked;
-                  change.changed = 1'b1;
-                  change.clean   = 1'b0;
-                end
-                // A provisional connection is kept by the first originator
-                // frame that ends clean, and deleted when the last one in
-                // flight ends in error
-                if (copy_next.provisional && originator) begin
-                  write_copy = 1'b1;
-                  if (!eof_error) begin
-                    copy_next.provisional = 1'b0;
-                    create_event          = 1'b1;
-                  end else if (copy_next.originators == '0) begin
-                    doom = 1'b1;
-                  end
-                end
-              end else begin
-                pending_now = 1'b1;
-                if (copy_next.provisional && originator) begin
-                  write_copy            = 1'b1;
-                  copy_next.originators = copy_next.originators + 1'b1;
-                end
-              end
-            end else begin
-              // The drop still names the connection's rule
-              verdict                 = connection_decision(op.handle, rec, base, SRC_CONN);
-              verdict.decision.action = ACT_DROP;
-              verdict.decision.reason = DROP_TCP_INVALID;
-              verdict.decision.mirror = 1'b0;
-              change.done             = 1'b1;
-            end
-          end
-        end
-
-        OP_ACL: begin
-          if (!op.has_entry) begin
-            // Uncached frame, decided by the ACL alone
-            verdict_valid = 1'b1;
-            if (acl_allow) begin
-              verdict.tag_generation = rec.generation;
-              verdict.decision.handle = op.handle;
-              verdict.decision.action = acl_action;
-              verdict.decision.mirror     = (op.acl.rsp.hit && op.acl.rsp.mirror || rec.zone_mirror)
-                  && acl_action == ACT_FORWARD;
-              verdict.decision.source = op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT;
-              verdict.decision.zone = rec.zone;
-              verdict.decision.rule_valid = op.acl.rsp.hit;
-              verdict.decision.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
-              verdict.decision.generation = rec.generation;
-            end else begin
-              verdict = drop_decision(op.handle, rec, DROP_ACL_DENY,
-                                      op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT);
-              verdict.decision.rule_valid = op.acl.rsp.hit;
-              verdict.decision.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
-              deny_event = 1'b1;
-            end
-          end else if (flushing) begin
-            verdict_valid      = 1'b1;
-            verdict            = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
-            change.done        = 1'b1;
-            change.set_phase   = 1'b1;
-            change.phase       = PHASE_DROPPED;
-            change.drop_reason = DROP_NOT_READY;
-          end else if (!rec.stateless && op.acl.existing) begin
-            // A reopening SYN: an allow restarts the connection in its slot
-            // with the new rule, a deny leaves it as it was
-            verdict_valid    = 1'b1;
-            change.set_phase = 1'b1;
-            change.phase     = PHASE_RESIDENT;
-            if (acl_allow) begin
-              write_copy = 1'b1;
-              copy_next.slot = with_state(current.slot, step_next);
-              copy_next.slot.generation = rec.generation;
-              copy_next.slot.rule = new_slot.rule;
-              copy_next.slot.rule_valid = new_slot.rule_valid;
-              copy_next.slot.action = new_slot.action;
-              copy_next.slot.mirror = new_slot.mirror;
-              copy_next.slot.last_seen = now;
-              change.changed = 1'b1;
-              verdict = connection_decision(op.handle, rec, copy_next.slot,
-                                            new_slot.rule_valid ? SRC_RULE : SRC_DEFAULT);
-              // Provisional again, as a new connection is
-              copy_next.provisional = 1'b1;
-              if (eof_in) begin
-                change.done = 1'b1;
-                if (!eof_error) begin
-                  copy_next.provisional = 1'b0;
-                  create_event          = 1'b1;
-                end else begin
-                  doom = 1'b1;
-                end
-              end else begin
-                pending_now           = 1'b1;
-                pending_noop          = 1'b1;
-                copy_next.originators = 1;
-              end
-            end else begin
-              verdict = drop_decision(op.handle, rec, DROP_ACL_DENY,
-                                      op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT);
-              verdict.decision.rule_valid = op.acl.rsp.hit;
-              verdict.decision.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
-              deny_event = 1'b1;
-              change.done = 1'b1;
-            end
-          end else if (rec.stateless && op.acl.existing) begin
-            // A direction of an existing decision entry: an allow is kept in
-            // the entry, a deny is looked up again next time
-            verdict_valid = 1'b1;
-            change.done = 1'b1;
-            change.set_phase = 1'b1;
-            change.phase = PHASE_RESIDENT;
-            if (acl_allow) begin
-              verdict = entry_decision(op.handle, rec, acl_direction);
-              write_copy = 1'b1;
-              copy_next.slot.last_seen = now;
-              if (op.acl.upper) begin
-                copy_next.slot.upper_dir = vfw_dir_state_t'(acl_direction);
-              end else begin
-                copy_next.slot.lower_dir = vfw_dir_state_t'(acl_direction);
-              end
-              change.changed = 1'b1;
-            end else begin
-              verdict = drop_decision(op.handle, rec, DROP_ACL_DENY,
-                                      op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT);
-              verdict.decision.rule_valid = op.acl.rsp.hit;
-              verdict.decision.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
-              deny_event = 1'b1;
-            end
-          end else if (acl_allow) begin
-            // Admission admits every allowed flow until the token buckets and
-            // the random policy are built
-            insert_now = 1'b1;
-          end else begin
-            verdict_valid = 1'b1;
-            verdict = drop_decision(op.handle, rec, DROP_ACL_DENY,
-                                    op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT);
-            verdict.decision.rule_valid = op.acl.rsp.hit;
-            verdict.decision.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
-            deny_event = 1'b1;
-            change.done = 1'b1;
-            change.set_phase = 1'b1;
-            change.phase = PHASE_DROPPED;
-            change.drop_reason = DROP_ACL_DENY;
-            change.drop_rule_valid = op.acl.rsp.hit;
-            change.drop_rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
-          end
-        end
-
-        OP_INSERTED: begin
-          verdict_valid = 1'b1;
-          if (op.inserted.written) begin
-            verdict = connection_decision(op.handle, rec, inserted_slot,
-                                          inserted_slot.rule_valid ? SRC_RULE : SRC_DEFAULT);
-            change.set_phase = 1'b1;
-            change.phase = PHASE_RESIDENT;
-            change.set_location = 1'b1;
-            change.bank = op.inserted.bank;
-            change.row = op.inserted.row;
-            change.way = op.inserted.way;
-            change.resolved_hit = 1'b1;
-            change.clean = 1'b1;
-            write_copy = 1'b1;
-            copy_next = '0;
-            copy_next.provisional = 1'b1;
-            copy_next.bank = op.inserted.bank;
-            copy_next.row = op.inserted.row;
-            copy_next.way = op.inserted.way;
-            copy_next.lower_high = inserted_high.lower_high;
-            copy_next.upper_high = inserted_high.upper_high;
-            copy_next.slot = inserted_slot;
-            // The insert already wrote the first frame's state, so its last
-            // beat only settles the provisional flag. A decision entry is
-            // never provisional.
-            if (rec.stateless) begin
-              verdict = entry_decision(
-                op.handle,
-                rec,
-                vfw_dir_decision_t'(
-                  rec.seg.upper ? inserted_slot.upper_dir : inserted_slot.lower_dir)
-              );
-              change.done = 1'b1;
-              copy_next.provisional = 1'b0;
-              create_event = 1'b1;
-            end else if (eof_in) begin
-              change.done = 1'b1;
-              if (!eof_error) begin
-                copy_next.provisional = 1'b0;
-                create_event          = 1'b1;
-              end else begin
-                doom = 1'b1;
-              end
-            end else begin
-              pending_now           = 1'b1;
-              pending_noop          = 1'b1;
-              copy_next.originators = 1;
-            end
-          end else if (op.inserted.cancelled) begin
-            verdict            = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
-            change.done        = 1'b1;
-            change.set_phase   = 1'b1;
-            change.phase       = PHASE_DROPPED;
-            change.drop_reason = DROP_NOT_READY;
-          end else begin
-            verdict = drop_decision(op.handle, rec, DROP_TABLE_FULL,
-                                    inserted_slot.rule_valid ? SRC_RULE : SRC_DEFAULT);
-            verdict.decision.rule_valid = inserted_slot.rule_valid;
-            verdict.decision.rule = inserted_slot.rule;
-            change.done = 1'b1;
-            change.drop_rule_valid = inserted_slot.rule_valid;
-            change.drop_rule = inserted_slot.rule;
-            change.set_phase = 1'b1;
-            change.phase = PHASE_DROPPED;
-            change.drop_reason = DROP_TABLE_FULL;
-          end
-        end
-
-        OP_APPLY: begin
-          change.done = 1'b1;
-          if (!current.doomed) begin
-            if (!op.apply_error && !op.apply_noop && step_accept && checked != base) begin
-              write_copy     = 1'b1;
-              copy_next.slot = checked;
-              change.changed = 1'b1;
-            end
-            if (current.provisional && originator) begin
-              write_copy            = 1'b1;
-              copy_next.originators = current.originators - 1'b1;
-              if (!op.apply_error) begin
-                copy_next.provisional = 1'b0;
-                create_event          = 1'b1;
-              end else if (current.originators == InflightBits'(1)) begin
-                doom = 1'b1;
-              end
-            end
-          end
-        end
-
-        OP_WRITEBACK: begin
-          writeback_now    = 1'b1;
-          change.writeback = 1'b1;
-        end
-
-        default: begin
-        end
-      endcase
-
-      // Deleting a provisional slot: the frames still to come on the entry
-      // are dropped as not ready until the delete is acknowledged
-      if (doom) begin
-        write_copy         = 1'b1;
-        copy_next.doomed   = 1'b1;
-        change.set_phase   = 1'b1;
-        change.phase       = PHASE_DOOMED;
-        change.drop_reason = DROP_NOT_READY;
-        change.writeback   = 1'b1;
-        change.clean       = 1'b1;
-        change.changed     = 1'b0;
-      end
-    end
-  end
+  vfw_lookup_outcome #(
+      .op_t      (op_t),
+      .copy_t    (copy_t),
+      .cmd_t     (cmd_t),
+      .decision_t(decision_t)
+  ) u_outcome (
+      .valid        (read_valid_q),
+      .op           (op),
+      .rec          (rec),
+      .current      (current),
+      .base         (base),
+      .fresh        (fresh),
+      .step_accept  (step_accept),
+      .step_reopen  (step_reopen),
+      .step_next    (step_next),
+      .eof_in       (eof_in),
+      .eof_error    (eof_error),
+      .flushing     (flushing),
+      .now          (now),
+      .verdict_valid(verdict_valid),
+      .verdict      (verdict),
+      .change       (change),
+      .write_copy   (write_copy),
+      .copy_next    (copy_next),
+      .pending_now  (pending_now),
+      .pending_noop (pending_noop),
+      .to_acl       (to_acl),
+      .acl_existing (acl_existing),
+      .insert_now   (insert_now),
+      .writeback_now(writeback_now),
+      .deny_event   (deny_event),
+      .create_event (create_event),
+      .doom         (doom),
+      .new_slot     (new_slot),
+      .new_high     (new_high)
+  );
 
   assign copy_write         = write_copy;
   assign copy_waddr         = op.entry;
@@ -1019,13 +586,10 @@ module vfw_lookup_state
   // ==========================================================================
 
   // A checked lookup brings its record, and the rest of the request is used
-  // by the tracker and the queues. The second way of an insert only feeds the
-  // create event's upper address bits.
+  // by the tracker and the queues
   logic unused_fields;
 
-  assign unused_fields = ^{ match_req.key, match_req.acl_key, match_req.upper, 
-                           inserted_high.valid, inserted_high.decision_entry, inserted_high.ipv6,
-                           inserted_high.second_half, inserted_high.spare};
+  assign unused_fields = ^{match_req.key, match_req.acl_key, match_req.upper};
 
   // ==========================================================================
   // Assertions

@@ -25,6 +25,7 @@ rtl/vfw_lookup_read.sv
 rtl/vfw_lookup_queues.sv
 rtl/vfw_lookup_frames.sv
 rtl/vfw_lookup_arbiter.sv
+rtl/vfw_lookup_outcome.sv
 rtl/vfw_lookup_state.sv
 rtl/vfw_lookup.sv
 rtl/vfw_flow_ctrl.sv
