@@ -642,7 +642,9 @@ A fresh build places every rule of a new set into slots the live set leaves
 free, in priority order, and always fits when the live set holds at most
 512 rules. An edit build starts from the live set, removes rules and adds
 rules into free slots, and is refused with status ``no_row`` when it needs
-more interval rows than are free.
+more interval rows than are free. A removed rule's port boundaries are deleted
+when no remaining rule of the build uses them, and their rows become free. A
+new boundary of an edit build takes a row that neither generation uses.
 
 A commit makes the new generation the one in force between two lookups.
 Lookups begun before the commit finish in the old generation. After the old
@@ -682,19 +684,22 @@ Bits   Field          Meaning
 63:48  timestamp      Tick count when the event was made
 ====== ============== ========================================================
 
-A record that finds the event buffer full is dropped whole and counted, and
-``IRQ_STATUS.event_drop`` is set. The event stream is not built in this
-release and ``m_axis_event_tvalid`` stays low.
+The event buffer holds 10 whole records, and a record is sent without gaps
+between its beats. A record that finds the buffer full is dropped whole and
+counted in ``EVENT_DROPS``, and ``IRQ_STATUS.event_drop`` is set. Events of a
+type masked off in ``EVENT_MASK`` are neither sent nor counted. When the
+lookup path and the sweeper raise events in one cycle and the buffer has room
+for one, the lookup path's event is kept. A record's buffer entry is free
+again in the cycle after its sixth beat is taken. Reset discards every record
+in the buffer, including one partly sent.
 
 10. Registers and counters
 ==========================
 
-The register map, the counter layout and the snapshot read rule are given in
-the register chapter (``doc/registers.rst``). Every counter named in this
-document is a 64-bit counter of frames or bytes in that chapter's counter
-table. The registers of the lookup path (hash keys, idle timeouts,
-``EVICT_IDLE``, ``RANDOM_THRESHOLD``, token buckets and the rule loader) and
-the per-rule counters are added with that path and are not in this release.
+The register map, the counter layout, the snapshot read rule, the rule
+loader's registers and the per-rule counters are given in the register
+chapter (``doc/registers.rst``). Every counter named in this document is a
+64-bit counter of frames or bytes in that chapter's counter tables.
 
 11. Resources shared by concurrent requests
 ===========================================
@@ -735,6 +740,19 @@ Commit and lookups in flight         Lookups begun before the commit use the old
                                      generation (section 8.2).
 Loader write and lookup on the ACL   The lookup wins. The write waits for an idle
                                      cycle, indefinitely under a flood.
+Loader command while a command      The new command is refused with result
+runs                                 ``busy``. A staging register write is held
+                                     until the running command ends.
+Reads or writes of two register      Served one at a time, in turn.
+windows
+Rule counter clear and a frame of    Frames released up to the cycle the clear is
+that rule                            taken are not counted, later ones are.
+Two frames of one rule in one cycle  Both are counted.
+Events of the lookup path and the    Both are kept when the buffer has room. With
+sweeper in one cycle                 room for one, the lookup path's is kept.
+Lookup read and inserts on one bank  Inserts go first. A read that has waited 16
+                                     cycles holds further inserts off its bank,
+                                     so it is served within 20 cycles.
 Flush and queued inserts             Inserts not yet placed are cancelled and
                                      their frames dropped as ``not_ready``.
 =================================== ==================================================

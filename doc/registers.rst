@@ -401,6 +401,42 @@ at most 192 cycles, in which a pending register receives at most 384 frames
 or 3.2 million bytes, within its 10 or 24 bits. A simulation assertion flags
 any pending register that would overflow.
 
+4.6 Per-rule counters
+---------------------
+
+Each rule slot has a 64-bit packet counter and a 64-bit byte counter, and one
+further pair counts frames of connections whose rule was retired by a keep
+commit. A released frame counts against the rule slot named by its decision
+(on a connection hit, the rule stored with the connection), whether it was
+forwarded or dropped. The addresses are given in the following table.
+
+=================== =============================================================
+Offset              Counter
+=================== =============================================================
+``0x3FF0``/``F4``   Retired-rule packets, low and high word
+``0x3FF8``/``FC``   Retired-rule bytes, low and high word
+``0x4000 + 16 r``   Slot ``r`` packets, low word (high word at ``+4``)
+``0x4008 + 16 r``   Slot ``r`` bytes, low word (high word at ``+0xC``)
+=================== =============================================================
+
+Slots at or above ``CONFIG_RULES`` and every write answer SLVERR. The window
+keeps its own snapshot word, so a low-word read here latches a high word that
+only a high-word read inside this window returns. A low-word read includes
+every increment of frames released before its request was taken and is
+answered within 8 cycles (``make test-rule_counters``). When the loader
+places a rule in a slot, both counters of the slot are cleared. Increments of
+frames released up to the cycle the clear is taken are lost, and later ones
+are counted.
+
+The counters sit in four banks selected by the two low bits of the slot, each
+a one-read-one-write memory with one read-modify-write per cycle and eight
+combining registers in front. Two frames of one rule in one cycle are merged
+before the banks. A bank sustains one update per cycle, which covers both
+ports at line rate. A burst of frames of distinct rules in one bank from both
+ports at once, longer than the combining registers absorb, loses increments
+(known issue in the README). After reset a clearing pass of ``CONFIG_RULES``
+/ 4 cycles zeroes the memory, and reads wait for it.
+
 5. Reset
 ========
 
