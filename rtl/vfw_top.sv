@@ -236,7 +236,12 @@ module vfw_top
   logic                 [        Ports-1:0]                 decision_room;
   logic                                                     table_flush;
 
-  assign lookup_open         = table_ready && policy_ready && lookup_path_open;
+  // The interface specification of this release still keeps the connection
+  // table not ready (section 3.4), so lookups stay closed until the release
+  // that specifies the lookup path sets LookupPathEnabled
+  localparam bit LookupPathEnabled = 1'b0;
+
+  assign lookup_open         = LookupPathEnabled && table_ready && policy_ready && lookup_path_open;
 
   // ==========================================================================
   // Port bundling
