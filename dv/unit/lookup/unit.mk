@@ -6,7 +6,7 @@ UNIT_TESTS += test-lookup
 
 LOOKUP_BUILD := $(BUILD)/lookup
 LOOKUP_FILES := dv/unit/lookup/files.f
-LOOKUP_SEEDS := 1 2
+LOOKUP_SEEDS := 1 2 3
 
 # $(call lookup_check,LOG): the run passed if its log holds the PASS line and
 # no failed check
