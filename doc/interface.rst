@@ -231,9 +231,9 @@ applies.
 A forwarded frame of a zone whose mirror bit is set is also copied to the
 host. A punted frame goes to the host only.
 
-The lookup path is not built in this release, so the connection table never
-becomes ready and every ok frame of a stateless or stateful zone takes rule
-5.
+The connection table is ready (``STATUS.table_ready``) once its
+initialization walk (section 7.9) has ended and the rule loader has written
+its port tables after reset, about 10,000 cycles after reset at full size.
 
 4. Packet buffer and release
 ============================
@@ -357,8 +357,10 @@ Bits   Field          Meaning
 7. Lookup path
 ==============
 
-This section specifies the stateless and stateful zones. It is not built in
-this release.
+This section specifies the stateless and stateful zones. The sweeper
+(aging, eviction and the commit walk) and admission by token bucket and
+random refusal are not built in this release; the README lists what is
+missing.
 
 7.1 Connection key
 ------------------

@@ -30,6 +30,9 @@ module vfw_policy_loader
     output cmd_t cmd,
     input  logic cmd_done,
 
+    // Tables written after reset, so a search reads defined rows
+    output logic tables_ready,
+
     // Generation in force, and lookups still in flight per generation
     output logic       generation,
     input  logic [1:0] generation_busy,
@@ -189,8 +192,10 @@ module vfw_policy_loader
   // Sequencer registers
   // ==========================================================================
 
-  logic                                            gen_sel_q;
-  logic                                            init_q;
+  logic gen_sel_q;
+  logic init_q;
+
+  assign tables_ready = !init_q;
   logic [      IndexBits-1:0]                      index_q;
   logic [      IndexBits-1:0]                      write_index_q;
   logic [     L4PortBits-1:0]                      entry_start_q;

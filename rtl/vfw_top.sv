@@ -235,13 +235,12 @@ module vfw_top
   logic                                                     lookup_path_open;
   logic                 [        Ports-1:0]                 decision_room;
   logic                                                     table_flush;
+  logic                                                     rule_cnt_clear_ready;
+  logic                                                     rule_cnt_reg_ready;
+  logic                                                     rule_cnt_reg_rsp_valid;
+  vfw_reg_rsp_t                                             rule_cnt_reg_rsp;
 
-  // The interface specification of this release still keeps the connection
-  // table not ready (section 3.4), so lookups stay closed until the release
-  // that specifies the lookup path sets LookupPathEnabled
-  localparam bit LookupPathEnabled = 1'b0;
-
-  assign lookup_open         = LookupPathEnabled && table_ready && policy_ready && lookup_path_open;
+  assign lookup_open         = table_ready && policy_ready && lookup_path_open;
 
   // ==========================================================================
   // Port bundling
@@ -435,6 +434,7 @@ module vfw_top
       .cmd_ready      (acl_cmd_ready),
       .cmd            (acl_cmd),
       .cmd_done       (acl_cmd_done),
+      .tables_ready   (policy_ready),
       .generation     (generation),
       .generation_busy(generation_busy),
       .revalidate     (revalidate),
@@ -453,31 +453,6 @@ module vfw_top
       walk_done_q <= 1'b0;
     end else begin
       walk_done_q <= walk_start;
-    end
-  end
-
-  // After reset the loader writes one interval on row 0 into every boundary
-  // and pointer table, a pointer for every index and a boundary for every
-  // index but the first, of both fields and both generations. Lookups wait
-  // until those commands have completed, because a search of an unwritten
-  // table reads unknown rows.
-  localparam int unsigned FillCommands = 2 * 2 * (2 * CFG.intervals - 1);
-  localparam int unsigned FillBits = $clog2(FillCommands + 1);
-
-  logic [FillBits-1:0] fill_count_q;
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      fill_count_q <= '0;
-      policy_ready <= 1'b0;
-    end else begin
-      if (acl_cmd_valid && acl_cmd_ready && !policy_ready
-          && (acl_cmd.op == ACL_CMD_BOUNDARY || acl_cmd.op == ACL_CMD_POINTER)) begin
-        fill_count_q <= fill_count_q + 1'b1;
-      end
-      if (32'(fill_count_q) == FillCommands) begin
-        policy_ready <= 1'b1;
-      end
     end
   end
 
@@ -515,10 +490,6 @@ module vfw_top
 
   // No connection points at the retired-rule counter until the commit walk
   // is built
-  logic         rule_cnt_clear_ready;
-  logic         rule_cnt_reg_ready;
-  logic         rule_cnt_reg_rsp_valid;
-  vfw_reg_rsp_t rule_cnt_reg_rsp;
 
   vfw_rule_counters #(
       .CFG      (CFG),
