@@ -8,12 +8,15 @@ TOP_TB       := vfw_tb
 TOP_SELFTEST := dv/top/selftest.f
 
 # Figures printed by the tests, copied from each log to the make output
-TOP_FIGURES := '^(LINE_RATE|LATENCY|CLASSIFY|RX_ERROR|HOST|BUFFER|OVERLOAD|RESET_BOUNDARY|REGISTERS|PARSE_CASES|SELFTEST|FLOOD):'
+TOP_FIGURES := '^(LINE_RATE|LATENCY|CLASSIFY|RX_ERROR|HOST|BUFFER|OVERLOAD|RESET_BOUNDARY|REGISTERS|PARSE_CASES|SELFTEST|FLOOD|LOAD|COMMIT|OCCUPANCY|ACL_RANDOM|DROP_SWEEP|TABLE):'
+
+# Extra plusargs for every test, for example +MODEL_ONLY=1
+TOP_ARGS ?=
 
 # $(call top_sim,LOG,SEED,TEST,PASS_NAME,EXTRA): run one test, keep its log,
 # and pass only on a zero exit and the test's own PASS line.
 top_sim = mkdir -p $(TOP_BUILD); \
-  $(call sim_run,$(TOP_FILES),$(TOP_TB),$(2),+TEST=$(3) $(5)) > $(TOP_BUILD)/$(1).log 2>&1; \
+  $(call sim_run,$(TOP_FILES),$(TOP_TB),$(2),+TEST=$(3) $(5) $(TOP_ARGS)) > $(TOP_BUILD)/$(1).log 2>&1; \
   rc=$$?; grep -E $(TOP_FIGURES) $(TOP_BUILD)/$(1).log; \
   echo "top $(1): exit $$rc, log $(TOP_BUILD)/$(1).log"; tail -n 2 $(TOP_BUILD)/$(1).log; \
   [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(TOP_BUILD)/$(1).log
@@ -160,6 +163,37 @@ $(TOP_FLOW_CASES): top-flow-case-%:
 	@$(call top_sim,flow-case-$*,3$*,flow_cases,flow_case_$*,+CASE=$*)
 
 # ============================================================================
+# Lookup path at line rate, under floods and commits
+# ============================================================================
+
+TOP_HIT_LINE_RATE := $(addprefix top-hit-line-rate-,$(TOP_LINE_RATE_SIZES))
+TOP_ACL_RANDOM    := top-acl-random-41 top-acl-random-42 top-acl-random-43
+TOP_LOOKUP_NEW    := $(TOP_HIT_LINE_RATE) top-hit-line-rate-mixed top-hit-behind-syn \
+                     $(TOP_ACL_RANDOM) top-hash-key top-drop-sweep top-loader-status
+
+# Connections in both families and directions set up first, then every frame a hit
+$(TOP_HIT_LINE_RATE): top-hit-line-rate-%:
+	@$(call top_sim,hit-line-rate-$*,5$*,hit_line_rate,hit_line_rate_$*,+WIRE=$*)
+
+top-hit-line-rate-mixed:
+	@$(call top_sim,hit-line-rate-mixed,51,hit_line_rate,hit_line_rate_mixed,+RANDOM_SIZES=1)
+
+top-hit-behind-syn:
+	@$(call top_sim,hit-behind-syn,52,hit_behind_syn,hit_behind_syn,)
+
+$(TOP_ACL_RANDOM): top-acl-random-%:
+	@$(call top_sim,acl-random-$*,$*,acl_random,acl_random,+WATCHDOG=600000)
+
+top-hash-key:
+	@$(call top_sim,hash-key,53,hash_key,hash_key,)
+
+top-drop-sweep:
+	@$(call top_sim,drop-sweep,54,drop_sweep,drop_sweep,)
+
+top-loader-status:
+	@$(call top_sim,loader-status,55,loader_status,loader_status,)
+
+# ============================================================================
 # Verilator build of the same testbench
 # ============================================================================
 
@@ -181,8 +215,8 @@ top-verilator:
 	  +verilator+coverage+file+$(TOP_VERILATOR)/classify.dat > $(TOP_VERILATOR)/classify.log 2>&1
 	grep -q '^PASS: classify$$' $(TOP_VERILATOR)/classify.log
 
-# Known failing: the start from a random state, and the lookup path
-TOP_KNOWN_FAILING := $(TOP_LOOKUP)
+# Known failing: the lookup path until its tests pass against the engine
+TOP_KNOWN_FAILING := $(TOP_LOOKUP) $(TOP_LOOKUP_NEW)
 
 test-top-known-failing: $(TOP_KNOWN_FAILING)
 
@@ -192,7 +226,8 @@ test-top-known-failing: $(TOP_KNOWN_FAILING)
         top-reset-traffic top-reset-mid-frame top-reset-boundary top-first-cycle \
         top-first-cycle-short top-first-cycle-access top-registers top-random-init \
         top-layout-registers top-layout-classify top-reset-access \
-        top-verilator test-top-known-failing $(TOP_LOOKUP) $(TOP_LINE_RATE) $(TOP_RANDOM)
+        top-verilator test-top-known-failing $(TOP_LOOKUP) $(TOP_LINE_RATE) $(TOP_RANDOM) \
+        $(TOP_LOOKUP_NEW)
 
 TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-classify \
              top-vlan-zone top-parse-cases top-rx-error top-error-storm top-host-backpressure \

@@ -97,8 +97,8 @@ module vfw_tb;
   // Test selection
   // ==========================================================================
 
-  vfw_env   env;
-  vfw_tests tests;
+  vfw_env          env;
+  vfw_lookup_tests tests;
 
   initial begin
     string  name;

@@ -62,6 +62,7 @@ typedef struct {
   bit [15:0] window;
   bit [3:0]  scale;
   bit        scale_seen;
+  bit        syn_window;
 } vfw_tb_dir_t;
 
 class vfw_conn;
@@ -82,6 +83,9 @@ class vfw_conn;
   // Provisional until a frame of the originator direction commits
   bit                 provisional;
   int                 originators_in_flight;
+  // Commits made before the connection was created
+  int                 epoch;
+  bit                 ipv6;
 
   function vfw_conn clone();
     vfw_conn other = new();
@@ -99,6 +103,8 @@ class vfw_conn;
     other.has_decision     = has_decision;
     other.decision         = decision;
     other.provisional      = provisional;
+    other.epoch            = epoch;
+    other.ipv6             = ipv6;
     return other;
   endfunction
 endclass
@@ -133,12 +139,23 @@ class vfw_model;
   int               conn_limit = 16384;
   vfw_parse_model   parser;
 
-  // Outcomes left open by the specification: a second decision for the frame
-  // just decided, and the conditions under which one is offered
-  bit               alt_valid;
-  vfw_tb_decision_t alt;
+  // Outcomes left open by the specification: further decisions for the frame
+  // just decided, and the conditions under which they are offered
+  vfw_tb_decision_t alts[$];
+  bit               retag_open;
   bit               busy_possible;
+  bit               busy_port[Ports];
   int               full_threshold = 12288;
+
+  // Commit window. While it is open a frame may be tagged with either
+  // generation, because its lookup starts some cycles after its first beat.
+  bit               commit_open;
+  int               commits_made;
+
+  // New connections whose existence depends on the generation their first
+  // frame took, resolved from what the frame did at the ports
+  vfw_frame         open_create[string];
+  bit               open_create_ipv6[string];
 
   function new();
     parser = new();
@@ -156,8 +173,29 @@ class vfw_model;
     overflow    = OVERFLOW_REFUSE;
     table_ready = 0;
     generation  = 0;
+    commit_open = 0;
+    commits_made = 0;
+    busy_possible = 0;
+    busy_port     = '{0, 0};
+    foreach (rules[g]) begin
+      rules[g].delete();
+      rule_slot[g].delete();
+    end
     conns.delete();
     commits.delete();
+    open_create.delete();
+    open_create_ipv6.delete();
+  endfunction
+
+  function void offer(vfw_tb_decision_t alt);
+    alts.push_back(alt);
+  endfunction
+
+  // Normalized as a decision is: mirror only on forward, from the zone too
+  function vfw_tb_decision_t finish_decision(vfw_tb_decision_t r, vfw_zone_cfg_t z);
+    if (r.action == ACT_FORWARD && z.mirror) r.mirror = 1;
+    if (r.action != ACT_FORWARD) r.mirror = 0;
+    return r;
   endfunction
 
   function vfw_tb_desc_t parse(vfw_frame f);
@@ -171,7 +209,8 @@ class vfw_model;
   function vfw_tb_decision_t decide(vfw_frame f, output vfw_tb_desc_t d);
     vfw_tb_decision_t r;
     vfw_zone_cfg_t    z;
-    alt_valid = 0;
+    alts.delete();
+    retag_open = 0;
     settle(f.first_cycle);
     d = parse(f);
     z = zone_cfg[d.zone];
@@ -202,8 +241,15 @@ class vfw_model;
     end else begin
       r = lookup(f, d, z);
     end
-    if (r.action == ACT_FORWARD && z.mirror) r.mirror = 1;
-    if (r.action != ACT_FORWARD) r.mirror = 0;
+
+    // Decisions made without the ACL still report the generation in force
+    if (commit_open && !(r.source inside {SRC_RULE, SRC_DEFAULT, SRC_CONN})) begin
+      vfw_tb_decision_t other = r;
+      other.generation = !r.generation;
+      offer(other);
+    end
+    r = finish_decision(r, z);
+    foreach (alts[i]) alts[i] = finish_decision(alts[i], z);
     return r;
   endfunction
 
@@ -227,23 +273,36 @@ class vfw_model;
     return flags;
   endfunction
 
-  function vfw_tb_decision_t acl(vfw_tb_desc_t d, vfw_zone_cfg_t z);
+  // First matching member of one generation, lowest slot first
+  function vfw_tb_decision_t acl_in(vfw_tb_desc_t d, vfw_zone_cfg_t z, bit gen);
     vfw_tb_decision_t r;
     bit [3:0]         flags = acl_flags(d);
     r = '{action: z.no_match_action, mirror: 0, reason: DROP_NONE, source: SRC_DEFAULT,
-          zone: d.zone, rule_valid: 0, rule: 0, generation: generation};
-    for (int i = 0; i < rules[generation].size(); i++) begin
-      if (rules[generation][i].hit(d, flags)) begin
-        r.action     = rules[generation][i].action;
-        r.mirror     = rules[generation][i].mirror;
+          zone: d.zone, rule_valid: 0, rule: 0, generation: gen};
+    for (int i = 0; i < rules[gen].size(); i++) begin
+      if (rules[gen][i].hit(d, flags)) begin
+        r.action     = rules[gen][i].action;
+        r.mirror     = rules[gen][i].mirror;
         r.source     = SRC_RULE;
         r.rule_valid = 1;
-        r.rule       = rule_slot[generation][i];
+        r.rule       = rule_slot[gen][i];
         break;
       end
     end
     if (r.action == ACT_DROP) r.reason = DROP_ACL_DENY;
     return r;
+  endfunction
+
+  // The generation in force, and inside a commit window the other one too
+  function vfw_tb_decision_t acl(vfw_tb_desc_t d, vfw_zone_cfg_t z);
+    vfw_tb_decision_t r = acl_in(d, z, generation);
+    if (commit_open) offer(acl_in(d, z, !generation));
+    return r;
+  endfunction
+
+  // Whether the other generation's decision would also create the connection
+  function bit other_creates(vfw_tb_desc_t d, vfw_zone_cfg_t z);
+    return acl_in(d, z, !generation).action != ACT_DROP;
   endfunction
 
   function bit plain_syn(vfw_tb_desc_t d);
@@ -288,13 +347,20 @@ class vfw_model;
     end
     r = acl(d, z);
 
+    // A new flow whose first frame may take either generation creates its
+    // connection only under the generation that allows it
+    if (commit_open && (r.action != ACT_DROP) != other_creates(d, z)) begin
+      open_create[key]      = f;
+      open_create_ipv6[key] = d.ipv6;
+    end
+
     // A miss beyond the ACL rate is dropped as classifier_busy when fail-closed
-    if (busy_possible && !fail_open) begin
-      alt_valid = 1;
-      alt = r;
-      alt.action = ACT_DROP;
-      alt.reason = DROP_CLASSIFIER_BUSY;
-      alt.mirror = 0;
+    if ((busy_possible || busy_port[f.port]) && !fail_open) begin
+      vfw_tb_decision_t busy = r;
+      busy.action = ACT_DROP;
+      busy.reason = DROP_CLASSIFIER_BUSY;
+      busy.mirror = 0;
+      offer(busy);
     end
     if (r.action == ACT_DROP) return r;
     if (conns.num() >= conn_limit) begin
@@ -305,11 +371,11 @@ class vfw_model;
 
     // Which insert finds both buckets full depends on the keyed hashes
     if (conns.num() >= full_threshold) begin
-      alt_valid = 1;
-      alt = r;
-      alt.action = ACT_DROP;
-      alt.reason = (overflow == OVERFLOW_RANDOM) ? DROP_ADMISSION : DROP_TABLE_FULL;
-      alt.mirror = 0;
+      vfw_tb_decision_t full = r;
+      full.action = ACT_DROP;
+      full.reason = (overflow == OVERFLOW_RANDOM) ? DROP_ADMISSION : DROP_TABLE_FULL;
+      full.mirror = 0;
+      offer(full);
     end
     c = new();
     c.stateless        = (z.mode == ZONE_STATELESS);
@@ -321,6 +387,8 @@ class vfw_model;
     c.mirror           = r.mirror;
     c.provisional           = !c.stateless;
     c.originators_in_flight = 1;
+    c.epoch                 = commits_made;
+    c.ipv6                  = d.ipv6;
     if (c.stateless) begin
       c.has_decision[upper] = 1;
       c.decision[upper]     = r;
@@ -331,6 +399,7 @@ class vfw_model;
       c.dir[upper].window      = d.window;
       c.dir[upper].scale       = d.wscale;
       c.dir[upper].scale_seen  = d.wscale_valid;
+      c.dir[upper].syn_window  = 1;
     end else begin
       c.state = PSEUDO_NEW;
     end
@@ -390,6 +459,8 @@ class vfw_model;
     bit               originator = (upper == c.originator_upper);
     r = '{action: c.action, mirror: c.mirror, reason: DROP_NONE, source: SRC_CONN, zone: d.zone,
           rule_valid: c.rule_valid, rule: c.rule, generation: c.generation};
+    // The commit walk retags the connection at a time the ports do not show
+    if (c.epoch != commits_made) retag_open = 1;
     if (d.protocol == ProtoTcp) begin
       ok = tcp_step(c.clone(), d, upper);
       open_check(f, key, c, d, upper, ok, r);
@@ -425,12 +496,14 @@ class vfw_model;
     if (!seen) return;
     ok_later = tcp_step(later.clone(), d, upper);
     if (ok_later == ok) return;
-    alt_valid = 1;
-    alt = r;
-    if (!ok_later) begin
-      alt.action = ACT_DROP;
-      alt.reason = DROP_TCP_INVALID;
-      alt.mirror = 0;
+    begin
+      vfw_tb_decision_t other = r;
+      if (!ok_later) begin
+        other.action = ACT_DROP;
+        other.reason = DROP_TCP_INVALID;
+        other.mirror = 0;
+      end
+      offer(other);
     end
   endfunction
 
@@ -438,9 +511,11 @@ class vfw_model;
   // TCP tracking
   // ==========================================================================
 
+  // The window of a SYN or SYN+ACK is not scaled until the next segment of
+  // that direction replaces it
   function int unsigned scaled(vfw_tb_dir_t dir, bit scaling);
     int unsigned window = dir.window;
-    return scaling ? (window << dir.scale) : window;
+    return (scaling && !dir.syn_window) ? (window << dir.scale) : window;
   endfunction
 
   function bit tcp_step(vfw_conn c, vfw_tb_desc_t d, bit upper);
@@ -480,6 +555,7 @@ class vfw_model;
           c.dir[upper].window     = d.window;
           c.dir[upper].scale      = d.wscale;
           c.dir[upper].scale_seen = d.wscale_valid;
+          c.dir[upper].syn_window = 1;
           c.state = TCP_SYN_RECV;
           return 1;
         end
@@ -532,6 +608,7 @@ class vfw_model;
 
   function void advance(vfw_conn c, vfw_tb_desc_t d, bit upper, bit [31:0] seg_end);
     if (int'(seg_end - c.dir[upper].edge_seq) > 0) c.dir[upper].edge_seq = seg_end;
-    c.dir[upper].window = d.window;
+    c.dir[upper].window     = d.window;
+    c.dir[upper].syn_window = 0;
   endfunction
 endclass

@@ -12,6 +12,8 @@ package vfw_tb_pkg;
   `include "vfw_tb_scoreboard.svh"
   `include "vfw_tb_regs.svh"
   `include "vfw_tb_env.svh"
+  `include "vfw_tb_loader.svh"
   `include "vfw_tb_traffic.svh"
   `include "vfw_tb_tests.svh"
+  `include "vfw_tb_lookup.svh"
 endpackage

@@ -17,6 +17,10 @@ class vfw_sb_item;
   bit               may_drop;     // may be dropped for a reason other than its decision
   int               drop_alts[$]; // further reasons the specification leaves open
   bit               alt_forward;  // a drop decision that may also be forwarded
+  bit               tx_optional;  // a forward decision that may also stay off TX
+  bit               alt_host;     // host copy offered by an alternative decision only
+  vfw_tb_decision_t alts[$];      // other decisions the specification leaves open
+  bit               retag_open;   // connection rule and generation as of any commit
   bit               early;        // arrived while the free list was being built
   bit               tx_seen;
   bit               tx_truncated;
@@ -112,23 +116,39 @@ class vfw_scoreboard;
     items[f.port].push_back(item);
     if (item.to_tx) tx_queue[f.port].push_back(item);
     if (item.to_host) host_queue[f.port].push_back(item);
-    if (model.alt_valid) apply_alternative(item, model.alt);
+    item.retag_open = model.retag_open;
+    foreach (model.alts[i]) apply_alternative(item, model.alts[i]);
   endfunction
 
   // A second outcome that the specification allows for this frame
   function void apply_alternative(vfw_sb_item item, vfw_tb_decision_t alt);
+    int p = item.frame.port;
+    bit alt_tx = (alt.action == ACT_FORWARD);
+    bit alt_to_host = (alt.action == ACT_PUNT) || (alt.action == ACT_FORWARD && alt.mirror);
+    item.alts.push_back(alt);
+    if (item.frame.error && item.frame.length() <= ParseDepth) begin
+      alt_tx      = 0;
+      alt_to_host = 0;
+    end
     if (alt.action == ACT_DROP && item.decision.action != ACT_DROP) begin
       item.may_drop = 1;
       item.drop_alts.push_back(alt.reason);
     end
-    if (alt.action == ACT_FORWARD && item.decision.action == ACT_DROP && !item.alt_forward) begin
-      int p = item.frame.port;
+    if (alt_tx && !item.to_tx && !item.alt_forward) begin
       int k = tx_queue[p].size();
       item.alt_forward = 1;
       item.may_drop    = 1;
       item.to_tx       = 1;
       while (k > 0 && tx_queue[p][k-1].seq > item.seq) k--;
       tx_queue[p].insert(k, item);
+    end
+    if (!alt_tx && item.to_tx) item.tx_optional = 1;
+    if (alt_to_host && !item.to_host) begin
+      int k = host_queue[p].size();
+      item.alt_host = 1;
+      item.to_host  = 1;
+      while (k > 0 && host_queue[p][k-1].seq > item.seq) k--;
+      host_queue[p].insert(k, item);
     end
   endfunction
 
@@ -182,7 +202,7 @@ class vfw_scoreboard;
                  seen.beats() - 1);
         return;
       end
-      if (e.error_free || e.may_drop) begin
+      if (e.error_free || e.may_drop || e.tx_optional) begin
         void'(tx_queue[p].pop_front());
         e.tx_skipped = 1;
         continue;
@@ -207,18 +227,30 @@ class vfw_scoreboard;
   // Host copies: per ingress port in arrival order
   // ==========================================================================
 
-  function bit host_user_ok(vfw_sb_item e, logic [31:0] user, bit mirror, output string why);
-    vfw_tb_decision_t d = e.decision;
+  function bit user_fields_ok(vfw_sb_item e, vfw_tb_decision_t d, logic [31:0] user, bit mirror,
+                              output string why);
     why = "";
     if (user[1] !== e.frame.port[0]) why = {why, " port"};
     if (user[2] !== mirror) why = {why, " mirror"};
     if (user[6:3] !== d.zone) why = {why, " zone"};
     if (user[9:7] !== 3'(d.source)) why = {why, " source"};
     if (user[20] !== d.rule_valid) why = {why, " rule_valid"};
-    if (d.rule_valid && user[19:10] !== 10'(d.rule)) why = {why, " rule"};
-    if (user[21] !== d.generation) why = {why, " generation"};
+    if (!e.retag_open) begin
+      if (d.rule_valid && user[19:10] !== 10'(d.rule)) why = {why, " rule"};
+      if (user[21] !== d.generation) why = {why, " generation"};
+    end
     if (user[31:22] !== 0) why = {why, " reserved"};
     return why == "";
+  endfunction
+
+  // The copy may match the decision or any open alternative of it
+  function bit host_user_ok(vfw_sb_item e, logic [31:0] user, output string why);
+    string other;
+    if (user_fields_ok(e, e.decision, user, e.decision.action == ACT_FORWARD, why)) return 1;
+    foreach (e.alts[i])
+      if (e.alts[i].action != ACT_DROP &&
+          user_fields_ok(e, e.alts[i], user, e.alts[i].action == ACT_FORWARD, other)) return 1;
+    return 0;
   endfunction
 
   function void host_frame(vfw_frame seen, logic [31:0] first_user, longint user_words[$]);
@@ -255,7 +287,6 @@ class vfw_scoreboard;
         return;
       end
       if (complete || cut) begin
-        bit mirror = (e.decision.action == ACT_FORWARD);
         void'(host_queue[p].pop_front());
         e.host_seen = 1;
         e.host_cut  = cut;
@@ -263,12 +294,12 @@ class vfw_scoreboard;
           fail($sformatf("host: copy of %s cut short", e.frame.describe()));
         if (complete && seen.error != e.frame.error)
           fail($sformatf("host: copy of %s with error flag %0d", e.frame.describe(), seen.error));
-        if (!host_user_ok(e, first_user, mirror, why))
+        if (!host_user_ok(e, first_user, why))
           fail($sformatf("host: copy of %s tuser %08h wrong:%s", e.frame.describe(), first_user,
                          why));
         return;
       end
-      if (allow_host_cut || e.error_free || e.may_drop) begin
+      if (allow_host_cut || e.error_free || e.may_drop || e.alt_host || e.tx_optional) begin
         void'(host_queue[p].pop_front());
         e.host_skipped = 1;
         continue;
@@ -387,7 +418,7 @@ class vfw_scoreboard;
         if (e.tx_seen) begin
           left_tx[p]++;
           left_tx_bytes[p] += e.frame.length();
-          if (e.to_host && !e.host_seen) begin
+          if (e.to_host && !e.host_seen && !e.alt_host && e.alts.size() == 0) begin
             definite[p][SbHostCut]++;
             host_unsent[p]++;
           end
@@ -410,7 +441,7 @@ class vfw_scoreboard;
           end
           continue;
         end
-        if (e.decision.action == ACT_PUNT && e.host_seen) begin
+        if ((e.decision.action == ACT_PUNT || e.alt_host || e.tx_optional) && e.host_seen) begin
           left_host[p]++;
           if (e.host_cut) definite[p][SbHostCut]++;
           continue;
@@ -465,13 +496,13 @@ class vfw_scoreboard;
   function void final_check();
     for (int p = 0; p < Ports; p++) foreach (tx_queue[p][i]) begin
       vfw_sb_item e = tx_queue[p][i];
-      if (!(e.error_free || e.may_drop))
+      if (!(e.error_free || e.may_drop || e.tx_optional))
         fail($sformatf("%s never left on TX%0d", e.frame.describe(), 1 - p));
       else e.tx_skipped = 1;
     end
     for (int p = 0; p < Ports; p++) foreach (host_queue[p][i]) begin
       vfw_sb_item e = host_queue[p][i];
-      if (!(allow_host_cut || e.error_free || e.may_drop))
+      if (!(allow_host_cut || e.error_free || e.may_drop || e.alt_host || e.tx_optional))
         fail($sformatf("host copy of %s never came", e.frame.describe()));
       else e.host_skipped = 1;
     end

@@ -31,6 +31,7 @@ endclass
 class vfw_tests;
   vfw_env     env;
   vfw_traffic gen;
+  vfw_loader  loader;
 
   // Free-list build after reset, with margin
   localparam int BufferInitCycles = 600;
@@ -40,6 +41,8 @@ class vfw_tests;
   function new(vfw_env env);
     this.env = env;
     gen      = new();
+    loader   = new(env);
+    loader.tag_window = plusarg_int("TAG_WINDOW", loader.tag_window);
   endfunction
 
   task run(string name);
@@ -85,6 +88,7 @@ class vfw_tests;
 
   task start_clean();
     env.reset();
+    loader.reset();
     env.cycles(BufferInitCycles);
   endtask
 
@@ -1059,25 +1063,12 @@ class vfw_tests;
     if (!ready) env.fail("STATUS.table_ready did not rise after reset");
   endtask
 
-  // The rule loader's registers come with the lookup path (interface section
-  // 10) and are not in the register map yet, so the step fails.
-  // With +MODEL_ONLY the rules go to the model alone, so that the stimulus of
-  // a lookup test can be checked against the model without the engine.
+  // A fresh build of the set into the lowest free slots, committed. With
+  // +MODEL_ONLY the rules go to the model alone, so that the stimulus of a
+  // lookup test can be run against the model without the loader.
   task load_rules(vfw_rule rules[$], output bit loaded);
-    bit shadow = !env.model.generation;
-    env.model.rules[shadow].delete();
-    env.model.rule_slot[shadow].delete();
-    foreach (rules[i]) begin
-      env.model.rules[shadow].push_back(rules[i]);
-      env.model.rule_slot[shadow].push_back(i);
-    end
-    loaded = 0;
-    if (plusarg_int("MODEL_ONLY", 0) != 0) begin
-      env.model.generation = shadow;
-      loaded = 1;
-      return;
-    end
-    env.fail("the rule loader registers are not in the register map");
+    loader.model_only = (plusarg_int("MODEL_ONLY", 0) != 0);
+    loader.load_fresh(rules, loaded);
   endtask
 
   function vfw_rule allow_all();
@@ -1316,35 +1307,87 @@ class vfw_tests;
   endtask
 
   // Random-tuple SYN flood on port 1 while port 0 carries established hits at
-  // line rate: zero loss on port 0 and one ACL lookup every four cycles
-  // (section 12). Misses beyond the rate are classifier_busy drops.
+  // line rate (section 12). Port 0 must lose nothing, and the ACL must look
+  // up at least one miss every four cycles. The lookups are what the ports
+  // show: flood SYNs that were not dropped as classifier_busy, each of which
+  // created a connection or was denied by rule 0. The window runs from the
+  // first flood SYN's first beat to the last one's. The misses still queued
+  // when it closes, at most one port's tracker share, are counted in it, and
+  // the first miss path after its start is not subtracted.
+  //
+  // A fresh build is begun before the flood and its add waits for an idle
+  // ACL cycle, so the rate is measured with a load pending. The build is
+  // committed after the flood.
   task syn_flood();
-    bit     ok;
-    longint start, stop;
-    longint busy;
-    int     floods = 4000;
-    real    rate;
+    bit       ok;
+    bit       load_done;
+    longint   load_end;
+    longint   busy, denied;
+    int       floods = plusarg_int("FLOODS", 4000);
+    int       created = 0;
+    longint   window;
+    real      rate;
+    vfw_rule  rules[$];
+    vfw_rule  deny = new();
+    vfw_frame first_flood, last_flood;
     stateful_setup(ok);
-    if (ok) begin
-      handshake(1000, 5000);
-      env.model.busy_possible = 1;
-      start = env.cif.cycle;
-      for (int i = 0; i < floods; i++) begin
-        env.send(0, a_to_b(8'h10, 1001 + 6 * i, 5001, 6));
-        env.send(1, tcp(1, $urandom(), $urandom(), 16'($urandom()), 16'($urandom()), 8'h02,
-                        $urandom(), 0));
+    if (!ok) return;
+    deny.action      = ACT_DROP;
+    deny.proto_value = ProtoTcp;
+    deny.proto_mask  = 8'hff;
+    deny.dport_lo    = 16'd0;
+    deny.dport_hi    = 16'd4095;
+    rules.push_back(deny);
+    rules.push_back(allow_all());
+    load_rules(rules, ok);
+    if (!ok) return;
+    handshake(1000, 5000);
+    env.model.busy_port[1] = 1;
+
+    fork
+      begin
+        bit      build_ok;
+        vfw_rule extra = allow_all();
+        loader.begin_build(1, build_ok);
+        if (build_ok) loader.add(loader.free_slot(), deny, build_ok);
+        if (build_ok) loader.add(loader.free_slot(), extra, build_ok);
+        load_done = 1;
+        load_end  = env.cif.cycle;
       end
-      while (!env.rx[1].idle()) env.cycles(1);
-      stop = env.cif.cycle;
-      finish_traffic();
-      env.read_counter(1, DROP_CLASSIFIER_BUSY, busy);
-      rate = real'(floods - busy) / real'(stop - start);
-      $display("FLOOD: %0d of %0d SYNs looked up in %0d cycles, %0.3f lookups per cycle",
-               floods - busy, floods, stop - start, rate);
-      if (rate < 0.245) env.fail($sformatf("ACL rate %0.3f per cycle, target 0.25", rate));
-      foreach (env.sb.items[0][i])
-        if (!env.sb.items[0][i].tx_seen) env.fail("port 0 lost a frame during the flood");
+    join_none
+
+    for (int i = 0; i < floods; i++) begin
+      vfw_frame flood = tcp(1, $urandom(), $urandom(), 16'($urandom()), 16'($urandom()), 8'h02,
+                            $urandom(), 0);
+      env.send(0, a_to_b(8'h10, 1001 + 6 * i, 5001, 6));
+      env.send(1, flood);
+      if (i == 0) first_flood = flood;
+      last_flood = flood;
     end
+    while (!env.rx[1].idle()) env.cycles(1);
+    finish_traffic();
+    while (!load_done) env.cycles(16);
+    $display("LOAD: pending build ended %0d cycles after the last flood SYN began",
+             load_end - last_flood.first_cycle);
+    if (loader.build_open) loader.commit(ok);
+
+    env.read_counter(1, DROP_CLASSIFIER_BUSY, busy);
+    env.read_counter(1, DROP_ACL_DENY, denied);
+    foreach (env.sb.items[1][i]) if (env.sb.items[1][i].tx_seen &&
+                                      env.sb.items[1][i].frame.first_cycle >= first_flood.first_cycle)
+      created++;
+    window = last_flood.first_cycle - first_flood.first_cycle;
+    rate = real'(floods - busy) / real'(window);
+    $display("FLOOD: %0d SYNs in %0d cycles: %0d created, %0d denied, %0d classifier_busy",
+             floods, window, created, denied, busy);
+    $display("FLOOD: %0.4f lookups per cycle, %0.2f million per second at 575 MHz", rate,
+             rate * 575.0);
+    if (created + denied + busy != floods)
+      env.fail($sformatf("flood SYNs: %0d created + %0d denied + %0d busy is not %0d", created,
+                         denied, busy, floods));
+    if (rate < 0.25) env.fail($sformatf("ACL rate %0.4f per cycle, target 0.25", rate));
+    foreach (env.sb.items[0][i])
+      if (!env.sb.items[0][i].tx_seen) env.fail("port 0 lost a frame during the flood");
   endtask
 
   // ==========================================================================
