@@ -538,18 +538,25 @@ class vfw_model;
 
     in_window = (int'(seg_end - snd.edge_seq) <= int'(rwin)) &&
                 (int'(snd.edge_seq - seg_end) <= int'(below));
-    ack_ok    = !ackf || ((int'(rcv.edge_seq - d.ack) >= 0) &&
-                          (int'(rcv.edge_seq - d.ack) <= int'(ack_below)));
+    ack_ok    = ackf && (int'(rcv.edge_seq - d.ack) >= 0) &&
+                (int'(rcv.edge_seq - d.ack) <= int'(ack_below));
 
+    // SYN with FIN, or none of SYN, ACK, RST and FIN
+    if ((syn && fin) || !(syn || ackf || rst || fin)) return 0;
+
+    // A responder RST in syn_sent must acknowledge the SYN, since the
+    // responder has no edge yet; any other RST passes on its sequence alone
     if (rst) begin
-      if (!in_window) return 0;
+      if (c.state == TCP_SYN_SENT && !orig) begin
+        if (!ackf || d.ack != rcv.edge_seq) return 0;
+      end else if (!in_window) return 0;
       c.state = TCP_CLOSED;
       return 1;
     end
     case (c.state)
       TCP_SYN_SENT: begin
-        if (orig && syn && !ackf && d.seq == snd.isn) return 1;
-        if (!orig && syn && ackf && acks_syn(c.dir[c.originator_upper], d.ack)) begin
+        if (orig && syn && !ackf && seg_end == snd.edge_seq) return 1;
+        if (!orig && syn && ackf && d.ack == rcv.edge_seq) begin
           c.dir[upper].isn        = d.seq;
           c.dir[upper].edge_seq   = seg_end;
           c.dir[upper].window     = d.window;
@@ -562,16 +569,16 @@ class vfw_model;
         return 0;
       end
       TCP_SYN_RECV: begin
-        if (!orig && syn && ackf && d.seq == snd.isn) return 1;
-        if (orig && !syn && ackf && acks_syn(rcv, d.ack)) begin
+        if (!orig && syn && ackf && seg_end == snd.edge_seq && d.ack == rcv.edge_seq) return 1;
+        if (orig && !syn && !fin && ackf && d.ack == rcv.edge_seq && in_window) begin
           c.state = TCP_ESTABLISHED;
           advance(c, d, upper, seg_end);
           return 1;
         end
         return 0;
       end
-      // Segments in fin_wait and closing that change no state are taken as
-      // in-window segments; the transition table lists only the changes.
+      // Segments in fin_wait, closing and time_wait that change no state are
+      // taken as in-window segments; the transition table lists only changes.
       TCP_ESTABLISHED, TCP_FIN_WAIT, TCP_CLOSING: begin
         if (syn || !in_window || !ack_ok) return 0;
         if (c.state == TCP_ESTABLISHED && fin) begin
@@ -580,7 +587,7 @@ class vfw_model;
         end else if (c.state == TCP_FIN_WAIT && fin && upper != c.fin_upper) begin
           c.state     = TCP_CLOSING;
           c.fin_upper = upper;
-        end else if (c.state == TCP_CLOSING && ackf && upper != c.fin_upper &&
+        end else if (c.state == TCP_CLOSING && upper != c.fin_upper &&
                      d.ack == c.dir[c.fin_upper].edge_seq) begin
           c.state = TCP_TIME_WAIT;
         end
@@ -589,21 +596,23 @@ class vfw_model;
       end
       TCP_TIME_WAIT: begin
         if (orig && plain_syn(d) && int'(d.seq - snd.edge_seq) > 0) begin
-          c.state = TCP_SYN_SENT;
-          c.dir[upper].isn      = d.seq;
-          c.dir[upper].edge_seq = seg_end;
+          vfw_tb_dir_t empty = '{default: 0};
+          c.state                  = TCP_SYN_SENT;
+          c.dir[!upper]            = empty;
+          c.dir[upper].isn         = d.seq;
+          c.dir[upper].edge_seq    = seg_end;
+          c.dir[upper].window      = d.window;
+          c.dir[upper].scale       = d.wscale;
+          c.dir[upper].scale_seen  = d.wscale_valid;
+          c.dir[upper].syn_window  = 1;
           return 1;
         end
-        return 0;
+        if (syn || !in_window || !ack_ok) return 0;
+        advance(c, d, upper, seg_end);
+        return 1;
       end
       default: return 0;
     endcase
-  endfunction
-
-  // An acknowledgment of a SYN covers the SYN and at most what the SYN
-  // carried, so it lies from the initial sequence plus one up to the edge
-  function bit acks_syn(vfw_tb_dir_t dir, bit [31:0] ack);
-    return int'(ack - (dir.isn + 1)) >= 0 && int'(dir.edge_seq - ack) >= 0;
   endfunction
 
   function void advance(vfw_conn c, vfw_tb_desc_t d, bit upper, bit [31:0] seg_end);

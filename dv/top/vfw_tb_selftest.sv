@@ -265,7 +265,7 @@ module vfw_tb_selftest;
     begin
       vfw_model m = new();
       vfw_frame syn = segment(1, 8'h02, 1000, 0, 1400);
-      vfw_frame synack = segment(0, 8'h12, 7000, 1001);
+      vfw_frame synack = segment(0, 8'h12, 7000, 2401);
       vfw_frame ack = segment(1, 8'h10, 1001, 7001);
       m.table_ready = 1;
       m.zone_cfg[0].mode = ZONE_STATEFUL;
@@ -284,6 +284,80 @@ module vfw_tb_selftest;
             $sformatf("ACK after the errored SYN: %s, %0d entries", r.reason.name(),
                       m.conns.num()));
     end
+  endtask
+
+  // ==========================================================================
+  // Generations: a frame in a commit window may take either
+  // ==========================================================================
+
+  task automatic model_generations();
+    vfw_model         model = new();
+    vfw_scoreboard    sb = new(model);
+    vfw_rule          allow = new();
+    vfw_rule          deny = new();
+    vfw_tb_decision_t r;
+    vfw_tb_desc_t     d;
+    vfw_traffic       gen = new();
+    vfw_packet        pkt;
+    vfw_frame         f, g;
+    longint           counts[SbBuckets];
+    sb.quiet = 1;
+    model.table_ready = 1;
+    model.zone_cfg[0].mode = ZONE_STATEFUL;
+    deny.action   = ACT_DROP;
+    deny.dport_lo = 80;
+    deny.dport_hi = 80;
+    model.rules[0].push_back(allow);
+    model.rule_slot[0].push_back(0);
+    model.rules[1].push_back(deny);
+    model.rule_slot[1].push_back(9);
+    model.rules[1].push_back(allow);
+    model.rule_slot[1].push_back(10);
+
+    // Before the window: generation 0 alone
+    pkt = gen.base(100);
+    pkt.dst_port = 80;
+    f = pkt.build(0);
+    f.first_cycle = 100;
+    r = model.decide(f, d);
+    check(r.action == ACT_FORWARD && r.rule == 0 && model.alts.size() == 0,
+          "generation 0 before the commit window");
+
+    // Inside it: both, and the new connection left open
+    model.commit_open = 1;
+    pkt = gen.base(100);
+    pkt.dst_port = 80;
+    f = pkt.build(0);
+    f.first_cycle = 200;
+    sb.rx_frame(f);
+    check(sb.items[0][0].decision.action == ACT_FORWARD && model.alts.size() == 1 &&
+          model.alts[0].action == ACT_DROP && model.alts[0].rule == 9 &&
+          model.alts[0].generation == 1 && model.open_create.num() == 1,
+          "both generations inside the commit window");
+
+    // The engine took generation 1: dropped and counted as acl_deny
+    sb.final_check();
+    foreach (counts[b]) counts[b] = 0;
+    counts[DROP_ACL_DENY] = 1;
+    sb.check_counts(0, counts);
+    check(sb.errors == 0, "the other generation's drop accepted");
+
+    // A hit after the commit: rule and generation are the walk's to change
+    model.commit_open = 0;
+    model.generation = 1;
+    model.commits_made++;
+    g = f.copy();
+    g.first_cycle = 400;
+    r = model.decide(g, d);
+    check(r.source == SRC_CONN && r.rule == 0 && model.retag_open,
+          "hit on a connection older than the commit");
+    pkt = gen.base(100);
+    pkt.dst_port = 80;
+    f = pkt.build(0);
+    f.first_cycle = 500;
+    r = model.decide(f, d);
+    check(r.action == ACT_DROP && r.rule == 9 && r.generation == 1 && model.alts.size() == 0,
+          "generation 1 after the window");
   endtask
 
   // ==========================================================================
@@ -428,6 +502,7 @@ module vfw_tb_selftest;
     parse_recipes();
     model_decisions();
     model_tracking();
+    model_generations();
     scoreboard_checks();
     pacing();
     start_frames = paced.frames;

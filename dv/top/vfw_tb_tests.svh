@@ -1523,7 +1523,7 @@ class vfw_tests;
     syn.error = 1;
     env.send(0, syn);
     env.cycles(10);
-    env.send(1, key0(0, 8'h12, 9000, 1001));
+    env.send(1, key0(0, 8'h12, 9000, 1001 + 1514 - 74));
     env.cycles(300);
     expect_last(1, ACT_FORWARD, DROP_NONE, "SYN+ACK against the provisional entry");
     send_spaced(key0(1, 8'h10, 1001, 9001));
