@@ -1531,19 +1531,19 @@ class vfw_tests;
     if (env.sb.creates != 0) env.fail("a create event for a SYN that ended in error");
   endtask
 
-  // 2.4 Aging against a refreshing frame. TIMEOUT_EST is not in the register
-  // map yet, so the sweep cannot be placed.
+  // 2.4 Aging against a refreshing frame. The sweep around the sweeper's
+  // visit needs the sweeper, which is not built, so the case is not written.
   task flow_case_aging();
     key0_established(1000, 9000);
-    env.fail("TIMEOUT_EST is not in the register map");
+    env.fail("case 2.4 needs the sweeper (aging), which is not built");
   endtask
 
-  // 2.5 Eviction against a refreshing frame. EVICT_IDLE and the hash keys that
-  // place key 1's buckets are not in the register map yet.
+  // 2.5 Eviction against a refreshing frame. Eviction is part of the sweeper,
+  // which is not built, so the case is not written.
   task flow_case_evict();
     key0_established(1000, 9000);
     env.set_ctrl(0, 0, OVERFLOW_EVICT);
-    env.fail("EVICT_IDLE and the hash key registers are not in the register map");
+    env.fail("case 2.5 needs eviction, which is not built");
   endtask
 
   // 2.6 Keep commit against a RST: the same rule set is committed in keep
