@@ -295,6 +295,7 @@ class vfw_lookup_tests extends vfw_tests;
       if (worst > 64) env.fail($sformatf("port %0d worst hit latency %0d cycles, limit 64", p,
                                          worst));
     end
+    check_occupancy("after the hits");
   endtask
 
   // ==========================================================================
@@ -354,6 +355,7 @@ class vfw_lookup_tests extends vfw_tests;
                              env.sb.items[0][i].decision.reason.name()));
     end
     env.check_counters();
+    check_occupancy("after the SYNs");
   endtask
 
   // ==========================================================================
@@ -577,32 +579,6 @@ class vfw_lookup_tests extends vfw_tests;
     if (ok) loader.commit(ok);
   endtask
 
-  // Connection-table ways the model holds, with the new flows whose
-  // existence was left open by a commit taken from what their frame did
-  function int expected_occupancy();
-    int ways = 0;
-    foreach (env.model.conns[key])
-      if (!env.model.open_create.exists(key)) ways += env.model.conns[key].ipv6 ? 2 : 1;
-    foreach (env.model.open_create[key]) begin
-      vfw_frame f = env.model.open_create[key];
-      foreach (env.sb.items[f.port][i])
-        if (env.sb.items[f.port][i].frame == f &&
-            (env.sb.items[f.port][i].tx_seen || env.sb.items[f.port][i].host_seen))
-          ways += env.model.open_create_ipv6[key] ? 2 : 1;
-    end
-    return ways;
-  endfunction
-
-  task check_occupancy(string when);
-    bit [31:0] word;
-    int        wanted = expected_occupancy();
-    env.read(RegOccupancy, word);
-    $display("OCCUPANCY: %s %0d ways, model %0d (%0d connections, %0d left open by commits)",
-             when, word[15:0], wanted, env.model.conns.num(), env.model.open_create.num());
-    if (word[15:0] != wanted)
-      env.fail($sformatf("OCCUPANCY %0d %s, the model holds %0d ways", word[15:0], when, wanted));
-  endtask
-
   task acl_random();
     vfw_rule rules[$];
     bit      ok;
@@ -773,6 +749,7 @@ class vfw_lookup_tests extends vfw_tests;
     env.sb.report_latency();
     env.read(RegBufFree, free);
     if (free != 512) env.fail($sformatf("BUF_FREE %0d after the sweep", free));
+    check_occupancy("after the sweep");
   endtask
 
   // ==========================================================================

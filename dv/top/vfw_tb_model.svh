@@ -404,6 +404,11 @@ class vfw_model;
       c.state = PSEUDO_NEW;
     end
     conns[key] = c;
+    // A create with a drop left open exists only if its frame left
+    foreach (alts[i]) if (alts[i].action == ACT_DROP) begin
+      open_create[key]      = f;
+      open_create_ipv6[key] = d.ipv6;
+    end
     if (!c.stateless) schedule(f, key, upper, d, 1, 1);
     return r;
   endfunction

@@ -1306,6 +1306,32 @@ class vfw_tests;
     end
   endtask
 
+  // Connection-table ways the model holds. A new flow whose insert the
+  // specification leaves open (a commit window, classifier_busy, a full
+  // table) counts when its first frame left.
+  function int expected_occupancy();
+    int ways = 0;
+    bit left[int];
+    foreach (env.sb.items[p]) foreach (env.sb.items[p][i])
+      if (env.sb.items[p][i].tx_seen || env.sb.items[p][i].host_seen)
+        left[env.sb.items[p][i].frame.id] = 1;
+    foreach (env.model.conns[key])
+      if (!env.model.open_create.exists(key)) ways += env.model.conns[key].ipv6 ? 2 : 1;
+    foreach (env.model.open_create[key])
+      if (left.exists(env.model.open_create[key].id)) ways += env.model.open_create_ipv6[key] ? 2 : 1;
+    return ways;
+  endfunction
+
+  task check_occupancy(string when);
+    bit [31:0] word;
+    int        wanted = expected_occupancy();
+    env.read(RegOccupancy, word);
+    $display("OCCUPANCY: %s %0d ways, model %0d (%0d connections, %0d whose insert was open)",
+             when, word[15:0], wanted, env.model.conns.num(), env.model.open_create.num());
+    if (word[15:0] != wanted)
+      env.fail($sformatf("OCCUPANCY %0d %s, the model holds %0d ways", word[15:0], when, wanted));
+  endtask
+
   // Random-tuple SYN flood on port 1 while port 0 carries established hits at
   // line rate (section 12). Port 0 must lose nothing, and the ACL must look
   // up at least one miss every four cycles. The lookups are what the ports
@@ -1388,6 +1414,7 @@ class vfw_tests;
     if (rate < 0.25) env.fail($sformatf("ACL rate %0.4f per cycle, target 0.25", rate));
     foreach (env.sb.items[0][i])
       if (!env.sb.items[0][i].tx_seen) env.fail("port 0 lost a frame during the flood");
+    check_occupancy("after the flood");
   endtask
 
   // ==========================================================================
