@@ -71,6 +71,7 @@ class vfw_conn;
   vfw_tb_conn_state_e state;
   vfw_tb_dir_t        dir[2];
   bit                 fin_upper;
+  bit                 first_fin_upper;
   int                 rule;
   bit                 rule_valid;
   bit                 generation;
@@ -94,6 +95,7 @@ class vfw_conn;
     other.state            = state;
     other.dir              = dir;
     other.fin_upper        = fin_upper;
+    other.first_fin_upper  = first_fin_upper;
     other.rule             = rule;
     other.rule_valid       = rule_valid;
     other.generation       = generation;
@@ -466,6 +468,19 @@ class vfw_model;
           rule_valid: c.rule_valid, rule: c.rule, generation: c.generation};
     // The commit walk retags the connection at a time the ports do not show
     if (c.epoch != commits_made) retag_open = 1;
+
+    // A reopening SYN is looked up in the ACL as a miss is. A denied one is
+    // dropped and leaves the connection as it was.
+    if (d.protocol == ProtoTcp && reopens(c, d, upper)) begin
+      r = acl(d, zone_cfg[d.zone]);
+      if (r.action == ACT_DROP) return r;
+      c.rule       = r.rule;
+      c.rule_valid = r.rule_valid;
+      c.generation = r.generation;
+      c.action     = r.action;
+      c.mirror     = r.mirror;
+      c.epoch      = commits_made;
+    end
     if (d.protocol == ProtoTcp) begin
       ok = tcp_step(c.clone(), d, upper);
       open_check(f, key, c, d, upper, ok, r);
@@ -584,44 +599,66 @@ class vfw_model;
       end
       // Segments in fin_wait, closing and time_wait that change no state are
       // taken as in-window segments; the transition table lists only changes.
-      TCP_ESTABLISHED, TCP_FIN_WAIT, TCP_CLOSING: begin
+      // A side that has sent its FIN may send nothing past its edge.
+      TCP_ESTABLISHED, TCP_FIN_WAIT, TCP_CLOSING, TCP_TIME_WAIT: begin
+        if (c.state == TCP_TIME_WAIT && reopens(c, d, upper)) begin
+          restart(c, d, upper, seg_end);
+          return 1;
+        end
         if (syn || !in_window || !ack_ok) return 0;
+        if (fin_sent(c, upper) && int'(seg_end - snd.edge_seq) > 0) return 0;
         if (c.state == TCP_ESTABLISHED && fin) begin
-          c.state     = TCP_FIN_WAIT;
-          c.fin_upper = upper;
-        end else if (c.state == TCP_FIN_WAIT && fin && upper != c.fin_upper) begin
+          c.state           = TCP_FIN_WAIT;
+          c.fin_upper       = upper;
+          c.first_fin_upper = upper;
+        end else if (c.state == TCP_FIN_WAIT && fin && upper != c.first_fin_upper) begin
           c.state     = TCP_CLOSING;
           c.fin_upper = upper;
-        end else if (c.state == TCP_CLOSING && upper != c.fin_upper &&
-                     d.ack == c.dir[c.fin_upper].edge_seq) begin
+        end else if (c.state == TCP_CLOSING && upper == c.first_fin_upper &&
+                     d.ack == c.dir[!c.first_fin_upper].edge_seq) begin
           c.state = TCP_TIME_WAIT;
         end
         advance(c, d, upper, seg_end);
         return 1;
       end
-      TCP_TIME_WAIT: begin
-        if (orig && plain_syn(d) && int'(d.seq - snd.edge_seq) > 0) begin
-          vfw_tb_dir_t empty = '{default: 0};
-          c.state                  = TCP_SYN_SENT;
-          c.dir[!upper]            = empty;
-          c.dir[upper].isn         = d.seq;
-          c.dir[upper].edge_seq    = seg_end;
-          c.dir[upper].window      = d.window;
-          c.dir[upper].scale       = d.wscale;
-          c.dir[upper].scale_seen  = d.wscale_valid;
-          c.dir[upper].syn_window  = 1;
-          return 1;
-        end
-        if (syn || !in_window || !ack_ok) return 0;
-        advance(c, d, upper, seg_end);
+      TCP_CLOSED: begin
+        if (!reopens(c, d, upper)) return 0;
+        restart(c, d, upper, seg_end);
         return 1;
       end
       default: return 0;
     endcase
   endfunction
 
+  // An originator plain SYN 1 to 2^31 - 1 past its edge reopens a time_wait
+  // or closed connection
+  function bit reopens(vfw_conn c, vfw_tb_desc_t d, bit upper);
+    return (c.state inside {TCP_TIME_WAIT, TCP_CLOSED}) && upper == c.originator_upper &&
+           plain_syn(d) && int'(d.seq - c.dir[upper].edge_seq) > 0;
+  endfunction
+
+  function void restart(vfw_conn c, vfw_tb_desc_t d, bit upper, bit [31:0] seg_end);
+    vfw_tb_dir_t empty = '{default: 0};
+    c.state                  = TCP_SYN_SENT;
+    c.dir[!upper]            = empty;
+    c.dir[upper].isn         = d.seq;
+    c.dir[upper].edge_seq    = seg_end;
+    c.dir[upper].window      = d.window;
+    c.dir[upper].scale       = d.wscale;
+    c.dir[upper].scale_seen  = d.wscale_valid;
+    c.dir[upper].syn_window  = 1;
+  endfunction
+
+  // The first FIN's side has sent its FIN in fin_wait, both sides later
+  function bit fin_sent(vfw_conn c, bit upper);
+    if (c.state == TCP_FIN_WAIT) return upper == c.first_fin_upper;
+    return c.state inside {TCP_CLOSING, TCP_TIME_WAIT};
+  endfunction
+
   function void advance(vfw_conn c, vfw_tb_desc_t d, bit upper, bit [31:0] seg_end);
-    if (int'(seg_end - c.dir[upper].edge_seq) > 0) c.dir[upper].edge_seq = seg_end;
+    // An old retransmission, ending below the edge, keeps the window
+    if (int'(seg_end - c.dir[upper].edge_seq) < 0) return;
+    c.dir[upper].edge_seq   = seg_end;
     c.dir[upper].window     = d.window;
     c.dir[upper].syn_window = 0;
   endfunction

@@ -258,6 +258,40 @@ module vfw_tb_selftest;
       foreach (model.conns[k]) c = model.conns[k];
       check(c.state == TCP_CLOSED, $sformatf("state after RST %s", c.state.name()));
       check(r.reason == DROP_TCP_INVALID, "segment on a closed connection");
+
+      // The originator's SYN past its edge reopens it through the ACL
+      late = segment(1, 8'h02, 5000, 0);
+      late.first_cycle = 100100;
+      r = model.decide(late, d);
+      check(r.action == ACT_FORWARD && r.source == SRC_RULE && c.state == TCP_CLOSED,
+            $sformatf("reopening SYN: %s from %s", r.action.name(), r.source.name()));
+      late = segment(0, 8'h12, 800, 5001);
+      late.first_cycle = 100200;
+      r = model.decide(late, d);
+      check(c.state == TCP_SYN_SENT && r.action == ACT_FORWARD,
+            $sformatf("SYN-ACK after the reopen: state %s", c.state.name()));
+    end
+
+    // Data past its own FIN is refused
+    begin
+      vfw_model m = new();
+      vfw_frame seq_frames[$];
+      bit       wanted_ok[$];
+      m.table_ready = 1;
+      m.zone_cfg[0].mode = ZONE_STATEFUL;
+      m.rules[0].push_back(allow);
+      m.rule_slot[0].push_back(0);
+      seq_frames = '{segment(1, 8'h02, 100, 0), segment(0, 8'h12, 500, 101),
+                     segment(1, 8'h10, 101, 501), segment(1, 8'h11, 101, 501),
+                     segment(1, 8'h10, 102, 501, 5), segment(1, 8'h11, 101, 501),
+                     segment(0, 8'h10, 501, 102, 5)};
+      wanted_ok = '{1, 1, 1, 1, 0, 1, 1};
+      foreach (seq_frames[i]) begin
+        seq_frames[i].first_cycle = 200000 + 100 * i;
+        r = m.decide(seq_frames[i], d);
+        check((r.action == ACT_FORWARD) == wanted_ok[i],
+              $sformatf("FIN step %0d: %s %s", i, r.action.name(), r.reason.name()));
+      end
     end
 
     // A SYN that ends in error: its provisional entry serves the SYN-ACK
