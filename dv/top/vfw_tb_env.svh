@@ -92,6 +92,7 @@ class vfw_env;
       fail($sformatf("reset released at %0d, planned %0d", cif.cycle, release_cycle));
     sb.accept_from = cif.cycle + 3;
     sb.free_list_ready = sb.accept_from + 512;
+    model.ready_at = sb.accept_from + VfwTbWalkCycles;
     if (early == 0) foreach (rx[p]) rx[p].start_at = cif.cycle + 3 + resume_after;
     repeat (2) @(posedge cif.clk);
     foreach (tx[p]) begin
@@ -214,8 +215,10 @@ class vfw_env;
     // The datapath tests expect the table never to become ready in this
     // release, and say so plainly when it does
     read(RegStatus, status);
-    if (status[StatusTableReady] && !model.table_ready)
+    if (status[StatusTableReady] && !model.ready_for(cif.cycle))
       fail("STATUS.table_ready rose while the model took the table as not ready");
+    if (!status[StatusTableReady] && model.ready_for(cif.cycle - model.ready_margin))
+      fail("STATUS.table_ready low after the walk");
     for (int p = 0; p < Ports; p++) begin
       for (int b = 0; b < SbBuckets; b++) counts[b] = 0;
       for (int b = 1; b <= DROP_ZONE_DEFAULT; b++) read_counter(p, b, counts[b]);

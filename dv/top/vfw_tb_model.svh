@@ -2,6 +2,13 @@
 // vfw_tb_model.svh : transaction-level reference model of the engine
 // ============================================================================
 
+// The release under test has the lookup path, so the table becomes ready
+// once the walk after reset has ended
+localparam bit VfwTbLookupBuilt = 0;
+
+// Walk over every table row after reset, one row of each bank per cycle
+localparam int VfwTbWalkCycles = VfwCfgDefault.buckets / Banks;
+
 // ============================================================================
 // Decision as the model makes it
 // ============================================================================
@@ -138,7 +145,11 @@ class vfw_model;
   int               rule_slot[2][$];
   vfw_conn          conns[string];
   vfw_tb_commit_t   commits[$];
-  int               conn_limit = 16384;
+  int               conn_limit = VfwCfgDefault.buckets * Ways;
+  // A frame whose first beat lies within ready_margin cycles of ready_at may
+  // meet the table walking or ready
+  longint           ready_at = longint'(1) << 62;
+  int               ready_margin = 64;
   vfw_parse_model   parser;
 
   // Outcomes left open by the specification: further decisions for the frame
@@ -147,7 +158,7 @@ class vfw_model;
   bit               retag_open;
   bit               busy_possible;
   bit               busy_port[Ports];
-  int               full_threshold = 12288;
+  int               full_threshold = VfwCfgDefault.buckets * Ways * 3 / 4;
 
   // Commit window. While it is open a frame may be tagged with either
   // generation, because its lookup starts some cycles after its first beat.
@@ -174,6 +185,7 @@ class vfw_model;
     revalidate  = 0;
     overflow    = OVERFLOW_REFUSE;
     table_ready = 0;
+    ready_at    = longint'(1) << 62;
     generation  = 0;
     commit_open = 0;
     commits_made = 0;
@@ -198,6 +210,11 @@ class vfw_model;
     if (r.action == ACT_FORWARD && z.mirror) r.mirror = 1;
     if (r.action != ACT_FORWARD) r.mirror = 0;
     return r;
+  endfunction
+
+  // Ready as STATUS showed it to a test, or by the time of the walk
+  function bit ready_for(longint first_cycle);
+    return table_ready || (VfwTbLookupBuilt && first_cycle >= ready_at - ready_margin);
   endfunction
 
   function vfw_tb_desc_t parse(vfw_frame f);
@@ -234,7 +251,7 @@ class vfw_model;
         r.action = ACT_DROP;
         r.reason = DROP_TOO_DEEP;
       end
-    end else if (!table_ready) begin
+    end else if (!ready_for(f.first_cycle)) begin
       r.source = SRC_FAIL_MODE;
       if (!fail_open) begin
         r.action = ACT_DROP;
@@ -242,6 +259,16 @@ class vfw_model;
       end
     end else begin
       r = lookup(f, d, z);
+      if (!table_ready && f.first_cycle < ready_at + ready_margin) begin
+        vfw_tb_decision_t walking = r;
+        walking.source = SRC_FAIL_MODE;
+        walking.rule_valid = 0;
+        walking.rule = 0;
+        walking.generation = generation;
+        walking.action = fail_open ? ACT_FORWARD : ACT_DROP;
+        walking.reason = fail_open ? DROP_NONE : DROP_NOT_READY;
+        offer(walking);
+      end
     end
 
     // Decisions made without the ACL still report the generation in force

@@ -335,7 +335,8 @@ class vfw_scoreboard;
       fail($sformatf("event record of %0d beats", seen.length() / 8));
       return;
     end
-    if (!model.table_ready) fail("event record while the connection table was never ready");
+    if (!model.ready_for(seen.first_cycle))
+      fail("event record while the connection table was never ready");
     head = event_word(seen, 0);
     event_log.push_back(head);
     if (head[47:33] != 0) fail($sformatf("event reserved bits set: %016h", head));

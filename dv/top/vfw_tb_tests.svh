@@ -810,7 +810,9 @@ class vfw_tests;
   task registers();
     bit [31:0] word;
     bit [15:0] unmapped[6] = '{16'h000C, 16'h0034, 16'h0300, 16'h10B0, 16'h2000, 16'hFFFC};
+    bit [31:0] status_ready = VfwTbLookupBuilt ? 32'h3 : 32'h0;
     int        cut_seen;
+    if (VfwTbLookupBuilt) unmapped = '{16'h000C, 16'h0038, 16'h0310, 16'h036C, 16'h2000, 16'hFFFC};
     start_clean();
 
     // Reset values
@@ -821,7 +823,7 @@ class vfw_tests;
     expect_read(RegConfigRules, VfwCfgDefault.rules);
     expect_read(RegConfigSlots, VfwCfgDefault.buckets * 4);
     expect_read(RegCtrl, 32'h0);
-    expect_read(RegStatus, 32'h0);
+    expect_read(RegStatus, status_ready);
     expect_read(RegIrqStatus, 32'h0);
     expect_read(RegIrqEnable, 32'h0);
     expect_read(RegBufReserve0, VfwCfgDefault.reserve_pages);
@@ -899,7 +901,8 @@ class vfw_tests;
     expect_write(RegId, 32'h0);
     expect_read(RegId, VfwIdValue);
     expect_write(RegStatus, 32'h1);
-    expect_read(RegStatus, 32'h0);
+    expect_read(RegStatus, status_ready);
+    if (VfwTbLookupBuilt) lookup_registers();
     foreach (unmapped[i]) begin
       expect_read(unmapped[i], 32'h0, 2'b10);
       expect_write(unmapped[i], 32'hffff_ffff, 2'b10);
@@ -933,6 +936,43 @@ class vfw_tests;
     env.drain();
     env.check_counters();
     expect_read(RegBufFree, 32'd512);
+  endtask
+
+  // Registers of the lookup path: reset values and fields
+  task lookup_registers();
+    bit [31:0] hash_reset[4] = '{32'h9E3779B9, 32'h7F4A7C15, 32'h85EBCA6B, 32'hC2B2AE35};
+    bit [31:0] timeout_reset[8] = '{32'd5, 32'd3600, 32'd60, 32'd10, 32'd30, 32'd180, 32'd30,
+                                    32'd300};
+    expect_read(RegOccupancy, 32'h0);
+    for (int w = 0; w < 4; w++) expect_read(RegHashKeyBase + 16'(4 * w), hash_reset[w]);
+    for (int t = 0; t < 8; t++) expect_read(RegTimeoutBase + 16'(4 * t), timeout_reset[t]);
+    expect_read(RegEvictIdle, 32'd10);
+    expect_read(RegRandomLimit, VfwCfgDefault.buckets * Ways * 3 / 4);
+    expect_read(RegMissCap, 32'd24);
+    expect_read(RegEventMask, 32'hE);
+    expect_read(RegEventDrops, 32'h0);
+    expect_read(RegLoadStatus, 32'h0);
+    expect_read(RegLoadFree, VfwCfgDefault.rules);
+
+    // Field widths
+    for (int t = 0; t < 8; t++) begin
+      expect_write(RegTimeoutBase + 16'(4 * t), 32'hABCD_0000 | 32'(t + 1));
+      expect_read(RegTimeoutBase + 16'(4 * t), 32'(t + 1));
+      expect_write(RegTimeoutBase + 16'(4 * t), timeout_reset[t]);
+    end
+    expect_write(RegMissCap, 32'h0000_00C5);
+    expect_read(RegMissCap, 32'h5);
+    expect_write(RegMissCap, 32'h0);
+    expect_read(RegMissCap, 32'h5);
+    expect_write(RegMissCap, 32'd24);
+    expect_write(RegEventMask, 32'h0);
+    expect_read(RegEventMask, 32'h0);
+    expect_write(RegEventMask, 32'hE);
+    expect_write(RegHashKeyBase, 32'h1234_5678);
+    expect_read(RegHashKeyBase, 32'h1234_5678);
+    expect_write(RegHashKeyBase, hash_reset[0]);
+    expect_write(RegOccupancy, 32'hFFFF);
+    expect_read(RegOccupancy, 32'h0);
   endtask
 
   // Transfers cut by reset are abandoned without a response, and a counter
