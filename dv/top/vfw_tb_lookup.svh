@@ -611,9 +611,16 @@ class vfw_lookup_tests extends vfw_tests;
         rules.push_front(allow_flows(0));
         loader.load_fresh(rules, ok);
       end else if (round == 1) edit_build(ok);
-      $display("COMMIT: round %0d window %0d cycles, %0d rules in force, %0d slots free", round,
-               loader.commit_hi - loader.commit_lo, loader.members(loader.live()),
-               loader.free_slots());
+      if (round < 2) begin
+        int in_window = 0;
+        foreach (env.sb.items[p]) foreach (env.sb.items[p][i])
+          if (env.sb.items[p][i].frame.first_cycle >= loader.commit_lo &&
+              env.sb.items[p][i].frame.first_cycle <= loader.commit_hi) in_window++;
+        $display("COMMIT: %s build, window %0d cycles holding %0d first beats, %0d rules in force, %0d slots free",
+                 round == 0 ? "fresh" : "edit", loader.commit_hi - loader.commit_lo, in_window,
+                 loader.members(loader.live()), loader.free_slots());
+        if (in_window == 0) env.fail("no frame began inside the commit window");
+      end
       env.drain();
     end
     env.check_counters();
