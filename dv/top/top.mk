@@ -169,7 +169,8 @@ $(TOP_FLOW_CASES): top-flow-case-%:
 TOP_HIT_LINE_RATE := $(addprefix top-hit-line-rate-,$(TOP_LINE_RATE_SIZES))
 TOP_ACL_RANDOM    := top-acl-random-41 top-acl-random-42 top-acl-random-43
 TOP_LOOKUP_NEW    := $(TOP_HIT_LINE_RATE) top-hit-line-rate-mixed top-hit-behind-syn \
-                     $(TOP_ACL_RANDOM) top-hash-key top-drop-sweep top-loader-status
+                     $(TOP_ACL_RANDOM) top-hash-key top-drop-sweep top-loader-status \
+                     top-loader-rows
 
 # Connections in both families and directions set up first, then every frame a hit
 $(TOP_HIT_LINE_RATE): top-hit-line-rate-%:
@@ -192,6 +193,9 @@ top-drop-sweep:
 
 top-loader-status:
 	@$(call top_sim,loader-status,55,loader_status,loader_status,)
+
+top-loader-rows:
+	@$(call top_sim,loader-rows,56,loader_rows,loader_rows,)
 
 # ============================================================================
 # Verilator build of the same testbench

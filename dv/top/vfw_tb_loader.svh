@@ -31,6 +31,10 @@ class vfw_loader;
   longint   waited_last;
   int       commits_seen;
 
+  // Staged register values as last written, so that a rule writes only the
+  // registers that differ from the one before
+  bit [31:0] staged[bit [15:0]];
+
   function new(vfw_env env);
     this.env  = env;
     slot_rule = new[slots];
@@ -43,6 +47,7 @@ class vfw_loader;
     foreach (member[g]) foreach (member[g][s]) member[g][s] = 0;
     build_open   = 0;
     commits_seen = 0;
+    staged.delete();
   endfunction
 
   function bit live();
@@ -116,15 +121,21 @@ class vfw_loader;
                          st.result, wanted.name()));
   endtask
 
+  task stage_write(bit [15:0] addr, bit [31:0] value);
+    if (staged.exists(addr) && staged[addr] == value) return;
+    env.write(addr, value);
+    staged[addr] = value;
+  endtask
+
   task stage(vfw_rule r);
     bit [31:0] misc = '0;
     bit [31:0] misc_mask = '0;
-    env.write(RegRuleAction, {29'h0, r.mirror, 2'(r.action)});
+    stage_write(RegRuleAction, {29'h0, r.mirror, 2'(r.action)});
     for (int w = 0; w < 4; w++) begin
-      env.write(RegRuleSrcBase + 16'(4 * w), r.src_value[32*w+:32]);
-      env.write(RegRuleSrcMask + 16'(4 * w), r.src_mask[32*w+:32]);
-      env.write(RegRuleDstBase + 16'(4 * w), r.dst_value[32*w+:32]);
-      env.write(RegRuleDstMask + 16'(4 * w), r.dst_mask[32*w+:32]);
+      stage_write(RegRuleSrcBase + 16'(4 * w), r.src_value[32*w+:32]);
+      stage_write(RegRuleSrcMask + 16'(4 * w), r.src_mask[32*w+:32]);
+      stage_write(RegRuleDstBase + 16'(4 * w), r.dst_value[32*w+:32]);
+      stage_write(RegRuleDstMask + 16'(4 * w), r.dst_mask[32*w+:32]);
     end
     misc[3:0]        = r.zone_value;
     misc[15:8]       = r.proto_value;
@@ -132,10 +143,10 @@ class vfw_loader;
     misc_mask[3:0]   = r.zone_mask;
     misc_mask[15:8]  = r.proto_mask;
     misc_mask[19:16] = r.flags_mask;
-    env.write(RegRuleMisc, misc);
-    env.write(RegRuleMiscMask, misc_mask);
-    env.write(RegRuleSport, {r.sport_hi, r.sport_lo});
-    env.write(RegRuleDport, {r.dport_hi, r.dport_lo});
+    stage_write(RegRuleMisc, misc);
+    stage_write(RegRuleMiscMask, misc_mask);
+    stage_write(RegRuleSport, {r.sport_hi, r.sport_lo});
+    stage_write(RegRuleDport, {r.dport_hi, r.dport_lo});
   endtask
 
   // ==========================================================================

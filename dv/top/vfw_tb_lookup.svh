@@ -116,6 +116,7 @@ class vfw_lookup_tests extends vfw_tests;
       "hash_key":       hash_key();
       "drop_sweep":     drop_sweep();
       "loader_status":  loader_status();
+      "loader_rows":    loader_rows();
       default: begin
         super.run(name);
         return;
@@ -809,5 +810,109 @@ class vfw_lookup_tests extends vfw_tests;
       if (st.build_open || st.draining || st.commits != 1 || st.in_force != loader.live())
         env.fail($sformatf("LOAD_STATUS %08h after ABORT", word));
     end
+  endtask
+
+  // ==========================================================================
+  // Interval rows: a fresh build always fits, an edit build can run out
+  // ==========================================================================
+
+  // Rule "destination port at least k" with an action that varies with k
+  function vfw_rule at_least(int k);
+    vfw_rule r = new();
+    r.proto_value = ProtoUdp;
+    r.proto_mask  = 8'hff;
+    r.dport_lo    = 16'(k);
+    r.dport_hi    = 16'hffff;
+    r.action      = vfw_action_e'(k % 3);
+    return r;
+  endfunction
+
+  // UDP frames to ports around every boundary of the sets, decided by the
+  // model and checked at the ports. Each round uses its own source port, so
+  // that every frame is a new flow.
+  int probe_round;
+
+  task probe_ports(int top_port);
+    probe_round++;
+    for (int port = 0; port <= top_port; port++) begin
+      vfw_packet pkt = gen.base(60);
+      pkt.protocol = ProtoUdp;
+      pkt.src_port = 16'(5000 + probe_round);
+      pkt.dst_port = 16'(port);
+      pkt.src_addr = {96'h0, 32'h0a0b_0000 + 32'(port)};
+      begin
+        vfw_frame f = pkt.build(port % 2);
+        f.min_period = 16;
+        env.send(port % 2, f);
+      end
+    end
+    env.drain();
+  endtask
+
+  task expect_rows(int dport_rows_least, string when, output int dport_rows);
+    bit [31:0] word;
+    env.read(RegLoadRows, word);
+    dport_rows = word[24:16];
+    $display("LOAD: free interval rows %s: source port %0d, destination port %0d", when,
+             word[8:0], word[24:16]);
+    if (word[24:16] < dport_rows_least)
+      env.fail($sformatf("%0d free destination-port rows %s, at least %0d expected",
+                         word[24:16], when, dport_rows_least));
+  endtask
+
+  task loader_rows();
+    vfw_rule          rules[$];
+    bit               ok;
+    int               free_rows;
+    int               added = 0;
+    vfw_load_status_t st;
+    need_table(ZONE_STATEFUL);
+    loader.model_only = 0;
+
+    // 255 rules, highest k first, use every interval of the port field
+    for (int k = 255; k >= 1; k--) rules.push_back(at_least(k));
+    loader.load_fresh(rules, ok);
+    if (!ok) return;
+    expect_rows(0, "with 255 boundaries live", free_rows);
+    probe_ports(300);
+
+    // The same set less two rules plus port 443 goes in as a fresh build
+    rules.delete();
+    rules.push_back(at_least(443));
+    for (int k = 255; k >= 1; k--) if (k != 100 && k != 200) rules.push_back(at_least(k));
+    loader.load_fresh(rules, ok);
+    if (!ok) return;
+    probe_ports(500);
+
+    // An edit build adds boundaries until the free rows are used up, and the
+    // next add is refused with no_row
+    expect_rows(0, "before the edit", free_rows);
+    loader.begin_build(0, ok);
+    if (!ok) return;
+    for (int i = 0; i <= free_rows; i++) begin
+      vfw_rule r = at_least(1000 + 8 * i);
+      int      slot = loader.free_slot();
+      loader.stage(r);
+      env.write(RegRuleSlot, 32'(slot));
+      loader.command(LOAD_ADD, st);
+      if (i < free_rows && st.result != LOAD_OK)
+        env.fail($sformatf("edit add %0d of %0d free rows: result %0d", i + 1, free_rows,
+                           st.result));
+      if (i == free_rows && st.result != LOAD_ERR_NO_ROW)
+        env.fail($sformatf("edit add past %0d free rows: result %0d, expected no_row",
+                           free_rows, st.result));
+      if (st.result == LOAD_OK) begin
+        loader.slot_rule[slot] = r;
+        loader.member[!loader.live()][slot] = 1;
+        added++;
+      end
+    end
+    $display("LOAD: edit build took %0d new boundaries, refused the next", added);
+    loader.abort(ok);
+    loader.check_free();
+
+    // The set in force is unchanged by the aborted edit
+    probe_ports(500);
+    finish_traffic();
   endtask
 endclass
