@@ -210,6 +210,9 @@ class vfw_loader;
     bit               shadow = !live();
     shadow_to_model();
     env.model.commit_open = 1;
+    // The walk may reach a connection as soon as the old generation drains,
+    // so a connection the commit denies is doomed from the window on
+    if (env.model.revalidate) env.model.revalidate_all(shadow);
     commit_lo = env.cif.cycle;
     env.cycles(tag_window);
     ok = 1;
@@ -228,7 +231,11 @@ class vfw_loader;
     end
     env.model.commit_open = 0;
     build_open = 0;
-    if (!ok || model_only) return;
+    if (!ok) return;
+    if (model_only) begin
+      env.model.walk_done();
+      return;
+    end
 
     // The old generation drains and its slots become free
     poll(st, 1);
@@ -238,6 +245,7 @@ class vfw_loader;
                          st.result, st.in_force, st.build_open, st.commits, commits_seen));
       ok = 0;
     end
+    env.model.walk_done();
     foreach (member[!shadow][s]) member[!shadow][s] = 0;
     check_free();
   endtask

@@ -236,17 +236,6 @@ class vfw_lookup_tests extends vfw_tests;
     return worst;
   endfunction
 
-  // Decisions of the test by source, action and reason, as the model made them
-  function void print_outcomes(string tag);
-    int outcome[string];
-    foreach (env.sb.items[p]) foreach (env.sb.items[p][i]) begin
-      vfw_sb_item e = env.sb.items[p][i];
-      outcome[$sformatf("%s/%s/%s", e.decision.source.name(), e.decision.action.name(),
-                        e.decision.reason.name())]++;
-    end
-    foreach (outcome[k]) $display("%s: %s %0d", tag, k, outcome[k]);
-  endfunction
-
   // ==========================================================================
   // Line rate on both ports, every frame a hit
   // ==========================================================================

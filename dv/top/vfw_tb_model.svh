@@ -94,6 +94,9 @@ class vfw_conn;
   // Commits made before the connection was created
   int                 epoch;
   bit                 ipv6;
+  // Originator's first frame, looked up again by a revalidating commit
+  vfw_tb_desc_t       orig_desc;
+  bit                 doomed;
 
   function vfw_conn clone();
     vfw_conn other = new();
@@ -114,6 +117,8 @@ class vfw_conn;
     other.provisional      = provisional;
     other.epoch            = epoch;
     other.ipv6             = ipv6;
+    other.orig_desc        = orig_desc;
+    other.doomed           = doomed;
     return other;
   endfunction
 endclass
@@ -418,6 +423,7 @@ class vfw_model;
     c.originators_in_flight = 1;
     c.epoch                 = commits_made;
     c.ipv6                  = d.ipv6;
+    c.orig_desc             = d;
     if (c.stateless) begin
       c.has_decision[upper] = 1;
       c.decision[upper]     = r;
@@ -440,6 +446,28 @@ class vfw_model;
     end
     if (!c.stateless) schedule(f, key, upper, d, 1, 1);
     return r;
+  endfunction
+
+  // ==========================================================================
+  // Commit walk
+  // ==========================================================================
+
+  // A revalidating commit dooms each connection whose originator direction
+  // the new generation denies
+  function void revalidate_all(bit gen);
+    foreach (conns[key]) begin
+      vfw_conn c = conns[key];
+      if (c.stateless) continue;
+      if (acl_in(c.orig_desc, zone_cfg[c.orig_desc.zone], gen).action == ACT_DROP)
+        c.doomed = 1;
+    end
+  endfunction
+
+  // The walk has ended: doomed connections are gone
+  function void walk_done();
+    string gone[$];
+    foreach (conns[key]) if (conns[key].doomed) gone.push_back(key);
+    foreach (gone[i]) conns.delete(gone[i]);
   endfunction
 
   // ==========================================================================
@@ -495,6 +523,16 @@ class vfw_model;
           rule_valid: c.rule_valid, rule: c.rule, generation: c.generation};
     // The commit walk retags the connection at a time the ports do not show
     if (c.epoch != commits_made) retag_open = 1;
+
+    // Until the walk deletes a connection that a revalidating commit denied,
+    // its frames may take its decision or be dropped as revalidated
+    if (c.doomed) begin
+      vfw_tb_decision_t gone = r;
+      gone.action = ACT_DROP;
+      gone.reason = DROP_REVALIDATED;
+      gone.mirror = 0;
+      offer(gone);
+    end
 
     // A reopening SYN is looked up in the ACL as a miss is. A denied one is
     // dropped and leaves the connection as it was.

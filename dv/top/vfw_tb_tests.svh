@@ -113,6 +113,17 @@ class vfw_tests;
     env.check_counters();
   endtask
 
+  // Decisions of the test by source, action and reason, as the model made them
+  function void print_outcomes(string tag);
+    int outcome[string];
+    foreach (env.sb.items[p]) foreach (env.sb.items[p][i]) begin
+      vfw_sb_item e = env.sb.items[p][i];
+      outcome[$sformatf("%s/%s/%s", e.decision.source.name(), e.decision.action.name(),
+                        e.decision.reason.name())]++;
+    end
+    foreach (outcome[k]) $display("%s: %s %0d", tag, k, outcome[k]);
+  endfunction
+
   function vfw_frame udp(int length, int port = 0);
     vfw_packet pkt = gen.base(length);
     pkt.protocol = ProtoUdp;
@@ -1241,11 +1252,19 @@ class vfw_tests;
         rules.push_back(deny);
         rules.push_back(allow_all());
         env.set_ctrl(0, mode);
-        for (int i = 0; i < 200; i++) env.send(0, a_to_b(8'h10, 1001, 5001));
+        // ACKs every 40 cycles or so, so that lookups run through the load
+        for (int i = 0; i < 200; i++) begin
+          vfw_frame f = a_to_b(8'h10, 1001, 5001);
+          f.min_period = 40;
+          env.send(0, f);
+        end
         load_rules(rules, ok);
         if (!ok) break;
+        env.drain();
+        send_spaced(a_to_b(8'h10, 1001, 5001));
       end
       finish_traffic();
+      print_outcomes("COMMIT");
     end
   endtask
 
