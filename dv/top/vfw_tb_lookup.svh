@@ -653,7 +653,7 @@ class vfw_lookup_tests extends vfw_tests;
       for (int w = 0; w < 4; w++) expect_read(RegHashKeyBase + 16'(4 * w), reset_key[w]);
 
       // A new key while empty
-      foreach (key[w]) key[w] = (round == 0) ? $urandom() : 32'h0;
+      foreach (key[w]) key[w] = $urandom();
       for (int w = 0; w < 4; w++) begin
         expect_write(RegHashKeyBase + 16'(4 * w), key[w]);
         expect_read(RegHashKeyBase + 16'(4 * w), key[w]);
