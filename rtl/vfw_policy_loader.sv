@@ -6,10 +6,13 @@ module vfw_policy_loader
   import vfw_pkg::*;
   import vfw_acl_pkg::*;
 #(
-    parameter vfw_cfg_t CFG       = VfwCfgDefault,
-    parameter type      reg_req_t = vfw_reg_req_t,
-    parameter type      reg_rsp_t = vfw_reg_rsp_t,
-    parameter type      cmd_t     = vfw_acl_cmd_t
+    parameter  vfw_cfg_t    CFG           = VfwCfgDefault,
+    parameter  type         reg_req_t     = vfw_reg_req_t,
+    parameter  type         reg_rsp_t     = vfw_reg_rsp_t,
+    parameter  type         cmd_t         = vfw_acl_cmd_t,
+    localparam int unsigned Groups        = CFG.rules / AclGroupRules,
+    localparam int unsigned SlotIndexBits = $clog2(CFG.rules),
+    localparam int unsigned SlotCountBits = SlotIndexBits + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +34,9 @@ module vfw_policy_loader
     output logic       generation,
     input  logic [1:0] generation_busy,
 
-    // Commit walk by the sweeper, after the old generation has drained
+    // Commit walk by the sweeper, after the old generation has drained, in
+    // the mode of CTRL.revalidate
+    input  logic revalidate,
     output logic walk_start,
     output logic walk_revalidate,
     input  logic walk_done,
@@ -41,5 +46,730 @@ module vfw_policy_loader
     input  logic                clear_ready,
     output logic [RuleBits-1:0] clear_slot
 );
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int unsigned Rows          = AclPortRows;
+  localparam int unsigned MaxBoundaries = AclPortRows - 1;
+  localparam int unsigned IndexBits     = AclIntervalBits + 1;
+  localparam int unsigned RowCountBits  = AclRowBits + 1;
+  localparam int unsigned RangeBits     = 4 * L4PortBits;
+  localparam logic [L4PortBits-1:0] PortTop = '1;
+  // verilog_format: on
+
+
+  // ==========================================================================
+  // Register window
+  // ==========================================================================
+
+  vfw_load_step_e                                         state_q;
+  vfw_load_cmd_e                                          op_q;
+  logic                                                   busy_q;
+  logic                                                   open_q;
+  logic                                                   fresh_q;
+  logic                                                   draining_q;
+  logic                                                   generation_q;
+  vfw_load_error_e                                        result_q;
+  logic             [             15:0]                   commits_q;
+  logic                                                   shadow;
+  logic                                                   live;
+
+  logic             [SlotCountBits-1:0]                   free_slots;
+  logic             [              1:0][RowCountBits-1:0] free_rows;
+  logic             [              1:0]                   slot_member;
+  logic                                                   start;
+  vfw_load_cmd_e                                          start_op;
+  logic                                                   refused;
+  vfw_load_error_e                                        refusal;
+  logic             [     RuleBits-1:0]                   rule_slot;
+  vfw_action_e                                            rule_action;
+  logic                                                   rule_mirror;
+  vfw_acl_ternary_t                                       rule_value;
+  logic             [SlotIndexBits-1:0]                   slot;
+  vfw_acl_ternary_t                                       rule_mask;
+  logic             [              1:0][  L4PortBits-1:0] rule_low;
+  logic             [              1:0][  L4PortBits-1:0] rule_high;
+
+  assign shadow = !generation_q;
+  assign live   = generation_q;
+  assign slot   = rule_slot[SlotIndexBits-1:0];
+
+  vfw_policy_loader_regs #(
+      .CFG      (CFG),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_valid    (reg_valid),
+      .reg_ready    (reg_ready),
+      .reg_req      (reg_req),
+      .reg_rsp_valid(reg_rsp_valid),
+      .reg_rsp      (reg_rsp),
+      .busy         (busy_q),
+      .open         (open_q),
+      .fresh        (fresh_q),
+      .draining     (draining_q),
+      .generation   (generation_q),
+      .result       (result_q),
+      .commits      (commits_q),
+      .free_slots   (free_slots),
+      .free_rows    (free_rows),
+      .slot_member  (slot_member),
+      .start        (start),
+      .start_op     (start_op),
+      .refused      (refused),
+      .refusal      (refusal),
+      .rule_slot    (rule_slot),
+      .rule_action  (rule_action),
+      .rule_mirror  (rule_mirror),
+      .rule_value   (rule_value),
+      .rule_mask    (rule_mask),
+      .rule_low     (rule_low),
+      .rule_high    (rule_high)
+  );
+
+  // ==========================================================================
+  // Membership and row use
+  // ==========================================================================
+
+  logic                                                 field_q;
+  logic [   AclGroupBits-1:0]                           group_q;
+  logic [  AclGroupRules-1:0]                           live_group;
+  logic [                1:0][1:0][AclIntervalBits-1:0] last;
+  logic [     AclRowBits-1:0]                           first_free;
+  logic                                                 book_init;
+  logic                                                 member_set;
+  logic                                                 member_clear;
+  logic                                                 shadow_clear;
+  logic                                                 shadow_copy_members;
+  logic                                                 shadow_copy_rows;
+  logic                                                 shadow_fresh;
+  logic                                                 row_take;
+  logic                                                 row_drop;
+  logic [     AclRowBits-1:0]                           book_row;
+  logic                                                 last_write;
+  logic [AclIntervalBits-1:0]                           last_value;
+
+  vfw_policy_loader_book #(
+      .CFG(CFG)
+  ) u_book (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .generation         (generation_q),
+      .fresh              (fresh_q),
+      .fresh_open         (open_q && fresh_q),
+      .init               (book_init),
+      .member_set         (member_set),
+      .member_clear       (member_clear),
+      .slot               (slot),
+      .shadow_clear       (shadow_clear),
+      .shadow_copy_members(shadow_copy_members),
+      .shadow_copy_rows   (shadow_copy_rows),
+      .shadow_fresh       (shadow_fresh),
+      .field              (field_q),
+      .row_take           (row_take),
+      .row_drop           (row_drop),
+      .row                (book_row),
+      .last_write         (last_write),
+      .last_value         (last_value),
+      .slot_member        (slot_member),
+      .group              (group_q),
+      .live_group         (live_group),
+      .last               (last),
+      .free_slots         (free_slots),
+      .free_rows          (free_rows),
+      .first_free         (first_free)
+  );
+
+  // ==========================================================================
+  // Sequencer registers
+  // ==========================================================================
+
+  logic                                            gen_sel_q;
+  logic                                            init_q;
+  logic [      IndexBits-1:0]                      index_q;
+  logic [      IndexBits-1:0]                      write_index_q;
+  logic [     L4PortBits-1:0]                      entry_start_q;
+  logic [     AclRowBits-1:0]                      entry_row_q;
+  logic [                1:0]                      phase_q;
+  logic [                1:0]                      settle_q;
+
+  // Range of the rule being added or removed, and per field the intervals
+  // that start at or hold its lower bound and the port past its upper bound
+  logic [                1:0][     L4PortBits-1:0] low_q;
+  logic [                1:0][     L4PortBits-1:0] high_q;
+  logic [                1:0][       L4PortBits:0] past;
+  logic [                1:0]                      low_bound;
+  logic [                1:0]                      past_bound;
+  logic [                1:0]                      low_found_q;
+  logic [                1:0]                      past_found_q;
+  logic [                1:0][AclIntervalBits-1:0] low_index_q;
+  logic [                1:0][AclIntervalBits-1:0] past_index_q;
+  logic [                1:0][     AclRowBits-1:0] low_row_q;
+  logic [                1:0][     AclRowBits-1:0] past_row_q;
+  logic [                1:0][                1:0] need;
+  logic [                1:0][     AclRowBits-1:0] new_row_q;
+  logic                                            low_pending_q;
+  logic                                            past_pending_q;
+  logic                                            upper;
+  logic                                            phase_bound;
+  logic                                            phase_found;
+  logic [AclIntervalBits-1:0]                      phase_index;
+  logic [      IndexBits-1:0]                      field_last;
+
+  for (genvar f = 0; f < 2; f++) begin : g_range
+    assign past[f] = {1'b0, high_q[f]} + 17'd1;
+    assign low_bound[f] = low_q[f] != '0;
+    assign past_bound[f] = high_q[f] != PortTop;
+    assign need[f] = 2'(low_bound[f] && !low_found_q[f]) + 2'(past_bound[f] && !past_found_q[f]);
+  end
+
+  // ADD takes phase 0 for the lower bound and 1 for the port past the upper
+  // bound. REMOVE takes them the other way round, so that deleting the upper
+  // entry leaves the lower one in place.
+  assign upper       = (op_q == LOAD_REMOVE) ? !phase_q[0] : phase_q[0];
+  assign phase_bound = upper ? past_bound[field_q] : low_bound[field_q];
+  assign phase_found = upper ? past_found_q[field_q] : low_found_q[field_q];
+  assign phase_index = upper ? past_index_q[field_q] : low_index_q[field_q];
+  assign field_last  = IndexBits'(last[shadow][field_q]);
+
+  // ==========================================================================
+  // ACL commands, interval lists and slot ranges
+  // ==========================================================================
+
+  logic                  cmd_fire;
+  logic [L4PortBits-1:0] entry_start;
+  logic [AclRowBits-1:0] entry_row;
+  logic                  entry_read;
+  logic                  entry_write;
+  logic                  entry_drop;
+  logic                  insert_upper;
+  logic [ RangeBits-1:0] range_rdata;
+  logic                  range_write;
+
+  vfw_policy_loader_cmd #(
+      .cmd_t(cmd_t)
+  ) u_cmd (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .step            (state_q),
+      .generation      (generation_q),
+      .table_generation(gen_sel_q),
+      .field           (field_q),
+      .index           (index_q),
+      .table_last      (last[gen_sel_q][field_q]),
+      .entry_start     (entry_start_q),
+      .entry_row       (entry_row_q),
+      .group           (group_q),
+      .copy_live       (op_q == LOAD_BEGIN_EDIT),
+      .live_group      (live_group),
+      .slot            (rule_slot),
+      .low             (low_q[field_q]),
+      .high            (high_q[field_q]),
+      .upper           (upper),
+      .split_source    (upper ? past_row_q[field_q] : low_row_q[field_q]),
+      .split_row       (new_row_q[upper]),
+      .value           (rule_value),
+      .mask            (rule_mask),
+      .action          (rule_action),
+      .mirror          (rule_mirror),
+      .cmd_valid       (cmd_valid),
+      .cmd_ready       (cmd_ready),
+      .cmd             (cmd),
+      .cmd_fire        (cmd_fire)
+  );
+
+  vfw_policy_loader_mem #(
+      .CFG(CFG)
+  ) u_mem (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .step            (state_q),
+      .removing        (op_q == LOAD_REMOVE),
+      .generation      (generation_q),
+      .table_generation(gen_sel_q),
+      .field           (field_q),
+      .index           (index_q),
+      .write_index     (AclIntervalBits'(write_index_q)),
+      .table_last      (last[gen_sel_q][field_q]),
+      .field_last      (last[shadow][field_q]),
+      .use_index       (phase_index),
+      .low_pending     (low_pending_q),
+      .past_pending    (past_pending_q),
+      .low_index       (low_index_q[field_q]),
+      .past_index      (past_index_q[field_q]),
+      .low_start       (low_q[field_q]),
+      .past_start      (past[field_q][L4PortBits-1:0]),
+      .new_row         (new_row_q),
+      .entry_start     (entry_start),
+      .entry_row       (entry_row),
+      .entry_read      (entry_read),
+      .entry_write     (entry_write),
+      .entry_drop      (entry_drop),
+      .insert_upper    (insert_upper),
+      .range_read      (state_q == STEP_RANGE_READ),
+      .range_write     (range_write),
+      .slot            (slot),
+      .range_wdata     ({rule_high[1], rule_low[1], rule_high[0], rule_low[0]}),
+      .range_rdata     (range_rdata)
+  );
+
+  // ==========================================================================
+  // Bookkeeping strobes
+  // ==========================================================================
+
+  always_comb begin
+    book_init = (state_q == STEP_INIT) && (index_q[1:0] == 2'd3);
+    member_set = (state_q == STEP_MEMBER) && cmd_fire;
+    member_clear = (state_q == STEP_REMOVE) && cmd_fire;
+    shadow_clear        = (state_q == STEP_GROUP) && cmd_fire && (32'(group_q) == Groups - 1)
+                        && (op_q != LOAD_BEGIN_EDIT);
+    shadow_copy_members = (state_q == STEP_GROUP) && cmd_fire && (32'(group_q) == Groups - 1)
+                        && (op_q == LOAD_BEGIN_EDIT);
+    shadow_copy_rows    = (state_q == STEP_COPY_WRITE) && field_q
+                        && (index_q == IndexBits'(last[live][1]));
+    shadow_fresh = (state_q == STEP_FRESH) && index_q[0];
+    row_take            = (state_q == STEP_ALLOC) && phase_bound && !phase_found
+                        && (op_q == LOAD_ADD) && !phase_q[1];
+    row_drop = entry_drop;
+    book_row = row_take ? first_free : entry_row;
+    range_write = member_set;
+    last_write = 1'b0;
+    last_value = last[shadow][field_q];
+    if (state_q == STEP_MERGE_STEP && !entry_write && !entry_read) begin
+      last_write = 1'b1;
+      last_value = last[shadow][field_q] + AclIntervalBits'(need[field_q]);
+    end
+    if (state_q == STEP_SHIFT_READ && !entry_read) begin
+      last_write = 1'b1;
+      last_value = last[shadow][field_q] - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  logic            finish;
+  vfw_load_error_e finish_result;
+  logic            no_boundary;
+  logic            no_row;
+
+  always_comb begin
+    no_boundary = 1'b0;
+    no_row      = 1'b0;
+    for (int f = 0; f < 2; f++) begin
+      if (32'(last[shadow][f]) + 32'(need[f]) > MaxBoundaries) begin
+        no_boundary = 1'b1;
+      end
+      if (32'(free_rows[f]) < 32'(need[f])) begin
+        no_row = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    finish        = 1'b0;
+    finish_result = LOAD_OK;
+    unique case (state_q)
+      STEP_CHECK: begin
+        finish        = (op_q == LOAD_ADD) && (no_boundary || no_row);
+        finish_result = no_boundary ? LOAD_ERR_NO_BOUNDARY : LOAD_ERR_NO_ROW;
+      end
+      STEP_CLEAR:      finish = clear_ready;
+      STEP_REMOVE:     finish = cmd_fire;
+      STEP_FRESH:      finish = index_q[0];
+      STEP_COPY_WRITE: finish = shadow_copy_rows;
+      STEP_GROUP:      finish = shadow_clear && (op_q == LOAD_ABORT);
+      default:         finish = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= STEP_INIT;
+      op_q           <= LOAD_NONE;
+      busy_q         <= 1'b1;
+      open_q         <= 1'b0;
+      fresh_q        <= 1'b0;
+      draining_q     <= 1'b0;
+      generation_q   <= 1'b0;
+      result_q       <= LOAD_OK;
+      commits_q      <= '0;
+      gen_sel_q      <= 1'b0;
+      init_q         <= 1'b1;
+      field_q        <= 1'b0;
+      group_q        <= '0;
+      index_q        <= '0;
+      write_index_q  <= '0;
+      entry_start_q  <= '0;
+      entry_row_q    <= '0;
+      phase_q        <= '0;
+      settle_q       <= '0;
+      low_q          <= '0;
+      high_q         <= '0;
+      low_found_q    <= '0;
+      past_found_q   <= '0;
+      low_index_q    <= '0;
+      past_index_q   <= '0;
+      low_row_q      <= '0;
+      past_row_q     <= '0;
+      new_row_q      <= '0;
+      low_pending_q  <= 1'b0;
+      past_pending_q <= 1'b0;
+    end else begin
+      if (refused) begin
+        result_q <= refusal;
+      end
+
+      unique case (state_q)
+        STEP_IDLE: begin
+          if (start) begin
+            busy_q       <= 1'b1;
+            op_q         <= start_op;
+            field_q      <= 1'b0;
+            index_q      <= '0;
+            group_q      <= '0;
+            low_found_q  <= '0;
+            past_found_q <= '0;
+            low_q        <= rule_low;
+            high_q       <= rule_high;
+            unique case (start_op)
+              LOAD_BEGIN_FRESH, LOAD_BEGIN_EDIT, LOAD_ABORT: state_q <= STEP_GROUP;
+              LOAD_ADD:                                      state_q <= STEP_SCAN_READ;
+              LOAD_REMOVE:                                   state_q <= STEP_RANGE_READ;
+              default: begin
+                gen_sel_q <= shadow;
+                state_q   <= STEP_TABLE_READ;
+              end
+            endcase
+          end
+        end
+
+        // One interval on row 0 in every table, before the first search
+        STEP_INIT: begin
+          index_q <= index_q + 1'b1;
+          if (index_q[1:0] == 2'd3) begin
+            index_q   <= '0;
+            gen_sel_q <= 1'b0;
+            field_q   <= 1'b0;
+            state_q   <= STEP_TABLE_READ;
+          end
+        end
+
+        // --------------------------------------------------------------------
+        // Boundary table and row pointers of one generation and field
+        // --------------------------------------------------------------------
+        STEP_TABLE_READ: state_q <= STEP_TABLE_LATCH;
+        STEP_TABLE_LATCH: begin
+          entry_start_q <= entry_start;
+          entry_row_q <= entry_row;
+          state_q <= STEP_TABLE_POINTER;
+        end
+        STEP_TABLE_POINTER: begin
+          if (cmd_fire) begin
+            state_q <= (index_q == '0) ? STEP_TABLE_READ : STEP_TABLE_BOUNDARY;
+            if (index_q == '0) begin
+              index_q <= IndexBits'(1);
+            end
+          end
+        end
+        STEP_TABLE_BOUNDARY: begin
+          if (cmd_fire) begin
+            index_q <= index_q + 1'b1;
+            state_q <= STEP_TABLE_READ;
+            if (32'(index_q) == Rows - 1) begin
+              index_q <= '0;
+              field_q <= !field_q;
+              if (field_q) begin
+                gen_sel_q <= !gen_sel_q;
+              end
+              if (field_q && (!init_q || gen_sel_q)) begin
+                state_q <= init_q ? STEP_IDLE : STEP_FLIP;
+                busy_q  <= !init_q;
+                init_q  <= 1'b0;
+              end
+            end
+          end
+        end
+
+        // --------------------------------------------------------------------
+        // Commit, drain and walk
+        // --------------------------------------------------------------------
+        STEP_FLIP: begin
+          generation_q <= shadow;
+          open_q       <= 1'b0;
+          draining_q   <= 1'b1;
+          commits_q    <= commits_q + 1'b1;
+          busy_q       <= 1'b0;
+          result_q     <= LOAD_OK;
+          settle_q     <= '0;
+          state_q      <= STEP_DRAIN;
+        end
+        // Lookups that began in the cycles before the flip are given time
+        // to show in generation_busy
+        STEP_DRAIN: begin
+          if (settle_q != 2'd3) begin
+            settle_q <= settle_q + 2'd1;
+          end else if (!generation_busy[shadow]) begin
+            state_q <= STEP_WALK;
+          end
+        end
+        STEP_WALK: state_q <= STEP_WALK_WAIT;
+        STEP_WALK_WAIT: begin
+          if (walk_done) begin
+            group_q <= '0;
+            state_q <= STEP_GROUP;
+          end
+        end
+
+        // --------------------------------------------------------------------
+        // Shadow membership cleared, or copied from the live generation
+        // --------------------------------------------------------------------
+        STEP_GROUP: begin
+          if (cmd_fire) begin
+            group_q <= group_q + 1'b1;
+            if (32'(group_q) == Groups - 1) begin
+              field_q <= 1'b0;
+              index_q <= '0;
+              unique case (op_q)
+                LOAD_BEGIN_EDIT:  state_q <= STEP_COPY_READ;
+                LOAD_BEGIN_FRESH: state_q <= STEP_FRESH;
+                LOAD_ABORT:       open_q <= 1'b0;
+                default: begin
+                  draining_q <= 1'b0;
+                  state_q    <= STEP_IDLE;
+                end
+              endcase
+            end
+          end
+        end
+        STEP_FRESH: begin
+          index_q <= index_q + 1'b1;
+          if (index_q[0]) begin
+            open_q  <= 1'b1;
+            fresh_q <= 1'b1;
+          end
+        end
+        STEP_COPY_READ: state_q <= STEP_COPY_WRITE;
+        STEP_COPY_WRITE: begin
+          index_q <= index_q + 1'b1;
+          state_q <= STEP_COPY_READ;
+          if (index_q == IndexBits'(last[live][field_q])) begin
+            index_q <= '0;
+            field_q <= 1'b1;
+            if (field_q) begin
+              open_q  <= 1'b1;
+              fresh_q <= 1'b0;
+            end
+          end
+        end
+
+        // --------------------------------------------------------------------
+        // ADD and REMOVE: where the bounds fall, and for ADD the new column's
+        // bit on every interval row
+        // --------------------------------------------------------------------
+        STEP_RANGE_READ: state_q <= STEP_RANGE_LATCH;
+        STEP_RANGE_LATCH: begin
+          {high_q[1], low_q[1], high_q[0], low_q[0]} <= range_rdata;
+          state_q <= STEP_SCAN_READ;
+        end
+        STEP_SCAN_READ:  state_q <= STEP_SCAN_LATCH;
+        STEP_SCAN_LATCH, STEP_SCAN_BIT: begin
+          if (state_q == STEP_SCAN_LATCH) begin
+            entry_start_q <= entry_start;
+            entry_row_q   <= entry_row;
+            if ({1'b0, entry_start} <= {1'b0, low_q[field_q]}) begin
+              low_index_q[field_q] <= AclIntervalBits'(index_q);
+              low_row_q[field_q]   <= entry_row;
+              low_found_q[field_q] <= entry_start == low_q[field_q];
+            end
+            if ({1'b0, entry_start} <= past[field_q]) begin
+              past_index_q[field_q] <= AclIntervalBits'(index_q);
+              past_row_q[field_q]   <= entry_row;
+              past_found_q[field_q] <= {1'b0, entry_start} == past[field_q];
+            end
+          end
+          if (state_q == STEP_SCAN_LATCH && op_q == LOAD_ADD) begin
+            state_q <= STEP_SCAN_BIT;
+          end else if (state_q == STEP_SCAN_LATCH || cmd_fire) begin
+            index_q <= index_q + 1'b1;
+            state_q <= STEP_SCAN_READ;
+            if (index_q == field_last) begin
+              index_q <= '0;
+              field_q <= !field_q;
+              if (field_q) begin
+                state_q <= STEP_CHECK;
+              end
+            end
+          end
+        end
+        STEP_CHECK, STEP_SETTLE: begin
+          phase_q <= '0;
+          state_q <= STEP_ALLOC;
+        end
+
+        // --------------------------------------------------------------------
+        // ADD: new intervals split off, and uses of existing boundaries.
+        // REMOVE: uses dropped, and boundaries no rule uses deleted.
+        // --------------------------------------------------------------------
+        STEP_ALLOC: begin
+          if (phase_q[1]) begin
+            if (op_q == LOAD_ADD) begin
+              index_q        <= field_last;
+              write_index_q  <= field_last + IndexBits'(need[field_q]);
+              low_pending_q  <= low_bound[field_q] && !low_found_q[field_q];
+              past_pending_q <= past_bound[field_q] && !past_found_q[field_q];
+              state_q        <= STEP_MERGE_STEP;
+            end else begin
+              field_q <= 1'b1;
+              state_q <= field_q ? STEP_REMOVE : STEP_SETTLE;
+            end
+          end else if (!phase_bound) begin
+            phase_q <= phase_q + 2'd1;
+          end else if (row_take) begin
+            new_row_q[upper] <= first_free;
+            state_q          <= STEP_SPLIT_COPY;
+          end else begin
+            state_q <= STEP_USE_READ;
+          end
+        end
+        STEP_SPLIT_COPY: begin
+          if (cmd_fire) begin
+            state_q <= STEP_SPLIT_BIT;
+          end
+        end
+        STEP_SPLIT_BIT: begin
+          if (cmd_fire) begin
+            phase_q <= phase_q + 2'd1;
+            state_q <= STEP_ALLOC;
+          end
+        end
+        STEP_USE_READ: state_q <= STEP_USE_WRITE;
+        // A deleted entry moves to the next phase when its shift ends
+        STEP_USE_WRITE: begin
+          if (entry_drop) begin
+            index_q <= IndexBits'(phase_index);
+            state_q <= STEP_SHIFT_READ;
+          end else begin
+            phase_q <= phase_q + 2'd1;
+            state_q <= STEP_ALLOC;
+          end
+        end
+
+        // Insertion from the top down, in place. Entries below the lower
+        // insertion keep their place, so the loop ends there.
+        STEP_MERGE_STEP: begin
+          if (entry_write) begin
+            write_index_q <= write_index_q - 1'b1;
+            if (insert_upper) begin
+              past_pending_q <= 1'b0;
+            end else begin
+              low_pending_q <= 1'b0;
+            end
+          end else if (entry_read) begin
+            state_q <= STEP_MERGE_MOVE;
+          end else begin
+            field_q <= 1'b1;
+            state_q <= field_q ? STEP_COLUMN : STEP_SETTLE;
+          end
+        end
+        STEP_MERGE_MOVE: begin
+          write_index_q <= write_index_q - 1'b1;
+          index_q       <= index_q - 1'b1;
+          state_q       <= STEP_MERGE_STEP;
+        end
+
+        // Deletion from the entry up, each entry moved down by one
+        STEP_SHIFT_READ: begin
+          if (entry_read) begin
+            state_q <= STEP_SHIFT_WRITE;
+          end else begin
+            phase_q <= phase_q + 2'd1;
+            state_q <= STEP_ALLOC;
+          end
+        end
+        STEP_SHIFT_WRITE: begin
+          index_q <= index_q + 1'b1;
+          state_q <= STEP_SHIFT_READ;
+        end
+
+        // --------------------------------------------------------------------
+        // ADD: column, action and membership
+        // --------------------------------------------------------------------
+        STEP_COLUMN: begin
+          if (cmd_fire) begin
+            state_q <= STEP_ACTION;
+          end
+        end
+        STEP_ACTION: begin
+          if (cmd_fire) begin
+            state_q <= STEP_MEMBER;
+          end
+        end
+        STEP_MEMBER: begin
+          if (cmd_fire) begin
+            state_q <= STEP_CLEAR;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+
+      if (finish) begin
+        busy_q   <= 1'b0;
+        result_q <= finish_result;
+        state_q  <= STEP_IDLE;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign generation      = generation_q;
+  assign walk_start      = state_q == STEP_WALK;
+  assign walk_revalidate = revalidate;
+  assign clear_valid     = state_q == STEP_CLEAR;
+  assign clear_slot      = rule_slot;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset only to disable themselves.
+  /* verilator lint_off SYNCASYNCNET */
+  a_done_with_command :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> cmd_valid)
+  else $error("ACL completion with no command");
+
+  a_clear_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_valid && !clear_ready |=> clear_valid && $stable(
+      clear_slot
+  ))
+  else $error("counter clear dropped before ready");
+
+  a_walk_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> !generation_busy[!generation])
+  else $error("commit walk started before the old generation drained");
+
+  a_removed_bounds_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == STEP_USE_READ && op_q == LOAD_REMOVE |-> phase_found)
+  else $error("REMOVE found no interval starting at a bound of its rule");
+
+  a_no_start_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> state_q == STEP_IDLE)
+  else $error("command started while the sequencer was not idle");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule
