@@ -755,41 +755,62 @@ class vfw_lookup_tests extends vfw_tests;
 
   task loader_status();
     vfw_rule          rules[$];
+    vfw_rule          bad;
     vfw_load_status_t st;
     bit               ok;
     need_table(ZONE_STATEFUL);
     loader.model_only = 0;
 
-    // No build open
+    // Staging registers after reset, fields, and the rest of the window
+    expect_read(RegRuleSlot, 32'h0);
+    expect_read(RegRuleMisc, 32'h0);
+    expect_read(RegRuleDport, 32'h0);
+    expect_read(RegLoadCmd, 32'h0);
+    expect_write(RegRuleMisc, 32'hFFFF_FFFF);
+    expect_read(RegRuleMisc, 32'h000F_FF0F);
+    expect_write(RegRuleMiscMask, 32'hFFFF_FFFF);
+    expect_read(RegRuleMiscMask, 32'h000F_FF0F);
+    expect_write(RegRuleSlot, 32'hFFFF_FFFF);
+    expect_read(RegRuleSlot, 32'h0000_03FF);
+    expect_write(RegRuleAction, 32'h0000_0006);
+    expect_write(RegRuleAction, 32'h0000_0003);
+    expect_read(RegRuleAction, 32'h0000_0002);
+    expect_read(RegLoaderBase + 16'h0068, 32'h0, 2'b10);
+    expect_write(RegLoaderBase + 16'h00FC, 32'h0, 2'b10);
+    loader.staged.delete();
+
+    // No build open, unknown code
     loader.stage(allow_all());
     env.write(RegRuleSlot, 32'd5);
     loader.expect_command(LOAD_ADD, LOAD_ERR_NO_BUILD, ok, "with no build");
     loader.expect_command(LOAD_REMOVE, LOAD_ERR_NO_BUILD, ok, "with no build");
     loader.expect_command(LOAD_COMMIT, LOAD_ERR_NO_BUILD, ok, "with no build");
+    loader.expect_command(LOAD_ABORT, LOAD_ERR_NO_BUILD, ok, "with no build");
     loader.expect_command(vfw_load_cmd_e'(4'd9), LOAD_ERR_OP, ok, "code 9");
 
     // A live set in slots 0 to 3
     repeat (4) rules.push_back(random_rule());
     loader.load_fresh(rules, ok);
     if (!ok) return;
-    loader.check_free();
 
-    // An edit build: a live slot cannot take an add, a slot outside the
-    // shadow cannot be removed
+    // An open build refuses another BEGIN, a live slot or one past the last
+    // refuses an add, a port range upside down refuses an add, and a slot
+    // outside the shadow cannot be removed. None of these changes anything.
     loader.begin_build(0, ok);
-    loader.command(LOAD_BEGIN_FRESH, st);
-    if (st.result != LOAD_ERR_BUSY && st.result != LOAD_OK)
-      $display("LOADER: BEGIN_FRESH with a build open gives result %0d", st.result);
-    loader.abort(ok);
-    loader.begin_build(0, ok);
+    loader.expect_command(LOAD_BEGIN_FRESH, LOAD_ERR_BUSY, ok, "with a build open");
     env.write(RegRuleSlot, 32'd2);
     loader.expect_command(LOAD_ADD, LOAD_ERR_SLOT, ok, "into a live slot");
-    env.write(RegRuleSlot, 32'd100);
-    loader.expect_command(LOAD_REMOVE, LOAD_ERR_NOT_MEMBER, ok, "of a free slot");
     if (VfwCfgDefault.rules < 1024) begin
       env.write(RegRuleSlot, 32'(VfwCfgDefault.rules + 5));
-      loader.expect_command(LOAD_ADD, LOAD_ERR_RANGE, ok, "past the last slot");
+      loader.expect_command(LOAD_ADD, LOAD_ERR_SLOT, ok, "past the last slot");
     end
+    bad = allow_all();
+    bad.sport_lo = 16'd2000;
+    bad.sport_hi = 16'd1999;
+    loader.stage(bad);
+    env.write(RegRuleSlot, 32'd100);
+    loader.expect_command(LOAD_ADD, LOAD_ERR_RANGE, ok, "with a source range upside down");
+    loader.expect_command(LOAD_REMOVE, LOAD_ERR_NOT_MEMBER, ok, "of a free slot");
     loader.abort(ok);
     loader.check_free();
     begin
@@ -799,6 +820,15 @@ class vfw_lookup_tests extends vfw_tests;
       if (st.build_open || st.draining || st.commits != 1 || st.in_force != loader.live())
         env.fail($sformatf("LOAD_STATUS %08h after ABORT", word));
     end
+
+    // The set in force still decides
+    for (int i = 0; i < 200; i++) begin
+      vfw_frame f;
+      do f = new_flow_frame(i % 2); while (!fresh_key(f));
+      f.min_period = 20;
+      env.send(i % 2, f);
+    end
+    finish_traffic();
   endtask
 
   // ==========================================================================
@@ -873,11 +903,18 @@ class vfw_lookup_tests extends vfw_tests;
     if (!ok) return;
     probe_ports(500);
 
-    // An edit build adds boundaries until the free rows are used up, and the
-    // next add is refused with no_row
+    // An edit build removes ten rules, whose boundaries leave the shadow while
+    // their rows stay with the live generation, then adds boundaries until
+    // the free rows are used up. The next add is refused with no_row, well
+    // before the field reaches 255 boundaries.
     expect_rows(0, "before the edit", free_rows);
     loader.begin_build(0, ok);
     if (!ok) return;
+    for (int s = 0; s < loader.slots && ok; s++)
+      if (loader.member[loader.live()][s] && loader.slot_rule[s].dport_lo inside {[10:19]})
+        loader.remove(s, ok);
+    expect_rows(0, "after ten removes", free_rows);
+    if (free_rows > 9) env.fail($sformatf("%0d free rows leave no room to reach no_row", free_rows));
     for (int i = 0; i <= free_rows; i++) begin
       vfw_rule r = at_least(1000 + 8 * i);
       int      slot = loader.free_slot();
