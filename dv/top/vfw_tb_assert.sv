@@ -96,6 +96,7 @@ module vfw_tb_axil_check (
     input logic        rst_n,
     input logic        awvalid,
     input logic        awready,
+    input logic [15:0] awaddr,
     input logic [15:0] araddr,
     input logic        wvalid,
     input logic        wready,
@@ -143,7 +144,9 @@ module vfw_tb_axil_check (
   // address is taken, and a write in the second cycle after the later of its
   // address and data is taken. A counter low word is answered at most 8
   // cycles (72 while the counters clear after reset) after the slave's own
-  // request, which is taken here as the register read timing plus 8.
+  // request, which is taken here as the register read timing plus 8. An
+  // access inside a unit's window waits for that unit, for which the
+  // specification gives no bound, so only its ordering is checked here.
   int  read_wait;
   int  read_limit;
   bit  read_exact;
@@ -154,8 +157,16 @@ module vfw_tb_axil_check (
   bit  rvalid_q;
   bit  bvalid_q;
   bit  counter_low;
+  bit  read_window;
+  bit  aw_window;
+  bit  write_window;
+
+  function automatic bit in_window(logic [15:0] addr);
+    return (addr >= 16'h0400 && addr <= 16'h04FF) || (addr >= 16'h3FF0 && addr <= 16'h7FFF);
+  endfunction
 
   assign counter_low = araddr >= 16'h1000 && araddr < 16'h1400 && araddr[2] == 1'b0;
+  assign aw_window   = in_window(awaddr);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,9 +185,11 @@ module vfw_tb_axil_check (
       if (read_wait > 0) read_wait <= read_wait + 1;
       if (rvalid && rready) read_wait <= -1;
       if (arvalid && arready) begin
-        read_wait  <= 1;
-        read_exact <= !counter_low;
-        read_limit <= !counter_low ? 2 : (since_reset < 200 ? 74 : 10);
+        read_wait   <= 1;
+        read_window <= in_window(araddr);
+        read_exact  <= !counter_low && !in_window(araddr);
+        read_limit  <= in_window(araddr) ? 1000000 : (!counter_low ? 2 :
+                                                       (since_reset < 200 ? 74 : 10));
       end
       if (rvalid && read_wait > 0 && !rvalid_q) begin
         if (read_exact && read_wait != 2)
@@ -187,16 +200,19 @@ module vfw_tb_axil_check (
       if (read_wait > read_limit && !rvalid)
         $error("axil: read not answered within %0d cycles", read_limit);
 
-      if (awvalid && awready) aw_held <= 1;
+      if (awvalid && awready) begin
+        aw_held      <= 1;
+        write_window <= aw_window;
+      end
       if (wvalid && wready) w_held <= 1;
       if ((aw_held || (awvalid && awready)) && (w_held || (wvalid && wready)) && write_wait < 0)
         write_wait <= 0;
       else if (write_wait >= 0 && !bvalid) write_wait <= write_wait + 1;
       // Both held from the edge that takes the second of them, the write is
       // performed at the next edge, and bvalid follows in the cycle after.
-      if (bvalid && write_wait >= 0 && write_wait != 1 && !bvalid_q)
+      if (bvalid && write_wait >= 0 && write_wait != 1 && !bvalid_q && !write_window)
         $error("axil: write response %0d cycles after address and data", write_wait + 1);
-      if (write_wait > 1 && !bvalid) $error("axil: write response late");
+      if (write_wait > 1 && !bvalid && !write_window) $error("axil: write response late");
       if (bvalid && bready) begin
         aw_held    <= 0;
         w_held     <= 0;
@@ -316,6 +332,7 @@ bind vfw_top vfw_tb_axil_check u_tb_axil_check (
     .rst_n  (rst_n),
     .awvalid(s_axil_awvalid),
     .awready(s_axil_awready),
+    .awaddr (s_axil_awaddr),
     .araddr (s_axil_araddr),
     .wvalid (s_axil_wvalid),
     .wready (s_axil_wready),

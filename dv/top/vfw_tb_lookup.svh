@@ -761,7 +761,14 @@ class vfw_lookup_tests extends vfw_tests;
     need_table(ZONE_STATEFUL);
     loader.model_only = 0;
 
-    // Staging registers after reset, fields, and the rest of the window
+    // Idle after the boundary tables are written, staging registers after
+    // reset, fields, and the rest of the window
+    begin
+      vfw_load_status_t idle;
+      loader.poll(idle);
+    end
+    expect_read(RegLoadStatus, 32'h0);
+    expect_read(RegLoadFree, VfwCfgDefault.rules);
     expect_read(RegRuleSlot, 32'h0);
     expect_read(RegRuleMisc, 32'h0);
     expect_read(RegRuleDport, 32'h0);

@@ -6,6 +6,9 @@
 // once the walk after reset has ended
 localparam bit VfwTbLookupBuilt = 0;
 
+// The register chapter of the release maps the lookup path's registers
+localparam bit VfwTbLookupRegisters = 1;
+
 // Walk over every table row after reset, one row of each bank per cycle
 localparam int VfwTbWalkCycles = VfwCfgDefault.buckets / Banks;
 

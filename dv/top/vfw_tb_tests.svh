@@ -823,7 +823,8 @@ class vfw_tests;
     bit [15:0] unmapped[6] = '{16'h000C, 16'h0034, 16'h0300, 16'h10B0, 16'h2000, 16'hFFFC};
     bit [31:0] status_ready = VfwTbLookupBuilt ? 32'h3 : 32'h0;
     int        cut_seen;
-    if (VfwTbLookupBuilt) unmapped = '{16'h000C, 16'h0038, 16'h0310, 16'h036C, 16'h2000, 16'hFFFC};
+    if (VfwTbLookupRegisters)
+      unmapped = '{16'h000C, 16'h0038, 16'h0310, 16'h036C, 16'h2000, 16'hFFFC};
     start_clean();
 
     // Reset values
@@ -913,7 +914,7 @@ class vfw_tests;
     expect_read(RegId, VfwIdValue);
     expect_write(RegStatus, 32'h1);
     expect_read(RegStatus, status_ready);
-    if (VfwTbLookupBuilt) lookup_registers();
+    if (VfwTbLookupRegisters) lookup_registers();
     foreach (unmapped[i]) begin
       expect_read(unmapped[i], 32'h0, 2'b10);
       expect_write(unmapped[i], 32'hffff_ffff, 2'b10);
@@ -962,8 +963,6 @@ class vfw_tests;
     expect_read(RegMissCap, 32'd24);
     expect_read(RegEventMask, 32'hE);
     expect_read(RegEventDrops, 32'h0);
-    expect_read(RegLoadStatus, 32'h0);
-    expect_read(RegLoadFree, VfwCfgDefault.rules);
 
     // Field widths
     for (int t = 0; t < 8; t++) begin
@@ -979,9 +978,19 @@ class vfw_tests;
     expect_write(RegEventMask, 32'h0);
     expect_read(RegEventMask, 32'h0);
     expect_write(RegEventMask, 32'hE);
-    expect_write(RegHashKeyBase, 32'h1234_5678);
-    expect_read(RegHashKeyBase, 32'h1234_5678);
-    expect_write(RegHashKeyBase, hash_reset[0]);
+    // A hash key is written only while STATUS.table_empty is 1
+    begin
+      bit [31:0] status;
+      env.read(RegStatus, status);
+      if (status[StatusTableEmpty]) begin
+        expect_write(RegHashKeyBase, 32'h1234_5678);
+        expect_read(RegHashKeyBase, 32'h1234_5678);
+        expect_write(RegHashKeyBase, hash_reset[0]);
+      end else begin
+        expect_write(RegHashKeyBase, 32'h1234_5678, 2'b10);
+        expect_read(RegHashKeyBase, hash_reset[0]);
+      end
+    end
     expect_write(RegOccupancy, 32'hFFFF);
     expect_read(RegOccupancy, 32'h0);
   endtask
