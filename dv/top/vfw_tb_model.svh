@@ -342,6 +342,21 @@ class vfw_model;
     return acl_in(d, z, !generation).action != ACT_DROP;
   endfunction
 
+  // A miss that finds no tracker entry or ACL queue room is dropped as
+  // classifier_busy when fail-closed, and forwarded by the fail mode when
+  // fail-open
+  function void offer_busy(vfw_frame f, vfw_tb_decision_t r);
+    vfw_tb_decision_t busy = r;
+    if (!(busy_possible || busy_port[f.port])) return;
+    busy.mirror     = 0;
+    busy.source     = SRC_FAIL_MODE;
+    busy.rule_valid = 0;
+    busy.rule       = 0;
+    busy.action     = fail_open ? ACT_FORWARD : ACT_DROP;
+    busy.reason     = fail_open ? DROP_NONE : DROP_CLASSIFIER_BUSY;
+    offer(busy);
+  endfunction
+
   function bit plain_syn(vfw_tb_desc_t d);
     return d.tcp_flags[TcpSyn] && !d.tcp_flags[TcpAck] && !d.tcp_flags[TcpRst] &&
            !d.tcp_flags[TcpFin];
@@ -357,7 +372,9 @@ class vfw_model;
     if (d.frag == FRAG_NONFIRST) begin
       d.src_port = 0;
       d.dst_port = 0;
-      return acl(d, z);
+      r = acl(d, z);
+      offer_busy(f, r);
+      return r;
     end
 
     key = key_of(d, upper);
@@ -369,6 +386,7 @@ class vfw_model;
           return r;
         end
         r = acl(d, z);
+        offer_busy(f, r);
         c.has_decision[upper] = 1;
         c.decision[upper]     = r;
         return r;
@@ -391,14 +409,7 @@ class vfw_model;
       open_create_ipv6[key] = d.ipv6;
     end
 
-    // A miss beyond the ACL rate is dropped as classifier_busy when fail-closed
-    if ((busy_possible || busy_port[f.port]) && !fail_open) begin
-      vfw_tb_decision_t busy = r;
-      busy.action = ACT_DROP;
-      busy.reason = DROP_CLASSIFIER_BUSY;
-      busy.mirror = 0;
-      offer(busy);
-    end
+    offer_busy(f, r);
     if (r.action == ACT_DROP) return r;
     if (conns.num() >= conn_limit) begin
       r.action = ACT_DROP;
