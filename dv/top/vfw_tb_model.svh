@@ -2,6 +2,16 @@
 // vfw_tb_model.svh : transaction-level reference model of the engine
 // ============================================================================
 
+// The release under test has the lookup path, so the table becomes ready
+// once the walk after reset has ended
+localparam bit VfwTbLookupBuilt = 0;
+
+// The register chapter of the release maps the lookup path's registers
+localparam bit VfwTbLookupRegisters = 1;
+
+// Walk over every table row after reset, one row of each bank per cycle
+localparam int VfwTbWalkCycles = VfwCfgDefault.buckets / Banks;
+
 // ============================================================================
 // Decision as the model makes it
 // ============================================================================
@@ -62,6 +72,7 @@ typedef struct {
   bit [15:0] window;
   bit [3:0]  scale;
   bit        scale_seen;
+  bit        syn_window;
 } vfw_tb_dir_t;
 
 class vfw_conn;
@@ -70,6 +81,7 @@ class vfw_conn;
   vfw_tb_conn_state_e state;
   vfw_tb_dir_t        dir[2];
   bit                 fin_upper;
+  bit                 first_fin_upper;
   int                 rule;
   bit                 rule_valid;
   bit                 generation;
@@ -82,6 +94,12 @@ class vfw_conn;
   // Provisional until a frame of the originator direction commits
   bit                 provisional;
   int                 originators_in_flight;
+  // Commits made before the connection was created
+  int                 epoch;
+  bit                 ipv6;
+  // Originator's first frame, looked up again by a revalidating commit
+  vfw_tb_desc_t       orig_desc;
+  bit                 doomed;
 
   function vfw_conn clone();
     vfw_conn other = new();
@@ -90,6 +108,7 @@ class vfw_conn;
     other.state            = state;
     other.dir              = dir;
     other.fin_upper        = fin_upper;
+    other.first_fin_upper  = first_fin_upper;
     other.rule             = rule;
     other.rule_valid       = rule_valid;
     other.generation       = generation;
@@ -99,6 +118,10 @@ class vfw_conn;
     other.has_decision     = has_decision;
     other.decision         = decision;
     other.provisional      = provisional;
+    other.epoch            = epoch;
+    other.ipv6             = ipv6;
+    other.orig_desc        = orig_desc;
+    other.doomed           = doomed;
     return other;
   endfunction
 endclass
@@ -130,15 +153,30 @@ class vfw_model;
   int               rule_slot[2][$];
   vfw_conn          conns[string];
   vfw_tb_commit_t   commits[$];
-  int               conn_limit = 16384;
+  int               conn_limit = VfwCfgDefault.buckets * Ways;
+  // A frame whose first beat lies within ready_margin cycles of ready_at may
+  // meet the table walking or ready
+  longint           ready_at = longint'(1) << 62;
+  int               ready_margin = 64;
   vfw_parse_model   parser;
 
-  // Outcomes left open by the specification: a second decision for the frame
-  // just decided, and the conditions under which one is offered
-  bit               alt_valid;
-  vfw_tb_decision_t alt;
+  // Outcomes left open by the specification: further decisions for the frame
+  // just decided, and the conditions under which they are offered
+  vfw_tb_decision_t alts[$];
+  bit               retag_open;
   bit               busy_possible;
-  int               full_threshold = 12288;
+  bit               busy_port[Ports];
+  int               full_threshold = VfwCfgDefault.buckets * Ways * 3 / 4;
+
+  // Commit window. While it is open a frame may be tagged with either
+  // generation, because its lookup starts some cycles after its first beat.
+  bit               commit_open;
+  int               commits_made;
+
+  // New connections whose existence depends on the generation their first
+  // frame took, resolved from what the frame did at the ports
+  vfw_frame         open_create[string];
+  bit               open_create_ipv6[string];
 
   function new();
     parser = new();
@@ -155,9 +193,36 @@ class vfw_model;
     revalidate  = 0;
     overflow    = OVERFLOW_REFUSE;
     table_ready = 0;
+    ready_at    = longint'(1) << 62;
     generation  = 0;
+    commit_open = 0;
+    commits_made = 0;
+    busy_possible = 0;
+    busy_port     = '{0, 0};
+    foreach (rules[g]) begin
+      rules[g].delete();
+      rule_slot[g].delete();
+    end
     conns.delete();
     commits.delete();
+    open_create.delete();
+    open_create_ipv6.delete();
+  endfunction
+
+  function void offer(vfw_tb_decision_t alt);
+    alts.push_back(alt);
+  endfunction
+
+  // Normalized as a decision is: mirror only on forward, from the zone too
+  function vfw_tb_decision_t finish_decision(vfw_tb_decision_t r, vfw_zone_cfg_t z);
+    if (r.action == ACT_FORWARD && z.mirror) r.mirror = 1;
+    if (r.action != ACT_FORWARD) r.mirror = 0;
+    return r;
+  endfunction
+
+  // Ready as STATUS showed it to a test, or by the time of the walk
+  function bit ready_for(longint first_cycle);
+    return table_ready || (VfwTbLookupBuilt && first_cycle >= ready_at - ready_margin);
   endfunction
 
   function vfw_tb_desc_t parse(vfw_frame f);
@@ -171,7 +236,8 @@ class vfw_model;
   function vfw_tb_decision_t decide(vfw_frame f, output vfw_tb_desc_t d);
     vfw_tb_decision_t r;
     vfw_zone_cfg_t    z;
-    alt_valid = 0;
+    alts.delete();
+    retag_open = 0;
     settle(f.first_cycle);
     d = parse(f);
     z = zone_cfg[d.zone];
@@ -193,7 +259,7 @@ class vfw_model;
         r.action = ACT_DROP;
         r.reason = DROP_TOO_DEEP;
       end
-    end else if (!table_ready) begin
+    end else if (!ready_for(f.first_cycle)) begin
       r.source = SRC_FAIL_MODE;
       if (!fail_open) begin
         r.action = ACT_DROP;
@@ -201,9 +267,26 @@ class vfw_model;
       end
     end else begin
       r = lookup(f, d, z);
+      if (!table_ready && f.first_cycle < ready_at + ready_margin) begin
+        vfw_tb_decision_t walking = r;
+        walking.source = SRC_FAIL_MODE;
+        walking.rule_valid = 0;
+        walking.rule = 0;
+        walking.generation = generation;
+        walking.action = fail_open ? ACT_FORWARD : ACT_DROP;
+        walking.reason = fail_open ? DROP_NONE : DROP_NOT_READY;
+        offer(walking);
+      end
     end
-    if (r.action == ACT_FORWARD && z.mirror) r.mirror = 1;
-    if (r.action != ACT_FORWARD) r.mirror = 0;
+
+    // Decisions made without the ACL still report the generation in force
+    if (commit_open && !(r.source inside {SRC_RULE, SRC_DEFAULT, SRC_CONN})) begin
+      vfw_tb_decision_t other = r;
+      other.generation = !r.generation;
+      offer(other);
+    end
+    r = finish_decision(r, z);
+    foreach (alts[i]) alts[i] = finish_decision(alts[i], z);
     return r;
   endfunction
 
@@ -227,23 +310,51 @@ class vfw_model;
     return flags;
   endfunction
 
-  function vfw_tb_decision_t acl(vfw_tb_desc_t d, vfw_zone_cfg_t z);
+  // First matching member of one generation, lowest slot first
+  function vfw_tb_decision_t acl_in(vfw_tb_desc_t d, vfw_zone_cfg_t z, bit gen);
     vfw_tb_decision_t r;
     bit [3:0]         flags = acl_flags(d);
     r = '{action: z.no_match_action, mirror: 0, reason: DROP_NONE, source: SRC_DEFAULT,
-          zone: d.zone, rule_valid: 0, rule: 0, generation: generation};
-    for (int i = 0; i < rules[generation].size(); i++) begin
-      if (rules[generation][i].hit(d, flags)) begin
-        r.action     = rules[generation][i].action;
-        r.mirror     = rules[generation][i].mirror;
+          zone: d.zone, rule_valid: 0, rule: 0, generation: gen};
+    for (int i = 0; i < rules[gen].size(); i++) begin
+      if (rules[gen][i].hit(d, flags)) begin
+        r.action     = rules[gen][i].action;
+        r.mirror     = rules[gen][i].mirror;
         r.source     = SRC_RULE;
         r.rule_valid = 1;
-        r.rule       = rule_slot[generation][i];
+        r.rule       = rule_slot[gen][i];
         break;
       end
     end
     if (r.action == ACT_DROP) r.reason = DROP_ACL_DENY;
     return r;
+  endfunction
+
+  // The generation in force, and inside a commit window the other one too
+  function vfw_tb_decision_t acl(vfw_tb_desc_t d, vfw_zone_cfg_t z);
+    vfw_tb_decision_t r = acl_in(d, z, generation);
+    if (commit_open) offer(acl_in(d, z, !generation));
+    return r;
+  endfunction
+
+  // Whether the other generation's decision would also create the connection
+  function bit other_creates(vfw_tb_desc_t d, vfw_zone_cfg_t z);
+    return acl_in(d, z, !generation).action != ACT_DROP;
+  endfunction
+
+  // A miss that finds no tracker entry or ACL queue room is dropped as
+  // classifier_busy when fail-closed, and forwarded by the fail mode when
+  // fail-open
+  function void offer_busy(vfw_frame f, vfw_tb_decision_t r);
+    vfw_tb_decision_t busy = r;
+    if (!(busy_possible || busy_port[f.port])) return;
+    busy.mirror     = 0;
+    busy.source     = SRC_FAIL_MODE;
+    busy.rule_valid = 0;
+    busy.rule       = 0;
+    busy.action     = fail_open ? ACT_FORWARD : ACT_DROP;
+    busy.reason     = fail_open ? DROP_NONE : DROP_CLASSIFIER_BUSY;
+    offer(busy);
   endfunction
 
   function bit plain_syn(vfw_tb_desc_t d);
@@ -261,7 +372,9 @@ class vfw_model;
     if (d.frag == FRAG_NONFIRST) begin
       d.src_port = 0;
       d.dst_port = 0;
-      return acl(d, z);
+      r = acl(d, z);
+      offer_busy(f, r);
+      return r;
     end
 
     key = key_of(d, upper);
@@ -273,6 +386,7 @@ class vfw_model;
           return r;
         end
         r = acl(d, z);
+        offer_busy(f, r);
         c.has_decision[upper] = 1;
         c.decision[upper]     = r;
         return r;
@@ -288,14 +402,14 @@ class vfw_model;
     end
     r = acl(d, z);
 
-    // A miss beyond the ACL rate is dropped as classifier_busy when fail-closed
-    if (busy_possible && !fail_open) begin
-      alt_valid = 1;
-      alt = r;
-      alt.action = ACT_DROP;
-      alt.reason = DROP_CLASSIFIER_BUSY;
-      alt.mirror = 0;
+    // A new flow whose first frame may take either generation creates its
+    // connection only under the generation that allows it
+    if (commit_open && (r.action != ACT_DROP) != other_creates(d, z)) begin
+      open_create[key]      = f;
+      open_create_ipv6[key] = d.ipv6;
     end
+
+    offer_busy(f, r);
     if (r.action == ACT_DROP) return r;
     if (conns.num() >= conn_limit) begin
       r.action = ACT_DROP;
@@ -305,11 +419,11 @@ class vfw_model;
 
     // Which insert finds both buckets full depends on the keyed hashes
     if (conns.num() >= full_threshold) begin
-      alt_valid = 1;
-      alt = r;
-      alt.action = ACT_DROP;
-      alt.reason = (overflow == OVERFLOW_RANDOM) ? DROP_ADMISSION : DROP_TABLE_FULL;
-      alt.mirror = 0;
+      vfw_tb_decision_t full = r;
+      full.action = ACT_DROP;
+      full.reason = (overflow == OVERFLOW_RANDOM) ? DROP_ADMISSION : DROP_TABLE_FULL;
+      full.mirror = 0;
+      offer(full);
     end
     c = new();
     c.stateless        = (z.mode == ZONE_STATELESS);
@@ -321,6 +435,9 @@ class vfw_model;
     c.mirror           = r.mirror;
     c.provisional           = !c.stateless;
     c.originators_in_flight = 1;
+    c.epoch                 = commits_made;
+    c.ipv6                  = d.ipv6;
+    c.orig_desc             = d;
     if (c.stateless) begin
       c.has_decision[upper] = 1;
       c.decision[upper]     = r;
@@ -331,12 +448,40 @@ class vfw_model;
       c.dir[upper].window      = d.window;
       c.dir[upper].scale       = d.wscale;
       c.dir[upper].scale_seen  = d.wscale_valid;
+      c.dir[upper].syn_window  = 1;
     end else begin
       c.state = PSEUDO_NEW;
     end
     conns[key] = c;
+    // A create with a drop left open exists only if its frame left
+    foreach (alts[i]) if (alts[i].action == ACT_DROP) begin
+      open_create[key]      = f;
+      open_create_ipv6[key] = d.ipv6;
+    end
     if (!c.stateless) schedule(f, key, upper, d, 1, 1);
     return r;
+  endfunction
+
+  // ==========================================================================
+  // Commit walk
+  // ==========================================================================
+
+  // A revalidating commit dooms each connection whose originator direction
+  // the new generation denies
+  function void revalidate_all(bit gen);
+    foreach (conns[key]) begin
+      vfw_conn c = conns[key];
+      if (c.stateless) continue;
+      if (acl_in(c.orig_desc, zone_cfg[c.orig_desc.zone], gen).action == ACT_DROP)
+        c.doomed = 1;
+    end
+  endfunction
+
+  // The walk has ended: doomed connections are gone
+  function void walk_done();
+    string gone[$];
+    foreach (conns[key]) if (conns[key].doomed) gone.push_back(key);
+    foreach (gone[i]) conns.delete(gone[i]);
   endfunction
 
   // ==========================================================================
@@ -390,6 +535,31 @@ class vfw_model;
     bit               originator = (upper == c.originator_upper);
     r = '{action: c.action, mirror: c.mirror, reason: DROP_NONE, source: SRC_CONN, zone: d.zone,
           rule_valid: c.rule_valid, rule: c.rule, generation: c.generation};
+    // The commit walk retags the connection at a time the ports do not show
+    if (c.epoch != commits_made) retag_open = 1;
+
+    // Until the walk deletes a connection that a revalidating commit denied,
+    // its frames may take its decision or be dropped as revalidated
+    if (c.doomed) begin
+      vfw_tb_decision_t gone = r;
+      gone.action = ACT_DROP;
+      gone.reason = DROP_REVALIDATED;
+      gone.mirror = 0;
+      offer(gone);
+    end
+
+    // A reopening SYN is looked up in the ACL as a miss is. A denied one is
+    // dropped and leaves the connection as it was.
+    if (d.protocol == ProtoTcp && reopens(c, d, upper)) begin
+      r = acl(d, zone_cfg[d.zone]);
+      if (r.action == ACT_DROP) return r;
+      c.rule       = r.rule;
+      c.rule_valid = r.rule_valid;
+      c.generation = r.generation;
+      c.action     = r.action;
+      c.mirror     = r.mirror;
+      c.epoch      = commits_made;
+    end
     if (d.protocol == ProtoTcp) begin
       ok = tcp_step(c.clone(), d, upper);
       open_check(f, key, c, d, upper, ok, r);
@@ -425,12 +595,14 @@ class vfw_model;
     if (!seen) return;
     ok_later = tcp_step(later.clone(), d, upper);
     if (ok_later == ok) return;
-    alt_valid = 1;
-    alt = r;
-    if (!ok_later) begin
-      alt.action = ACT_DROP;
-      alt.reason = DROP_TCP_INVALID;
-      alt.mirror = 0;
+    begin
+      vfw_tb_decision_t other = r;
+      if (!ok_later) begin
+        other.action = ACT_DROP;
+        other.reason = DROP_TCP_INVALID;
+        other.mirror = 0;
+      end
+      offer(other);
     end
   endfunction
 
@@ -438,9 +610,11 @@ class vfw_model;
   // TCP tracking
   // ==========================================================================
 
+  // The window of a SYN or SYN+ACK is not scaled until the next segment of
+  // that direction replaces it
   function int unsigned scaled(vfw_tb_dir_t dir, bit scaling);
     int unsigned window = dir.window;
-    return scaling ? (window << dir.scale) : window;
+    return (scaling && !dir.syn_window) ? (window << dir.scale) : window;
   endfunction
 
   function bit tcp_step(vfw_conn c, vfw_tb_desc_t d, bit upper);
@@ -463,75 +637,108 @@ class vfw_model;
 
     in_window = (int'(seg_end - snd.edge_seq) <= int'(rwin)) &&
                 (int'(snd.edge_seq - seg_end) <= int'(below));
-    ack_ok    = !ackf || ((int'(rcv.edge_seq - d.ack) >= 0) &&
-                          (int'(rcv.edge_seq - d.ack) <= int'(ack_below)));
+    ack_ok    = ackf && (int'(rcv.edge_seq - d.ack) >= 0) &&
+                (int'(rcv.edge_seq - d.ack) <= int'(ack_below));
 
+    // SYN with FIN, or none of SYN, ACK, RST and FIN
+    if ((syn && fin) || !(syn || ackf || rst || fin)) return 0;
+
+    // A responder RST in syn_sent must acknowledge the SYN, since the
+    // responder has no edge yet; any other RST passes on its sequence alone
     if (rst) begin
-      if (!in_window) return 0;
+      if (c.state == TCP_SYN_SENT && !orig) begin
+        if (!ackf || d.ack != rcv.edge_seq) return 0;
+      end else if (!in_window) return 0;
       c.state = TCP_CLOSED;
       return 1;
     end
     case (c.state)
       TCP_SYN_SENT: begin
-        if (orig && syn && !ackf && d.seq == snd.isn) return 1;
-        if (!orig && syn && ackf && acks_syn(c.dir[c.originator_upper], d.ack)) begin
+        if (orig && syn && !ackf && seg_end == snd.edge_seq) return 1;
+        if (!orig && syn && ackf && d.ack == rcv.edge_seq) begin
           c.dir[upper].isn        = d.seq;
           c.dir[upper].edge_seq   = seg_end;
           c.dir[upper].window     = d.window;
           c.dir[upper].scale      = d.wscale;
           c.dir[upper].scale_seen = d.wscale_valid;
+          c.dir[upper].syn_window = 1;
           c.state = TCP_SYN_RECV;
           return 1;
         end
         return 0;
       end
       TCP_SYN_RECV: begin
-        if (!orig && syn && ackf && d.seq == snd.isn) return 1;
-        if (orig && !syn && ackf && acks_syn(rcv, d.ack)) begin
+        if (!orig && syn && ackf && seg_end == snd.edge_seq && d.ack == rcv.edge_seq) return 1;
+        if (orig && !syn && !fin && ackf && d.ack == rcv.edge_seq && in_window) begin
           c.state = TCP_ESTABLISHED;
           advance(c, d, upper, seg_end);
           return 1;
         end
         return 0;
       end
-      // Segments in fin_wait and closing that change no state are taken as
-      // in-window segments; the transition table lists only the changes.
-      TCP_ESTABLISHED, TCP_FIN_WAIT, TCP_CLOSING: begin
+      // Segments in fin_wait, closing and time_wait that change no state are
+      // taken as in-window segments; the transition table lists only changes.
+      // A side that has sent its FIN may send nothing past its edge.
+      TCP_ESTABLISHED, TCP_FIN_WAIT, TCP_CLOSING, TCP_TIME_WAIT: begin
+        if (c.state == TCP_TIME_WAIT && reopens(c, d, upper)) begin
+          restart(c, d, upper, seg_end);
+          return 1;
+        end
         if (syn || !in_window || !ack_ok) return 0;
+        if (fin_sent(c, upper) && int'(seg_end - snd.edge_seq) > 0) return 0;
         if (c.state == TCP_ESTABLISHED && fin) begin
-          c.state     = TCP_FIN_WAIT;
-          c.fin_upper = upper;
-        end else if (c.state == TCP_FIN_WAIT && fin && upper != c.fin_upper) begin
+          c.state           = TCP_FIN_WAIT;
+          c.fin_upper       = upper;
+          c.first_fin_upper = upper;
+        end else if (c.state == TCP_FIN_WAIT && fin && upper != c.first_fin_upper) begin
           c.state     = TCP_CLOSING;
           c.fin_upper = upper;
-        end else if (c.state == TCP_CLOSING && ackf && upper != c.fin_upper &&
-                     d.ack == c.dir[c.fin_upper].edge_seq) begin
+        end else if (c.state == TCP_CLOSING && upper == c.first_fin_upper &&
+                     d.ack == c.dir[!c.first_fin_upper].edge_seq) begin
           c.state = TCP_TIME_WAIT;
         end
         advance(c, d, upper, seg_end);
         return 1;
       end
-      TCP_TIME_WAIT: begin
-        if (orig && plain_syn(d) && int'(d.seq - snd.edge_seq) > 0) begin
-          c.state = TCP_SYN_SENT;
-          c.dir[upper].isn      = d.seq;
-          c.dir[upper].edge_seq = seg_end;
-          return 1;
-        end
-        return 0;
+      TCP_CLOSED: begin
+        if (!reopens(c, d, upper)) return 0;
+        restart(c, d, upper, seg_end);
+        return 1;
       end
       default: return 0;
     endcase
   endfunction
 
-  // An acknowledgment of a SYN covers the SYN and at most what the SYN
-  // carried, so it lies from the initial sequence plus one up to the edge
-  function bit acks_syn(vfw_tb_dir_t dir, bit [31:0] ack);
-    return int'(ack - (dir.isn + 1)) >= 0 && int'(dir.edge_seq - ack) >= 0;
+  // An originator plain SYN 1 to 2^31 - 1 past its edge reopens a time_wait
+  // or closed connection
+  function bit reopens(vfw_conn c, vfw_tb_desc_t d, bit upper);
+    return (c.state inside {TCP_TIME_WAIT, TCP_CLOSED}) && upper == c.originator_upper &&
+           plain_syn(d) && int'(d.seq - c.dir[upper].edge_seq) > 0;
+  endfunction
+
+  function void restart(vfw_conn c, vfw_tb_desc_t d, bit upper, bit [31:0] seg_end);
+    vfw_tb_dir_t empty = '{default: 0};
+    c.state                  = TCP_SYN_SENT;
+    c.dir[!upper]            = empty;
+    c.dir[upper].isn         = d.seq;
+    c.dir[upper].edge_seq    = seg_end;
+    c.dir[upper].window      = d.window;
+    c.dir[upper].scale       = d.wscale;
+    c.dir[upper].scale_seen  = d.wscale_valid;
+    c.dir[upper].syn_window  = 1;
+  endfunction
+
+  // The first FIN's side has sent its FIN in fin_wait, both sides later
+  function bit fin_sent(vfw_conn c, bit upper);
+    if (c.state == TCP_FIN_WAIT) return upper == c.first_fin_upper;
+    return c.state inside {TCP_CLOSING, TCP_TIME_WAIT};
   endfunction
 
   function void advance(vfw_conn c, vfw_tb_desc_t d, bit upper, bit [31:0] seg_end);
-    if (int'(seg_end - c.dir[upper].edge_seq) > 0) c.dir[upper].edge_seq = seg_end;
-    c.dir[upper].window = d.window;
+    // An old retransmission, ending below the edge, keeps the window
+    if (int'(seg_end - c.dir[upper].edge_seq) < 0) return;
+    c.dir[upper].edge_seq   = seg_end;
+    c.dir[upper].window     = d.window;
+    c.dir[upper].syn_window = 0;
   endfunction
 endclass
