@@ -30,8 +30,8 @@ module vfw_events
   // Parameters
   // ==========================================================================
 
-  // Whole records are kept in two banks of alternate entries, so the two
-  // sources can be written in one cycle.
+  // Whole records are kept in two register-file banks of alternate entries,
+  // so the two sources can be written in one cycle.
   // verilog_format: off
   localparam int unsigned BankDepth   = CFG.event_fifo_beats / (2 * EventBeats);
   localparam int unsigned Records     = 2 * BankDepth;
@@ -154,8 +154,9 @@ module vfw_events
     end
 
     vfw_ram_1r1w #(
-        .WIDTH(RecordWidth),
-        .DEPTH(BankDepth)
+        .WIDTH      (RecordWidth),
+        .DEPTH      (BankDepth),
+        .FORCE_MACRO(1'b1)
     ) u_ram (
         .clk  (clk),
         .read (read_issue && (read_slot_q[0] == b[0])),
@@ -307,6 +308,16 @@ module vfw_events
   assert property (@(posedge clk) disable iff (!rst_n)
       !(accepted[0] && accepted[1] && (first_slot[0] == second_slot[0])))
   else $error("two event records written to one bank");
+
+  // The macros return an unknown word when a read meets a write of the same
+  // row. A slot is written only while free and read only while unread, so
+  // the two never meet.
+  a_no_read_write_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(read_issue && (accepted != '0) && (
+      ((first_slot == read_slot_q) && (accepted[0] || accepted[1])) ||
+      ((second_slot == read_slot_q) && accepted[0] && accepted[1]))))
+  else $error("event record read and written in one cycle");
 
   a_inputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
