@@ -173,10 +173,9 @@ module vfw_egress
     end
   end
 
+  // The host FIFO reads the beat only while its valid is set
   always_ff @(posedge clk) begin
-    if (lane_take && lane_beat.to_host) begin
-      host_in_beat_q <= lane_beat.beat;
-    end
+    host_in_beat_q <= lane_beat.beat;
   end
 
   assign copy_pop = host_in_valid_q && host_in_first_q;

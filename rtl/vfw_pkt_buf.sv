@@ -89,8 +89,9 @@ module vfw_pkt_buf
   logic    [        Ports-1:0][   WindowBits-1:0]                 record_write_index;
   record_t [        Ports-1:0]                                    record_write_data;
   logic    [        Ports-1:0][              1:0][WindowBits-1:0] record_read_index;
-  logic    [        Ports-1:0][              1:0]                 record_started;
-  record_t [        Ports-1:0][              1:0]                 record_read_data;
+  logic    [        Ports-1:0]                                    record_pick;
+  logic    [        Ports-1:0]                                    record_started;
+  record_t [        Ports-1:0]                                    record_read_data;
   logic    [        Ports-1:0]                                    record_clear;
   logic    [        Ports-1:0][   WindowBits-1:0]                 record_clear_index;
   logic    [        Ports-1:0]                                    lane_read;
@@ -153,6 +154,7 @@ module vfw_pkt_buf
         .clear       (record_clear[p]),
         .clear_index (record_clear_index[p]),
         .read_index  (record_read_index[p]),
+        .read_pick   (record_pick[p]),
         .read_started(record_started[p]),
         .read_record (record_read_data[p])
     );
@@ -171,6 +173,7 @@ module vfw_pkt_buf
         .cmd_ready         (lane_cmd_ready[p]),
         .cmd               (lane_cmd[p]),
         .record_index      (record_read_index[p]),
+        .record_pick       (record_pick[p]),
         .record_started    (record_started[p]),
         .record_data       (record_read_data[p]),
         .record_clear      (record_clear[p]),

@@ -29,6 +29,15 @@ module vfw_pkt_buf_free_list #(
   localparam int unsigned QueueDepth = 6;
   localparam int unsigned QueueBits = 3;
 
+  // The halves sit in register-file macros. The proofs keep them in the
+  // wrapper's flops, which they read, and the macro build is covered by the
+  // collision check the proofs carry.
+`ifdef FORMAL
+  localparam bit HalvesInMacros = 1'b0;
+`else
+  localparam bit HalvesInMacros = 1'b1;
+`endif
+
   // ==========================================================================
   // Initialization walk
   // ==========================================================================
@@ -138,8 +147,9 @@ module vfw_pkt_buf_free_list #(
 
   // Each half is its own RAM, so two reads and two writes go in one cycle
   vfw_ram_1r1w #(
-      .WIDTH(PageIndexBits),
-      .DEPTH(HalfDepth)
+      .WIDTH      (PageIndexBits),
+      .DEPTH      (HalfDepth),
+      .FORCE_MACRO(HalvesInMacros)
   ) u_even (
       .clk  (clk),
       .read (half_read[0]),
@@ -151,8 +161,9 @@ module vfw_pkt_buf_free_list #(
   );
 
   vfw_ram_1r1w #(
-      .WIDTH(PageIndexBits),
-      .DEPTH(HalfDepth)
+      .WIDTH      (PageIndexBits),
+      .DEPTH      (HalfDepth),
+      .FORCE_MACRO(HalvesInMacros)
   ) u_odd (
       .clk  (clk),
       .read (half_read[1]),
@@ -278,9 +289,10 @@ module vfw_pkt_buf_free_list #(
     end
   end
 
-  // The checks read the halves inside the wrapper, which keeps arrays of
-  // this size in flops
-  localparam bit HalvesInFlops = HalfDepth * PageIndexBits <= vfw_ram_pkg::FlopLimitBits;
+  // The checks read the halves inside the wrapper when it keeps them in
+  // flops, and a copy written alongside them when they sit in macros
+  localparam bit HalvesInFlops = !HalvesInMacros
+      && (HalfDepth * PageIndexBits <= vfw_ram_pkg::FlopLimitBits);
 
   logic [1:0][HalfDepth-1:0][PageIndexBits-1:0] half_content;
 
@@ -289,8 +301,18 @@ module vfw_pkt_buf_free_list #(
       assign half_content[0][r] = u_even.g_flop.mem_q[r];
       assign half_content[1][r] = u_odd.g_flop.mem_q[r];
     end
-  end else begin : g_no_content
-    $error("free list checks need both halves in flops");
+  end else begin : g_shadow
+    logic [1:0][HalfDepth-1:0][PageIndexBits-1:0] shadow_q;
+
+    always_ff @(posedge clk) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        if (half_write[h]) begin
+          shadow_q[h][half_write_row[h]] <= half_write_page[h];
+        end
+      end
+    end
+
+    assign half_content = shadow_q;
   end
 
   // Each held copy is marked in a page bitmap, and a second mark is a duplicate

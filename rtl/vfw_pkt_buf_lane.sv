@@ -20,8 +20,9 @@ module vfw_pkt_buf_lane
     output logic                                           cmd_ready,
     input  cmd_t                                           cmd,
     output logic       [              1:0][WindowBits-1:0] record_index,
-    input  logic       [              1:0]                 record_started,
-    input  record_t    [              1:0]                 record_data,
+    output logic                                           record_pick,
+    input  logic                                           record_started,
+    input  record_t                                        record_data,
     output logic                                           record_clear,
     output logic       [   WindowBits-1:0]                 record_clear_index,
     output logic                                           bank_read,
@@ -73,12 +74,10 @@ module vfw_pkt_buf_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_valid_q   <= 1'b0;
-      act_cmd_q     <= '0;
-      next_valid_q  <= 1'b0;
-      next_cmd_q    <= '0;
-      rec_q         <= '0;
-      rec_started_q <= 1'b0;
+      act_valid_q  <= 1'b0;
+      act_cmd_q    <= '0;
+      next_valid_q <= 1'b0;
+      next_cmd_q   <= '0;
     end else begin
       if (promote) begin
         act_valid_q <= 1'b1;
@@ -92,10 +91,13 @@ module vfw_pkt_buf_lane
       end else if (promote) begin
         next_valid_q <= 1'b0;
       end
-      rec_q         <= promote ? record_data[1] : record_data[0];
-      rec_started_q <= promote ? record_started[1] : record_started[0];
     end
   end
+
+  // Record of the command active in the next cycle, read a cycle ahead
+  assign record_pick   = promote;
+  assign rec_q         = record_data;
+  assign rec_started_q = record_started;
 
   // ==========================================================================
   // Forward
@@ -262,35 +264,42 @@ module vfw_pkt_buf_lane
   // Read pipeline
   // ==========================================================================
 
+  // The byte enables are stored as the byte count of a last beat, zero for a
+  // full beat, and expanded at the FIFO output
+  localparam int unsigned KeepCodeBits = $clog2(KeepBits);
+
   typedef struct packed {
-    lane_beat_t            beat;
-    logic                  frame_end;
-    logic [WindowBits-1:0] index;
+    logic [BeatBits-1:0]     data;
+    logic [KeepCodeBits-1:0] keep_bytes;
+    logic                    last;
+    logic                    error;
+    logic                    to_tx;
+    logic                    to_host;
+    logic                    first;
+    logic                    truncated;
+    logic                    frame_end;
+    logic [WindowBits-1:0]   index;
   } out_entry_t;
 
-  out_entry_t        stage_q;
-  logic              stage_zero_q;
-  out_entry_t        stage;
-  logic       [31:0] last_keep;
-
-  assign last_keep = (rec_q.last_bytes == '0) ? '1 : ((32'd1 << rec_q.last_bytes) - 32'd1);
+  out_entry_t stage_q;
+  logic       stage_zero_q;
+  out_entry_t stage;
 
   always_comb begin
-    stage              = '0;
-    stage.beat.to_tx   = act_cmd_q.to_tx;
-    stage.beat.to_host = act_cmd_q.to_host;
-    stage.beat.first   = beat_q == '0;
-    stage.index        = act_cmd_q.index;
+    stage         = '0;
+    stage.to_tx   = act_cmd_q.to_tx;
+    stage.to_host = act_cmd_q.to_host;
+    stage.first   = beat_q == '0;
+    stage.index   = act_cmd_q.index;
     if (truncate_now) begin
-      stage.beat.beat.keep  = '1;
-      stage.beat.beat.last  = 1'b1;
-      stage.beat.beat.error = 1'b1;
-      stage.beat.truncated  = 1'b1;
+      stage.last      = 1'b1;
+      stage.error     = 1'b1;
+      stage.truncated = 1'b1;
     end else begin
-      stage.beat.beat.keep  = is_last ? KeepBits'(last_keep) : '1;
-      stage.beat.beat.last  = is_last;
-      stage.beat.beat.error = is_last && rec_q.error;
-      stage.frame_end       = is_last;
+      stage.keep_bytes = is_last ? KeepCodeBits'(rec_q.last_bytes) : '0;
+      stage.last       = is_last;
+      stage.error      = is_last && rec_q.error;
+      stage.frame_end  = is_last;
     end
   end
 
@@ -321,7 +330,7 @@ module vfw_pkt_buf_lane
 
   always_comb begin
     out_push = stage_q;
-    out_push.beat.beat.data = stage_zero_q ? '0 : bank_data;
+    out_push.data = stage_zero_q ? '0 : bank_data;
   end
 
   // The pointer never passes the last entry, but a plain index of six entries
@@ -364,7 +373,19 @@ module vfw_pkt_buf_lane
   end
 
   assign lane_valid = out_count_q != '0;
-  assign lane_beat  = out_head.beat;
+
+  always_comb begin
+    lane_beat = '0;
+    lane_beat.beat.data = out_head.data;
+    lane_beat.beat.keep      = (out_head.keep_bytes == '0) ? '1
+        : KeepBits'((32'd1 << out_head.keep_bytes) - 32'd1);
+    lane_beat.beat.last = out_head.last;
+    lane_beat.beat.error = out_head.error;
+    lane_beat.to_tx = out_head.to_tx;
+    lane_beat.to_host = out_head.to_host;
+    lane_beat.first = out_head.first;
+    lane_beat.truncated = out_head.truncated;
+  end
 
   // ==========================================================================
   // Done

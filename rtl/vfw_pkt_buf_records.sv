@@ -16,28 +16,26 @@ module vfw_pkt_buf_records #(
     input  logic                                   clear,
     input  logic    [IndexBits-1:0]                clear_index,
     input  logic    [          1:0][IndexBits-1:0] read_index,
-    output logic    [          1:0]                read_started,
-    output record_t [          1:0]                read_record
+    input  logic                                   read_pick,
+    output logic                                   read_started,
+    output record_t                                read_record
 );
 
   // ==========================================================================
-  // Storage
+  // Started flags
   // ==========================================================================
 
   // Fields are valid only while the started flag is set, and the writer fills
   // every field on a frame's first beat, so only the flags are reset.
-  record_t               record_q  [ENTRIES];
-  logic    [ENTRIES-1:0] started_q;
+  logic [  ENTRIES-1:0] started_q;
+  logic [IndexBits-1:0] read_at;
 
-  always_ff @(posedge clk) begin
-    if (write) begin
-      record_q[write_index] <= write_record;
-    end
-  end
+  assign read_at = read_index[read_pick];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started_q <= '0;
+      started_q    <= '0;
+      read_started <= 1'b0;
     end else begin
       if (clear) begin
         started_q[clear_index] <= 1'b0;
@@ -45,17 +43,56 @@ module vfw_pkt_buf_records #(
       if (write && write_start) begin
         started_q[write_index] <= 1'b1;
       end
+      read_started <= started_q[read_at];
     end
   end
 
   // ==========================================================================
-  // Reads
+  // Record RAM
   // ==========================================================================
 
-  for (genvar r = 0; r < 2; r++) begin : g_read
-    assign read_started[r] = started_q[read_index[r]];
-    assign read_record[r]  = record_q[read_index[r]];
+  // A read returns the entry as it stood before the writes of its own cycle.
+  // Writes reach the RAM a cycle late, and the staged write is forwarded to a
+  // read of its entry, because the RAM returns an unknown word when a read
+  // meets a write of the same entry.
+  logic                          stage_write_q;
+  logic    [      IndexBits-1:0] stage_index_q;
+  record_t                       stage_record_q;
+  logic                          forward_q;
+  record_t                       forward_record_q;
+  logic    [$bits(record_t)-1:0] ram_rdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_write_q <= 1'b0;
+      forward_q     <= 1'b0;
+    end else begin
+      stage_write_q <= write;
+      forward_q     <= stage_write_q && (stage_index_q == read_at);
+    end
   end
+
+  always_ff @(posedge clk) begin
+    stage_index_q    <= write_index;
+    stage_record_q   <= write_record;
+    forward_record_q <= stage_record_q;
+  end
+
+  vfw_ram_1r1w #(
+      .WIDTH      ($bits(record_t)),
+      .DEPTH      (ENTRIES),
+      .FORCE_MACRO(1'b1)
+  ) u_ram (
+      .clk  (clk),
+      .read (1'b1),
+      .raddr(read_at),
+      .rdata(ram_rdata),
+      .write(stage_write_q),
+      .waddr(stage_index_q),
+      .wdata(stage_record_q)
+  );
+
+  assign read_record = forward_q ? forward_record_q : record_t'(ram_rdata);
 
   // ==========================================================================
   // Assertions

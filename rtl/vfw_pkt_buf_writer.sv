@@ -44,10 +44,14 @@ module vfw_pkt_buf_writer
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoBits = 2;
 
+  // Only the byte count of the enables is used, so the count is stored
   typedef struct packed {
-    logic        sof;
-    vfw_beat_t   beat;
-    vfw_handle_t handle;
+    logic                sof;
+    logic [BeatBits-1:0] data;
+    logic [5:0]          bytes;
+    logic                last;
+    logic                error;
+    vfw_handle_t         handle;
   } entry_t;
 
   entry_t                fifo_q       [FifoDepth];
@@ -65,7 +69,14 @@ module vfw_pkt_buf_writer
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      fifo_q[fifo_write_q] <= '{sof: in_sof, beat: in_beat, handle: in_handle};
+      fifo_q[fifo_write_q] <= '{
+          sof: in_sof,
+          data: in_beat.data,
+          bytes: 6'($countones(in_beat.keep)),
+          last: in_beat.last,
+          error: in_beat.error,
+          handle: in_handle
+      };
     end
   end
 
@@ -114,7 +125,7 @@ module vfw_pkt_buf_writer
   assign drop_next    = sof ? !page_grant : (drop_q || (page_need && !page_grant));
   assign page_use     = page_need ? page_new : page_q;
   assign written_next = (sof ? '0 : written_q) + BeatCountBits'(wrote);
-  assign last_bytes   = 6'($countones(head.beat.keep));
+  assign last_bytes   = head.bytes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,7 +142,7 @@ module vfw_pkt_buf_writer
       length_q      <= '0;
     end else if (fifo_pop) begin
       next_bank_q <= write_bank + 2'd1;
-      open_q      <= !head.beat.last;
+      open_q      <= !head.last;
       drop_q      <= drop_next;
       handle_q    <= handle;
       written_q   <= written_next;
@@ -159,7 +170,7 @@ module vfw_pkt_buf_writer
   assign bank_write   = wrote;
   assign bank         = write_bank;
   assign bank_addr    = page_use;
-  assign bank_data    = head.beat.data;
+  assign bank_data    = head.data;
 
   // Linking at slot 0 puts every link write of this writer in one phase
   assign link_write   = fifo_pop && !sof && page_need && page_grant;
@@ -180,9 +191,9 @@ module vfw_pkt_buf_writer
     record_data.second     = (!sof && page_need && one_page_q) ? page_new : second_page_q;
     record_data.start      = sof ? write_bank : start_q;
     record_data.written    = written_next;
-    record_data.done       = head.beat.last;
+    record_data.done       = head.last;
     record_data.no_buffer  = drop_next;
-    record_data.error      = head.beat.error;
+    record_data.error      = head.error;
     record_data.last_bytes = last_bytes[4:0];
   end
 
@@ -195,11 +206,11 @@ module vfw_pkt_buf_writer
       eof_valid <= 1'b0;
       eof       <= '0;
     end else begin
-      eof_valid <= fifo_pop && head.beat.last;
-      if (fifo_pop && head.beat.last) begin
+      eof_valid <= fifo_pop && head.last;
+      if (fifo_pop && head.last) begin
         eof.handle    <= handle;
         eof.length    <= (sof ? '0 : length_q) + FrameLenBits'(last_bytes);
-        eof.error     <= head.beat.error;
+        eof.error     <= head.error;
         eof.no_buffer <= drop_next;
       end
     end
@@ -249,7 +260,7 @@ module vfw_pkt_buf_writer
 
   a_keep_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fifo_pop |-> (head.beat.last || (&head.beat.keep)))
+      fifo_pop |-> (head.last || (head.bytes == 6'(KeepBits))))
   else $error("partial keep before the last beat");
 
 `endif
