@@ -402,38 +402,36 @@ module vfw_conn_table
     end
   end
 
+  // Lookup port p reads only banks of half p, so its answer is picked from
+  // that half. The carried request fields load every cycle.
   always_ff @(posedge clk) begin
     for (int p = 0; p < Halves; p++) begin
-      if (lookup_fire[p]) begin
-        lookup_sent_req_q[p] <= '{
-            op: lookup_req[p].op,
-            bank: lookup_req[p].bank,
-            row: lookup_req[p].row,
-            way: lookup_req[p].way,
-            pair: lookup_req[p].pair,
-            tag: lookup_req[p].tag
-        };
-      end
+      lookup_sent_req_q[p] <= '{
+          op: lookup_req[p].op,
+          bank: lookup_req[p].bank,
+          row: lookup_req[p].row,
+          way: lookup_req[p].way,
+          pair: lookup_req[p].pair,
+          tag: lookup_req[p].tag
+      };
       if (lookup_sent_q[p]) begin
         lookup_rsp[p].op   <= lookup_sent_req_q[p].op;
         lookup_rsp[p].bank <= lookup_sent_req_q[p].bank;
         lookup_rsp[p].row  <= lookup_sent_req_q[p].row;
-        lookup_rsp[p].ways <= bank_rdata[lookup_sent_req_q[p].bank];
+        lookup_rsp[p].ways <= bank_rdata[{1'(p), lookup_sent_req_q[p].bank[HalfBankBits-1:0]}];
         lookup_rsp[p].ok   <= 1'b1;
         lookup_rsp[p].way  <= lookup_sent_req_q[p].way;
         lookup_rsp[p].tag  <= lookup_sent_req_q[p].tag;
       end
     end
-    if (op_fire) begin
-      op_sent_req_q <= '{
-          op: op_req.op,
-          bank: op_req.bank,
-          row: op_req.row,
-          way: op_req.way,
-          pair: op_req.pair,
-          tag: op_req.tag
-      };
-    end
+    op_sent_req_q <= '{
+        op: op_req.op,
+        bank: op_req.bank,
+        row: op_req.row,
+        way: op_req.way,
+        pair: op_req.pair,
+        tag: op_req.tag
+    };
     if (op_sent_q) begin
       op_rsp.op   <= op_sent_req_q.op;
       op_rsp.bank <= op_sent_req_q.bank;

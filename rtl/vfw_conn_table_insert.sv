@@ -69,6 +69,26 @@ module vfw_conn_table_insert
     logic [RowBits-1:0]  row;
   } place_t;
 
+  // Request fields carried down the stages. The slot data waits in a RAM.
+  typedef struct packed {
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [BankBits-1:0]      other_bank;
+    logic [BucketRowBits-1:0] other_row;
+    logic                     pair;
+    logic [BankTagBits-1:0]   tag;
+  } carried_t;
+
+  // Slot fields decoded from a bucket
+  typedef struct packed {
+    logic valid;
+    logic ipv6;
+    logic second_half;
+    age_t last_seen;
+  } summary_t;
+
+  typedef summary_t [Ways-1:0] bucket_summary_t;
+
   // ==========================================================================
   // Bucket decode
   // ==========================================================================
@@ -78,14 +98,12 @@ module vfw_conn_table_insert
 
   // IPv6 takes the first free aligned pair. IPv4 takes the first free way
   // whose partner is in use, else the first free way.
-  function automatic choice_t free_choice(input bucket_t ways, input logic pair);
-    logic      [Ways-1:0] free;
-    logic      [Ways-1:0] half;
-    vfw_slot_t            slot;
-    choice_t              choice;
+  function automatic choice_t free_choice(input bucket_summary_t ways, input logic pair);
+    logic    [Ways-1:0] free;
+    logic    [Ways-1:0] half;
+    choice_t            choice;
     for (int w = 0; w < Ways; w++) begin
-      slot    = vfw_slot_t'(ways[w]);
-      free[w] = !slot.valid;
+      free[w] = !ways[w].valid;
     end
     for (int w = 0; w < Ways; w++) begin
       half[w] = free[w] && !free[w^1];
@@ -144,8 +162,8 @@ module vfw_conn_table_insert
   // Stage 1: bucket reads return
   // ==========================================================================
 
-  logic s1_valid_q;
-  req_t s1_req_q;
+  logic     s1_valid_q;
+  carried_t s1_req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,14 +173,22 @@ module vfw_conn_table_insert
     end
   end
 
+  // Stage registers past the valid flags hold data only, so they load every
+  // cycle and need no enable
   always_ff @(posedge clk) begin
-    if (accept) begin
-      s1_req_q <= req;
-    end
+    s1_req_q <= '{
+        bank: req.bank,
+        row: req.row,
+        other_bank: req.other_bank,
+        other_row: req.other_row,
+        pair: req.pair,
+        tag: req.tag
+    };
   end
 
-  // The two buckets lie in opposite halves, so each is picked from its half
-  // and the pair is swapped when the preferred bucket is in the upper half.
+  // The two buckets lie in opposite halves, so each is picked from its half.
+  // Buckets travel in half order, and only their decoded fields are put in
+  // preferred order.
   bucket_t [Buckets-1:0] s1_half_bucket;
   logic                  s1_upper_first;
 
@@ -177,12 +203,81 @@ module vfw_conn_table_insert
   end
 
   // ==========================================================================
+  // Holding RAMs
+  // ==========================================================================
+
+  // Slot data and buckets wait in small RAMs rather than in the stage
+  // registers. Each insert takes the ring slot of its accept cycle. The data
+  // is written in that cycle and read in stage 2, the buckets are written in
+  // stage 1 and read in stage 4. A slot is written again four cycles later,
+  // after its last read, and no read meets a write of its own slot.
+  localparam int unsigned RingDepth = 4;
+  localparam int unsigned RingBits = 2;
+  localparam int unsigned DataBits = 2 * SlotBits;
+
+  logic    [RingBits-1:0] ring_q;
+  logic    [RingBits-1:0] s1_ring_q;
+  logic    [RingBits-1:0] s2_ring_q;
+  logic    [RingBits-1:0] s3_ring_q;
+  logic    [RingBits-1:0] s4_ring_q;
+  logic                   s2_valid_q;
+  logic                   s4_valid_q;
+  logic    [DataBits-1:0] s3_data;
+  bucket_t [ Buckets-1:0] held_bucket;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_q <= '0;
+    end else begin
+      ring_q <= ring_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_ring_q <= ring_q;
+    s2_ring_q <= s1_ring_q;
+    s3_ring_q <= s2_ring_q;
+    s4_ring_q <= s3_ring_q;
+  end
+
+  vfw_ram_1r1w #(
+      .WIDTH      (DataBits),
+      .DEPTH      (RingDepth),
+      .FORCE_MACRO(1'b1)
+  ) u_data (
+      .clk  (clk),
+      .read (s2_valid_q),
+      .raddr(s2_ring_q),
+      .rdata(s3_data),
+      .write(1'b1),
+      .waddr(ring_q),
+      .wdata(DataBits'(req.data))
+  );
+
+  // One RAM per half of the banks, so both buckets are written together
+  for (genvar h = 0; h < Buckets; h++) begin : g_held
+    vfw_ram_1r1w #(
+        .WIDTH      ($bits(bucket_t)),
+        .DEPTH      (RingDepth),
+        .FORCE_MACRO(1'b1)
+    ) u_bucket (
+        .clk  (clk),
+        .read (s4_valid_q),
+        .raddr(s4_ring_q),
+        .rdata(held_bucket[h]),
+        .write(s1_valid_q),
+        .waddr(s1_ring_q),
+        .wdata(s1_half_bucket[h])
+    );
+  end
+
+  // ==========================================================================
   // Stage 2: free ways and ages
   // ==========================================================================
 
-  logic                  s2_valid_q;
-  req_t                  s2_req_q;
-  bucket_t [Buckets-1:0] s2_bucket_q;
+  carried_t                      s2_req_q;
+  logic                          s2_upper_first_q;
+  bucket_summary_t [Buckets-1:0] s2_bucket_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,10 +288,19 @@ module vfw_conn_table_insert
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid_q) begin
-      s2_req_q       <= s1_req_q;
-      s2_bucket_q[0] <= s1_half_bucket[s1_upper_first];
-      s2_bucket_q[1] <= s1_half_bucket[!s1_upper_first];
+    s2_req_q         <= s1_req_q;
+    s2_upper_first_q <= s1_upper_first;
+    for (int k = 0; k < Buckets; k++) begin
+      for (int w = 0; w < Ways; w++) begin
+        vfw_slot_t read_slot;
+        read_slot = vfw_slot_t'(s1_half_bucket[k][w]);
+        s2_bucket_q[k][w] <= '{
+            valid: read_slot.valid,
+            ipv6: read_slot.ipv6,
+            second_half: read_slot.second_half,
+            last_seen: read_slot.last_seen
+        };
+      end
     end
   end
 
@@ -206,11 +310,11 @@ module vfw_conn_table_insert
   logic    [Buckets-1:0][Ways-1:0] s2_victim_pair;
 
   always_comb begin
-    vfw_slot_t slot;
+    summary_t slot;
     for (int k = 0; k < Buckets; k++) begin
       s2_choice[k] = free_choice(s2_bucket_q[k], s2_req_q.pair);
       for (int w = 0; w < Ways; w++) begin
-        slot                 = vfw_slot_t'(s2_bucket_q[k][w]);
+        slot                 = s2_bucket_q[k][w];
         s2_age[k][w]         = now_q - slot.last_seen;
         s2_occupant[k][w]    = slot.valid && !slot.second_half;
         s2_victim_pair[k][w] = slot.ipv6;
@@ -224,13 +328,13 @@ module vfw_conn_table_insert
   // Stage 3: way taken and written, eviction candidate per bucket
   // ==========================================================================
 
-  logic                            s3_valid_q;
-  req_t                            s3_req_q;
-  bucket_t [Buckets-1:0]           s3_bucket_q;
-  choice_t [Buckets-1:0]           s3_choice_q;
-  age_t    [Buckets-1:0][Ways-1:0] s3_age_q;
-  logic    [Buckets-1:0][Ways-1:0] s3_occupant_q;
-  logic    [Buckets-1:0][Ways-1:0] s3_victim_pair_q;
+  logic                             s3_valid_q;
+  carried_t                         s3_req_q;
+  logic                             s3_upper_first_q;
+  choice_t  [Buckets-1:0]           s3_choice_q;
+  age_t     [Buckets-1:0][Ways-1:0] s3_age_q;
+  logic     [Buckets-1:0][Ways-1:0] s3_occupant_q;
+  logic     [Buckets-1:0][Ways-1:0] s3_victim_pair_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,13 +345,13 @@ module vfw_conn_table_insert
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      s3_req_q         <= s2_req_q;
-      s3_bucket_q      <= s2_bucket_q;
-      s3_choice_q      <= s2_choice;
-      s3_age_q         <= s2_age;
-      s3_occupant_q    <= s2_occupant;
-      s3_victim_pair_q <= s2_victim_pair;
+    s3_req_q         <= s2_req_q;
+    s3_upper_first_q <= s2_upper_first_q;
+    for (int k = 0; k < Buckets; k++) begin
+      s3_choice_q[k]      <= s2_choice[k^32'(s2_upper_first_q)];
+      s3_age_q[k]         <= s2_age[k^32'(s2_upper_first_q)];
+      s3_occupant_q[k]    <= s2_occupant[k^32'(s2_upper_first_q)];
+      s3_victim_pair_q[k] <= s2_victim_pair[k^32'(s2_upper_first_q)];
     end
   end
 
@@ -273,7 +377,7 @@ module vfw_conn_table_insert
     for (int w = 0; w < Ways; w++) begin
       write_enable[w] = (WayBits'(w) == s3_way)
           || (s3_req_q.pair && (WayBits'(w) == (s3_way | WayBits'(1))));
-      write_data[w] = (s3_req_q.pair && w[0]) ? s3_req_q.data[1] : s3_req_q.data[0];
+      write_data[w] = (s3_req_q.pair && w[0]) ? s3_data[SlotBits+:SlotBits] : s3_data[0+:SlotBits];
     end
   end
 
@@ -323,14 +427,13 @@ module vfw_conn_table_insert
   // Stage 4: result
   // ==========================================================================
 
-  logic                         s4_valid_q;
   logic       [BankTagBits-1:0] s4_tag_q;
   logic                         s4_written_q;
   logic                         s4_target_q;
   logic       [    WayBits-1:0] s4_way_q;
   logic                         s4_pair_q;
+  logic                         s4_upper_first_q;
   place_t     [    Buckets-1:0] s4_place_q;
-  bucket_t    [    Buckets-1:0] s4_bucket_q;
   candidate_t [    Buckets-1:0] s4_candidate_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -342,16 +445,14 @@ module vfw_conn_table_insert
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid_q) begin
-      s4_tag_q       <= s3_req_q.tag;
-      s4_written_q   <= s3_written;
-      s4_target_q    <= s3_target;
-      s4_way_q       <= s3_way;
-      s4_pair_q      <= s3_req_q.pair;
-      s4_place_q     <= s3_place;
-      s4_bucket_q    <= s3_bucket_q;
-      s4_candidate_q <= s3_candidate;
-    end
+    s4_tag_q         <= s3_req_q.tag;
+    s4_written_q     <= s3_written;
+    s4_target_q      <= s3_target;
+    s4_way_q         <= s3_way;
+    s4_pair_q        <= s3_req_q.pair;
+    s4_upper_first_q <= s3_upper_first_q;
+    s4_place_q       <= s3_place;
+    s4_candidate_q   <= s3_candidate;
   end
 
   logic               s4_victim;
@@ -374,32 +475,53 @@ module vfw_conn_table_insert
     end
   end
 
+  // The ways come from the held bucket of the chosen half, read in stage 4
+  // and kept by the RAM until the next insert's read
+  vfw_insert_result_e                     rsp_result_q;
+  logic               [     BankBits-1:0] rsp_bank_q;
+  logic               [BucketRowBits-1:0] rsp_row_q;
+  logic               [      WayBits-1:0] rsp_way_q;
+  logic                                   rsp_pair_q;
+  logic               [  BankTagBits-1:0] rsp_tag_q;
+  logic                                   rsp_half_q;
+
   always_ff @(posedge clk) begin
     if (s4_valid_q) begin
-      rsp.tag <= s4_tag_q;
+      rsp_tag_q <= s4_tag_q;
       if (s4_written_q) begin
-        rsp.result <= INSERT_WRITTEN;
-        rsp.bank   <= s4_place_q[s4_target_q].bank;
-        rsp.row    <= BucketRowBits'(s4_place_q[s4_target_q].row);
-        rsp.way    <= s4_way_q;
-        rsp.pair   <= s4_pair_q;
-        rsp.ways   <= s4_bucket_q[s4_target_q];
+        rsp_result_q <= INSERT_WRITTEN;
+        rsp_bank_q   <= s4_place_q[s4_target_q].bank;
+        rsp_row_q    <= BucketRowBits'(s4_place_q[s4_target_q].row);
+        rsp_way_q    <= s4_way_q;
+        rsp_pair_q   <= s4_pair_q;
+        rsp_half_q   <= s4_target_q ^ s4_upper_first_q;
       end else if (s4_evict) begin
-        rsp.result <= INSERT_EVICT;
-        rsp.bank   <= s4_place_q[s4_victim].bank;
-        rsp.row    <= BucketRowBits'(s4_place_q[s4_victim].row);
-        rsp.way    <= s4_victim_way;
-        rsp.pair   <= s4_victim_pair;
-        rsp.ways   <= s4_bucket_q[s4_victim];
+        rsp_result_q <= INSERT_EVICT;
+        rsp_bank_q   <= s4_place_q[s4_victim].bank;
+        rsp_row_q    <= BucketRowBits'(s4_place_q[s4_victim].row);
+        rsp_way_q    <= s4_victim_way;
+        rsp_pair_q   <= s4_victim_pair;
+        rsp_half_q   <= s4_victim ^ s4_upper_first_q;
       end else begin
-        rsp.result <= INSERT_FULL;
-        rsp.bank   <= s4_place_q[0].bank;
-        rsp.row    <= BucketRowBits'(s4_place_q[0].row);
-        rsp.way    <= '0;
-        rsp.pair   <= s4_pair_q;
-        rsp.ways   <= s4_bucket_q[0];
+        rsp_result_q <= INSERT_FULL;
+        rsp_bank_q   <= s4_place_q[0].bank;
+        rsp_row_q    <= BucketRowBits'(s4_place_q[0].row);
+        rsp_way_q    <= '0;
+        rsp_pair_q   <= s4_pair_q;
+        rsp_half_q   <= s4_upper_first_q;
       end
     end
+  end
+
+  always_comb begin
+    rsp        = '0;
+    rsp.result = rsp_result_q;
+    rsp.bank   = rsp_bank_q;
+    rsp.row    = rsp_row_q;
+    rsp.way    = rsp_way_q;
+    rsp.pair   = rsp_pair_q;
+    rsp.ways   = held_bucket[rsp_half_q];
+    rsp.tag    = rsp_tag_q;
   end
 
   // ==========================================================================
@@ -467,18 +589,29 @@ module vfw_conn_table_insert
       s1_valid_q |-> s1_req_q.bank[BankBits-1] != s1_req_q.other_bank[BankBits-1])
   else $error("insert buckets in one half of the banks");
 
-  logic write_overlaps_live;
+  logic                         write_overlaps_live;
+  logic [Buckets-1:0][Ways-1:0] s3_live_q;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    vfw_slot_t slot;
-    write_overlaps_live = 1'b0;
-    for (int w = 0; w < Ways; w++) begin
-      slot = vfw_slot_t'(s3_bucket_q[s3_target][w]);
-      write_overlaps_live |= write_enable[w] && slot.valid;
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < Buckets; k++) begin
+      for (int w = 0; w < Ways; w++) begin
+        s3_live_q[k][w] <= s2_bucket_q[k][w].valid;
+      end
     end
   end
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    write_overlaps_live = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      write_overlaps_live |= write_enable[w] && s3_live_q[s3_target^s3_upper_first_q][w];
+    end
+  end
+
+  a_held_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s1_valid_q && s4_valid_q && (s1_ring_q == s4_ring_q))
+      && !(s2_valid_q && (s2_ring_q == ring_q)))
+  else $error("holding RAM read meets a write of its own slot");
 
   a_write_free_way :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !write_overlaps_live)
