@@ -31,7 +31,9 @@ frame on the other port's TX as soon as the decision is known.
 The whole engine runs on ``clk`` at 575 MHz with one reset, released through
 ``vfw_reset_sync``. All RAMs are reached through ``vfw_ram_1p`` and
 ``vfw_ram_1r1w``, which keep arrays of 4,096 bits or fewer in flops and build
-larger ones from the ASAP7 SRAM macros.
+larger ones from the ASAP7 SRAM macros. A caller can place a smaller array in
+macros as well, which is done for the arrays of the following section that
+hold data rather than ordering state.
 
 2. Units
 ========
@@ -139,6 +141,21 @@ ACL slice RAMs, 68 x 64 x 256                   1,114,112    Macros
 ACL row RAMs, 2 x 256 x 1,024                   524,288      Macros
 Rule counters, 1,024 x 128                      131,072      Macros
 Everything else                                 500,000 max  Macros or flops
+=============================================== ============ ===============
+
+Some small arrays are placed in register-file macros although they would fit
+in flops, because the macros take fewer standard cells. They are listed in the
+following table with the macro bits they occupy, which count toward the line
+for everything else.
+
+=============================================== ============ ===============
+Array                                           Macro bits   Macros
+=============================================== ============ ===============
+Free page list, 2 x 256 x 9                     32,768       4 of 128 x 64
+Packet buffer frame records, 2 x 64 x 37        5,888        4 of 32 x 46
+Event records, 2 x 5 x 337                      23,552       16 of 32 x 46
+Connection table insert data, 4 x 512           17,664       12 of 32 x 46
+Connection table held buckets, 2 x 4 x 1,024    67,712       46 of 32 x 46
 =============================================== ============ ===============
 
 The sum stays under the 7,000,000-bit cap of the requirements.

@@ -73,11 +73,15 @@ full configuration unless stated.
 | Parser latency, first beat to descriptor | 16 cycles (budget 12) | 12 cycles | `make test-parser` |
 | ACL lookups | one every 4 cycles | 0.25 per cycle, with loader writes queued | `make test-acl` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
-| Standard cells, engine without the lookup path | 400,000 for the whole engine | 120,811 (30,781 flip-flops) | `make synth` |
-| SRAM bits, engine without the lookup path | 7,000,000 for the whole engine | 592,896 | `make synth` |
+| Standard cells, engine without the lookup path | 400,000 for the whole engine | 83,754 (21,055 flip-flops) | `make synth` |
+| SRAM bits, engine without the lookup path | 7,000,000 for the whole engine | 640,768 | `make synth` |
+| Standard cells, connection table alone | (part of the above cap) | 36,738 (3,852 flip-flops) | `make TOP=vfw_conn_table RTL_F=rtl/vfw_conn_table.f synth` |
+| SRAM bits, connection table alone | (part of the above cap) | 4,279,680 | `make TOP=vfw_conn_table RTL_F=rtl/vfw_conn_table.f synth` |
+| Standard cells, event unit alone | (part of the above cap) | 1,456 (122 flip-flops) | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
+| SRAM bits, event unit alone | (part of the above cap) | 23,552 | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
 | Standard cells, ACL engine alone | (part of the above cap) | 108,627 (14,890 flip-flops) | `make synth-acl` |
 | SRAM bits, ACL engine alone | (part of the above cap) | 1,673,728 | `make synth-acl` |
-| Clock, slow corner, synthesis estimate | 575 MHz | met by 35 ps (engine), 172 ps (ACL) | `make synth`, `make synth-acl` |
+| Clock, slow corner, synthesis estimate | 575 MHz | met by 12 ps (engine), 172 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make synth-acl`, the two unit builds above |
 | Mutants | 30 killed or at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, assertions excluded | 90% | 99.6% of lines, 100% of branches | `make coverage` |
 
@@ -125,8 +129,12 @@ Weaknesses found by tests, probes or reasoning:
 - The ACL action memory has no generation of its own, so an action may be
   rewritten only in a slot that the live generation does not hold. The
   loader that must keep this rule is not built, and nothing checks it yet.
-- The free page list keeps its two 256 x 9 halves in flops written directly,
-  not through the RAM wrapper.
+- The free page list keeps its two 256 x 9 halves in register-file macros,
+  but its proofs (`make formal`) run on the RAM wrapper's flop build of them,
+  because the checks read the halves' contents. The proofs include the check
+  that no half is read and written at one row in a cycle, which is what makes
+  the two builds agree. Simulation checks the macro build against a copy of
+  the contents.
 - The RAM wrapper leaves same-address read and write forwarding to its
   callers, and no assertion catches a caller that relies on it.
 - The packet buffer's page link array (512 x 9) is built from 16 register
@@ -139,7 +147,7 @@ Weaknesses found by tests, probes or reasoning:
   check) can pass their array ends by the synthesis tool's reading; the
   index never does in simulation, but the warning stands.
 - The counters' read path has 2 ps of estimated slack in the balanced
-  synthesis build.
+  synthesis build, and it is the engine's worst path (12 ps in `make synth`).
 - One counter snapshot register serves every counter, so a high word read
   after another counter's low word returns that other counter's high word.
 - The egress test models the packet buffer lane in the testbench; the real
@@ -156,9 +164,30 @@ Weaknesses found by tests, probes or reasoning:
 - TCP tracking keeps an old retransmission's window, does not check data
   sent past a side's own FIN, and reopens a closed connection only after it
   ages out.
-- The ACL engine's full-size flip-flop count (14,890) and the datapath's
-  (30,781, about half of it in the parsers' header copies and the egress
-  windows) leave about 170,000 cells of the 400,000 cap for the lookup path.
+- The ACL engine (108,627 cells) and the datapath (83,754) leave about
+  207,000 cells of the 400,000 cap for the rest of the lookup path, of which
+  the connection table takes 36,738.
+  The largest flop arrays left in the datapath are the lane output FIFOs
+  (3,204), the egress TX FIFOs (2,312), the writer input FIFOs (2,168) and the
+  reorder windows' verdict and end-of-frame fields (3,584), all read
+  combinationally.
+- The connection table alone takes 36,738 cells (`make TOP=vfw_conn_table
+  RTL_F=rtl/vfw_conn_table.f synth`), above the 35,000-cell target set for
+  it. What remains is mostly the response registers of the lookup and other
+  ports (3,144 flip-flops that hold their value between answers), the
+  per-bank write data selection and the bank read selection of four readers.
+- The insert answer's ways now leave the connection table from a RAM output
+  through a two-way select rather than from a flip-flop, so they arrive later
+  in the cycle at the lookup path than the other answer fields.
+- Small arrays placed in register-file macros (free page list, frame
+  records, event records, connection table insert data and held buckets)
+  add 147,584 SRAM bits: 38,656 in the engine build, 85,376 in the
+  connection table and 23,552 in the event unit.
+- Mutant M16 of `dv/mutants/mutants.tsv` names a register load of the
+  packet buffer lane that no longer exists, because the frame record is now
+  read from a RAM a cycle ahead. The row is kept as it was, so `make mutants`
+  reports it as stale and fails until a mutant of the new record read takes
+  its place.
 - The flow-state models (`make model`, outside CI, about 11 minutes) check
   commit, flush and aging in separate runs of two frames each, because a
   run with all of them and three frames did not finish in 10 minutes. They
