@@ -9,10 +9,14 @@ module vfw_miss_tracker
     parameter  vfw_cfg_t    CFG        = VfwCfgDefault,
     parameter  type         req_t      = vfw_lookup_req_t,
     parameter  type         cmd_t      = vfw_entry_cmd_t,
+    parameter  type         key_t      = vfw_key_t,
+    parameter  type         handle_t   = vfw_handle_t,
     parameter  int unsigned SPARE      = 16,
     localparam int unsigned Entries    = CFG.tracker_entries,
     localparam int unsigned EntryBits  = TrackerBits,
-    localparam int unsigned BusyPoints = 2
+    localparam int unsigned BusyPoints = 2,
+    localparam int unsigned FrameBits  = $bits(handle_t),
+    localparam int unsigned Frames     = 2 ** FrameBits
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,7 +54,7 @@ module vfw_miss_tracker
     // Next waiting frame of a resolved entry
     output logic                        pop_valid,
     output logic        [EntryBits-1:0] pop_entry,
-    output vfw_handle_t                 pop_handle,
+    output handle_t                     pop_handle,
     output logic                        pop_dropped,
     output logic                        pop_doomed,
     output vfw_reason_e                 pop_reason,
@@ -79,10 +83,10 @@ module vfw_miss_tracker
   // ==========================================================================
 
   typedef logic [EntryBits-1:0] entry_t;
-  typedef logic [HandleBits-1:0] handle_bits_t;
-  typedef logic [InflightBits-1:0] count_t;
+  typedef logic [FrameBits-1:0] handle_bits_t;
+  typedef logic [FrameBits:0] count_t;
 
-  vfw_key_t                             key_q              [Entries];
+  key_t                                 key_q              [Entries];
   vfw_entry_phase_e                     phase_q            [Entries];
   logic                                 port_q             [Entries];
   logic                                 miss_held_q        [Entries];
@@ -101,7 +105,7 @@ module vfw_miss_tracker
   logic             [      WayBits-1:0] way_q              [Entries];
 
   // Waiting-list links, one per frame handle
-  handle_bits_t                         link_q             [Handles];
+  handle_bits_t                         link_q             [Frames];
 
   // Outcome of a dropped first frame, kept for the waiting frames that share
   // it even after a waiting frame of the other direction has started its own
@@ -113,8 +117,8 @@ module vfw_miss_tracker
   logic             [     RuleBits-1:0] drop_rule_q        [Entries];
 
   // Direction and generation of every waiting frame
-  logic             [      Handles-1:0] frame_upper_q;
-  logic             [      Handles-1:0] frame_generation_q;
+  logic             [       Frames-1:0] frame_upper_q;
+  logic             [       Frames-1:0] frame_generation_q;
 
   logic             [      Entries-1:0] live;
 
@@ -287,7 +291,7 @@ module vfw_miss_tracker
         writeback_entry = entry_t'(e);
       end
     end
-    pop_handle           = vfw_handle_t'(head_q[pop_entry]);
+    pop_handle           = handle_t'(head_q[pop_entry]);
     pop_dropped          = phase_q[pop_entry] != PHASE_RESIDENT;
     pop_doomed           = phase_q[pop_entry] == PHASE_DOOMED;
     pop_reason           = reason_q[pop_entry];
