@@ -1,0 +1,41 @@
+# ============================================================================
+# miss_merge.sby : tracker merge lists and one entry per key
+# ============================================================================
+
+[tasks]
+keys
+lists
+lists_bmc
+cover
+
+[options]
+keys: mode prove
+keys: depth 4
+lists: mode prove
+lists: depth 2
+lists_bmc: mode bmc
+lists_bmc: depth 24
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+keys: read_slang -DFORMAL -DSYNTHESIS -DMERGE_PROOF_KEYS --top vfw_miss_tracker_harness \
+lists: read_slang -DFORMAL -DSYNTHESIS -DMERGE_PROOF_LISTS --top vfw_miss_tracker_harness \
+lists_bmc: read_slang -DFORMAL -DSYNTHESIS --top vfw_miss_tracker_harness \
+cover: read_slang -DFORMAL -DSYNTHESIS --top vfw_miss_tracker_harness \
+  vfw_pkg.sv vfw_tcp_pkg.sv vfw_lookup_pkg.sv vfw_miss_tracker.sv \
+  vfw_miss_tracker_check.sv vfw_miss_tracker_bind.sv vfw_miss_tracker_harness.sv
+prep -top vfw_miss_tracker_harness
+async2sync
+
+[files]
+rtl/vfw_pkg.sv
+rtl/vfw_tcp_pkg.sv
+rtl/vfw_lookup_pkg.sv
+rtl/vfw_miss_tracker.sv
+dv/formal/miss_merge/vfw_miss_tracker_check.sv
+dv/formal/miss_merge/vfw_miss_tracker_bind.sv
+dv/formal/miss_merge/vfw_miss_tracker_harness.sv

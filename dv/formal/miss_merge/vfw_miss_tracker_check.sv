@@ -1,0 +1,717 @@
+// ============================================================================
+// vfw_miss_tracker_check.sv : one entry per key, merge lists lose nothing
+// ============================================================================
+
+module vfw_miss_tracker_check
+  import vfw_pkg::*;
+  import vfw_lookup_pkg::*;
+#(
+    parameter  int unsigned ENTRIES    = 64,
+    parameter  int unsigned FRAME_BITS = 7,
+    parameter  int unsigned KEY_BITS   = 1,
+    localparam int unsigned Frames     = 2 ** FRAME_BITS,
+    localparam int unsigned EntryBits  = TrackerBits,
+    localparam int unsigned BusyPoints = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic flushing,
+
+    // Lookups and their match result
+    input logic                  req_valid,
+    input logic [FRAME_BITS-1:0] req_handle,
+    input logic                  match_valid,
+    input logic [  KEY_BITS-1:0] match_key,
+    input logic [FRAME_BITS-1:0] match_handle,
+    input logic                  match_fragment,
+    input logic                  match_check,
+    input logic                  match_append,
+    input logic                  match_alloc,
+    input logic                  match_uncached,
+    input logic                  match_busy,
+    input logic [ EntryBits-1:0] match_entry,
+
+    // State stage
+    input logic                   cmd_valid,
+    input logic [EntryBits-1:0]   cmd_entry,
+    input logic                   cmd_done,
+    input logic                   cmd_pop,
+    input logic                   cmd_set_phase,
+    input vfw_entry_phase_e       cmd_phase,
+    input logic                   open_valid,
+    input logic [EntryBits-1:0]   open_entry,
+    input logic [BusyPoints-1:0]  busy_valid,
+    input logic [BusyPoints-1:0][EntryBits-1:0] busy_entry,
+    input logic                   pop_valid,
+    input logic [EntryBits-1:0]   pop_entry,
+    input logic [FRAME_BITS-1:0]  pop_handle,
+    input logic                   pop_take,
+    input logic                   writeback_valid,
+    input logic                   writeback_take,
+    input logic                   writeback_ack,
+    input logic [EntryBits-1:0]   writeback_ack_entry,
+
+    // Tracker state, tied to the shadow lists by the invariants below
+    input logic             [   ENTRIES-1:0] live,
+    input vfw_entry_phase_e                  phase_q      [ENTRIES],
+    input logic             [  KEY_BITS-1:0] key_q        [ENTRIES],
+    input logic             [FRAME_BITS:0]   inflight_q   [ENTRIES],
+    input logic             [FRAME_BITS:0]   waiting_q    [ENTRIES],
+    input logic             [FRAME_BITS-1:0] head_q       [ENTRIES],
+    input logic             [FRAME_BITS-1:0] tail_q       [ENTRIES],
+    input logic                              pop_busy_q   [ENTRIES],
+    input logic                              writeback_q  [ENTRIES],
+    input logic             [FRAME_BITS-1:0] link_q       [Frames],
+    input logic                              m1_valid_q,
+    input logic             [   ENTRIES-1:0] m1_match_q,
+    input logic                              m1_forward_q,
+    input logic             [EntryBits-1:0]  m1_forward_entry_q,
+    input logic             [   ENTRIES-1:0] pop_ready
+);
+
+  typedef logic [EntryBits-1:0] entry_t;
+  typedef logic [FRAME_BITS-1:0] frame_t;
+  typedef logic [FRAME_BITS:0] count_t;
+
+  // ==========================================================================
+  // Tracked frame
+  // ==========================================================================
+
+  // The proof follows one frame handle that the solver picks and holds. The
+  // simulation steps through the handles instead, moving on whenever the
+  // followed one is outside the tracker.
+  frame_t tracked;
+
+`ifdef FORMAL
+  always_ff @(posedge clk) begin
+    tracked <= tracked;
+  end
+`else
+  logic tracked_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracked <= '0;
+    end else if (tracked_idle) begin
+      tracked <= tracked + 1'b1;
+    end
+  end
+`endif
+
+  // ==========================================================================
+  // Shadow merge lists
+  // ==========================================================================
+
+  // Each frame handle is either outside the lists or at one position of one
+  // entry's list, with the handles ahead of it and behind it. Per entry:
+  // list length, first and last handle, a pop taken and not yet committed,
+  // and the frames the state stage holds.
+  // Packed, so that the proof reads them as vectors
+  logic   [ Frames-1:0] listed_q;
+  logic   [ Frames-1:0] taken_q;
+  entry_t [ Frames-1:0] place_q;
+  count_t [ Frames-1:0] position_q;
+  frame_t [ Frames-1:0] ahead_q;
+  frame_t [ Frames-1:0] behind_q;
+
+  count_t [ENTRIES-1:0] length_q;
+  frame_t [ENTRIES-1:0] first_q;
+  frame_t [ENTRIES-1:0] last_q;
+  logic   [ENTRIES-1:0] popping_q;
+  count_t [ENTRIES-1:0] held_q;
+
+  logic                append_now;
+  logic                commit_now;
+
+  assign append_now = match_valid && match_append;
+  assign commit_now = cmd_valid && cmd_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      listed_q <= '0;
+      taken_q  <= '0;
+      length_q  <= '0;
+      popping_q <= '0;
+      held_q    <= '0;
+    end else begin
+      // Frames already listed move up on a commit of their entry
+      for (int f = 0; f < Frames; f++) begin
+        if (listed_q[f] && pop_take && pop_entry == place_q[f] && position_q[f] == '0) begin
+          taken_q[f] <= 1'b1;
+        end
+        if (listed_q[f] && commit_now && cmd_entry == place_q[f]) begin
+          if (position_q[f] == '0) begin
+            listed_q[f] <= 1'b0;
+            taken_q[f]  <= 1'b0;
+          end else begin
+            position_q[f] <= position_q[f] - 1'b1;
+          end
+        end
+      end
+
+      // Joining frame goes behind the last one
+      if (append_now) begin
+        listed_q[match_handle]   <= 1'b1;
+        taken_q[match_handle]    <= 1'b0;
+        place_q[match_handle]    <= match_entry;
+        ahead_q[match_handle]    <= last_q[match_entry];
+        position_q[match_handle] <= length_q[match_entry]
+            - count_t'(commit_now && cmd_entry == match_entry);
+        if (length_q[match_entry] != '0) begin
+          behind_q[last_q[match_entry]] <= match_handle;
+        end
+      end
+
+      for (int e = 0; e < ENTRIES; e++) begin
+        logic appended;
+        logic committed;
+        logic joined;
+        appended = append_now && match_entry == entry_t'(e);
+        committed = commit_now && cmd_entry == entry_t'(e);
+        joined = match_valid && (match_alloc || match_check) && match_entry == entry_t'(e);
+
+        length_q[e] <= length_q[e] + count_t'(appended) - count_t'(committed);
+        if (appended) begin
+          last_q[e] <= match_handle;
+        end
+        if (appended && length_q[e] == count_t'(committed)) begin
+          first_q[e] <= match_handle;
+        end else if (committed) begin
+          first_q[e] <= behind_q[first_q[e]];
+        end
+        if (pop_take && pop_entry == entry_t'(e)) begin
+          popping_q[e] <= 1'b1;
+        end else if (committed) begin
+          popping_q[e] <= 1'b0;
+        end
+        held_q[e] <= held_q[e] + count_t'(joined) + count_t'(committed)
+            - count_t'(cmd_valid && cmd_done && cmd_entry == entry_t'(e));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Derived terms
+  // ==========================================================================
+
+  // Frames of the tracked handle found by walking each entry's list in the
+  // design from its head
+  count_t [ENTRIES-1:0] found;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      frame_t step;
+      found[e] = '0;
+      step     = head_q[e];
+      for (int p = 0; p < Frames; p++) begin
+        if (live[e] && count_t'(p) < waiting_q[e] && step == tracked) begin
+          found[e] = found[e] + 1'b1;
+        end
+        step = link_q[step];
+      end
+    end
+  end
+
+  logic   tracked_listed;
+  logic   tracked_taken;
+  entry_t tracked_place;
+  count_t tracked_position;
+  count_t found_total;
+
+  assign tracked_listed   = listed_q[tracked];
+  assign tracked_taken    = taken_q[tracked];
+  assign tracked_place    = place_q[tracked];
+  assign tracked_position = position_q[tracked];
+
+  // Frames in the lists or held by the state stage, over all entries
+  int unsigned in_tracker;
+
+  always_comb begin
+    in_tracker = 32'(m1_valid_q);
+    for (int e = 0; e < ENTRIES; e++) begin
+      in_tracker += 32'(held_q[e]) + 32'(length_q[e]);
+    end
+  end
+
+  always_comb begin
+    found_total = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      found_total = found_total + found[e];
+    end
+  end
+
+`ifndef FORMAL
+  assign tracked_idle = !tracked_listed && !(req_valid && req_handle == tracked)
+      && !(m1_valid_q && match_handle == tracked);
+`endif
+
+  // Entry allocated in the cycle before, for a later frame of the same key
+  logic   alloc_last_q;
+  entry_t alloc_entry_q;
+  logic [KEY_BITS-1:0] alloc_key_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_last_q <= 1'b0;
+    end else begin
+      alloc_last_q <= match_valid && match_alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_entry_q <= match_entry;
+    alloc_key_q   <= match_key;
+  end
+
+  // Entry state goes in as arguments, so that an assertion samples it
+  typedef logic [KEY_BITS-1:0] key_array_t[ENTRIES];
+
+  function automatic logic key_shared(input logic [ENTRIES-1:0] valid, input key_array_t keys);
+    logic shared;
+    shared = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int f = e + 1; f < ENTRIES; f++) begin
+        shared |= valid[e] && valid[f] && keys[e] == keys[f];
+      end
+    end
+    return shared;
+  endfunction
+
+  function automatic logic key_live(input logic [ENTRIES-1:0] valid, input key_array_t keys,
+                                    input logic [KEY_BITS-1:0] key);
+    logic taken;
+    taken = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      taken |= valid[e] && keys[e] == key;
+    end
+    return taken;
+  endfunction
+
+  function automatic logic in_range(input entry_t entry);
+    return 32'(entry) < ENTRIES;
+  endfunction
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  // Each term is the state stage's or the key pipeline's side of a port.
+  // The proof assumes them and the simulation checks them.
+  logic cmd_legal;
+  logic done_legal;
+  logic pop_commit_legal;
+  logic phase_legal;
+  logic open_legal;
+  logic busy_legal;
+  logic take_legal;
+  logic writeback_legal;
+  logic req_legal;
+
+  // Commands name a live entry of the configured range
+  assign cmd_legal = !cmd_valid || (in_range(cmd_entry) && live[cmd_entry]);
+
+  // A finished frame is one the state stage holds, or the one it pops
+  assign done_legal = !(cmd_valid && cmd_done)
+      || held_q[cmd_entry] != '0 || cmd_pop;
+
+  // A pop is committed once for each pop taken
+  assign pop_commit_legal = !(cmd_valid && cmd_pop) || popping_q[cmd_entry];
+
+  // The state stage moves an entry between its resolved phases only
+  assign phase_legal = !(cmd_valid && cmd_set_phase)
+      || cmd_phase inside {PHASE_ACL, PHASE_RESIDENT, PHASE_DROPPED, PHASE_DOOMED};
+
+  // A miss goes to the ACL from an entry still reading its buckets
+  assign open_legal = !open_valid || (in_range(open_entry)
+      && phase_q[open_entry] == PHASE_READ && !(cmd_valid && cmd_entry == open_entry));
+
+  assign busy_legal = (!busy_valid[0] || in_range(busy_entry[0]))
+      && (!busy_valid[1] || in_range(busy_entry[1]));
+
+  // Offers are taken only while they are made
+  assign take_legal = (!pop_take || pop_valid) && (!writeback_take || writeback_valid);
+
+  // The bank acknowledges only an issued write-back
+  assign writeback_legal = !writeback_ack
+      || (in_range(writeback_ack_entry) && writeback_q[writeback_ack_entry]);
+
+  // A handle comes back only once its frame has left the lists and the
+  // compare stages, and no more frames are in the tracker than handles
+  assign req_legal = !req_valid
+      || (!listed_q[req_handle] && !(m1_valid_q && match_handle == req_handle)
+          && in_tracker < Frames);
+
+`ifdef FORMAL
+  e_cmd :
+  assume property (@(posedge clk) !rst_n || cmd_legal);
+
+  e_done :
+  assume property (@(posedge clk) !rst_n || done_legal);
+
+  e_pop_commit :
+  assume property (@(posedge clk) !rst_n || pop_commit_legal);
+
+  e_phase :
+  assume property (@(posedge clk) !rst_n || phase_legal);
+
+  e_open :
+  assume property (@(posedge clk) !rst_n || open_legal);
+
+  e_busy :
+  assume property (@(posedge clk) !rst_n || busy_legal);
+
+  e_take :
+  assume property (@(posedge clk) !rst_n || take_legal);
+
+  e_writeback :
+  assume property (@(posedge clk) !rst_n || writeback_legal);
+
+  e_req :
+  assume property (@(posedge clk) !rst_n || req_legal);
+
+  logic started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always @(*) begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+  end
+`else
+  e_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_legal);
+
+  e_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done_legal);
+
+  e_pop_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_commit_legal);
+
+  e_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_legal);
+
+  e_open :
+  assert property (@(posedge clk) disable iff (!rst_n) open_legal);
+
+  e_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_legal);
+
+  e_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take_legal);
+
+  e_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n) writeback_legal);
+
+  e_req :
+  assert property (@(posedge clk) disable iff (!rst_n) req_legal);
+`endif
+
+  // ==========================================================================
+  // Properties for the proof
+  // ==========================================================================
+
+  // One entry per key, and a frame one cycle behind the allocation of its
+  // key joins that entry
+  p_key_unique :
+  assert property (@(posedge clk) !rst_n || !key_shared(live, key_q));
+
+  p_alloc_fresh :
+  assert property (@(posedge clk) !rst_n || !(match_valid && match_alloc)
+      || !key_live(live, key_q, match_key));
+
+  p_next_cycle_joins :
+  assert property (@(posedge clk) !rst_n
+      || !(alloc_last_q && match_valid && !match_fragment && !flushing
+           && match_key == alloc_key_q)
+      || ((match_check || match_append) && match_entry == alloc_entry_q));
+
+  // Every lookup leaves the compare stages by exactly one way
+  p_one_outcome :
+  assert property (@(posedge clk) !rst_n || !match_valid
+      || $countones({match_check, match_append, match_alloc, match_uncached, match_busy}) == 1);
+
+  // A resolved entry with frames waiting and no pop under way offers one
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_offer
+    p_offered :
+    assert property (@(posedge clk) !rst_n
+        || !(waiting_q[e] != '0 && !pop_busy_q[e]
+             && phase_q[e] inside {PHASE_RESIDENT, PHASE_DROPPED, PHASE_DOOMED})
+        || pop_ready[e]);
+  end
+
+  // The key proof leaves out the lists
+`ifndef MERGE_PROOF_KEYS
+  // The tracked frame sits in exactly one list exactly once while listed,
+  // and in none otherwise. The walk along the lists is too deep for the
+  // induction, which proves the pointer form below instead.
+`ifndef MERGE_PROOF_LISTS
+  p_tracked_once :
+  assert property (@(posedge clk) !rst_n
+      || found_total == count_t'(tracked_listed)
+      && (!tracked_listed || found[tracked_place] == count_t'(1)));
+`endif
+
+  // Every head, tail and link of a list that names the tracked frame is its
+  // one place in the shadow lists
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_tracked_ends
+
+    p_tracked_head :
+    assert property (@(posedge clk) !rst_n || !live[e] || waiting_q[e] == '0
+        || head_q[e] != tracked
+        || (tracked_listed && tracked_place == entry_t'(e) && tracked_position == '0));
+
+    p_tracked_tail :
+    assert property (@(posedge clk) !rst_n || !live[e] || waiting_q[e] == '0
+        || tail_q[e] != tracked
+        || (tracked_listed && tracked_place == entry_t'(e)
+            && tracked_position == waiting_q[e] - 1'b1));
+
+  end
+
+  for (genvar f = 0; f < Frames; f++) begin : g_tracked_links
+
+    p_tracked_link :
+    assert property (@(posedge clk) !rst_n || !listed_q[f]
+        || position_q[f] + 1'b1 >= waiting_q[place_q[f]] || link_q[f] != tracked
+        || (tracked_listed && tracked_place == place_q[f] && ahead_q[tracked] == frame_t'(f)));
+
+  end
+
+  // Its entry stays live and keeps it until the pop is committed
+  p_tracked_kept :
+  assert property (@(posedge clk) !rst_n || !tracked_listed
+      || (live[tracked_place] && tracked_position < waiting_q[tracked_place]));
+
+  // It is handed out only from the head of its own list, in merge order
+  p_tracked_pop :
+  assert property (@(posedge clk) !rst_n || !(pop_take && pop_handle == tracked)
+      || (tracked_listed && !tracked_taken && pop_entry == tracked_place
+          && tracked_position == '0));
+
+  p_head_pop :
+  assert property (@(posedge clk) !rst_n
+      || !(pop_take && tracked_listed && pop_entry == tracked_place && tracked_position == '0)
+      || pop_handle == tracked);
+
+  // Every frame of an entry is in its list or held by the state stage
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+
+    p_accounted :
+    assert property (@(posedge clk) !rst_n || !live[e]
+        || inflight_q[e] == held_q[e] + waiting_q[e]);
+
+    p_released_empty :
+    assert property (@(posedge clk) !rst_n || live[e]
+        || (held_q[e] == '0 && length_q[e] == '0 && !popping_q[e]));
+
+  end
+`endif
+
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+
+  // Compare stage results against the entries as they are now
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_compare
+
+    i_compare :
+    assert property (@(posedge clk) !rst_n || !m1_valid_q || match_fragment || !live[e]
+        || key_q[e] != match_key || m1_match_q[e]
+        || (m1_forward_q && m1_forward_entry_q == entry_t'(e)));
+
+    i_compare_stale :
+    assert property (@(posedge clk) !rst_n || !m1_valid_q || !live[e] || !m1_match_q[e]
+        || key_q[e] == match_key);
+
+  end
+
+  i_forward :
+  assert property (@(posedge clk) !rst_n || !m1_valid_q || !m1_forward_q
+      || (in_range(m1_forward_entry_q) && live[m1_forward_entry_q]
+          && key_q[m1_forward_entry_q] == match_key && !match_fragment));
+
+  // Shadow lists against the design's
+`ifndef MERGE_PROOF_KEYS
+  i_in_tracker :
+  assert property (@(posedge clk) !rst_n || in_tracker <= Frames);
+
+  i_compared_unlisted :
+  assert property (@(posedge clk) !rst_n || !m1_valid_q || !listed_q[match_handle]);
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_list
+
+    i_length :
+    assert property (@(posedge clk) !rst_n
+        || length_q[e] == (live[e] ? waiting_q[e] : count_t'(0)));
+
+    i_popping :
+    assert property (@(posedge clk) !rst_n || !live[e] || popping_q[e] == pop_busy_q[e]);
+
+    i_last :
+    assert property (@(posedge clk) !rst_n || length_q[e] == '0
+        || (tail_q[e] == last_q[e] && listed_q[last_q[e]] && place_q[last_q[e]] == entry_t'(e)
+            && position_q[last_q[e]] == length_q[e] - 1'b1));
+
+    i_popping_listed :
+    assert property (@(posedge clk) !rst_n || !popping_q[e] || length_q[e] != '0);
+
+    i_first :
+    assert property (@(posedge clk) !rst_n || length_q[e] == '0
+        || (head_q[e] == first_q[e] && listed_q[first_q[e]]
+            && place_q[first_q[e]] == entry_t'(e) && position_q[first_q[e]] == '0));
+
+  end
+
+  for (genvar f = 0; f < Frames; f++) begin : g_frame
+
+    i_place :
+    assert property (@(posedge clk) !rst_n || !listed_q[f]
+        || (in_range(place_q[f]) && position_q[f] < length_q[place_q[f]]));
+
+    i_head :
+    assert property (@(posedge clk) !rst_n || !listed_q[f] || position_q[f] != '0
+        || head_q[place_q[f]] == frame_t'(f));
+
+    i_ahead :
+    assert property (@(posedge clk) !rst_n || !listed_q[f] || position_q[f] == '0
+        || (listed_q[ahead_q[f]] && place_q[ahead_q[f]] == place_q[f]
+            && position_q[ahead_q[f]] == position_q[f] - 1'b1
+            && link_q[ahead_q[f]] == frame_t'(f)));
+
+    i_behind :
+    assert property (@(posedge clk) !rst_n || !listed_q[f]
+        || position_q[f] + 1'b1 >= length_q[place_q[f]]
+        || (listed_q[behind_q[f]] && place_q[behind_q[f]] == place_q[f]
+            && position_q[behind_q[f]] == position_q[f] + 1'b1
+            && ahead_q[behind_q[f]] == frame_t'(f) && link_q[f] == behind_q[f]));
+
+    i_taken :
+    assert property (@(posedge clk) !rst_n || !taken_q[f]
+        || (listed_q[f] && position_q[f] == '0 && popping_q[place_q[f]]));
+
+    i_taken_head :
+    assert property (@(posedge clk) !rst_n || !listed_q[f] || position_q[f] != '0
+        || taken_q[f] == popping_q[place_q[f]]);
+
+  end
+`endif
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+
+  // A frame joins an empty list while the entry's last tail is listed
+  // behind another frame of another entry
+  logic [ENTRIES-1:0] tail_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_written_q <= '0;
+    end else if (append_now) begin
+      tail_written_q[match_entry] <= 1'b1;
+    end
+  end
+
+  c_stale_tail :
+  cover property (@(posedge clk) rst_n && append_now && length_q[match_entry] == '0
+      && tail_written_q[match_entry] && listed_q[tail_q[match_entry]]
+      && place_q[tail_q[match_entry]] != match_entry
+      && position_q[tail_q[match_entry]] + 1'b1 < length_q[place_q[tail_q[match_entry]]]);
+
+  c_next_cycle_join :
+  cover property (@(posedge clk) rst_n && alloc_last_q && match_valid && match_append
+      && match_key == alloc_key_q);
+
+  c_tracked_third :
+  cover property (@(posedge clk) rst_n && pop_take && pop_handle == tracked
+      && waiting_q[pop_entry] == count_t'(1) && found_total == count_t'(1));
+
+  c_full_lists :
+  cover property (@(posedge clk) rst_n && length_q[0] == count_t'(3) && length_q[1] == count_t'(2));
+
+  c_acl_share :
+  cover property (@(posedge clk) rst_n && pop_take && phase_q[pop_entry] == PHASE_ACL);
+
+  c_release :
+  cover property (@(posedge clk) rst_n && live[0] && $countones(live) == ENTRIES);
+
+  // ==========================================================================
+  // Concurrent forms for simulation
+  // ==========================================================================
+
+`ifndef FORMAL
+  s_key_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !key_shared(live, key_q))
+  else $error("merge check: two live tracker entries hold one key");
+
+  s_alloc_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) match_valid && match_alloc |-> !key_live(
+      live, key_q, match_key
+  ))
+  else $error("merge check: entry allocated for a key that has one");
+
+  s_next_cycle_joins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_valid && match_alloc ##1 match_valid && !match_fragment && !flushing
+      && match_key == $past(match_key)
+      |-> (match_check || match_append) && match_entry == $past(match_entry))
+  else $error("merge check: frame behind the allocation of its key took no place in it");
+
+  s_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) match_valid |-> $onehot(
+      {match_check, match_append, match_alloc, match_uncached, match_busy}
+  ))
+  else $error("merge check: lookup left the compare stages by no single way");
+
+  s_tracked_joins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_valid && match_append && match_handle == tracked
+      |=> found_total == count_t'(1) && found[$past(match_entry)] == count_t'(1))
+  else $error("merge check: joining frame %0d not found once in its list", tracked);
+
+  s_tracked_once :
+  assert property (@(posedge clk) disable iff (!rst_n) found_total == count_t'(tracked_listed))
+  else $error("merge check: frame %0d found %0d times in the lists", tracked, found_total);
+
+  s_tracked_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracked_listed |-> live[tracked_place] && tracked_position < waiting_q[tracked_place])
+  else $error("merge check: frame %0d lost from its list", tracked);
+
+  s_tracked_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_take && pop_handle == tracked
+      |-> tracked_listed && !tracked_taken && pop_entry == tracked_place
+      && tracked_position == '0)
+  else $error("merge check: frame %0d handed out twice or out of merge order", tracked);
+
+  s_tracked_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_pop && tracked_taken && cmd_entry == tracked_place
+      |=> !tracked_listed && found_total == '0)
+  else $error("merge check: frame %0d still listed after its pop", tracked);
+
+  s_head_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_take && tracked_listed && pop_entry == tracked_place && tracked_position == '0
+      |-> pop_handle == tracked)
+  else $error("merge check: head of list not handed out");
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry_sim
+    s_accounted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live[e] |-> inflight_q[e] == held_q[e] + waiting_q[e])
+    else $error("merge check: entry %0d frame count off", e);
+
+    s_released_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live[e] ##1 !live[e] |-> held_q[e] == '0 && length_q[e] == '0)
+    else $error("merge check: entry %0d released with frames", e);
+  end
+`endif
+
+endmodule
