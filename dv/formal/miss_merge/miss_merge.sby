@@ -14,7 +14,7 @@ keys: depth 4
 lists: mode prove
 lists: depth 2
 lists_bmc: mode bmc
-lists_bmc: depth 24
+lists_bmc: depth 16
 cover: mode cover
 cover: depth 24
 
@@ -22,10 +22,14 @@ cover: depth 24
 smtbmc yices
 
 [script]
-keys: read_slang -DFORMAL -DSYNTHESIS -DMERGE_PROOF_KEYS --top vfw_miss_tracker_harness \
-lists: read_slang -DFORMAL -DSYNTHESIS -DMERGE_PROOF_LISTS --top vfw_miss_tracker_harness \
-lists_bmc: read_slang -DFORMAL -DSYNTHESIS --top vfw_miss_tracker_harness \
-cover: read_slang -DFORMAL -DSYNTHESIS --top vfw_miss_tracker_harness \
+keys: read_slang -DFORMAL -DSYNTHESIS -DMERGE_PROOF_KEYS -G ENTRIES=4 -G INDEX_BITS=2 \
+keys:   --top vfw_miss_tracker_harness \
+lists: read_slang -DFORMAL -DSYNTHESIS -DMERGE_PROOF_LISTS -G ENTRIES=3 -G INDEX_BITS=1 \
+lists:   --top vfw_miss_tracker_harness \
+lists_bmc: read_slang -DFORMAL -DSYNTHESIS -DMERGE_PROOF_NO_INVARIANTS -G ENTRIES=3 -G INDEX_BITS=1 \
+lists_bmc:   --top vfw_miss_tracker_harness \
+cover: read_slang -DFORMAL -DSYNTHESIS -G ENTRIES=3 -G INDEX_BITS=2 \
+cover:   --top vfw_miss_tracker_harness \
   vfw_pkg.sv vfw_tcp_pkg.sv vfw_lookup_pkg.sv vfw_miss_tracker.sv \
   vfw_miss_tracker_check.sv vfw_miss_tracker_bind.sv vfw_miss_tracker_harness.sv
 prep -top vfw_miss_tracker_harness

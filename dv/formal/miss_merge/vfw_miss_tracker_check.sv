@@ -443,6 +443,10 @@ module vfw_miss_tracker_check
         || pop_ready[e]);
   end
 
+  p_offer_any :
+  assert property (@(posedge clk) !rst_n || pop_ready == '0
+      || (pop_valid && in_range(pop_entry) && pop_ready[pop_entry]));
+
   // The key proof leaves out the lists
 `ifndef MERGE_PROOF_KEYS
   // The tracked frame sits in exactly one list exactly once while listed,
@@ -515,6 +519,8 @@ module vfw_miss_tracker_check
   // Invariants
   // ==========================================================================
 
+  // A run from reset may leave them out, so that it stops at a property
+`ifndef MERGE_PROOF_NO_INVARIANTS
   // Compare stage results against the entries as they are now
   for (genvar e = 0; e < ENTRIES; e++) begin : g_compare
 
@@ -600,6 +606,8 @@ module vfw_miss_tracker_check
   end
 `endif
 
+`endif
+
   // ==========================================================================
   // Reachability
   // ==========================================================================
@@ -621,6 +629,24 @@ module vfw_miss_tracker_check
       && tail_written_q[match_entry] && listed_q[tail_q[match_entry]]
       && place_q[tail_q[match_entry]] != match_entry
       && position_q[tail_q[match_entry]] + 1'b1 < length_q[place_q[tail_q[match_entry]]]);
+
+  // The last entry ready and passed over while every offer is taken at
+  // once, so no bound on hand-out holds for the tracker alone
+  logic [3:0] passed_over_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_over_q <= '0;
+    end else if (pop_ready[ENTRIES-1] && pop_entry != entry_t'(ENTRIES - 1)
+                 && (pop_take == pop_valid)) begin
+      passed_over_q <= passed_over_q + 1'b1;
+    end else begin
+      passed_over_q <= '0;
+    end
+  end
+
+  c_passed_over :
+  cover property (@(posedge clk) rst_n && passed_over_q == 4'd12);
 
   c_next_cycle_join :
   cover property (@(posedge clk) rst_n && alloc_last_q && match_valid && match_append

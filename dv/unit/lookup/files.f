@@ -32,3 +32,5 @@ dv/unit/acl/acl_tb_pkg.sv
 dv/unit/tcp/tb_tcp_pkg.sv
 dv/unit/lookup/tb_lookup_pkg.sv
 dv/unit/lookup/tb_lookup.sv
+dv/formal/miss_merge/vfw_miss_tracker_check.sv
+dv/formal/miss_merge/vfw_miss_tracker_bind.sv

@@ -53,12 +53,13 @@ make ci
 It runs `lint` (Verilator and slang on the full and layout builds and on
 each unit not yet in the top), `elab` (synthesis tool design checks), `test`
 (unit and top-level tests on fixed seeds), `formal` (SymbiYosys proofs of the
-free page list and the reorder window) and `mutants`, in about four minutes
+free page list, the reorder window and one tracker entry per key) and `mutants`, in about four minutes
 on eight cores. Other targets: `coverage` (line and branch coverage under
 Verilator, outside CI for now), `model` (flow-state protocol models, outside
 CI, needs the Debian package `rumur`), `synth` and `synth-acl`
 (synthesis and area report), `test-top-known-failing` (tests of features not
-yet built).
+yet built), `formal-miss_merge-lists` (the tracker's merge list proof, which
+fails at present).
 
 ## Measured results
 
@@ -112,6 +113,11 @@ Tests that fail now and are kept out of `make test`:
 
 - The top-level tests of the lookup path (`make test-top-known-failing`) fail
   because that path is not built; each is listed in `dv/top/top.mk`.
+- The merge list proof of the miss tracker (`make formal-miss_merge-lists`)
+  fails: an append to an empty merge list writes the link of the entry's
+  stale tail register, which can name a frame waiting in another entry's
+  list, so that list loses its later frames and hands out a frame of the
+  other entry (`dv/formal/miss_merge/README.rst`, section 5).
 
 Weaknesses found by tests, probes or reasoning:
 
@@ -167,5 +173,10 @@ Weaknesses found by tests, probes or reasoning:
 - The 3-cycle visibility bound of the specification (section 7.7, rule 10)
   was found by the pipeline model with three frames; the miss tracker is not
   built, so the bound is not yet shown for the design.
+- The miss merge proof covers the tracker alone. Its handle contract is
+  weaker than the real one, its list proof runs at 4 frame handles, and no
+  bound on hand-out of waiting frames is proved, because pops are offered by
+  fixed entry priority and taken after checks and applies. The 3-cycle
+  visibility bound belongs to the state stage and is not in the proof.
 - The nine flow-model cases (`dv/tests/cases/flow_model_cases.rst`) are
   top-level tests that wait for the lookup path.
