@@ -106,8 +106,8 @@ module vfw_miss_tracker_check
   // Each frame handle is either outside the lists or at one position of one
   // entry's list, with the handles ahead of it and behind it. Per entry:
   // list length, first and last handle, a pop taken and not yet committed,
-  // and the frames the state stage holds.
-  // Packed, so that the proof reads them as vectors
+  // and the frames the state stage holds. The arrays are packed because the
+  // proof front end reads no unpacked array inside an assertion.
   logic   [ Frames-1:0] listed_q;
   logic   [ Frames-1:0] taken_q;
   entry_t [ Frames-1:0] place_q;
@@ -121,16 +121,16 @@ module vfw_miss_tracker_check
   logic   [ENTRIES-1:0] popping_q;
   count_t [ENTRIES-1:0] held_q;
 
-  logic                append_now;
-  logic                commit_now;
+  logic                 append_now;
+  logic                 commit_now;
 
   assign append_now = match_valid && match_append;
   assign commit_now = cmd_valid && cmd_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      listed_q <= '0;
-      taken_q  <= '0;
+      listed_q  <= '0;
+      taken_q   <= '0;
       length_q  <= '0;
       popping_q <= '0;
       held_q    <= '0;
