@@ -1,0 +1,31 @@
+# ============================================================================
+# formal.mk : miss tracker merge proof at small sizes
+# ============================================================================
+
+FORMAL += formal-miss_merge
+
+MISS_MERGE_BUILD := $(BUILD)/formal/miss_merge
+MISS_MERGE_SBY   := dv/formal/miss_merge/miss_merge.sby
+
+# $(call miss_merge_task,TASK): one task of the proof, which must end in PASS
+miss_merge_task = sby -f -d $(MISS_MERGE_BUILD)/$(1) $(MISS_MERGE_SBY) $(1) && \
+  grep -q "^PASS" $(MISS_MERGE_BUILD)/$(1)/status
+
+# One entry per key by k-induction (depth 4), and the cover run (24 steps)
+formal-miss_merge:
+	@mkdir -p $(MISS_MERGE_BUILD)
+	$(call miss_merge_task,keys)
+	$(call miss_merge_task,cover)
+
+# Known failing: the merge lists by k-induction (depth 2) and from reset
+# (16 steps). Both fail on the link written through the stale tail of an
+# empty list.
+# Each task runs even when the other fails.
+formal-miss_merge-lists:
+	@mkdir -p $(MISS_MERGE_BUILD)
+	-sby -f -d $(MISS_MERGE_BUILD)/lists_bmc $(MISS_MERGE_SBY) lists_bmc
+	-sby -f -d $(MISS_MERGE_BUILD)/lists $(MISS_MERGE_SBY) lists
+	grep -q "^PASS" $(MISS_MERGE_BUILD)/lists_bmc/status
+	grep -q "^PASS" $(MISS_MERGE_BUILD)/lists/status
+
+.PHONY: formal-miss_merge-lists
