@@ -92,7 +92,8 @@ class vfw_env;
       fail($sformatf("reset released at %0d, planned %0d", cif.cycle, release_cycle));
     sb.accept_from = cif.cycle + 3;
     sb.free_list_ready = sb.accept_from + 512;
-    model.ready_at = sb.accept_from + VfwTbWalkCycles;
+    model.ready_at = sb.accept_from + VfwTbWalkCycles - 64;
+    model.ready_by = sb.accept_from + VfwTbReadyCycles;
     if (early == 0) foreach (rx[p]) rx[p].start_at = cif.cycle + 3 + resume_after;
     repeat (2) @(posedge cif.clk);
     foreach (tx[p]) begin
@@ -217,8 +218,8 @@ class vfw_env;
     read(RegStatus, status);
     if (status[StatusTableReady] && !model.ready_for(cif.cycle))
       fail("STATUS.table_ready rose while the model took the table as not ready");
-    if (!status[StatusTableReady] && model.ready_for(cif.cycle - model.ready_margin))
-      fail("STATUS.table_ready low after the walk");
+    if (!status[StatusTableReady] && model.ready_surely(cif.cycle))
+      fail("STATUS.table_ready low after the walk and the loader's tables");
     for (int p = 0; p < Ports; p++) begin
       for (int b = 0; b < SbBuckets; b++) counts[b] = 0;
       for (int b = 1; b <= DROP_ZONE_DEFAULT; b++) read_counter(p, b, counts[b]);

@@ -3,14 +3,17 @@
 // ============================================================================
 
 // The release under test has the lookup path, so the table becomes ready
-// once the walk after reset has ended
-localparam bit VfwTbLookupBuilt = 0;
+// once the walk after reset has ended and the loader has written its tables
+localparam bit VfwTbLookupBuilt = 1;
 
 // The register chapter of the release maps the lookup path's registers
 localparam bit VfwTbLookupRegisters = 1;
 
-// Walk over every table row after reset, one row of each bank per cycle
-localparam int VfwTbWalkCycles = VfwCfgDefault.buckets / Banks;
+// Walk over every table row after reset, one row of each bank per cycle.
+// The loader's tables take longer, about 10,000 cycles at full size, which
+// the model takes as at most 20,000.
+localparam int VfwTbWalkCycles  = VfwCfgDefault.buckets / Banks;
+localparam int VfwTbReadyCycles = 20000;
 
 // ============================================================================
 // Decision as the model makes it
@@ -154,10 +157,10 @@ class vfw_model;
   vfw_conn          conns[string];
   vfw_tb_commit_t   commits[$];
   int               conn_limit = VfwCfgDefault.buckets * Ways;
-  // A frame whose first beat lies within ready_margin cycles of ready_at may
-  // meet the table walking or ready
+  // A frame whose first beat lies between ready_at and ready_by may meet
+  // the table not ready or ready
   longint           ready_at = longint'(1) << 62;
-  int               ready_margin = 64;
+  longint           ready_by = longint'(1) << 62;
   vfw_parse_model   parser;
 
   // Outcomes left open by the specification: further decisions for the frame
@@ -194,6 +197,7 @@ class vfw_model;
     overflow    = OVERFLOW_REFUSE;
     table_ready = 0;
     ready_at    = longint'(1) << 62;
+    ready_by    = longint'(1) << 62;
     generation  = 0;
     commit_open = 0;
     commits_made = 0;
@@ -222,7 +226,11 @@ class vfw_model;
 
   // Ready as STATUS showed it to a test, or by the time of the walk
   function bit ready_for(longint first_cycle);
-    return table_ready || (VfwTbLookupBuilt && first_cycle >= ready_at - ready_margin);
+    return table_ready || (VfwTbLookupBuilt && first_cycle >= ready_at);
+  endfunction
+
+  function bit ready_surely(longint first_cycle);
+    return table_ready || (VfwTbLookupBuilt && first_cycle >= ready_by);
   endfunction
 
   function vfw_tb_desc_t parse(vfw_frame f);
@@ -267,7 +275,7 @@ class vfw_model;
       end
     end else begin
       r = lookup(f, d, z);
-      if (!table_ready && f.first_cycle < ready_at + ready_margin) begin
+      if (!table_ready && f.first_cycle < ready_by) begin
         vfw_tb_decision_t walking = r;
         walking.source = SRC_FAIL_MODE;
         walking.rule_valid = 0;

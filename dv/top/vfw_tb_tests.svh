@@ -35,8 +35,8 @@ class vfw_tests;
 
   // Free-list build after reset, with margin
   localparam int BufferInitCycles = 600;
-  // Table walk after reset at full size, with margin for the lookup drain
-  localparam int TableInitCycles  = 6000;
+  // Table walk and the loader's tables after reset, with margin
+  localparam int TableInitCycles  = 30000;
 
   function new(vfw_env env);
     this.env = env;
@@ -100,8 +100,7 @@ class vfw_tests;
 
   // Tests whose IP frames meet stateless or stateful zones first let the
   // table walk after reset finish, so that every frame meets one table state.
-  // The table never becomes ready in this release, and the model follows
-  // whichever state STATUS shows.
+  // The model follows the state STATUS shows.
   task settle_table();
     bit ready;
     env.wait_table_ready(TableInitCycles, ready);
@@ -1107,10 +1106,11 @@ class vfw_tests;
   endtask
 
   // ==========================================================================
-  // Lookup path (not built yet): each starts from a ready table
+  // Lookup path: each test starts from a ready table
   // ==========================================================================
 
-  // The table is ready within 4,096 cycles of the walk's start (section 7.8).
+  // The table is ready once the walk and the loader's tables are done
+  // (section 3.4).
   task need_table(vfw_zone_mode_e mode);
     bit ready;
     start_clean();
