@@ -24,7 +24,7 @@ package vfw_acl_pkg;
   localparam int unsigned AclSearchLevels   = 8;
   localparam int unsigned AclStoreTagBits   = 7;
   localparam int unsigned AclLookupPeriod   = 4;
-  localparam int unsigned AclClusterSlices  = 8;
+  localparam int unsigned AclClusterSlices  = 68;
   localparam int unsigned AclClusters       = (AclSlices + AclClusterSlices - 1) / AclClusterSlices;
 
   // A column write moves one block of slices per idle slice cycle. The

@@ -37,16 +37,29 @@ module vfw_acl_rows
   assign bit_select = AclGroupRules'(1) << prog_bit;
 
   // ==========================================================================
-  // Row banks, one per field and rule group
+  // Programming read and write data
   // ==========================================================================
 
+  // Every programming write follows a read of the same bank in the cycle
+  // before, so one word built from that read serves all banks.
   logic [              1:0][Groups-1:0][AclGroupRules-1:0] bank_rdata;
+  logic                                                    read_field_q;
+  logic [ AclGroupBits-1:0]                                read_bank_q;
+  logic [AclGroupRules-1:0]                                read_word;
+  logic [AclGroupRules-1:0]                                prog_wdata;
+
+  always_ff @(posedge clk) begin
+    if (prog_read) begin
+      read_field_q <= prog_field;
+      read_bank_q  <= prog_bank;
+    end
+  end
+
+  assign read_word = bank_rdata[read_field_q][32'(read_bank_q)%Groups];
 
   // Target word of a masked copy, read ahead of the source
-  logic                                                    hold_q;
-  logic                                                    hold_field_q;
-  logic [ AclGroupBits-1:0]                                hold_bank_q;
-  logic [AclGroupRules-1:0]                                target_q;
+  logic                     hold_q;
+  logic [AclGroupRules-1:0] target_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,40 +70,36 @@ module vfw_acl_rows
   end
 
   always_ff @(posedge clk) begin
-    if (prog_hold) begin
-      hold_field_q <= prog_field;
-      hold_bank_q  <= prog_bank;
-    end
     if (hold_q) begin
-      target_q <= bank_rdata[hold_field_q][hold_bank_q];
+      target_q <= read_word;
     end
   end
 
+  always_comb begin
+    unique case (prog_mode)
+      ACL_ROW_WORD: prog_wdata = prog_word;
+      ACL_ROW_COPY:
+      prog_wdata = prog_masked ? ((read_word & prog_member) | (target_q & ~prog_member)) : read_word;
+      default:
+      prog_wdata = (read_word & ~bit_select) | (bit_select & {AclGroupRules{prog_bit_value}});
+    endcase
+  end
+
+  // ==========================================================================
+  // Row banks, one per field and rule group
+  // ==========================================================================
+
   for (genvar f = 0; f < 2; f++) begin : g_field
     for (genvar b = 0; b < Groups; b++) begin : g_bank
-      logic                     mine;
-      logic                     enable;
-      logic                     write;
-      logic [   AclRowBits-1:0] addr;
-      logic [AclGroupRules-1:0] wdata;
+      logic                  mine;
+      logic                  enable;
+      logic                  write;
+      logic [AclRowBits-1:0] addr;
 
       assign mine   = (prog_field == f[0]) && (32'(prog_bank) == b);
       assign write  = mine && prog_write;
       assign enable = lookup_read[b] || (mine && (prog_read || prog_write));
       assign addr   = lookup_read[b] ? lookup_row[f] : (prog_write ? prog_waddr : prog_raddr);
-
-      // Read-modify-write data comes straight from the macro output of the
-      // read issued one cycle earlier.
-      always_comb begin
-        unique case (prog_mode)
-          ACL_ROW_WORD: wdata = prog_word;
-          ACL_ROW_COPY:
-          wdata = prog_masked ? ((bank_rdata[f][b] & prog_member) | (target_q & ~prog_member))
-                              : bank_rdata[f][b];
-          default:
-          wdata = (bank_rdata[f][b] & ~bit_select) | (bit_select & {AclGroupRules{prog_bit_value}});
-        endcase
-      end
 
       vfw_ram_1p #(
           .WIDTH      (AclGroupRules),
@@ -101,7 +110,7 @@ module vfw_acl_rows
           .enable(enable),
           .write (write),
           .addr  (addr),
-          .wdata (wdata),
+          .wdata (prog_wdata),
           .rdata (bank_rdata[f][b])
       );
     end
@@ -142,12 +151,27 @@ module vfw_acl_rows
 `ifndef SYNTHESIS
   // Assertions sample the reset only to disable themselves.
   /* verilator lint_off SYNCASYNCNET */
+  logic read_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_before_q <= 1'b0;
+    end else begin
+      read_before_q <= prog_read;
+    end
+  end
+
   a_one_lookup_bank :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_read));
 
   a_no_write_under_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
       (prog_read || prog_write) |-> !(|(lookup_read & (Groups'(1) << prog_bank))));
+
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prog_write && prog_mode != ACL_ROW_WORD |-> read_field_q == prog_field
+          && read_bank_q == prog_bank && read_before_q);
 
   a_read_or_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(prog_read && prog_write));

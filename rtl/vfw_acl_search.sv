@@ -11,6 +11,7 @@ module vfw_acl_search
     localparam int unsigned Levels     = AclSearchLevels,
     localparam int unsigned DeepWidth  = 64,
     localparam int unsigned DeepLevel  = 6,
+    localparam int unsigned MacroLevel = 3,
     localparam int unsigned DeepDepth  = 32,
     localparam int unsigned DeepBits   = $clog2(DeepDepth),
     localparam int unsigned StoreDepth = 2 ** AclStoreTagBits,
@@ -89,12 +90,26 @@ module vfw_acl_search
   logic [AclIntervalBits-1:0] level_position_q;
   logic [     L4PortBits-1:0] level_boundary_q;
 
+  // Levels from MacroLevel on are macros, which return an unknown word when
+  // a read meets a write of the same entry. Their writes land one cycle
+  // later still, and a read of that entry in that cycle takes the new value
+  // from the write registers, so every search sees what the flop levels
+  // would give it.
+  logic                       level_late_q;
+  logic [     L4PortBits-1:0] level_late_boundary_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_write_q <= 1'b0;
+      level_late_q  <= 1'b0;
     end else begin
       level_write_q <= boundary_write && !deep_boundary;
+      level_late_q  <= level_write_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    level_late_boundary_q <= level_boundary_q;
   end
 
   always_ff @(posedge clk) begin
@@ -206,7 +221,7 @@ module vfw_acl_search
 
         assign boundary = rdata;
 
-      end else if (level < DeepLevel) begin : g_inner
+      end else if (level < MacroLevel) begin : g_inner
         logic [      1:0][L4PortBits-1:0] rdata;
         logic [Width-1:0]                 raddr;
         logic [Width-1:0]                 waddr;
@@ -232,6 +247,52 @@ module vfw_acl_search
               .waddr(waddr),
               .wdata(level_boundary_q)
           );
+        end
+
+        assign boundary = rdata[stage_q[level].interval[f][Shift+1]];
+
+      end else if (level < DeepLevel) begin : g_inner_macro
+        logic [      1:0][L4PortBits-1:0] rdata;
+        logic [      1:0][L4PortBits-1:0] ram_rdata;
+        logic [      1:0]                 forward_q;
+        logic [Width-1:0]                 raddr;
+        logic [Width-1:0]                 waddr;
+        logic                             write;
+
+        assign raddr = Width'((32'(stage_q[level-1].generation) << (level - 1))
+                            | 32'(stage_q[level-1].interval[f] >> (Shift + 2)));
+        assign waddr = Width'((32'(level_generation_q) << (level - 1))
+                            | 32'(level_position_q >> 1));
+        assign write = level_late_q && (level_field_q == f[0]) && (32'(level_zeros_q) == Shift);
+
+        for (genvar h = 0; h < 2; h++) begin : g_half
+          logic half_write;
+
+          assign half_write = write && (level_position_q[0] == h[0]);
+
+          always_ff @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              forward_q[h] <= 1'b0;
+            end else begin
+              forward_q[h] <= half_write && stage_valid[level-1] && (raddr == waddr);
+            end
+          end
+
+          vfw_ram_1r1w #(
+              .WIDTH      (L4PortBits),
+              .DEPTH      (2 ** Width),
+              .FORCE_MACRO(1'b1)
+          ) u_level (
+              .clk  (clk),
+              .read (stage_valid[level-1]),
+              .raddr(raddr),
+              .rdata(ram_rdata[h]),
+              .write(half_write),
+              .waddr(waddr),
+              .wdata(level_boundary_q)
+          );
+
+          assign rdata[h] = forward_q[h] ? level_late_boundary_q : ram_rdata[h];
         end
 
         assign boundary = rdata[stage_q[level].interval[f][Shift+1]];
@@ -305,12 +366,9 @@ module vfw_acl_search
     end
   end
 
+  // Stage data is loaded every cycle and read only where its valid is set
   always_ff @(posedge clk) begin
-    for (int n = 0; n <= Levels; n++) begin
-      if (valid_next[n]) begin
-        stage_q[n] <= stage_next[n];
-      end
-    end
+    stage_q <= stage_next;
   end
 
   // ==========================================================================
@@ -369,8 +427,9 @@ module vfw_acl_search
   logic [StoreWidth-1:0] store_rdata;
 
   vfw_ram_1r1w #(
-      .WIDTH(StoreWidth),
-      .DEPTH(StoreDepth)
+      .WIDTH      (StoreWidth),
+      .DEPTH      (StoreDepth),
+      .FORCE_MACRO(1'b1)
   ) u_store (
       .clk  (clk),
       .read (lookup_read),
@@ -396,6 +455,11 @@ module vfw_acl_search
   assert property (@(posedge clk) disable iff (!rst_n)
       boundary_write |-> table_index < AclIntervalBits'(CFG.intervals - 1));
 
+  // The late write of a macro level uses the write registers of its
+  // command, so the next boundary command must not load them before it.
+  a_boundary_writes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) level_write_q |-> !boundary_write);
+
   a_one_table_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(boundary_write && pointer_write));
 
@@ -404,6 +468,13 @@ module vfw_acl_search
 
   a_deep_write_after_read :
   assert property (@(posedge clk) disable iff (!rst_n) deep_write |-> $past(deep_read));
+
+  // The store macro returns an unknown word when a tag is read and written
+  // in the same cycle, so a tag is never searched again while its lookup is
+  // being accepted.
+  a_store_read_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_read && stage_valid[Levels] |-> lookup_tag != stage_q[Levels].tag);
 
   a_store_writes_searches :
   assert property (@(posedge clk) disable iff (!rst_n)

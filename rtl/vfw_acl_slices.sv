@@ -79,14 +79,47 @@ module vfw_acl_slices
   end
 
   // ==========================================================================
+  // Block write data
+  // ==========================================================================
+
+  // Only one block is written at a time, so each lane builds one word and
+  // every slice of that lane takes it. A write in the cycle after its read
+  // takes the word straight from the macros, because the holding register
+  // is loaded only at the end of it.
+  logic [ AclGroupRules-1:0]                    bit_select;
+  logic [AclBlockSlices-1:0][              3:0] write_value;
+  logic [AclBlockSlices-1:0][              3:0] write_mask;
+  logic [AclBlockSlices-1:0][AclGroupRules-1:0] lane_wdata;
+
+  assign bit_select = AclGroupRules'(1) << prog_bit;
+
+  always_comb begin
+    write_value = '0;
+    write_mask  = '0;
+    for (int b = 0; b < AclBlocks; b++) begin
+      if (32'(prog_write_block) == b) begin
+        write_value = value_nibble[b*AclBlockSlices+:AclBlockSlices];
+        write_mask  = mask_nibble[b*AclBlockSlices+:AclBlockSlices];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < AclBlockSlices; l++) begin : g_lane
+    logic [AclGroupRules-1:0] old_word;
+    logic                     column_bit;
+
+    assign old_word = prog_read_q ? block_rdata[l] : held_q[l];
+    assign column_bit = ((prog_write_row ^ write_value[l]) & write_mask[l]) == 4'h0;
+    assign lane_wdata[l] = (old_word & ~bit_select) | (bit_select & {AclGroupRules{column_bit}});
+  end
+
+  // ==========================================================================
   // Slice RAMs
   // ==========================================================================
 
-  logic [AclGroupRules-1:0] bit_select;
   logic [SliceAddrBits-1:0] read_addr;
   logic [SliceAddrBits-1:0] write_addr;
 
-  assign bit_select = AclGroupRules'(1) << prog_bit;
   assign read_addr  = SliceAddrBits'(32'(prog_read_row) * Groups + 32'(prog_group));
   assign write_addr = SliceAddrBits'(32'(prog_write_row) * Groups + 32'(prog_group));
 
@@ -98,21 +131,12 @@ module vfw_acl_slices
     logic                     writing;
     logic                     enable;
     logic [SliceAddrBits-1:0] addr;
-    logic [AclGroupRules-1:0] old_word;
-    logic [AclGroupRules-1:0] wdata;
-    logic                     column_bit;
 
     assign reading = prog_read && (32'(prog_read_block) == Block);
     assign writing = prog_write && (32'(prog_write_block) == Block);
     assign enable = lookup_read || reading || writing;
     assign addr    = lookup_read ? SliceAddrBits'(32'(key_nibble[s]) * Groups + 32'(lookup_group))
                    : (writing ? write_addr : read_addr);
-
-    // A write in the cycle after its read takes the word straight from the
-    // macro, because the holding register is loaded only at the end of it.
-    assign old_word = prog_read_q ? slice_rdata[s] : held_q[Lane];
-    assign column_bit = ((prog_write_row ^ value_nibble[s]) & mask_nibble[s]) == 4'h0;
-    assign wdata = (old_word & ~bit_select) | (bit_select & {AclGroupRules{column_bit}});
 
     vfw_ram_1p #(
         .WIDTH      (AclGroupRules),
@@ -123,25 +147,17 @@ module vfw_acl_slices
         .enable(enable),
         .write (writing),
         .addr  (addr),
-        .wdata (wdata),
+        .wdata (lane_wdata[Lane]),
         .rdata (slice_rdata[s])
     );
   end
 
   // ==========================================================================
-  // First AND level, per cluster of eight slices
+  // First AND level, per cluster of slices
   // ==========================================================================
 
-  logic read_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_q <= 1'b0;
-    end else begin
-      read_q <= lookup_read;
-    end
-  end
-
+  // The products are loaded every cycle. The match stage reads them only in
+  // the cycle after a lookup read, so no enable is needed.
   for (genvar c = 0; c < AclClusters; c++) begin : g_cluster
     localparam int unsigned First = c * AclClusterSlices;
     localparam int unsigned Last =
@@ -157,9 +173,7 @@ module vfw_acl_slices
     end
 
     always_ff @(posedge clk) begin
-      if (read_q) begin
-        cluster_q[c] <= product;
-      end
+      cluster_q[c] <= product;
     end
   end
 

@@ -75,9 +75,9 @@ full configuration unless stated.
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
 | Standard cells, engine without the lookup path | 400,000 for the whole engine | 120,811 (30,781 flip-flops) | `make synth` |
 | SRAM bits, engine without the lookup path | 7,000,000 for the whole engine | 592,896 | `make synth` |
-| Standard cells, ACL engine alone | (part of the above cap) | 108,627 (14,890 flip-flops) | `make synth-acl` |
-| SRAM bits, ACL engine alone | (part of the above cap) | 1,673,728 | `make synth-acl` |
-| Clock, slow corner, synthesis estimate | 575 MHz | met by 35 ps (engine), 172 ps (ACL) | `make synth`, `make synth-acl` |
+| Standard cells, ACL engine alone | (part of the above cap) | 74,609 (8,343 flip-flops) | `make synth-acl` |
+| SRAM bits, ACL engine alone | (part of the above cap) | 1,699,584 | `make synth-acl` |
+| Clock, slow corner, synthesis estimate | 575 MHz | met by 35 ps (engine), 67 ps (ACL) | `make synth`, `make synth-acl` |
 | Mutants | 30 killed or at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, assertions excluded | 90% | 99.6% of lines, 100% of branches | `make coverage` |
 
@@ -122,6 +122,12 @@ Weaknesses found by tests, probes or reasoning:
   consecutive cycles without a slice read.
 - The ACL's 10-cycle search-to-lookup distance is the caller's duty and is
   checked only by a simulation assertion.
+- The ACL's per-tag search result store is a register-file macro, which
+  returns an unknown word when one tag is read and written in the same
+  cycle. The caller must not search a tag again so that its result lands
+  (9 cycles after the search) in the cycle that tag's lookup is accepted.
+  Only a simulation assertion checks this, and the unit testbench never
+  does it.
 - The ACL action memory has no generation of its own, so an action may be
   rewritten only in a slot that the live generation does not hold. The
   loader that must keep this rule is not built, and nothing checks it yet.
@@ -156,9 +162,9 @@ Weaknesses found by tests, probes or reasoning:
 - TCP tracking keeps an old retransmission's window, does not check data
   sent past a side's own FIN, and reopens a closed connection only after it
   ages out.
-- The ACL engine's full-size flip-flop count (14,890) and the datapath's
+- The ACL engine's full-size flip-flop count (8,343) and the datapath's
   (30,781, about half of it in the parsers' header copies and the egress
-  windows) leave about 170,000 cells of the 400,000 cap for the lookup path.
+  windows) leave about 200,000 cells of the 400,000 cap for the lookup path.
 - The flow-state models (`make model`, outside CI, about 11 minutes) check
   commit, flush and aging in separate runs of two frames each, because a
   run with all of them and three frames did not finish in 10 minutes. They
