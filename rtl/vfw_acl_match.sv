@@ -13,7 +13,10 @@ module vfw_acl_match
     localparam int unsigned Chunks        = AclGroupRules / Chunk,
     localparam int unsigned ChunkBits     = $clog2(Chunk),
     localparam int unsigned ActionBits    = $bits(vfw_action_e) + 1,
-    localparam int unsigned BankAddrBits  = $clog2(Groups * Chunk),
+    localparam int unsigned WordActions   = 8,
+    localparam int unsigned EntryBits     = $clog2(WordActions),
+    localparam int unsigned ActionWords   = CFG.rules / WordActions,
+    localparam int unsigned WordAddrBits  = $clog2(ActionWords),
     localparam int unsigned RuleIndexBits = $clog2(CFG.rules)
 ) (
     input logic clk,
@@ -176,38 +179,85 @@ module vfw_acl_match
   // Action memory and response
   // ==========================================================================
 
-  // The action memory is split by chunk. Every group reads the candidate of
-  // each chunk while the first chunk is being chosen, so the action of the
-  // last group is ready one cycle after its first match and the response
-  // needs no read of its own.
-  logic [      Chunks-1:0][ActionBits-1:0] bank_rdata;
+  // Each group reads the word of its own first match while that match is
+  // registered, so the action of the last group is ready one cycle after
+  // its first match and the response needs no read of its own. Eight
+  // actions share a word, and the macros have no write mask, so an action
+  // write reads its word from a second copy that lookups never read and
+  // writes both copies one cycle later. A lookup that reads the word in
+  // that cycle takes the new word from the write path.
+  logic [WordAddrBits-1:0]                 lookup_addr;
+  logic [WordAddrBits-1:0]                 write_addr_q;
+  logic [ WordActions-1:0][ActionBits-1:0] lookup_word;
+  logic [ WordActions-1:0][ActionBits-1:0] ram_word;
+  logic [ WordActions-1:0][ActionBits-1:0] old_word;
+  logic [ WordActions-1:0][ActionBits-1:0] new_word;
+  logic [ WordActions-1:0][ActionBits-1:0] forward_word_q;
+  logic                                    forward_q;
+  logic                                    pending_q;
+  logic [   EntryBits-1:0]                 entry_q;
+  logic [  ActionBits-1:0]                 value_q;
   logic [  ActionBits-1:0]                 chosen;
   logic [  ActionBits-1:0]                 best_action_q;
   logic [  ActionBits-1:0]                 final_action;
-  logic [BankAddrBits-1:0]                 write_addr;
-  logic [   ChunkBits-1:0]                 write_bank;
   logic                                    finish;
 
-  assign write_bank = action_slot[ChunkBits+ChunkBits-1:ChunkBits];
-  assign write_addr = BankAddrBits'((32'(action_slot) >> (2 * ChunkBits)) * Chunk
-                                  + 32'(action_slot[ChunkBits-1:0]));
+  assign lookup_addr = WordAddrBits'({token_3_q.group, local_index} >> EntryBits);
 
-  for (genvar c = 0; c < Chunks; c++) begin : g_action
-    vfw_ram_1r1w #(
-        .WIDTH(ActionBits),
-        .DEPTH(Groups * Chunk)
-    ) u_bank (
-        .clk  (clk),
-        .read (token_3_q.valid),
-        .raddr(BankAddrBits'(32'(token_3_q.group) * Chunk + 32'(chunk_index_q[c]))),
-        .rdata(bank_rdata[c]),
-        .write(action_write && (write_bank == ChunkBits'(c))),
-        .waddr(write_addr),
-        .wdata({action, mirror})
-    );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+      forward_q <= 1'b0;
+    end else begin
+      pending_q <= action_write;
+      forward_q <= pending_q && token_3_q.valid && (lookup_addr == write_addr_q);
+    end
   end
 
-  assign chosen = bank_rdata[best_rule_q[2*ChunkBits-1:ChunkBits]];
+  always_ff @(posedge clk) begin
+    if (action_write) begin
+      write_addr_q <= WordAddrBits'(action_slot >> EntryBits);
+      entry_q      <= action_slot[EntryBits-1:0];
+      value_q      <= {action, mirror};
+    end
+    forward_word_q <= new_word;
+  end
+
+  always_comb begin
+    new_word          = old_word;
+    new_word[entry_q] = value_q;
+  end
+
+  vfw_ram_1r1w #(
+      .WIDTH      (WordActions * ActionBits),
+      .DEPTH      (ActionWords),
+      .FORCE_MACRO(1'b1)
+  ) u_action (
+      .clk  (clk),
+      .read (token_3_q.valid),
+      .raddr(lookup_addr),
+      .rdata(ram_word),
+      .write(pending_q),
+      .waddr(write_addr_q),
+      .wdata(new_word)
+  );
+
+  vfw_ram_1r1w #(
+      .WIDTH      (WordActions * ActionBits),
+      .DEPTH      (ActionWords),
+      .FORCE_MACRO(1'b1)
+  ) u_action_copy (
+      .clk  (clk),
+      .read (action_write),
+      .raddr(WordAddrBits'(action_slot >> EntryBits)),
+      .rdata(old_word),
+      .write(pending_q),
+      .waddr(write_addr_q),
+      .wdata(new_word)
+  );
+
+  assign lookup_word = forward_q ? forward_word_q : ram_word;
+  assign chosen      = lookup_word[best_rule_q[EntryBits-1:0]];
 
   always_ff @(posedge clk) begin
     if (token_4_q.valid && took_q) begin
@@ -247,6 +297,11 @@ module vfw_acl_match
   a_group_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       token.valid |-> 32'(token.group) < Groups && token.last == (32'(token.group) == Groups - 1));
+
+  // The late write reads its registers, so no action write may follow
+  // another in the next cycle.
+  a_action_writes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) action_write |=> !action_write);
 
   a_action_known_on_hit :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp.hit |-> !$isunknown(rsp));

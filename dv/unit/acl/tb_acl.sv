@@ -146,7 +146,12 @@ module tb_acl
     return use_generation[1];
   endfunction
 
+  // One key for every lookup while set
+  bit           hot_on;
+  vfw_acl_key_t hot_key;
+
   function automatic vfw_acl_key_t pick_key(bit generation);
+    if (hot_on) return hot_key;
     if (live_rules[generation].size() != 0 && $urandom_range(3) != 0) begin
       return rule_gen.key_near(
           live_rules[generation][$urandom_range(live_rules[generation].size()-1)]);
@@ -617,6 +622,64 @@ module tb_acl
   endtask
 
   // ==========================================================================
+  // Action writes beside live rules
+  // ==========================================================================
+
+  // Eight actions share a word of the action memory. Every lookup takes
+  // one key whose first match is a live rule, and the slots of that rule's
+  // word that neither generation holds get new actions, back to back, under
+  // lookups at full rate. The live rule must keep its action.
+  task automatic action_neighbours();
+    int unsigned  slots      [$];
+    int unsigned  first;
+    int unsigned  tries;
+    bit           generation;
+    vfw_acl_key_t key;
+    acl_result_t  result;
+    vfw_acl_cmd_t command;
+
+    tries = 0;
+    while (slots.size() == 0 && tries < 1000) begin
+      generation = 1'($urandom_range(1));
+      key        = pick_key(generation);
+      result     = model.lookup(key, generation);
+      if (result.hit) begin
+        for (
+            int s = result.rule - result.rule % 8; s < result.rule - result.rule % 8 + 8; s++
+        ) begin
+          if (!loader.member[0][s] && !loader.member[1][s]) slots.push_back(s);
+        end
+      end
+      tries++;
+    end
+    check(slots.size() != 0, "no free slot shares an action word with a live rule");
+    if (slots.size() == 0) return;
+
+    hot_key           = key;
+    hot_on            = 1'b1;
+    search_generation = generation;
+    use_generation    = '{1'b1, 1'b1};
+    lookup_percent    = 100;
+    search_on         = 1'b1;
+    lookup_on         = 1'b1;
+    repeat (200) @(posedge clk);
+    first = lookups_done;
+    for (int n = 0; n < 400; n++) begin
+      command        = loader.blank(ACL_CMD_ACTION);
+      command.slot   = RuleBits'(slots[n%slots.size()]);
+      command.action = vfw_action_e'($urandom_range(2));
+      command.mirror = 1'($urandom_range(1));
+      cmd_queue.push_back(command);
+    end
+    wait_commands();
+    $display("%s: 400 action writes beside rule %0d of generation %0d, %0d lookups meanwhile",
+             NAME, result.rule, generation, lookups_done - first);
+    hot_on            = 1'b0;
+    search_generation = -1;
+    run_traffic(500, 100);
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -639,6 +702,7 @@ module tb_acl
     search_on         = 1'b0;
     search_percent    = 100;
     search_generation = -1;
+    hot_on            = 1'b0;
     lookup_on         = 1'b0;
     lookup_percent    = 100;
     use_generation    = '{1'b1, 1'b0};
@@ -848,6 +912,7 @@ module tb_acl
     run_traffic(1500, 100);
     load_between_lookups();
     shared_row_copy();
+    action_neighbours();
     stop_traffic();
 
     $display("%s: latency %0d to %0d cycles from accept to response (design figure %0d)", NAME,
