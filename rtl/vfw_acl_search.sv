@@ -470,8 +470,8 @@ module vfw_acl_search
   assert property (@(posedge clk) disable iff (!rst_n) deep_write |-> $past(deep_read));
 
   // The store macro returns an unknown word when a tag is read and written
-  // in the same cycle, so a tag is never searched again while its lookup is
-  // being accepted.
+  // in the same cycle, so a search result must not land in the cycle that a
+  // lookup of the same tag is accepted.
   a_store_read_write_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_read && stage_valid[Levels] |-> lookup_tag != stage_q[Levels].tag);
