@@ -80,9 +80,9 @@ full configuration unless stated.
 | SRAM bits, connection table alone | (part of the above cap) | 4,279,680 | `make TOP=vfw_conn_table RTL_F=rtl/vfw_conn_table.f synth` |
 | Standard cells, event unit alone | (part of the above cap) | 1,456 (122 flip-flops) | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
 | SRAM bits, event unit alone | (part of the above cap) | 23,552 | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
-| Standard cells, ACL engine alone | (part of the above cap) | 108,627 (14,890 flip-flops) | `make synth-acl` |
-| SRAM bits, ACL engine alone | (part of the above cap) | 1,673,728 | `make synth-acl` |
-| Clock, slow corner, synthesis estimate | 575 MHz | met by 12 ps (engine), 172 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make synth-acl`, the two unit builds above |
+| Standard cells, ACL engine alone | (part of the above cap) | 59,383 (5,264 flip-flops) | `make synth-acl` |
+| SRAM bits, ACL engine alone | (part of the above cap) | 1,715,968 | `make synth-acl` |
+| Clock, slow corner, synthesis estimate | 575 MHz | met by 12 ps (engine), 22 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make synth-acl`, the two unit builds above |
 | Mutants | 30 killed or at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, assertions excluded | 90% | 99.6% of lines, 100% of branches | `make coverage` |
 
@@ -127,11 +127,22 @@ Weaknesses found by tests, probes or reasoning:
 
 - Two mutants (M12, M30 in `dv/mutants/mutants.tsv`) survive and are waived
   as equivalent by argument, without a proof.
+- Mutant M29 (the ACL cluster bound) is equivalent since the slice products
+  form one cluster of all 68 slices, because the changed bound then still
+  ends at the last slice. It survived one simulation of `tb_acl_full`
+  (seed 1). The line of mutant M21 (the per-bank row write data) is gone.
+  Neither row has been replaced.
 - ACL column writes at full size wait whenever lookups come every 4 or 5
   cycles, not only under a flood, because a column write needs two
   consecutive cycles without a slice read.
 - The ACL's 10-cycle search-to-lookup distance is the caller's duty and is
   checked only by a simulation assertion.
+- The ACL's per-tag search result store is a register-file macro, which
+  returns an unknown word when one tag is read and written in the same
+  cycle. The caller must not search a tag again so that its result lands
+  (9 cycles after the search) in the cycle that tag's lookup is accepted.
+  Only a simulation assertion checks this, and the unit testbench never
+  does it.
 - The ACL action memory has no generation of its own, so an action may be
   rewritten only in a slot that the live generation does not hold. The
   loader that must keep this rule is not built, and nothing checks it yet.
@@ -170,7 +181,7 @@ Weaknesses found by tests, probes or reasoning:
 - TCP tracking keeps an old retransmission's window, does not check data
   sent past a side's own FIN, and reopens a closed connection only after it
   ages out.
-- The ACL engine (108,627 cells) and the datapath (83,754) leave about
+- The ACL engine (59,383 cells) and the datapath (83,754) leave about
   207,000 cells of the 400,000 cap for the rest of the lookup path, of which
   the connection table takes 36,738.
   The largest flop arrays left in the datapath are the lane output FIFOs
