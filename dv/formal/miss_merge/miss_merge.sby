@@ -22,7 +22,7 @@ cover: depth 24
 smtbmc yices
 
 [script]
-keys: read_slang -DFORMAL -DSYNTHESIS -DMERGE_PROOF_KEYS -G ENTRIES=4 -G INDEX_BITS=2 \
+keys: read_slang -DFORMAL -DSYNTHESIS -DMERGE_PROOF_KEYS -G ENTRIES=8 -G INDEX_BITS=2 -G KEY_BITS=3 \
 keys:   --top vfw_miss_tracker_harness \
 lists: read_slang -DFORMAL -DSYNTHESIS -DMERGE_PROOF_LISTS -G ENTRIES=3 -G INDEX_BITS=1 \
 lists:   --top vfw_miss_tracker_harness \
