@@ -105,7 +105,7 @@ module vfw_miss_tracker
   logic             [      WayBits-1:0] way_q              [Entries];
 
   // Waiting-list links, one per frame handle
-  handle_bits_t                         link_q             [Frames];
+  handle_bits_t                         link_q             [ Frames];
 
   // Outcome of a dropped first frame, kept for the waiting frames that share
   // it even after a waiting frame of the other direction has started its own
