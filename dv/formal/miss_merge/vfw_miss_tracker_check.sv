@@ -33,40 +33,40 @@ module vfw_miss_tracker_check
     input logic [ EntryBits-1:0] match_entry,
 
     // State stage
-    input logic                   cmd_valid,
-    input logic [EntryBits-1:0]   cmd_entry,
-    input logic                   cmd_done,
-    input logic                   cmd_pop,
-    input logic                   cmd_set_phase,
-    input vfw_entry_phase_e       cmd_phase,
-    input logic                   open_valid,
-    input logic [EntryBits-1:0]   open_entry,
-    input logic [BusyPoints-1:0]  busy_valid,
-    input logic [BusyPoints-1:0][EntryBits-1:0] busy_entry,
-    input logic                   pop_valid,
-    input logic [EntryBits-1:0]   pop_entry,
-    input logic [FRAME_BITS-1:0]  pop_handle,
-    input logic                   pop_take,
-    input logic                   writeback_valid,
-    input logic                   writeback_take,
-    input logic                   writeback_ack,
-    input logic [EntryBits-1:0]   writeback_ack_entry,
+    input logic                                             cmd_valid,
+    input logic             [ EntryBits-1:0]                cmd_entry,
+    input logic                                             cmd_done,
+    input logic                                             cmd_pop,
+    input logic                                             cmd_set_phase,
+    input vfw_entry_phase_e                                 cmd_phase,
+    input logic                                             open_valid,
+    input logic             [ EntryBits-1:0]                open_entry,
+    input logic             [BusyPoints-1:0]                busy_valid,
+    input logic             [BusyPoints-1:0][EntryBits-1:0] busy_entry,
+    input logic                                             pop_valid,
+    input logic             [ EntryBits-1:0]                pop_entry,
+    input logic             [FRAME_BITS-1:0]                pop_handle,
+    input logic                                             pop_take,
+    input logic                                             writeback_valid,
+    input logic                                             writeback_take,
+    input logic                                             writeback_ack,
+    input logic             [ EntryBits-1:0]                writeback_ack_entry,
 
     // Tracker state, tied to the shadow lists by the invariants below
     input logic             [   ENTRIES-1:0] live,
-    input vfw_entry_phase_e                  phase_q      [ENTRIES],
-    input logic             [  KEY_BITS-1:0] key_q        [ENTRIES],
-    input logic             [FRAME_BITS:0]   inflight_q   [ENTRIES],
-    input logic             [FRAME_BITS:0]   waiting_q    [ENTRIES],
-    input logic             [FRAME_BITS-1:0] head_q       [ENTRIES],
-    input logic             [FRAME_BITS-1:0] tail_q       [ENTRIES],
-    input logic                              pop_busy_q   [ENTRIES],
-    input logic                              writeback_q  [ENTRIES],
-    input logic             [FRAME_BITS-1:0] link_q       [Frames],
+    input vfw_entry_phase_e                  phase_q           [ENTRIES],
+    input logic             [  KEY_BITS-1:0] key_q             [ENTRIES],
+    input logic             [  FRAME_BITS:0] inflight_q        [ENTRIES],
+    input logic             [  FRAME_BITS:0] waiting_q         [ENTRIES],
+    input logic             [FRAME_BITS-1:0] head_q            [ENTRIES],
+    input logic             [FRAME_BITS-1:0] tail_q            [ENTRIES],
+    input logic                              pop_busy_q        [ENTRIES],
+    input logic                              writeback_q       [ENTRIES],
+    input logic             [FRAME_BITS-1:0] link_q            [ Frames],
     input logic                              m1_valid_q,
     input logic             [   ENTRIES-1:0] m1_match_q,
     input logic                              m1_forward_q,
-    input logic             [EntryBits-1:0]  m1_forward_entry_q,
+    input logic             [ EntryBits-1:0] m1_forward_entry_q,
     input logic             [   ENTRIES-1:0] pop_ready
 );
 
@@ -152,10 +152,10 @@ module vfw_miss_tracker_check
 
       // Joining frame goes behind the last one
       if (append_now) begin
-        listed_q[match_handle]   <= 1'b1;
-        taken_q[match_handle]    <= 1'b0;
-        place_q[match_handle]    <= match_entry;
-        ahead_q[match_handle]    <= last_q[match_entry];
+        listed_q[match_handle] <= 1'b1;
+        taken_q[match_handle] <= 1'b0;
+        place_q[match_handle] <= match_entry;
+        ahead_q[match_handle] <= last_q[match_entry];
         position_q[match_handle] <= length_q[match_entry]
             - count_t'(commit_now && cmd_entry == match_entry);
         if (length_q[match_entry] != '0) begin
@@ -247,7 +247,7 @@ module vfw_miss_tracker_check
 `endif
 
   // Entry allocated in the cycle before, for a later frame of the same key
-  logic   alloc_last_q;
+  logic alloc_last_q;
   entry_t alloc_entry_q;
   logic [KEY_BITS-1:0] alloc_key_q;
 
@@ -312,8 +312,7 @@ module vfw_miss_tracker_check
   assign cmd_legal = !cmd_valid || (in_range(cmd_entry) && live[cmd_entry]);
 
   // A finished frame is one the state stage holds, or the one it pops
-  assign done_legal = !(cmd_valid && cmd_done)
-      || held_q[cmd_entry] != '0 || cmd_pop;
+  assign done_legal = !(cmd_valid && cmd_done) || held_q[cmd_entry] != '0 || cmd_pop;
 
   // A pop is committed once for each pop taken
   assign pop_commit_legal = !(cmd_valid && cmd_pop) || popping_q[cmd_entry];
@@ -323,18 +322,23 @@ module vfw_miss_tracker_check
       || cmd_phase inside {PHASE_ACL, PHASE_RESIDENT, PHASE_DROPPED, PHASE_DOOMED};
 
   // A miss goes to the ACL from an entry still reading its buckets
-  assign open_legal = !open_valid || (in_range(open_entry)
-      && phase_q[open_entry] == PHASE_READ && !(cmd_valid && cmd_entry == open_entry));
+  assign open_legal = !open_valid || (in_range(
+      open_entry
+  ) && phase_q[open_entry] == PHASE_READ && !(cmd_valid && cmd_entry == open_entry));
 
-  assign busy_legal = (!busy_valid[0] || in_range(busy_entry[0]))
-      && (!busy_valid[1] || in_range(busy_entry[1]));
+  assign busy_legal = (!busy_valid[0] || in_range(
+      busy_entry[0]
+  )) && (!busy_valid[1] || in_range(
+      busy_entry[1]
+  ));
 
   // Offers are taken only while they are made
   assign take_legal = (!pop_take || pop_valid) && (!writeback_take || writeback_valid);
 
   // The bank acknowledges only an issued write-back
-  assign writeback_legal = !writeback_ack
-      || (in_range(writeback_ack_entry) && writeback_q[writeback_ack_entry]);
+  assign writeback_legal = !writeback_ack || (in_range(
+      writeback_ack_entry
+  ) && writeback_q[writeback_ack_entry]);
 
   // A handle comes back only once its frame has left the lists and the
   // compare stages, and no more frames are in the tracker than handles
@@ -420,8 +424,9 @@ module vfw_miss_tracker_check
   assert property (@(posedge clk) !rst_n || !key_shared(live, key_q));
 
   p_alloc_fresh :
-  assert property (@(posedge clk) !rst_n || !(match_valid && match_alloc)
-      || !key_live(live, key_q, match_key));
+  assert property (@(posedge clk) !rst_n || !(match_valid && match_alloc) || !key_live(
+      live, key_q, match_key
+  ));
 
   p_next_cycle_joins :
   assert property (@(posedge clk) !rst_n
@@ -431,8 +436,9 @@ module vfw_miss_tracker_check
 
   // Every lookup leaves the compare stages by exactly one way
   p_one_outcome :
-  assert property (@(posedge clk) !rst_n || !match_valid
-      || $countones({match_check, match_append, match_alloc, match_uncached, match_busy}) == 1);
+  assert property (@(posedge clk) !rst_n || !match_valid || $countones(
+      {match_check, match_append, match_alloc, match_uncached, match_busy}
+  ) == 1);
 
   // A resolved entry with frames waiting and no pop under way offers one
   for (genvar e = 0; e < ENTRIES; e++) begin : g_offer
@@ -444,8 +450,9 @@ module vfw_miss_tracker_check
   end
 
   p_offer_any :
-  assert property (@(posedge clk) !rst_n || pop_ready == '0
-      || (pop_valid && in_range(pop_entry) && pop_ready[pop_entry]));
+  assert property (@(posedge clk) !rst_n || pop_ready == '0 || (pop_valid && in_range(
+      pop_entry
+  ) && pop_ready[pop_entry]));
 
   // The key proof leaves out the lists
 `ifndef MERGE_PROOF_KEYS
@@ -536,9 +543,9 @@ module vfw_miss_tracker_check
   end
 
   i_forward :
-  assert property (@(posedge clk) !rst_n || !m1_valid_q || !m1_forward_q
-      || (in_range(m1_forward_entry_q) && live[m1_forward_entry_q]
-          && key_q[m1_forward_entry_q] == match_key && !match_fragment));
+  assert property (@(posedge clk) !rst_n || !m1_valid_q || !m1_forward_q || (in_range(
+      m1_forward_entry_q
+  ) && live[m1_forward_entry_q] && key_q[m1_forward_entry_q] == match_key && !match_fragment));
 
   // Shadow lists against the design's
 `ifndef MERGE_PROOF_KEYS
@@ -575,8 +582,9 @@ module vfw_miss_tracker_check
   for (genvar f = 0; f < Frames; f++) begin : g_frame
 
     i_place :
-    assert property (@(posedge clk) !rst_n || !listed_q[f]
-        || (in_range(place_q[f]) && position_q[f] < length_q[place_q[f]]));
+    assert property (@(posedge clk) !rst_n || !listed_q[f] || (in_range(
+        place_q[f]
+    ) && position_q[f] < length_q[place_q[f]]));
 
     i_head :
     assert property (@(posedge clk) !rst_n || !listed_q[f] || position_q[f] != '0
@@ -683,8 +691,11 @@ module vfw_miss_tracker_check
   s_next_cycle_joins :
   assert property (@(posedge clk) disable iff (!rst_n)
       match_valid && match_alloc ##1 match_valid && !match_fragment && !flushing
-      && match_key == $past(match_key)
-      |-> (match_check || match_append) && match_entry == $past(match_entry))
+      && match_key == $past(
+      match_key
+  ) |-> (match_check || match_append) && match_entry == $past(
+      match_entry
+  ))
   else $error("merge check: frame behind the allocation of its key took no place in it");
 
   s_one_outcome :
@@ -696,7 +707,9 @@ module vfw_miss_tracker_check
   s_tracked_joins :
   assert property (@(posedge clk) disable iff (!rst_n)
       match_valid && match_append && match_handle == tracked
-      |=> found_total == count_t'(1) && found[$past(match_entry)] == count_t'(1))
+      |=> found_total == count_t'(1) && found[$past(
+      match_entry
+  )] == count_t'(1))
   else $error("merge check: joining frame %0d not found once in its list", tracked);
 
   s_tracked_once :

@@ -20,20 +20,20 @@ module vfw_miss_tracker_harness
 
     // Every other port of the tracker is an input of the proof, free in
     // every cycle
-    input logic [                5:0]                miss_cap,
-    input logic                                      flushing,
-    input logic                                      req_valid,
-    input logic [        ReqBits-1:0]                req_bits,
-    input logic                                      read_room,
-    input vfw_entry_cmd_t                            cmd,
-    input logic                                      open_valid,
-    input logic [      EntryBits-1:0]                open_entry,
-    input logic [     BusyPoints-1:0]                busy_valid,
-    input logic [     BusyPoints-1:0][EntryBits-1:0] busy_entry,
-    input logic                                      pop_take,
-    input logic                                      writeback_take,
-    input logic                                      writeback_ack,
-    input logic [      EntryBits-1:0]                writeback_ack_entry
+    input logic           [           5:0]                miss_cap,
+    input logic                                           flushing,
+    input logic                                           req_valid,
+    input logic           [   ReqBits-1:0]                req_bits,
+    input logic                                           read_room,
+    input vfw_entry_cmd_t                                 cmd,
+    input logic                                           open_valid,
+    input logic           [ EntryBits-1:0]                open_entry,
+    input logic           [BusyPoints-1:0]                busy_valid,
+    input logic           [BusyPoints-1:0][EntryBits-1:0] busy_entry,
+    input logic                                           pop_take,
+    input logic                                           writeback_take,
+    input logic                                           writeback_ack,
+    input logic           [ EntryBits-1:0]                writeback_ack_entry
 );
 
   // ==========================================================================
@@ -81,31 +81,31 @@ module vfw_miss_tracker_harness
   // Outputs
   // ==========================================================================
 
-  logic                                      match_valid;
-  req_t                                      match_req;
-  logic                                      match_check;
-  logic                                      match_append;
-  logic                                      match_alloc;
-  logic                                      match_uncached;
-  logic                                      match_busy;
-  logic [      EntryBits-1:0]                match_entry;
-  logic                                      pop_valid;
-  logic [      EntryBits-1:0]                pop_entry;
-  handle_t                                   pop_handle;
-  logic                                      pop_dropped;
-  logic                                      pop_doomed;
-  vfw_reason_e                               pop_reason;
-  logic                                      pop_first_upper;
-  logic                                      pop_first_generation;
-  logic                                      pop_rule_valid;
-  logic [       RuleBits-1:0]                pop_rule;
-  logic                                      writeback_valid;
-  logic [      EntryBits-1:0]                writeback_entry;
-  logic [       BankBits-1:0]                writeback_bank;
-  logic [  BucketRowBits-1:0]                writeback_row;
-  logic [        WayBits-1:0]                writeback_way;
-  logic                                      empty;
-  logic [          Ports-1:0][  EntryBits:0] miss_held_count;
+  logic                                         match_valid;
+  req_t                                         match_req;
+  logic                                         match_check;
+  logic                                         match_append;
+  logic                                         match_alloc;
+  logic                                         match_uncached;
+  logic                                         match_busy;
+  logic        [    EntryBits-1:0]              match_entry;
+  logic                                         pop_valid;
+  logic        [    EntryBits-1:0]              pop_entry;
+  handle_t                                      pop_handle;
+  logic                                         pop_dropped;
+  logic                                         pop_doomed;
+  vfw_reason_e                                  pop_reason;
+  logic                                         pop_first_upper;
+  logic                                         pop_first_generation;
+  logic                                         pop_rule_valid;
+  logic        [     RuleBits-1:0]              pop_rule;
+  logic                                         writeback_valid;
+  logic        [    EntryBits-1:0]              writeback_entry;
+  logic        [     BankBits-1:0]              writeback_bank;
+  logic        [BucketRowBits-1:0]              writeback_row;
+  logic        [      WayBits-1:0]              writeback_way;
+  logic                                         empty;
+  logic        [        Ports-1:0][EntryBits:0] miss_held_count;
 
   vfw_miss_tracker #(
       .CFG     (Cfg),
