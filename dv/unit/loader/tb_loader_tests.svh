@@ -1,0 +1,684 @@
+// ============================================================================
+// tb_loader_tests.svh : policy loader test sequence
+// ============================================================================
+
+  longint acl_commands;
+  longint lookups_hit_before_reset;
+
+  // Bound on a load that must finish, far above what the load takes with no
+  // lookups
+  localparam longint LoadBound = 400_000;
+  bit load_finished;
+
+  // ==========================================================================
+  // Register window
+  // ==========================================================================
+
+  task automatic test_reset_values();
+    logic [31:0] status;
+    logic [31:0] data;
+    bit          error;
+    int unsigned ids      [$];
+    logic [31:0] expected [$];
+    int unsigned read_only[3] = '{'h04, 'h60, 'h64};
+    phase = "reset_values";
+
+    wait_not_busy(status, "after reset");
+    check(status == 32'h0, $sformatf("LOAD_STATUS after reset 0x%08h, expected 0", status));
+    check_status(status, "after reset");
+    check_counts("after reset");
+    reg_read('h00, data, error);
+    check(!error && data == 0, $sformatf("LOAD_CMD read 0x%08h error %0d, expected 0 OKAY", data,
+                                         error));
+    foreach (StagedOffsets[k]) begin
+      reg_read(StagedOffsets[k], data, error);
+      check(!error && data == 0, $sformatf("0x%04h after reset 0x%08h error %0d, expected 0 OKAY",
+                                           16'h0400 + StagedOffsets[k], data, error));
+    end
+
+    // Unmapped words of the window answer SLVERR, reads with zero data
+    for (int unsigned offset = 'h68; offset < 'h100; offset += 4) begin
+      reg_read(offset, data, error);
+      check(error && data == 0, $sformatf("read of unmapped 0x%04h: data 0x%08h error %0d",
+                                          16'h0400 + offset, data, error));
+      reg_write(offset, $urandom, 4'hF, error);
+      check(error, $sformatf("write of unmapped 0x%04h answered OKAY", 16'h0400 + offset));
+    end
+
+    // Writes to read-only registers are ignored
+    foreach (read_only[k]) begin
+      reg_write(read_only[k], 32'hFFFF_FFFF, 4'hF, error);
+      check(!error, $sformatf("write of read-only 0x%04h answered SLVERR",
+                              16'h0400 + read_only[k]));
+    end
+    read_status(status);
+    check(status == 32'h0, $sformatf("LOAD_STATUS 0x%08h after a write to it", status));
+    check_counts("after writes to read-only registers");
+
+    // Staging registers with random strobes, then back-to-back writes and
+    // reads whose answers must come in order
+    repeat (3) begin
+      foreach (StagedOffsets[k]) begin
+        logic [31:0] value;
+        logic [ 3:0] strb;
+        value = $urandom;
+        strb  = 4'($urandom);
+        reg_write(StagedOffsets[k], value, strb, error);
+        model.write(StagedOffsets[k], value, strb);
+        check(!error, "staging write answered SLVERR");
+        reg_read(StagedOffsets[k], data, error);
+        check(!error && data == model.staged[StagedOffsets[k]], $sformatf(
+              "0x%04h written 0x%08h strobes %b: read 0x%08h, expected 0x%08h",
+              16'h0400 + StagedOffsets[k], value, strb, data, model.staged[StagedOffsets[k]]));
+      end
+    end
+    reg_gap_percent = 0;
+    foreach (StagedOffsets[k]) begin
+      logic [31:0] value;
+      value = $urandom;
+      void'(reg_submit(1'b1, StagedOffsets[k], value, 4'hF));
+      model.write(StagedOffsets[k], value, 4'hF);
+      ids.push_back(reg_submit(1'b0, StagedOffsets[(k+5)%StagedCount], '0, '0));
+      expected.push_back(model.staged[StagedOffsets[(k+5)%StagedCount]]);
+    end
+    foreach (ids[k]) begin
+      reg_wait(ids[k], data, error);
+      check(!error && data == expected[k], $sformatf(
+            "pipelined read %0d: 0x%08h, expected 0x%08h", k, data, expected[k]));
+    end
+    reg_gap_percent = 20;
+    while (reg_waiting.size() != 0 || reg_outstanding.size() != 0) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Error codes
+  // ==========================================================================
+
+  task automatic test_errors();
+    vfw_load_error_e outcome;
+    loader_rule      rule;
+    logic [31:0]     status;
+    bit              error;
+    int unsigned     slot;
+    int unsigned     slots[$];
+    int unsigned     unknown_codes[10] = '{0, 7, 8, 9, 10, 11, 12, 13, 14, 15};
+    phase = "errors";
+
+    stage_slot(0);
+    expect_cmd(LOAD_ADD, LOAD_ERR_NO_BUILD, "with no build");
+    expect_cmd(LOAD_REMOVE, LOAD_ERR_NO_BUILD, "with no build");
+    expect_cmd(LOAD_COMMIT, LOAD_ERR_NO_BUILD, "with no build");
+    foreach (unknown_codes[k]) expect_cmd(unknown_codes[k], LOAD_ERR_OP, "unknown code");
+    run_cmd(LOAD_ABORT, outcome, "with no build");
+    note($sformatf("ABORT with no build answered %s", outcome.name()));
+
+    expect_cmd(LOAD_BEGIN_FRESH, LOAD_OK);
+    expect_cmd(LOAD_BEGIN_FRESH, LOAD_ERR_BUSY, "with a build open");
+    expect_cmd(LOAD_BEGIN_EDIT, LOAD_ERR_BUSY, "with a build open");
+
+    rule = source.random_rule();
+    add_rule(rule, 3, outcome);
+    check(outcome == LOAD_OK, "first ADD refused");
+    add_rule(rule, 3, outcome);
+    rule       = source.random_rule();
+    rule.lo[0] = 100;
+    rule.hi[0] = 99;
+    add_rule(rule, 4, outcome);
+    rule       = source.random_rule();
+    rule.lo[1] = 5000;
+    rule.hi[1] = 10;
+    add_rule(rule, 4, outcome);
+    if (CFG.rules < 1024) begin
+      rule = source.random_rule();
+      add_rule(rule, CFG.rules + 5, outcome);
+    end
+    remove_rule(4, outcome);
+    remove_rule(3, outcome);
+    remove_rule(3, outcome);
+
+    // 127 single ports take 254 source boundaries, a further single port
+    // would take two more, a port floor takes one
+    for (int k = 0; k < 127; k++) begin
+      add_rule(exact_port(0, 1000 + 2 * k), 8 + k, outcome);
+    end
+    add_rule(exact_port(0, 9000), 140, outcome);
+    check(outcome == LOAD_ERR_NO_BOUNDARY, "ADD past 255 source boundaries");
+    rule       = exact_port(0, 9000);
+    rule.hi[0] = PortMax;
+    add_rule(rule, 141, outcome);
+    add_rule(exact_port(1, 7), 142, outcome);
+    check_counts("boundary set open");
+    expect_cmd(LOAD_COMMIT, LOAD_OK, "boundary set");
+
+    // Draining while the walk is held
+    walk_hold = 1'b1;
+    read_status(status);
+    check_status(status, "walk held");
+    expect_cmd(LOAD_BEGIN_FRESH, LOAD_ERR_DRAINING, "while the walk is held");
+    expect_cmd(LOAD_BEGIN_EDIT, LOAD_ERR_DRAINING, "while the walk is held");
+    expect_cmd(LOAD_ADD, LOAD_ERR_NO_BUILD, "while draining");
+    repeat (500) @(posedge clk);
+    read_status(status);
+    check(status[StDraining], "draining fell while the walk was held");
+    walk_hold = 1'b0;
+    wait_drained("boundary set");
+    check_clears();
+    check_counts("boundary set committed");
+    traffic(4, 8, 3);
+    run_lookups(1000);
+
+    // A command written while another runs is refused with busy, and takes
+    // no effect. The answer while the first still runs must say busy.
+    begin
+      int unsigned first;
+      int unsigned second;
+      logic [31:0] unused;
+      model.apply(LOAD_BEGIN_FRESH, LOAD_OK);
+      first  = reg_submit(1'b1, 'h00, 32'(LOAD_BEGIN_FRESH), 4'hF);
+      second = reg_submit(1'b1, 'h00, 32'(LOAD_COMMIT), 4'hF);
+      reg_wait(first, unused, error);
+      reg_wait(second, unused, error);
+      check(!error, "LOAD_CMD write while busy answered SLVERR");
+      read_status(status);
+      if (status[StBusy]) begin
+        check(status[11:8] == LOAD_ERR_BUSY, $sformatf(
+              "COMMIT written while BEGIN_FRESH runs: expected result busy, seen %0d",
+              status[11:8]));
+      end else begin
+        note("BEGIN_FRESH had ended by the status read, busy result not observed");
+      end
+      wait_not_busy(status, "BEGIN_FRESH then COMMIT");
+      model.result = vfw_load_error_e'(status[11:8]);
+      check_status(status, "COMMIT refused while busy");
+
+      choose_slots(1, 1'b1, slots);
+      slot = slots[0];
+      rule = source.random_rule();
+      stage_rule(rule, slot);
+      model.apply(LOAD_ADD, LOAD_OK);
+      first  = reg_submit(1'b1, 'h00, 32'(LOAD_ADD), 4'hF);
+      second = reg_submit(1'b1, 'h00, 32'(LOAD_REMOVE), 4'hF);
+      reg_wait(first, unused, error);
+      reg_wait(second, unused, error);
+      read_status(status);
+      if (status[StBusy]) begin
+        check(status[11:8] == LOAD_ERR_BUSY, $sformatf(
+              "REMOVE written while ADD runs: expected result busy, seen %0d", status[11:8]));
+      end else begin
+        note("ADD had ended by the status read, busy result not observed");
+      end
+      wait_not_busy(status, "ADD then REMOVE");
+      model.result = vfw_load_error_e'(status[11:8]);
+      check_status(status, "REMOVE refused while busy");
+      refresh_keys();
+      remove_rule(slot, outcome);
+      check(outcome == LOAD_OK, "slot not a member after an ADD and a refused REMOVE");
+      expect_cmd(LOAD_ABORT, LOAD_OK);
+      check_clears();
+      check_counts("after ABORT");
+    end
+    run_lookups(500);
+  endtask
+
+  // ==========================================================================
+  // Random fresh and edit builds
+  // ==========================================================================
+
+  task automatic test_fresh_random();
+    loader_rule set[$];
+    phase = "fresh_random";
+    traffic(4, 8, 3);
+    random_set(RandomRules, set);
+    fresh_build("random set", set, 1'b1);
+    run_lookups(CheckLookups);
+    $display("%s: %0d lookups so far, %0d hits", NAME, lookups_done, lookups_hit);
+  endtask
+
+  task automatic edit_changes(int unsigned removals, int unsigned additions);
+    int unsigned     members[$];
+    int unsigned     slots  [$];
+    loader_rule      added  [$];
+    vfw_load_error_e outcome;
+    model.member_slots(model.live, members);
+    members.shuffle();
+    for (int k = 0; k < removals && k < members.size(); k++) begin
+      remove_rule(members[k], outcome);
+    end
+    random_set(additions, added);
+    choose_slots(additions, 1'b1, slots);
+    foreach (slots[k]) add_rule(added[k], slots[k], outcome);
+  endtask
+
+  task automatic test_edit_random();
+    build_time_t times;
+    phase = "edit_random";
+    check_counts("ahead of the edit");
+    times.begin_cycle = cycle;
+    expect_cmd(LOAD_BEGIN_EDIT, LOAD_OK);
+    edit_changes(EditRemovals, EditAdditions);
+    times.adds_done = cycle;
+    check_counts("edit open");
+    expect_cmd(LOAD_COMMIT, LOAD_OK, "edit");
+    times.committed = cycle;
+    wait_drained("edit");
+    times.drained = cycle;
+    report_build("random edit", EditRemovals + EditAdditions, times);
+    check_clears();
+    check_counts("edit committed");
+    run_lookups(CheckLookups);
+
+    // Edit with additions only keeps the row counts fixed
+    expect_cmd(LOAD_BEGIN_EDIT, LOAD_OK);
+    edit_changes(0, 6);
+    check_counts("additions-only edit open");
+    expect_cmd(LOAD_COMMIT, LOAD_OK, "additions-only edit");
+    wait_drained("additions-only edit");
+    check_clears();
+    check_counts("additions-only edit committed");
+    run_lookups(CheckLookups / 2);
+
+    // ABORT of an edit and of a fresh build restores the counts
+    phase = "abort";
+    check_counts("ahead of the aborted edit");
+    expect_cmd(LOAD_BEGIN_EDIT, LOAD_OK);
+    edit_changes(4, 5);
+    check_counts("edit to be aborted");
+    expect_cmd(LOAD_ABORT, LOAD_OK);
+    check_counts("after aborted edit");
+    expect_cmd(LOAD_BEGIN_FRESH, LOAD_OK);
+    edit_changes(0, 7);
+    expect_cmd(LOAD_ABORT, LOAD_OK);
+    check_counts("after aborted fresh build");
+    check_clears();
+    run_lookups(CheckLookups / 2);
+  endtask
+
+  // ==========================================================================
+  // Commits while lookups run every 4 to 5 cycles
+  // ==========================================================================
+
+  // Column writes may wait out lookups every 4 or 5 cycles, so the rules go
+  // in under lighter traffic and the commit and drain run under 4 to 5.
+  task automatic test_commit_under_traffic();
+    loader_rule      set[$];
+    longint          earlier[2];
+    int unsigned     slots[$];
+    vfw_load_error_e outcome;
+    build_time_t     times;
+    phase = "commit_traffic";
+    for (int round = 0; round < 4; round++) begin
+      walk_delay_max = (round % 2) ? 3000 : 40;
+      traffic(6, 10, 3);
+      times.begin_cycle = cycle;
+      if (round % 2 == 0) begin
+        int unsigned members;
+        members = model.members(model.live);
+        random_set((CFG.rules - members > 60) ? 60 : CFG.rules - members, set);
+        expect_cmd(LOAD_BEGIN_FRESH, LOAD_OK);
+        choose_slots(set.size(), 1'b1, slots);
+        foreach (slots[k]) add_rule(set[k], slots[k], outcome);
+      end else begin
+        expect_cmd(LOAD_BEGIN_EDIT, LOAD_OK);
+        edit_changes(8, 8);
+      end
+      times.adds_done = cycle;
+      traffic(4, 5, 0);
+      repeat (100) @(posedge clk);
+      earlier = lookups_by_generation;
+      expect_cmd(LOAD_COMMIT, LOAD_OK, "under lookups every 4 to 5 cycles");
+      times.committed = cycle;
+      wait_drained("under lookups every 4 to 5 cycles");
+      times.drained = cycle;
+      report_build($sformatf("round %0d, commit under lookups every 4 to 5 cycles", round),
+                   (round % 2 == 0) ? set.size() : 16, times);
+      check_clears();
+      run_lookups(1000);
+      check(lookups_by_generation[0] > earlier[0] && lookups_by_generation[1] > earlier[1],
+            "commit round without lookups in both generations");
+    end
+    walk_delay_max = 200;
+  endtask
+
+  // ==========================================================================
+  // Design review R11
+  // ==========================================================================
+
+  task automatic test_r11();
+    loader_rule      set   [$];
+    loader_rule      empty [$];
+    int unsigned     floors[$];
+    int unsigned     slots [$];
+    int unsigned     members[$];
+    vfw_load_error_e outcome;
+    loader_rule      rule;
+    phase = "r11";
+    traffic(6, 10, 3);
+    fresh_build("empty", empty, 1'b0);
+
+    for (int k = 0; k < 255; k++) floors.push_back(1 + k * 250);
+    floors.shuffle();
+    foreach (floors[k]) set.push_back(port_floor(floors[k], k));
+    fresh_build("255 port floors", set, 1'b0);
+    run_lookups(2000);
+
+    // Every row is taken, so a new boundary cannot be placed
+    choose_slots(1, 1'b0, slots);
+    expect_cmd(LOAD_BEGIN_EDIT, LOAD_OK);
+    // A 256th boundary also passes the boundary limit, so either answer is
+    // right here
+    rule = port_floor(443, 2);
+    stage_rule(rule, slots[0]);
+    check(model.allowed(LOAD_ADD) == (only(LOAD_ERR_NO_ROW) | only(LOAD_ERR_NO_BOUNDARY)),
+          "model: port floor 443 over 255 floors is not refused");
+    run_cmd(LOAD_ADD, outcome, "port floor 443 in an edit with no free row");
+    note($sformatf("port floor 443 over 255 floors in an edit answered %s", outcome.name()));
+    check_counts("after the refused ADD");
+    rule = source.random_rule();
+    rule.lo = '{0, 0};
+    rule.hi = '{PortMax, PortMax};
+    add_rule(rule, slots[0], outcome);
+    check(outcome == LOAD_OK, "ADD with no new boundary refused after no_row");
+    expect_cmd(LOAD_COMMIT, LOAD_OK, "edit after no_row");
+    wait_drained("edit after no_row");
+    check_clears();
+    run_lookups(2000);
+
+    // The review's change as an edit, two floors removed first: either
+    // answer is allowed
+    expect_cmd(LOAD_BEGIN_EDIT, LOAD_OK);
+    model.member_slots(model.live, members);
+    remove_rule(members[0], outcome);
+    remove_rule(members[1], outcome);
+    choose_slots(1, 1'b0, slots);
+    if (slots.size() != 0) begin
+      add_rule(port_floor(443, 2), slots[0], outcome);
+      note($sformatf("edit of two floors out and 443 in answered %s", outcome.name()));
+    end else begin
+      note("edit of two floors out and 443 in skipped: no free slot");
+    end
+    expect_cmd(LOAD_ABORT, LOAD_OK);
+    check_clears();
+    run_lookups(1000);
+
+    // The same change as a fresh build fits
+    if (model.free_slots() >= 254) begin
+      void'(set.pop_front());
+      void'(set.pop_front());
+      set.push_front(port_floor(443, 2));
+      fresh_build("253 floors and 443", set, 1'b0);
+      run_lookups(3000);
+    end else begin
+      note($sformatf("fresh replacement of the 255 floors skipped: %0d free slots, 254 needed",
+                     model.free_slots()));
+    end
+  endtask
+
+  // Rows run out before boundaries do only when removed rules free
+  // boundaries in the shadow while the live set still holds their rows. A
+  // loader that keeps those boundaries meets the boundary limit at the same
+  // ADD instead.
+  task automatic test_rows_exhausted();
+    loader_rule      set    [$];
+    loader_rule      empty  [$];
+    int unsigned     members[$];
+    int unsigned     slots  [$];
+    vfw_load_error_e outcome;
+    loader_rule      rule;
+    int unsigned     added_count;
+    phase = "rows_exhausted";
+    fresh_build("empty set ahead of 200 floors", empty, 1'b0);
+    for (int k = 0; k < 200; k++) set.push_back(port_floor(1 + 300 * k, k));
+    fresh_build("200 port floors", set, 1'b0);
+    check_counts("200 floors live");
+
+    expect_cmd(LOAD_BEGIN_EDIT, LOAD_OK);
+    model.member_slots(model.live, members);
+    for (int k = 0; k < 60; k++) remove_rule(members[k], outcome);
+    added_count = 0;
+    outcome     = LOAD_OK;
+    while (outcome == LOAD_OK && added_count < 60) begin
+      choose_slots(1, 1'b0, slots);
+      add_rule(port_floor(151 + 300 * added_count, added_count), slots[0], outcome);
+      if (outcome == LOAD_OK) added_count++;
+    end
+    check(outcome inside {LOAD_ERR_NO_ROW, LOAD_ERR_NO_BOUNDARY} && added_count == 55,
+          $sformatf("edit of 60 floors out and new floors in: %0d added, then %s, expected 55 then no_row",
+                    added_count, outcome.name()));
+    note($sformatf("rows ran out after %0d new floors with %s", added_count, outcome.name()));
+    check_counts("after the refused ADD");
+
+    // The shadow is as it was before the refused ADD
+    rule = source.random_rule();
+    rule.lo = '{0, 0};
+    rule.hi = '{PortMax, PortMax};
+    choose_slots(1, 1'b0, slots);
+    add_rule(rule, slots[0], outcome);
+    check(outcome == LOAD_OK, "ADD with no new boundary refused after no_row");
+    expect_cmd(LOAD_COMMIT, LOAD_OK, "edit that ran out of rows");
+    wait_drained("edit that ran out of rows");
+    check_clears();
+    run_lookups(3000);
+  endtask
+
+  // ==========================================================================
+  // Load progress against lookup rate
+  // ==========================================================================
+
+  task automatic test_load_progress();
+    loader_rule set[$];
+    real        base_rate;
+    real        load_rate;
+    int unsigned base_wait;
+    longint     first;
+    longint     commands_before;
+    longint     commands_during;
+    longint     span;
+    loader_rule empty[$];
+    longint     started;
+    phase = "every_5";
+    traffic(6, 10, 3);
+    fresh_build("empty set ahead of load progress", empty, 1'b0);
+    traffic(5, 5, 0);
+    repeat (100) @(posedge clk);
+    random_set(40, set);
+    command_bound = Watchdog;
+    load_finished      = 1'b0;
+    started       = cycle;
+    fork
+      begin
+        fresh_build("lookups every 5 cycles", set, 1'b1);
+        load_finished = 1'b1;
+      end
+    join_none
+    while (!load_finished && cycle - started < LoadBound) @(posedge clk);
+    check(load_finished, $sformatf(
+          "fresh build of 40 rules with a lookup every 5 cycles: expected to finish, still running after %0d cycles (%0d of 40 rules added)",
+          LoadBound, model.members(!model.live)));
+    if (!load_finished) begin
+      traffic(6, 10, 3);
+      wait (load_finished);
+    end
+    command_bound = 200_000;
+    traffic(5, 5, 0);
+    run_lookups(2000);
+
+    // Flood without a load, then with one pending
+    phase = "flood";
+    span  = 6000;
+    traffic(4, 4, 0);
+    repeat (200) @(posedge clk);
+    req_wait_max = 0;
+    first        = lookups_started;
+    repeat (span) @(posedge clk);
+    base_rate = real'(lookups_started - first) / real'(span);
+    base_wait = req_wait_max;
+    $display("%s: flood without a load: %.4f lookups per cycle, longest wait for req_ready %0d",
+             NAME, base_rate, base_wait);
+
+    random_set(8, set);
+    command_bound   = Watchdog;
+    commands_before = acl_commands;
+    fork
+      fresh_build("under flood", set, 1'b1, 1'b0);
+    join_none
+    repeat (200) @(posedge clk);
+    req_wait_max = 0;
+    first        = lookups_started;
+    commands_during = acl_commands;
+    repeat (span) @(posedge clk);
+    load_rate = real'(lookups_started - first) / real'(span);
+    commands_during = acl_commands - commands_during;
+    $display("%s: flood with a load pending: %.4f lookups per cycle, longest wait %0d, %0d ACL writes in %0d cycles",
+             NAME, load_rate, req_wait_max, commands_during, span);
+    check(load_rate >= 0.2495 && load_rate >= base_rate - 0.0005, $sformatf(
+          "lookup rate %.4f under flood with a load, %.4f without", load_rate, base_rate));
+    check(req_wait_max <= base_wait, $sformatf(
+          "lookups waited up to %0d cycles for req_ready with a load pending, %0d without",
+          req_wait_max, base_wait));
+
+    // The load finishes once the flood ends
+    traffic(5, 8, 0);
+    wait fork;
+    command_bound = 200_000;
+    expect_cmd(LOAD_COMMIT, LOAD_OK, "after flood");
+    wait_drained("after flood");
+    check_clears();
+    $display("%s: load under flood finished at cycle %0d, %0d ACL writes in all", NAME, cycle,
+             acl_commands - commands_before);
+    run_lookups(2000);
+  endtask
+
+  // ==========================================================================
+  // Full size: 512 rules over 512
+  // ==========================================================================
+
+  task automatic test_full_size();
+    loader_rule  set[$];
+    loader_rule  empty[$];
+    phase = "full_512";
+    traffic(8, 16, 3);
+    fresh_build("empty set ahead of 512 rules", empty, 1'b0);
+    random_set(512, set);
+    fresh_build("512 rules", set, 1'b1);
+    run_lookups(2000);
+    random_set(512, set);
+    check(model.free_slots() == 512, $sformatf("%0d free slots ahead of the second 512",
+                                               model.free_slots()));
+    fresh_build("512 rules over 512", set, 1'b1);
+    traffic(4, 6, 0);
+    run_lookups(CheckLookups);
+  endtask
+
+  // ==========================================================================
+  // Reset in the middle of a build
+  // ==========================================================================
+
+  task automatic tb_reset_state();
+    reg_waiting.delete();
+    reg_outstanding.delete();
+    req_pending.delete();
+    rsp_pending.delete();
+    foreach (tag_in_use[t]) tag_in_use[t] = 1'b0;
+    clears_seen.delete();
+    failed_add_slots.delete();
+    flips_allowed = 0;
+    flips_seen    = 0;
+    walks_owed    = 0;
+    walks_started = 0;
+    walks_done    = 0;
+    walking       = 1'b0;
+    model.reset();
+    key_pool.delete();
+  endtask
+
+  task automatic test_reset();
+    loader_rule  set[$];
+    logic [31:0] status;
+    phase = "reset";
+    traffic(4, 8, 3);
+    random_set(20, set);
+    fork
+      fresh_build("cut by reset", set, 1'b1, 1'b0);
+      repeat ($urandom_range(3000, 800)) @(posedge clk);
+    join_any
+    disable fork;
+    #0.4 rst_n = 1'b0;
+    traffic_on = 1'b0;
+    lookups_started -= rsp_pending.size();
+    tb_reset_state();
+    lookups_hit_before_reset = lookups_hit;
+    repeat (4) @(posedge clk);
+    check(!reg_rsp_valid && !clear_valid && !walk_start, "outputs active in reset");
+    // An access offered from the first cycle after reset
+    void'(reg_submit(1'b0, 'h04, '0, '0));
+    #0.4 rst_n = 1'b1;
+    while (reg_waiting.size() != 0 || reg_outstanding.size() != 0) @(posedge clk);
+    test_reset_values();
+    phase = "after_reset";
+    traffic(4, 8, 3);
+    run_lookups(500);
+    check(lookups_hit == lookups_hit_before_reset, "hit with no rules after reset");
+    random_set(30, set);
+    fresh_build("after reset", set, 1'b1);
+    run_lookups(2000);
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n && cmd_valid && cmd_ready) acl_commands++;
+  end
+
+  initial begin
+    model                = new(CFG.rules);
+    source               = new(48);
+    passed               = 0;
+    failed               = 0;
+    notes                = 0;
+    phase                = "setup";
+    reg_next_id          = 0;
+    reg_gap_percent      = 20;
+    traffic_on           = 1'b0;
+    period_min           = 4;
+    period_max           = 8;
+    extra_distance       = 0;
+    next_search          = 0;
+    next_tag             = 0;
+    clear_ready_percent  = 60;
+    walk_hold            = 1'b0;
+    walk_delay_max       = 200;
+    last_walk_done       = 0;
+    acl_commands         = 0;
+    for (int g = 0; g < 2; g++) lookups_by_generation[g] = 0;
+    $display("%s: %0d rules, %0d groups", NAME, CFG.rules, Groups);
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    void'(reg_submit(1'b0, 'h04, '0, '0));
+    #0.3 rst_n = 1'b1;
+    while (reg_waiting.size() != 0 || reg_outstanding.size() != 0) @(posedge clk);
+
+    test_reset_values();
+    test_errors();
+    test_fresh_random();
+    test_edit_random();
+    test_commit_under_traffic();
+    test_r11();
+    test_rows_exhausted();
+    test_load_progress();
+    if (CFG.rules >= 1024) test_full_size();
+    test_reset();
+
+    phase = "end";
+    traffic_stop();
+    check_clears();
+    check(lookups_done == lookups_started, "lookups and responses differ in number");
+    $display("%s: %0d lookups (%0d hits), %0d register status reads, %0d ACL writes, %0d notes",
+             NAME, lookups_done, lookups_hit, status_reads, acl_commands, notes);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "FAIL: %s", NAME);
+    $display("PASS: %s", NAME);
+    $finish;
+  end
