@@ -48,10 +48,12 @@ package loader_tb_pkg;
   endfunction
 
   function automatic string set_name(result_set_t set);
-    string text;
+    string           text;
+    vfw_load_error_e code;
     text = "";
     for (int k = 0; k < 16; k++) begin
-      if (set[k]) text = {text, (text == "") ? "" : "|", vfw_load_error_e'(k).name()};
+      code = vfw_load_error_e'(k);
+      if (set[k]) text = {text, (text == "") ? "" : "|", code.name()};
     end
     return text;
   endfunction
@@ -151,18 +153,23 @@ package loader_tb_pkg;
   // give the boundaries its members need. The union also keeps boundaries
   // whose rules were removed, because the specification lets a build keep
   // or drop them, so the design's table lies between the two.
+  // A boundary dropped in a build and needed again may come back on a new
+  // row, so the row count of such a build is a range too.
   class field_bounds;
     int unsigned needed    [int unsigned];
     bit          ever      [int unsigned];
+    bit          dropped;
 
     function void clear();
       needed.delete();
       ever.delete();
+      dropped = 1'b0;
     endfunction
 
     function void assign_from(field_bounds other);
-      needed = other.needed;
-      ever   = other.ever;
+      needed  = other.needed;
+      ever    = other.ever;
+      dropped = 1'b0;
     endfunction
 
     function void add(int unsigned list[$]);
@@ -175,8 +182,12 @@ package loader_tb_pkg;
 
     function void remove(int unsigned list[$]);
       foreach (list[k]) begin
-        if (needed[list[k]] == 1) needed.delete(list[k]);
-        else needed[list[k]]--;
+        if (needed[list[k]] == 1) begin
+          needed.delete(list[k]);
+          dropped = 1'b1;
+        end else begin
+          needed[list[k]]--;
+        end
       end
     endfunction
 
@@ -188,8 +199,9 @@ package loader_tb_pkg;
       return needed.num();
     endfunction
 
+    // A table never holds more than the limit
     function int unsigned most();
-      return ever.num();
+      return (ever.num() > MaxBounds) ? MaxBounds : ever.num();
     endfunction
 
     // New boundaries of a list, fewest and most
@@ -373,18 +385,27 @@ package loader_tb_pkg;
     function void free_rows(int unsigned field, output int unsigned least, output int unsigned most);
       field_bounds in_force;
       field_bounds building;
+      int          rows_least;
+      int          rows_most;
+      int          new_least;
+      int          new_most;
       in_force = bounds_of[live][field];
       building = bounds_of[!live][field];
       if (draining || (open && fresh)) begin
         least = 0;
         most  = PoolRows;
-      end else if (open) begin
-        least = PoolRows - 1 - in_force.most() - building.beyond_most(in_force);
-        most  = PoolRows - 1 - in_force.least() - building.beyond_least(in_force);
-      end else begin
-        least = PoolRows - 1 - in_force.most();
-        most  = PoolRows - 1 - in_force.least();
+        return;
       end
+      rows_least = in_force.least() + 1;
+      rows_most  = in_force.most() + 1;
+      new_least  = 0;
+      new_most   = 0;
+      if (open) begin
+        new_least = building.beyond_least(in_force);
+        new_most  = building.dropped ? building.ever.num() : building.beyond_most(in_force);
+      end
+      least = (rows_most + new_most >= PoolRows) ? 0 : PoolRows - rows_most - new_most;
+      most  = (rows_least + new_least >= PoolRows) ? 0 : PoolRows - rows_least - new_least;
     endfunction
 
     // ------------------------------------------------------------------------

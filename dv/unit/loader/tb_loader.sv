@@ -582,7 +582,9 @@ module tb_loader
   longint      status_reads;
 
   function automatic string cmd_name(int unsigned code);
-    if (code >= 1 && code <= 6) return vfw_load_cmd_e'(code).name();
+    vfw_load_cmd_e known;
+    known = vfw_load_cmd_e'(code);
+    if (code >= 1 && code <= 6) return known.name();
     return $sformatf("code %0d", code);
   endfunction
 

@@ -290,6 +290,37 @@ module vfw_policy_loader
     if (h < 65535) list.push_back(h + 1);
   endfunction
 
+  // Boundaries that no member of the shadow needs any more are dropped. The
+  // merged interval keeps the row of its first part, and the row of the
+  // second stays with the live generation.
+  function automatic void prune(int unsigned slot);
+    bit g;
+    g = !live;
+    for (int f = 0; f < 2; f++) begin
+      int unsigned list[$];
+      needed(lo[slot][f], hi[slot][f], list);
+      foreach (list[k]) begin
+        bit still;
+        still = 1'b0;
+        for (int s = 0; s < Rules; s++) begin
+          if (member[g][s] && (lo[s][f] == list[k] || (hi[s][f] < 65535 && hi[s][f] + 1 == list[k])))
+            still = 1'b1;
+        end
+        if (!still) begin
+          for (int j = 1; j < starts[g][f].size(); j++) begin
+            if (starts[g][f][j] == list[k]) begin
+              starts[g][f].delete(j);
+              rows[g][f].delete(j);
+              copy_from[g][f].delete(j);
+              break;
+            end
+          end
+        end
+      end
+      if (fresh) foreach (rows[g][f][j]) rows[g][f][j] = j;
+    end
+  endfunction
+
   task automatic do_add();
     int unsigned slot;
     int unsigned l[2];
@@ -504,6 +535,7 @@ module vfw_policy_loader
         else if (staged['h08] >= Rules || !member[!live][staged['h08]]) result = LOAD_ERR_NOT_MEMBER;
         else begin
           member[!live][staged['h08]] = 1'b0;
+          prune(staged['h08]);
           result = LOAD_OK;
         end
       end
