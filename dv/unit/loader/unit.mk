@@ -47,15 +47,19 @@ test-loader: $(addprefix loader-run-,$(LOADER_RUNS)) \
              $(addprefix loader-random-init-,$(LOADER_RANDOM_INIT))
 	@echo "PASS: test-loader"
 
-# The same testbench under Verilator with assertions on
+# The same testbench under Verilator with assertions on. The test sequence
+# becomes one large C++ function, which the compiler optimizes for far longer
+# than the run takes, so the model is built without optimization.
 LOADER_VERILATOR := $(LOADER_BUILD)/verilator
+LOADER_VERILATOR_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 test-loader-verilator:
 	@rm -rf $(LOADER_VERILATOR)
 	@mkdir -p $(LOADER_VERILATOR)
 	@set -e; for size in layout full; do \
 	  verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-	    --timescale 1ns/1ps --assert -j $(JOBS) --Mdir $(LOADER_VERILATOR)/$$size \
+	    --timescale 1ns/1ps --assert -j $(JOBS) -MAKEFLAGS "$(LOADER_VERILATOR_OPT)" \
+	    --Mdir $(LOADER_VERILATOR)/$$size \
 	    -f $(LOADER_FILES) --top-module tb_loader_$$size -o tb_loader \
 	    > $(LOADER_VERILATOR)/build_$$size.log 2>&1; \
 	  $(LOADER_VERILATOR)/$$size/tb_loader +verilator+seed+1 > $(LOADER_VERILATOR)/$$size.log 2>&1; \
