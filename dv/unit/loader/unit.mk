@@ -62,9 +62,10 @@ test-loader-verilator:
 	    --Mdir $(LOADER_VERILATOR)/$$size \
 	    -f $(LOADER_FILES) --top-module tb_loader_$$size -o tb_loader \
 	    > $(LOADER_VERILATOR)/build_$$size.log 2>&1; \
-	  $(LOADER_VERILATOR)/$$size/tb_loader +verilator+seed+1 > $(LOADER_VERILATOR)/$$size.log 2>&1; \
-	  echo "loader $$size size under Verilator"; \
-	  $(call loader_check,$(LOADER_VERILATOR)/$$size.log,loader_$$size); \
+	  rc=0; $(LOADER_VERILATOR)/$$size/tb_loader +verilator+seed+1 > $(LOADER_VERILATOR)/$$size.log 2>&1 \
+	    || rc=$$?; \
+	  echo "loader $$size size under Verilator, exit $$rc"; \
+	  { $(call loader_check,$(LOADER_VERILATOR)/$$size.log,loader_$$size) && [ $$rc -eq 0 ]; } || exit 1; \
 	done
 
 # ============================================================================
