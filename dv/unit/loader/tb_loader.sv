@@ -861,4 +861,25 @@ module tb_loader
 
 `include "tb_loader_tests.svh"
 
+  // ==========================================================================
+  // Handshake assertions on the loader's outputs
+  // ==========================================================================
+
+  // Nothing is taken or offered while in reset
+  assert property (@(posedge clk) !rst_n |-> !reg_ready && !reg_rsp_valid && !clear_valid)
+  else $error("%s: loader active in reset", NAME);
+
+  // An offer is held, unchanged, until it is taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd))
+  else $error("%s: ACL write withdrawn or changed before it was taken", NAME);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   clear_valid && !clear_ready |=> clear_valid && $stable(clear_slot))
+  else $error("%s: counter clear withdrawn or changed before it was taken", NAME);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !$isunknown({reg_ready, reg_rsp_valid, cmd_valid, clear_valid, walk_start}))
+  else $error("%s: unknown handshake output", NAME);
+
 endmodule
