@@ -249,8 +249,18 @@
     foreach (slots[k]) add_rule(added[k], slots[k], outcome);
   endtask
 
+  task automatic read_counts(output logic [31:0] free, output logic [31:0] rows);
+    bit error;
+    reg_read('h60, free, error);
+    reg_read('h64, rows, error);
+  endtask
+
   task automatic test_edit_random();
     build_time_t times;
+    logic [31:0] free_before;
+    logic [31:0] rows_before;
+    logic [31:0] free_after;
+    logic [31:0] rows_after;
     phase = "edit_random";
     check_counts("ahead of the edit");
     times.begin_cycle = cycle;
@@ -277,18 +287,28 @@
     check_counts("additions-only edit committed");
     run_lookups(CheckLookups / 2);
 
-    // ABORT of an edit and of a fresh build restores the counts
+    // ABORT of an edit and of a fresh build restores the counts. Where the
+    // model gives a range, the counts must also equal those read before.
     phase = "abort";
     check_counts("ahead of the aborted edit");
+    read_counts(free_before, rows_before);
     expect_cmd(LOAD_BEGIN_EDIT, LOAD_OK);
     edit_changes(4, 5);
     check_counts("edit to be aborted");
     expect_cmd(LOAD_ABORT, LOAD_OK);
     check_counts("after aborted edit");
+    read_counts(free_after, rows_after);
+    check(free_after == free_before && rows_after == rows_before, $sformatf(
+          "ABORT of an edit: LOAD_FREE 0x%08h LOAD_ROWS 0x%08h, before BEGIN 0x%08h 0x%08h",
+          free_after, rows_after, free_before, rows_before));
     expect_cmd(LOAD_BEGIN_FRESH, LOAD_OK);
     edit_changes(0, 7);
     expect_cmd(LOAD_ABORT, LOAD_OK);
     check_counts("after aborted fresh build");
+    read_counts(free_after, rows_after);
+    check(free_after == free_before && rows_after == rows_before, $sformatf(
+          "ABORT of a fresh build: LOAD_FREE 0x%08h LOAD_ROWS 0x%08h, before BEGIN 0x%08h 0x%08h",
+          free_after, rows_after, free_before, rows_before));
     check_clears();
     run_lookups(CheckLookups / 2);
   endtask
