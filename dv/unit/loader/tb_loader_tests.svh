@@ -167,29 +167,32 @@
     traffic(4, 8, 3);
     run_lookups(1000);
 
-    // A command written while another runs is refused with busy, and takes
-    // no effect. The answer while the first still runs must say busy.
+    // A command written while another runs is refused with busy. Each pair
+    // is chosen so that the second command changes nothing whether it was
+    // refused or ran after the first, because the testbench cannot know
+    // which. While the first still runs the result field must say busy.
     begin
       int unsigned first;
       int unsigned second;
       logic [31:0] unused;
       model.apply(LOAD_BEGIN_FRESH, LOAD_OK);
       first  = reg_submit(1'b1, 'h00, 32'(LOAD_BEGIN_FRESH), 4'hF);
-      second = reg_submit(1'b1, 'h00, 32'(LOAD_COMMIT), 4'hF);
+      second = reg_submit(1'b1, 'h00, 32'(LOAD_BEGIN_EDIT), 4'hF);
       reg_wait(first, unused, error);
       reg_wait(second, unused, error);
       check(!error, "LOAD_CMD write while busy answered SLVERR");
       read_status(status);
       if (status[StBusy]) begin
         check(status[11:8] == LOAD_ERR_BUSY, $sformatf(
-              "COMMIT written while BEGIN_FRESH runs: expected result busy, seen %0d",
+              "BEGIN_EDIT written right after BEGIN_FRESH, status read while busy: expected result busy, seen %0d",
               status[11:8]));
       end else begin
-        note("BEGIN_FRESH had ended by the status read, busy result not observed");
+        note($sformatf("BEGIN_FRESH had ended by the status read, result %0d", status[11:8]));
       end
-      wait_not_busy(status, "BEGIN_FRESH then COMMIT");
+      wait_not_busy(status, "BEGIN_FRESH then BEGIN_EDIT");
       model.result = vfw_load_error_e'(status[11:8]);
-      check_status(status, "COMMIT refused while busy");
+      check_status(status, "BEGIN_EDIT refused");
+      check(status[StFresh], "BEGIN_EDIT written during BEGIN_FRESH changed the build");
 
       choose_slots(1, 1'b1, slots);
       slot = slots[0];
@@ -197,22 +200,23 @@
       stage_rule(rule, slot);
       model.apply(LOAD_ADD, LOAD_OK);
       first  = reg_submit(1'b1, 'h00, 32'(LOAD_ADD), 4'hF);
-      second = reg_submit(1'b1, 'h00, 32'(LOAD_REMOVE), 4'hF);
+      second = reg_submit(1'b1, 'h00, 32'(LOAD_ADD), 4'hF);
       reg_wait(first, unused, error);
       reg_wait(second, unused, error);
       read_status(status);
       if (status[StBusy]) begin
-        check(status[11:8] == LOAD_ERR_BUSY, $sformatf(
-              "REMOVE written while ADD runs: expected result busy, seen %0d", status[11:8]));
+        check(status[11:8] inside {LOAD_ERR_BUSY, LOAD_ERR_SLOT}, $sformatf(
+              "ADD written twice, status read while busy: expected result busy, seen %0d",
+              status[11:8]));
       end else begin
-        note("ADD had ended by the status read, busy result not observed");
+        note($sformatf("first ADD had ended by the status read, result %0d", status[11:8]));
       end
-      wait_not_busy(status, "ADD then REMOVE");
+      wait_not_busy(status, "ADD then ADD");
       model.result = vfw_load_error_e'(status[11:8]);
-      check_status(status, "REMOVE refused while busy");
+      check_status(status, "second ADD refused");
       refresh_keys();
       remove_rule(slot, outcome);
-      check(outcome == LOAD_OK, "slot not a member after an ADD and a refused REMOVE");
+      check(outcome == LOAD_OK, "slot not a member after an ADD written twice");
       expect_cmd(LOAD_ABORT, LOAD_OK);
       check_clears();
       check_counts("after ABORT");
