@@ -304,11 +304,16 @@ package loader_tb_pkg;
       return offset inside {'h04, 'h60, 'h64};
     endfunction
 
-    // A write to a staging register keeps the bytes whose strobe is clear
-    function void write(int unsigned offset, logic [31:0] data, logic [3:0] strb);
+    // A write to a staging register keeps the bytes whose strobe is clear.
+    // The two low address bits are ignored, and the action field keeps its
+    // value when written with the reserved code 3.
+    function void write(int unsigned address, logic [31:0] data, logic [3:0] strb);
       logic [31:0] bytes;
+      int unsigned offset;
+      offset = address & ~3;
       if (!staged.exists(offset)) return;
       for (int b = 0; b < 4; b++) bytes[8*b+:8] = {8{strb[b]}};
+      if (offset == 'h0C && strb[0] && data[1:0] == 2'd3) data[1:0] = staged[offset][1:0];
       staged[offset] = ((staged[offset] & ~bytes) | (data & bytes)) & staged_mask(offset);
     endfunction
 

@@ -72,6 +72,28 @@
               16'h0400 + StagedOffsets[k], value, strb, data, model.staged[StagedOffsets[k]]));
       end
     end
+    // The two low address bits are ignored
+    reg_write('h0B, 32'h0000_0155, 4'b0001, error);
+    model.write('h0B, 32'h0000_0155, 4'b0001);
+    check(!error, "write to 0x040B answered SLVERR");
+    reg_read('h0A, data, error);
+    check(!error && data == model.staged['h08], $sformatf(
+          "RULE_SLOT read at 0x040A after a byte write at 0x040B: 0x%08h, expected 0x%08h", data,
+          model.staged['h08]));
+    reg_read('h05, data, error);
+    check(!error && data[31:16] == 16'(model.commits) && !data[StOpen], $sformatf(
+          "LOAD_STATUS read at 0x0405: 0x%08h", data));
+
+    // The reserved action code leaves the action as it was
+    reg_write('h0C, 32'h0000_0002, 4'hF, error);
+    model.write('h0C, 32'h0000_0002, 4'hF);
+    reg_write('h0C, 32'h0000_0007, 4'hF, error);
+    model.write('h0C, 32'h0000_0007, 4'hF);
+    reg_read('h0C, data, error);
+    check(!error && data == model.staged['h0C] && data == 32'h6, $sformatf(
+          "RULE_ACTION after writes of 2 then 7: 0x%08h, expected 0x%08h", data,
+          model.staged['h0C]));
+
     reg_gap_percent = 0;
     foreach (StagedOffsets[k]) begin
       logic [31:0] value;

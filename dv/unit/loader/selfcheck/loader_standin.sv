@@ -152,7 +152,12 @@ module vfw_policy_loader
     offset = int'(request.addr - RegLoaderBase) & ~3;
     for (int b = 0; b < 4; b++) bytes[8*b+:8] = {8{request.strb[b]}};
     if (rw_offset(offset, mask)) begin
-      if (request.write) staged[offset] = ((staged[offset] & ~bytes) | (request.data & bytes)) & mask;
+      if (request.write) begin
+        logic [31:0] data;
+        data = request.data;
+        if (offset == 'h0C && data[1:0] == 2'd3) data[1:0] = staged[offset][1:0];
+        staged[offset] = ((staged[offset] & ~bytes) | (data & bytes)) & mask;
+      end
       else answer.data = staged[offset];
     end else if (offset == 'h00) begin
       if (request.write) command(request.data[3:0]);
