@@ -475,6 +475,7 @@ fin_wait      In-window segment, FIN of other side    closing       ``TIMEOUT_FI
 closing       ACK of the second FIN                  time_wait     ``TIMEOUT_CLOSE``
 any           RST whose sequence is in window         closed        ``TIMEOUT_CLOSE``
 time_wait     Originator plain SYN beyond the edge   syn_sent      ``TIMEOUT_SYN``
+closed        Originator plain SYN beyond the edge   syn_sent      ``TIMEOUT_SYN``
 ============= ====================================== ============= =================
 
 A SYN of either direction on an established connection is dropped as
@@ -506,20 +507,29 @@ The table above is completed by the following rules.
    window and an acceptable acknowledgment, checked against the sender's
    window as it was before the segment.
 7. An accepted segment moves its sender's edge to its end only when the end
-   lies beyond the edge, and always replaces its sender's window.
+   lies beyond the edge. It replaces its sender's window only when its end
+   lies at or beyond the edge. An old retransmission, whose end lies below
+   the edge, leaves the window unchanged, and a window taken from a SYN stays
+   unscaled (rule 2).
 8. In fin_wait and closing, in-window segments of either side, a repeated
-   first FIN included, are accepted and keep the state. A FIN of the other
-   side moves fin_wait to closing.
+   first FIN included, are accepted and keep the state, except as rule 9
+   states. A FIN of the other side moves fin_wait to closing.
 9. In closing, a segment of the first FIN's side whose acknowledgment equals
    the other side's edge moves the connection to time_wait. In time_wait,
-   in-window segments without SYN are accepted and keep the state.
+   in-window segments without SYN are accepted and keep the state. The first
+   FIN's side has sent its FIN in fin_wait, and both sides have in closing
+   and time_wait. A segment of a side that has sent its FIN is dropped as
+   ``tcp_invalid`` when its end lies beyond that side's edge.
 10. An originator plain SYN whose sequence lies 1 to 2^31 - 1 past the
-    originator's edge reopens a time_wait connection as a new one.
+    originator's edge reopens a time_wait or closed connection. The
+    connection restarts in syn_sent as rule 1 creates it, and the frame is
+    looked up in the ACL as a miss is (section 7.4). A SYN exactly 2^31 past
+    the edge does not reopen.
 11. A RST is in window when its end passes the sequence rule, and its
     acknowledgment is not checked. In syn_sent a responder RST is accepted
     only with ACK set and an acknowledgment equal to the originator's edge.
     A RST changes only the state, and a closed connection accepts only
-    further in-window RSTs.
+    further in-window RSTs and the reopening SYN of rule 10.
 12. SYN with FIN, or a segment with none of SYN, ACK, RST and FIN, is
     invalid.
 
@@ -632,7 +642,9 @@ A fresh build places every rule of a new set into slots the live set leaves
 free, in priority order, and always fits when the live set holds at most
 512 rules. An edit build starts from the live set, removes rules and adds
 rules into free slots, and is refused with status ``no_row`` when it needs
-more interval rows than are free.
+more interval rows than are free. A removed rule's port boundaries are deleted
+when no remaining rule of the build uses them, and their rows become free. A
+new boundary of an edit build takes a row that neither generation uses.
 
 A commit makes the new generation the one in force between two lookups.
 Lookups begun before the commit finish in the old generation. After the old
@@ -672,19 +684,22 @@ Bits   Field          Meaning
 63:48  timestamp      Tick count when the event was made
 ====== ============== ========================================================
 
-A record that finds the event buffer full is dropped whole and counted, and
-``IRQ_STATUS.event_drop`` is set. The event stream is not built in this
-release and ``m_axis_event_tvalid`` stays low.
+The event buffer holds 10 whole records, and a record is sent without gaps
+between its beats. A record that finds the buffer full is dropped whole and
+counted in ``EVENT_DROPS``, and ``IRQ_STATUS.event_drop`` is set. Events of a
+type masked off in ``EVENT_MASK`` are neither sent nor counted. When the
+lookup path and the sweeper raise events in one cycle and the buffer has room
+for one, the lookup path's event is kept. A record's buffer entry is free
+again in the cycle after its sixth beat is taken. Reset discards every record
+in the buffer, including one partly sent.
 
 10. Registers and counters
 ==========================
 
-The register map, the counter layout and the snapshot read rule are given in
-the register chapter (``doc/registers.rst``). Every counter named in this
-document is a 64-bit counter of frames or bytes in that chapter's counter
-table. The registers of the lookup path (hash keys, idle timeouts,
-``EVICT_IDLE``, ``RANDOM_THRESHOLD``, token buckets and the rule loader) and
-the per-rule counters are added with that path and are not in this release.
+The register map, the counter layout, the snapshot read rule, the rule
+loader's registers and the per-rule counters are given in the register
+chapter (``doc/registers.rst``). Every counter named in this document is a
+64-bit counter of frames or bytes in that chapter's counter tables.
 
 11. Resources shared by concurrent requests
 ===========================================
@@ -725,6 +740,19 @@ Commit and lookups in flight         Lookups begun before the commit use the old
                                      generation (section 8.2).
 Loader write and lookup on the ACL   The lookup wins. The write waits for an idle
                                      cycle, indefinitely under a flood.
+Loader command while a command      The new command is refused with result
+runs                                 ``busy``. A staging register write is held
+                                     until the running command ends.
+Reads or writes of two register      Served one at a time, in turn.
+windows
+Rule counter clear and a frame of    Frames released up to the cycle the clear is
+that rule                            taken are not counted, later ones are.
+Two frames of one rule in one cycle  Both are counted.
+Events of the lookup path and the    Both are kept when the buffer has room. With
+sweeper in one cycle                 room for one, the lookup path's is kept.
+Lookup read and inserts on one bank  Inserts go first. A read that has waited 16
+                                     cycles holds further inserts off its bank,
+                                     so it is served within 20 cycles.
 Flush and queued inserts             Inserts not yet placed are cancelled and
                                      their frames dropped as ``not_ready``.
 =================================== ==================================================

@@ -136,28 +136,32 @@ module vfw_pkt_buf_free_list #(
     end
   end
 
-  // Each half holds pages/2 entries, small enough to stay in flops. The
-  // halves are separate arrays so that synthesis sees two small memories.
-  logic [PageIndexBits-1:0]                    even_q       [HalfDepth];
-  logic [PageIndexBits-1:0]                    odd_q        [HalfDepth];
-  logic [              1:0][PageIndexBits-1:0] half_rdata_q;
+  // Each half is its own RAM, so two reads and two writes go in one cycle
+  vfw_ram_1r1w #(
+      .WIDTH(PageIndexBits),
+      .DEPTH(HalfDepth)
+  ) u_even (
+      .clk  (clk),
+      .read (half_read[0]),
+      .raddr(half_read_row[0]),
+      .rdata(half_rdata[0]),
+      .write(half_write[0]),
+      .waddr(half_write_row[0]),
+      .wdata(half_write_page[0])
+  );
 
-  always_ff @(posedge clk) begin
-    if (half_write[0]) begin
-      even_q[half_write_row[0]] <= half_write_page[0];
-    end
-    if (half_read[0]) begin
-      half_rdata_q[0] <= even_q[half_read_row[0]];
-    end
-    if (half_write[1]) begin
-      odd_q[half_write_row[1]] <= half_write_page[1];
-    end
-    if (half_read[1]) begin
-      half_rdata_q[1] <= odd_q[half_read_row[1]];
-    end
-  end
-
-  assign half_rdata = half_rdata_q;
+  vfw_ram_1r1w #(
+      .WIDTH(PageIndexBits),
+      .DEPTH(HalfDepth)
+  ) u_odd (
+      .clk  (clk),
+      .read (half_read[1]),
+      .raddr(half_read_row[1]),
+      .rdata(half_rdata[1]),
+      .write(half_write[1]),
+      .waddr(half_write_row[1]),
+      .wdata(half_write_page[1])
+  );
 
   // FIFO pointers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -197,8 +201,13 @@ module vfw_pkt_buf_free_list #(
         queue_joined[i] = arrival_page[1];
       end
     end
+    // A take of three breaks the caller's contract and shifts by two
     for (int unsigned j = 0; j < QueueDepth; j++) begin
-      queue_next[j] = queue_joined[j+int'(take_count)];
+      case (take_count)
+        2'd0:    queue_next[j] = queue_joined[j];
+        2'd1:    queue_next[j] = queue_joined[j+1];
+        default: queue_next[j] = queue_joined[j+2];
+      endcase
     end
   end
 
@@ -269,6 +278,21 @@ module vfw_pkt_buf_free_list #(
     end
   end
 
+  // The checks read the halves inside the wrapper, which keeps arrays of
+  // this size in flops
+  localparam bit HalvesInFlops = HalfDepth * PageIndexBits <= vfw_ram_pkg::FlopLimitBits;
+
+  logic [1:0][HalfDepth-1:0][PageIndexBits-1:0] half_content;
+
+  if (HalvesInFlops) begin : g_content
+    for (genvar r = 0; r < HalfDepth; r++) begin : g_row
+      assign half_content[0][r] = u_even.g_flop.mem_q[r];
+      assign half_content[1][r] = u_odd.g_flop.mem_q[r];
+    end
+  end else begin : g_no_content
+    $error("free list checks need both halves in flops");
+  end
+
   // Each held copy is marked in a page bitmap, and a second mark is a duplicate
   localparam int unsigned Sources = PAGES + 2 + QueueDepth;
 
@@ -282,7 +306,7 @@ module vfw_pkt_buf_free_list #(
       logic [PageIndexBits-1:0] offset;
       offset          = PageIndexBits'(x) - read_entry_q;
       source_valid[x] = CountBits'(offset) < count_q;
-      source_page[x]  = (x % 2 == 0) ? even_q[x/2] : odd_q[x/2];
+      source_page[x]  = half_content[x%2][x/2];
     end
     for (int unsigned k = 0; k < 2; k++) begin
       source_valid[PAGES+k] = k < int'(flight_q);
