@@ -10,6 +10,10 @@ rtl/vfw_acl_rows.sv
 rtl/vfw_acl_match.sv
 rtl/vfw_acl_prog.sv
 rtl/vfw_acl.sv
+rtl/vfw_policy_loader_regs.sv
+rtl/vfw_policy_loader_book.sv
+rtl/vfw_policy_loader_cmd.sv
+rtl/vfw_policy_loader_mem.sv
 rtl/vfw_policy_loader.sv
 +incdir+dv/unit/loader
 dv/unit/loader/loader_tb_pkg.sv

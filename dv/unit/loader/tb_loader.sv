@@ -46,6 +46,7 @@ module tb_loader
 
   logic            generation;
   logic [1:0]      generation_busy;
+  logic            revalidate;
   logic            walk_start;
   logic            walk_revalidate;
   logic            walk_done;
@@ -84,6 +85,7 @@ module tb_loader
       .cmd_done       (cmd_done),
       .generation     (generation),
       .generation_busy(generation_busy),
+      .revalidate     (revalidate),
       .walk_start     (walk_start),
       .walk_revalidate(walk_revalidate),
       .walk_done      (walk_done),
@@ -493,7 +495,9 @@ module tb_loader
         check(generation_busy[!generation] == 1'b0 && in_flight[!generation] == 0, $sformatf(
               "walk started while lookups of the old generation %0d are in flight",
               !generation));
-        check(!$isunknown(walk_revalidate), "walk_revalidate unknown at walk_start");
+        check(walk_revalidate === revalidate, $sformatf(
+              "walk_revalidate %0d at walk_start, CTRL.revalidate %0d", walk_revalidate,
+              revalidate));
         if (walks_owed > 0) walks_owed--;
         walks_started++;
         walking        = 1'b1;
@@ -650,6 +654,7 @@ module tb_loader
     allowed = model.allowed(code);
     text    = $sformatf("%s%s%s", cmd_name(code), (context_text == "") ? "" : " ", context_text);
     if (code == LOAD_COMMIT && allowed[LOAD_OK]) flips_allowed++;
+    if (code == LOAD_COMMIT && !model.draining) revalidate = 1'($urandom_range(1));
     reg_write('h00, 32'(code), 4'hF, error);
     check(!error, $sformatf("%s: LOAD_CMD write answered SLVERR", text));
     wait_not_busy(status, text);

@@ -696,6 +696,7 @@
     walk_hold            = 1'b0;
     walk_delay_max       = 200;
     last_walk_done       = 0;
+    revalidate           = 1'b0;
     acl_commands         = 0;
     for (int g = 0; g < 2; g++) lookups_by_generation[g] = 0;
     $display("%s: %0d rules, %0d groups", NAME, CFG.rules, Groups);

@@ -32,6 +32,7 @@ module vfw_policy_loader
     output logic       generation,
     input  logic [1:0] generation_busy,
 
+    input  logic revalidate,
     output logic walk_start,
     output logic walk_revalidate,
     input  logic walk_done,
@@ -486,7 +487,8 @@ module vfw_policy_loader
     if (fault != "walk_early") begin
       while (generation_busy[old]) @(posedge clk);
     end
-    walk_start <= 1'b1;
+    walk_start      <= 1'b1;
+    walk_revalidate <= revalidate;
     @(posedge clk);
     walk_start <= 1'b0;
     while (!walk_done) @(posedge clk);
