@@ -149,89 +149,55 @@ package loader_tb_pkg;
   // Loader model
   // ==========================================================================
 
-  // Boundary bookkeeping of one generation and field. The reference counts
-  // give the boundaries its members need. The union also keeps boundaries
-  // whose rules were removed, because the specification lets a build keep
-  // or drop them, so the design's table lies between the two.
-  // A boundary dropped in a build and needed again may come back on a new
-  // row, so the row count of such a build is a range too.
+  // Boundaries of one generation and port field, each with the number of
+  // rules that use it. A boundary is deleted when its last rule goes. In an
+  // edit build the boundaries placed by the build hold rows of their own,
+  // while the others share the live generation's rows.
   class field_bounds;
-    int unsigned needed    [int unsigned];
-    bit          ever      [int unsigned];
-    bit          dropped;
+    int unsigned used   [int unsigned];
+    bit          placed [int unsigned];
 
     function void clear();
-      needed.delete();
-      ever.delete();
-      dropped = 1'b0;
+      used.delete();
+      placed.delete();
     endfunction
 
     function void assign_from(field_bounds other);
-      needed  = other.needed;
-      ever    = other.ever;
-      dropped = 1'b0;
+      used = other.used;
+      placed.delete();
     endfunction
 
     function void add(int unsigned list[$]);
       foreach (list[k]) begin
-        if (needed.exists(list[k])) needed[list[k]]++;
-        else needed[list[k]] = 1;
-        ever[list[k]] = 1'b1;
+        if (used.exists(list[k])) begin
+          used[list[k]]++;
+        end else begin
+          used[list[k]]   = 1;
+          placed[list[k]] = 1'b1;
+        end
       end
     endfunction
 
     function void remove(int unsigned list[$]);
       foreach (list[k]) begin
-        if (needed[list[k]] == 1) begin
-          needed.delete(list[k]);
-          dropped = 1'b1;
+        if (used[list[k]] == 1) begin
+          used.delete(list[k]);
+          placed.delete(list[k]);
         end else begin
-          needed[list[k]]--;
+          used[list[k]]--;
         end
       end
     endfunction
 
-    function bit exact();
-      return needed.num() == ever.num();
+    function int unsigned count();
+      return used.num();
     endfunction
 
-    function int unsigned least();
-      return needed.num();
-    endfunction
-
-    // A table never holds more than the limit
-    function int unsigned most();
-      return (ever.num() > MaxBounds) ? MaxBounds : ever.num();
-    endfunction
-
-    // New boundaries of a list, fewest and most
-    function int unsigned new_least(int unsigned list[$]);
-      int unsigned count;
-      count = 0;
-      foreach (list[k]) if (!ever.exists(list[k])) count++;
-      return count;
-    endfunction
-
-    function int unsigned new_most(int unsigned list[$]);
-      int unsigned count;
-      count = 0;
-      foreach (list[k]) if (!needed.exists(list[k])) count++;
-      return count;
-    endfunction
-
-    // Boundaries of this table that another table lacks, fewest and most
-    function int unsigned beyond_least(field_bounds other);
-      int unsigned count;
-      count = 0;
-      foreach (needed[b]) if (!other.ever.exists(b)) count++;
-      return count;
-    endfunction
-
-    function int unsigned beyond_most(field_bounds other);
-      int unsigned count;
-      count = 0;
-      foreach (ever[b]) if (!other.needed.exists(b)) count++;
-      return count;
+    function int unsigned new_in(int unsigned list[$]);
+      int unsigned total;
+      total = 0;
+      foreach (list[k]) if (!used.exists(list[k])) total++;
+      return total;
     endfunction
   endclass
 
@@ -281,6 +247,7 @@ package loader_tb_pkg;
       end
       slot_rule.delete();
       clears.delete();
+      drain_rows = '{-1, -1};
     endfunction
 
     // ------------------------------------------------------------------------
@@ -383,42 +350,40 @@ package loader_tb_pkg;
       return count;
     endfunction
 
-    // Free rows of one field as a range. The specification fixes them
-    // outside builds and drains, and in an edit build, where a row serves a
-    // live interval and the shadow's copy of it. A fresh build and a drain
-    // may place rows freely, so every count is allowed there.
+    // Free rows of one field. A fresh build counts the rows its own
+    // intervals leave. Otherwise a row is free when no interval of either
+    // generation uses it, which during the drain after a fresh build depends
+    // on where that build put its rows, so every count is allowed then.
+    int drain_rows[2];
+
+    function int unsigned edit_rows(int unsigned field);
+      int used_rows;
+      used_rows = bounds_of[live][field].count() + 1 + bounds_of[!live][field].placed.num();
+      return (used_rows >= PoolRows) ? 0 : PoolRows - used_rows;
+    endfunction
+
     function void free_rows(int unsigned field, output int unsigned least, output int unsigned most);
-      field_bounds in_force;
-      field_bounds building;
-      int          rows_least;
-      int          rows_most;
-      int          new_least;
-      int          new_most;
-      in_force = bounds_of[live][field];
-      building = bounds_of[!live][field];
-      if (draining || (open && fresh)) begin
-        least = 0;
-        most  = PoolRows;
-        return;
+      if (draining) begin
+        least = (drain_rows[field] < 0) ? 0 : drain_rows[field];
+        most  = (drain_rows[field] < 0) ? PoolRows : drain_rows[field];
+      end else if (open && fresh) begin
+        least = PoolRows - 1 - bounds_of[!live][field].count();
+        most  = least;
+      end else if (open) begin
+        least = edit_rows(field);
+        most  = least;
+      end else begin
+        least = PoolRows - 1 - bounds_of[live][field].count();
+        most  = least;
       end
-      rows_least = in_force.least() + 1;
-      rows_most  = in_force.most() + 1;
-      new_least  = 0;
-      new_most   = 0;
-      if (open) begin
-        new_least = building.beyond_least(in_force);
-        new_most  = building.dropped ? building.ever.num() : building.beyond_most(in_force);
-      end
-      least = (rows_most + new_most >= PoolRows) ? 0 : PoolRows - rows_most - new_most;
-      most  = (rows_least + new_least >= PoolRows) ? 0 : PoolRows - rows_least - new_least;
     endfunction
 
     // ------------------------------------------------------------------------
     // Commands
     // ------------------------------------------------------------------------
 
-    // Results the specification allows for a command issued while no
-    // command runs
+    // Result of a command issued while no command runs, the first that
+    // applies in the order of the result table
     function result_set_t allowed(int unsigned code);
       case (code)
         LOAD_BEGIN_FRESH, LOAD_BEGIN_EDIT: begin
@@ -434,55 +399,31 @@ package loader_tb_pkg;
           );
           return only(LOAD_OK);
         end
-        LOAD_COMMIT: begin
+        LOAD_COMMIT, LOAD_ABORT: begin
           if (!open) return only(LOAD_ERR_NO_BUILD);
-          return only(LOAD_OK);
-        end
-        // ABORT without a build is not given a result by the specification
-        LOAD_ABORT: begin
-          if (!open) return only(LOAD_OK) | only(LOAD_ERR_NO_BUILD);
           return only(LOAD_OK);
         end
         default: return only(LOAD_ERR_OP);
       endcase
     endfunction
 
-    // Every error that surely applies must be answered with one of the
-    // errors that may apply. Where none surely applies, OK is allowed too.
     function result_set_t add_allowed(loader_rule rule, int unsigned slot);
-      result_set_t must;
-      result_set_t may;
-      bit          building;
-      building = !live;
+      int unsigned list[2][$];
       if (!open) return only(LOAD_ERR_NO_BUILD);
-      must = '0;
-      if (slot >= rules || member[0][slot] || member[1][slot]) must |= only(LOAD_ERR_SLOT);
-      if (!rule.ranges_valid()) must |= only(LOAD_ERR_RANGE);
-      may = must;
-      if (rule.ranges_valid()) begin
-        int unsigned row_least;
-        int unsigned row_most;
-        int unsigned new_least;
-        int unsigned new_most;
-        for (int f = 0; f < 2; f++) begin
-          int unsigned list[$];
-          rule.bounds(f, list);
-          new_least = bounds_of[building][f].new_least(list);
-          new_most  = bounds_of[building][f].new_most(list);
-          if (bounds_of[building][f].least() + new_least > MaxBounds) must |= only(
-              LOAD_ERR_NO_BOUNDARY
-          );
-          if (bounds_of[building][f].most() + new_most > MaxBounds) may |= only(LOAD_ERR_NO_BOUNDARY);
-          if (!fresh) begin
-            free_rows(f, row_least, row_most);
-            if (new_least > row_most) must |= only(LOAD_ERR_NO_ROW);
-            if (new_most > row_least) may |= only(LOAD_ERR_NO_ROW);
-          end
+      if (slot >= rules || member[0][slot] || member[1][slot]) return only(LOAD_ERR_SLOT);
+      if (!rule.ranges_valid()) return only(LOAD_ERR_RANGE);
+      for (int f = 0; f < 2; f++) begin
+        rule.bounds(f, list[f]);
+        if (bounds_of[!live][f].count() + bounds_of[!live][f].new_in(list[f]) > MaxBounds) begin
+          return only(LOAD_ERR_NO_BOUNDARY);
         end
       end
-      may |= must;
-      if (must != '0) return may;
-      return may | only(LOAD_OK);
+      if (!fresh) begin
+        for (int f = 0; f < 2; f++) begin
+          if (bounds_of[!live][f].new_in(list[f]) > edit_rows(f)) return only(LOAD_ERR_NO_ROW);
+        end
+      end
+      return only(LOAD_OK);
     endfunction
 
     // State change of a command that returned the given result
@@ -529,6 +470,7 @@ package loader_tb_pkg;
           end
         end
         LOAD_COMMIT: begin
+          for (int f = 0; f < 2; f++) drain_rows[f] = fresh ? -1 : int'(edit_rows(f));
           open     = 1'b0;
           live     = building;
           draining = 1'b1;

@@ -131,8 +131,15 @@
     expect_cmd(LOAD_REMOVE, LOAD_ERR_NO_BUILD, "with no build");
     expect_cmd(LOAD_COMMIT, LOAD_ERR_NO_BUILD, "with no build");
     foreach (unknown_codes[k]) expect_cmd(unknown_codes[k], LOAD_ERR_OP, "unknown code");
-    run_cmd(LOAD_ABORT, outcome, "with no build");
-    note($sformatf("ABORT with no build answered %s", outcome.name()));
+    expect_cmd(LOAD_ABORT, LOAD_ERR_NO_BUILD, "with no build");
+
+    // A LOAD_CMD write without its low byte strobe does nothing
+    reg_write('h00, 32'(LOAD_BEGIN_FRESH), 4'b1110, error);
+    check(!error, "LOAD_CMD write without wstrb[0] answered SLVERR");
+    read_status(status);
+    check(!status[StBusy] && !status[StOpen] && status[11:8] == LOAD_ERR_NO_BUILD, $sformatf(
+          "BEGIN_FRESH written without wstrb[0]: status 0x%08h, expected no build and result no_build",
+          status));
 
     expect_cmd(LOAD_BEGIN_FRESH, LOAD_OK);
     expect_cmd(LOAD_BEGIN_FRESH, LOAD_ERR_BUSY, "with a build open");
@@ -258,6 +265,54 @@
     fresh_build("random set", set, 1'b1);
     run_lookups(CheckLookups);
     $display("%s: %0d lookups so far, %0d hits", NAME, lookups_done, lookups_hit);
+  endtask
+
+  // Staging writes behind an ADD are held until it ends, so the ADD takes
+  // the rule staged before it
+  task automatic test_held_staging();
+    loader_rule      rule;
+    loader_rule      later;
+    int unsigned     slots[$];
+    int unsigned     ids  [$];
+    logic [31:0]     data;
+    bit              error;
+    result_set_t     allowed;
+    phase = "held_staging";
+    expect_cmd(LOAD_BEGIN_EDIT, LOAD_OK);
+    repeat (3) begin
+      choose_slots(2, 1'b1, slots);
+      rule  = source.random_rule();
+      later = source.random_rule();
+      stage_rule(rule, slots[0]);
+      allowed = model.allowed(LOAD_ADD);
+      check(allowed == only(LOAD_OK), "model: held-staging ADD is not allowed");
+      model.apply(LOAD_ADD, LOAD_OK);
+      ids.delete();
+      ids.push_back(reg_submit(1'b1, 'h00, 32'(LOAD_ADD), 4'hF));
+      ids.push_back(reg_submit(1'b1, 'h08, 32'(slots[1]), 4'hF));
+      ids.push_back(reg_submit(1'b1, 'h5C, {16'(later.hi[1]), 16'(later.lo[1])}, 4'hF));
+      ids.push_back(reg_submit(1'b1, 'h50, 32'h000F_FF0F, 4'hF));
+      ids.push_back(reg_submit(1'b0, 'h04, '0, '0));
+      model.write('h08, 32'(slots[1]), 4'hF);
+      model.write('h5C, {16'(later.hi[1]), 16'(later.lo[1])}, 4'hF);
+      model.write('h50, 32'h000F_FF0F, 4'hF);
+      foreach (ids[k]) begin
+        reg_wait(ids[k], data, error);
+        check(!error, "held-staging access answered SLVERR");
+      end
+      check(!data[StBusy] && data[11:8] == LOAD_OK, $sformatf(
+            "status read after staging writes held behind an ADD: 0x%08h, expected not busy, ok",
+            data));
+      check_status(data, "after held staging writes");
+      reg_read('h5C, data, error);
+      check(data == model.staged['h5C], $sformatf("RULE_DPORT 0x%08h after a held write, expected 0x%08h",
+                                                  data, model.staged['h5C]));
+      refresh_keys();
+    end
+    expect_cmd(LOAD_COMMIT, LOAD_OK, "held staging");
+    wait_drained("held staging");
+    check_clears();
+    run_lookups(2000);
   endtask
 
   task automatic edit_changes(int unsigned removals, int unsigned additions);
@@ -410,14 +465,10 @@
     // Every row is taken, so a new boundary cannot be placed
     choose_slots(1, 1'b0, slots);
     expect_cmd(LOAD_BEGIN_EDIT, LOAD_OK);
-    // A 256th boundary also passes the boundary limit, so either answer is
-    // right here
+    // A 256th boundary passes the boundary limit, which is checked first
     rule = port_floor(443, 2);
     stage_rule(rule, slots[0]);
-    check(model.allowed(LOAD_ADD) == (only(LOAD_ERR_NO_ROW) | only(LOAD_ERR_NO_BOUNDARY)),
-          "model: port floor 443 over 255 floors is not refused");
-    run_cmd(LOAD_ADD, outcome, "port floor 443 in an edit with no free row");
-    note($sformatf("port floor 443 over 255 floors in an edit answered %s", outcome.name()));
+    expect_cmd(LOAD_ADD, LOAD_ERR_NO_BOUNDARY, "port floor 443 over 255 floors in an edit");
     check_counts("after the refused ADD");
     rule = source.random_rule();
     rule.lo = '{0, 0};
@@ -429,8 +480,8 @@
     check_clears();
     run_lookups(2000);
 
-    // The review's change as an edit, two floors removed first: either
-    // answer is allowed
+    // The review's change as an edit: two floors out free two boundaries,
+    // but their rows stay with the live generation, so 443 finds no row
     expect_cmd(LOAD_BEGIN_EDIT, LOAD_OK);
     model.member_slots(model.live, members);
     remove_rule(members[0], outcome);
@@ -438,7 +489,9 @@
     choose_slots(1, 1'b0, slots);
     if (slots.size() != 0) begin
       add_rule(port_floor(443, 2), slots[0], outcome);
-      note($sformatf("edit of two floors out and 443 in answered %s", outcome.name()));
+      check(outcome == LOAD_ERR_NO_ROW, $sformatf(
+            "edit of two floors out and 443 in: expected no_row, seen %s", outcome.name()));
+      check_counts("after no_row");
     end else begin
       note("edit of two floors out and 443 in skipped: no free slot");
     end
@@ -459,10 +512,8 @@
     end
   endtask
 
-  // Rows run out before boundaries do only when removed rules free
-  // boundaries in the shadow while the live set still holds their rows. A
-  // loader that keeps those boundaries meets the boundary limit at the same
-  // ADD instead.
+  // Rows run out before boundaries do when removed rules free boundaries in
+  // the shadow while the live set still holds their rows
   task automatic test_rows_exhausted();
     loader_rule      set    [$];
     loader_rule      empty  [$];
@@ -487,10 +538,9 @@
       add_rule(port_floor(151 + 300 * added_count, added_count), slots[0], outcome);
       if (outcome == LOAD_OK) added_count++;
     end
-    check(outcome inside {LOAD_ERR_NO_ROW, LOAD_ERR_NO_BOUNDARY} && added_count == 55,
-          $sformatf("edit of 60 floors out and new floors in: %0d added, then %s, expected 55 then no_row",
-                    added_count, outcome.name()));
-    note($sformatf("rows ran out after %0d new floors with %s", added_count, outcome.name()));
+    check(outcome == LOAD_ERR_NO_ROW && added_count == 55, $sformatf(
+          "edit of 60 floors out and new floors in: %0d added, then %s, expected 55 then no_row",
+          added_count, outcome.name()));
     check_counts("after the refused ADD");
 
     // The shadow is as it was before the refused ADD
@@ -710,6 +760,7 @@
     test_reset_values();
     test_errors();
     test_fresh_random();
+    test_held_staging();
     test_edit_random();
     test_commit_under_traffic();
     test_r11();

@@ -111,7 +111,7 @@ module vfw_policy_loader
   function automatic int unsigned free_rows(int unsigned field);
     bit          used [Rows];
     int unsigned count;
-    foreach (rows[live][field][k]) used[rows[live][field][k]] = 1'b1;
+    if (!(open && fresh)) foreach (rows[live][field][k]) used[rows[live][field][k]] = 1'b1;
     if (open || draining) foreach (rows[!live][field][k]) used[rows[!live][field][k]] = 1'b1;
     count = 0;
     foreach (used[r]) if (!used[r]) count++;
@@ -133,6 +133,15 @@ module vfw_policy_loader
 
   answer_t answers[$];
   longint  now;
+  logic    ready_draw;
+
+  // Staging writes wait while a command runs
+  always_comb begin
+    int unsigned offset;
+    offset    = int'(reg_req.addr - RegLoaderBase) & ~3;
+    reg_ready = ready_draw && !(busy && reg_valid && reg_req.write && offset >= 'h08 &&
+                                offset <= 'h5C);
+  end
 
   function automatic bit rw_offset(int unsigned offset, output logic [31:0] mask);
     case (offset)
@@ -161,7 +170,7 @@ module vfw_policy_loader
       end
       else answer.data = staged[offset];
     end else if (offset == 'h00) begin
-      if (request.write) command(request.data[3:0]);
+      if (request.write && request.strb[0]) command(request.data[3:0]);
     end else if (offset == 'h04) begin
       if (!request.write) answer.data = status_word();
     end else if (offset == 'h60) begin
@@ -185,7 +194,7 @@ module vfw_policy_loader
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_ready     <= 1'b0;
+      ready_draw    <= 1'b0;
       reg_rsp_valid <= 1'b0;
       reg_rsp       <= '0;
       answers.delete();
@@ -202,7 +211,7 @@ module vfw_policy_loader
         reg_rsp_valid <= 1'b1;
         reg_rsp       <= next.rsp;
       end
-      reg_ready <= $urandom_range(3) != 0;
+      ready_draw <= $urandom_range(3) != 0;
     end
   end
 
@@ -551,8 +560,12 @@ module vfw_policy_loader
         else do_commit();
       end
       LOAD_ABORT: begin
-        open   = 1'b0;
-        result = LOAD_OK;
+        if (!open) begin
+          result = LOAD_ERR_NO_BUILD;
+        end else begin
+          open   = 1'b0;
+          result = LOAD_OK;
+        end
       end
       default: result = LOAD_ERR_OP;
     endcase
