@@ -557,6 +557,76 @@
   endtask
 
   // ==========================================================================
+  // Random command sequence
+  // ==========================================================================
+
+  // Commands drawn at random, with slots that are free, live, in the shadow
+  // or past the last slot, and ranges that are sometimes reversed. Every
+  // result, the status and the counts are checked after each command.
+  task automatic test_random_commands(int unsigned count);
+    vfw_load_error_e outcome;
+    int unsigned     code;
+    int unsigned     slot;
+    int unsigned     members[$];
+    int unsigned     slots  [$];
+    loader_rule      rule;
+    loader_rule      pool   [$];
+    phase = "random_commands";
+    traffic(4, 9, 3);
+    random_set(40, pool);
+    for (int n = 0; n < count; n++) begin
+      int unsigned pick;
+      pick = $urandom_range(99);
+      if (pick < 6) code = LOAD_BEGIN_FRESH;
+      else if (pick < 14) code = LOAD_BEGIN_EDIT;
+      else if (pick < 60) code = LOAD_ADD;
+      else if (pick < 78) code = LOAD_REMOVE;
+      else if (pick < 86) code = LOAD_COMMIT;
+      else if (pick < 93) code = LOAD_ABORT;
+      else code = $urandom_range(1) ? 0 : $urandom_range(15, 7);
+
+      if (code inside {LOAD_ADD, LOAD_REMOVE}) begin
+        pick = $urandom_range(99);
+        if (pick < 55) begin
+          choose_slots(1, 1'b1, slots);
+          slot = (slots.size() != 0) ? slots[0] : 0;
+        end else if (pick < 75) begin
+          model.member_slots(model.live, members);
+          slot = (members.size() != 0) ? members[$urandom_range(members.size()-1)] : 0;
+        end else if (pick < 95) begin
+          model.member_slots(!model.live, members);
+          slot = (members.size() != 0) ? members[$urandom_range(members.size()-1)] : 1;
+        end else begin
+          slot = $urandom_range(1023, CFG.rules - 1);
+        end
+        if (code == LOAD_ADD) begin
+          rule = pool[$urandom_range(pool.size()-1)].copy();
+          if ($urandom_range(9) == 0) begin
+            int unsigned field;
+            field = $urandom_range(1);
+            rule.lo[field] = 1 + $urandom_range(60000);
+            rule.hi[field] = $urandom_range(rule.lo[field] - 1);
+          end
+          add_rule(rule, slot, outcome);
+        end else begin
+          remove_rule(slot, outcome);
+        end
+      end else begin
+        run_cmd(code, outcome, "random");
+        if (code == LOAD_COMMIT && outcome == LOAD_OK && $urandom_range(1)) begin
+          wait_drained("random commit");
+        end
+      end
+      if (!model.draining) check_counts($sformatf("random command %0d", n));
+    end
+    if (model.open) expect_cmd(LOAD_ABORT, LOAD_OK, "end of random commands");
+    wait_drained("end of random commands");
+    check_clears();
+    check_counts("end of random commands");
+    run_lookups(2000);
+  endtask
+
+  // ==========================================================================
   // Load progress against lookup rate
   // ==========================================================================
 
@@ -765,6 +835,7 @@
     test_commit_under_traffic();
     test_r11();
     test_rows_exhausted();
+    test_random_commands((CFG.rules >= 1024) ? 300 : 400);
     test_load_progress();
     if (CFG.rules >= 1024) test_full_size();
     test_reset();
