@@ -870,8 +870,16 @@ module tb_loader
   // Handshake assertions on the loader's outputs
   // ==========================================================================
 
-  // Nothing is taken or offered while in reset
-  assert property (@(posedge clk) !rst_n |-> !reg_ready && !reg_rsp_valid && !clear_valid)
+  // Nothing is taken or offered while in reset. The check starts at the
+  // second edge in reset, because from a random start state with the reset
+  // already low there is no reset edge, and the flops take their reset
+  // values only at the first clock edge.
+  logic reset_edge_seen;
+
+  always @(posedge clk) reset_edge_seen <= !rst_n;
+
+  assert property (@(posedge clk) !rst_n && reset_edge_seen |->
+                   !reg_ready && !reg_rsp_valid && !clear_valid)
   else $error("%s: loader active in reset", NAME);
 
   // An offer is held, unchanged, until it is taken

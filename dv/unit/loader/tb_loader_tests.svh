@@ -787,6 +787,36 @@
     random_set(30, set);
     fresh_build("after reset", set, 1'b1);
     run_lookups(2000);
+
+    // Reset while a commit drains with its walk held
+    phase = "reset_draining";
+    random_set(10, set);
+    walk_hold = 1'b1;
+    fresh_build("cut by reset while draining", set, 1'b1, 1'b0);
+    expect_cmd(LOAD_COMMIT, LOAD_OK, "walk held");
+    repeat (200) @(posedge clk);
+    read_status(status);
+    check(status[StDraining], "draining fell while the walk was held");
+    #0.4 rst_n = 1'b0;
+    traffic_on = 1'b0;
+    lookups_started -= rsp_pending.size();
+    tb_reset_state();
+    walk_hold = 1'b0;
+    lookups_hit_before_reset = lookups_hit;
+    repeat (3) @(posedge clk);
+    void'(reg_submit(1'b0, 'h04, '0, '0));
+    #0.4 rst_n = 1'b1;
+    while (reg_waiting.size() != 0 || reg_outstanding.size() != 0) @(posedge clk);
+    wait_not_busy(status, "after reset while draining");
+    check(status == 32'h0, $sformatf("LOAD_STATUS after reset while draining 0x%08h, expected 0",
+                                     status));
+    check_counts("after reset while draining");
+    traffic(4, 8, 3);
+    run_lookups(500);
+    check(lookups_hit == lookups_hit_before_reset, "hit with no rules after reset while draining");
+    random_set(20, set);
+    fresh_build("after reset while draining", set, 1'b1);
+    run_lookups(2000);
   endtask
 
   // ==========================================================================
