@@ -584,6 +584,8 @@ module tb_loader
   // ==========================================================================
 
   longint      status_reads;
+  longint      add_cycles;
+  longint      adds_timed;
 
   function automatic string cmd_name(int unsigned code);
     vfw_load_cmd_e known;
@@ -651,13 +653,19 @@ module tb_loader
     logic [31:0] status;
     bit          error;
     string       text;
+    longint      started;
     allowed = model.allowed(code);
     text    = $sformatf("%s%s%s", cmd_name(code), (context_text == "") ? "" : " ", context_text);
     if (code == LOAD_COMMIT && allowed[LOAD_OK]) flips_allowed++;
     if (code == LOAD_COMMIT && !model.draining) revalidate = 1'($urandom_range(1));
     reg_write('h00, 32'(code), 4'hF, error);
     check(!error, $sformatf("%s: LOAD_CMD write answered SLVERR", text));
+    started = cycle;
     wait_not_busy(status, text);
+    if (code == LOAD_ADD && status[11:8] == LOAD_OK) begin
+      add_cycles += cycle - started;
+      adds_timed++;
+    end
     outcome = vfw_load_error_e'(status[11:8]);
     check(allowed[outcome], $sformatf("%s: expected %s, seen %s", text, set_name(allowed),
                                       outcome.name()));
@@ -785,11 +793,16 @@ module tb_loader
     longint drained;
   } build_time_t;
 
+  // ADD time runs from the LOAD_CMD answer to the status read that shows
+  // busy low, so it is exact to within one status read
   task automatic report_build(string what, int unsigned rules, build_time_t times);
-    $display("%s: build %s: %0d rules, %0d cycles to the last ADD (%0d per rule), %0d to commit, %0d to drained",
+    $display("%s: build %s: %0d rules, %0d cycles to the last ADD (%0d per rule, ADD busy %0d on average), %0d to commit, %0d to drained",
              NAME, what, rules, times.adds_done - times.begin_cycle,
              (rules == 0) ? 0 : (times.adds_done - times.begin_cycle) / rules,
+             (adds_timed == 0) ? 0 : add_cycles / adds_timed,
              times.committed - times.begin_cycle, times.drained - times.begin_cycle);
+    add_cycles = 0;
+    adds_timed = 0;
   endtask
 
   task automatic fresh_build(string what, loader_rule set[$], bit spread, bit do_commit = 1'b1);
@@ -797,6 +810,8 @@ module tb_loader
     vfw_load_error_e outcome;
     build_time_t     times;
     times.begin_cycle = cycle;
+    add_cycles        = 0;
+    adds_timed        = 0;
     expect_cmd(LOAD_BEGIN_FRESH, LOAD_OK, what);
     choose_slots(set.size(), spread, slots);
     check(slots.size() == set.size(), $sformatf("%s: only %0d free slots for %0d rules", what,

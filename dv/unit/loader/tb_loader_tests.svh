@@ -345,6 +345,8 @@
     phase = "edit_random";
     check_counts("ahead of the edit");
     times.begin_cycle = cycle;
+    add_cycles        = 0;
+    adds_timed        = 0;
     expect_cmd(LOAD_BEGIN_EDIT, LOAD_OK);
     edit_changes(EditRemovals, EditAdditions);
     times.adds_done = cycle;
@@ -411,6 +413,8 @@
       walk_delay_max = (round % 2) ? 3000 : 40;
       traffic(6, 10, 3);
       times.begin_cycle = cycle;
+      add_cycles        = 0;
+      adds_timed        = 0;
       if (round % 2 == 0) begin
         int unsigned members;
         members = model.members(model.live);
