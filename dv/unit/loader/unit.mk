@@ -2,7 +2,7 @@
 # unit.mk : policy loader unit tests
 # ============================================================================
 
-UNIT_TESTS += test-loader-model test-loader-selfcheck
+UNIT_TESTS += test-loader test-loader-model test-loader-selfcheck
 
 LOADER_BUILD     := $(BUILD)/loader
 LOADER_FILES     := dv/unit/loader/files.f
