@@ -646,6 +646,11 @@ module tb_loader
     end
   endtask
 
+  function automatic bit walk_ended();
+    return flips_seen == flips_allowed && walks_started >= flips_seen && walks_done == walks_started
+        && !walking;
+  endfunction
+
   // Issue a command and check its result against the allowed set
   task automatic run_cmd(int unsigned code, output vfw_load_error_e outcome,
                          input string context_text = "");
@@ -655,6 +660,12 @@ module tb_loader
     string       text;
     longint      started;
     allowed = model.allowed(code);
+    // Once the walk has ended the drain may end at any time, so a BEGIN may
+    // find it over
+    if (code inside {LOAD_BEGIN_FRESH, LOAD_BEGIN_EDIT} && model.draining && !model.open &&
+        walk_ended()) begin
+      allowed |= only(LOAD_OK);
+    end
     text    = $sformatf("%s%s%s", cmd_name(code), (context_text == "") ? "" : " ", context_text);
     if (code == LOAD_COMMIT && allowed[LOAD_OK]) flips_allowed++;
     if (code == LOAD_COMMIT && !model.draining) revalidate = 1'($urandom_range(1));
@@ -673,6 +684,10 @@ module tb_loader
     if (code == LOAD_ADD && outcome != LOAD_OK) failed_add_slots.push_back(model.staged['h08]);
     // After a wrong answer the model takes the design's outcome, so that one
     // fault is reported once, unless that outcome is an impossible OK.
+    if (code inside {LOAD_BEGIN_FRESH, LOAD_BEGIN_EDIT} && model.draining && outcome == LOAD_OK &&
+        allowed[outcome]) begin
+      model.drain_done();
+    end
     if (allowed[outcome] || outcome != LOAD_OK) model.apply(code, outcome);
     check_status(status, text);
     if (code == LOAD_COMMIT && outcome == LOAD_OK) begin

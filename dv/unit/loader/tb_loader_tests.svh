@@ -21,6 +21,7 @@
     int unsigned ids      [$];
     logic [31:0] expected [$];
     int unsigned read_only[3] = '{'h04, 'h60, 'h64};
+    int unsigned gap_before;
     phase = "reset_values";
 
     wait_not_busy(status, "after reset");
@@ -94,6 +95,7 @@
           "RULE_ACTION after writes of 2 then 7: 0x%08h, expected 0x%08h", data,
           model.staged['h0C]));
 
+    gap_before      = reg_gap_percent;
     reg_gap_percent = 0;
     foreach (StagedOffsets[k]) begin
       logic [31:0] value;
@@ -108,7 +110,7 @@
       check(!error && data == expected[k], $sformatf(
             "pipelined read %0d: 0x%08h, expected 0x%08h", k, data, expected[k]));
     end
-    reg_gap_percent = 20;
+    reg_gap_percent = gap_before;
     while (reg_waiting.size() != 0 || reg_outstanding.size() != 0) @(posedge clk);
   endtask
 
@@ -441,6 +443,26 @@
       check(lookups_by_generation[0] > earlier[0] && lookups_by_generation[1] > earlier[1],
             "commit round without lookups in both generations");
     end
+
+    // Lookups that start up to 40 cycles after their search keep the old
+    // generation busy longer, and counter clears are taken rarely
+    phase = "commit_late_lookups";
+    clear_ready_percent = 5;
+    for (int round = 0; round < 2; round++) begin
+      traffic(6, 10, 3);
+      expect_cmd(LOAD_BEGIN_EDIT, LOAD_OK);
+      edit_changes(6, 6);
+      traffic(4, 7, 40);
+      repeat (200) @(posedge clk);
+      earlier = lookups_by_generation;
+      expect_cmd(LOAD_COMMIT, LOAD_OK, "with late lookups");
+      wait_drained("with late lookups");
+      check_clears();
+      run_lookups(1000);
+      check(lookups_by_generation[0] > earlier[0] && lookups_by_generation[1] > earlier[1],
+            "late-lookup round without lookups in both generations");
+    end
+    clear_ready_percent = 60;
     walk_delay_max = 200;
   endtask
 
@@ -854,6 +876,7 @@
     acl_commands         = 0;
     for (int g = 0; g < 2; g++) lookups_by_generation[g] = 0;
     $display("%s: %0d rules, %0d groups", NAME, CFG.rules, Groups);
+    if ($test$plusargs("slow_bus")) reg_gap_percent = 70;
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);

@@ -47,6 +47,21 @@ test-loader: $(addprefix loader-run-,$(LOADER_RUNS)) \
              $(addprefix loader-random-init-,$(LOADER_RANDOM_INIT))
 	@echo "PASS: test-loader"
 
+# More seeds, and a register bus with idle cycles on 70% of cycles, outside
+# make test
+LOADER_SOAK_SEEDS := 3 4 5 6 7 8 9 10
+
+loader-slow-bus-%:
+	@mkdir -p $(LOADER_BUILD)
+	@size=$(call loader_word,$*,1); seed=$(call loader_word,$*,2); \
+	  $(call sim_run,$(LOADER_FILES),tb_loader_$$size,$$seed,+slow_bus) > $(LOADER_BUILD)/slow_$*.log 2>&1; \
+	  rc=$$?; echo "loader $$size size, seed $$seed, slow bus, exit $$rc"; \
+	  $(call loader_check,$(LOADER_BUILD)/slow_$*.log,loader_$$size) && [ $$rc -eq 0 ]
+
+test-loader-soak: $(foreach seed,$(LOADER_SOAK_SEEDS),loader-run-layout.$(seed) loader-run-full.$(seed)) \
+                  loader-slow-bus-layout.11 loader-slow-bus-full.12
+	@echo "PASS: test-loader-soak"
+
 # The same testbench under Verilator with assertions on. The test sequence
 # becomes one large C++ function, which the compiler optimizes for far longer
 # than the run takes, so the model is built without optimization.
@@ -99,4 +114,4 @@ loader-standin-%:
 test-loader-selfcheck: loader-standin-none $(addprefix loader-standin-,$(LOADER_FAULTS))
 	@echo "PASS: test-loader-selfcheck"
 
-.PHONY: test-loader test-loader-verilator test-loader-model test-loader-selfcheck
+.PHONY: test-loader test-loader-soak test-loader-verilator test-loader-model test-loader-selfcheck
