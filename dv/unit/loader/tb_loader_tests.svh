@@ -14,6 +14,20 @@
   // Register window
   // ==========================================================================
 
+  // A status read offered from the first cycle after reset finds the loader
+  // busy, because it writes the boundary tables of both generations first
+  task automatic first_read_after_reset();
+    int unsigned id;
+    logic [31:0] status;
+    bit          error;
+    id = reg_submit(1'b0, 'h04, '0, '0);
+    #0.3 rst_n = 1'b1;
+    reg_wait(id, status, error);
+    check(!error && status[StBusy] && !status[StOpen] && !status[StDraining], $sformatf(
+          "LOAD_STATUS offered in the first cycle after reset: 0x%08h error %0d, expected busy",
+          status, error));
+  endtask
+
   task automatic test_reset_values();
     logic [31:0] status;
     logic [31:0] data;
@@ -802,9 +816,7 @@
     repeat (4) @(posedge clk);
     check(!reg_rsp_valid && !clear_valid && !walk_start, "outputs active in reset");
     // An access offered from the first cycle after reset
-    void'(reg_submit(1'b0, 'h04, '0, '0));
-    #0.4 rst_n = 1'b1;
-    while (reg_waiting.size() != 0 || reg_outstanding.size() != 0) @(posedge clk);
+    first_read_after_reset();
     test_reset_values();
     phase = "after_reset";
     traffic(4, 8, 3);
@@ -830,9 +842,7 @@
     walk_hold = 1'b0;
     lookups_hit_before_reset = lookups_hit;
     repeat (3) @(posedge clk);
-    void'(reg_submit(1'b0, 'h04, '0, '0));
-    #0.4 rst_n = 1'b1;
-    while (reg_waiting.size() != 0 || reg_outstanding.size() != 0) @(posedge clk);
+    first_read_after_reset();
     wait_not_busy(status, "after reset while draining");
     check(status == 32'h0, $sformatf("LOAD_STATUS after reset while draining 0x%08h, expected 0",
                                      status));
@@ -880,9 +890,7 @@
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
-    void'(reg_submit(1'b0, 'h04, '0, '0));
-    #0.3 rst_n = 1'b1;
-    while (reg_waiting.size() != 0 || reg_outstanding.size() != 0) @(posedge clk);
+    first_read_after_reset();
 
     test_reset_values();
     test_errors();
