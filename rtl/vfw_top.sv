@@ -4,6 +4,9 @@
 
 module vfw_top
   import vfw_pkg::*;
+  import vfw_acl_pkg::*;
+  import vfw_conn_pkg::*;
+  import vfw_lookup_pkg::*;
 #(
     parameter vfw_cfg_t CFG = VfwCfgDefault
 ) (
@@ -77,6 +80,7 @@ module vfw_top
 );
 
   localparam int unsigned CountBits = $clog2(CFG.pages) + 1;
+  localparam int unsigned OccupancyBits = $clog2(CFG.buckets * Ways) + 1;
 
   // ==========================================================================
   // Reset
@@ -94,93 +98,149 @@ module vfw_top
   // Nets between units
   // ==========================================================================
 
-  logic           [    Ports-1:0]                 rx_tvalid;
-  logic           [    Ports-1:0][  BeatBits-1:0] rx_tdata;
-  logic           [    Ports-1:0][  KeepBits-1:0] rx_tkeep;
-  logic           [    Ports-1:0]                 rx_tlast;
-  logic           [    Ports-1:0]                 rx_tuser;
+  logic                 [        Ports-1:0]                 rx_tvalid;
+  logic                 [        Ports-1:0][  BeatBits-1:0] rx_tdata;
+  logic                 [        Ports-1:0][  KeepBits-1:0] rx_tkeep;
+  logic                 [        Ports-1:0]                 rx_tlast;
+  logic                 [        Ports-1:0]                 rx_tuser;
 
-  logic           [    Ports-1:0]                 alloc_req;
-  logic           [    Ports-1:0]                 alloc_grant;
-  logic           [    Ports-1:0][WindowBits-1:0] alloc_index;
-  logic           [    Ports-1:0]                 gate_valid;
-  logic           [    Ports-1:0]                 gate_sof;
-  vfw_beat_t      [    Ports-1:0]                 gate_beat;
-  logic           [    Ports-1:0][WindowBits-1:0] gate_index;
-  vfw_handle_t    [    Ports-1:0]                 gate_handle;
-  logic           [    Ports-1:0]                 window_full;
+  logic                 [        Ports-1:0]                 alloc_req;
+  logic                 [        Ports-1:0]                 alloc_grant;
+  logic                 [        Ports-1:0][WindowBits-1:0] alloc_index;
+  logic                 [        Ports-1:0]                 gate_valid;
+  logic                 [        Ports-1:0]                 gate_sof;
+  vfw_beat_t            [        Ports-1:0]                 gate_beat;
+  logic                 [        Ports-1:0][WindowBits-1:0] gate_index;
+  vfw_handle_t          [        Ports-1:0]                 gate_handle;
+  logic                 [        Ports-1:0]                 window_full;
 
-  logic           [    Ports-1:0]                 desc_valid;
-  vfw_desc_t      [    Ports-1:0]                 desc;
-  logic           [    Ports-1:0]                 decision_valid;
-  vfw_decision_t  [    Ports-1:0]                 decision;
+  logic                 [        Ports-1:0]                 desc_valid;
+  vfw_desc_t            [        Ports-1:0]                 desc;
+  logic                 [        Ports-1:0]                 decision_valid;
+  vfw_decision_t        [        Ports-1:0]                 decision;
 
-  logic           [    Ports-1:0]                 eof_valid;
-  vfw_eof_t       [    Ports-1:0]                 eof;
-  logic           [    Ports-1:0]                 lane_cmd_valid;
-  logic           [    Ports-1:0]                 lane_cmd_ready;
-  vfw_lane_cmd_t  [    Ports-1:0]                 lane_cmd;
-  logic           [    Ports-1:0]                 lane_valid;
-  logic           [    Ports-1:0]                 lane_ready;
-  vfw_lane_beat_t [    Ports-1:0]                 lane_beat;
-  logic           [    Ports-1:0]                 lane_done_valid;
-  logic           [    Ports-1:0][WindowBits-1:0] lane_done_index;
+  logic                 [        Ports-1:0]                 eof_valid;
+  vfw_eof_t             [        Ports-1:0]                 eof;
+  logic                 [        Ports-1:0]                 lane_cmd_valid;
+  logic                 [        Ports-1:0]                 lane_cmd_ready;
+  vfw_lane_cmd_t        [        Ports-1:0]                 lane_cmd;
+  logic                 [        Ports-1:0]                 lane_valid;
+  logic                 [        Ports-1:0]                 lane_ready;
+  vfw_lane_beat_t       [        Ports-1:0]                 lane_beat;
+  logic                 [        Ports-1:0]                 lane_done_valid;
+  logic                 [        Ports-1:0][WindowBits-1:0] lane_done_index;
 
-  logic           [    Ports-1:0]                 tx_valid;
-  logic           [    Ports-1:0]                 tx_ready;
-  vfw_beat_t      [    Ports-1:0]                 tx_beat;
-  logic           [    Ports-1:0]                 host_valid;
-  logic           [    Ports-1:0]                 host_ready;
-  vfw_beat_t      [    Ports-1:0]                 host_beat;
-  vfw_host_user_t [    Ports-1:0]                 host_user;
-  logic           [    Ports-1:0]                 fate_valid;
-  vfw_fate_t      [    Ports-1:0]                 fate;
-  logic           [    Ports-1:0]                 host_cut;
+  logic                 [        Ports-1:0]                 tx_valid;
+  logic                 [        Ports-1:0]                 tx_ready;
+  vfw_beat_t            [        Ports-1:0]                 tx_beat;
+  logic                 [        Ports-1:0]                 host_valid;
+  logic                 [        Ports-1:0]                 host_ready;
+  vfw_beat_t            [        Ports-1:0]                 host_beat;
+  vfw_host_user_t       [        Ports-1:0]                 host_user;
+  logic                 [        Ports-1:0]                 fate_valid;
+  vfw_fate_t            [        Ports-1:0]                 fate;
+  logic                 [        Ports-1:0]                 host_cut;
 
-  vfw_zone_cfg_t  [    Zones-1:0]                 zone_cfg;
-  vfw_zone_map_t  [    Ports-1:0]                 zone_map;
-  logic                                           fail_open;
-  logic                                           revalidate;
-  vfw_overflow_e                                  overflow_policy;
-  logic           [         15:0]                 tick_divider;
-  logic           [    Ports-1:0][ CountBits-1:0] reserve_pages;
-  logic           [CountBits-1:0]                 free_pages;
-  logic           [    Ports-1:0][ CountBits-1:0] used_pages;
+  vfw_zone_cfg_t        [        Zones-1:0]                 zone_cfg;
+  vfw_zone_map_t        [        Ports-1:0]                 zone_map;
+  logic                                                     fail_open;
+  logic                                                     revalidate;
+  vfw_overflow_e                                            overflow_policy;
+  logic                 [             15:0]                 tick_divider;
+  logic                 [        Ports-1:0][ CountBits-1:0] reserve_pages;
+  logic                 [    CountBits-1:0]                 free_pages;
+  logic                 [        Ports-1:0][ CountBits-1:0] used_pages;
 
-  logic                                           cnt_rd_req;
-  logic                                           cnt_rd_port;
-  logic           [          4:0]                 cnt_rd_index;
-  logic                                           cnt_rd_valid;
-  logic           [         63:0]                 cnt_rd_data;
-  logic                                           counter_half;
+  logic                                                     cnt_rd_req;
+  logic                                                     cnt_rd_port;
+  logic                 [              4:0]                 cnt_rd_index;
+  logic                                                     cnt_rd_valid;
+  logic                 [             63:0]                 cnt_rd_data;
+  logic                                                     counter_half;
 
-  // Sinks for the controls of units not in this build (lookup path, aging,
-  // events) and for status not yet mapped to a register
-  logic                                           unused_controls;
+  // Lookup path
+  logic                                                     table_ready;
+  logic                                                     generation;
+  logic                 [              1:0]                 generation_busy;
+  logic                                                     lookup_valid;
+  vfw_desc_t                                                lookup_desc;
+  logic                                                     lookup_generation;
+  vfw_zone_cfg_t                                            lookup_zone;
+  logic                                                     busy_valid;
+  vfw_lookup_decision_t                                     busy_result;
+  logic                                                     state_valid;
+  vfw_lookup_decision_t                                     state_result;
+  vfw_handle_t          [        Ports-1:0]                 released_handle;
+  logic                                                     event_valid;
+  vfw_event_t                                               event_out;
+  logic                                                     tracker_empty;
+  logic                 [TimestampBits-1:0]                 now;
+  logic                 [TimestampBits-1:0]                 table_now;
+  logic                 [OccupancyBits-1:0]                 occupancy;
 
-  logic           [          3:0][          31:0] hash_key;
-  logic           [          7:0][          15:0] timeout;
-  logic           [         15:0]                 evict_idle;
-  logic           [         15:0]                 random_limit;
-  logic           [          5:0]                 miss_cap;
-  logic                                           flush;
-  logic                                           loader_reg_valid;
-  vfw_reg_req_t                                   loader_reg_req;
-  logic                                           rule_cnt_reg_valid;
-  vfw_reg_req_t                                   rule_cnt_reg_req;
-  logic           [          3:0]                 event_enable;
+  logic                                                     search_valid;
+  vfw_acl_search_t                                          search;
+  logic                                                     acl_req_valid;
+  logic                                                     acl_req_ready;
+  vfw_acl_req_t                                             acl_req;
+  logic                                                     acl_rsp_valid;
+  vfw_acl_rsp_t                                             acl_rsp;
+  logic                                                     acl_cmd_valid;
+  logic                                                     acl_cmd_ready;
+  vfw_acl_cmd_t                                             acl_cmd;
+  logic                                                     acl_cmd_done;
 
-  assign unused_controls = ^{m_axis_event_tready, revalidate, overflow_policy, tick_divider,
-                             used_pages, hash_key, timeout, evict_idle, random_limit, miss_cap,
-                             flush, loader_reg_valid, loader_reg_req, rule_cnt_reg_valid,
-                             rule_cnt_reg_req, event_enable};
+  logic                 [              1:0]                 bank_lookup_valid;
+  logic                 [              1:0]                 bank_lookup_ready;
+  vfw_bank_req_t        [              1:0]                 bank_lookup_req;
+  logic                 [              1:0]                 bank_lookup_rsp_valid;
+  vfw_bank_rsp_t        [              1:0]                 bank_lookup_rsp;
+  logic                                                     insert_valid;
+  logic                                                     insert_ready;
+  vfw_insert_req_t                                          insert_req;
+  logic                                                     insert_rsp_valid;
+  vfw_insert_rsp_t                                          insert_rsp;
+  logic                                                     op_valid;
+  logic                                                     op_ready;
+  vfw_bank_req_t                                            op_req;
+  logic                                                     op_rsp_valid;
+  vfw_bank_rsp_t                                            op_rsp;
 
-  // Lookup path state until the connection table is instantiated
-  logic table_ready;
-  logic generation;
+  // Lookup path settings and the register windows of the rule loader and
+  // the per-rule counters
+  logic                 [              3:0][          31:0] hash_key;
+  logic                 [              7:0][          15:0] timeout;
+  logic                 [             15:0]                 evict_idle;
+  logic                 [             15:0]                 random_limit;
+  logic                 [              5:0]                 miss_cap;
+  logic                                                     flush_request;
+  logic                                                     loader_reg_valid;
+  logic                                                     loader_reg_ready;
+  vfw_reg_req_t                                             loader_reg_req;
+  logic                                                     loader_reg_rsp_valid;
+  vfw_reg_rsp_t                                             loader_reg_rsp;
+  logic                                                     rule_cnt_reg_valid;
+  vfw_reg_req_t                                             rule_cnt_reg_req;
+  logic                 [              3:0]                 event_enable;
+  logic                                                     clear_valid;
+  logic                 [     RuleBits-1:0]                 clear_slot;
+  logic                                                     walk_start;
+  logic                                                     walk_revalidate;
+  logic                                                     walk_done_q;
 
-  assign table_ready         = 1'b0;
-  assign generation          = 1'b0;
+  // Lookups are open once the table has been walked, the rule loader has
+  // filled the ACL tables after reset, and no flush is under way
+  logic                                                     policy_ready;
+  logic                                                     lookup_open;
+  logic                                                     lookup_path_open;
+  logic                 [        Ports-1:0]                 decision_room;
+  logic                                                     table_flush;
+  logic                                                     rule_cnt_clear_ready;
+  logic                                                     rule_cnt_reg_ready;
+  logic                                                     rule_cnt_reg_rsp_valid;
+  vfw_reg_rsp_t                                             rule_cnt_reg_rsp;
+
+  assign lookup_open         = table_ready && policy_ready && lookup_path_open;
 
   // ==========================================================================
   // Port bundling
@@ -207,10 +267,7 @@ module vfw_top
   assign m_axis_tx0_tuser[0] = tx_beat[1].error;
   assign tx_ready[1]         = m_axis_tx0_tready;
 
-  // Event records are not produced until the events unit is built
-  assign m_axis_event_tvalid = 1'b0;
-  assign m_axis_event_tdata  = '0;
-  assign m_axis_event_tlast  = 1'b0;
+
 
   // ==========================================================================
   // Per-port ingress and egress
@@ -330,16 +387,238 @@ module vfw_top
       .desc_t    (vfw_desc_t),
       .decision_t(vfw_decision_t)
   ) u_flow_ctrl (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .desc_valid    (desc_valid),
-      .desc          (desc),
-      .zone_cfg      (zone_cfg),
-      .fail_open     (fail_open),
-      .table_ready   (table_ready),
-      .generation    (generation),
-      .decision_valid(decision_valid),
-      .decision      (decision)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .desc_valid       (desc_valid),
+      .desc             (desc),
+      .zone_cfg         (zone_cfg),
+      .fail_open        (fail_open),
+      .table_ready      (lookup_open),
+      .generation       (generation),
+      .lookup_valid     (lookup_valid),
+      .lookup_desc      (lookup_desc),
+      .lookup_generation(lookup_generation),
+      .lookup_zone      (lookup_zone),
+      .busy_valid       (busy_valid),
+      .busy_result      (busy_result),
+      .state_valid      (state_valid),
+      .state_result     (state_result),
+      .generation_busy  (generation_busy),
+      .decision_room    (decision_room),
+      .decision_valid   (decision_valid),
+      .decision         (decision)
+  );
+
+  for (genvar p = 0; p < Ports; p++) begin : g_released
+    assign released_handle[p] = decision[p].handle;
+  end
+
+  // ==========================================================================
+  // Rule loader
+  // ==========================================================================
+
+  vfw_policy_loader #(
+      .CFG      (CFG),
+      .reg_req_t(vfw_reg_req_t),
+      .reg_rsp_t(vfw_reg_rsp_t),
+      .cmd_t    (vfw_acl_cmd_t)
+  ) u_policy_loader (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .reg_valid      (loader_reg_valid),
+      .reg_ready      (loader_reg_ready),
+      .reg_req        (loader_reg_req),
+      .reg_rsp_valid  (loader_reg_rsp_valid),
+      .reg_rsp        (loader_reg_rsp),
+      .cmd_valid      (acl_cmd_valid),
+      .cmd_ready      (acl_cmd_ready),
+      .cmd            (acl_cmd),
+      .cmd_done       (acl_cmd_done),
+      .tables_ready   (policy_ready),
+      .generation     (generation),
+      .generation_busy(generation_busy),
+      .revalidate     (revalidate),
+      .walk_start     (walk_start),
+      .walk_revalidate(walk_revalidate),
+      .walk_done      (walk_done_q),
+      .clear_valid    (clear_valid),
+      .clear_ready    (rule_cnt_clear_ready),
+      .clear_slot     (clear_slot)
+  );
+
+  // The sweeper that walks the table after a commit is not built, so the
+  // walk is answered as done in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_done_q <= 1'b0;
+    end else begin
+      walk_done_q <= walk_start;
+    end
+  end
+
+  // ==========================================================================
+  // Events and per-rule counters
+  // ==========================================================================
+
+  // The lookup path is event source 0. The sweeper is source 1 and is not
+  // built.
+  logic       [EventSources-1:0] event_valid_in;
+  vfw_event_t [EventSources-1:0] event_in;
+  logic                          event_drop;
+  logic       [            31:0] event_drops;
+
+  assign event_valid_in = {1'b0, event_valid};
+  assign event_in       = {vfw_event_t'('0), event_out};
+
+  vfw_events #(
+      .CFG    (CFG),
+      .event_t(vfw_event_t)
+  ) u_events (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .event_valid        (event_valid_in),
+      .event_in           (event_in),
+      .now                (now),
+      .type_enable        (event_enable),
+      .m_axis_event_tvalid(m_axis_event_tvalid),
+      .m_axis_event_tready(m_axis_event_tready),
+      .m_axis_event_tdata (m_axis_event_tdata),
+      .m_axis_event_tlast (m_axis_event_tlast),
+      .drop               (event_drop),
+      .drop_count         (event_drops)
+  );
+
+  // No connection points at the retired-rule counter until the commit walk
+  // is built
+
+  vfw_rule_counters #(
+      .CFG      (CFG),
+      .fate_t   (vfw_fate_t),
+      .reg_req_t(vfw_reg_req_t),
+      .reg_rsp_t(vfw_reg_rsp_t)
+  ) u_rule_counters (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .fate_valid   (fate_valid),
+      .fate         (fate),
+      .fate_retired ('0),
+      .clear_valid  (clear_valid),
+      .clear_ready  (rule_cnt_clear_ready),
+      .clear_slot   (clear_slot),
+      .reg_valid    (rule_cnt_reg_valid),
+      .reg_ready    (rule_cnt_reg_ready),
+      .reg_req      (rule_cnt_reg_req),
+      .reg_rsp_valid(rule_cnt_reg_rsp_valid),
+      .reg_rsp      (rule_cnt_reg_rsp)
+  );
+
+  // ==========================================================================
+  // Lookup path
+  // ==========================================================================
+
+  vfw_lookup #(
+      .CFG            (CFG),
+      .desc_t         (vfw_desc_t),
+      .eof_t          (vfw_eof_t),
+      .lookup_result_t(vfw_lookup_decision_t),
+      .event_t        (vfw_event_t)
+  ) u_lookup (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .in_valid        (lookup_valid),
+      .in_desc         (lookup_desc),
+      .in_generation   (lookup_generation),
+      .in_zone         (lookup_zone),
+      .hash_key        (hash_key),
+      .miss_cap        (miss_cap),
+      .fail_open       (fail_open),
+      .flush           (flush_request),
+      .table_flush     (table_flush),
+      .table_ready     (table_ready),
+      .open            (lookup_path_open),
+      .decision_room   (decision_room),
+      .tick_divider    (tick_divider),
+      .search_valid    (search_valid),
+      .search          (search),
+      .acl_req_valid   (acl_req_valid),
+      .acl_req_ready   (acl_req_ready),
+      .acl_req         (acl_req),
+      .acl_rsp_valid   (acl_rsp_valid),
+      .acl_rsp         (acl_rsp),
+      .lookup_valid    (bank_lookup_valid),
+      .lookup_ready    (bank_lookup_ready),
+      .lookup_req      (bank_lookup_req),
+      .lookup_rsp_valid(bank_lookup_rsp_valid),
+      .lookup_rsp      (bank_lookup_rsp),
+      .insert_valid    (insert_valid),
+      .insert_ready    (insert_ready),
+      .insert_req      (insert_req),
+      .insert_rsp_valid(insert_rsp_valid),
+      .insert_rsp      (insert_rsp),
+      .op_valid        (op_valid),
+      .op_ready        (op_ready),
+      .op_req          (op_req),
+      .op_rsp_valid    (op_rsp_valid),
+      .op_rsp          (op_rsp),
+      .now             (now),
+      .table_now       (table_now),
+      .eof_valid       (eof_valid),
+      .eof             (eof),
+      .released_valid  (decision_valid),
+      .released_handle (released_handle),
+      .busy_valid      (busy_valid),
+      .busy_result     (busy_result),
+      .state_valid     (state_valid),
+      .state_result    (state_result),
+      .event_valid     (event_valid),
+      .event_out       (event_out),
+      .tracker_empty   (tracker_empty)
+  );
+
+  vfw_acl #(
+      .CFG(CFG)
+  ) u_acl (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .search_valid(search_valid),
+      .search      (search),
+      .req_valid   (acl_req_valid),
+      .req_ready   (acl_req_ready),
+      .req         (acl_req),
+      .rsp_valid   (acl_rsp_valid),
+      .rsp         (acl_rsp),
+      .cmd_valid   (acl_cmd_valid),
+      .cmd_ready   (acl_cmd_ready),
+      .cmd         (acl_cmd),
+      .cmd_done    (acl_cmd_done)
+  );
+
+  vfw_conn_table #(
+      .CFG(CFG)
+  ) u_conn_table (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .flush           (table_flush),
+      .ready           (table_ready),
+      .overflow        (overflow_policy),
+      .now             (table_now),
+      .evict_idle      (evict_idle),
+      .occupancy       (occupancy),
+      .lookup_valid    (bank_lookup_valid),
+      .lookup_ready    (bank_lookup_ready),
+      .lookup_req      (bank_lookup_req),
+      .lookup_rsp_valid(bank_lookup_rsp_valid),
+      .lookup_rsp      (bank_lookup_rsp),
+      .insert_valid    (insert_valid),
+      .insert_ready    (insert_ready),
+      .insert_req      (insert_req),
+      .insert_rsp_valid(insert_rsp_valid),
+      .insert_rsp      (insert_rsp),
+      .op_valid        (op_valid),
+      .op_ready        (op_ready),
+      .op_req          (op_req),
+      .op_rsp_valid    (op_rsp_valid),
+      .op_rsp          (op_rsp)
   );
 
   vfw_host_mux u_host_mux (
@@ -410,7 +689,7 @@ module vfw_top
       .tick_divider          (tick_divider),
       .reserve_pages         (reserve_pages),
       .free_pages            (free_pages),
-      .table_ready           (table_ready),
+      .table_ready           (lookup_open),
       .cnt_rd_req            (cnt_rd_req),
       .cnt_rd_port           (cnt_rd_port),
       .cnt_rd_index          (cnt_rd_index),
@@ -421,25 +700,35 @@ module vfw_top
       .evict_idle            (evict_idle),
       .random_limit          (random_limit),
       .miss_cap              (miss_cap),
-      .flush                 (flush),
-      .occupancy             ('0),
-      .table_empty           (1'b0),
+      .flush                 (flush_request),
+      .occupancy             (16'(occupancy)),
+      .table_empty           (occupancy == '0 && tracker_empty),
       .loader_reg_valid      (loader_reg_valid),
-      .loader_reg_ready      (1'b0),
+      .loader_reg_ready      (loader_reg_ready),
       .loader_reg_req        (loader_reg_req),
-      .loader_reg_rsp_valid  (1'b0),
-      .loader_reg_rsp        ('0),
+      .loader_reg_rsp_valid  (loader_reg_rsp_valid),
+      .loader_reg_rsp        (loader_reg_rsp),
       .rule_cnt_reg_valid    (rule_cnt_reg_valid),
-      .rule_cnt_reg_ready    (1'b0),
+      .rule_cnt_reg_ready    (rule_cnt_reg_ready),
       .rule_cnt_reg_req      (rule_cnt_reg_req),
-      .rule_cnt_reg_rsp_valid(1'b0),
-      .rule_cnt_reg_rsp      ('0),
+      .rule_cnt_reg_rsp_valid(rule_cnt_reg_rsp_valid),
+      .rule_cnt_reg_rsp      (rule_cnt_reg_rsp),
       .event_enable          (event_enable),
-      .event_drops           ('0),
+      .event_drops           (event_drops),
       .irq_host_cut          (|host_cut),
-      .irq_event_drop        (1'b0),
+      .irq_event_drop        (event_drop),
       .irq_counter_half      (counter_half),
       .irq                   (irq)
   );
+
+  // ==========================================================================
+  // Unused controls
+  // ==========================================================================
+
+  // Sinks for the controls of the sweeper, which is not in this build, and
+  // for status not yet mapped to a register
+  logic unused_controls;
+
+  assign unused_controls = ^{used_pages, timeout, random_limit, walk_revalidate};
 
 endmodule

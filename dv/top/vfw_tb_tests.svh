@@ -31,6 +31,7 @@ endclass
 class vfw_tests;
   vfw_env     env;
   vfw_traffic gen;
+  vfw_loader  loader;
 
   // Free-list build after reset, with margin
   localparam int BufferInitCycles = 600;
@@ -40,6 +41,8 @@ class vfw_tests;
   function new(vfw_env env);
     this.env = env;
     gen      = new();
+    loader   = new(env);
+    loader.tag_window = plusarg_int("TAG_WINDOW", loader.tag_window);
   endfunction
 
   task run(string name);
@@ -85,6 +88,7 @@ class vfw_tests;
 
   task start_clean();
     env.reset();
+    loader.reset();
     env.cycles(BufferInitCycles);
   endtask
 
@@ -108,6 +112,17 @@ class vfw_tests;
     env.drain(quiet);
     env.check_counters();
   endtask
+
+  // Decisions of the test by source, action and reason, as the model made them
+  function void print_outcomes(string tag);
+    int outcome[string];
+    foreach (env.sb.items[p]) foreach (env.sb.items[p][i]) begin
+      vfw_sb_item e = env.sb.items[p][i];
+      outcome[$sformatf("%s/%s/%s", e.decision.source.name(), e.decision.action.name(),
+                        e.decision.reason.name())]++;
+    end
+    foreach (outcome[k]) $display("%s: %s %0d", tag, k, outcome[k]);
+  endfunction
 
   function vfw_frame udp(int length, int port = 0);
     vfw_packet pkt = gen.base(length);
@@ -806,7 +821,10 @@ class vfw_tests;
   task registers();
     bit [31:0] word;
     bit [15:0] unmapped[6] = '{16'h000C, 16'h0034, 16'h0300, 16'h10B0, 16'h2000, 16'hFFFC};
+    bit [31:0] status_ready = VfwTbLookupBuilt ? 32'h3 : 32'h0;
     int        cut_seen;
+    if (VfwTbLookupRegisters)
+      unmapped = '{16'h000C, 16'h0038, 16'h0310, 16'h036C, 16'h2000, 16'hFFFC};
     start_clean();
 
     // Reset values
@@ -817,7 +835,7 @@ class vfw_tests;
     expect_read(RegConfigRules, VfwCfgDefault.rules);
     expect_read(RegConfigSlots, VfwCfgDefault.buckets * 4);
     expect_read(RegCtrl, 32'h0);
-    expect_read(RegStatus, 32'h0);
+    expect_read(RegStatus, status_ready);
     expect_read(RegIrqStatus, 32'h0);
     expect_read(RegIrqEnable, 32'h0);
     expect_read(RegBufReserve0, VfwCfgDefault.reserve_pages);
@@ -895,7 +913,8 @@ class vfw_tests;
     expect_write(RegId, 32'h0);
     expect_read(RegId, VfwIdValue);
     expect_write(RegStatus, 32'h1);
-    expect_read(RegStatus, 32'h0);
+    expect_read(RegStatus, status_ready);
+    if (VfwTbLookupRegisters) lookup_registers();
     foreach (unmapped[i]) begin
       expect_read(unmapped[i], 32'h0, 2'b10);
       expect_write(unmapped[i], 32'hffff_ffff, 2'b10);
@@ -929,6 +948,51 @@ class vfw_tests;
     env.drain();
     env.check_counters();
     expect_read(RegBufFree, 32'd512);
+  endtask
+
+  // Registers of the lookup path: reset values and fields
+  task lookup_registers();
+    bit [31:0] hash_reset[4] = '{32'h9E3779B9, 32'h7F4A7C15, 32'h85EBCA6B, 32'hC2B2AE35};
+    bit [31:0] timeout_reset[8] = '{32'd5, 32'd3600, 32'd60, 32'd10, 32'd30, 32'd180, 32'd30,
+                                    32'd300};
+    expect_read(RegOccupancy, 32'h0);
+    for (int w = 0; w < 4; w++) expect_read(RegHashKeyBase + 16'(4 * w), hash_reset[w]);
+    for (int t = 0; t < 8; t++) expect_read(RegTimeoutBase + 16'(4 * t), timeout_reset[t]);
+    expect_read(RegEvictIdle, 32'd10);
+    expect_read(RegRandomLimit, VfwCfgDefault.buckets * Ways * 3 / 4);
+    expect_read(RegMissCap, 32'd24);
+    expect_read(RegEventMask, 32'hE);
+    expect_read(RegEventDrops, 32'h0);
+
+    // Field widths
+    for (int t = 0; t < 8; t++) begin
+      expect_write(RegTimeoutBase + 16'(4 * t), 32'hABCD_0000 | 32'(t + 1));
+      expect_read(RegTimeoutBase + 16'(4 * t), 32'(t + 1));
+      expect_write(RegTimeoutBase + 16'(4 * t), timeout_reset[t]);
+    end
+    expect_write(RegMissCap, 32'h0000_00C5);
+    expect_read(RegMissCap, 32'h5);
+    expect_write(RegMissCap, 32'h0);
+    expect_read(RegMissCap, 32'h5);
+    expect_write(RegMissCap, 32'd24);
+    expect_write(RegEventMask, 32'h0);
+    expect_read(RegEventMask, 32'h0);
+    expect_write(RegEventMask, 32'hE);
+    // A hash key is written only while STATUS.table_empty is 1
+    begin
+      bit [31:0] status;
+      env.read(RegStatus, status);
+      if (status[StatusTableEmpty]) begin
+        expect_write(RegHashKeyBase, 32'h1234_5678);
+        expect_read(RegHashKeyBase, 32'h1234_5678);
+        expect_write(RegHashKeyBase, hash_reset[0]);
+      end else begin
+        expect_write(RegHashKeyBase, 32'h1234_5678, 2'b10);
+        expect_read(RegHashKeyBase, hash_reset[0]);
+      end
+    end
+    expect_write(RegOccupancy, 32'hFFFF);
+    expect_read(RegOccupancy, 32'h0);
   endtask
 
   // Transfers cut by reset are abandoned without a response, and a counter
@@ -1059,25 +1123,12 @@ class vfw_tests;
     if (!ready) env.fail("STATUS.table_ready did not rise after reset");
   endtask
 
-  // The rule loader's registers come with the lookup path (interface section
-  // 10) and are not in the register map yet, so the step fails.
-  // With +MODEL_ONLY the rules go to the model alone, so that the stimulus of
-  // a lookup test can be checked against the model without the engine.
+  // A fresh build of the set into the lowest free slots, committed. With
+  // +MODEL_ONLY the rules go to the model alone, so that the stimulus of a
+  // lookup test can be run against the model without the loader.
   task load_rules(vfw_rule rules[$], output bit loaded);
-    bit shadow = !env.model.generation;
-    env.model.rules[shadow].delete();
-    env.model.rule_slot[shadow].delete();
-    foreach (rules[i]) begin
-      env.model.rules[shadow].push_back(rules[i]);
-      env.model.rule_slot[shadow].push_back(i);
-    end
-    loaded = 0;
-    if (plusarg_int("MODEL_ONLY", 0) != 0) begin
-      env.model.generation = shadow;
-      loaded = 1;
-      return;
-    end
-    env.fail("the rule loader registers are not in the register map");
+    loader.model_only = (plusarg_int("MODEL_ONLY", 0) != 0);
+    loader.load_fresh(rules, loaded);
   endtask
 
   function vfw_rule allow_all();
@@ -1210,11 +1261,19 @@ class vfw_tests;
         rules.push_back(deny);
         rules.push_back(allow_all());
         env.set_ctrl(0, mode);
-        for (int i = 0; i < 200; i++) env.send(0, a_to_b(8'h10, 1001, 5001));
+        // ACKs every 40 cycles or so, so that lookups run through the load
+        for (int i = 0; i < 200; i++) begin
+          vfw_frame f = a_to_b(8'h10, 1001, 5001);
+          f.min_period = 40;
+          env.send(0, f);
+        end
         load_rules(rules, ok);
         if (!ok) break;
+        env.drain();
+        send_spaced(a_to_b(8'h10, 1001, 5001));
       end
       finish_traffic();
+      print_outcomes("COMMIT");
     end
   endtask
 
@@ -1315,36 +1374,115 @@ class vfw_tests;
     end
   endtask
 
+  // Connection-table ways the model holds. A new flow whose insert the
+  // specification leaves open (a commit window, classifier_busy, a full
+  // table) counts when its first frame left.
+  function int expected_occupancy();
+    int ways = 0;
+    bit left[int];
+    foreach (env.sb.items[p]) foreach (env.sb.items[p][i])
+      if (env.sb.items[p][i].tx_seen || env.sb.items[p][i].host_seen)
+        left[env.sb.items[p][i].frame.id] = 1;
+    foreach (env.model.conns[key])
+      if (!env.model.open_create.exists(key)) ways += env.model.conns[key].ipv6 ? 2 : 1;
+    foreach (env.model.open_create[key])
+      if (left.exists(env.model.open_create[key].id)) ways += env.model.open_create_ipv6[key] ? 2 : 1;
+    return ways;
+  endfunction
+
+  task check_occupancy(string when);
+    bit [31:0] word;
+    int        wanted = expected_occupancy();
+    env.read(RegOccupancy, word);
+    $display("OCCUPANCY: %s %0d ways, model %0d (%0d connections, %0d whose insert was open)",
+             when, word[15:0], wanted, env.model.conns.num(), env.model.open_create.num());
+    if (word[15:0] != wanted)
+      env.fail($sformatf("OCCUPANCY %0d %s, the model holds %0d ways", word[15:0], when, wanted));
+  endtask
+
   // Random-tuple SYN flood on port 1 while port 0 carries established hits at
-  // line rate: zero loss on port 0 and one ACL lookup every four cycles
-  // (section 12). Misses beyond the rate are classifier_busy drops.
+  // line rate (section 12). Port 0 must lose nothing, and the ACL must look
+  // up at least one miss every four cycles. The lookups are what the ports
+  // show: flood SYNs that were not dropped as classifier_busy, each of which
+  // created a connection or was denied by rule 0. The window runs from the
+  // first flood SYN's first beat to the last one's. The misses still queued
+  // when it closes, at most one port's tracker share, are counted in it, and
+  // the first miss path after its start is not subtracted.
+  //
+  // A fresh build is begun before the flood and its add waits for an idle
+  // ACL cycle, so the rate is measured with a load pending. The build is
+  // committed after the flood.
   task syn_flood();
-    bit     ok;
-    longint start, stop;
-    longint busy;
-    int     floods = 4000;
-    real    rate;
+    bit       ok;
+    bit       load_done;
+    longint   load_end;
+    longint   busy, denied;
+    int       floods = plusarg_int("FLOODS", 4000);
+    int       created = 0;
+    longint   window;
+    real      rate;
+    vfw_rule  rules[$];
+    vfw_rule  deny = new();
+    vfw_frame first_flood, last_flood;
     stateful_setup(ok);
-    if (ok) begin
-      handshake(1000, 5000);
-      env.model.busy_possible = 1;
-      start = env.cif.cycle;
-      for (int i = 0; i < floods; i++) begin
-        env.send(0, a_to_b(8'h10, 1001 + 6 * i, 5001, 6));
-        env.send(1, tcp(1, $urandom(), $urandom(), 16'($urandom()), 16'($urandom()), 8'h02,
-                        $urandom(), 0));
+    if (!ok) return;
+    deny.action      = ACT_DROP;
+    deny.proto_value = ProtoTcp;
+    deny.proto_mask  = 8'hff;
+    deny.dport_lo    = 16'd0;
+    deny.dport_hi    = 16'd4095;
+    rules.push_back(deny);
+    rules.push_back(allow_all());
+    load_rules(rules, ok);
+    if (!ok) return;
+    handshake(1000, 5000);
+    env.model.busy_port[1] = 1;
+
+    fork
+      begin
+        bit      build_ok;
+        vfw_rule extra = allow_all();
+        loader.begin_build(1, build_ok);
+        if (build_ok) loader.add(loader.free_slot(), deny, build_ok);
+        if (build_ok) loader.add(loader.free_slot(), extra, build_ok);
+        load_done = 1;
+        load_end  = env.cif.cycle;
       end
-      while (!env.rx[1].idle()) env.cycles(1);
-      stop = env.cif.cycle;
-      finish_traffic();
-      env.read_counter(1, DROP_CLASSIFIER_BUSY, busy);
-      rate = real'(floods - busy) / real'(stop - start);
-      $display("FLOOD: %0d of %0d SYNs looked up in %0d cycles, %0.3f lookups per cycle",
-               floods - busy, floods, stop - start, rate);
-      if (rate < 0.245) env.fail($sformatf("ACL rate %0.3f per cycle, target 0.25", rate));
-      foreach (env.sb.items[0][i])
-        if (!env.sb.items[0][i].tx_seen) env.fail("port 0 lost a frame during the flood");
+    join_none
+
+    for (int i = 0; i < floods; i++) begin
+      vfw_frame flood = tcp(1, $urandom(), $urandom(), 16'($urandom()), 16'($urandom()), 8'h02,
+                            $urandom(), 0);
+      env.send(0, a_to_b(8'h10, 1001 + 6 * i, 5001, 6));
+      env.send(1, flood);
+      if (i == 0) first_flood = flood;
+      last_flood = flood;
     end
+    while (!env.rx[1].idle()) env.cycles(1);
+    finish_traffic();
+    while (!load_done) env.cycles(16);
+    $display("LOAD: pending build ended %0d cycles after the last flood SYN began",
+             load_end - last_flood.first_cycle);
+    if (loader.build_open) loader.commit(ok);
+
+    env.read_counter(1, DROP_CLASSIFIER_BUSY, busy);
+    env.read_counter(1, DROP_ACL_DENY, denied);
+    foreach (env.sb.items[1][i]) if (env.sb.items[1][i].tx_seen &&
+                                      env.sb.items[1][i].frame.first_cycle >= first_flood.first_cycle)
+      created++;
+    window = last_flood.first_cycle - first_flood.first_cycle;
+    rate = real'(floods - busy) / real'(window);
+    $display("FLOOD: %0d SYNs in %0d cycles: %0d created, %0d denied, %0d classifier_busy",
+             floods, window, created, denied, busy);
+    $display("FLOOD: %0.4f lookups per cycle, %0.2f million per second at 575 MHz", rate,
+             rate * 575.0);
+    if (created + denied + busy != floods)
+      env.fail($sformatf("flood SYNs: %0d created + %0d denied + %0d busy is not %0d", created,
+                         denied, busy, floods));
+    if (rate < 0.25) env.fail($sformatf("ACL rate %0.4f per cycle, target 0.25", rate));
+    foreach (env.sb.items[0][i])
+      if (!env.sb.items[0][i].tx_seen) env.fail("port 0 lost a frame during the flood");
+    check_occupancy("after the flood");
   endtask
 
   // ==========================================================================
@@ -1480,7 +1618,7 @@ class vfw_tests;
     syn.error = 1;
     env.send(0, syn);
     env.cycles(10);
-    env.send(1, key0(0, 8'h12, 9000, 1001));
+    env.send(1, key0(0, 8'h12, 9000, 1001 + 1514 - 74));
     env.cycles(300);
     expect_last(1, ACT_FORWARD, DROP_NONE, "SYN+ACK against the provisional entry");
     send_spaced(key0(1, 8'h10, 1001, 9001));
@@ -1488,19 +1626,19 @@ class vfw_tests;
     if (env.sb.creates != 0) env.fail("a create event for a SYN that ended in error");
   endtask
 
-  // 2.4 Aging against a refreshing frame. TIMEOUT_EST is not in the register
-  // map yet, so the sweep cannot be placed.
+  // 2.4 Aging against a refreshing frame. The sweep around the sweeper's
+  // visit needs the sweeper, which is not built, so the case is not written.
   task flow_case_aging();
     key0_established(1000, 9000);
-    env.fail("TIMEOUT_EST is not in the register map");
+    env.fail("case 2.4 needs the sweeper (aging), which is not built");
   endtask
 
-  // 2.5 Eviction against a refreshing frame. EVICT_IDLE and the hash keys that
-  // place key 1's buckets are not in the register map yet.
+  // 2.5 Eviction against a refreshing frame. Eviction is part of the sweeper,
+  // which is not built, so the case is not written.
   task flow_case_evict();
     key0_established(1000, 9000);
     env.set_ctrl(0, 0, OVERFLOW_EVICT);
-    env.fail("EVICT_IDLE and the hash key registers are not in the register map");
+    env.fail("case 2.5 needs eviction, which is not built");
   endtask
 
   // 2.6 Keep commit against a RST: the same rule set is committed in keep

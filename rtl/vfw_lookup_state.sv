@@ -1,0 +1,606 @@
+// ============================================================================
+// vfw_lookup_state.sv : state stage of tracker entries
+// ============================================================================
+
+module vfw_lookup_state
+  import vfw_pkg::*;
+  import vfw_conn_pkg::*;
+  import vfw_tcp_pkg::*;
+  import vfw_lookup_pkg::*;
+#(
+    parameter  vfw_cfg_t    CFG          = VfwCfgDefault,
+    parameter  type         req_t        = vfw_lookup_req_t,
+    parameter  type         cmd_t        = vfw_entry_cmd_t,
+    parameter  type         decision_t   = vfw_lookup_decision_t,
+    parameter  type         event_t      = vfw_event_t,
+    parameter  type         eof_t        = vfw_eof_t,
+    parameter  type         bank_req_t   = vfw_bank_req_t,
+    parameter  type         insert_req_t = vfw_insert_req_t,
+    localparam int unsigned Entries      = CFG.tracker_entries,
+    localparam int unsigned EntryBits    = TrackerBits,
+    localparam int unsigned BusyPoints   = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [TimestampBits-1:0] now,
+    input logic                     flushing,
+    input logic [        Ports-1:0] decision_room,
+
+    // Match stage: every lookup writes its record, a resident hit is checked
+    input logic                 match_valid,
+    input req_t                 match_req,
+    input logic                 match_check,
+    input logic                 match_join,
+    input logic [EntryBits-1:0] match_entry,
+
+    // Operations waiting for the stage
+    input  logic         resolve_valid,
+    input  vfw_resolve_t resolve,
+    output logic         resolve_take,
+
+    input  logic            acl_valid,
+    input  vfw_acl_result_t acl,
+    output logic            acl_take,
+
+    input  logic          inserted_valid,
+    input  vfw_inserted_t inserted,
+    output logic          inserted_take,
+
+    input  logic                        pop_valid,
+    input  logic        [EntryBits-1:0] pop_entry,
+    input  vfw_handle_t                 pop_handle,
+    input  logic                        pop_dropped,
+    input  logic                        pop_doomed,
+    input  vfw_reason_e                 pop_reason,
+    input  logic                        pop_first_upper,
+    input  logic                        pop_first_generation,
+    input  logic                        pop_rule_valid,
+    input  logic        [ RuleBits-1:0] pop_rule,
+    output logic                        pop_take,
+
+    input  logic                     writeback_valid,
+    input  logic [    EntryBits-1:0] writeback_entry,
+    input  logic [     BankBits-1:0] writeback_bank,
+    input  logic [BucketRowBits-1:0] writeback_row,
+    input  logic [      WayBits-1:0] writeback_way,
+    output logic                     writeback_take,
+
+    // End-of-frame reports and the decisions that left for egress
+    input logic        [Ports-1:0] eof_valid,
+    input eof_t        [Ports-1:0] eof,
+    input logic        [Ports-1:0] released_valid,
+    input vfw_handle_t [Ports-1:0] released_handle,
+
+    // Entry changes and entries in the stage
+    output cmd_t                                 cmd,
+    output logic [BusyPoints-1:0]                busy_valid,
+    output logic [BusyPoints-1:0][EntryBits-1:0] busy_entry,
+
+    // Misses that can open a connection go to the ACL at once
+    output logic                          open_valid,
+    output logic          [EntryBits-1:0] open_entry,
+    output vfw_acl_wait_t                 open_wait,
+
+    // First frames for the ACL
+    output logic acl_push,
+    output vfw_acl_wait_t acl_push_wait,
+
+    // Inserts
+    input  logic             [1:0] insert_count,
+    output logic                   insert_push,
+    output insert_req_t            insert_push_req,
+    output vfw_insert_info_t       insert_push_info,
+
+    // Write-backs to the table
+    output logic      op_valid,
+    input  logic      op_ready,
+    output bank_req_t op_req,
+
+    output logic      decision_valid,
+    output decision_t decision,
+
+    output logic   event_valid,
+    output event_t event_out
+);
+
+  typedef logic [EntryBits-1:0] entry_t;
+  typedef logic [HandleBits-1:0] handle_bits_t;
+
+  // ==========================================================================
+  // Per-frame status
+  // ==========================================================================
+
+  logic         set_pending;
+  handle_bits_t set_pending_handle;
+  logic         set_pending_noop;
+  logic         apply_valid;
+  vfw_apply_t   apply_head;
+  logic         apply_take;
+  handle_bits_t status_handle;
+  logic         eof_in;
+  logic         eof_error;
+
+  vfw_lookup_frames #(
+      .CFG  (CFG),
+      .eof_t(eof_t)
+  ) u_frames (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .eof_valid         (eof_valid),
+      .eof               (eof),
+      .released_valid    (released_valid),
+      .released_handle   (released_handle),
+      .decided           (decision_valid),
+      .decided_handle    (decision.decision.handle),
+      .join_valid        (match_valid && match_join),
+      .join_handle       (match_req.handle),
+      .join_entry        (match_entry),
+      .set_pending       (set_pending),
+      .set_pending_handle(set_pending_handle),
+      .set_pending_noop  (set_pending_noop),
+      .query_handle      (status_handle),
+      .query_eof         (eof_in),
+      .query_error       (eof_error),
+      .apply_valid       (apply_valid),
+      .apply_head        (apply_head),
+      .apply_take        (apply_take)
+  );
+
+  // ==========================================================================
+  // Arbitration
+  // ==========================================================================
+
+  localparam int unsigned InsertDepth = 2;
+
+  typedef vfw_state_req_t op_t;
+
+  logic op_room;
+  logic insert_room;
+  logic resolve_open_take;
+  logic step_resolve;
+  logic step_inserted;
+  logic step_acl;
+  logic check_now;
+  op_t  pick;
+  logic pick_valid;
+
+  assign check_now = match_valid && match_check;
+
+  vfw_lookup_arbiter #(
+      .CFG(CFG)
+  ) u_arbiter (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .check_valid         (check_now),
+      .check_entry         (match_entry),
+      .check_handle        (match_req.handle),
+      .check_rec           (match_req.rec),
+      .apply_valid         (apply_valid),
+      .apply_head          (apply_head),
+      .apply_take          (apply_take),
+      .pop_valid           (pop_valid),
+      .pop_entry           (pop_entry),
+      .pop_handle          (pop_handle),
+      .pop_dropped         (pop_dropped),
+      .pop_doomed          (pop_doomed),
+      .pop_reason          (pop_reason),
+      .pop_first_upper     (pop_first_upper),
+      .pop_first_generation(pop_first_generation),
+      .pop_rule_valid      (pop_rule_valid),
+      .pop_rule            (pop_rule),
+      .pop_take            (pop_take),
+      .resolve_valid       (resolve_valid),
+      .resolve             (resolve),
+      .resolve_open_take   (resolve_open_take),
+      .inserted_valid      (inserted_valid),
+      .inserted            (inserted),
+
+      .acl_valid(acl_valid),
+      .acl      (acl),
+
+      .insert_room    (insert_room),
+      .writeback_valid(writeback_valid),
+      .writeback_entry(writeback_entry),
+      .writeback_bank (writeback_bank),
+      .writeback_row  (writeback_row),
+      .writeback_way  (writeback_way),
+      .writeback_take (writeback_take),
+      .op_room        (op_room),
+      .flushing       (flushing),
+      .decision_room  (decision_room),
+      .step_resolve   (step_resolve),
+      .step_inserted  (step_inserted),
+      .step_acl       (step_acl),
+      .open_valid     (open_valid),
+      .open_entry     (open_entry),
+      .open_wait      (open_wait),
+      .pick_valid     (pick_valid),
+      .pick           (pick)
+  );
+
+  // ==========================================================================
+  // Read stage: record and state copy
+  // ==========================================================================
+
+  logic read_valid_q;
+  op_t  read_op_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      read_op_q <= pick;
+    end
+  end
+
+  logic           record_read;
+  vfw_frame_rec_t rec_rdata;
+
+  assign record_read = pick_valid && pick.kind != OP_CHECK && pick.kind != OP_WRITEBACK;
+
+  typedef vfw_entry_copy_t copy_t;
+
+  copy_t  copy_rdata;
+  logic   copy_write;
+  entry_t copy_waddr;
+  copy_t  copy_wdata;
+
+  vfw_ram_1r1w #(
+      .WIDTH($bits(vfw_frame_rec_t)),
+      .DEPTH(Handles)
+  ) u_records (
+      .clk  (clk),
+      .read (record_read),
+      .raddr(handle_bits_t'(pick.handle)),
+      .rdata(rec_rdata),
+      .write(match_valid),
+      .waddr(handle_bits_t'(match_req.handle)),
+      .wdata(match_req.rec)
+  );
+
+  vfw_ram_1r1w #(
+      .WIDTH($bits(copy_t)),
+      .DEPTH(Entries)
+  ) u_copies (
+      .clk  (clk),
+      .read (pick_valid && pick.has_entry),
+      .raddr(pick.entry),
+      .rdata(copy_rdata),
+      .write(copy_write),
+      .waddr(copy_waddr),
+      .wdata(copy_wdata)
+  );
+
+  // ==========================================================================
+  // Step stage
+  // ==========================================================================
+
+  // The copy written in the previous cycle was read stale by the operation
+  // now here, so it is forwarded.
+  logic           forward_valid_q;
+  entry_t         forward_entry_q;
+  copy_t          forward_slot_q;
+
+  op_t            op;
+  vfw_frame_rec_t rec;
+  copy_t          current;
+  handle_bits_t   handle;
+
+  // The queue heads of the operation's own kind are taken here
+  always_comb begin
+    op          = read_op_q;
+    op.resolve  = resolve;
+    op.acl      = acl;
+    op.inserted = inserted;
+  end
+
+  assign step_resolve  = read_valid_q && read_op_q.kind == OP_RESOLVE;
+  assign step_inserted = read_valid_q && read_op_q.kind == OP_INSERTED;
+  assign step_acl      = read_valid_q && read_op_q.kind == OP_ACL;
+  assign resolve_take  = resolve_open_take || step_resolve;
+  assign inserted_take = step_inserted;
+  assign acl_take      = step_acl;
+  assign rec           = (op.kind == OP_CHECK) ? op.rec : rec_rdata;
+  assign handle        = handle_bits_t'(op.handle);
+  assign status_handle = handle;
+
+  always_comb begin
+    current = (forward_valid_q && forward_entry_q == op.entry) ? forward_slot_q : copy_rdata;
+
+  end
+
+  // One step serves every operation: the state it starts from depends on
+  // the operation
+  logic           fresh;
+  logic           step_valid;
+  vfw_slot_t      base;
+  vfw_tcp_state_t step_in;
+  logic           step_accept;
+  logic           step_reopen;
+  vfw_tcp_state_t step_next;
+
+  always_comb begin
+    fresh = (op.kind == OP_RESOLVE && !op.resolve.hit)
+        || (op.kind == OP_POP && op.pop_dropped && !op.pop_doomed)
+        || op.kind == OP_ACL;
+    base = (op.kind == OP_RESOLVE) ? op.resolve.slot : current.slot;
+    step_in = fresh ? '0 : slot_state(base);
+    step_valid = read_valid_q && (op.kind inside {OP_CHECK, OP_POP, OP_RESOLVE}
+        || (op.kind == OP_ACL && op.has_entry)
+        || (op.kind == OP_APPLY && !op.apply_error && !op.apply_noop));
+  end
+
+  vfw_tcp_step #(
+      .prep_t (vfw_tcp_prep_t),
+      .state_t(vfw_tcp_state_t)
+  ) u_step (
+      .seg_valid(step_valid),
+      .seg      (rec.seg),
+      .state    (step_in),
+      .accept   (step_accept),
+      .reopen   (step_reopen),
+      .next     (step_next)
+  );
+
+  // ==========================================================================
+  // Outcome
+  // ==========================================================================
+
+  decision_t      verdict;
+  logic           verdict_valid;
+  cmd_t           change;
+  logic           write_copy;
+  copy_t          copy_next;
+  logic           doom;
+  logic           pending_now;
+  logic           pending_noop;
+  logic           to_acl;
+  logic           acl_existing;
+  logic           insert_now;
+  logic           writeback_now;
+  logic           deny_event;
+  logic           create_event;
+  vfw_slot_t      new_slot;
+  vfw_slot_high_t new_high;
+
+  vfw_lookup_outcome #(
+      .op_t      (op_t),
+      .copy_t    (copy_t),
+      .cmd_t     (cmd_t),
+      .decision_t(decision_t)
+  ) u_outcome (
+      .valid        (read_valid_q),
+      .op           (op),
+      .rec          (rec),
+      .current      (current),
+      .base         (base),
+      .fresh        (fresh),
+      .step_accept  (step_accept),
+      .step_reopen  (step_reopen),
+      .step_next    (step_next),
+      .eof_in       (eof_in),
+      .eof_error    (eof_error),
+      .flushing     (flushing),
+      .now          (now),
+      .verdict_valid(verdict_valid),
+      .verdict      (verdict),
+      .change       (change),
+      .write_copy   (write_copy),
+      .copy_next    (copy_next),
+      .pending_now  (pending_now),
+      .pending_noop (pending_noop),
+      .to_acl       (to_acl),
+      .acl_existing (acl_existing),
+      .insert_now   (insert_now),
+      .writeback_now(writeback_now),
+      .deny_event   (deny_event),
+      .create_event (create_event),
+      .doom         (doom),
+      .new_slot     (new_slot),
+      .new_high     (new_high)
+  );
+
+  assign copy_write         = write_copy;
+  assign copy_waddr         = op.entry;
+  assign copy_wdata         = copy_next;
+
+  assign set_pending        = pending_now;
+  assign set_pending_handle = handle;
+  assign set_pending_noop   = pending_noop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_valid_q <= 1'b0;
+    end else begin
+      forward_valid_q <= write_copy;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    forward_entry_q <= op.entry;
+    forward_slot_q  <= copy_next;
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd            <= '0;
+      decision_valid <= 1'b0;
+      event_valid    <= 1'b0;
+      acl_push       <= 1'b0;
+      insert_push    <= 1'b0;
+    end else begin
+      cmd            <= change;
+      decision_valid <= verdict_valid;
+      event_valid    <= deny_event || create_event;
+      acl_push       <= to_acl;
+      insert_push    <= insert_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    decision                   <= verdict;
+    acl_push_wait.handle       <= op.handle;
+    acl_push_wait.has_entry    <= 1'b1;
+    acl_push_wait.existing     <= acl_existing;
+    acl_push_wait.entry        <= op.entry;
+
+    insert_push_req            <= '0;
+    insert_push_req.bank       <= rec.bank1;
+    insert_push_req.row        <= rec.row1;
+    insert_push_req.other_bank <= rec.bank2;
+    insert_push_req.other_row  <= rec.row2;
+    insert_push_req.pair       <= new_slot.ipv6;
+    insert_push_req.data[0]    <= new_slot;
+    insert_push_req.data[1]    <= new_slot.ipv6 ? SlotBits'(new_high) : '0;
+    insert_push_req.tag        <= BankTagBits'(op.entry);
+    insert_push_info.handle    <= op.handle;
+    insert_push_info.entry     <= op.entry;
+    insert_push_info.cancelled <= 1'b0;
+    insert_push_info.data[0]   <= new_slot;
+    insert_push_info.data[1]   <= new_slot.ipv6 ? SlotBits'(new_high) : '0;
+
+    event_out                  <= '0;
+    if (create_event) begin
+      event_out.kind <= EVENT_CREATE;
+      event_out.zone <= copy_next.slot.zone;
+      event_out.protocol <= copy_next.slot.protocol;
+      event_out.ipv6 <= copy_next.slot.ipv6;
+      event_out.port <= op.handle.port;
+      event_out.rule <= copy_next.slot.rule;
+      event_out.generation <= copy_next.slot.generation;
+      event_out.lower_addr <= mapped(
+          copy_next.slot.ipv6, copy_next.slot.lower_addr, copy_next.lower_high
+      );
+      event_out.upper_addr <= mapped(
+          copy_next.slot.ipv6, copy_next.slot.upper_addr, copy_next.upper_high
+      );
+      event_out.lower_port <= copy_next.slot.lower_port;
+      event_out.upper_port <= copy_next.slot.upper_port;
+    end else begin
+      event_out.kind       <= EVENT_DENY;
+      event_out.zone       <= new_slot.zone;
+      event_out.protocol   <= new_slot.protocol;
+      event_out.ipv6       <= new_slot.ipv6;
+      event_out.port       <= op.handle.port;
+      event_out.rule       <= new_slot.rule;
+      event_out.generation <= rec.generation;
+      event_out.lower_addr <= mapped(new_slot.ipv6, new_slot.lower_addr, new_high.lower_high);
+      event_out.upper_addr <= mapped(new_slot.ipv6, new_slot.upper_addr, new_high.upper_high);
+      event_out.lower_port <= new_slot.lower_port;
+      event_out.upper_port <= new_slot.upper_port;
+    end
+  end
+
+  // Write-backs and deletes wait for the table's other port. Write-backs
+  // leave two places free, one for each delete that the stage can start
+  // before the queue drains.
+  localparam int unsigned OpDepth = 4;
+  localparam int unsigned WritebackPlaces = 2;
+  localparam int unsigned OpCountBits = $clog2(OpDepth + 1);
+
+  logic                        writeback_push_q;
+  bank_req_t                   writeback_req_q;
+  logic      [OpCountBits-1:0] op_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writeback_push_q <= 1'b0;
+    end else begin
+      writeback_push_q <= writeback_now || doom;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    writeback_req_q     <= '0;
+    writeback_req_q.tag <= BankTagBits'(op.entry);
+    if (doom) begin
+      writeback_req_q.op   <= BANK_DELETE;
+      writeback_req_q.bank <= copy_next.bank;
+      writeback_req_q.row  <= copy_next.row;
+      writeback_req_q.way  <= copy_next.way;
+      writeback_req_q.pair <= copy_next.slot.ipv6;
+    end else begin
+      writeback_req_q.op      <= BANK_WRITE;
+      writeback_req_q.bank    <= op.bank;
+      writeback_req_q.row     <= op.row;
+      writeback_req_q.way     <= op.way;
+      writeback_req_q.data[0] <= current.slot;
+    end
+  end
+
+  vfw_lookup_fifo #(
+      .DEPTH (OpDepth),
+      .WRITES(1),
+      .data_t(bank_req_t)
+  ) u_ops (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (writeback_push_q),
+      .push_data(writeback_req_q),
+      .pop      (op_valid && op_ready),
+      .out_valid(op_valid),
+      .out_data (op_req),
+      .count    (op_count)
+  );
+
+  // Room is worked out a cycle ahead, from the queue, the push on its way,
+  // the operation in the step stage and the one just picked, and ignores the
+  // queue's pops. It is conservative and keeps the stage's operation out of
+  // the arbiter's path.
+  logic insert_room_q;
+  logic op_room_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      insert_room_q <= 1'b1;
+      op_room_q     <= 1'b1;
+    end else begin
+      insert_room_q <= 32'(insert_count) + 32'(insert_push) + 32'(insert_now)
+          + 32'(pick_valid && pick.kind == OP_ACL) < InsertDepth;
+      op_room_q <= 32'(op_count) + 32'(writeback_push_q) + 32'(writeback_now || doom)
+          + 32'(pick_valid && pick.kind == OP_WRITEBACK) < WritebackPlaces;
+    end
+  end
+
+  assign insert_room   = insert_room_q;
+  assign op_room       = op_room_q;
+
+  assign busy_valid[0] = read_valid_q && op.has_entry;
+  assign busy_entry[0] = op.entry;
+  assign busy_valid[1] = writeback_push_q;
+  assign busy_entry[1] = entry_t'(writeback_req_q.tag);
+
+  // ==========================================================================
+  // Unused fields
+  // ==========================================================================
+
+  // A checked lookup brings its record, and the rest of the request is used
+  // by the tracker and the queues
+  logic unused_fields;
+
+  assign unused_fields = ^{match_req.key, match_req.acl_key, match_req.upper};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_record_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_read && match_valid |-> pick.handle != match_req.handle)
+  else $error("state: frame record read in the cycle it is written");
+
+`endif
+
+endmodule
