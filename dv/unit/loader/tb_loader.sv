@@ -43,6 +43,7 @@ module tb_loader
   logic            cmd_ready;
   vfw_acl_cmd_t    cmd;
   logic            cmd_done;
+  logic            tables_ready;
 
   logic            generation;
   logic [1:0]      generation_busy;
@@ -83,6 +84,7 @@ module tb_loader
       .cmd_ready      (cmd_ready),
       .cmd            (cmd),
       .cmd_done       (cmd_done),
+      .tables_ready   (tables_ready),
       .generation     (generation),
       .generation_busy(generation_busy),
       .revalidate     (revalidate),
@@ -924,5 +926,12 @@ module tb_loader
   assert property (@(posedge clk) disable iff (!rst_n)
                    !$isunknown({reg_ready, reg_rsp_valid, cmd_valid, clear_valid, walk_start}))
   else $error("%s: unknown handshake output", NAME);
+
+  // Tables stay written until the next reset
+  assert property (@(posedge clk) disable iff (!rst_n) tables_ready |=> tables_ready)
+  else $error("%s: tables_ready fell outside reset", NAME);
+
+  assert property (@(posedge clk) !rst_n && reset_edge_seen |-> !tables_ready)
+  else $error("%s: tables_ready high in reset", NAME);
 
 endmodule

@@ -26,6 +26,9 @@
     check(!error && status[StBusy] && !status[StOpen] && !status[StDraining], $sformatf(
           "LOAD_STATUS offered in the first cycle after reset: 0x%08h error %0d, expected busy",
           status, error));
+    check(!tables_ready, "tables_ready high while LOAD_STATUS reads busy after reset");
+    wait_not_busy(status, "tables after reset");
+    check(tables_ready === 1'b1, "tables_ready low once the loader is idle after reset");
   endtask
 
   task automatic test_reset_values();

@@ -29,6 +29,8 @@ module vfw_policy_loader
     output cmd_t cmd,
     input  logic cmd_done,
 
+    output logic tables_ready,
+
     output logic       generation,
     input  logic [1:0] generation_busy,
 
@@ -576,6 +578,7 @@ module vfw_policy_loader
   // ==========================================================================
 
   always @(negedge rst_n) begin
+    tables_ready    <= 1'b0;
     generation      <= 1'b0;
     walk_start      <= 1'b0;
     walk_revalidate <= 1'b0;
@@ -612,6 +615,7 @@ module vfw_policy_loader
     @(posedge clk);
     for (int g = 0; g < 2; g++) for (int f = 0; f < 2; f++) put_tables(g, f);
     acl_wait();
+    tables_ready <= 1'b1;
     busy = 1'b0;
     forever begin
       @(posedge clk);
