@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_loader_model.sv : loader model against hand-worked cases
+// tb_loader_model.sv : loader model against written-out cases
 // ============================================================================
 
 module tb_loader_model;
@@ -38,7 +38,7 @@ module tb_loader_model;
   task automatic command(int unsigned code, result_set_t wanted, string what);
     result_set_t allowed;
     allowed = model.allowed(code);
-    check(allowed == wanted, $sformatf("%s: allowed %s, worked out %s", what, set_name(allowed),
+    check(allowed == wanted, $sformatf("%s: allowed %s, written %s", what, set_name(allowed),
                                        set_name(wanted)));
     for (int k = 0; k < 16; k++) begin
       if (allowed[k]) begin
@@ -53,10 +53,10 @@ module tb_loader_model;
     int unsigned most;
     model.free_rows(0, least, most);
     check(least == source_rows && most == source_rows, $sformatf(
-          "%s: source rows %0d to %0d, worked out %0d", what, least, most, source_rows));
+          "%s: source rows %0d to %0d, written %0d", what, least, most, source_rows));
     model.free_rows(1, least, most);
     check(least == destination_rows && most == destination_rows, $sformatf(
-          "%s: destination rows %0d to %0d, worked out %0d", what, least, most,
+          "%s: destination rows %0d to %0d, written %0d", what, least, most,
           destination_rows));
   endtask
 
@@ -131,7 +131,7 @@ module tb_loader_model;
         int count;
         void'($sscanf(line, "%s %d", word, count));
         check(model.members(model.live) == count && model.free_slots() == Rules - count,
-              $sformatf("line %0d: %0d members, %0d free, worked out %0d members", line_number,
+              $sformatf("line %0d: %0d members, %0d free, written %0d members", line_number,
                         model.members(model.live), model.free_slots(), count));
       end else if (word == "rows") begin
         int source_rows;
@@ -163,7 +163,7 @@ module tb_loader_model;
         key.dst_port         = L4PortBits'(dport);
         found                = model.lookup(key, model.live);
         check(found.hit == (expected >= 0) && (!found.hit || found.rule == expected), $sformatf(
-              "line %0d: hit %0d rule %0d, worked out %0d", line_number, found.hit, found.rule,
+              "line %0d: hit %0d rule %0d, written %0d", line_number, found.hit, found.rule,
               expected));
       end else begin
         $fatal(1, "loader_model: unknown line %0d: %s", line_number, line);

@@ -87,7 +87,7 @@ test-loader-verilator:
 # Model and testbench checks, with no loader RTL
 # ============================================================================
 
-# The model against rule sets and results worked out by hand
+# The model against written-out rule sets and results
 test-loader-model:
 	@mkdir -p $(LOADER_BUILD)
 	$(call sim_run,$(LOADER_MODEL),tb_loader_model,1,) > $(LOADER_BUILD)/model.log 2>&1; \
