@@ -1,0 +1,4 @@
+rtl/vfw_pkg.sv
+rtl/vfw_tcp_pkg.sv
+rtl/vfw_sweep_pkg.sv
+rtl/vfw_admission.sv

@@ -1,0 +1,137 @@
+// ============================================================================
+// vfw_sweep_pkg.sv : sweeper and admission types
+// ============================================================================
+
+/* verilator lint_off UNUSEDPARAM */
+package vfw_sweep_pkg;
+
+  import vfw_pkg::*;
+  import vfw_tcp_pkg::*;
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int unsigned TimeoutCount = 8;
+  localparam int unsigned TokenBits    = 16;
+  localparam int unsigned LfsrBits     = 16;
+  // verilog_format: on
+
+  // Random refusal draw, x^16 + x^14 + x^13 + x^11 + 1 in Fibonacci form
+  localparam logic [LfsrBits-1:0] LfsrSeed = 16'hACE1;
+
+  // ==========================================================================
+  // Idle timeouts
+  // ==========================================================================
+
+  // verilog_format: off
+  typedef enum logic [2:0] {
+    TIMEOUT_SYN       = 3'd0,
+    TIMEOUT_EST       = 3'd1,
+    TIMEOUT_FIN       = 3'd2,
+    TIMEOUT_CLOSE     = 3'd3,
+    TIMEOUT_UDP_NEW   = 3'd4,
+    TIMEOUT_UDP_EST   = 3'd5,
+    TIMEOUT_ICMP      = 3'd6,
+    TIMEOUT_STATELESS = 3'd7
+  } vfw_timeout_e;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Admission
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    ADMIT_OK     = 2'd0,
+    ADMIT_TOKEN  = 2'd1,  // zone bucket empty or rate zero
+    ADMIT_RANDOM = 2'd2   // random refusal above the threshold
+  } vfw_admit_e;
+
+  typedef struct packed {
+    logic [ZoneBits-1:0] zone;
+    logic [7:0]          tag;
+  } vfw_admit_req_t;
+
+  typedef struct packed {
+    vfw_admit_e result;
+    logic [7:0] tag;
+  } vfw_admit_rsp_t;
+
+  // ==========================================================================
+  // Sweeper lock requests to the tracker
+  // ==========================================================================
+
+  // Answer of the tracker to a lock request. Attach is given only to the
+  // commit walk, and only for an entry that holds the connection.
+  typedef enum logic [1:0] {
+    LOCK_GRANTED = 2'd0,  // new entry for the sweeper
+    LOCK_HELD    = 2'd1,  // key already has an entry, still reading
+    LOCK_ATTACH  = 2'd2,  // key has an entry that holds the connection
+    LOCK_FULL    = 2'd3   // no free entry
+  } vfw_lock_result_e;
+
+  typedef struct packed {
+    vfw_key_t                 key;
+    logic                     walk;  // commit walk, may attach
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [WayBits-1:0]       way;
+  } vfw_lock_req_t;
+
+  typedef struct packed {
+    vfw_lock_result_e       result;
+    logic [TrackerBits-1:0] entry;
+  } vfw_lock_rsp_t;
+
+  // Order to an attached entry: retag its copy, or doom it
+  typedef struct packed {
+    logic [TrackerBits-1:0] entry;
+    logic                   doom;
+    logic                   generation;
+    logic                   retire;      // rule no longer a member
+    logic                   rule_valid;  // revalidated rule of the originator
+    logic [RuleBits-1:0]    rule;
+    vfw_action_e            action;
+    logic                   mirror;
+  } vfw_attach_cmd_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic vfw_timeout_e timeout_index(input vfw_slot_t slot);
+    vfw_timeout_e index;
+    if (slot.decision_entry) begin
+      index = TIMEOUT_STATELESS;
+    end else begin
+      unique case (vfw_tcp_state_e'(slot.state))
+        TCP_ESTABLISHED: index = TIMEOUT_EST;
+        TCP_FIN_WAIT, TCP_CLOSING: index = TIMEOUT_FIN;
+        TCP_TIME_WAIT, TCP_CLOSED: index = TIMEOUT_CLOSE;
+        FLOW_NEW:
+        index = (slot.protocol == ProtoIcmp
+                                                || slot.protocol == ProtoIcmpV6)
+                                               ? TIMEOUT_ICMP : TIMEOUT_UDP_NEW;
+        FLOW_ESTABLISHED:
+        index = (slot.protocol == ProtoIcmp
+                                                || slot.protocol == ProtoIcmpV6)
+                                               ? TIMEOUT_ICMP : TIMEOUT_UDP_EST;
+        default: index = TIMEOUT_SYN;
+      endcase
+    end
+    return index;
+  endfunction
+
+  // Delete reason of an idle connection
+  function automatic vfw_delete_e idle_reason(input vfw_slot_t slot);
+    logic closed;
+    closed = !slot.decision_entry && (vfw_tcp_state_e'(slot.state) == TCP_TIME_WAIT
+                                      || vfw_tcp_state_e'(slot.state) == TCP_CLOSED);
+    return closed ? DELETE_TCP_CLOSE : DELETE_IDLE;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
+/* verilator lint_on UNUSEDPARAM */
