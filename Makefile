@@ -57,7 +57,7 @@ lint-layout:
 
 # Units that are shipped but not yet instantiated in the top are linted as
 # builds of their own, each as TOP:FILELIST, at both sizes.
-STANDALONE := vfw_admission:rtl/vfw_admission.f
+STANDALONE := vfw_admission:rtl/vfw_admission.f vfw_sweeper:rtl/vfw_sweeper.f
 
 standalone_top  = $(word 1,$(subst :, ,$(1)))
 standalone_list = $(word 2,$(subst :, ,$(1)))

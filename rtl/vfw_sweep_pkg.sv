@@ -7,6 +7,7 @@ package vfw_sweep_pkg;
 
   import vfw_pkg::*;
   import vfw_tcp_pkg::*;
+  import vfw_lookup_pkg::*;
 
   // ==========================================================================
   // Widths
@@ -84,17 +85,24 @@ package vfw_sweep_pkg;
     logic [TrackerBits-1:0] entry;
   } vfw_lock_rsp_t;
 
-  // Order to an attached entry: retag its copy, or doom it
+  // Order to an attached entry. A retag applies only while the entry's copy
+  // still holds the rule the walk read, so a reopened connection keeps its
+  // fresh rule.
   typedef struct packed {
-    logic [TrackerBits-1:0] entry;
-    logic                   doom;
-    logic                   generation;
-    logic                   retire;      // rule no longer a member
-    logic                   rule_valid;  // revalidated rule of the originator
-    logic [RuleBits-1:0]    rule;
-    vfw_action_e            action;
-    logic                   mirror;
+    logic [TrackerBits-1:0]  entry;
+    logic                    doom;
+    logic                    generation;
+    logic                    seen_rule_valid;
+    logic [RuleBits-1:0]     seen_rule;
+    logic                    decisions_valid;  // revalidated decisions below
+    vfw_dir_decision_t [1:0] decisions;        // upper in 1, lower in 0
+    logic [1:0]              retire;           // rule no longer a member
   } vfw_attach_cmd_t;
+
+  // A connection whose rule left the generation keeps its decision and
+  // carries this rule with rule_valid clear, which counts its frames against
+  // the retired-rule counter. A no-match decision carries rule 0.
+  localparam logic [RuleBits-1:0] RetiredRule = '1;
 
   // ==========================================================================
   // Helpers
@@ -130,6 +138,57 @@ package vfw_sweep_pkg;
     closed = !slot.decision_entry && (vfw_tcp_state_e'(slot.state) == TCP_TIME_WAIT
                                       || vfw_tcp_state_e'(slot.state) == TCP_CLOSED);
     return closed ? DELETE_TCP_CLOSE : DELETE_IDLE;
+  endfunction
+
+  // Idle past the timeout, modulo the 16-bit timestamp
+  function automatic logic idle_past(input vfw_slot_t slot, input logic [TimestampBits-1:0] now,
+                                     input logic [TimestampBits-1:0] timeout);
+    return TimestampBits'(now - slot.last_seen) > timeout;
+  endfunction
+
+  // Normalized key of a connection from its first way and, for IPv6, the
+  // second way
+  function automatic vfw_key_t slot_key(input vfw_slot_t slot, input vfw_slot_high_t high);
+    vfw_key_t key;
+    key.zone       = slot.zone;
+    key.protocol   = slot.protocol;
+    key.ipv6       = slot.ipv6;
+    key.lower_addr = mapped(slot.ipv6, slot.lower_addr, high.lower_high);
+    key.upper_addr = mapped(slot.ipv6, slot.upper_addr, high.upper_high);
+    key.lower_port = slot.lower_port;
+    key.upper_port = slot.upper_port;
+    return key;
+  endfunction
+
+  // Fields that identify a connection across a re-read: valid, shape, key,
+  // originator direction and generation
+  function automatic logic same_connection(input vfw_slot_t first, input vfw_slot_high_t first_high,
+                                           input vfw_slot_t again,
+                                           input vfw_slot_high_t again_high);
+    logic same;
+    same = again.valid && !again.second_half && again.decision_entry == first.decision_entry
+        && again.ipv6 == first.ipv6 && again.orig_upper == first.orig_upper
+        && again.generation == first.generation
+        && slot_key(again, again_high) == slot_key(first, first_high);
+    if (first.ipv6) begin
+      same &= again_high.valid && again_high.second_half;
+    end
+    return same;
+  endfunction
+
+  // ACL key of one direction of a connection, upper when the upper endpoint
+  // sends
+  function automatic vfw_acl_key_t direction_key(input vfw_key_t key, input logic upper);
+    vfw_acl_key_t acl_key;
+    acl_key                            = '0;
+    acl_key.ternary.zone               = key.zone;
+    acl_key.ternary.protocol           = key.protocol;
+    acl_key.ternary.src_addr           = upper ? key.upper_addr : key.lower_addr;
+    acl_key.ternary.dst_addr           = upper ? key.lower_addr : key.upper_addr;
+    acl_key.ternary.flags[AclFlagIpv6] = key.ipv6;
+    acl_key.src_port                   = upper ? key.upper_port : key.lower_port;
+    acl_key.dst_port                   = upper ? key.lower_port : key.upper_port;
+    return acl_key;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

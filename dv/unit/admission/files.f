@@ -1,5 +1,7 @@
 rtl/vfw_pkg.sv
+rtl/vfw_acl_pkg.sv
 rtl/vfw_tcp_pkg.sv
+rtl/vfw_lookup_pkg.sv
 rtl/vfw_sweep_pkg.sv
 rtl/vfw_admission.sv
 dv/unit/admission/tb_admission.sv

@@ -1,0 +1,1134 @@
+// ============================================================================
+// tb_sweeper.sv : sweeper unit against a table, tracker and ACL model
+// ============================================================================
+
+module tb_sweeper;
+
+  import vfw_pkg::*;
+  import vfw_acl_pkg::*;
+  import vfw_tcp_pkg::*;
+  import vfw_lookup_pkg::*;
+  import vfw_sweep_pkg::*;
+
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam vfw_cfg_t    Cfg            = VfwCfgDefault;
+  localparam int unsigned Buckets        = Cfg.buckets;
+  localparam int unsigned Rules          = Cfg.rules;
+  localparam int unsigned ForceCycles    = 64;
+  localparam int unsigned WatchdogCycles = 6000000;
+  localparam int unsigned FrameLocks     = 8;
+  localparam int unsigned HalfWrap       = 32768;
+  // verilog_format: on
+
+  typedef bit [$bits(vfw_key_t)-1:0] key_bits_t;
+
+  // ==========================================================================
+  // Clock, reset, DUT
+  // ==========================================================================
+
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic            [TimestampBits-1:0]                    now;
+  logic            [ TimeoutCount-1:0][TimestampBits-1:0] timeouts;
+  vfw_action_e     [        Zones-1:0]                    no_match;
+  logic                                                   generation;
+  logic            [        Rules-1:0]                    members;
+  logic                                                   table_ready;
+  logic                                                   flushing;
+  logic                                                   walk_start;
+  logic                                                   walk_revalidate;
+  logic                                                   walk_done;
+  logic            [        Banks-1:0]                    bank_spare;
+  logic                                                   op_valid;
+  logic                                                   op_ready;
+  vfw_bank_req_t                                          op_req;
+  logic                                                   op_rsp_valid;
+  vfw_bank_rsp_t                                          op_rsp;
+  logic                                                   lock_valid;
+  logic                                                   lock_ready;
+  vfw_lock_req_t                                          lock_req;
+  logic                                                   lock_rsp_valid;
+  vfw_lock_rsp_t                                          lock_rsp;
+  logic                                                   release_valid;
+  logic            [  TrackerBits-1:0]                    release_entry;
+  logic                                                   attach_valid;
+  logic                                                   attach_ready;
+  vfw_attach_cmd_t                                        attach;
+  logic                                                   acl_valid;
+  logic                                                   acl_ready;
+  vfw_acl_req_t                                           acl_req;
+  logic                                                   acl_rsp_valid;
+  vfw_acl_rsp_t                                           acl_rsp;
+  logic                                                   event_valid;
+  vfw_event_t                                             event_out;
+
+  vfw_sweeper #(
+      .CFG         (Cfg),
+      .FORCE_CYCLES(ForceCycles)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .timeouts       (timeouts),
+      .no_match       (no_match),
+      .generation     (generation),
+      .members        (members),
+      .table_ready    (table_ready),
+      .flushing       (flushing),
+      .walk_start     (walk_start),
+      .walk_revalidate(walk_revalidate),
+      .walk_done      (walk_done),
+      .bank_spare     (bank_spare),
+      .op_valid       (op_valid),
+      .op_ready       (op_ready),
+      .op_req         (op_req),
+      .op_rsp_valid   (op_rsp_valid),
+      .op_rsp         (op_rsp),
+      .lock_valid     (lock_valid),
+      .lock_ready     (lock_ready),
+      .lock_req       (lock_req),
+      .lock_rsp_valid (lock_rsp_valid),
+      .lock_rsp       (lock_rsp),
+      .release_valid  (release_valid),
+      .release_entry  (release_entry),
+      .attach_valid   (attach_valid),
+      .attach_ready   (attach_ready),
+      .attach         (attach),
+      .acl_valid      (acl_valid),
+      .acl_ready      (acl_ready),
+      .acl_req        (acl_req),
+      .acl_rsp_valid  (acl_rsp_valid),
+      .acl_rsp        (acl_rsp),
+      .event_valid    (event_valid),
+      .event_out      (event_out)
+  );
+
+  // ==========================================================================
+  // Reference rules, written from the specification
+  // ==========================================================================
+
+  // Idle timeout register of a slot (interface section 7.6 table, 7.8)
+  function automatic int model_timeout(input vfw_slot_t slot);
+    bit icmp;
+    icmp = slot.protocol == ProtoIcmp || slot.protocol == ProtoIcmpV6;
+    if (slot.decision_entry) return timeouts[7];
+    case (slot.state)
+      4'd1, 4'd2: return timeouts[0];
+      4'd3:       return timeouts[1];
+      4'd4, 4'd5: return timeouts[2];
+      4'd6, 4'd7: return timeouts[3];
+      4'd8:       return icmp ? timeouts[6] : timeouts[4];
+      4'd9:       return icmp ? timeouts[6] : timeouts[5];
+      default:    return timeouts[0];
+    endcase
+  endfunction
+
+  function automatic bit model_idle(input vfw_slot_t slot);
+    return 16'(now - slot.last_seen) > model_timeout(slot);
+  endfunction
+
+  // Delete reason of an idle slot: TCP close for time_wait and closed
+  function automatic int model_idle_reason(input vfw_slot_t slot);
+    if (!slot.decision_entry && (slot.state == 4'd6 || slot.state == 4'd7)) return 1;
+    return 0;
+  endfunction
+
+  function automatic vfw_key_t model_key(input vfw_slot_t slot, input vfw_slot_high_t high);
+    vfw_key_t key;
+    key.zone = slot.zone;
+    key.protocol = slot.protocol;
+    key.ipv6 = slot.ipv6;
+    key.lower_addr = slot.ipv6 ? {high.lower_high, slot.lower_addr} : {80'd0, 16'hFFFF, slot.lower_addr};
+    key.upper_addr = slot.ipv6 ? {high.upper_high, slot.upper_addr} : {80'd0, 16'hFFFF, slot.upper_addr};
+    key.lower_port = slot.lower_port;
+    key.upper_port = slot.upper_port;
+    return key;
+  endfunction
+
+  function automatic bit model_member(input int rule);
+    return rule < Rules && members[rule];
+  endfunction
+
+  // ACL oracle: a fixed function of the ternary key, ports and generation
+  function automatic vfw_acl_rsp_t oracle(input vfw_acl_key_t key, input bit gen);
+    bit [31:0]    h;
+    vfw_acl_rsp_t rsp;
+    h = 32'h2545_F491 ^ {31'd0, gen};
+    for (int i = 0; i < $bits(vfw_acl_key_t); i += 32) begin
+      h = (h ^ 32'(key >> i)) * 32'h9E37_79B1;
+      h = h ^ (h >> 15);
+    end
+    rsp = '0;
+    rsp.hit = (h % 8) != 0;
+    rsp.rule = RuleBits'((h >> 8) % Rules);
+    rsp.action = ((h >> 3) % 10 < 3) ? ACT_DROP : (((h >> 3) % 10 < 9) ? ACT_FORWARD : ACT_PUNT);
+    rsp.mirror = h[20];
+    rsp.generation = gen;
+    return rsp;
+  endfunction
+
+  function automatic vfw_acl_key_t model_direction(input vfw_key_t key, input bit upper);
+    vfw_acl_key_t k;
+    k                  = '0;
+    k.ternary.zone     = key.zone;
+    k.ternary.protocol = key.protocol;
+    k.ternary.src_addr = upper ? key.upper_addr : key.lower_addr;
+    k.ternary.dst_addr = upper ? key.lower_addr : key.upper_addr;
+    k.ternary.flags[0] = key.ipv6;
+    k.src_port         = upper ? key.upper_port : key.lower_port;
+    k.dst_port         = upper ? key.lower_port : key.upper_port;
+    return k;
+  endfunction
+
+  // Decision of one direction in the generation in force
+  function automatic vfw_dir_decision_t model_verdict(input vfw_key_t key, input bit upper);
+    vfw_acl_rsp_t      rsp;
+    vfw_dir_decision_t d;
+    rsp          = oracle(model_direction(key, upper), generation);
+    d            = '0;
+    d.valid      = 1'b1;
+    d.action     = rsp.hit ? rsp.action : no_match[key.zone];
+    d.mirror     = rsp.hit && rsp.mirror;
+    d.rule_valid = rsp.hit;
+    d.rule       = rsp.hit ? rsp.rule : '0;
+    d.generation = generation;
+    return d;
+  endfunction
+
+  // Slot after a revalidating walk; denied when the originator now drops
+  function automatic vfw_slot_t model_revalidated(input vfw_slot_t slot, input vfw_slot_high_t high,
+                                                  output bit denied);
+    vfw_key_t          key;
+    vfw_slot_t         next;
+    vfw_dir_decision_t origin;
+    key    = model_key(slot, high);
+    next   = slot;
+    origin = model_verdict(key, slot.orig_upper);
+    denied = origin.action == ACT_DROP;
+    next.generation = generation;
+    if (slot.decision_entry) begin
+      vfw_dir_decision_t lower;
+      vfw_dir_decision_t upper;
+      lower = vfw_dir_decision_t'(slot.lower_dir);
+      upper = vfw_dir_decision_t'(slot.upper_dir);
+      if (lower.valid || !slot.orig_upper)
+        next.lower_dir = vfw_dir_state_t'(model_verdict(key, 1'b0));
+      if (upper.valid || slot.orig_upper)
+        next.upper_dir = vfw_dir_state_t'(model_verdict(key, 1'b1));
+    end else begin
+      next.rule_valid = origin.rule_valid;
+      next.rule       = origin.rule;
+      next.action     = origin.action;
+      next.mirror     = origin.mirror;
+    end
+    return next;
+  endfunction
+
+  // Slot after a keeping walk: new generation, retired rule marker
+  function automatic vfw_slot_t model_kept(input vfw_slot_t slot);
+    vfw_slot_t next;
+    next = slot;
+    next.generation = generation;
+    if (slot.decision_entry) begin
+      for (int d = 0; d < 2; d++) begin
+        vfw_dir_decision_t dec;
+        dec = vfw_dir_decision_t'(d ? slot.upper_dir : slot.lower_dir);
+        if (dec.valid) begin
+          dec.generation = generation;
+          if (dec.rule_valid && !model_member(dec.rule)) begin
+            dec.rule_valid = 1'b0;
+            dec.rule       = '1;
+          end
+        end
+        if (d) next.upper_dir = vfw_dir_state_t'(dec);
+        else next.lower_dir = vfw_dir_state_t'(dec);
+      end
+    end else if (slot.rule_valid && !model_member(slot.rule)) begin
+      next.rule_valid = 1'b0;
+      next.rule       = '1;
+    end
+    return next;
+  endfunction
+
+  // Fields a walk may change, compared after it
+  function automatic bit walk_fields_equal(input vfw_slot_t got, input vfw_slot_t want);
+    bit same;
+    same = got.generation == want.generation && got.rule_valid == want.rule_valid
+        && got.rule == want.rule && got.action == want.action && got.mirror == want.mirror;
+    if (want.decision_entry) begin
+      same &= got.lower_dir == want.lower_dir && got.upper_dir == want.upper_dir;
+    end
+    return same;
+  endfunction
+
+  // ==========================================================================
+  // Table model
+  // ==========================================================================
+
+  logic [SlotBits-1:0] table_mem[Buckets][Ways];
+
+  int unsigned errors;
+  int unsigned deletes_idle;
+  int unsigned deletes_revalidate;
+  int unsigned race_refreshes;
+  int unsigned walk_done_count;
+  int unsigned attach_count;
+  int unsigned held_answers;
+  longint unsigned last_read[Buckets];
+  longint unsigned max_read_gap;
+  longint unsigned tick_cycles;
+
+  task automatic fail(input string text);
+    $error("cycle %0d: %s", cycle, text);
+    errors++;
+  endtask
+
+  function automatic vfw_slot_t slot_at(input int index, input int way);
+    return vfw_slot_t'(table_mem[index][way]);
+  endfunction
+
+  function automatic vfw_slot_high_t high_at(input int index, input int way);
+    return vfw_slot_high_t'(table_mem[index][way|1]);
+  endfunction
+
+  function automatic key_bits_t key_at(input int index, input int way);
+    return key_bits_t'(model_key(slot_at(index, way), high_at(index, way)));
+  endfunction
+
+  // ==========================================================================
+  // Locks: the sweeper's and the frames'
+  // ==========================================================================
+
+  typedef struct {
+    bit              active;
+    bit              reading;
+    key_bits_t       key;
+    int              index;
+    int              way;
+    vfw_slot_t       copy;
+    bit              doomed;
+    bit              changed;
+    bit              pinned;
+    longint unsigned resident_at;
+    longint unsigned release_at;
+  } frame_lock_t;
+
+  frame_lock_t frames            [FrameLocks];
+  int          sweeper_lock_entry[key_bits_t];
+  bit          frames_enabled;
+  int          frame_rate;
+
+  function automatic int frame_holding(input key_bits_t key);
+    for (int f = 0; f < FrameLocks; f++) if (frames[f].active && frames[f].key == key) return f;
+    return -1;
+  endfunction
+
+  function automatic int free_frame();
+    for (int f = 0; f < FrameLocks; f++) if (!frames[f].active) return f;
+    return -1;
+  endfunction
+
+  // Frame entries are numbered from 32, the sweeper's from 0
+  task automatic frame_take(input int index, input int way, input bit refresh, input int hold);
+    int f;
+    f = free_frame();
+    if (f < 0) return;
+    frames[f].active      = 1'b1;
+    frames[f].reading     = $urandom_range(0, 4) == 0;
+    frames[f].key         = key_at(index, way);
+    frames[f].index       = index;
+    frames[f].way         = way;
+    frames[f].copy        = slot_at(index, way);
+    frames[f].doomed      = 1'b0;
+    frames[f].pinned      = 1'b0;
+    frames[f].changed     = refresh;
+    frames[f].resident_at = cycle + $urandom_range(2, 6);
+    frames[f].release_at  = cycle + hold;
+    if (refresh) frames[f].copy.last_seen = now;
+  endtask
+
+  // A frame entry writes its copy back, or deletes a doomed slot, and goes
+  task automatic frame_release(input int f);
+    int index;
+    int way;
+    index = frames[f].index;
+    way   = frames[f].way;
+    if (frames[f].doomed) begin
+      table_mem[index][way] = '0;
+      if (frames[f].copy.ipv6) table_mem[index][way|1] = '0;
+    end else if (frames[f].changed) begin
+      table_mem[index][way] = SlotBits'(frames[f].copy);
+    end
+    frames[f].active = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Expected events
+  // ==========================================================================
+
+  typedef struct {
+    vfw_key_t   key;
+    logic [9:0] rule;
+    logic       gen;
+    bit         may_idle;
+    int         idle_reason;
+    bit         may_revalidate;
+  } event_expect_t;
+
+  event_expect_t events_expected    [$];
+
+  // Walk bookkeeping: expected content of every connection present at start
+  bit            walk_running;
+  bit            walk_is_revalidate;
+  vfw_slot_t     walk_expect        [int];
+  bit            walk_denied        [int];
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  typedef struct {
+    longint unsigned due;
+    vfw_acl_rsp_t    rsp;
+  } acl_pending_t;
+
+  acl_pending_t    acl_queue       [$];
+  bit              lock_pending;
+  longint unsigned lock_due;
+  vfw_lock_req_t   lock_held_req;
+  logic            rsp_stage_valid;
+  vfw_bank_rsp_t   rsp_stage;
+  int              next_entry;
+  int              spare_percent;
+  int              ready_percent;
+
+  task automatic env_reset();
+    acl_queue.delete();
+    lock_pending = 1'b0;
+    rsp_stage_valid = 1'b0;
+    sweeper_lock_entry.delete();
+    for (int f = 0; f < FrameLocks; f++) frames[f].active = 1'b0;
+    events_expected.delete();
+  endtask
+
+  // Bank operation at acceptance: reads take the bucket, writes and deletes
+  // land, and each is checked against the locks
+  task automatic op_accept();
+    int        index;
+    int        way;
+    key_bits_t key;
+    vfw_slot_t slot;
+    index           = (int'(op_req.row) << BankBits) | int'(op_req.bank);
+    way             = int'(op_req.way);
+    rsp_stage_valid = 1'b1;
+    rsp_stage       = '0;
+    rsp_stage.op    = op_req.op;
+    rsp_stage.bank  = op_req.bank;
+    rsp_stage.row   = op_req.row;
+    rsp_stage.tag   = op_req.tag;
+    rsp_stage.ok    = 1'b1;
+    for (int w = 0; w < Ways; w++) rsp_stage.ways[w] = table_mem[index][w];
+    if (op_req.op == BANK_READ) begin
+      if (HalfWrap * tick_cycles < cycle - last_read[index] && last_read[index] != 0) begin
+        fail($sformatf("bucket %0d not read for %0d cycles", index, cycle - last_read[index]));
+      end
+      if (cycle - last_read[index] > max_read_gap && last_read[index] != 0) begin
+        max_read_gap = cycle - last_read[index];
+      end
+      last_read[index] = cycle;
+      return;
+    end
+    slot = slot_at(index, way);
+    key  = key_at(index, way);
+    if (!slot.valid || slot.second_half) fail("write or delete of an empty way or a second half");
+    if (op_req.pair != slot.ipv6) fail("write or delete with the wrong shape");
+    if (!sweeper_lock_entry.exists(key)) fail("write or delete without the sweeper's lock");
+    if (frame_holding(key) >= 0) fail("write or delete of a key a frame holds");
+    if (op_req.op == BANK_DELETE) begin
+      event_expect_t e;
+      bit            denied;
+      vfw_slot_t     revalidated;
+      e.key            = model_key(slot, high_at(index, way));
+      e.rule           = slot.rule;
+      e.gen            = slot.generation;
+      e.may_idle       = model_idle(slot);
+      e.idle_reason    = model_idle_reason(slot);
+      revalidated      = model_revalidated(slot, high_at(index, way), denied);
+      e.may_revalidate = walk_running && walk_is_revalidate && denied;
+      if (!e.may_idle && !e.may_revalidate) begin
+        fail($sformatf(
+             "delete of bucket %0d way %0d, neither idle nor denied (state %0d, idle %0d of %0d)",
+             index,
+             way,
+             slot.state,
+             16'(now - slot.last_seen),
+             model_timeout(
+                 slot
+             )
+             ));
+      end
+      events_expected.push_back(e);
+      table_mem[index][way] = '0;
+      if (slot.ipv6) table_mem[index][way|1] = '0;
+    end else begin
+      vfw_slot_t written;
+      written = vfw_slot_t'(op_req.data[0]);
+      if (!walk_running) fail("write outside a walk");
+      if (model_key(
+              written, vfw_slot_high_t'(op_req.pair ? op_req.data[1] : '0)
+          ) != model_key(
+              slot, high_at(index, way)
+          ))
+        fail("write changes the key");
+      if (written.last_seen != slot.last_seen || written.state != slot.state)
+        fail("write changes the state or the timestamp");
+      table_mem[index][way] = op_req.data[0];
+      if (op_req.pair) table_mem[index][way|1] = op_req.data[1];
+    end
+  endtask
+
+  // Lock answer, decided when it is given
+  task automatic lock_answer();
+    key_bits_t key;
+    int        f;
+    key = key_bits_t'(lock_held_req.key);
+    f   = frame_holding(key);
+    lock_rsp_valid <= 1'b1;
+    if (flushing) begin
+      lock_rsp <= '{result: LOCK_FULL, entry: '0};
+    end else if (f >= 0) begin
+      held_answers++;
+      if (lock_held_req.walk && !frames[f].reading && cycle >= frames[f].resident_at) begin
+        lock_rsp <= '{result: LOCK_ATTACH, entry: TrackerBits'(32 + f)};
+        frames[f].pinned = 1'b1;
+      end else begin
+        lock_rsp <= '{result: LOCK_HELD, entry: '0};
+      end
+    end else if (sweeper_lock_entry.exists(key)) begin
+      fail("lock request for a key the sweeper holds");
+      lock_rsp <= '{result: LOCK_HELD, entry: '0};
+    end else if ($urandom_range(0, 19) == 0) begin
+      lock_rsp <= '{result: LOCK_FULL, entry: '0};
+    end else begin
+      next_entry = (next_entry + 1) % 32;
+      sweeper_lock_entry[key] = next_entry;
+      lock_rsp <= '{result: LOCK_GRANTED, entry: TrackerBits'(next_entry)};
+    end
+  endtask
+
+  // Attach order, checked against the frame's copy
+  task automatic attach_accept();
+    int        f;
+    vfw_slot_t want;
+    bit        denied;
+    f = int'(attach.entry) - 32;
+    attach_count++;
+    if (f < 0 || f >= FrameLocks || !frames[f].active) begin
+      fail("attach order for an entry no frame holds");
+      return;
+    end
+    if (!walk_running) fail("attach order outside a walk");
+    frames[f].pinned = 1'b0;
+    if (walk_is_revalidate) begin
+      want = model_revalidated(frames[f].copy, high_at(frames[f].index, frames[f].way), denied);
+      if (attach.doom != denied) fail("attach doom differs from the revalidation");
+      if (denied) begin
+        frames[f].doomed = 1'b1;
+      end else begin
+        // The order carries both directions; apply what a tracker would
+        if (frames[f].copy.decision_entry) begin
+          if (attach.decisions[0].valid)
+            frames[f].copy.lower_dir = vfw_dir_state_t'(attach.decisions[0]);
+          if (attach.decisions[1].valid)
+            frames[f].copy.upper_dir = vfw_dir_state_t'(attach.decisions[1]);
+        end else begin
+          vfw_dir_decision_t origin;
+          origin                    = attach.decisions[frames[f].copy.orig_upper];
+          frames[f].copy.rule_valid = origin.rule_valid;
+          frames[f].copy.rule       = origin.rule;
+          frames[f].copy.action     = origin.action;
+          frames[f].copy.mirror     = origin.mirror;
+        end
+        frames[f].copy.generation = attach.generation;
+        if (!walk_fields_equal(frames[f].copy, want))
+          fail("attach decisions differ from the model");
+        frames[f].changed = 1'b1;
+      end
+    end else begin
+      want = model_kept(frames[f].copy);
+      if (attach.doom) fail("attach doom in keep mode");
+      if (attach.seen_rule_valid == frames[f].copy.rule_valid && attach.seen_rule == frames[f].copy.rule) begin
+        vfw_slot_t next;
+        next = frames[f].copy;
+        next.generation = attach.generation;
+        if (next.decision_entry) begin
+          for (int d = 0; d < 2; d++) begin
+            vfw_dir_decision_t dec;
+            dec = vfw_dir_decision_t'(d ? next.upper_dir : next.lower_dir);
+            if (dec.valid) begin
+              dec.generation = attach.generation;
+              if (attach.retire[d]) begin
+                dec.rule_valid = 1'b0;
+                dec.rule       = '1;
+              end
+            end
+            if (d) next.upper_dir = vfw_dir_state_t'(dec);
+            else next.lower_dir = vfw_dir_state_t'(dec);
+          end
+        end else if (attach.retire[0]) begin
+          next.rule_valid = 1'b0;
+          next.rule       = '1;
+        end
+        frames[f].copy    = next;
+        frames[f].changed = 1'b1;
+        if (!walk_fields_equal(next, want)) fail("attach retag differs from the model");
+      end
+    end
+  endtask
+
+  // Nothing is checked before the first reset, so that a random start state
+  // of the unit is allowed
+  bit reset_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n || !reset_seen) begin
+      if (!rst_n) reset_seen = 1'b1;
+      env_reset();
+      op_rsp_valid   <= 1'b0;
+      lock_rsp_valid <= 1'b0;
+      acl_rsp_valid  <= 1'b0;
+      bank_spare     <= '0;
+      op_ready       <= 1'b0;
+      lock_ready     <= 1'b0;
+      attach_ready   <= 1'b0;
+      acl_ready      <= 1'b0;
+    end else begin
+      // Bank answers two cycles after acceptance
+      op_rsp_valid <= rsp_stage_valid;
+      op_rsp       <= rsp_stage;
+      rsp_stage_valid = 1'b0;
+      if (op_valid && op_ready) begin
+        op_accept();
+        // A frame may refresh a connection just as the sweeper reads it
+        if (op_req.op == BANK_READ && frames_enabled) begin
+          int index;
+          index = (int'(op_req.row) << BankBits) | int'(op_req.bank);
+          for (int w = 0; w < Ways; w++) begin
+            vfw_slot_t s;
+            s = slot_at(index, w);
+            if (s.valid && !s.second_half && model_idle(
+                    s
+                ) && $urandom_range(
+                    0, 1
+                ) == 0 && !sweeper_lock_entry.exists(
+                    key_at(index, w)
+                ) && frame_holding(
+                    key_at(index, w)
+                ) < 0) begin
+              frame_take(index, w, 1'b1, $urandom_range(1, 8));
+              race_refreshes++;
+            end
+          end
+        end
+      end
+
+      // Tracker locks
+      lock_rsp_valid <= 1'b0;
+      if (lock_pending && cycle >= lock_due) begin
+        lock_answer();
+        lock_pending = 1'b0;
+      end
+      if (lock_valid && lock_ready) begin
+        if (lock_pending) fail("second lock request before the answer");
+        lock_pending  = 1'b1;
+        lock_due      = cycle + $urandom_range(0, 2);
+        lock_held_req = lock_req;
+      end
+      if (release_valid) begin
+        bit found;
+        found = 1'b0;
+        foreach (sweeper_lock_entry[k]) begin
+          if (sweeper_lock_entry[k] == int'(release_entry)) begin
+            sweeper_lock_entry.delete(k);
+            found = 1'b1;
+            break;
+          end
+        end
+        if (!found) fail("release of an entry the sweeper does not hold");
+      end
+      if (attach_valid && attach_ready) attach_accept();
+
+      // ACL, answers in order
+      acl_rsp_valid <= 1'b0;
+      if (acl_queue.size() != 0 && acl_queue[0].due <= cycle) begin
+        acl_rsp_valid <= 1'b1;
+        acl_rsp       <= acl_queue.pop_front().rsp;
+      end
+      if (acl_valid && acl_ready) begin
+        acl_pending_t p;
+        if (!walk_running || !walk_is_revalidate) fail("ACL request outside a revalidating walk");
+        if (acl_req.generation != generation) fail("ACL request in the old generation");
+        p.due = cycle + $urandom_range(2, 10);
+        if (acl_queue.size() != 0 && p.due <= acl_queue[$].due) p.due = acl_queue[$].due + 1;
+        p.rsp     = oracle(acl_req.key, acl_req.generation);
+        p.rsp.tag = acl_req.tag;
+        acl_queue.push_back(p);
+      end
+
+      // Frames come and go
+      for (int f = 0; f < FrameLocks; f++) begin
+        if (frames[f].active && cycle >= frames[f].resident_at) frames[f].reading = 1'b0;
+        // An entry answered as attached stays until its order arrives
+        if (frames[f].active && !frames[f].pinned && cycle >= frames[f].release_at)
+          frame_release(f);
+      end
+      if (frames_enabled && !flushing && $urandom_range(0, 99) < frame_rate) begin
+        int index;
+        int way;
+        index = $urandom_range(0, Buckets - 1);
+        way   = $urandom_range(0, Ways - 1);
+        // During a walk, frames gather just ahead of its cursor so that it
+        // meets held keys
+        if (walk_running && $urandom_range(0, 1) == 0) begin
+          index = (int'(u_dut.walk_cursor_q) + $urandom_range(0, 3)) % Buckets;
+        end
+        if (slot_at(
+                index, way
+            ).valid && !slot_at(
+                index, way
+            ).second_half && !sweeper_lock_entry.exists(
+                key_at(index, way)
+            ) && frame_holding(
+                key_at(index, way)
+            ) < 0) begin
+          frame_take(index, way, $urandom_range(0, 1), $urandom_range(4, 60));
+        end
+      end
+
+      // Events
+      if (event_valid) begin
+        if (events_expected.size() == 0) begin
+          fail("delete event with no delete");
+        end else begin
+          event_expect_t e;
+          e = events_expected.pop_front();
+          if (event_out.kind != EVENT_DELETE) fail("event is not a delete");
+          if (event_out.zone != e.key.zone || event_out.protocol != e.key.protocol
+              || event_out.ipv6 != e.key.ipv6 || event_out.lower_addr != e.key.lower_addr
+              || event_out.upper_addr != e.key.upper_addr || event_out.lower_port != e.key.lower_port
+              || event_out.upper_port != e.key.upper_port)
+            fail("delete event key differs from the deleted slot");
+          if (event_out.rule != e.rule || event_out.generation != e.gen)
+            fail("delete event rule or generation differs");
+          if (event_out.detail == 4'd3) begin
+            if (!e.may_revalidate) fail("revalidate event for a slot not denied");
+            deletes_revalidate++;
+          end else begin
+            if (!e.may_idle || int'(event_out.detail) != e.idle_reason)
+              fail($sformatf("idle event reason %0d, expected %0d", event_out.detail, e.idle_reason
+                   ));
+            deletes_idle++;
+          end
+        end
+      end
+
+      if (walk_done) walk_done_count++;
+
+      bank_spare <= '0;
+      for (int b = 0; b < Banks; b++) bank_spare[b] <= $urandom_range(0, 99) < spare_percent;
+      op_ready     <= table_ready && ($urandom_range(0, 99) < ready_percent);
+      lock_ready   <= $urandom_range(0, 3) != 0;
+      attach_ready <= $urandom_range(0, 2) != 0;
+      acl_ready    <= $urandom_range(0, 3) != 0;
+    end
+  end
+
+  // Timestamp
+  longint unsigned tick_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now        <= '0;
+      tick_count <= 0;
+    end else if (tick_count + 1 >= tick_cycles) begin
+      tick_count <= 0;
+      now        <= now + 1'b1;
+    end else begin
+      tick_count <= tick_count + 1;
+    end
+  end
+
+  // ==========================================================================
+  // Table fill
+  // ==========================================================================
+
+  function automatic vfw_slot_t random_slot(input bit ipv6, input bit fresh);
+    vfw_slot_t s;
+    int        kind;
+    s            = '0;
+    s.valid      = 1'b1;
+    s.ipv6       = ipv6;
+    s.zone       = ZoneBits'($urandom);
+    s.orig_upper = $urandom_range(0, 1);
+    s.generation = generation;
+    s.rule       = RuleBits'($urandom_range(0, Rules - 1));
+    s.rule_valid = $urandom_range(0, 5) != 0;
+    s.action     = ACT_FORWARD;
+    s.lower_addr = $urandom;
+    s.upper_addr = $urandom;
+    s.lower_port = 16'($urandom);
+    s.upper_port = 16'($urandom);
+    kind         = $urandom_range(0, 9);
+    if (kind < 6) begin
+      s.protocol = ProtoTcp;
+      s.state    = 4'($urandom_range(1, 7));
+      s.lower_dir.seq_edge = $urandom;
+      s.upper_dir.seq_edge = $urandom;
+    end else if (kind < 8) begin
+      s.protocol = (kind == 6) ? ProtoUdp : (ipv6 ? ProtoIcmpV6 : ProtoIcmp);
+      s.state    = 4'($urandom_range(8, 9));
+    end else begin
+      vfw_dir_decision_t d;
+      s.protocol       = ProtoUdp;
+      s.decision_entry = 1'b1;
+      for (int dir = 0; dir < 2; dir++) begin
+        d            = '0;
+        d.valid      = (dir == s.orig_upper) || $urandom_range(0, 1);
+        d.action     = ACT_FORWARD;
+        d.rule_valid = $urandom_range(0, 5) != 0;
+        d.rule       = d.rule_valid ? RuleBits'($urandom_range(0, Rules - 1)) : '0;
+        d.generation = generation;
+        if (dir) s.upper_dir = vfw_dir_state_t'(d);
+        else s.lower_dir = vfw_dir_state_t'(d);
+      end
+    end
+    if (fresh) begin
+      s.last_seen = now;
+    end else begin
+      s.last_seen = now - 16'($urandom_range(0, 2 * model_timeout(s) + 2));
+    end
+    return s;
+  endfunction
+
+  // Fill a share of the ways with random connections
+  task automatic fill(input int percent, input bit fresh);
+    for (int i = 0; i < Buckets; i++) begin
+      for (int w = 0; w < Ways; w++) table_mem[i][w] = '0;
+      for (int w = 0; w < Ways; w += 2) begin
+        if ($urandom_range(0, 99) < percent) begin
+          if ($urandom_range(0, 3) == 0) begin
+            vfw_slot_t      s;
+            vfw_slot_high_t h;
+            s                 = random_slot(1'b1, fresh);
+            h                 = '0;
+            h.valid           = 1'b1;
+            h.ipv6            = 1'b1;
+            h.second_half     = 1'b1;
+            h.lower_high      = {$urandom, $urandom, $urandom};
+            h.upper_high      = {$urandom, $urandom, $urandom};
+            table_mem[i][w]   = SlotBits'(s);
+            table_mem[i][w+1] = SlotBits'(h);
+          end else begin
+            table_mem[i][w] = SlotBits'(random_slot(1'b0, fresh));
+            if ($urandom_range(0, 99) < percent)
+              table_mem[i][w+1] = SlotBits'(random_slot(1'b0, fresh));
+          end
+        end
+      end
+    end
+  endtask
+
+  function automatic int count_connections();
+    int n;
+    n = 0;
+    for (int i = 0; i < Buckets; i++)
+    for (int w = 0; w < Ways; w++) if (slot_at(i, w).valid && !slot_at(i, w).second_half) n++;
+    return n;
+  endfunction
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  task automatic do_reset();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n <= 1'b1;
+    for (int i = 0; i < Buckets; i++) last_read[i] = 0;
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic drain_frames();
+    frames_enabled = 1'b0;
+    for (int i = 0; i < 200; i++) @(posedge clk);
+  endtask
+
+  // Cycles between two reads of bucket 0, with nothing to delete
+  task automatic measure_pass(input string name, input int spare, input int ready);
+    longint unsigned first;
+    longint unsigned second;
+    spare_percent = spare;
+    ready_percent = ready;
+    for (int i = 0; i < 8; i++) @(posedge clk);
+    first = last_read[0];
+    while (last_read[0] == first) @(posedge clk);
+    first = last_read[0];
+    while (last_read[0] == first) @(posedge clk);
+    second = last_read[0];
+    $display("pass: %s, %0d buckets in %0d cycles (banks spare %0d%%, table ready %0d%%)", name,
+             Buckets, second - first, spare, ready);
+    if (spare == 0 && second - first > Buckets * (ForceCycles + 24)) begin
+      fail("forced aging pass slower than its bound");
+    end
+  endtask
+
+  task automatic phase_pass();
+    timeouts = {TimeoutCount{16'h7FFF}};
+    fill(60, 1'b1);
+    frames_enabled = 1'b0;
+    measure_pass("idle", 100, 100);
+    measure_pass("load", 50, 75);
+    measure_pass("no spare bank", 0, 75);
+    spare_percent = 60;
+    ready_percent = 80;
+  endtask
+
+  // Small timeouts, frames and refresh races; afterwards nothing idle is left
+  task automatic phase_aging(input int rounds);
+    int start_count;
+    for (int s = 0; s < TimeoutCount; s++) timeouts[s] = 16'($urandom_range(3, 40));
+    fill(70, 1'b0);
+    start_count    = count_connections();
+    frames_enabled = 1'b1;
+    frame_rate     = 20;
+    for (int r = 0; r < rounds; r++) begin
+      for (int i = 0; i < Buckets * 4; i++) @(posedge clk);
+    end
+    drain_frames();
+
+    // Hold time still and let two passes go by
+    tick_cycles = 1 << 30;
+    forever begin
+      int seen;
+      seen = deletes_idle;
+      for (int i = 0; i < Buckets * 8; i++) @(posedge clk);
+      if (deletes_idle == seen) break;
+    end
+    for (int i = 0; i < Buckets; i++) begin
+      for (int w = 0; w < Ways; w++) begin
+        vfw_slot_t s;
+        s = slot_at(i, w);
+        if (s.valid && !s.second_half && model_idle(s)) begin
+          fail($sformatf("bucket %0d way %0d idle past its timeout and not deleted", i, w));
+        end
+      end
+    end
+    $display("aging: %0d connections at start, %0d left, %0d idle deletes, %0d refresh races",
+             start_count, count_connections(), deletes_idle, race_refreshes);
+    tick_cycles = 8;
+  endtask
+
+  // Commit walk with frames holding connections
+  task automatic phase_walk(input bit revalidate, input bit with_flush);
+    int              present;
+    longint unsigned started;
+    int              done_before;
+    timeouts = {TimeoutCount{16'h7FFF}};
+    fill(55, 1'b1);
+    for (int r = 0; r < Rules; r++) members[r] = $urandom_range(0, 1);
+    generation = !generation;
+
+    // Expected content of every connection
+    walk_expect.delete();
+    walk_denied.delete();
+    for (int i = 0; i < Buckets; i++) begin
+      for (int w = 0; w < Ways; w++) begin
+        vfw_slot_t s;
+        bit        denied;
+        s = slot_at(i, w);
+        if (s.valid && !s.second_half) begin
+          if (revalidate) begin
+            walk_expect[i*Ways+w] = model_revalidated(s, high_at(i, w), denied);
+            walk_denied[i*Ways+w] = denied;
+          end else begin
+            walk_expect[i*Ways+w] = model_kept(s);
+            walk_denied[i*Ways+w] = 1'b0;
+          end
+        end
+      end
+    end
+    present            = walk_expect.num();
+
+    frames_enabled     = 1'b1;
+    frame_rate         = 30;
+    walk_running       = 1'b1;
+    walk_is_revalidate = revalidate;
+    walk_revalidate    = revalidate;
+    walk_start         = 1'b1;
+    started            = cycle;
+    done_before        = walk_done_count;
+    if (with_flush) begin
+      for (int i = 0; i < Buckets / 2; i++) @(posedge clk);
+      // Flush: no new locks, the held ones finish, then the table is walked
+      flushing       = 1'b1;
+      frames_enabled = 1'b0;
+      while (sweeper_lock_entry.num() != 0 || free_frame() < 0 || frames_busy()) @(posedge clk);
+      table_ready = 1'b0;
+      for (int i = 0; i < Buckets / Banks; i++) @(posedge clk);
+      for (int i = 0; i < Buckets; i++) for (int w = 0; w < Ways; w++) table_mem[i][w] = '0;
+      table_ready = 1'b1;
+      @(posedge clk);
+      flushing = 1'b0;
+      walk_expect.delete();
+      walk_denied.delete();
+    end
+    while (walk_done_count == done_before) @(posedge clk);
+    walk_start = 1'b0;
+    $display("walk: %s%s, %0d connections, %0d cycles, %0d attach orders",
+             revalidate ? "revalidate" : "keep", with_flush ? " with a flush" : "", present,
+             cycle - started, attach_count);
+    drain_frames();
+    walk_running = 1'b0;
+    if (walk_done_count != done_before + 1) fail("walk done more than once");
+
+    // Every connection carries what the model gives, or is gone if denied
+    foreach (walk_expect[loc]) begin
+      vfw_slot_t s;
+      vfw_slot_t want;
+      s    = slot_at(loc / Ways, loc % Ways);
+      want = walk_expect[loc];
+      if (walk_denied[loc]) begin
+        if (s.valid && model_key(
+                s, high_at(loc / Ways, loc % Ways)
+            ) == model_key(
+                want, high_at(loc / Ways, loc % Ways)
+            ))
+          fail($sformatf(
+               "denied connection at bucket %0d way %0d still present", loc / Ways, loc % Ways));
+      end else if (!s.valid) begin
+        fail($sformatf("connection at bucket %0d way %0d lost by the walk", loc / Ways, loc % Ways
+             ));
+      end else if (!walk_fields_equal(s, want)) begin
+        $display("  got  dirs %h %h\n  want dirs %h %h decision %0d orig %0d", s.lower_dir,
+                 s.upper_dir, want.lower_dir, want.upper_dir, want.decision_entry, want.orig_upper);
+        fail($sformatf(
+             "connection at bucket %0d way %0d: rule %0d/%0d gen %0d, expected %0d/%0d gen %0d",
+             loc / Ways,
+             loc % Ways,
+             s.rule_valid,
+             s.rule,
+             s.generation,
+             want.rule_valid,
+             want.rule,
+             want.generation
+             ));
+      end
+    end
+  endtask
+
+  function automatic bit frames_busy();
+    for (int f = 0; f < FrameLocks; f++) if (frames[f].active) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    tick_cycles = 8;
+    timeouts    = {TimeoutCount{16'd10}};
+    for (int z = 0; z < Zones; z++) no_match[z] = z[0] ? ACT_FORWARD : ACT_DROP;
+    generation      = 1'b0;
+    members         = '1;
+    table_ready     = 1'b1;
+    flushing        = 1'b0;
+    walk_start      = 1'b0;
+    walk_revalidate = 1'b0;
+    walk_running    = 1'b0;
+    frames_enabled  = 1'b0;
+    frame_rate      = 0;
+    spare_percent   = 60;
+    ready_percent   = 80;
+    errors          = 0;
+    next_entry      = 0;
+    max_read_gap    = 0;
+    for (int i = 0; i < Buckets; i++) for (int w = 0; w < Ways; w++) table_mem[i][w] = '0;
+    do_reset();
+
+    $display("phase pass");
+    phase_pass();
+
+    $display("phase aging");
+    phase_aging(3);
+
+    $display("phase walk keep");
+    phase_walk(1'b0, 1'b0);
+
+    $display("phase walk revalidate");
+    phase_walk(1'b1, 1'b0);
+
+    $display("phase walk with flush");
+    phase_walk(1'b1, 1'b1);
+
+    $display("phase reset in mid-walk");
+    fill(50, 1'b1);
+    walk_running       = 1'b1;
+    walk_is_revalidate = 1'b0;
+    walk_revalidate    = 1'b0;
+    generation         = !generation;
+    walk_start         = 1'b1;
+    for (int i = 0; i < Buckets; i++) @(posedge clk);
+    walk_start   = 1'b0;
+    walk_running = 1'b0;
+    do_reset();
+    if (walk_done) fail("walk done after reset");
+    phase_walk(1'b0, 1'b0);
+    phase_aging(1);
+
+    if (deletes_idle == 0 || deletes_revalidate == 0 || race_refreshes == 0 || attach_count == 0
+        || held_answers == 0) begin
+      fail($sformatf(
+           "a case never happened: %0d idle deletes, %0d revalidate deletes, %0d races, %0d attaches, %0d held",
+           deletes_idle,
+           deletes_revalidate,
+           race_refreshes,
+           attach_count,
+           held_answers
+           ));
+    end
+    if (events_expected.size() != 0) fail("delete without its event");
+    $display("longest gap between reads of one bucket: %0d cycles", max_read_gap);
+    $display("%0d errors", errors);
+    if (errors == 0) $display("PASS: test-sweeper");
+    else $display("FAIL: test-sweeper");
+    $finish;
+  end
+
+  initial begin
+    #(10 * WatchdogCycles);
+    $error("watchdog: run passed %0d cycles", WatchdogCycles);
+    $display("FAIL: test-sweeper");
+    $finish;
+  end
+
+endmodule

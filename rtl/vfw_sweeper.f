@@ -1,0 +1,6 @@
+rtl/vfw_pkg.sv
+rtl/vfw_acl_pkg.sv
+rtl/vfw_tcp_pkg.sv
+rtl/vfw_lookup_pkg.sv
+rtl/vfw_sweep_pkg.sv
+rtl/vfw_sweeper.sv
