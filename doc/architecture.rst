@@ -55,6 +55,8 @@ Unit                  Count    Function
 ``vfw_conn_table``    1        Eight banks of four-way buckets, inserts, walks
 ``vfw_tcp_prep``      1        Segment-only terms of the TCP check
 ``vfw_tcp_step``      1        One-cycle TCP check and state update
+``vfw_sweeper``       1        Aging and commit walk over the connection table
+``vfw_admission``     1        Zone token buckets and random refusal
 ===================== ======== =====================================================
 
 The miss tracker, the lookup part of the flow controller, the policy loader,
@@ -76,6 +78,27 @@ operations, which are promoted after 16 cycles of waiting. An insert reads
 both candidate buckets, locks them while it chooses a way, and answers as
 written, full, or with an eviction candidate for the caller to lock and
 delete.
+
+The sweeper has two cursors over the buckets, one for aging that never
+stops and one for the commit walk, which take turns on the table's other
+port. Its scan reads go out only for banks that no lookup read or insert
+wants in that cycle, unless the aging schedule is behind or the read has
+waited 64 cycles. Up to four scan reads are in flight. A bucket with work
+(an idle connection for aging, any connection for the walk) is held in one
+bucket register while each of its connections is handled in turn: lock
+request to the tracker, re-read under the lock, confirmation, then a write
+or delete and the release. Scan answers that arrive while the bucket
+register is busy send their cursor back to that bucket, so no bucket is
+skipped.
+
+The tracker answers a sweeper lock request in one of four ways: granted (a
+new entry, held by the sweeper), held (the key has an entry that is still
+reading its buckets), attach (the key has an entry that holds the
+connection, given only to the walk) or full. Aging skips a held, attached or
+full key. The walk tries again after 8 cycles. An attached entry receives an
+order (retag or doom, with the revalidated decisions) and writes itself back
+as usual. The tracker must keep an entry that it answered as attached until
+that order has arrived, because the order names the entry.
 
 3. Frame path
 =============

@@ -605,18 +605,61 @@ cancelled inserts are dropped as ``not_ready``.
 -----------------------
 
 A connection idle for longer than its state's timeout is deleted with a delete
-event. Timeouts count ticks of ``TICK_DIVIDER`` cycles. A connection is
-re-read after the sweeper has locked it, and is deleted only if it is still
-idle then.
+event. Timeouts count ticks of ``TICK_DIVIDER`` cycles, and a connection is
+idle past its timeout when the current tick minus its last-seen tick, modulo
+2^16, is greater than the timeout. The timeout of each state is given in the
+table of section 7.6. A UDP connection in new or established takes
+``TIMEOUT_UDP_NEW`` or ``TIMEOUT_UDP_EST``, an ICMP connection takes
+``TIMEOUT_ICMP`` in either, and a stateless entry takes
+``TIMEOUT_STATELESS``. The delete event of a TCP connection in time_wait or
+closed carries reason TCP close, and every other idle delete carries reason
+idle.
+
+The sweeper reads every bucket in turn on bank cycles that no lookup and no
+insert wants. A pass over the table ends within 16,384 ticks, because a read
+that is behind that schedule, or that has waited 64 cycles for a free bank
+cycle, is made anyway. A connection is therefore deleted at most 16,384
+ticks after its timeout has passed, plus the time of the deletes ahead of it
+in the pass, and the timeouts must not exceed 49,151 ticks. The schedule
+holds while ``TICK_DIVIDER`` is at least 8.
+
+A connection is re-read after the sweeper has locked it, and is deleted only
+if it is still idle then. A frame that arrives while the sweeper holds the
+lock waits for the delete or the release, which takes at most a lock answer,
+one bucket read and one delete.
+
+Sweeper events carry port 0, and the connection's rule and generation.
 
 The overflow policy in ``CTRL`` decides what an insert does when both buckets
 have no free way (no free aligned pair for IPv6). Refuse and random refuse
 the insert. Evict deletes the oldest connection of the two buckets (the oldest
 pair for IPv6) whose occupants have all been idle for at least
 ``EVICT_IDLE`` ticks and are not being looked up, with a delete event of
-reason evict, and then inserts. With no such candidate it refuses. Under the
-random policy an admitted flow is also refused with a probability that rises
-linearly from zero at ``RANDOM_THRESHOLD`` occupancy to one at full.
+reason evict, and then inserts. With no such candidate it refuses.
+
+7.11 Admission
+--------------
+
+An allowed miss is offered to its zone's token bucket before it inserts. A
+bucket holds up to ``TOKEN_BURST`` tokens and is full after reset. A new
+connection takes one token when the zone's ``TOKEN_RATE`` is not zero and
+the bucket is not empty, and is refused otherwise. Every tick adds
+``TOKEN_RATE`` tokens, after the takes of that cycle, and the count is then
+capped at ``TOKEN_BURST``. A rate of 0 refuses every new connection of the
+zone. A token is taken even when the random refusal below then refuses the
+flow.
+
+Under the random policy a flow that passed its bucket is refused with a
+probability that rises linearly from zero at ``RANDOM_THRESHOLD`` ways in use
+to one when every way is in use (``OCCUPANCY`` at the capacity). At or below
+the threshold no flow is refused, and with the threshold at or above the
+capacity none is. Which flows are refused is free. The draw is taken from a
+16-bit LFSR (x^16 + x^14 + x^13 + x^11 + 1, seed ``0xACE1`` after reset)
+that steps 16 times per cycle, and is compared with the occupancy of the
+cycle the flow is offered.
+
+A refused flow is dropped as ``admission``, and so are the frames that share
+its outcome (section 7.5). Admission never stalls a lookup.
 
 8. Policy
 =========
@@ -654,6 +697,18 @@ generation, and a connection whose originator direction is now denied is
 deleted with a delete event of reason revalidate. Frames of that connection
 decided after its deletion is scheduled are dropped as ``revalidated``. The
 next commit is accepted only when the walk has ended.
+
+The walk visits every valid connection whatever its generation. A retired
+connection keeps its action and carries rule slot 1,023 with the rule-valid
+bit clear, and its frames count against the retired-rule counter. The
+revalidating lookup of a direction uses the connection's key with the
+fragment flags clear, so a rule that tests them decides as for an
+unfragmented frame. A direction with no matching rule takes its zone's
+no-match action. A direction is denied when its action is drop. A revalidated
+connection that is not denied takes the new rule, action and mirror bit of
+its originator direction, and a stateless entry takes the new decision of
+each direction that held one. A walk that meets a flush waits for it and
+then ends over the emptied table.
 
 Frames keep flowing during loads and commits. Loader writes use only ACL
 cycles that no lookup needs.
