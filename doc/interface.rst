@@ -656,7 +656,9 @@ the threshold no flow is refused, and with the threshold at or above the
 capacity none is. Which flows are refused is free. The draw is taken from a
 16-bit LFSR (x^16 + x^14 + x^13 + x^11 + 1, seed ``0xACE1`` after reset)
 that steps 16 times per cycle, and is compared with the occupancy of the
-cycle the flow is offered.
+cycle before the flow is offered. A write of ``TOKEN_RATE``,
+``RANDOM_THRESHOLD`` or ``CTRL.overflow`` applies to flows offered from the
+third cycle after it.
 
 A refused flow is dropped as ``admission``, and so are the frames that share
 its outcome (section 7.5). Admission never stalls a lookup.

@@ -42,10 +42,11 @@ module vfw_admission
   // ==========================================================================
 
   logic [Zones-1:0][TokenBits-1:0] tokens_q;
+  logic [Zones-1:0]                available_q;
   logic [Zones-1:0]                take;
   logic                            token_ok;
 
-  assign token_ok = (token_rate[req.zone] != '0) && (tokens_q[req.zone] != '0);
+  assign token_ok = available_q[req.zone];
 
   always_comb begin
     for (int z = 0; z < Zones; z++) begin
@@ -53,21 +54,27 @@ module vfw_admission
     end
   end
 
-  // A tick refills after the take of its own cycle, capped at the burst
+  // A tick refills after the take of its own cycle, capped at the burst. The
+  // answer of the next cycle is registered with the count, so that a request
+  // sees only a one-bit select.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tokens_q <= '1;
+      tokens_q    <= '1;
+      available_q <= '1;
     end else begin
       for (int z = 0; z < Zones; z++) begin
         logic [TokenBits-1:0] left;
         logic [  TokenBits:0] filled;
+        logic [TokenBits-1:0] next;
         left   = tokens_q[z] - TokenBits'(take[z]);
         filled = {1'b0, left} + {1'b0, token_rate[z]};
         if (tick) begin
-          tokens_q[z] <= (filled > {1'b0, token_burst[z]}) ? token_burst[z] : filled[TokenBits-1:0];
+          next = (filled > {1'b0, token_burst[z]}) ? token_burst[z] : filled[TokenBits-1:0];
         end else begin
-          tokens_q[z] <= left;
+          next = left;
         end
+        tokens_q[z]    <= next;
+        available_q[z] <= (next != '0) && (token_rate[z] != '0);
       end
     end
   end
@@ -121,28 +128,25 @@ module vfw_admission
   // Answer
   // ==========================================================================
 
-  logic random_refused;
-
-  assign random_refused = (overflow == OVERFLOW_RANDOM) && (CutBits'(occupancy) > cut_q);
+  logic random_refused_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_valid <= 1'b0;
+      random_refused_q <= 1'b0;
     end else begin
-      rsp_valid <= req_valid;
+      random_refused_q <= (overflow == OVERFLOW_RANDOM) && (CutBits'(occupancy) > cut_q);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (req_valid) begin
-      rsp.tag <= req.tag;
-      if (!token_ok) begin
-        rsp.result <= ADMIT_TOKEN;
-      end else if (random_refused) begin
-        rsp.result <= ADMIT_RANDOM;
-      end else begin
-        rsp.result <= ADMIT_OK;
-      end
+  always_comb begin
+    rsp_valid = req_valid;
+    rsp.tag   = req.tag;
+    if (!token_ok) begin
+      rsp.result = ADMIT_TOKEN;
+    end else if (random_refused_q) begin
+      rsp.result = ADMIT_RANDOM;
+    end else begin
+      rsp.result = ADMIT_OK;
     end
   end
 
@@ -155,10 +159,6 @@ module vfw_admission
   a_lfsr_live :
   assert property (@(posedge clk) disable iff (!rst_n) lfsr_q != '0)
   else $error("random draw register stuck at zero");
-
-  a_answer_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> rsp_valid)
-  else $error("admission request not answered");
 
   a_known_request :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !$isunknown(req.zone))

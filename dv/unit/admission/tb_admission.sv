@@ -91,55 +91,45 @@ module tb_admission;
     end
   endfunction
 
-  // Expected answer of each request, in request order
-  typedef struct {
-    bit         token_ok;
-    bit         random_possible;  // occupancy above the threshold, random policy
-    bit         random_certain;   // occupancy at capacity, random policy
-    logic [7:0] tag;
-  } expect_t;
-
-  expect_t expected[$];
-
   // Counts of the random phase
   int unsigned random_refusals;
   int unsigned random_answers;
 
-  always @(posedge clk) begin
-    if (rst_n && rsp_valid) begin
-      expect_t e;
-      checks++;
-      if (expected.size() == 0) begin
-        $error("answer with no request");
-        errors++;
-      end else begin
-        e = expected.pop_front();
-        if (rsp.tag !== e.tag) begin
-          $error("tag %0h, expected %0h", rsp.tag, e.tag);
-          errors++;
-        end
-        if (!e.token_ok) begin
-          if (rsp.result !== ADMIT_TOKEN) begin
-            $error("cycle %0d: result %s, expected token refusal", cycle, rsp.result.name());
-            errors++;
-          end
-        end else if (rsp.result == ADMIT_TOKEN) begin
-          $error("cycle %0d: token refusal with tokens left", cycle);
-          errors++;
-        end else if (rsp.result == ADMIT_RANDOM && !e.random_possible) begin
-          $error("cycle %0d: random refusal at or below the threshold", cycle);
-          errors++;
-        end else if (rsp.result == ADMIT_OK && e.random_certain) begin
-          $error("cycle %0d: admitted at full occupancy under the random policy", cycle);
-          errors++;
-        end
-        if (e.token_ok) begin
-          random_answers++;
-          if (rsp.result == ADMIT_RANDOM) random_refusals++;
-        end
-      end
+  // The answer comes in the cycle of the request, and is checked against the
+  // model just before the clock edge that takes it
+  task automatic check_answer(input int zone);
+    bit token_ok;
+    bit random_possible;
+    bit random_certain;
+    token_ok = model_take(zone);
+    random_possible = (overflow == OVERFLOW_RANDOM) && (32'(occupancy) > 32'(random_threshold));
+    random_certain  = (overflow == OVERFLOW_RANDOM) && (32'(occupancy) >= Capacity)
+        && (32'(random_threshold) < Capacity);
+    checks++;
+    if (!rsp_valid || rsp.tag !== req.tag) begin
+      $error("cycle %0d: answer missing or with the wrong tag", cycle);
+      errors++;
     end
-  end
+    if (!token_ok) begin
+      if (rsp.result !== ADMIT_TOKEN) begin
+        $error("cycle %0d: result %s, expected token refusal", cycle, rsp.result.name());
+        errors++;
+      end
+    end else if (rsp.result == ADMIT_TOKEN) begin
+      $error("cycle %0d: token refusal with tokens left", cycle);
+      errors++;
+    end else if (rsp.result == ADMIT_RANDOM && !random_possible) begin
+      $error("cycle %0d: random refusal at or below the threshold", cycle);
+      errors++;
+    end else if (rsp.result == ADMIT_OK && random_certain) begin
+      $error("cycle %0d: admitted at full occupancy under the random policy", cycle);
+      errors++;
+    end
+    if (token_ok) begin
+      random_answers++;
+      if (rsp.result == ADMIT_RANDOM) random_refusals++;
+    end
+  endtask
 
   // ==========================================================================
   // Stimulus
@@ -148,21 +138,14 @@ module tb_admission;
   // One cycle with an optional request and an optional tick. The model takes
   // the request before the tick, as the unit does.
   task automatic step(input bit send, input int zone, input bit do_tick);
-    expect_t e;
     req_valid <= send;
     req.zone  <= ZoneBits'(zone);
     req.tag   <= 8'($urandom);
     tick      <= do_tick;
+    @(negedge clk);
+    if (send) check_answer(zone);
     @(posedge clk);
     #1;
-    if (send) begin
-      e.tag = req.tag;
-      e.token_ok = model_take(zone);
-      e.random_possible = (overflow == OVERFLOW_RANDOM) && (32'(occupancy) > 32'(random_threshold));
-      e.random_certain  = (overflow == OVERFLOW_RANDOM) && (32'(occupancy) >= Capacity)
-          && (32'(random_threshold) < Capacity);
-      expected.push_back(e);
-    end
     if (do_tick) model_tick();
   endtask
 
@@ -178,7 +161,6 @@ module tb_admission;
     #1;
     rst_n <= 1'b1;
     model_reset();
-    expected.delete();
     @(posedge clk);
     #1;
   endtask
@@ -192,6 +174,7 @@ module tb_admission;
     end
     overflow = OVERFLOW_REFUSE;
     divider  = $urandom_range(8, 40);
+    idle(2);
     for (int i = 0; i < cycles; i++) begin
       step($urandom_range(0, 99) < 60, $urandom_range(0, Zones - 1), (i % divider) == 0);
     end
@@ -235,6 +218,7 @@ module tb_admission;
       token_burst[z] = 16'hFFFF;
     end
     overflow = OVERFLOW_REFUSE;
+    idle(2);
     start_answers = random_answers;
     for (int i = 0; i < cycles; i++) step(1'b1, $urandom_range(0, Zones - 1), (i % 1000) == 999);
     idle(2);
@@ -349,15 +333,10 @@ module tb_admission;
     rst_n     <= 1'b1;
     req_valid <= 1'b0;
     model_reset();
-    expected.delete();
     step(1'b1, 0, 1'b0);
     phase_tokens(2000);
 
     idle(4);
-    if (expected.size() != 0) begin
-      $error("%0d requests unanswered", expected.size());
-      errors++;
-    end
     $display("%0d answers checked, %0d errors", checks, errors);
     if (errors == 0 && checks > 10000) $display("PASS: test-admission");
     else $display("FAIL: test-admission");
