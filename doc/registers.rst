@@ -73,6 +73,8 @@ Offset           Name                   Access Reset            Description
 ``0x0360``       ``EVICT_IDLE``         RW     10               Idle ticks of an eviction victim (section 3.10)
 ``0x0364``       ``RANDOM_THRESHOLD``   RW     see text         Start of random refusal (section 3.10)
 ``0x0368``       ``MISS_CAP``           RW     ``CFG.miss_cap`` Tracker entries per port (section 3.10)
+``0x0380+4z``    ``TOKEN_RATE[z]``      RW     ``0xFFFF``       New connections per tick, zone ``z`` (section 3.10)
+``0x03C0+4z``    ``TOKEN_BURST[z]``     RW     ``0xFFFF``       Token bucket size, zone ``z`` (section 3.10)
 ``0x0400``       rule loader            \-     \-               Window of 256 bytes (chapter 6)
 ``0x0500``       ``EVENT_MASK``         RW     ``0xE``          Event types enabled (section 3.11)
 ``0x0504``       ``EVENT_DROPS``        RO     0                Event records dropped (section 3.11)
@@ -261,13 +263,18 @@ Register              Bits   Access Reset            Description
 ``RANDOM_THRESHOLD``  15:0   RW     3/4 of ways      Occupancy where random refusal starts
 ``MISS_CAP``          5:0    RW     ``CFG.miss_cap`` Tracker entries that one port's misses may
                                                      hold, 1 to 63
+``TOKEN_RATE[z]``     15:0   RW     ``0xFFFF``       Tokens added to zone ``z``'s bucket each tick
+``TOKEN_BURST[z]``    15:0   RW     ``0xFFFF``       Tokens zone ``z``'s bucket holds at most
 ===================== ====== ====== ================ ============================================
 
 A hash key write is performed only while ``STATUS.table_empty`` is 1, because
 entries already placed were hashed with the old key. Otherwise the write is
 answered with SLVERR and the key is kept. A write of 0 to ``MISS_CAP`` keeps
 its value. ``RANDOM_THRESHOLD`` resets to 12,288 in the full configuration
-and 1,536 in the layout configuration.
+and 1,536 in the layout configuration. Each new connection of zone ``z`` takes a
+token from its bucket, and a zone whose ``TOKEN_RATE`` is 0 admits no new
+connection (interface specification, section 7.11). The reset values admit
+one new connection per cycle on every zone.
 
 The hash keys reset to the values in the following table.
 

@@ -523,6 +523,8 @@ package vfw_pkg;
   localparam logic [15:0] RegEvictIdle     = 16'h0360;
   localparam logic [15:0] RegRandomLimit   = 16'h0364;
   localparam logic [15:0] RegMissCap       = 16'h0368;
+  localparam logic [15:0] RegTokenRate     = 16'h0380;
+  localparam logic [15:0] RegTokenBurst    = 16'h03C0;
   localparam logic [15:0] RegLoaderBase    = 16'h0400;
   localparam logic [15:0] RegLoaderLast    = 16'h04FF;
   localparam logic [15:0] RegEventMask     = 16'h0500;

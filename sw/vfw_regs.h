@@ -32,6 +32,8 @@
 #define VFW_REG_EVICT_IDLE       0x0360u
 #define VFW_REG_RANDOM_THRESHOLD 0x0364u
 #define VFW_REG_MISS_CAP         0x0368u
+#define VFW_REG_TOKEN_RATE_BASE  0x0380u
+#define VFW_REG_TOKEN_BURST_BASE 0x03C0u
 #define VFW_REG_EVENT_MASK       0x0500u
 #define VFW_REG_EVENT_DROPS      0x0504u
 #define VFW_REG_COUNTER_BASE     0x1000u
@@ -55,6 +57,8 @@
 #define VFW_REG_VLAN_MAP1(i)     (VFW_REG_VLAN_MAP1_BASE + 4u * (unsigned)(i))
 #define VFW_REG_HASH_KEY(k)      (VFW_REG_HASH_KEY_BASE + 4u * (unsigned)(k))
 #define VFW_REG_TIMEOUT(s)       (VFW_REG_TIMEOUT_BASE + 4u * (unsigned)(s))
+#define VFW_REG_TOKEN_RATE(z)    (VFW_REG_TOKEN_RATE_BASE + 4u * (unsigned)(z))
+#define VFW_REG_TOKEN_BURST(z)   (VFW_REG_TOKEN_BURST_BASE + 4u * (unsigned)(z))
 
 /* Low word first: its read latches the high word for the next read of +4 */
 #define VFW_REG_COUNTER_LO(p, k) \
@@ -73,6 +77,8 @@
 #define VFW_HASH_KEY2_RESET      0x85EBCA6Bu
 #define VFW_HASH_KEY3_RESET      0xC2B2AE35u
 #define VFW_EVICT_IDLE_RESET     10u
+#define VFW_TOKEN_RATE_RESET     0xFFFFu
+#define VFW_TOKEN_BURST_RESET    0xFFFFu
 #define VFW_EVENT_MASK_RESET     0xEu
 
 /* ============================================================================
@@ -157,6 +163,8 @@
 #define VFW_EVICT_IDLE_MASK        0x0000FFFFu
 #define VFW_RANDOM_THRESHOLD_MASK  0x0000FFFFu
 #define VFW_MISS_CAP_MASK          0x0000003Fu
+#define VFW_TOKEN_RATE_MASK        0x0000FFFFu
+#define VFW_TOKEN_BURST_MASK       0x0000FFFFu
 #define VFW_EVENT_MASK_MASK        0x0000000Fu
 
 /* Idle timeouts, in register order */
