@@ -85,6 +85,22 @@ package vfw_sweep_pkg;
     logic [TrackerBits-1:0] entry;
   } vfw_lock_rsp_t;
 
+  // Eviction of an insert's candidate: the ways to free, as the insert read
+  // its bucket
+  typedef struct packed {
+    logic [BankBits-1:0]           bank;
+    logic [BucketRowBits-1:0]      row;
+    logic [WayBits-1:0]            way;
+    logic                          pair;
+    logic [Ways-1:0][SlotBits-1:0] ways;
+    logic [TrackerBits-1:0]        tag;
+  } vfw_evict_req_t;
+
+  typedef struct packed {
+    logic                   evicted;  // every occupant deleted
+    logic [TrackerBits-1:0] tag;
+  } vfw_evict_rsp_t;
+
   // Order to an attached entry. A retag applies only while the entry's copy
   // still holds the rule the walk read, so a reopened connection keeps its
   // fresh rule.
@@ -138,6 +154,11 @@ package vfw_sweep_pkg;
     closed = !slot.decision_entry && (vfw_tcp_state_e'(slot.state) == TCP_TIME_WAIT
                                       || vfw_tcp_state_e'(slot.state) == TCP_CLOSED);
     return closed ? DELETE_TCP_CLOSE : DELETE_IDLE;
+  endfunction
+
+  // First way of a connection
+  function automatic logic first_way(input vfw_slot_t slot);
+    return slot.valid && !slot.second_half;
   endfunction
 
   // Idle past the timeout, modulo the 16-bit timestamp

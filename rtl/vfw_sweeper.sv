@@ -18,7 +18,9 @@ module vfw_sweeper
     parameter type         attach_t     = vfw_attach_cmd_t,
     parameter type         acl_req_t    = vfw_acl_req_t,
     parameter type         acl_rsp_t    = vfw_acl_rsp_t,
-    parameter type         event_t      = vfw_event_t
+    parameter type         event_t      = vfw_event_t,
+    parameter type         evict_req_t  = vfw_evict_req_t,
+    parameter type         evict_rsp_t  = vfw_evict_rsp_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,6 +28,7 @@ module vfw_sweeper
     // Settings
     input logic        [TimestampBits-1:0]                    now,
     input logic        [ TimeoutCount-1:0][TimestampBits-1:0] timeouts,
+    input logic        [TimestampBits-1:0]                    evict_idle,
     input vfw_action_e [        Zones-1:0]                    no_match,
     input logic                                               generation,
     input logic        [    CFG.rules-1:0]                    members,
@@ -36,6 +39,13 @@ module vfw_sweeper
     input  logic walk_start,
     input  logic walk_revalidate,
     output logic walk_done,
+
+    // Eviction for an insert that found both buckets full
+    input  logic       evict_valid,
+    output logic       evict_ready,
+    input  evict_req_t evict_req,
+    output logic       evict_rsp_valid,
+    output evict_rsp_t evict_rsp,
 
     // Banks that no lookup or insert wants in this cycle
     input logic [Banks-1:0] bank_spare,
@@ -123,6 +133,9 @@ module vfw_sweeper
 
   act_state_e                            act_q;
   logic                                  act_walk_q;
+  logic                                  act_evict_q;
+  logic                                  evict_failed_q;
+  logic              [  TrackerBits-1:0] evict_tag_q;
   logic                                  act_last_q;
   logic              [         Ways-1:0] mask_q;
   logic              [     BankBits-1:0] act_bank_q;
@@ -292,9 +305,27 @@ module vfw_sweeper
   logic walk_last;
   logic walk_behind;
 
-  assign walk_last = scan_rsp_walk && rsp_index == index_t'(Buckets - 1);
+  assign walk_last   = scan_rsp_walk && rsp_index == index_t'(Buckets - 1);
   assign walk_behind = act_q != ACT_IDLE && act_walk_q;
-  assign capture = scan_rsp_current && candidates != '0 && act_q == ACT_IDLE && !flushing;
+
+  // An eviction goes ahead of scan work, and takes the first ways among the
+  // ways named
+  logic [Ways-1:0] evict_named;
+  logic [Ways-1:0] evict_candidates;
+  logic            evict_take;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      evict_named[w] = (WayBits'(w) == evict_req.way)
+          || (evict_req.pair && (WayBits'(w) == (evict_req.way | WayBits'(1))));
+      evict_candidates[w] = evict_named[w] && first_way(vfw_slot_t'(evict_req.ways[w]));
+    end
+  end
+
+  assign evict_ready = act_q == ACT_IDLE && !flushing;
+  assign evict_take = evict_valid && evict_ready;
+  assign capture = scan_rsp_current && candidates != '0 && act_q == ACT_IDLE && !flushing
+      && !evict_take;
   assign rewind = scan_rsp_current && !capture && (candidates != '0 || (walk_last && walk_behind));
   assign walk_last_seen = scan_rsp_current && walk_last && candidates == '0 && !walk_behind;
 
@@ -390,11 +421,14 @@ module vfw_sweeper
   assign action_rsp = op_rsp_valid && op_rsp.tag[TagAction];
   assign again = vfw_slot_t'(op_rsp.ways[way_q]);
   assign again_high = vfw_slot_high_t'(op_rsp.ways[way_q|WayBits'(1)]);
+  logic idle_for_evict;
+
+  assign idle_for_evict = TimestampBits'(now - again.last_seen) >= evict_idle;
   assign confirmed = same_connection(
       slot, high, again, again_high
-  ) && (act_walk_q || ((again.state == slot.state) && idle_past(
+  ) && (act_walk_q || ((again.state == slot.state) && (act_evict_q ? idle_for_evict : idle_past(
       again, now, timeouts[timeout_index(again)]
-  )));
+  ))));
 
   // Keep mode: new generation, and a rule that left it points at the retired
   // counter. Decision entries do the same per direction.
@@ -516,7 +550,10 @@ module vfw_sweeper
     end else begin
       unique case (act_q)
         ACT_IDLE: begin
-          if (capture) begin
+          if (evict_take) begin
+            act_q  <= ACT_PICK;
+            mask_q <= evict_candidates;
+          end else if (capture) begin
             act_q  <= ACT_PICK;
             mask_q <= candidates;
           end
@@ -548,6 +585,7 @@ module vfw_sweeper
               LOCK_ATTACH: begin
                 if (!act_walk_q) begin
                   act_q <= ACT_PICK;
+                  if (act_evict_q) mask_q <= '0;
                 end else if (revalidate_q) begin
                   act_q      <= ACT_ACL;
                   acl_sent_q <= '0;
@@ -559,6 +597,7 @@ module vfw_sweeper
               default: begin
                 act_q   <= act_walk_q ? ACT_RETRY : ACT_PICK;
                 retry_q <= '0;
+                if (act_evict_q) mask_q <= '0;
               end
             endcase
           end
@@ -583,6 +622,7 @@ module vfw_sweeper
           if (action_rsp) begin
             if (!confirmed) begin
               act_q <= ACT_RELEASE;
+              if (act_evict_q) mask_q <= '0;
             end else if (!act_walk_q) begin
               act_q <= ACT_WRITE;
             end else if (revalidate_q) begin
@@ -634,12 +674,21 @@ module vfw_sweeper
 
   // Data of the action stage
   always_ff @(posedge clk) begin
-    if (act_q == ACT_IDLE && capture) begin
-      bucket_q   <= op_rsp.ways;
-      act_bank_q <= op_rsp.bank;
-      act_row_q  <= op_rsp.row;
-      act_walk_q <= scan_rsp_walk;
-      act_last_q <= rsp_index == index_t'(Buckets - 1);
+    if (evict_take) begin
+      bucket_q    <= evict_req.ways;
+      act_bank_q  <= evict_req.bank;
+      act_row_q   <= evict_req.row;
+      act_walk_q  <= 1'b0;
+      act_evict_q <= 1'b1;
+      act_last_q  <= 1'b0;
+      evict_tag_q <= evict_req.tag;
+    end else if (act_q == ACT_IDLE && capture) begin
+      bucket_q    <= op_rsp.ways;
+      act_bank_q  <= op_rsp.bank;
+      act_row_q   <= op_rsp.row;
+      act_walk_q  <= scan_rsp_walk;
+      act_evict_q <= 1'b0;
+      act_last_q  <= rsp_index == index_t'(Buckets - 1);
     end
     if (act_q == ACT_PICK) begin
       way_q      <= next_way;
@@ -658,7 +707,7 @@ module vfw_sweeper
       acl_need_q <= acl_dirs;
       if (!act_walk_q) begin
         delete_q <= 1'b1;
-        reason_q <= idle_reason(again);
+        reason_q <= act_evict_q ? DELETE_EVICT : idle_reason(again);
       end else if (!revalidate_q) begin
         delete_q        <= 1'b0;
         bucket_q[way_q] <= SlotBits'(retagged);
@@ -685,6 +734,33 @@ module vfw_sweeper
       delete_q <= denied;
       reason_q <= DELETE_REVALIDATE;
       if (!denied) bucket_q[way_q] <= SlotBits'(revalidated);
+    end
+  end
+
+  // Eviction answer, once every occupant has been handled. Any occupant that
+  // could not be locked or confirmed fails the eviction, and the occupants
+  // deleted before it stay deleted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_failed_q  <= 1'b0;
+      evict_rsp_valid <= 1'b0;
+    end else begin
+      evict_rsp_valid <= bucket_done && act_evict_q;
+      if (evict_take) begin
+        evict_failed_q <= 1'b0;
+      end else if (act_evict_q && ((act_q == ACT_LOCK_WAIT && lock_rsp_valid
+                                    && lock_rsp.result != LOCK_GRANTED)
+                                   || (act_q == ACT_READ_WAIT && action_rsp && !confirmed)
+                                   || ((act_q == ACT_LOCK || act_q == ACT_RETRY) && flushing))) begin
+        evict_failed_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bucket_done && act_evict_q) begin
+      evict_rsp.evicted <= !evict_failed_q;
+      evict_rsp.tag     <= evict_tag_q;
     end
   end
 
@@ -759,11 +835,12 @@ module vfw_sweeper
   ))
   else $error("table operation changed while waiting");
 
+  // A flush withdraws a lock request that has not been taken
   a_lock_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lock_valid && !lock_ready && !flushing |=> lock_valid && $stable(
+      lock_valid && !lock_ready |=> flushing || (lock_valid && $stable(
       lock_req
-  ))
+  )))
   else $error("lock request changed while waiting");
 
   a_acl_stable :
@@ -796,6 +873,17 @@ module vfw_sweeper
   a_attach_walk_only :
   assert property (@(posedge clk) disable iff (!rst_n) attach_valid |-> act_walk_q)
   else $error("attach order outside the walk");
+
+  a_evict_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) evict_take |-> ##[1:$] evict_rsp_valid)
+  else $error("eviction not answered");
+
+  a_evict_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict_valid && !evict_ready |=> evict_valid && $stable(
+      evict_req
+  ))
+  else $error("eviction request changed while waiting");
 
   a_walk_done_once :
   assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> walk_finished_q)

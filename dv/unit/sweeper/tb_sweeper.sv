@@ -24,6 +24,13 @@ module tb_sweeper;
   localparam int unsigned HalfWrap       = 32768;
   // verilog_format: on
 
+  // Eviction in progress and whether a refusal has a cause
+  bit evict_pending;
+  int evict_index;
+  bit evict_excuse;
+  int evicts_done;
+  int evicts_refused;
+
   typedef bit [$bits(vfw_key_t)-1:0] key_bits_t;
 
   // ==========================================================================
@@ -73,6 +80,12 @@ module tb_sweeper;
   vfw_acl_req_t                                           acl_req;
   logic                                                   acl_rsp_valid;
   vfw_acl_rsp_t                                           acl_rsp;
+  logic            [TimestampBits-1:0]                    evict_idle;
+  logic                                                   evict_valid;
+  logic                                                   evict_ready;
+  vfw_evict_req_t                                         evict_req;
+  logic                                                   evict_rsp_valid;
+  vfw_evict_rsp_t                                         evict_rsp;
   logic                                                   event_valid;
   vfw_event_t                                             event_out;
 
@@ -84,6 +97,12 @@ module tb_sweeper;
       .rst_n          (rst_n),
       .now            (now),
       .timeouts       (timeouts),
+      .evict_idle     (evict_idle),
+      .evict_valid    (evict_valid),
+      .evict_ready    (evict_ready),
+      .evict_req      (evict_req),
+      .evict_rsp_valid(evict_rsp_valid),
+      .evict_rsp      (evict_rsp),
       .no_match       (no_match),
       .generation     (generation),
       .members        (members),
@@ -359,6 +378,7 @@ module tb_sweeper;
     frames[f].resident_at = cycle + $urandom_range(2, 6);
     frames[f].release_at  = cycle + hold;
     if (refresh) frames[f].copy.last_seen = now;
+    if (evict_pending && index == evict_index) evict_excuse = 1'b1;
   endtask
 
   // A frame entry writes its copy back, or deletes a doomed slot, and goes
@@ -387,7 +407,9 @@ module tb_sweeper;
     bit         may_idle;
     int         idle_reason;
     bit         may_revalidate;
+    bit         may_evict;
   } event_expect_t;
+
 
   event_expect_t events_expected    [$];
 
@@ -462,14 +484,15 @@ module tb_sweeper;
       event_expect_t e;
       bit            denied;
       vfw_slot_t     revalidated;
-      e.key            = model_key(slot, high_at(index, way));
-      e.rule           = slot.rule;
-      e.gen            = slot.generation;
-      e.may_idle       = model_idle(slot);
-      e.idle_reason    = model_idle_reason(slot);
-      revalidated      = model_revalidated(slot, high_at(index, way), denied);
+      e.key = model_key(slot, high_at(index, way));
+      e.rule = slot.rule;
+      e.gen = slot.generation;
+      e.may_idle = model_idle(slot);
+      e.idle_reason = model_idle_reason(slot);
+      revalidated = model_revalidated(slot, high_at(index, way), denied);
       e.may_revalidate = walk_running && walk_is_revalidate && denied;
-      if (!e.may_idle && !e.may_revalidate) begin
+      e.may_evict = evict_pending && index == evict_index && 16'(now - slot.last_seen) >= evict_idle;
+      if (!e.may_idle && !e.may_revalidate && !e.may_evict) begin
         fail($sformatf(
              "delete of bucket %0d way %0d, neither idle nor denied (state %0d, idle %0d of %0d)",
              index,
@@ -508,6 +531,7 @@ module tb_sweeper;
     key = key_bits_t'(lock_held_req.key);
     f   = frame_holding(key);
     lock_rsp_valid <= 1'b1;
+    if (evict_pending && (flushing || f >= 0)) evict_excuse = 1'b1;
     if (flushing) begin
       lock_rsp <= '{result: LOCK_FULL, entry: '0};
     end else if (f >= 0) begin
@@ -523,6 +547,7 @@ module tb_sweeper;
       lock_rsp <= '{result: LOCK_HELD, entry: '0};
     end else if ($urandom_range(0, 19) == 0) begin
       lock_rsp <= '{result: LOCK_FULL, entry: '0};
+      if (evict_pending) evict_excuse = 1'b1;
     end else begin
       next_entry = (next_entry + 1) % 32;
       sweeper_lock_entry[key] = next_entry;
@@ -734,7 +759,9 @@ module tb_sweeper;
             fail("delete event key differs from the deleted slot");
           if (event_out.rule != e.rule || event_out.generation != e.gen)
             fail("delete event rule or generation differs");
-          if (event_out.detail == 4'd3) begin
+          if (event_out.detail == 4'd2) begin
+            if (!e.may_evict) fail("evict event for a slot that was not an eviction victim");
+          end else if (event_out.detail == 4'd3) begin
             if (!e.may_revalidate) fail("revalidate event for a slot not denied");
             deletes_revalidate++;
           end else begin
@@ -1043,6 +1070,71 @@ module tb_sweeper;
     end
   endtask
 
+  // Evictions of random ways with frames holding and refreshing connections
+  task automatic phase_evict(input int requests);
+    timeouts   = {TimeoutCount{16'hFFFF}};
+    evict_idle = 16'h8000;
+    fill(90, 1'b0);
+    frames_enabled = 1'b1;
+    frame_rate     = 30;
+    for (int r = 0; r < requests; r++) begin
+      int        index;
+      int        way;
+      bit        pair;
+      key_bits_t named [$];
+      index = $urandom_range(0, Buckets - 1);
+      pair = $urandom_range(0, 1);
+      way = pair ? 2 * $urandom_range(0, 1) : $urandom_range(0, Ways - 1);
+      evict_excuse = 1'b0;
+      named.delete();
+      for (int w = 0; w < Ways; w++) begin
+        vfw_slot_t s;
+        s = slot_at(index, w);
+        if ((w == way || (pair && w == way + 1)) && s.valid && !s.second_half) begin
+          named.push_back(key_at(index, w));
+          if (16'(now - s.last_seen) < evict_idle) evict_excuse = 1'b1;
+        end
+      end
+      evict_req.bank = BankBits'(index);
+      evict_req.row  = BucketRowBits'(index >> BankBits);
+      evict_req.way  = WayBits'(way);
+      evict_req.pair = pair;
+      evict_req.tag  = TrackerBits'(r);
+      for (int w = 0; w < Ways; w++) evict_req.ways[w] = table_mem[index][w];
+      evict_index   = index;
+      evict_pending = 1'b1;
+      // Offered between clock edges and held until an edge finds it ready
+      @(negedge clk);
+      evict_valid = 1'b1;
+      #1;
+      while (!evict_ready) @(negedge clk);
+      @(posedge clk);
+      #1;
+      evict_valid = 1'b0;
+      while (!evict_rsp_valid) @(posedge clk);
+      if (evict_rsp.tag != TrackerBits'(r)) fail("eviction answer with the wrong tag");
+      if (evict_rsp.evicted) begin
+        evicts_done++;
+        for (int w = 0; w < Ways; w++) begin
+          if ((w == way || (pair && w == way + 1)) && slot_at(index, w).valid) begin
+            foreach (named[k]) begin
+              if (key_at(index, w) == named[k]) fail("evicted way still holds its connection");
+            end
+          end
+        end
+      end else begin
+        evicts_refused++;
+        if (!evict_excuse) fail("eviction refused with every occupant idle and free");
+      end
+      for (int i = 0; i < 4; i++) @(posedge clk);
+      evict_pending = 1'b0;
+      for (int i = 0; i < $urandom_range(0, 20); i++) @(posedge clk);
+    end
+    drain_frames();
+    $display("evict: %0d evicted, %0d refused", evicts_done, evicts_refused);
+    if (evicts_done == 0 || evicts_refused == 0) fail("eviction phase without both outcomes");
+  endtask
+
   function automatic bit frames_busy();
     for (int f = 0; f < FrameLocks; f++) if (frames[f].active) return 1'b1;
     return 1'b0;
@@ -1067,6 +1159,12 @@ module tb_sweeper;
     walk_running    = 1'b0;
     frames_enabled  = 1'b0;
     frame_rate      = 0;
+    evict_valid     = 1'b0;
+    evict_req       = '0;
+    evict_idle      = 16'd10;
+    evict_pending   = 1'b0;
+    evicts_done     = 0;
+    evicts_refused  = 0;
     spare_percent   = 60;
     ready_percent   = 80;
     errors          = 0;
@@ -1080,6 +1178,9 @@ module tb_sweeper;
 
     $display("phase aging");
     phase_aging(3);
+
+    $display("phase evict");
+    phase_evict(400);
 
     $display("phase walk keep");
     phase_walk(1'b0, 1'b0);
