@@ -91,6 +91,12 @@ or delete and the release. Scan answers that arrive while the bucket
 register is busy send their cursor back to that bucket, so no bucket is
 skipped.
 
+The sweeper also evicts for an insert that found both buckets full. The
+insert's answer (the ways to free and the bucket as read) is handed to the
+bucket register ahead of scan work, each occupant is handled as an idle
+delete with ``EVICT_IDLE`` in place of the state timeout, and the answer
+says whether every occupant went.
+
 The tracker answers a sweeper lock request in one of four ways: granted (a
 new entry, held by the sweeper), held (the key has an entry that is still
 reading its buckets), attach (the key has an entry that holds the

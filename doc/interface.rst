@@ -635,7 +635,10 @@ have no free way (no free aligned pair for IPv6). Refuse and random refuse
 the insert. Evict deletes the oldest connection of the two buckets (the oldest
 pair for IPv6) whose occupants have all been idle for at least
 ``EVICT_IDLE`` ticks and are not being looked up, with a delete event of
-reason evict, and then inserts. With no such candidate it refuses.
+reason evict, and then inserts. With no such candidate it refuses. Each
+occupant is locked, re-read and confirmed in turn. When the second IPv4
+occupant of a pair cannot be locked or is no longer idle, the first stays
+deleted and the insert is refused as ``table_full``.
 
 7.11 Admission
 --------------
