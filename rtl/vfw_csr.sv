@@ -65,6 +65,8 @@ module vfw_csr
     output logic [15:0]       evict_idle,
     output logic [15:0]       random_limit,
     output logic [ 5:0]       miss_cap,
+    output logic [15:0][15:0] token_rate,
+    output logic [15:0][15:0] token_burst,
     output logic              flush,
     input  logic [15:0]       occupancy,
     input  logic              table_empty,
@@ -647,6 +649,8 @@ module vfw_csr
       .evict_idle   (evict_idle),
       .random_limit (random_limit),
       .miss_cap     (miss_cap),
+      .token_rate   (token_rate),
+      .token_burst  (token_burst),
       .event_enable (event_enable)
   );
 

@@ -30,12 +30,15 @@ module vfw_csr_lookup
     output logic [15:0]       evict_idle,
     output logic [15:0]       random_limit,
     output logic [ 5:0]       miss_cap,
+    output logic [15:0][15:0] token_rate,
+    output logic [15:0][15:0] token_burst,
     output logic [ 3:0]       event_enable
 );
 
   // verilog_format: off
   localparam int unsigned HashKeys = 4;
   localparam int unsigned Timeouts = 8;
+  localparam int unsigned Buckets  = Zones;
 
   localparam logic [HashKeys-1:0][31:0] HashKeyReset = {
     32'hC2B2_AE35, 32'h85EB_CA6B, 32'h7F4A_7C15, 32'h9E37_79B9
@@ -47,6 +50,7 @@ module vfw_csr_lookup
   localparam logic [15:0] RandomLimitReset = 16'(CFG.buckets * Ways * 3 / 4);
   localparam logic [5:0]  MissCapReset     = 6'(CFG.miss_cap);
   localparam logic [3:0]  EventMaskReset   = 4'hE;
+  localparam logic [15:0] TokenReset       = 16'hFFFF;
   // verilog_format: on
 
   typedef enum logic [3:0] {
@@ -58,7 +62,9 @@ module vfw_csr_lookup
     REG_RANDOM_LIMIT,
     REG_MISS_CAP,
     REG_EVENT_MASK,
-    REG_EVENT_DROPS
+    REG_EVENT_DROPS,
+    REG_TOKEN_RATE,
+    REG_TOKEN_BURST
   } vfw_csr_lookup_e;
 
   function automatic vfw_csr_lookup_e decode(logic [AxilAddrBits-1:2] addr);
@@ -76,6 +82,12 @@ module vfw_csr_lookup
     if (word == RegMissCap) return REG_MISS_CAP;
     if (word == RegEventMask) return REG_EVENT_MASK;
     if (word == RegEventDrops) return REG_EVENT_DROPS;
+    if (word >= RegTokenRate && word < RegTokenRate + AxilAddrBits'(4 * Buckets)) begin
+      return REG_TOKEN_RATE;
+    end
+    if (word >= RegTokenBurst && word < RegTokenBurst + AxilAddrBits'(4 * Buckets)) begin
+      return REG_TOKEN_BURST;
+    end
     return REG_NONE;
   endfunction
 
@@ -98,32 +110,36 @@ module vfw_csr_lookup
   logic [        15:0]       random_limit_q;
   logic [         5:0]       miss_cap_q;
   logic [         3:0]       event_mask_q;
+  logic [ Buckets-1:0][15:0] token_rate_q;
+  logic [ Buckets-1:0][15:0] token_burst_q;
 
-  function automatic logic [31:0] view(vfw_csr_lookup_e kind, logic [2:0] entry);
+  function automatic logic [31:0] view(vfw_csr_lookup_e kind, logic [3:0] entry);
     unique case (kind)
       REG_OCCUPANCY:    return 32'(occupancy);
       REG_HASH_KEY:     return hash_key_q[entry[1:0]];
-      REG_TIMEOUT:      return 32'(timeout_q[entry]);
+      REG_TIMEOUT:      return 32'(timeout_q[entry[2:0]]);
       REG_EVICT_IDLE:   return 32'(evict_idle_q);
       REG_RANDOM_LIMIT: return 32'(random_limit_q);
       REG_MISS_CAP:     return 32'(miss_cap_q);
       REG_EVENT_MASK:   return 32'(event_mask_q);
       REG_EVENT_DROPS:  return event_drops;
+      REG_TOKEN_RATE:   return 32'(token_rate_q[entry]);
+      REG_TOKEN_BURST:  return 32'(token_burst_q[entry]);
       default:          return '0;
     endcase
   endfunction
 
   vfw_csr_lookup_e        write_kind;
   vfw_csr_lookup_e        read_kind;
-  logic            [ 2:0] write_entry;
+  logic            [ 3:0] write_entry;
   logic            [31:0] value;
 
   assign write_kind    = decode(write_addr);
   assign read_kind     = decode(read_addr);
-  assign write_entry   = write_addr[4:2];
+  assign write_entry   = write_addr[5:2];
   assign write_hit     = write_kind != REG_NONE;
   assign read_hit      = read_kind != REG_NONE;
-  assign read_value    = view(read_kind, read_addr[4:2]);
+  assign read_value    = view(read_kind, read_addr[5:2]);
   assign value         = merge(view(write_kind, write_entry), write_data, write_strb);
 
   // The hash keys may change only while no entry was placed with them
@@ -137,6 +153,8 @@ module vfw_csr_lookup
       random_limit_q <= RandomLimitReset;
       miss_cap_q     <= MissCapReset;
       event_mask_q   <= EventMaskReset;
+      token_rate_q   <= {Buckets{TokenReset}};
+      token_burst_q  <= {Buckets{TokenReset}};
     end else if (write) begin
       unique case (write_kind)
         REG_HASH_KEY: begin
@@ -144,7 +162,7 @@ module vfw_csr_lookup
             hash_key_q[write_entry[1:0]] <= value;
           end
         end
-        REG_TIMEOUT:      timeout_q[write_entry] <= value[15:0];
+        REG_TIMEOUT:      timeout_q[write_entry[2:0]] <= value[15:0];
         REG_EVICT_IDLE:   evict_idle_q <= value[15:0];
         REG_RANDOM_LIMIT: random_limit_q <= value[15:0];
         REG_MISS_CAP: begin
@@ -153,6 +171,8 @@ module vfw_csr_lookup
           end
         end
         REG_EVENT_MASK:   event_mask_q <= value[3:0];
+        REG_TOKEN_RATE:   token_rate_q[write_entry] <= value[15:0];
+        REG_TOKEN_BURST:  token_burst_q[write_entry] <= value[15:0];
         default: begin
         end
       endcase
@@ -165,6 +185,8 @@ module vfw_csr_lookup
   assign random_limit = random_limit_q;
   assign miss_cap     = miss_cap_q;
   assign event_enable = event_mask_q;
+  assign token_rate   = token_rate_q;
+  assign token_burst  = token_burst_q;
 
   // ==========================================================================
   // Assertions

@@ -8,6 +8,7 @@ module vfw_lookup
   import vfw_conn_pkg::*;
   import vfw_tcp_pkg::*;
   import vfw_lookup_pkg::*;
+  import vfw_sweep_pkg::*;
 #(
     parameter  vfw_cfg_t    CFG             = VfwCfgDefault,
     parameter  type         desc_t          = vfw_desc_t,
@@ -21,7 +22,8 @@ module vfw_lookup
     parameter  type         bank_rsp_t      = vfw_bank_rsp_t,
     parameter  type         insert_req_t    = vfw_insert_req_t,
     parameter  type         insert_rsp_t    = vfw_insert_rsp_t,
-    localparam int unsigned Halves          = 2
+    localparam int unsigned Halves          = 2,
+    localparam int unsigned OccupancyBits   = $clog2(CFG.buckets * Ways) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,6 +40,14 @@ module vfw_lookup
     input logic                   fail_open,
     input logic [     15:0]       tick_divider,
     input logic [Ports-1:0]       decision_room,
+
+    // Admission: zone token buckets and the random policy against the
+    // table's occupancy
+    input vfw_overflow_e                                    overflow,
+    input logic          [             15:0]                random_threshold,
+    input logic          [OccupancyBits-1:0]                occupancy,
+    input logic          [        Zones-1:0][TokenBits-1:0] token_rate,
+    input logic          [        Zones-1:0][TokenBits-1:0] token_burst,
 
     // Flush request, the table's flush and readiness, and whether lookups
     // may start
@@ -108,12 +118,15 @@ module vfw_lookup
   vfw_acl_wait_t                 open_wait;
 
   logic          [         15:0] tick_count_q;
+  logic                          tick;
+
+  assign tick = tick_count_q + 16'd1 >= tick_divider;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_count_q <= '0;
       now          <= '0;
-    end else if (tick_count_q + 16'd1 >= tick_divider) begin
+    end else if (tick) begin
       tick_count_q <= '0;
       now          <= now + 1'b1;
     end else begin
@@ -421,6 +434,38 @@ module vfw_lookup
   );
 
   // ==========================================================================
+  // Admission
+  // ==========================================================================
+
+  logic                          admit_valid;
+  logic           [ZoneBits-1:0] admit_zone;
+  logic                          admit_ok;
+  vfw_admit_rsp_t                admit_rsp;
+  logic                          admit_answered;
+
+  vfw_admission #(
+      .CFG(CFG)
+  ) u_admission (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tick            (tick),
+      .token_rate      (token_rate),
+      .token_burst     (token_burst),
+      .overflow        (overflow),
+      .random_threshold(random_threshold),
+      .occupancy       (occupancy),
+      .req_valid       (admit_valid),
+      .req             ('{zone: admit_zone, tag: '0}),
+      .rsp_valid       (admit_answered),
+      .rsp             (admit_rsp)
+  );
+
+  logic unused_admit;
+
+  assign admit_ok     = admit_rsp.result == ADMIT_OK;
+  assign unused_admit = ^{admit_answered, admit_rsp.tag};
+
+  // ==========================================================================
   // State stage
   // ==========================================================================
 
@@ -486,6 +531,9 @@ module vfw_lookup
       .insert_push         (insert_push),
       .insert_push_req     (insert_push_req),
       .insert_push_info    (insert_push_info),
+      .admit_valid         (admit_valid),
+      .admit_zone          (admit_zone),
+      .admit_ok            (admit_ok),
       .op_valid            (op_valid),
       .op_ready            (op_ready),
       .op_req              (op_req),

@@ -27,6 +27,7 @@ module vfw_lookup_outcome
     input logic                               eof_error,
     input logic                               flushing,
     input logic           [TimestampBits-1:0] now,
+    input logic                               admitted,
 
     output logic      verdict_valid,
     output decision_t verdict,
@@ -38,6 +39,7 @@ module vfw_lookup_outcome
     output logic      to_acl,
     output logic      acl_existing,
     output logic      insert_now,
+    output logic      admission_ask,
     output logic      writeback_now,
     output logic      deny_event,
     output logic      create_event,
@@ -149,6 +151,7 @@ module vfw_lookup_outcome
     to_acl            = 1'b0;
     acl_existing      = 1'b0;
     insert_now        = 1'b0;
+    admission_ask     = 1'b0;
     writeback_now     = 1'b0;
     deny_event        = 1'b0;
     create_event      = 1'b0;
@@ -389,9 +392,25 @@ module vfw_lookup_outcome
               deny_event = 1'b1;
             end
           end else if (acl_allow) begin
-            // Admission admits every allowed flow until the token buckets and
-            // the random policy are built
-            insert_now = 1'b1;
+            // A new connection asks its zone's admission, which answers in
+            // this cycle. A refusal is shared with the waiting frames as a
+            // deny is.
+            admission_ask = 1'b1;
+            if (admitted) begin
+              insert_now = 1'b1;
+            end else begin
+              verdict_valid = 1'b1;
+              verdict = drop_decision(op.handle, rec, DROP_ADMISSION,
+                                      op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT);
+              verdict.decision.rule_valid = op.acl.rsp.hit;
+              verdict.decision.rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
+              change.done = 1'b1;
+              change.set_phase = 1'b1;
+              change.phase = PHASE_DROPPED;
+              change.drop_reason = DROP_ADMISSION;
+              change.drop_rule_valid = op.acl.rsp.hit;
+              change.drop_rule = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
+            end
           end else begin
             verdict_valid = 1'b1;
             verdict = drop_decision(op.handle, rec, DROP_ACL_DENY,

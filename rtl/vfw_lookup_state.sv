@@ -92,6 +92,11 @@ module vfw_lookup_state
     output insert_req_t            insert_push_req,
     output vfw_insert_info_t       insert_push_info,
 
+    // Admission of a new connection, answered in the same cycle
+    output logic                admit_valid,
+    output logic [ZoneBits-1:0] admit_zone,
+    input  logic                admit_ok,
+
     // Write-backs to the table
     output logic      op_valid,
     input  logic      op_ready,
@@ -364,6 +369,7 @@ module vfw_lookup_state
   logic           to_acl;
   logic           acl_existing;
   logic           insert_now;
+  logic           admission_ask;
   logic           writeback_now;
   logic           deny_event;
   logic           create_event;
@@ -389,6 +395,7 @@ module vfw_lookup_state
       .eof_error    (eof_error),
       .flushing     (flushing),
       .now          (now),
+      .admitted     (admit_ok),
       .verdict_valid(verdict_valid),
       .verdict      (verdict),
       .change       (change),
@@ -399,6 +406,7 @@ module vfw_lookup_state
       .to_acl       (to_acl),
       .acl_existing (acl_existing),
       .insert_now   (insert_now),
+      .admission_ask(admission_ask),
       .writeback_now(writeback_now),
       .deny_event   (deny_event),
       .create_event (create_event),
@@ -407,6 +415,8 @@ module vfw_lookup_state
       .new_high     (new_high)
   );
 
+  assign admit_valid        = admission_ask;
+  assign admit_zone         = rec.zone;
   assign copy_write         = write_copy;
   assign copy_waddr         = op.entry;
   assign copy_wdata         = copy_next;

@@ -213,6 +213,8 @@ module vfw_top
   logic                 [             15:0]                 evict_idle;
   logic                 [             15:0]                 random_limit;
   logic                 [              5:0]                 miss_cap;
+  logic                 [        Zones-1:0][          15:0] token_rate;
+  logic                 [        Zones-1:0][          15:0] token_burst;
   logic                                                     flush_request;
   logic                                                     loader_reg_valid;
   logic                                                     loader_reg_ready;
@@ -538,6 +540,11 @@ module vfw_top
       .open            (lookup_path_open),
       .decision_room   (decision_room),
       .tick_divider    (tick_divider),
+      .overflow        (overflow_policy),
+      .random_threshold(random_limit),
+      .occupancy       (occupancy),
+      .token_rate      (token_rate),
+      .token_burst     (token_burst),
       .search_valid    (search_valid),
       .search          (search),
       .acl_req_valid   (acl_req_valid),
@@ -700,6 +707,8 @@ module vfw_top
       .evict_idle            (evict_idle),
       .random_limit          (random_limit),
       .miss_cap              (miss_cap),
+      .token_rate            (token_rate),
+      .token_burst           (token_burst),
       .flush                 (flush_request),
       .occupancy             (16'(occupancy)),
       .table_empty           (occupancy == '0 && tracker_empty),
@@ -729,6 +738,6 @@ module vfw_top
   // for status not yet mapped to a register
   logic unused_controls;
 
-  assign unused_controls = ^{used_pages, timeout, random_limit, walk_revalidate};
+  assign unused_controls = ^{used_pages, timeout, walk_revalidate};
 
 endmodule

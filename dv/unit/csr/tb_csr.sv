@@ -59,6 +59,8 @@ module tb_csr;
   logic          [         15:0]                evict_idle;
   logic          [         15:0]                random_limit;
   logic          [          5:0]                miss_cap;
+  logic          [         15:0][         15:0] token_rate;
+  logic          [         15:0][         15:0] token_burst;
   logic                                         flush;
   logic          [         15:0]                occupancy;
   logic                                         table_empty;
@@ -115,6 +117,8 @@ module tb_csr;
       .evict_idle            (evict_idle),
       .random_limit          (random_limit),
       .miss_cap              (miss_cap),
+      .token_rate            (token_rate),
+      .token_burst           (token_burst),
       .flush                 (flush),
       .occupancy             (occupancy),
       .table_empty           (table_empty),
@@ -440,6 +444,9 @@ module tb_csr;
         (event_enable == regs.event_mask);
     for (int k = 0; k < 4; k++) ok &= (hash_key[k] == regs.hash_key[k]);
     for (int k = 0; k < 8; k++) ok &= (timeout[k] == regs.timeout[k]);
+    for (int z = 0; z < 16; z++) begin
+      ok &= (token_rate[z] == regs.token_rate[z]) && (token_burst[z] == regs.token_burst[z]);
+    end
     for (int p = 0; p < Ports; p++) begin
       ok &= (reserve_pages[p] == regs.reserve[p]);
       ok &= (zone_map[p].untagged_zone == regs.untagged_zone[p]);
@@ -495,6 +502,10 @@ module tb_csr;
     };
     for (int i = 0; i < 4; i++) register_addrs.push_back(AddrHashKey + 16'(4 * i));
     for (int i = 0; i < 8; i++) register_addrs.push_back(AddrTimeout + 16'(4 * i));
+    for (int z = 0; z < 16; z++) begin
+      register_addrs.push_back(AddrTokenRate + 16'(4 * z));
+      register_addrs.push_back(AddrTokenBurst + 16'(4 * z));
+    end
     for (int i = 0; i < 16; i++) begin
       register_addrs.push_back(AddrZoneCfg + 16'(4 * i));
       register_addrs.push_back(AddrVlanMap0 + 16'(4 * i));
@@ -511,7 +522,7 @@ module tb_csr;
     ))
       0: addr = counter_addr($urandom_range(1), $urandom_range(31, CountersMapped), 1'($urandom()));
       1: addr = 16'($urandom_range(16'h02FF, 16'h0284));
-      2: addr = $urandom_range(1) ? 16'h000C : 16'($urandom_range(16'h03FC, 16'h036C));
+      2: addr = $urandom_range(1) ? 16'h000C : 16'($urandom_range(16'h037C, 16'h036C));
       default: addr = 16'($urandom());
     endcase
     while (regs.kind(addr, port, index) != 0) addr = 16'($urandom());

@@ -48,6 +48,8 @@ package tb_csr_pkg;
   localparam bit [15:0] AddrEvictIdle = 16'h0360;
   localparam bit [15:0] AddrRandomThreshold = 16'h0364;
   localparam bit [15:0] AddrMissCap = 16'h0368;
+  localparam bit [15:0] AddrTokenRate = 16'h0380;
+  localparam bit [15:0] AddrTokenBurst = 16'h03C0;
   localparam bit [15:0] AddrLoaderFirst = 16'h0400;
   localparam bit [15:0] AddrLoaderLast = 16'h04FF;
   localparam bit [15:0] AddrEventMask = 16'h0500;
@@ -121,6 +123,8 @@ package tb_csr_pkg;
     bit          [15:0] evict_idle;
     bit          [15:0] random_threshold;
     bit          [ 5:0] miss_cap;
+    bit          [15:0] token_rate       [16];
+    bit          [15:0] token_burst      [16];
     bit          [ 3:0] event_mask;
     int unsigned        flushes;
     int unsigned        miss_cap_reset;
@@ -184,6 +188,8 @@ package tb_csr_pkg;
       random_threshold = 16'(config_slots * 3 / 4);
       miss_cap         = 6'(miss_cap_reset);
       event_mask       = 4'hE;
+      foreach (token_rate[z]) token_rate[z] = 16'hFFFF;
+      foreach (token_burst[z]) token_burst[z] = 16'hFFFF;
     endfunction
 
     // Kind of an address: 0 unmapped, 1 register, 2 counter low, 3 counter high
@@ -205,6 +211,14 @@ package tb_csr_pkg;
       end
       if (word >= AddrTimeout && word < AddrTimeout + 16'd32) begin
         index = int'(word - AddrTimeout) / 4;
+        return 1;
+      end
+      if (word >= AddrTokenRate && word < AddrTokenRate + 16'd64) begin
+        index = int'(word - AddrTokenRate) / 4;
+        return 1;
+      end
+      if (word >= AddrTokenBurst && word < AddrTokenBurst + 16'd64) begin
+        index = int'(word - AddrTokenBurst) / 4;
         return 1;
       end
       if (window_of(addr) >= 0) begin
@@ -288,6 +302,9 @@ package tb_csr_pkg;
       if (word == AddrEventDrops) return event_drops;
       if (word >= AddrHashKey && word < AddrHashKey + 16'd16) return hash_key[index];
       if (word >= AddrTimeout && word < AddrTimeout + 16'd32) return {16'd0, timeout[index]};
+      if (word >= AddrTokenRate && word < AddrTokenRate + 16'd64) return {16'd0, token_rate[index]};
+      if (word >= AddrTokenBurst && word < AddrTokenBurst + 16'd64)
+        return {16'd0, token_burst[index]};
       if (word == AddrIrqStatus) return {29'd0, irq_status};
       if (word == AddrIrqEnable) return {29'd0, irq_enable};
       if (word == AddrBufReserve0) return {22'd0, reserve[0]};
@@ -327,6 +344,10 @@ package tb_csr_pkg;
         hash_key[index] = merge(hash_key[index], data, strobe);
       end else if (word >= AddrTimeout && word < AddrTimeout + 16'd32) begin
         timeout[index] = 16'(merge({16'd0, timeout[index]}, data, strobe));
+      end else if (word >= AddrTokenRate && word < AddrTokenRate + 16'd64) begin
+        token_rate[index] = 16'(merge({16'd0, token_rate[index]}, data, strobe));
+      end else if (word >= AddrTokenBurst && word < AddrTokenBurst + 16'd64) begin
+        token_burst[index] = 16'(merge({16'd0, token_burst[index]}, data, strobe));
       end else if (word == AddrEvictIdle) begin
         evict_idle = 16'(merge({16'd0, evict_idle}, data, strobe));
       end else if (word == AddrRandomThreshold) begin

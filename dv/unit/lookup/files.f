@@ -4,6 +4,7 @@ rtl/vfw_acl_pkg.sv
 rtl/vfw_conn_pkg.sv
 rtl/vfw_tcp_pkg.sv
 rtl/vfw_lookup_pkg.sv
+rtl/vfw_sweep_pkg.sv
 rtl/vfw_ram_pkg.sv
 rtl/vfw_ram_1p.sv
 rtl/vfw_ram_1r1w.sv
@@ -26,6 +27,7 @@ rtl/vfw_lookup_queues.sv
 rtl/vfw_lookup_frames.sv
 rtl/vfw_lookup_arbiter.sv
 rtl/vfw_lookup_outcome.sv
+rtl/vfw_admission.sv
 rtl/vfw_lookup_state.sv
 rtl/vfw_lookup.sv
 rtl/vfw_flow_ctrl.sv

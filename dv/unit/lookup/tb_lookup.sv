@@ -92,39 +92,41 @@ module tb_lookup
     assign released_handle[p] = decision[p].handle;
   end
 
-  logic                                           search_valid;
-  vfw_acl_search_t                                search;
-  logic                                           acl_req_valid;
-  logic                                           acl_req_ready;
-  vfw_acl_req_t                                   acl_req;
-  logic                                           acl_rsp_valid;
-  vfw_acl_rsp_t                                   acl_rsp;
-  logic                                           cmd_valid;
-  logic                                           cmd_ready;
-  vfw_acl_cmd_t                                   cmd;
-  logic                                           cmd_done;
+  logic                                                 search_valid;
+  vfw_acl_search_t                                      search;
+  logic                                                 acl_req_valid;
+  logic                                                 acl_req_ready;
+  vfw_acl_req_t                                         acl_req;
+  logic                                                 acl_rsp_valid;
+  vfw_acl_rsp_t                                         acl_rsp;
+  logic                                                 cmd_valid;
+  logic                                                 cmd_ready;
+  vfw_acl_cmd_t                                         cmd;
+  logic                                                 cmd_done;
 
-  logic            [                         1:0] lookup_bank_valid;
-  logic            [                         1:0] lookup_bank_ready;
-  vfw_bank_req_t   [                         1:0] lookup_bank_req;
-  logic            [                         1:0] lookup_bank_rsp_valid;
-  vfw_bank_rsp_t   [                         1:0] lookup_bank_rsp;
-  logic                                           insert_valid;
-  logic                                           insert_ready;
-  vfw_insert_req_t                                insert_req;
-  logic                                           insert_rsp_valid;
-  vfw_insert_rsp_t                                insert_rsp;
-  logic                                           op_valid;
-  logic                                           op_ready;
-  vfw_bank_req_t                                  op_req;
-  logic                                           op_rsp_valid;
-  vfw_bank_rsp_t                                  op_rsp;
-  logic            [           TimestampBits-1:0] now;
-  logic            [           TimestampBits-1:0] table_now;
-  logic                                           event_valid;
-  vfw_event_t                                     event_out;
-  logic                                           tracker_empty;
-  logic            [$clog2(CFG.buckets * Ways):0] occupancy;
+  logic            [                         1:0]       lookup_bank_valid;
+  logic            [                         1:0]       lookup_bank_ready;
+  vfw_bank_req_t   [                         1:0]       lookup_bank_req;
+  logic            [                         1:0]       lookup_bank_rsp_valid;
+  vfw_bank_rsp_t   [                         1:0]       lookup_bank_rsp;
+  logic                                                 insert_valid;
+  logic                                                 insert_ready;
+  vfw_insert_req_t                                      insert_req;
+  logic                                                 insert_rsp_valid;
+  vfw_insert_rsp_t                                      insert_rsp;
+  logic                                                 op_valid;
+  logic                                                 op_ready;
+  vfw_bank_req_t                                        op_req;
+  logic                                                 op_rsp_valid;
+  vfw_bank_rsp_t                                        op_rsp;
+  logic            [           TimestampBits-1:0]       now;
+  logic            [           TimestampBits-1:0]       table_now;
+  logic                                                 event_valid;
+  vfw_event_t                                           event_out;
+  logic                                                 tracker_empty;
+  logic            [$clog2(CFG.buckets * Ways):0]       occupancy;
+  logic            [                   Zones-1:0][15:0] token_rate;
+  logic            [                   Zones-1:0][15:0] token_burst;
 
   vfw_lookup #(
       .CFG(CFG)
@@ -144,6 +146,11 @@ module tb_lookup
       .open            (lookup_path_open),
       .decision_room   (decision_room),
       .tick_divider    (16'd100),
+      .overflow        (OVERFLOW_REFUSE),
+      .random_threshold(16'hFFFF),
+      .occupancy       (occupancy),
+      .token_rate      (token_rate),
+      .token_burst     (token_burst),
       .search_valid    (search_valid),
       .search          (search),
       .acl_req_valid   (acl_req_valid),
@@ -238,15 +245,16 @@ module tb_lookup
   longint         cycle;
   int unsigned    next_id;
 
-  tb_frame        by_handle      [Ports] [64];
-  bit             handle_used    [Ports] [64];
-  tb_frame        desc_queue     [Ports] [ $];
-  tb_frame        eof_queue      [Ports] [ $];
-  longint         rx_free_at     [Ports];
-  longint         last_desc      [Ports];
+  tb_frame        by_handle       [Ports] [64];
+  bit             handle_used     [Ports] [64];
+  tb_frame        desc_queue      [Ports] [ $];
+  tb_frame        eof_queue       [Ports] [ $];
+  longint         rx_free_at      [Ports];
+  longint         last_desc       [Ports];
   int unsigned    decided_count;
   int unsigned    sent_count;
   int unsigned    busy_count;
+  int unsigned    admission_count;
   int unsigned    created_events;
   int unsigned    deny_events;
   int unsigned    max_queue;
@@ -386,6 +394,7 @@ module tb_lookup
       check(got.source == SRC_FAIL_MODE, "classifier_busy without the fail-mode source");
       return;
     end
+    if (got.reason == DROP_ADMISSION) admission_count++;
     check(
         got.action == want.action && got.reason == want.reason && got.source == want.source
           && got.zone == want.zone && got.rule_valid == want.rule_valid
@@ -776,6 +785,25 @@ module tb_lookup
     $display("%s: new flow on an idle path, first beat to decision %0d cycles", NAME, syn_latency);
   endtask
 
+  // New flows of the stateful zone: an allowed SYN, an allowed UDP frame and
+  // a denied UDP frame, on both ports
+  task automatic admission_cases(int rounds);
+    tb_frame group[$];
+    bit [31:0] a;
+    bit [31:0] b;
+    for (int round = 0; round < rounds; round++) begin
+      a = 32'h0A07_0000 + 32'(round * 4);
+      b = a + 1;
+      group = '{
+          directed(a, 16'(1010 + round), b, 16'd1020, ProtoTcp, 8'h02, 32'd100, 32'd0),
+          directed(a, 16'(5000 + round), b, 16'd6000, ProtoUdp, 8'h00, 32'd0, 32'd0),
+          directed(b, 16'(5000 + round), a, 16'd7777, ProtoUdp, 8'h00, 32'd0, 32'd0)
+      };
+      expect_in_order(group);
+      send_group(group, '{0, 1, 0}, '{0, 1, 0});
+    end
+  endtask
+
   task automatic merge_cases();
     tb_frame group[$];
     bit [31:0] a;
@@ -1041,6 +1069,9 @@ module tb_lookup
     };
     foreach (zone_cfg[z]) model.zone_cfg[z] = zone_cfg[z];
     fail_open = 1'b0;
+    token_rate = '1;
+    token_burst = '1;
+    admission_count = 0;
     hash_key = {32'h1234_5678, 32'h9abc_def0, 32'h0f1e_2d3c, 32'h4b5a_6978};
     cmd_valid = 1'b0;
     cmd = '0;
@@ -1065,6 +1096,19 @@ module tb_lookup
     $display("%s: phase random", NAME);
     random_phase(3000, 5, 5);
     wait_idle();
+    $display("%s: phase admission", NAME);
+    token_rate[StatefulZone] = '0;
+    model.admission_closed[StatefulZone] = 1;
+    repeat (4) @(posedge clk);
+    admission_cases(6);
+    random_phase(800, 5, 5);
+    wait_idle();
+    token_rate[StatefulZone] = '1;
+    model.admission_closed[StatefulZone] = 0;
+    repeat (4) @(posedge clk);
+    admission_cases(6);
+    $display("%s: %0d new connections refused at admission", NAME, admission_count);
+    check(admission_count > 0, "no new connection of the closed zone was refused");
     $display("%s: phase flush", NAME);
     fork
       random_phase(1500, 5, 5);

@@ -65,6 +65,7 @@ package tb_lookup_pkg;
     vfw_zone_cfg_t zone_cfg                                      [Zones];
     acl_rule       rules[int unsigned];  // generation 0, by slot
     tb_conn        conns[string];
+    bit            admission_closed                              [Zones];  // zone token rate of 0
 
     static function string key_of(vfw_desc_t d, output bit upper);
       bit [143:0] src;
@@ -191,6 +192,14 @@ package tb_lookup_pkg;
           r = acl(f.desc);
           f.busy_allowed = 1;
           f.creates = r.action != ACT_DROP;
+          // An allowed new connection of a zone with a token rate of 0 is
+          // refused at admission
+          if (f.creates && admission_closed[f.desc.zone]) begin
+            r.action  = ACT_DROP;
+            r.reason  = DROP_ADMISSION;
+            r.mirror  = 0;
+            f.creates = 0;
+          end
         end
       end
       if (r.action == ACT_FORWARD && z.mirror) r.mirror = 1;
