@@ -96,7 +96,7 @@ Features not yet built:
   mode).
 - The event stream is not built; `m_axis_event_tvalid` stays low.
 - Per-rule counters and the retired-rule counter are not built.
-- The hash key, timeout, eviction, token bucket and loader registers are not
+- The hash key, timeout, eviction and loader registers are not
   built, and `CTRL.flush` has no effect.
 - `make pnr`, the equivalence check of a routed netlist and the gate-level
   test do not exist yet, and `make coverage` is not yet part of CI.
@@ -108,12 +108,36 @@ Features not yet built:
 - The ACL command and search types sit in their own package
   (`rtl/vfw_acl_pkg.sv`) until the loader that uses them is built.
 
+- The sweeper (`rtl/vfw_sweeper.sv`: aging, eviction, commit walk) is built
+  and tested as a unit but not connected. The tracker's lock, attach and
+  release ports, the arbiter that gives it the table's other port behind the
+  write-backs, its ACL share of one lookup in 64 during a walk, event source
+  1, and the eviction hand-off at an insert answered with a candidate are
+  not built. The top still answers the loader's walk at once, nothing ages
+  out, an insert that finds both buckets full is refused under every policy,
+  and no connection is retired or revalidated by a commit.
+- Admission is connected: zone token buckets (`TOKEN_RATE`, `TOKEN_BURST`)
+  and the random refusal are applied to every new connection. It is tested
+  at the lookup unit level with a zone at rate 0; the token rate and the
+  random refusal law are tested only by the admission unit testbench.
+
 Tests that fail now and are kept out of `make test`:
 
 - The top-level tests of the lookup path (`make test-top-known-failing`) fail
   because that path is not built; each is listed in `dv/top/top.mk`.
 
 Weaknesses found by tests, probes or reasoning:
+
+- The sweeper's aging and walk share one bucket register, so a walk that
+  waits for ACL answers under a flood also holds aging back. The aging
+  schedule (a pass within 16,384 ticks) is met only for `TICK_DIVIDER` of 8
+  or more, and only while the walk is not stalled.
+- When an IPv6 insert evicts two IPv4 occupants of a pair and the second
+  cannot be taken, the first stays deleted and the insert is refused.
+- A revalidating walk looks each direction up with the fragment flags clear.
+- The tracker must keep an entry it answered as attached until the walk's
+  order for it arrives; this duty is stated in the architecture but the
+  tracker side is not built.
 
 - Two mutants (M12, M30 in `dv/mutants/mutants.tsv`) survive and are waived
   as equivalent by argument, without a proof.
