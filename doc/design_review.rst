@@ -47,6 +47,7 @@ written and waits for the lookup path.
      - Random refusal at admission against global occupancy, and a full pair
        of buckets refuses
      - ``test-conn_table`` (full buckets under each policy);
+       ``test-admission`` (refusal rate against occupancy);
        ``top-table-full`` (known failing)
    * - R4
      - IPv6 inserts and evictions handled one way at a time wrote half an
@@ -54,14 +55,17 @@ written and waits for the lookup path.
      - Data corruption
      - Free and full are judged by aligned pairs, eviction takes the oldest
        idle pair, IPv4 prefers half-used pairs
-     - ``test-conn_table`` (mixed IPv4 and IPv6 buckets under evict)
+     - ``test-conn_table`` (mixed IPv4 and IPv6 buckets under evict);
+       ``test-sweeper`` (eviction of single ways and aligned pairs)
    * - R5
      - A revalidating commit missed busy connections, late inserts and
        stamps that wrapped, and starved under a flood
      - Wrong decision, commit hang
      - The walk starts after the old generation drains, attaches to live
        entries, visits every slot and gets one ACL lookup in 64
-     - ``make model``; ``top-commit-in-flight`` (known failing)
+     - ``make model``; ``test-sweeper`` (walks with held and attached
+       entries, whatever the generation bit); ``top-commit-in-flight``
+       (known failing). The ACL share of one lookup in 64 is not yet covered
    * - R6
      - Both directions' first UDP frames merged into one lookup and shared
        its deny
@@ -90,14 +94,16 @@ written and waits for the lookup path.
      - Wrong decision, counts, loss
      - Decision, rule and generation per direction, both directions
        revalidated
-     - Not yet covered
+     - ``test-sweeper`` (both directions of decision entries revalidated, at
+       the unit only)
    * - R10
      - A rule slot reused after a keep commit took the counts of old
        connections
      - Wrong counters
      - Every commit retags connections, retired rules count apart, and slots
        free after the walk
-     - Not yet covered
+     - ``test-sweeper`` (retag and retired-rule marker, at the unit only);
+       the retired-rule counter is not yet fed
    * - R11
      - A new set sharing columns with the live set needed 257 interval rows
      - Atomic commit missed
