@@ -104,13 +104,6 @@ module vfw_sweeper
   typedef logic [IndexBits-1:0] index_t;
   typedef logic [Ways-1:0][SlotBits-1:0] bucket_t;
 
-  localparam int unsigned RuleIndexBits = $clog2(CFG.rules);
-
-  // Membership of a rule slot in the generation in force
-  function automatic logic member(input logic [RuleBits-1:0] rule);
-    return (32'(rule) < CFG.rules) && members[rule[RuleIndexBits-1:0]];
-  endfunction
-
   // ==========================================================================
   // Action stage state
   // ==========================================================================
@@ -159,12 +152,6 @@ module vfw_sweeper
   assign slot = vfw_slot_t'(bucket_q[way_q]);
   assign high = vfw_slot_high_t'(bucket_q[way_q|WayBits'(1)]);
   assign key  = slot_key(slot, high);
-
-  vfw_dir_decision_t first_lower;
-  vfw_dir_decision_t first_upper;
-
-  assign first_lower = vfw_dir_decision_t'(slot.lower_dir);
-  assign first_upper = vfw_dir_decision_t'(slot.upper_dir);
 
   // ==========================================================================
   // Scan cursors
@@ -421,66 +408,41 @@ module vfw_sweeper
   assign action_rsp = op_rsp_valid && op_rsp.tag[TagAction];
   assign again = vfw_slot_t'(op_rsp.ways[way_q]);
   assign again_high = vfw_slot_high_t'(op_rsp.ways[way_q|WayBits'(1)]);
-  logic idle_for_evict;
+  // Decisions on the slot under way
+  vfw_slot_t       retagged;
+  vfw_slot_t       revalidated;
+  logic            denied;
+  logic      [1:0] acl_dirs;
+  logic      [1:0] first_retire;
 
-  assign idle_for_evict = TimestampBits'(now - again.last_seen) >= evict_idle;
-  assign confirmed = same_connection(
-      slot, high, again, again_high
-  ) && (act_walk_q || ((again.state == slot.state) && (act_evict_q ? idle_for_evict : idle_past(
-      again, now, timeouts[timeout_index(again)]
-  ))));
+  vfw_sweeper_slot #(
+      .CFG(CFG)
+  ) u_slot (
+      .first       (slot),
+      .first_high  (high),
+      .again       (again),
+      .again_high  (again_high),
+      .now         (now),
+      .timeouts    (timeouts),
+      .evict_idle  (evict_idle),
+      .walk        (act_walk_q),
+      .evict       (act_evict_q),
+      .generation  (generation),
+      .members     (members),
+      .verdicts    (verdict_q),
+      .acl_need    (acl_need_q),
+      .confirmed   (confirmed),
+      .retagged    (retagged),
+      .first_retire(first_retire),
+      .acl_dirs    (acl_dirs),
+      .denied      (denied),
+      .revalidated (revalidated)
+  );
 
-  // Keep mode: new generation, and a rule that left it points at the retired
-  // counter. Decision entries do the same per direction.
-  vfw_slot_t               retagged;
-  vfw_dir_decision_t       lower_decision;
-  vfw_dir_decision_t       upper_decision;
-  logic              [1:0] retire;
-
-  function automatic vfw_dir_decision_t retag_direction(
-      input vfw_dir_decision_t decision, input logic new_generation, input logic retired);
-    vfw_dir_decision_t next;
-    next = decision;
-    if (decision.valid) begin
-      next.generation = new_generation;
-      if (retired) begin
-        next.rule_valid = 1'b0;
-        next.rule       = RetiredRule;
-      end
-    end
-    return next;
-  endfunction
-
-  always_comb begin
-    lower_decision = vfw_dir_decision_t'(again.lower_dir);
-    upper_decision = vfw_dir_decision_t'(again.upper_dir);
-    retire[0] = lower_decision.valid && lower_decision.rule_valid && !member(lower_decision.rule);
-    retire[1] = upper_decision.valid && upper_decision.rule_valid && !member(upper_decision.rule);
-    retagged = again;
-    retagged.generation = generation;
-    if (again.decision_entry) begin
-      retagged.lower_dir = vfw_dir_state_t'(retag_direction(lower_decision, generation, retire[0]));
-      retagged.upper_dir = vfw_dir_state_t'(retag_direction(upper_decision, generation, retire[1]));
-    end else if (again.rule_valid && !member(again.rule)) begin
-      retagged.rule_valid = 1'b0;
-      retagged.rule       = RetiredRule;
-    end
-  end
-
-  // Revalidation: directions to look up, and the decision of an answer
-  logic [1:0] acl_dirs;
-  logic       acl_upper;
-  logic       acl_fire;
-  logic       acl_answer_upper;
-
-  always_comb begin
-    if (slot.decision_entry) begin
-      acl_dirs = {first_upper.valid, first_lower.valid};
-      acl_dirs[slot.orig_upper] = 1'b1;
-    end else begin
-      acl_dirs = slot.orig_upper ? 2'b10 : 2'b01;
-    end
-  end
+  // Revalidation lookups, one direction at a time
+  logic acl_upper;
+  logic acl_fire;
+  logic acl_answer_upper;
 
   assign acl_upper        = (acl_need_q & ~acl_sent_q) == 2'b10;
   assign acl_fire         = acl_valid && acl_ready;
@@ -492,28 +454,6 @@ module vfw_sweeper
     acl_req.key        = direction_key(key, acl_upper);
     acl_req.generation = generation;
     acl_req.tag        = AclTagBits'(acl_upper);
-  end
-
-  // Revalidated connection: denied when its originator's new action drops
-  vfw_dir_decision_t origin_verdict;
-  logic              denied;
-  vfw_slot_t         revalidated;
-
-  assign origin_verdict = verdict_q[slot.orig_upper];
-  assign denied         = origin_verdict.action == ACT_DROP;
-
-  always_comb begin
-    revalidated = slot;
-    revalidated.generation = generation;
-    if (slot.decision_entry) begin
-      if (acl_need_q[0]) revalidated.lower_dir = vfw_dir_state_t'(verdict_q[0]);
-      if (acl_need_q[1]) revalidated.upper_dir = vfw_dir_state_t'(verdict_q[1]);
-    end else begin
-      revalidated.rule_valid = origin_verdict.rule_valid;
-      revalidated.rule       = origin_verdict.rule;
-      revalidated.action     = origin_verdict.action;
-      revalidated.mirror     = origin_verdict.mirror;
-    end
   end
 
   // Orders and releases
@@ -777,12 +717,7 @@ module vfw_sweeper
       attach.decisions[0]    = acl_need_q[0] ? verdict_q[0] : '0;
       attach.decisions[1]    = acl_need_q[1] ? verdict_q[1] : '0;
     end else begin
-      attach.retire[0] = slot.decision_entry ? (first_lower.valid
-          && first_lower.rule_valid
-          && !member(first_lower.rule)) : (slot.rule_valid && !member(slot.rule));
-      attach.retire[1] = slot.decision_entry && first_upper.valid
-          && first_upper.rule_valid
-          && !member(first_upper.rule);
+      attach.retire = first_retire;
     end
   end
 
@@ -819,8 +754,7 @@ module vfw_sweeper
   // Answer fields the sweeper has no use for
   logic unused_fields;
 
-  assign unused_fields = ^{op_rsp.op, op_rsp.ok, op_rsp.way, op_rsp.row, acl_rsp.generation,
-                           first_lower, first_upper, origin_verdict};
+  assign unused_fields = ^{op_rsp.op, op_rsp.ok, op_rsp.way, op_rsp.row, acl_rsp.generation};
 
   // ==========================================================================
   // Assertions

@@ -3,5 +3,6 @@ rtl/vfw_acl_pkg.sv
 rtl/vfw_tcp_pkg.sv
 rtl/vfw_lookup_pkg.sv
 rtl/vfw_sweep_pkg.sv
+rtl/vfw_sweeper_slot.sv
 rtl/vfw_sweeper.sv
 dv/unit/sweeper/tb_sweeper.sv
