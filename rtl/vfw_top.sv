@@ -490,8 +490,17 @@ module vfw_top
       .drop_count         (event_drops)
   );
 
-  // No connection points at the retired-rule counter until the commit walk
-  // is built
+  // A frame of a connection whose rule left the generation carries the
+  // retired marker in place of a rule, and counts against the retired-rule
+  // counter. Only the commit walk sets the marker, and it is not yet in this
+  // build.
+  logic [Ports-1:0] fate_retired;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      fate_retired[p] = !fate[p].rule_valid && (fate[p].rule == vfw_sweep_pkg::RetiredRule);
+    end
+  end
 
   vfw_rule_counters #(
       .CFG      (CFG),
@@ -503,7 +512,7 @@ module vfw_top
       .rst_n        (rst_sync_n),
       .fate_valid   (fate_valid),
       .fate         (fate),
-      .fate_retired ('0),
+      .fate_retired (fate_retired),
       .clear_valid  (clear_valid),
       .clear_ready  (rule_cnt_clear_ready),
       .clear_slot   (clear_slot),
