@@ -84,7 +84,7 @@ full configuration unless stated.
 | SRAM bits, ACL engine alone | (part of the above cap) | 1,715,968 | `make synth-acl` |
 | Clock, slow corner, synthesis estimate | 575 MHz | met by 12 ps (engine), 22 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make synth-acl`, the two unit builds above |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
-| Keep walk of 6,306 connections, unit testbench | walk ends under load | 109,914 cycles | `make test-sweeper` |
+| Keep walk of 6,306 connections, unit testbench | none stated | 109,914 cycles | `make test-sweeper` |
 | New connections of one zone at `TOKEN_RATE` 3 over 200 ticks, unit testbench | 3 per tick | 600 | `make test-admission` |
 | Mutants | 30 killed or at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, assertions excluded | 90% | 99.6% of lines, 100% of branches | `make coverage` |
