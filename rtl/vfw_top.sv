@@ -213,6 +213,8 @@ module vfw_top
   logic                 [             15:0]                 evict_idle;
   logic                 [             15:0]                 random_limit;
   logic                 [              5:0]                 miss_cap;
+  logic                 [        Zones-1:0][          15:0] token_rate;
+  logic                 [        Zones-1:0][          15:0] token_burst;
   logic                                                     flush_request;
   logic                                                     loader_reg_valid;
   logic                                                     loader_reg_ready;
@@ -488,8 +490,17 @@ module vfw_top
       .drop_count         (event_drops)
   );
 
-  // No connection points at the retired-rule counter until the commit walk
-  // is built
+  // A frame of a connection whose rule left the generation carries the
+  // retired marker in place of a rule, and counts against the retired-rule
+  // counter. Only the commit walk sets the marker, and it is not yet in this
+  // build.
+  logic [Ports-1:0] fate_retired;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      fate_retired[p] = !fate[p].rule_valid && (fate[p].rule == vfw_sweep_pkg::RetiredRule);
+    end
+  end
 
   vfw_rule_counters #(
       .CFG      (CFG),
@@ -501,7 +512,7 @@ module vfw_top
       .rst_n        (rst_sync_n),
       .fate_valid   (fate_valid),
       .fate         (fate),
-      .fate_retired ('0),
+      .fate_retired (fate_retired),
       .clear_valid  (clear_valid),
       .clear_ready  (rule_cnt_clear_ready),
       .clear_slot   (clear_slot),
@@ -538,6 +549,11 @@ module vfw_top
       .open            (lookup_path_open),
       .decision_room   (decision_room),
       .tick_divider    (tick_divider),
+      .overflow        (overflow_policy),
+      .random_threshold(random_limit),
+      .occupancy       (occupancy),
+      .token_rate      (token_rate),
+      .token_burst     (token_burst),
       .search_valid    (search_valid),
       .search          (search),
       .acl_req_valid   (acl_req_valid),
@@ -700,6 +716,8 @@ module vfw_top
       .evict_idle            (evict_idle),
       .random_limit          (random_limit),
       .miss_cap              (miss_cap),
+      .token_rate            (token_rate),
+      .token_burst           (token_burst),
       .flush                 (flush_request),
       .occupancy             (16'(occupancy)),
       .table_empty           (occupancy == '0 && tracker_empty),
@@ -729,6 +747,6 @@ module vfw_top
   // for status not yet mapped to a register
   logic unused_controls;
 
-  assign unused_controls = ^{used_pages, timeout, random_limit, walk_revalidate};
+  assign unused_controls = ^{used_pages, timeout, walk_revalidate};
 
 endmodule

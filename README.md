@@ -83,6 +83,9 @@ full configuration unless stated.
 | Standard cells, ACL engine alone | (part of the above cap) | 59,383 (5,264 flip-flops) | `make synth-acl` |
 | SRAM bits, ACL engine alone | (part of the above cap) | 1,715,968 | `make synth-acl` |
 | Clock, slow corner, synthesis estimate | 575 MHz | met by 12 ps (engine), 22 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make synth-acl`, the two unit builds above |
+| Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
+| Keep walk of 6,306 connections, unit testbench | none stated | 109,914 cycles | `make test-sweeper` |
+| New connections of one zone at `TOKEN_RATE` 3 over 200 ticks, unit testbench | 3 per tick | 600 | `make test-admission` |
 | Mutants | 30 killed or at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, assertions excluded | 90% | 99.6% of lines, 100% of branches | `make coverage` |
 
@@ -101,7 +104,7 @@ Features not yet built:
   mode).
 - The event stream is not built; `m_axis_event_tvalid` stays low.
 - Per-rule counters and the retired-rule counter are not built.
-- The hash key, timeout, eviction, token bucket and loader registers are not
+- The hash key, timeout, eviction and loader registers are not
   built, and `CTRL.flush` has no effect.
 - `make pnr`, the equivalence check of a routed netlist and the gate-level
   test do not exist yet, and `make coverage` is not yet part of CI.
@@ -112,6 +115,19 @@ Features not yet built:
   exists.
 - The ACL command and search types sit in their own package
   (`rtl/vfw_acl_pkg.sv`) until the loader that uses them is built.
+
+- The sweeper (`rtl/vfw_sweeper.sv`: aging, eviction, commit walk) is built
+  and tested as a unit but not connected. The tracker's lock, attach and
+  release ports, the arbiter that gives it the table's other port behind the
+  write-backs, its ACL share of one lookup in 64 during a walk, event source
+  1, and the eviction hand-off at an insert answered with a candidate are
+  not built. The top still answers the loader's walk at once, nothing ages
+  out, an insert that finds both buckets full is refused under every policy,
+  and no connection is retired or revalidated by a commit.
+- Admission is connected: zone token buckets (`TOKEN_RATE`, `TOKEN_BURST`)
+  and the random refusal are applied to every new connection. It is tested
+  at the lookup unit level with a zone at rate 0; the token rate and the
+  random refusal law are tested only by the admission unit testbench.
 
 Tests that fail now and are kept out of `make test`:
 
@@ -124,6 +140,17 @@ Tests that fail now and are kept out of `make test`:
   other entry (`dv/formal/miss_merge/README.rst`, section 5).
 
 Weaknesses found by tests, probes or reasoning:
+
+- The sweeper's aging and walk share one bucket register, so a walk that
+  waits for ACL answers under a flood also holds aging back. The aging
+  schedule (a pass within 16,384 ticks) is met only for `TICK_DIVIDER` of 8
+  or more, and only while the walk is not stalled.
+- When an IPv6 insert evicts two IPv4 occupants of a pair and the second
+  cannot be taken, the first stays deleted and the insert is refused.
+- A revalidating walk looks each direction up with the fragment flags clear.
+- The tracker must keep an entry it answered as attached until the walk's
+  order for it arrives; this duty is stated in the architecture but the
+  tracker side is not built.
 
 - Two mutants (M12, M30 in `dv/mutants/mutants.tsv`) survive and are waived
   as equivalent by argument, without a proof.
