@@ -24,6 +24,13 @@ COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test"]
 
 # Unit test that must catch a fault in each file
 TESTS = [
+    (r"rtl/vfw_policy_loader", "test-loader"),
+    (r"rtl/vfw_rule_counters", "test-rule_counters"),
+    (r"rtl/vfw_events", "test-events"),
+    (r"rtl/vfw_sweep", "test-sweeper"),
+    (r"rtl/vfw_admission", "test-admission"),
+    (r"rtl/vfw_lookup", "test-lookup"),
+    (r"rtl/vfw_miss_tracker", "test-lookup"),
     (r"rtl/vfw_parser", "test-parser"),
     (r"rtl/vfw_pkt_buf", "test-pkt_buf"),
     (r"rtl/vfw_egress", "test-egress"),
