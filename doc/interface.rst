@@ -739,7 +739,8 @@ Bits   Field          Meaning
 11:8   zone           Zone
 19:12  protocol       Protocol
 20     ipv6           IPv6 key
-21     port           Ingress port of the frame that caused it
+21     port           Ingress port of the frame that caused it, 0 for
+                      a delete made by the sweeper
 31:22  rule           Rule slot
 32     generation     Generation of the rule
 47:33  reserved       Zero

@@ -7,7 +7,8 @@
 Each mutant is applied to its own copy of the tracked tree under
 build/mutants/<id>. A mutant counts as killed only when its test ran and
 failed at run time (an error or failed assertion reported with a
-simulation time, or the test's watchdog). A build error is not a kill. Rows
+simulation time, or the test's watchdog), as its make output or a log it left
+under the copy's build folder shows. A build error is not a kill. Rows
 listed in waivers.tsv are reported but do not fail the run.
 """
 
@@ -36,6 +37,14 @@ def read_tsv(path, columns):
             if line.strip():
                 rows.append(dict(zip(columns, line.rstrip("\n").split("\t"))))
     return rows
+
+
+def simulation_logs(work):
+    """Logs the test left under the copy's build folder."""
+    found = []
+    for folder, _, names in os.walk(os.path.join(work, "build")):
+        found += [os.path.join(folder, name) for name in names if name.endswith(".log")]
+    return found
 
 
 def run_one(row):
@@ -74,7 +83,9 @@ def run_one(row):
     open(os.path.join(work, "mutant.log"), "w").write(log)
     if result.returncode == 0:
         return row, "survived", "test passed"
-    if RUNTIME_FAILURE.search(log):
+    if RUNTIME_FAILURE.search(log) or any(
+            RUNTIME_FAILURE.search(open(name, errors="replace").read())
+            for name in simulation_logs(work)):
         return row, "killed", ""
     return row, "build_error", "test did not run (not a kill)"
 

@@ -759,6 +759,7 @@ module tb_sweeper;
             fail("delete event key differs from the deleted slot");
           if (event_out.rule != e.rule || event_out.generation != e.gen)
             fail("delete event rule or generation differs");
+          if (event_out.port != 1'b0) fail("sweeper delete event names an ingress port");
           if (event_out.detail == 4'd2) begin
             if (!e.may_evict) fail("evict event for a slot that was not an eviction victim");
           end else if (event_out.detail == 4'd3) begin
