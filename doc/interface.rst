@@ -347,7 +347,7 @@ Bits   Field          Meaning
 2      mirror         1 for a mirror copy, 0 for a punt
 6:3    zone           Zone of the frame
 9:7    source         0 bypass, 1 non-IP action, 2 fail mode, 3 ACL rule,
-                      4 connection, 5 zone no-match action
+                      4 connection, 5 zone no-match action (section 7.12)
 19:10  rule           Rule slot of the decision (when rule valid)
 20     rule valid     The decision came from an ACL rule or connection
 21     generation     Policy generation in force at the decision
@@ -586,8 +586,10 @@ rely on.
 In a stateless zone an entry holds a decision per direction, each with its
 rule slot and generation, and no TCP state. A frame whose direction has a
 decision takes it. A frame whose direction has none goes to the ACL, and
-later frames of that direction wait for that lookup. Stateless entries age
-out by ``TIMEOUT_STATELESS``.
+later frames of that direction wait for that lookup. A direction's decision
+is stored only when the ACL allows it, so frames of a denied direction are
+looked up again each time. Stateless entries age out by
+``TIMEOUT_STATELESS``.
 
 7.9 Table initialization and flush
 ----------------------------------
@@ -667,6 +669,19 @@ third cycle after it.
 
 A refused flow is dropped as ``admission``, and so are the frames that share
 its outcome (section 7.5). Admission never stalls a lookup.
+
+7.12 Decision sources
+---------------------
+
+The source field of a decision, reported in the host metadata, is set as
+follows on the lookup path. A frame decided by a connection, including a
+waiting frame checked against a connection, reports source 4 with the
+connection's rule. A frame decided by an ACL rule reports source 3 with that
+rule, and a waiting frame that shares a first frame's deny carries the first
+frame's rule. A frame that no rule matches reports source 5 with no rule. A
+frame dropped as ``not_ready`` (table not ready, flush, or a deleted
+provisional connection) or ``classifier_busy`` reports source 2. A reopened
+connection (section 7.6, rule 10) is provisional again, as a new one is.
 
 8. Policy
 =========
@@ -837,5 +852,9 @@ New connections                                     143.75 million per second
 Under a random-tuple SYN flood on one port, the ACL keeps its rate and the
 other port keeps line rate with zero loss. Misses beyond the ACL rate are
 dropped as ``classifier_busy`` in fail-closed mode. The misses of one port
-hold at most 24 lookup-tracker entries, so the other port's hits always find
-room.
+hold at most ``MISS_CAP`` (24 after reset) lookup-tracker entries, so the
+other port's hits always find room. An entry counts against its port's cap
+from its allocation until its bucket read hits or its insert has chosen its
+way. An entry whose connection is idle and unchanged stays in the tracker
+until fewer than 16 entries are free, which does not change rule 2 of
+section 7.7.
