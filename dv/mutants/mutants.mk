@@ -5,12 +5,16 @@
 # Tests whose units have a share of the table in CI
 MUTANT_TESTS ?=
 
-.PHONY: mutants mutants-all
+.PHONY: mutants mutants-all mutants-open
 mutants:
 	python3 dv/mutants/run.py $(MUTANT_TESTS)
 
 mutants-all:
 	python3 dv/mutants/run.py
+
+# Survivors listed in open.tsv, which still wait for a test or a proof
+mutants-open:
+	python3 dv/mutants/run.py --open
 
 # Top-level tests that together exercise the units without a testbench of
 # their own (RX gate and flow controller)

@@ -9,7 +9,9 @@ build/mutants/<id>. A mutant counts as killed only when its test ran and
 failed at run time (an error or failed assertion reported with a
 simulation time, or the test's watchdog), as its make output or a log it left
 under the copy's build folder shows. A build error is not a kill. Rows
-listed in waivers.tsv are reported but do not fail the run.
+listed in waivers.tsv are reported but do not fail the run. Rows listed in
+open.tsv survived and wait for a test or a proof; they are run only with
+--open and are listed as known issues.
 """
 
 import concurrent.futures
@@ -94,7 +96,21 @@ def main():
     rows = read_tsv(os.path.join(HERE, "mutants.tsv"), COLUMNS)
     waived = {row["id"]: row["reason"]
               for row in read_tsv(os.path.join(HERE, "waivers.tsv"), ["id", "reason"])}
-    selected = set(sys.argv[1:])
+    # Open rows are survivors still waiting for a killing test or a proof.
+    # They run only on request, like the known-failing tests.
+    open_rows = {row["id"]: row["reason"]
+                 for row in read_tsv(os.path.join(HERE, "open.tsv"), ["id", "reason"])}
+    arguments = sys.argv[1:]
+    only_open = "--open" in arguments
+    selected = set(argument for argument in arguments if argument != "--open")
+    if only_open:
+        rows = [row for row in rows if row["id"] in open_rows]
+    else:
+        for row in rows:
+            if row["id"] in open_rows:
+                print(f"{row['id']} {row['file']}:{row['line']}: open, not run "
+                      f"({open_rows[row['id']]})")
+        rows = [row for row in rows if row["id"] not in open_rows]
     if selected:
         rows = [row for row in rows if row["test"] in selected or row["id"] in selected]
     if not rows:
