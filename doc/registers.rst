@@ -327,8 +327,11 @@ for a write with the data and ``wstrb`` as received. The unit answers each
 access once and in order. The AXI4-Lite response is given when the answer
 arrives, with SLVERR when the unit marks the answer as an error, and with
 the unit's data for a read. The slave passes one window access at a time.
-A read and a write that are both waiting go in turn, so neither waits
-behind the other for more than one access.
+When a read and a write are both waiting to be passed, as they are when the
+bus accepts them in the same cycle, the one of the other kind than the window
+access passed last goes first, and the read goes first if no window access
+has been passed since reset. A read and a write therefore go in turn, and
+neither waits behind the other for more than one access.
 
 4. Counters
 ===========

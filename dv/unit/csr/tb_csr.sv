@@ -317,6 +317,7 @@ module tb_csr;
   int unsigned window_answer_max;
   int unsigned window_requests[2];
   int unsigned window_answers[2];
+  bit          window_writes[$];
   int unsigned flush_pulses;
 
   for (genvar w = 0; w < 2; w++) begin : g_responder
@@ -363,10 +364,22 @@ module tb_csr;
           if (queue.size() == 0) answer_wait = $urandom_range(window_answer_max);
           queue.push_back(win_req[w]);
           window_requests[w]++;
+          window_writes.push_back(win_req[w].write);
         end
         win_ready[w] <= ($urandom_range(window_ready_max) == 0);
       end
     end
+  end
+
+  // Bus handshake cycles
+  longint unsigned aw_cycle;
+  longint unsigned w_cycle;
+  longint unsigned ar_cycle;
+
+  always @(posedge clk) begin
+    if (axil.awvalid && axil.awready) aw_cycle <= cycle;
+    if (axil.wvalid && axil.wready) w_cycle <= cycle;
+    if (axil.arvalid && axil.arready) ar_cycle <= cycle;
   end
 
   // Counted across resets, so the model's count carries over
@@ -896,6 +909,76 @@ module tb_csr;
     end
   endtask
 
+  // Window reads and writes accepted in the same cycle, each pair after a
+  // lone window access of either kind or after a reset. The pair must reach
+  // the windows in the order of section 3.12, and the read must return the
+  // contents that order gives.
+  task automatic test_window_turns(int rounds);
+    window_ready_max  = 3;
+    window_answer_max = 5;
+    for (int round = 0; round < rounds; round++) begin
+      bit [15:0] write_addr;
+      bit [15:0] read_addr;
+      bit [31:0] data;
+      bit [31:0] seen;
+      bit [31:0] expected_data;
+      bit [ 1:0] write_resp;
+      bit [ 1:0] read_resp;
+      bit [ 1:0] expected_write_resp;
+      bit [ 1:0] expected_read_resp;
+      bit        write_first;
+
+      // Access before the pair
+      master.max_delay = 3;
+      if (round % 8 == 0) begin
+        apply_reset($urandom_range(6, 1));
+        write_first = 1'b0;
+      end else if ($urandom_range(1)) begin
+        expect_write(window_addr($urandom_range(1)), $urandom(), 4'hF, "window write before a pair");
+        write_first = 1'b0;
+      end else begin
+        expect_read(window_addr($urandom_range(1)), "window read before a pair");
+        write_first = 1'b1;
+      end
+
+      // Expected contents follow the expected order
+      write_addr = window_addr($urandom_range(1));
+      read_addr  = $urandom_range(1) ? write_addr : window_addr($urandom_range(1));
+      data       = $urandom();
+      if (write_first) begin
+        expected_write_resp = regs.write(write_addr, data, 4'hF);
+        expected_data       = regs.read(read_addr, expected_read_resp);
+      end else begin
+        expected_data       = regs.read(read_addr, expected_read_resp);
+        expected_write_resp = regs.write(write_addr, data, 4'hF);
+      end
+
+      // Pair on the bus at once
+      window_writes.delete();
+      master.max_delay = 0;
+      fork
+        master.write(write_addr, data, 4'hF, write_resp);
+        master.read(read_addr, seen, read_resp);
+      join
+      master.max_delay = 3;
+
+      check(aw_cycle == ar_cycle && w_cycle == ar_cycle, $sformatf(
+            "window pair %0d accepted in cycles %0d, %0d and %0d", round, aw_cycle, w_cycle,
+            ar_cycle));
+      check(window_writes.size() == 2 && window_writes[0] == write_first &&
+                window_writes[1] == !write_first, $sformatf(
+            "window pair %0d: %0d requests, first a %s, expected the %s first", round,
+            window_writes.size(), (window_writes.size() != 0 && window_writes[0]) ? "write" : "read",
+            write_first ? "write" : "read"));
+      check(write_resp == expected_write_resp, $sformatf(
+            "window pair %0d: write %h gave resp %0d, expected %0d", round, write_addr, write_resp,
+            expected_write_resp));
+      check(read_resp == expected_read_resp && seen == expected_data, $sformatf(
+            "window pair %0d: read %h gave %h/%0d, expected %h/%0d", round, read_addr, seen,
+            read_resp, expected_data, expected_read_resp));
+    end
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -937,6 +1020,7 @@ module tb_csr;
     test_irq();
     test_counters_under_traffic(150);
     for (int round = 0; round < 20; round++) test_reset_in_access(round % 5);
+    test_window_turns(48);
     test_random_registers(100);
     test_counters_under_traffic(30);
 
