@@ -914,6 +914,62 @@ module tb_lookup
   endtask
 
   // ==========================================================================
+  // Stateless entries
+  // ==========================================================================
+
+  // One frame on an idle path, with the number of ACL lookups it must make
+  task automatic stateless_frame(tb_frame f, int port, int lookups, string what);
+    tb_frame one[$];
+    longint  lookups_before;
+    f.desc.zone = StatelessZone;
+    one = '{f};
+    expect_in_order(one);
+    lookups_before = acl_starts;
+    send_group(one, '{port}, '{0});
+    check(f.got.action == f.wanted.action && f.got.reason == f.wanted.reason, $sformatf(
+          "%s: got %s, expected %s", what, show(f.got), show(f.wanted)));
+    check(acl_starts - lookups_before == lookups, $sformatf(
+          "%s: %0d ACL lookups, expected %0d", what, acl_starts - lookups_before, lookups));
+  endtask
+
+  // A direction that holds a decision takes it with no ACL lookup, and only
+  // the first frame of each direction is looked up. Twelve keys that differ
+  // only in protocol are then placed, which needs more ways than one key's
+  // two buckets hold, and their second frames take the entries' decisions.
+  task automatic stateless_cases();
+    bit [7:0] protocols[12] = '{2, 4, 41, 47, 50, 51, 88, 89, 103, 112, 115, 132};
+    for (int round = 0; round < 2; round++) begin
+      bit [31:0] a;
+      bit [31:0] b;
+      a = 32'h0A08_0000 + 32'(round * 4);
+      b = a + 1;
+
+      // Decisions per direction
+      for (int k = 0; k < 6; k++) begin
+        tb_frame f;
+        bit      reply;
+        reply = k inside {3, 4};
+        f = reply ? directed(b, 16'd1060, a, 16'd1001, ProtoUdp, 8'h00, 32'd0, 32'd0) :
+            directed(a, 16'd1001, b, 16'd1060, ProtoUdp, 8'h00, 32'd0, 32'd0);
+        stateless_frame(f, (round + k) % 2, (k == 0 || k == 3) ? 1 : 0, $sformatf(
+                        "stateless round %0d frame %0d", round, k));
+      end
+
+      // Keys that differ only in protocol
+      a = 32'h0A08_0100 + 32'(round * 4);
+      b = a + 1;
+      for (int pass = 0; pass < 2; pass++) begin
+        foreach (protocols[k]) begin
+          tb_frame f;
+          f = directed(a, 16'd0, b, 16'd0, protocols[k], 8'h00, 32'd0, 32'd0);
+          stateless_frame(f, (round + k) % 2, pass == 0 ? 1 : 0, $sformatf(
+                          "stateless round %0d protocol %0d pass %0d", round, protocols[k], pass));
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Load
   // ==========================================================================
 
@@ -1093,6 +1149,8 @@ module tb_lookup
     idle_syn();
     $display("%s: phase merge", NAME);
     merge_cases();
+    $display("%s: phase stateless", NAME);
+    stateless_cases();
     $display("%s: phase random", NAME);
     random_phase(3000, 5, 5);
     wait_idle();
