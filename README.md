@@ -59,7 +59,8 @@ Verilator, outside CI for now), `model` (flow-state protocol models, outside
 CI, needs the Debian package `rumur`), `synth` and `synth-acl`
 (synthesis and area report), `test-top-known-failing` (tests of features not
 yet built), `formal-miss_merge-lists` (the tracker's merge list proof, which
-fails at present).
+fails at present), `test-lookup_key-zone` (bucket choice against the zone,
+which fails at present).
 
 ## Measured results
 
@@ -138,6 +139,13 @@ Tests that fail now and are kept out of `make test`:
   stale tail register, which can name a frame waiting in another entry's
   list, so that list loses its later frames and hands out a frame of the
   other entry (`dv/formal/miss_merge/README.rst`, section 5).
+- The zone check of the lookup key testbench (`make test-lookup_key-zone`)
+  fails: 41 of 200 keys keep both buckets when only their zone changes. The
+  second bucket hash does not see the zone, and the first sees only zone bits
+  1:0, because the zone enters above the hash bits that pick a bucket and the
+  final rotation brings only bits 28 and 29 down. Keys of zones that differ
+  only in bits 3:2 therefore always share both buckets. The same testbench
+  with a changed protocol (`make test-lookup_key`) passes.
 
 Weaknesses found by tests, probes or reasoning:
 
@@ -152,6 +160,11 @@ Weaknesses found by tests, probes or reasoning:
   order for it arrives; this duty is stated in the architecture but the
   tracker side is not built.
 
+- The stateless phase of the lookup testbench expects its twelve keys that
+  differ only in protocol all to be placed. The specification does not fix
+  the hash function, so this holds for the hash keys that testbench writes
+  and not for every hash. The phase varies neither the zone nor the IPv6
+  flag.
 - Two mutants (M12, M30 in `dv/mutants/mutants.tsv`) survive and are waived
   as equivalent by argument, without a proof.
 - Mutant M29 (the ACL cluster bound) is equivalent since the slice products
