@@ -592,8 +592,17 @@ class vfw_lookup_tests extends vfw_tests;
     foreach (flows[i]) if (!established(flows[i])) env.fail($sformatf("flow %0d not established", i));
 
     // Traffic with a fresh and an edit commit inside it, then traffic alone
+    // Traffic keeps coming while a load runs, so that frames meet the commit
     for (int round = 0; ok && round < 3; round++) begin
+      bit loading = 1;
       queue_traffic(chunk);
+      if (round < 2)
+        fork
+          while (loading) begin
+            if (env.rx[0].queue.size() < 8 && env.rx[1].queue.size() < 8) queue_traffic(8);
+            env.cycles(16);
+          end
+        join_none
       env.cycles($urandom_range(200, 2000));
       if (round == 0) begin
         random_set(rules, $urandom_range(20, 60));
@@ -601,6 +610,7 @@ class vfw_lookup_tests extends vfw_tests;
         rules.push_front(allow_flows(0));
         loader.load_fresh(rules, ok);
       end else if (round == 1) edit_build(ok);
+      loading = 0;
       if (round < 2) begin
         int in_window = 0;
         foreach (env.sb.items[p]) foreach (env.sb.items[p][i])

@@ -425,8 +425,11 @@ class vfw_model;
       return r;
     end
 
-    // Which insert finds both buckets full depends on the keyed hashes
-    if (conns.num() >= full_threshold) begin
+    // Which insert finds both buckets full depends on the keyed hashes, which
+    // the model does not know. Past 3/4 occupancy any insert may be refused.
+    // An IPv6 insert needs a free aligned pair in one of its two buckets,
+    // which can be missing at any occupancy, so it may always be refused.
+    if (conns.num() >= full_threshold || d.ipv6) begin
       vfw_tb_decision_t full = r;
       full.action = ACT_DROP;
       full.reason = (overflow == OVERFLOW_RANDOM) ? DROP_ADMISSION : DROP_TABLE_FULL;

@@ -85,6 +85,9 @@ class vfw_scoreboard;
       tx_frames[p]      = 0;
     end
     host_frames = 0;
+    // Reset empties the table, so no key is live any more
+    live_keys.delete();
+    event_log.delete();
   endfunction
 
   // ==========================================================================
@@ -134,6 +137,9 @@ class vfw_scoreboard;
       item.may_drop = 1;
       item.drop_alts.push_back(alt.reason);
     end
+    if (alt.action == ACT_DROP && item.decision.action == ACT_DROP &&
+        alt.reason != item.decision.reason)
+      item.drop_alts.push_back(alt.reason);
     if (alt_tx && !item.to_tx && !item.alt_forward) begin
       int k = tx_queue[p].size();
       item.alt_forward = 1;

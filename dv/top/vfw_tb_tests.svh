@@ -817,10 +817,23 @@ class vfw_tests;
       env.fail($sformatf("write 0x%04h: resp %0d, expected %0d", addr, got, resp));
   endtask
 
+  // STATUS after the walk: table_empty set, table_ready by the time the
+  // loader's tables may take
+  task expect_status();
+    bit [31:0] data;
+    bit [1:0]  resp;
+    bit        ready_ok;
+    env.axil.read(RegStatus, data, resp);
+    ready_ok = data[StatusTableReady] ? env.model.ready_for(env.cif.cycle)
+                                      : !env.model.ready_surely(env.cif.cycle);
+    if (resp != 0 || data[31:2] != 0 || data[StatusTableEmpty] != VfwTbLookupBuilt || !ready_ok)
+      env.fail($sformatf("STATUS %08h resp %0d at cycle %0d after the walk", data, resp,
+                         env.cif.cycle));
+  endtask
+
   task registers();
     bit [31:0] word;
     bit [15:0] unmapped[6] = '{16'h000C, 16'h0034, 16'h0300, 16'h10B0, 16'h2000, 16'hFFFC};
-    bit [31:0] status_ready = VfwTbLookupBuilt ? 32'h3 : 32'h0;
     int        cut_seen;
     if (VfwTbLookupRegisters)
       unmapped = '{16'h000C, 16'h0038, 16'h0310, 16'h036C, 16'h2000, 16'hFFFC};
@@ -834,7 +847,7 @@ class vfw_tests;
     expect_read(RegConfigRules, VfwCfgDefault.rules);
     expect_read(RegConfigSlots, VfwCfgDefault.buckets * 4);
     expect_read(RegCtrl, 32'h0);
-    expect_read(RegStatus, status_ready);
+    expect_status();
     expect_read(RegIrqStatus, 32'h0);
     expect_read(RegIrqEnable, 32'h0);
     expect_read(RegBufReserve0, VfwCfgDefault.reserve_pages);
@@ -912,7 +925,7 @@ class vfw_tests;
     expect_write(RegId, 32'h0);
     expect_read(RegId, VfwIdValue);
     expect_write(RegStatus, 32'h1);
-    expect_read(RegStatus, status_ready);
+    expect_status();
     if (VfwTbLookupRegisters) lookup_registers();
     foreach (unmapped[i]) begin
       expect_read(unmapped[i], 32'h0, 2'b10);
@@ -1393,6 +1406,9 @@ class vfw_tests;
   task check_occupancy(string when);
     bit [31:0] word;
     int        wanted = expected_occupancy();
+    longint    refused[Ports];
+    foreach (refused[p]) env.read_counter(p, DROP_TABLE_FULL, refused[p]);
+    $display("OCCUPANCY: inserts refused as table_full %0d and %0d", refused[0], refused[1]);
     env.read(RegOccupancy, word);
     $display("OCCUPANCY: %s %0d ways, model %0d (%0d connections, %0d whose insert was open)",
              when, word[15:0], wanted, env.model.conns.num(), env.model.open_create.num());
@@ -1429,8 +1445,8 @@ class vfw_tests;
     deny.action      = ACT_DROP;
     deny.proto_value = ProtoTcp;
     deny.proto_mask  = 8'hff;
-    deny.dport_lo    = 16'd0;
-    deny.dport_hi    = 16'd4095;
+    deny.dport_lo    = 16'd8192;
+    deny.dport_hi    = 16'd16383;
     rules.push_back(deny);
     rules.push_back(allow_all());
     load_rules(rules, ok);
