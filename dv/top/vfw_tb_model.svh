@@ -129,6 +129,18 @@ class vfw_conn;
   endfunction
 endclass
 
+// A TCP check of the last few cycles, which a later frame of the other port
+// may still reach (interface section 7.7, rule 10)
+typedef struct {
+  vfw_frame         frame;
+  string            key;
+  bit               upper;
+  vfw_tb_desc_t     desc;
+  vfw_conn          state;
+  bit               ok;
+  vfw_tb_decision_t decision;
+} vfw_tb_check_t;
+
 // A decided frame whose state update waits for its last beat
 typedef struct {
   longint       at;
@@ -167,6 +179,10 @@ class vfw_model;
   // just decided, and the conditions under which they are offered
   vfw_tb_decision_t alts[$];
   bit               retag_open;
+  // Open outcomes found later for frames already decided
+  vfw_frame         late_frames[$];
+  vfw_tb_decision_t late_alts[$];
+  vfw_tb_check_t    recent[$];
   bit               busy_possible;
   bit               busy_port[Ports];
   int               full_threshold = VfwCfgDefault.buckets * Ways * 3 / 4;
@@ -572,8 +588,13 @@ class vfw_model;
       c.epoch      = commits_made;
     end
     if (d.protocol == ProtoTcp) begin
+      vfw_tb_check_t check;
       ok = tcp_step(c.clone(), d, upper);
       open_check(f, key, c, d, upper, ok, r);
+      check = '{frame: f, key: key, upper: upper, desc: d, state: c.clone(), ok: ok, decision: r};
+      while (recent.size() > 0 && recent[0].frame.first_cycle + check_window < f.first_cycle)
+        void'(recent.pop_front());
+      recent.push_back(check);
     end
     if (!ok) begin
       r.action = ACT_DROP;
@@ -583,7 +604,38 @@ class vfw_model;
     end
     if (originator && c.provisional) c.originators_in_flight++;
     schedule(f, key, upper, d, 0, originator);
+    if (d.protocol == ProtoTcp && !f.error) reach_back(f, key);
     return r;
+  endfunction
+
+  // A frame of the other port decided before this one, whose check may come
+  // after this frame's last beat, may see this update. When seeing it changes
+  // that frame's verdict, the other verdict is offered for it.
+  function void reach_back(vfw_frame f, string key);
+    longint last = f.first_cycle + f.beats() - 1;
+    foreach (recent[i]) begin
+      vfw_conn later;
+      bit      ok_later;
+      if (recent[i].key != key || recent[i].frame.port == f.port || recent[i].frame == f) continue;
+      if (last >= recent[i].frame.first_cycle + check_window) continue;
+      later = recent[i].state.clone();
+      foreach (commits[k])
+        if (commits[k].key == key && commits[k].at < recent[i].frame.first_cycle + check_window &&
+            !commits[k].error && !commits[k].creates && commits[k].desc.protocol == ProtoTcp)
+          void'(tcp_step(later, commits[k].desc, commits[k].upper));
+      ok_later = tcp_step(later, recent[i].desc, recent[i].upper);
+      if (ok_later == recent[i].ok) continue;
+      begin
+        vfw_tb_decision_t other = recent[i].decision;
+        if (!ok_later) begin
+          other.action = ACT_DROP;
+          other.reason = DROP_TCP_INVALID;
+          other.mirror = 0;
+        end
+        late_frames.push_back(recent[i].frame);
+        late_alts.push_back(other);
+      end
+    end
   endfunction
 
   // The check runs some cycles after the frame's first beat, so an update

@@ -121,6 +121,9 @@ class vfw_scoreboard;
     if (item.to_host) host_queue[f.port].push_back(item);
     item.retag_open = model.retag_open;
     foreach (model.alts[i]) apply_alternative(item, model.alts[i]);
+    foreach (model.late_frames[i]) allow_outcome(model.late_frames[i], model.late_alts[i]);
+    model.late_frames.delete();
+    model.late_alts.delete();
   endfunction
 
   // A second outcome that the specification allows for this frame
