@@ -706,6 +706,7 @@ class vfw_lookup_tests extends vfw_tests;
     int        forwarded[Ports];
     int        denied[Ports];
     int        lost = 0;
+    int        from[Ports];
     hit_setup(ok);
     if (!ok) return;
 
@@ -719,6 +720,7 @@ class vfw_lookup_tests extends vfw_tests;
     rules.push_back(allow_all());
     load_rules(rules, ok);
     if (!ok) return;
+    foreach (from[p]) from[p] = env.sb.items[p].size();
 
     for (int length = 60; length <= 1514; length++)
       for (int p = 0; p < Ports; p++) begin
@@ -740,14 +742,14 @@ class vfw_lookup_tests extends vfw_tests;
     for (int p = 0; p < Ports; p++) begin
       int left = 0;
       int deny_seen = 0;
-      foreach (env.sb.items[p][i]) begin
+      for (int i = from[p]; i < env.sb.items[p].size(); i++) begin
         vfw_sb_item e = env.sb.items[p][i];
         if (e.decision.action == ACT_FORWARD && !e.tx_seen) lost++;
         if (e.tx_seen) left++;
         if (e.decision.reason == DROP_ACL_DENY) deny_seen++;
       end
       $display("DROP_SWEEP: port %0d frames %0d forwarded %0d of %0d, denied %0d of %0d", p,
-               env.sb.items[p].size(), left, forwarded[p], deny_seen, denied[p]);
+               env.sb.items[p].size() - from[p], left, forwarded[p], deny_seen, denied[p]);
       if (left != forwarded[p]) env.fail($sformatf("port %0d: %0d of %0d hits left", p, left,
                                                    forwarded[p]));
       if (deny_seen != denied[p]) env.fail($sformatf("port %0d: the model denies %0d of %0d", p,

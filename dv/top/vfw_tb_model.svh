@@ -196,6 +196,8 @@ class vfw_model;
   // frame took, resolved from what the frame did at the ports
   vfw_frame         open_create[string];
   bit               open_create_ipv6[string];
+  // Connections of the model whose insert is open
+  int               open_held;
 
   function new();
     parser = new();
@@ -224,6 +226,7 @@ class vfw_model;
       rule_slot[g].delete();
     end
     conns.delete();
+    open_held = 0;
     commits.delete();
     open_create.delete();
     open_create_ipv6.delete();
@@ -435,7 +438,8 @@ class vfw_model;
 
     offer_busy(f, r);
     if (r.action == ACT_DROP) return r;
-    if (conns.num() >= conn_limit) begin
+    // Full for certain only with the connections that surely exist
+    if (conns.num() - open_held >= conn_limit) begin
       r.action = ACT_DROP;
       r.reason = DROP_TABLE_FULL;
       return r;
@@ -481,9 +485,10 @@ class vfw_model;
     end
     conns[key] = c;
     // A create with a drop left open exists only if its frame left
-    foreach (alts[i]) if (alts[i].action == ACT_DROP) begin
+    foreach (alts[i]) if (alts[i].action == ACT_DROP && !open_create.exists(key)) begin
       open_create[key]      = f;
       open_create_ipv6[key] = d.ipv6;
+      open_held++;
     end
     if (!c.stateless) schedule(f, key, upper, d, 1, 1);
     return r;
@@ -504,11 +509,16 @@ class vfw_model;
     end
   endfunction
 
+  function void forget(string key);
+    if (open_create.exists(key) && conns.exists(key)) open_held--;
+    conns.delete(key);
+  endfunction
+
   // The walk has ended: doomed connections are gone
   function void walk_done();
     string gone[$];
     foreach (conns[key]) if (conns[key].doomed) gone.push_back(key);
-    foreach (gone[i]) conns.delete(gone[i]);
+    foreach (gone[i]) forget(gone[i]);
   endfunction
 
   // ==========================================================================
@@ -543,7 +553,7 @@ class vfw_model;
         c.originators_in_flight--;
         if (!cm.error) c.provisional = 0;
         else if (c.originators_in_flight == 0) begin
-          conns.delete(cm.key);
+          forget(cm.key);
           continue;
         end
       end

@@ -1296,6 +1296,8 @@ class vfw_tests;
   task table_full();
     bit ok;
     stateful_setup(ok);
+    // Random SYNs at line rate on both ports offer twice the ACL rate
+    env.model.busy_possible = 1;
     if (ok) begin
       for (int policy = 0; policy < 3; policy++) begin
         env.set_ctrl(0, 0, vfw_overflow_e'(policy));
@@ -1305,6 +1307,17 @@ class vfw_tests;
           env.send(i % 2, f);
         end
         env.drain();
+        begin
+          longint counts[4];
+          bit [31:0] occupancy;
+          env.read_counter(0, DROP_WINDOW_FULL, counts[0]);
+          env.read_counter(1, DROP_WINDOW_FULL, counts[1]);
+          env.read_counter(0, DROP_TABLE_FULL, counts[2]);
+          env.read_counter(1, DROP_TABLE_FULL, counts[3]);
+          env.read(RegOccupancy, occupancy);
+          $display("TABLE: policy %0d, so far window_full %0d and %0d, table_full %0d and %0d, OCCUPANCY %0d",
+                   policy, counts[0], counts[1], counts[2], counts[3], occupancy);
+        end
       end
       env.check_counters();
     end
