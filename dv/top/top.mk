@@ -195,7 +195,7 @@ top-loader-status:
 	@$(call top_sim,loader-status,55,loader_status,loader_status,)
 
 top-loader-rows:
-	@$(call top_sim,loader-rows,56,loader_rows,loader_rows,)
+	@$(call top_sim,loader-rows,56,loader_rows,loader_rows,+WATCHDOG=700000)
 
 # ============================================================================
 # Verilator build of the same testbench
@@ -219,8 +219,11 @@ top-verilator:
 	  +verilator+coverage+file+$(TOP_VERILATOR)/classify.dat > $(TOP_VERILATOR)/classify.log 2>&1
 	grep -q '^PASS: classify$$' $(TOP_VERILATOR)/classify.log
 
-# Known failing: the lookup path until its tests pass against the engine
-TOP_KNOWN_FAILING := $(TOP_LOOKUP) $(TOP_LOOKUP_NEW)
+# Known failing, each with its reason in dv/top/README.rst
+TOP_KNOWN_FAILING := top-commit-in-flight top-table-full top-flush-traffic top-flow-case-4 \
+                     top-flow-case-5 top-hit-behind-syn top-loader-rows
+
+TOP_LOOKUP_PASSING := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_LOOKUP) $(TOP_LOOKUP_NEW))
 
 test-top-known-failing: $(TOP_KNOWN_FAILING)
 
@@ -239,4 +242,4 @@ TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-
              top-reset-traffic top-reset-mid-frame top-reset-boundary top-first-cycle \
              top-first-cycle-short top-first-cycle-access top-registers \
              top-reset-access top-layout-registers top-layout-classify top-random-init \
-             $(TOP_RANDOM)
+             $(TOP_RANDOM) $(TOP_LOOKUP_PASSING)

@@ -198,6 +198,9 @@ class vfw_model;
   bit               open_create_ipv6[string];
   // Connections of the model whose insert is open
   int               open_held;
+  // A flush is running: every frame of the lookup path may meet the table
+  // not ready, and a connection may already be gone
+  bit               flushing;
 
   function new();
     parser = new();
@@ -227,6 +230,7 @@ class vfw_model;
     end
     conns.delete();
     open_held = 0;
+    flushing  = 0;
     commits.delete();
     open_create.delete();
     open_create_ipv6.delete();
@@ -294,7 +298,7 @@ class vfw_model;
       end
     end else begin
       r = lookup(f, d, z);
-      if (!table_ready && f.first_cycle < ready_by) begin
+      if ((!table_ready && f.first_cycle < ready_by) || flushing) begin
         vfw_tb_decision_t walking = r;
         walking.source = SRC_FAIL_MODE;
         walking.rule_valid = 0;
@@ -514,6 +518,16 @@ class vfw_model;
     conns.delete(key);
   endfunction
 
+  // The flush walk has ended and the table is ready again: no connection
+  // is left
+  function void flush_done();
+    string gone[$];
+    foreach (conns[key]) gone.push_back(key);
+    foreach (gone[i]) forget(gone[i]);
+    commits.delete();
+    flushing = 0;
+  endfunction
+
   // The walk has ended: doomed connections are gone
   function void walk_done();
     string gone[$];
@@ -581,6 +595,16 @@ class vfw_model;
       vfw_tb_decision_t gone = r;
       gone.action = ACT_DROP;
       gone.reason = DROP_REVALIDATED;
+      gone.mirror = 0;
+      offer(gone);
+    end
+
+    // A flushed connection is gone once the walk has passed it, and a TCP
+    // segment of it then finds no connection
+    if (flushing && d.protocol == ProtoTcp && !plain_syn(d)) begin
+      vfw_tb_decision_t gone = r;
+      gone.action = ACT_DROP;
+      gone.reason = DROP_TCP_NO_CONN;
       gone.mirror = 0;
       offer(gone);
     end

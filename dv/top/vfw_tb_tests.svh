@@ -1393,10 +1393,29 @@ class vfw_tests;
       handshake(1000, 5000);
       for (int i = 0; i < 100; i++) env.send(0, a_to_b(8'h10, 1001, 5001, 9000));
       env.cycles(2000);
+
+      // From the flush request until STATUS shows the table ready again, a
+      // frame may meet the connection or the table not ready, and frames
+      // after that find no connection (sections 7.7 and 7.9)
+      env.model.flushing = 1;
+      env.cycles(48);
       env.set_ctrl(0, 0, OVERFLOW_REFUSE, 1);
+      begin
+        bit [31:0] status;
+        int        waited = 0;
+        do begin
+          env.read(RegStatus, status);
+          waited += 8;
+          env.cycles(8);
+        end while (status[StatusTableReady] && waited < 4000);
+        if (status[StatusTableReady]) env.fail("STATUS.table_ready stayed high after the flush");
+      end
       env.wait_table_ready(TableInitCycles * 4, ok);
+      env.model.flush_done();
       if (!ok) env.fail("table not ready after the flush");
       finish_traffic();
+      print_outcomes("FLUSH");
+      check_occupancy("after the flush");
     end
   endtask
 
