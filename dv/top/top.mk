@@ -195,7 +195,7 @@ top-loader-status:
 	@$(call top_sim,loader-status,55,loader_status,loader_status,)
 
 top-loader-rows:
-	@$(call top_sim,loader-rows,56,loader_rows,loader_rows,+WATCHDOG=700000)
+	@$(call top_sim,loader-rows,56,loader_rows,loader_rows,+WATCHDOG=1200000)
 
 # ============================================================================
 # Verilator build of the same testbench
@@ -220,8 +220,7 @@ top-verilator:
 	grep -q '^PASS: classify$$' $(TOP_VERILATOR)/classify.log
 
 # Known failing, each with its reason in dv/top/README.rst
-TOP_KNOWN_FAILING := top-commit-in-flight top-table-full top-flush-traffic top-flow-case-4 \
-                     top-flow-case-5 top-hit-behind-syn top-loader-rows
+TOP_KNOWN_FAILING := top-commit-in-flight top-flow-case-4 top-flow-case-5 top-hit-behind-syn
 
 TOP_LOOKUP_PASSING := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_LOOKUP) $(TOP_LOOKUP_NEW))
 

@@ -911,6 +911,7 @@ class vfw_lookup_tests extends vfw_tests;
     for (int k = 255; k >= 1; k--) rules.push_back(at_least(k));
     loader.load_fresh(rules, ok);
     if (!ok) return;
+    $display("LOAD: 255 rules committed at cycle %0d", env.cif.cycle);
     expect_rows(0, "with 255 boundaries live", free_rows);
     probe_ports(300);
 
@@ -920,6 +921,7 @@ class vfw_lookup_tests extends vfw_tests;
     for (int k = 255; k >= 1; k--) if (k != 100 && k != 200) rules.push_back(at_least(k));
     loader.load_fresh(rules, ok);
     if (!ok) return;
+    $display("LOAD: the changed set committed as a fresh build at cycle %0d", env.cif.cycle);
     probe_ports(500);
 
     // An edit build removes ten rules, whose boundaries leave the shadow while

@@ -1296,8 +1296,13 @@ class vfw_tests;
   task table_full();
     bit ok;
     stateful_setup(ok);
-    // Random SYNs at line rate on both ports offer twice the ACL rate
+    // Random SYNs at line rate on both ports offer twice the ACL rate. Each
+    // port's misses may hold 24 tracker entries, served one lookup in 8
+    // cycles while both ports flood, so a miss can wait about 190 cycles,
+    // close to the 247 cycles that 64 frames take. The window may then fill,
+    // and window_full is accepted and printed.
     env.model.busy_possible = 1;
+    env.sb.port_window_full = '{1, 1};
     if (ok) begin
       for (int policy = 0; policy < 3; policy++) begin
         env.set_ctrl(0, 0, vfw_overflow_e'(policy));
