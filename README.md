@@ -53,12 +53,13 @@ make ci
 It runs `lint` (Verilator and slang on the full and layout builds and on
 each unit not yet in the top), `elab` (synthesis tool design checks), `test`
 (unit and top-level tests on fixed seeds), `formal` (SymbiYosys proofs of the
-free page list and the reorder window) and `mutants`, in about four minutes
+free page list, the reorder window and one tracker entry per key) and `mutants`, in about four minutes
 on eight cores. Other targets: `coverage` (line and branch coverage under
 Verilator, outside CI for now), `model` (flow-state protocol models, outside
 CI, needs the Debian package `rumur`), `synth` and `synth-acl`
 (synthesis and area report), `test-top-known-failing` (tests of features not
-yet built).
+yet built), `formal-miss_merge-lists` (the tracker's merge list proof, which
+fails at present).
 
 ## Measured results
 
@@ -73,11 +74,15 @@ full configuration unless stated.
 | Parser latency, first beat to descriptor | 16 cycles (budget 12) | 12 cycles | `make test-parser` |
 | ACL lookups | one every 4 cycles | 0.25 per cycle, with loader writes queued | `make test-acl` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
-| Standard cells, engine without the lookup path | 400,000 for the whole engine | 120,811 (30,781 flip-flops) | `make synth` |
-| SRAM bits, engine without the lookup path | 7,000,000 for the whole engine | 592,896 | `make synth` |
-| Standard cells, ACL engine alone | (part of the above cap) | 108,627 (14,890 flip-flops) | `make synth-acl` |
-| SRAM bits, ACL engine alone | (part of the above cap) | 1,673,728 | `make synth-acl` |
-| Clock, slow corner, synthesis estimate | 575 MHz | met by 35 ps (engine), 172 ps (ACL) | `make synth`, `make synth-acl` |
+| Standard cells, engine without the lookup path | 400,000 for the whole engine | 83,754 (21,055 flip-flops) | `make synth` |
+| SRAM bits, engine without the lookup path | 7,000,000 for the whole engine | 640,768 | `make synth` |
+| Standard cells, connection table alone | (part of the above cap) | 36,738 (3,852 flip-flops) | `make TOP=vfw_conn_table RTL_F=rtl/vfw_conn_table.f synth` |
+| SRAM bits, connection table alone | (part of the above cap) | 4,279,680 | `make TOP=vfw_conn_table RTL_F=rtl/vfw_conn_table.f synth` |
+| Standard cells, event unit alone | (part of the above cap) | 1,456 (122 flip-flops) | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
+| SRAM bits, event unit alone | (part of the above cap) | 23,552 | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
+| Standard cells, ACL engine alone | (part of the above cap) | 59,383 (5,264 flip-flops) | `make synth-acl` |
+| SRAM bits, ACL engine alone | (part of the above cap) | 1,715,968 | `make synth-acl` |
+| Clock, slow corner, synthesis estimate | 575 MHz | met by 12 ps (engine), 22 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make synth-acl`, the two unit builds above |
 | Mutants | 30 killed or at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, assertions excluded | 90% | 99.6% of lines, 100% of branches | `make coverage` |
 
@@ -112,21 +117,41 @@ Tests that fail now and are kept out of `make test`:
 
 - The top-level tests of the lookup path (`make test-top-known-failing`) fail
   because that path is not built; each is listed in `dv/top/top.mk`.
+- The merge list proof of the miss tracker (`make formal-miss_merge-lists`)
+  fails: an append to an empty merge list writes the link of the entry's
+  stale tail register, which can name a frame waiting in another entry's
+  list, so that list loses its later frames and hands out a frame of the
+  other entry (`dv/formal/miss_merge/README.rst`, section 5).
 
 Weaknesses found by tests, probes or reasoning:
 
 - Two mutants (M12, M30 in `dv/mutants/mutants.tsv`) survive and are waived
   as equivalent by argument, without a proof.
+- Mutant M29 (the ACL cluster bound) is equivalent since the slice products
+  form one cluster of all 68 slices, because the changed bound then still
+  ends at the last slice. It survived one simulation of `tb_acl_full`
+  (seed 1). The line of mutant M21 (the per-bank row write data) is gone.
+  Neither row has been replaced.
 - ACL column writes at full size wait whenever lookups come every 4 or 5
   cycles, not only under a flood, because a column write needs two
   consecutive cycles without a slice read.
 - The ACL's 10-cycle search-to-lookup distance is the caller's duty and is
   checked only by a simulation assertion.
+- The ACL's per-tag search result store is a register-file macro, which
+  returns an unknown word when one tag is read and written in the same
+  cycle. The caller must not search a tag again so that its result lands
+  (9 cycles after the search) in the cycle that tag's lookup is accepted.
+  Only a simulation assertion checks this, and the unit testbench never
+  does it.
 - The ACL action memory has no generation of its own, so an action may be
   rewritten only in a slot that the live generation does not hold. The
   loader that must keep this rule is not built, and nothing checks it yet.
-- The free page list keeps its two 256 x 9 halves in flops written directly,
-  not through the RAM wrapper.
+- The free page list keeps its two 256 x 9 halves in register-file macros,
+  but its proofs (`make formal`) run on the RAM wrapper's flop build of them,
+  because the checks read the halves' contents. The proofs include the check
+  that no half is read and written at one row in a cycle, which is what makes
+  the two builds agree. Simulation checks the macro build against a copy of
+  the contents.
 - The RAM wrapper leaves same-address read and write forwarding to its
   callers, and no assertion catches a caller that relies on it.
 - The packet buffer's page link array (512 x 9) is built from 16 register
@@ -139,7 +164,7 @@ Weaknesses found by tests, probes or reasoning:
   check) can pass their array ends by the synthesis tool's reading; the
   index never does in simulation, but the warning stands.
 - The counters' read path has 2 ps of estimated slack in the balanced
-  synthesis build.
+  synthesis build, and it is the engine's worst path (12 ps in `make synth`).
 - One counter snapshot register serves every counter, so a high word read
   after another counter's low word returns that other counter's high word.
 - The egress test models the packet buffer lane in the testbench; the real
@@ -156,9 +181,30 @@ Weaknesses found by tests, probes or reasoning:
 - TCP tracking keeps an old retransmission's window, does not check data
   sent past a side's own FIN, and reopens a closed connection only after it
   ages out.
-- The ACL engine's full-size flip-flop count (14,890) and the datapath's
-  (30,781, about half of it in the parsers' header copies and the egress
-  windows) leave about 170,000 cells of the 400,000 cap for the lookup path.
+- The ACL engine (59,383 cells) and the datapath (83,754) leave about
+  207,000 cells of the 400,000 cap for the rest of the lookup path, of which
+  the connection table takes 36,738.
+  The largest flop arrays left in the datapath are the lane output FIFOs
+  (3,204), the egress TX FIFOs (2,312), the writer input FIFOs (2,168) and the
+  reorder windows' verdict and end-of-frame fields (3,584), all read
+  combinationally.
+- The connection table alone takes 36,738 cells (`make TOP=vfw_conn_table
+  RTL_F=rtl/vfw_conn_table.f synth`), above the 35,000-cell target set for
+  it. What remains is mostly the response registers of the lookup and other
+  ports (3,144 flip-flops that hold their value between answers), the
+  per-bank write data selection and the bank read selection of four readers.
+- The insert answer's ways now leave the connection table from a RAM output
+  through a two-way select rather than from a flip-flop, so they arrive later
+  in the cycle at the lookup path than the other answer fields.
+- Small arrays placed in register-file macros (free page list, frame
+  records, event records, connection table insert data and held buckets)
+  add 147,584 SRAM bits: 38,656 in the engine build, 85,376 in the
+  connection table and 23,552 in the event unit.
+- Mutant M16 of `dv/mutants/mutants.tsv` names a register load of the
+  packet buffer lane that no longer exists, because the frame record is now
+  read from a RAM a cycle ahead. The row is kept as it was, so `make mutants`
+  reports it as stale and fails until a mutant of the new record read takes
+  its place.
 - The flow-state models (`make model`, outside CI, about 11 minutes) check
   commit, flush and aging in separate runs of two frames each, because a
   run with all of them and three frames did not finish in 10 minutes. They
@@ -167,5 +213,10 @@ Weaknesses found by tests, probes or reasoning:
 - The 3-cycle visibility bound of the specification (section 7.7, rule 10)
   was found by the pipeline model with three frames; the miss tracker is not
   built, so the bound is not yet shown for the design.
+- The miss merge proof covers the tracker alone. Its handle contract is
+  weaker than the real one, its list proof runs at 4 frame handles, and no
+  bound on hand-out of waiting frames is proved, because pops are offered by
+  fixed entry priority and taken after checks and applies. The 3-cycle
+  visibility bound belongs to the state stage and is not in the proof.
 - The nine flow-model cases (`dv/tests/cases/flow_model_cases.rst`) are
   top-level tests that wait for the lookup path.
