@@ -126,7 +126,7 @@ $(TOP_RANDOM): top-random-%:
 	@$(call top_sim,random-$*,$*,random,random,)
 
 # ============================================================================
-# Lookup path (not built yet)
+# Lookup path: first tests and flow-state model cases
 # ============================================================================
 
 TOP_FLOW_CASES := $(addprefix top-flow-case-,1 2 3 4 5 6 7 8 9)
