@@ -103,6 +103,9 @@ class vfw_conn;
   // Originator's first frame, looked up again by a revalidating commit
   vfw_tb_desc_t       orig_desc;
   bit                 doomed;
+  // Decision a revalidating walk gives the connection when it reaches it
+  bit                 reval_pending;
+  vfw_tb_decision_t   reval;
 
   function vfw_conn clone();
     vfw_conn other = new();
@@ -125,6 +128,8 @@ class vfw_conn;
     other.ipv6             = ipv6;
     other.orig_desc        = orig_desc;
     other.doomed           = doomed;
+    other.reval_pending    = reval_pending;
+    other.reval            = reval;
     return other;
   endfunction
 endclass
@@ -504,12 +509,21 @@ class vfw_model;
 
   // A revalidating commit dooms each connection whose originator direction
   // the new generation denies
+  // The walk looks each connection up with its key and the fragment flags
+  // clear. One that stays allowed takes the new rule, action and mirror bit.
   function void revalidate_all(bit gen);
     foreach (conns[key]) begin
-      vfw_conn c = conns[key];
+      vfw_conn          c = conns[key];
+      vfw_tb_desc_t     d = c.orig_desc;
+      vfw_tb_decision_t r;
       if (c.stateless) continue;
-      if (acl_in(c.orig_desc, zone_cfg[c.orig_desc.zone], gen).action == ACT_DROP)
-        c.doomed = 1;
+      d.frag = FRAG_NONE;
+      r = acl_in(d, zone_cfg[d.zone], gen);
+      if (r.action == ACT_DROP) c.doomed = 1;
+      else begin
+        c.reval_pending = 1;
+        c.reval         = r;
+      end
     end
   endfunction
 
@@ -529,10 +543,33 @@ class vfw_model;
   endfunction
 
   // The walk has ended: doomed connections are gone
+  // The walk has also retagged every connection with the generation in
+  // force. In keep mode one whose rule left the set is retired: rule slot
+  // 1,023 with the rule-valid bit clear, its action kept.
   function void walk_done();
     string gone[$];
     foreach (conns[key]) if (conns[key].doomed) gone.push_back(key);
     foreach (gone[i]) forget(gone[i]);
+    foreach (conns[key]) begin
+      vfw_conn c = conns[key];
+      bit      member = 0;
+      if (c.stateless) continue;
+      if (c.reval_pending) begin
+        c.rule          = c.reval.rule;
+        c.rule_valid    = c.reval.rule_valid;
+        c.action        = c.reval.action;
+        c.mirror        = c.reval.mirror;
+        c.reval_pending = 0;
+      end else if (c.rule_valid) begin
+        foreach (rule_slot[generation][i]) if (rule_slot[generation][i] == c.rule) member = 1;
+        if (!member) begin
+          c.rule       = 1023;
+          c.rule_valid = 0;
+        end
+      end
+      c.generation = generation;
+      c.epoch      = commits_made;
+    end
   endfunction
 
   // ==========================================================================
@@ -597,6 +634,17 @@ class vfw_model;
       gone.reason = DROP_REVALIDATED;
       gone.mirror = 0;
       offer(gone);
+    end
+
+    // Until the walk reaches it, a revalidated connection keeps its decision
+    if (c.reval_pending) begin
+      vfw_tb_decision_t next = r;
+      next.action     = c.reval.action;
+      next.mirror     = c.reval.mirror;
+      next.rule       = c.reval.rule;
+      next.rule_valid = c.reval.rule_valid;
+      next.generation = c.reval.generation;
+      offer(next);
     end
 
     // A flushed connection is gone once the walk has passed it, and a TCP

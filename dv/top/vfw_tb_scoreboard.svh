@@ -243,7 +243,7 @@ class vfw_scoreboard;
     if (user[2] !== mirror) why = {why, " mirror"};
     if (user[6:3] !== d.zone) why = {why, " zone"};
     if (user[9:7] !== 3'(d.source)) why = {why, " source"};
-    if (user[20] !== d.rule_valid) why = {why, " rule_valid"};
+    if (user[20] !== d.rule_valid && !e.retag_open) why = {why, " rule_valid"};
     if (!e.retag_open) begin
       if (d.rule_valid && user[19:10] !== 10'(d.rule)) why = {why, " rule"};
       if (user[21] !== d.generation) why = {why, " generation"};
