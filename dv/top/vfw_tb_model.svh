@@ -9,6 +9,11 @@ localparam bit VfwTbLookupBuilt = 1;
 // The register chapter of the release maps the lookup path's registers
 localparam bit VfwTbLookupRegisters = 1;
 
+// The release has the sweeper's commit walk. Without it a keep commit leaves
+// every connection's rule and generation as they were, and the model leaves
+// them unchecked after a commit instead of expecting the retag.
+localparam bit VfwTbWalkBuilt = 0;
+
 // Walk over every table row after reset, one row of each bank per cycle.
 // The loader's tables take longer, about 10,000 cycles at full size, which
 // the model takes as at most 20,000.
@@ -550,6 +555,7 @@ class vfw_model;
     string gone[$];
     foreach (conns[key]) if (conns[key].doomed) gone.push_back(key);
     foreach (gone[i]) forget(gone[i]);
+    if (!VfwTbWalkBuilt) return;
     foreach (conns[key]) begin
       vfw_conn c = conns[key];
       bit      member = 0;
