@@ -426,10 +426,13 @@ class vfw_model;
           r = c.decision[upper];
           return r;
         end
+        // Only an allowed direction keeps its decision
         r = acl(d, z);
         offer_busy(f, r);
-        c.has_decision[upper] = 1;
-        c.decision[upper]     = r;
+        if (r.action != ACT_DROP) begin
+          c.has_decision[upper] = 1;
+          c.decision[upper]     = r;
+        end
         return r;
       end
       return conn_hit(f, key, c, d, upper);
@@ -674,6 +677,10 @@ class vfw_model;
       c.action     = r.action;
       c.mirror     = r.mirror;
       c.epoch      = commits_made;
+      // A reopened connection is provisional again, as a new one is
+      c.provisional           = 1;
+      c.originators_in_flight = 0;
+      c.orig_desc             = d;
     end
     if (d.protocol == ProtoTcp) begin
       vfw_tb_check_t check;
