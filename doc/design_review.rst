@@ -13,8 +13,8 @@ The plan was worked through case by case before design, looking for
 operations that meet on one piece of state, full queues, errors and resets in
 mid-operation, and budgets that do not add up. The following table keeps each
 fault that could be shown with a failing case, its severity, the fix, and the
-test or run that covers it. A top-level test named as known failing is
-written and waits for the lookup path.
+test or run that covers it. A test named as known failing is written and
+kept out of the suite, with its reason in the README.
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +39,7 @@ written and waits for the lookup path.
      - Data corruption
      - Flush stops allocation, dooms every entry, cancels queued inserts and
        walks only when the tracker is empty
-     - ``make model``; ``top-flush-traffic`` (known failing)
+     - ``make model``; ``top-flush-traffic``; ``test-lookup`` (flush phase)
    * - R3
      - The random policy acted only on full buckets, so an admitted flow
        found no way
@@ -48,7 +48,7 @@ written and waits for the lookup path.
        of buckets refuses
      - ``test-conn_table`` (full buckets under each policy);
        ``test-admission`` (refusal rate against occupancy);
-       ``top-table-full`` (known failing)
+       ``top-table-full``
    * - R4
      - IPv6 inserts and evictions handled one way at a time wrote half an
        entry over a live neighbour
@@ -72,7 +72,8 @@ written and waits for the lookup path.
      - Wrong decision
      - Only frames of the first frame's direction and generation share its
        outcome
-     - ``make model``; ``top-both-directions`` (known failing)
+     - ``make model``; ``top-both-directions``; ``test-lookup`` (merge
+       cases)
    * - R7
      - Two frames of one flow a cycle apart read the same state and one
        update was lost
@@ -80,14 +81,16 @@ written and waits for the lookup path.
      - The state stage forwards every update to the next operation on the
        entry
      - ``test-tcp`` (forwarded back-to-back steps), ``make model``;
-       ``top-tcp-bidir`` (known failing)
+       ``top-tcp-bidir``
    * - R8
      - A SYN queued behind a flood on the other port pushed the hit behind it
        past 64 cycles
      - Latency target missed
      - Per-port ACL queues, boundary search beside the bank read, inserts
        first at a bank, early release
-     - ``top-syn-flood`` (known failing)
+     - ``top-syn-flood`` (ACL rate and the other port's loss);
+       ``top-hit-behind-syn`` (known failing: 66 cycles with a flood on the
+       other port)
    * - R9
      - Stateless entries with one rule slot counted replies against the
        wrong rule
@@ -95,7 +98,8 @@ written and waits for the lookup path.
      - Decision, rule and generation per direction, both directions
        revalidated
      - ``test-sweeper`` (both directions of decision entries revalidated, at
-       the unit only)
+       the unit only); ``test-lookup`` (stateless phase: a direction with a
+       decision makes no ACL lookup)
    * - R10
      - A rule slot reused after a keep commit took the counts of old
        connections
@@ -147,7 +151,8 @@ listed in the following table.
      - Merged frames share only the ACL and admission result, each TCP frame
        is checked, and after ``tcp_no_conn`` each merged frame is a fresh
        lookup (specification section 7.5)
-     - ``make model``; ``top-flow-case-*`` (known failing)
+     - ``make model``; ``top-flow-case-1`` to ``-3`` and ``-6`` to ``-9``;
+       ``top-flow-case-4`` and ``-5`` (aging and eviction) are not written
    * - S2
      - The sweeper wrote back a copy read before it locked the key, undoing
        a newer state
@@ -160,7 +165,7 @@ listed in the following table.
      - Wrong state
      - A new connection is provisional until an originator frame commits
        without error (section 7.4)
-     - ``make model``; ``top-fcs-segment`` (known failing)
+     - ``make model``; ``top-fcs-segment``
    * - S4
      - With 64-byte frames every 4 or 5 cycles a lane paid each frame's
        start-bank wait, so TX pauses left a backlog that never drained and
