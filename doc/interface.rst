@@ -578,7 +578,13 @@ rely on.
 10. A check sees every earlier update of a frame of its own port, and every
     update whose last beat came at least 3 cycles before the check. For an
     update of the other port whose last beat came within 2 cycles of the
-    check, whether the check sees it is free.
+    check, whether the check sees it is free. A frame's update exists only
+    once the frame has been checked, and a frame whose last beat is in by
+    then applies it with that check. Two frames of one connection whose
+    descriptors reach the lookup path together are checked in either order,
+    and only the one checked second sees the other's update. Both times are
+    taken at the lookup path: a last beat when its end-of-frame report
+    arrives, a check when it enters the state stage.
 
 7.8 Stateless zones
 -------------------

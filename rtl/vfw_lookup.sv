@@ -131,6 +131,14 @@ module vfw_lookup
     end
   end
 
+  // The hash key changes only while the table is flushed, so it is
+  // registered here to take the register path out of the first hash round
+  logic [3:0][31:0] hash_key_q;
+
+  always_ff @(posedge clk) begin
+    hash_key_q <= hash_key;
+  end
+
   // ==========================================================================
   // Flush
   // ==========================================================================
@@ -188,7 +196,7 @@ module vfw_lookup
       .in_desc      (in_desc),
       .in_generation(in_generation),
       .in_zone      (in_zone),
-      .hash_key     (hash_key),
+      .hash_key     (hash_key_q),
       .search_valid (search_valid),
       .search       (search),
       .out_valid    (key_valid),

@@ -59,13 +59,6 @@ module vfw_lookup_arbiter
     // Room in each port's decision queue for a decision that can wait
     input logic [Ports-1:0] decision_room,
 
-    // Bucket results, insert answers and ACL answers stay at the head of
-    // their queues until the step stage takes them, so none of them is
-    // picked again while one is there
-    input logic step_resolve,
-    input logic step_inserted,
-    input logic step_acl,
-
     // Misses that go to the ACL without a stage cycle
     output logic                          open_valid,
     output logic          [EntryBits-1:0] open_entry,
@@ -91,8 +84,7 @@ module vfw_lookup_arbiter
   // keeps a flood of new flows to two stage cycles per flow.
   logic resolve_open;
 
-  assign resolve_open = resolve_valid && !resolve.hit && resolve.may_open && !flushing
-      && !step_resolve;
+  assign resolve_open = resolve_valid && !resolve.hit && resolve.may_open && !flushing;
   assign open_valid = resolve_open;
   assign resolve_open_take = resolve_open;
   assign open_entry = resolve.entry;
@@ -119,13 +111,14 @@ module vfw_lookup_arbiter
   assign pop_ready = pop_valid && decision_room[pop_handle.port];
   assign low_request = {
     writeback_valid && op_room,
-    acl_valid && !step_acl && insert_room && decision_room[acl.handle.port],
-    inserted_valid && !step_inserted && decision_room[inserted.handle.port],
-    resolve_valid && !step_resolve && !resolve_open && decision_room[resolve.handle.port]
+    acl_valid && insert_room && decision_room[acl.handle.port],
+    inserted_valid && decision_room[inserted.handle.port],
+    resolve_valid && !resolve_open && decision_room[resolve.handle.port]
   };
 
 
-  // Round robin from the one after the last grant
+  // Round robin from the one after the last grant. Each queue head travels
+  // with its operation, so a queue can be granted again in the next cycle.
   always_comb begin
     low_grant = '0;
     for (int k = Lows - 1; k >= 0; k--) begin
@@ -187,16 +180,19 @@ module vfw_lookup_arbiter
       pick.entry     = resolve.entry;
       pick.has_entry = 1'b1;
       pick.handle    = resolve.handle;
+      pick.resolve   = resolve;
     end else if (low_grant[LowInserted]) begin
       pick.kind      = OP_INSERTED;
       pick.entry     = inserted.entry;
       pick.has_entry = 1'b1;
       pick.handle    = inserted.handle;
+      pick.inserted  = inserted;
     end else if (low_grant[LowAcl]) begin
       pick.kind      = OP_ACL;
       pick.entry     = acl.entry;
       pick.has_entry = acl.has_entry;
       pick.handle    = acl.handle;
+      pick.acl       = acl;
     end else if (low_grant[LowWriteback]) begin
       writeback_take = 1'b1;
       pick.kind      = OP_WRITEBACK;
@@ -209,16 +205,6 @@ module vfw_lookup_arbiter
       pick_valid = 1'b0;
     end
   end
-
-  // ==========================================================================
-  // Unused fields
-  // ==========================================================================
-
-  // The step stage reads the queue heads itself; only their names and the
-  // fields that steer the order are needed here
-  logic unused_fields;
-
-  assign unused_fields = ^{resolve, inserted, acl};
 
   // ==========================================================================
   // Assertions

@@ -160,7 +160,8 @@ module vfw_lookup_queues
     vfw_lookup_fifo #(
         .DEPTH (WaitDepth),
         .WRITES(3),
-        .data_t(vfw_acl_wait_t)
+        .data_t(vfw_acl_wait_t),
+        .BYPASS(1'b1)
     ) u_wait (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -283,7 +284,8 @@ module vfw_lookup_queues
   vfw_lookup_fifo #(
       .DEPTH (Flights),
       .WRITES(1),
-      .data_t(acl_rsp_t)
+      .data_t(acl_rsp_t),
+      .BYPASS(1'b1)
   ) u_answers (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -340,9 +342,11 @@ module vfw_lookup_queues
   answer_t                           insert_answer_new;
 
   vfw_lookup_fifo #(
-      .DEPTH (InsertDepth),
-      .WRITES(1),
-      .data_t(insert_t)
+      .DEPTH  (InsertDepth),
+      .WRITES (1),
+      .data_t (insert_t),
+      .OUT_REG(1'b1),
+      .BYPASS (1'b1)
   ) u_inserts (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -383,7 +387,8 @@ module vfw_lookup_queues
   vfw_lookup_fifo #(
       .DEPTH (Flights),
       .WRITES(1),
-      .data_t(answer_t)
+      .data_t(answer_t),
+      .BYPASS(1'b1)
   ) u_insert_answers (
       .clk      (clk),
       .rst_n    (rst_n),

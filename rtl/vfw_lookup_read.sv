@@ -51,9 +51,10 @@ module vfw_lookup_read
   logic                       queue_room;
 
   vfw_lookup_fifo #(
-      .DEPTH (READ_DEPTH),
-      .WRITES(1),
-      .data_t(read_t)
+      .DEPTH  (READ_DEPTH),
+      .WRITES (1),
+      .data_t (read_t),
+      .OUT_REG(1'b1)
   ) u_reads (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -177,9 +178,11 @@ module vfw_lookup_read
   end
 
   vfw_lookup_fifo #(
-      .DEPTH (QUEUE_DEPTH),
-      .WRITES(1),
-      .data_t(resolve_t)
+      .DEPTH  (QUEUE_DEPTH),
+      .WRITES (1),
+      .data_t (resolve_t),
+      .OUT_REG(1'b1),
+      .BYPASS (1'b1)
   ) u_results (
       .clk      (clk),
       .rst_n    (rst_n),

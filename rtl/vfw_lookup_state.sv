@@ -158,9 +158,6 @@ module vfw_lookup_state
   logic op_room;
   logic insert_room;
   logic resolve_open_take;
-  logic step_resolve;
-  logic step_inserted;
-  logic step_acl;
   logic check_now;
   op_t  pick;
   logic pick_valid;
@@ -209,9 +206,6 @@ module vfw_lookup_state
       .op_room        (op_room),
       .flushing       (flushing),
       .decision_room  (decision_room),
-      .step_resolve   (step_resolve),
-      .step_inserted  (step_inserted),
-      .step_acl       (step_acl),
       .open_valid     (open_valid),
       .open_entry     (open_entry),
       .open_wait      (open_wait),
@@ -282,38 +276,46 @@ module vfw_lookup_state
   // Step stage
   // ==========================================================================
 
-  // The copy written in the previous cycle was read stale by the operation
-  // now here, so it is forwarded.
+  // The copy RAM is written a cycle after the step, to keep the step off
+  // the RAM's setup, so the operation now here read it before either of the
+  // last two writes landed. Both are forwarded, the newer first, with the
+  // entry compares made when the operation was picked.
   logic           forward_valid_q;
   entry_t         forward_entry_q;
   copy_t          forward_slot_q;
+  logic           older_valid_q;
+  copy_t          older_slot_q;
+  logic           use_newer_q;
+  logic           use_older_q;
 
   op_t            op;
   vfw_frame_rec_t rec;
   copy_t          current;
   handle_bits_t   handle;
 
-  // The queue heads of the operation's own kind are taken here
-  always_comb begin
-    op          = read_op_q;
-    op.resolve  = resolve;
-    op.acl      = acl;
-    op.inserted = inserted;
-  end
-
-  assign step_resolve  = read_valid_q && read_op_q.kind == OP_RESOLVE;
-  assign step_inserted = read_valid_q && read_op_q.kind == OP_INSERTED;
-  assign step_acl      = read_valid_q && read_op_q.kind == OP_ACL;
-  assign resolve_take  = resolve_open_take || step_resolve;
-  assign inserted_take = step_inserted;
-  assign acl_take      = step_acl;
+  // The queue heads came with the operation, so each queue is taken at the
+  // pick and the next head can be picked in the following cycle
+  assign op            = read_op_q;
+  assign resolve_take  = resolve_open_take || (pick_valid && pick.kind == OP_RESOLVE);
+  assign inserted_take = pick_valid && pick.kind == OP_INSERTED;
+  assign acl_take      = pick_valid && pick.kind == OP_ACL;
   assign rec           = (op.kind == OP_CHECK) ? op.rec : rec_rdata;
   assign handle        = handle_bits_t'(op.handle);
   assign status_handle = handle;
 
-  always_comb begin
-    current = (forward_valid_q && forward_entry_q == op.entry) ? forward_slot_q : copy_rdata;
+  always_ff @(posedge clk) begin
+    use_newer_q <= read_valid_q && op.has_entry && op.entry == pick.entry;
+    use_older_q <= forward_entry_q == pick.entry;
+  end
 
+  always_comb begin
+    if (use_newer_q && forward_valid_q) begin
+      current = forward_slot_q;
+    end else if (use_older_q && older_valid_q) begin
+      current = older_slot_q;
+    end else begin
+      current = copy_rdata;
+    end
   end
 
   // One step serves every operation: the state it starts from depends on
@@ -407,9 +409,9 @@ module vfw_lookup_state
       .new_high     (new_high)
   );
 
-  assign copy_write         = write_copy;
-  assign copy_waddr         = op.entry;
-  assign copy_wdata         = copy_next;
+  assign copy_write         = forward_valid_q;
+  assign copy_waddr         = forward_entry_q;
+  assign copy_wdata         = forward_slot_q;
 
   assign set_pending        = pending_now;
   assign set_pending_handle = handle;
@@ -418,14 +420,17 @@ module vfw_lookup_state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       forward_valid_q <= 1'b0;
+      older_valid_q   <= 1'b0;
     end else begin
       forward_valid_q <= write_copy;
+      older_valid_q   <= forward_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     forward_entry_q <= op.entry;
     forward_slot_q  <= copy_next;
+    older_slot_q    <= forward_slot_q;
   end
 
   // ==========================================================================
@@ -596,6 +601,41 @@ module vfw_lookup_state
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Age of each frame's end-of-frame report, for the bound on unseen updates
+  localparam int unsigned UpdateSeenCycles = 3;
+
+  int unsigned cycle_q;
+  int unsigned last_beat_q[Handles];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      if (eof_valid[p]) last_beat_q[handle_bits_t'(eof[p].handle)] <= cycle_q;
+    end
+  end
+
+  // A check that enters the stage while an update waits finds that update's
+  // report less than UpdateSeenCycles old. The queue is in report order, so
+  // its head is the oldest.
+  a_update_seen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && pick.kind inside {OP_CHECK, OP_POP} && apply_valid
+      |-> cycle_q - last_beat_q[handle_bits_t'(apply_head.handle)] < UpdateSeenCycles)
+  else
+    $error(
+        "state: check of frame %0d/%0d passed over an update reported %0d cycles before",
+        pick.handle.port,
+        pick.handle.index,
+        cycle_q - last_beat_q[handle_bits_t'(apply_head.handle)]
+    );
+
   a_record_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       record_read && match_valid |-> pick.handle != match_req.handle)

@@ -105,7 +105,7 @@ module vfw_miss_tracker
   logic             [      WayBits-1:0] way_q              [Entries];
 
   // Waiting-list links, one per frame handle
-  handle_bits_t                         link_q             [Frames];
+  handle_bits_t                         link_q             [ Frames];
 
   // Outcome of a dropped first frame, kept for the waiting frames that share
   // it even after a waiting frame of the other direction has started its own
@@ -276,16 +276,82 @@ module vfw_miss_tracker
     end
   end
 
+  // Pops are offered round robin from the entry after the last one taken.
+  // While an entry stays ready, at most Entries - 1 pops of other entries are
+  // taken ahead of its own, because each of them moves the pointer closer.
+  // The offer is chosen a cycle ahead, to keep the list heads off the state
+  // stage's RAM addresses. Both choices, with and without a take of the
+  // current offer, are made from flops, and the take only selects one.
+  // Lowest set bit by a tree of pairs, so the depth grows with the log of
+  // the entry count
+  localparam int unsigned TreeSize = 2 ** $clog2(Entries);
+
+  function automatic logic [EntryBits:0] first_set(input logic [Entries-1:0] bits);
+    logic   [TreeSize-1:0] found;
+    entry_t                index [TreeSize];
+    found = TreeSize'(bits);
+    for (int e = 0; e < TreeSize; e++) begin
+      index[e] = entry_t'(e);
+    end
+    for (int span = 1; span < TreeSize; span = span * 2) begin
+      for (int e = 0; e < TreeSize; e += 2 * span) begin
+        if (!found[e]) index[e] = index[e+span];
+        found[e] = found[e] || found[e+span];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
+  // First ready entry at or after the pointer, else the first ready one
+  function automatic logic [EntryBits:0] choose(input logic [Entries-1:0] ready,
+                                                input entry_t pointer);
+    logic [Entries-1:0] after;
+    logic [EntryBits:0] wrapped;
+    logic [EntryBits:0] ahead;
+    for (int e = 0; e < Entries; e++) begin
+      after[e] = ready[e] && entry_t'(e) >= pointer;
+    end
+    ahead   = first_set(after);
+    wrapped = first_set(ready);
+    return ahead[EntryBits] ? ahead : wrapped;
+  endfunction
+
+  entry_t               pop_next_q;
+  entry_t               pop_entry_q;
+  logic                 pop_valid_q;
+  entry_t               pop_after_take;
+  logic   [Entries-1:0] pop_ready_rest;
+  logic   [EntryBits:0] pop_hold;
+  logic   [EntryBits:0] pop_moved;
+
   always_comb begin
-    pop_valid       = 1'b0;
-    pop_entry       = '0;
+    pop_after_take = (32'(pop_entry_q) == Entries - 1) ? '0 : pop_entry_q + 1'b1;
+    pop_ready_rest = pop_ready;
+    pop_ready_rest[pop_entry_q] = 1'b0;
+    pop_hold = choose(pop_ready, pop_next_q);
+    pop_moved = choose(pop_ready_rest, pop_after_take);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_next_q  <= '0;
+      pop_valid_q <= 1'b0;
+      pop_entry_q <= '0;
+    end else if (pop_take) begin
+      pop_next_q                 <= pop_after_take;
+      {pop_valid_q, pop_entry_q} <= pop_moved;
+    end else begin
+      {pop_valid_q, pop_entry_q} <= pop_hold;
+    end
+  end
+
+  assign pop_valid = pop_valid_q;
+  assign pop_entry = pop_entry_q;
+
+  always_comb begin
     writeback_valid = 1'b0;
     writeback_entry = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
-      if (pop_ready[e]) begin
-        pop_valid = 1'b1;
-        pop_entry = entry_t'(e);
-      end
       if (writeback_ready[e]) begin
         writeback_valid = 1'b1;
         writeback_entry = entry_t'(e);
@@ -315,6 +381,12 @@ module vfw_miss_tracker
   assign join_now    = match_valid && (match_check || match_append);
   assign append_now  = match_valid && match_append;
   assign join_handle = handle_bits_t'(m1_req_q.handle);
+
+  // Link behind the tail only while a frame stays listed
+  logic link_behind;
+
+  assign link_behind = waiting_q[match_entry] > count_t'(
+      cmd.valid && cmd.pop && cmd.entry == match_entry);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,7 +505,9 @@ module vfw_miss_tracker
       end
     end
 
-    if (append_now) begin
+    // The tail of an empty list is stale and may name a frame that now waits
+    // in another list, so an append links only behind a frame still listed.
+    if (append_now && link_behind) begin
       link_q[tail_q[match_entry]] <= join_handle;
     end
     if (join_now) begin
@@ -537,6 +611,10 @@ module vfw_miss_tracker
       open_valid |-> phase_q[open_entry] == PHASE_READ
       && !(cmd.valid && cmd.entry == open_entry))
   else $error("tracker: miss sent to the ACL from an entry not reading its buckets");
+
+  a_pop_offer_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> pop_ready[pop_entry])
+  else $error("tracker: pop offered for an entry that is not ready");
 
   a_pop_take :
   assert property (@(posedge clk) disable iff (!rst_n) pop_take |-> pop_valid)

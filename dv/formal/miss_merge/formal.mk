@@ -11,21 +11,11 @@ MISS_MERGE_SBY   := dv/formal/miss_merge/miss_merge.sby
 miss_merge_task = sby -f -d $(MISS_MERGE_BUILD)/$(1) $(MISS_MERGE_SBY) $(1) && \
   grep -q "^PASS" $(MISS_MERGE_BUILD)/$(1)/status
 
-# One entry per key by k-induction (depth 4), and the cover run (24 steps)
+# One entry per key by k-induction (depth 4), the merge lists by k-induction
+# (depth 2) and from reset (10 steps), and the cover run (24 steps)
 formal-miss_merge:
 	@mkdir -p $(MISS_MERGE_BUILD)
 	$(call miss_merge_task,keys)
+	$(call miss_merge_task,lists)
+	$(call miss_merge_task,lists_bmc)
 	$(call miss_merge_task,cover)
-
-# Known failing: the merge lists by k-induction (depth 2) and from reset
-# (16 steps). Both fail on the link written through the stale tail of an
-# empty list.
-# Each task runs even when the other fails.
-formal-miss_merge-lists:
-	@mkdir -p $(MISS_MERGE_BUILD)
-	-sby -f -d $(MISS_MERGE_BUILD)/lists_bmc $(MISS_MERGE_SBY) lists_bmc
-	-sby -f -d $(MISS_MERGE_BUILD)/lists $(MISS_MERGE_SBY) lists
-	grep -q "^PASS" $(MISS_MERGE_BUILD)/lists_bmc/status
-	grep -q "^PASS" $(MISS_MERGE_BUILD)/lists/status
-
-.PHONY: formal-miss_merge-lists

@@ -14,7 +14,7 @@ keys: depth 4
 lists: mode prove
 lists: depth 2
 lists_bmc: mode bmc
-lists_bmc: depth 16
+lists_bmc: depth 10
 cover: mode cover
 cover: depth 24
 

@@ -54,5 +54,7 @@ bind vfw_miss_tracker vfw_miss_tracker_check #(
     .m1_match_q         (m1_match_q),
     .m1_forward_q       (m1_forward_q),
     .m1_forward_entry_q (m1_forward_entry_q),
-    .pop_ready          (pop_ready)
+    .pop_ready          (pop_ready),
+    .pop_next_q         (pop_next_q),
+    .pop_valid_q        (pop_valid_q)
 );

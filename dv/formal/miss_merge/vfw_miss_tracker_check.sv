@@ -67,7 +67,9 @@ module vfw_miss_tracker_check
     input logic             [   ENTRIES-1:0] m1_match_q,
     input logic                              m1_forward_q,
     input logic             [EntryBits-1:0]  m1_forward_entry_q,
-    input logic             [   ENTRIES-1:0] pop_ready
+    input logic             [   ENTRIES-1:0] pop_ready,
+    input logic             [EntryBits-1:0]  pop_next_q,
+    input logic                              pop_valid_q
 );
 
   typedef logic [EntryBits-1:0] entry_t;
@@ -307,6 +309,7 @@ module vfw_miss_tracker_check
   logic take_legal;
   logic writeback_legal;
   logic req_legal;
+  logic acl_phase_legal;
 
   // Commands name a live entry of the configured range
   assign cmd_legal = !cmd_valid || (in_range(cmd_entry) && live[cmd_entry]);
@@ -328,6 +331,11 @@ module vfw_miss_tracker_check
 
   assign busy_legal = (!busy_valid[0] || in_range(busy_entry[0]))
       && (!busy_valid[1] || in_range(busy_entry[1]));
+
+  // Only an entry with no pop to offer goes back to the ACL (a checked frame
+  // of an entry with an empty list, a popped frame, a bucket result)
+  assign acl_phase_legal = !(cmd_valid && cmd_set_phase && cmd_phase == PHASE_ACL
+      && in_range(cmd_entry) && pop_ready[cmd_entry]);
 
   // Offers are taken only while they are made
   assign take_legal = (!pop_take || pop_valid) && (!writeback_take || writeback_valid);
@@ -357,6 +365,9 @@ module vfw_miss_tracker_check
 
   e_open :
   assume property (@(posedge clk) !rst_n || open_legal);
+
+  e_acl_phase :
+  assume property (@(posedge clk) !rst_n || acl_phase_legal);
 
   e_busy :
   assume property (@(posedge clk) !rst_n || busy_legal);
@@ -396,6 +407,9 @@ module vfw_miss_tracker_check
 
   e_open :
   assert property (@(posedge clk) disable iff (!rst_n) open_legal);
+
+  e_acl_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) acl_phase_legal);
 
   e_busy :
   assert property (@(posedge clk) disable iff (!rst_n) busy_legal);
@@ -443,12 +457,60 @@ module vfw_miss_tracker_check
         || pop_ready[e]);
   end
 
-  p_offer_any :
-  assert property (@(posedge clk) !rst_n || pop_ready == '0
-      || (pop_valid && in_range(pop_entry) && pop_ready[pop_entry]));
+  // The offer is chosen a cycle ahead from the entries that were ready and
+  // not taken, and is never stale when it is made
+  logic [ENTRIES-1:0] ready_prev_q;
 
-  // The key proof leaves out the lists
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_prev_q <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        ready_prev_q[e] <= pop_ready[e] && !(pop_take && pop_entry == entry_t'(e));
+      end
+    end
+  end
+
+  // Pops of other entries taken while an entry stays ready
+  typedef logic [7:0] passed_t;
+
+  passed_t [ENTRIES-1:0] passed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_q <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (!pop_ready[e] || (pop_take && pop_entry == entry_t'(e))) begin
+          passed_q[e] <= '0;
+        end else if (pop_take) begin
+          passed_q[e] <= passed_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Round-robin distance from the pointer to an entry
+  function automatic passed_t distance(input entry_t from, input int unsigned to);
+    return (32'(from) <= to) ? passed_t'(to - 32'(from)) : passed_t'(to + ENTRIES - 32'(from));
+  endfunction
+
+  // The key proof leaves out the pop offers and the lists
 `ifndef MERGE_PROOF_KEYS
+  p_offer_any :
+  assert property (@(posedge clk) !rst_n || ready_prev_q == '0 || pop_valid);
+
+  p_offer_ready :
+  assert property (@(posedge clk) !rst_n || !pop_valid
+      || (in_range(pop_entry) && pop_ready[pop_entry]));
+
+  // A ready entry is passed over by at most ENTRIES - 1 pops
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_fair
+    p_pop_fair :
+    assert property (@(posedge clk) !rst_n || !pop_ready[e]
+        || !(pop_take && pop_entry != entry_t'(e)) || 32'(passed_q[e]) < ENTRIES - 1);
+  end
+
   // The tracked frame sits in exactly one list exactly once while listed,
   // and in none otherwise. The walk along the lists is too deep for the
   // induction, which proves the pointer form below instead.
@@ -542,6 +604,26 @@ module vfw_miss_tracker_check
 
   // Shadow lists against the design's
 `ifndef MERGE_PROOF_KEYS
+  i_pop_next :
+  assert property (@(posedge clk) !rst_n || in_range(pop_next_q));
+
+  i_offer_prev :
+  assert property (@(posedge clk) !rst_n || !pop_valid_q
+      || (in_range(pop_entry) && ready_prev_q[pop_entry]));
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_fair_step
+    i_passed_fresh :
+    assert property (@(posedge clk) !rst_n || ready_prev_q[e] || passed_q[e] == '0);
+
+    i_offer_order :
+    assert property (@(posedge clk) !rst_n || !(pop_valid_q && ready_prev_q[e])
+        || distance(pop_next_q, 32'(pop_entry)) <= distance(pop_next_q, e));
+
+    i_pop_fair :
+    assert property (@(posedge clk) !rst_n || !pop_ready[e]
+        || 32'(passed_q[e]) + 32'(distance(pop_next_q, e)) <= ENTRIES - 1);
+  end
+
   i_in_tracker :
   assert property (@(posedge clk) !rst_n || in_tracker <= Frames);
 
@@ -630,23 +712,10 @@ module vfw_miss_tracker_check
       && place_q[tail_q[match_entry]] != match_entry
       && position_q[tail_q[match_entry]] + 1'b1 < length_q[place_q[tail_q[match_entry]]]);
 
-  // The last entry ready and passed over while every offer is taken at
-  // once, so no bound on hand-out holds for the tracker alone
-  logic [3:0] passed_over_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      passed_over_q <= '0;
-    end else if (pop_ready[ENTRIES-1] && pop_entry != entry_t'(ENTRIES - 1)
-                 && (pop_take == pop_valid)) begin
-      passed_over_q <= passed_over_q + 1'b1;
-    end else begin
-      passed_over_q <= '0;
-    end
-  end
-
+  // The last entry passed over by the most pops the bound allows
   c_passed_over :
-  cover property (@(posedge clk) rst_n && passed_over_q == 4'd12);
+  cover property (@(posedge clk) rst_n && pop_ready[ENTRIES-1]
+      && 32'(passed_q[ENTRIES-1]) == ENTRIES - 1);
 
   c_next_cycle_join :
   cover property (@(posedge clk) rst_n && alloc_last_q && match_valid && match_append
@@ -720,6 +789,13 @@ module vfw_miss_tracker_check
       cmd_valid && cmd_pop && tracked_taken && cmd_entry == tracked_place
       |=> !tracked_listed && found_total == '0)
   else $error("merge check: frame %0d still listed after its pop", tracked);
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_fair_sim
+    s_pop_fair :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop_ready[e] && pop_take && pop_entry != entry_t'(e) |-> 32'(passed_q[e]) < ENTRIES - 1)
+    else $error("merge check: entry %0d passed over by more than %0d pops", e, ENTRIES - 1);
+  end
 
   s_head_pop :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -53,13 +53,13 @@ make ci
 It runs `lint` (Verilator and slang on the full and layout builds and on
 each unit not yet in the top), `elab` (synthesis tool design checks), `test`
 (unit and top-level tests on fixed seeds), `formal` (SymbiYosys proofs of the
-free page list, the reorder window and one tracker entry per key) and `mutants`, in about four minutes
+free page list, the reorder window, one tracker entry per key and the
+tracker's merge lists) and `mutants`, in about four minutes
 on eight cores. Other targets: `coverage` (line and branch coverage under
 Verilator, outside CI for now), `model` (flow-state protocol models, outside
 CI, needs the Debian package `rumur`), `synth` and `synth-acl`
 (synthesis and area report), `test-top-known-failing` (tests of features not
-yet built), `formal-miss_merge-lists` (the tracker's merge list proof, which
-fails at present).
+yet built).
 
 ## Measured results
 
@@ -117,13 +117,18 @@ Tests that fail now and are kept out of `make test`:
 
 - The top-level tests of the lookup path (`make test-top-known-failing`) fail
   because that path is not built; each is listed in `dv/top/top.mk`.
-- The merge list proof of the miss tracker (`make formal-miss_merge-lists`)
-  fails: an append to an empty merge list writes the link of the entry's
-  stale tail register, which can name a frame waiting in another entry's
-  list, so that list loses its later frames and hands out a frame of the
-  other entry (`dv/formal/miss_merge/README.rst`, section 5).
 
 Weaknesses found by tests, probes or reasoning:
+
+- `make top-tcp-bidir` fails on its testbench model, which accepts only one
+  order for two frames of one connection that start in the same cycle on the
+  two ports. In the failing run A's FIN+ACK (frame 4003) and B's RST+ACK both
+  start at cycle 23619, and the lookup path takes B's descriptor first. The
+  RST closes the connection and the FIN is then dropped as `tcp_invalid`,
+  which section 7.7 of the specification allows (rule 10). The model expects
+  the other order and does not offer this outcome.
+- The lookup unit testbench's flood phase has little margin
+  (Velar-FW Lookup Path Testbench, section 4).
 
 - Two mutants (M12, M30 in `dv/mutants/mutants.tsv`) survive and are waived
   as equivalent by argument, without a proof.
