@@ -80,9 +80,12 @@ full configuration unless stated.
 | SRAM bits, connection table alone | (part of the above cap) | 4,279,680 | `make TOP=vfw_conn_table RTL_F=rtl/vfw_conn_table.f synth` |
 | Standard cells, event unit alone | (part of the above cap) | 1,456 (122 flip-flops) | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
 | SRAM bits, event unit alone | (part of the above cap) | 23,552 | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
-| Standard cells, ACL engine alone | (part of the above cap) | 108,627 (14,890 flip-flops) | `make synth-acl` |
-| SRAM bits, ACL engine alone | (part of the above cap) | 1,673,728 | `make synth-acl` |
-| Clock, slow corner, synthesis estimate | 575 MHz | met by 12 ps (engine), 172 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make synth-acl`, the two unit builds above |
+| Standard cells, ACL engine alone | (part of the above cap) | 59,383 (5,264 flip-flops) | `make synth-acl` |
+| SRAM bits, ACL engine alone | (part of the above cap) | 1,715,968 | `make synth-acl` |
+| Clock, slow corner, synthesis estimate | 575 MHz | met by 12 ps (engine), 22 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make synth-acl`, the two unit builds above |
+| Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
+| Keep walk of 6,306 connections, unit testbench | none stated | 109,914 cycles | `make test-sweeper` |
+| New connections of one zone at `TOKEN_RATE` 3 over 200 ticks, unit testbench | 3 per tick | 600 | `make test-admission` |
 | Mutants | 30 killed or at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, assertions excluded | 90% | 99.6% of lines, 100% of branches | `make coverage` |
 
@@ -101,7 +104,7 @@ Features not yet built:
   mode).
 - The event stream is not built; `m_axis_event_tvalid` stays low.
 - Per-rule counters and the retired-rule counter are not built.
-- The hash key, timeout, eviction, token bucket and loader registers are not
+- The hash key, timeout, eviction and loader registers are not
   built, and `CTRL.flush` has no effect.
 - `make pnr`, the equivalence check of a routed netlist and the gate-level
   test do not exist yet, and `make coverage` is not yet part of CI.
@@ -113,6 +116,19 @@ Features not yet built:
 - The ACL command and search types sit in their own package
   (`rtl/vfw_acl_pkg.sv`) until the loader that uses them is built.
 
+- The sweeper (`rtl/vfw_sweeper.sv`: aging, eviction, commit walk) is built
+  and tested as a unit but not connected. The tracker's lock, attach and
+  release ports, the arbiter that gives it the table's other port behind the
+  write-backs, its ACL share of one lookup in 64 during a walk, event source
+  1, and the eviction hand-off at an insert answered with a candidate are
+  not built. The top still answers the loader's walk at once, nothing ages
+  out, an insert that finds both buckets full is refused under every policy,
+  and no connection is retired or revalidated by a commit.
+- Admission is connected: zone token buckets (`TOKEN_RATE`, `TOKEN_BURST`)
+  and the random refusal are applied to every new connection. It is tested
+  at the lookup unit level with a zone at rate 0; the token rate and the
+  random refusal law are tested only by the admission unit testbench.
+
 Tests that fail now and are kept out of `make test`:
 
 - The top-level tests of the lookup path (`make test-top-known-failing`) fail
@@ -120,6 +136,16 @@ Tests that fail now and are kept out of `make test`:
 
 Weaknesses found by tests, probes or reasoning:
 
+- The sweeper's aging and walk share one bucket register, so a walk that
+  waits for ACL answers under a flood also holds aging back. The aging
+  schedule (a pass within 16,384 ticks) is met only for `TICK_DIVIDER` of 8
+  or more, and only while the walk is not stalled.
+- When an IPv6 insert evicts two IPv4 occupants of a pair and the second
+  cannot be taken, the first stays deleted and the insert is refused.
+- A revalidating walk looks each direction up with the fragment flags clear.
+- The tracker must keep an entry it answered as attached until the walk's
+  order for it arrives; this duty is stated in the architecture but the
+  tracker side is not built.
 - `make top-tcp-bidir` fails on its testbench model, which accepts only one
   order for two frames of one connection that start in the same cycle on the
   two ports. In the failing run A's FIN+ACK (frame 4003) and B's RST+ACK both
@@ -132,11 +158,22 @@ Weaknesses found by tests, probes or reasoning:
 
 - Two mutants (M12, M30 in `dv/mutants/mutants.tsv`) survive and are waived
   as equivalent by argument, without a proof.
+- Mutant M29 (the ACL cluster bound) is equivalent since the slice products
+  form one cluster of all 68 slices, because the changed bound then still
+  ends at the last slice. It survived one simulation of `tb_acl_full`
+  (seed 1). The line of mutant M21 (the per-bank row write data) is gone.
+  Neither row has been replaced.
 - ACL column writes at full size wait whenever lookups come every 4 or 5
   cycles, not only under a flood, because a column write needs two
   consecutive cycles without a slice read.
 - The ACL's 10-cycle search-to-lookup distance is the caller's duty and is
   checked only by a simulation assertion.
+- The ACL's per-tag search result store is a register-file macro, which
+  returns an unknown word when one tag is read and written in the same
+  cycle. The caller must not search a tag again so that its result lands
+  (9 cycles after the search) in the cycle that tag's lookup is accepted.
+  Only a simulation assertion checks this, and the unit testbench never
+  does it.
 - The ACL action memory has no generation of its own, so an action may be
   rewritten only in a slot that the live generation does not hold. The
   loader that must keep this rule is not built, and nothing checks it yet.
@@ -175,7 +212,7 @@ Weaknesses found by tests, probes or reasoning:
 - TCP tracking keeps an old retransmission's window, does not check data
   sent past a side's own FIN, and reopens a closed connection only after it
   ages out.
-- The ACL engine (108,627 cells) and the datapath (83,754) leave about
+- The ACL engine (59,383 cells) and the datapath (83,754) leave about
   207,000 cells of the 400,000 cap for the rest of the lookup path, of which
   the connection table takes 36,738.
   The largest flop arrays left in the datapath are the lane output FIFOs
