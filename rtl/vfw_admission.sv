@@ -62,19 +62,23 @@ module vfw_admission
       tokens_q    <= '1;
       available_q <= '1;
     end else begin
+      // Both outcomes are worked out from the registers, and the take, which
+      // comes late from the state stage, only selects one of them
       for (int z = 0; z < Zones; z++) begin
-        logic [TokenBits-1:0] left;
-        logic [  TokenBits:0] filled;
-        logic [TokenBits-1:0] next;
-        left   = tokens_q[z] - TokenBits'(take[z]);
-        filled = {1'b0, left} + {1'b0, token_rate[z]};
-        if (tick) begin
-          next = (filled > {1'b0, token_burst[z]}) ? token_burst[z] : filled[TokenBits-1:0];
-        end else begin
-          next = left;
+        logic [TokenBits-1:0] next[2];
+        for (int t = 0; t < 2; t++) begin
+          logic [TokenBits-1:0] left;
+          logic [  TokenBits:0] filled;
+          left   = tokens_q[z] - TokenBits'(t);
+          filled = {1'b0, left} + {1'b0, token_rate[z]};
+          if (tick) begin
+            next[t] = (filled > {1'b0, token_burst[z]}) ? token_burst[z] : filled[TokenBits-1:0];
+          end else begin
+            next[t] = left;
+          end
         end
-        tokens_q[z]    <= next;
-        available_q[z] <= (next != '0) && (token_rate[z] != '0);
+        tokens_q[z]    <= take[z] ? next[1] : next[0];
+        available_q[z] <= (take[z] ? next[1] != '0 : next[0] != '0) && (token_rate[z] != '0);
       end
     end
   end

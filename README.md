@@ -70,19 +70,23 @@ full configuration unless stated.
 | --- | --- | --- | --- |
 | Line rate, both ports, 64, 66, 129, 153, 1,518 and 9,216-byte frames | 100 Gb/s, zero loss | 100.00 Gb/s, zero loss (bypass zones) | `make top-line-rate-<size>` |
 | First beat in to first beat out under that load | 64 cycles or fewer | 24 (port 0), 26 (port 1), no lookup | `make top-line-rate-<size>` |
+| Hits on established connections at line rate, 64-byte frames, first beat in to first beat out | 64 cycles or fewer | 33 (port 0), 34 (port 1) | `make top-hit-line-rate-64` |
+| Hits queued right behind new flows' SYNs on port 0, first beat in to first beat out | 64 cycles or fewer | 58 (mean 56.9) with hits on port 1, 63 (mean 61.5) with a SYN flood on port 1 | `make top-hit-behind-syn` |
 | TX pauses with 64-byte frames every 4 or 5 cycles | no loss | no loss, no `window_full` | `make top-tx-pause` |
 | Parser latency, first beat to descriptor | 16 cycles (budget 12) | 12 cycles | `make test-parser` |
 | ACL lookups | one every 4 cycles | 0.25 per cycle, with loader writes queued | `make test-acl` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
-| Standard cells, engine without the lookup path | 400,000 for the whole engine | 83,754 (21,055 flip-flops) | `make synth` |
-| SRAM bits, engine without the lookup path | 7,000,000 for the whole engine | 640,768 | `make synth` |
+| Standard cells, whole engine | 400,000 | 539,944 (98,678 flip-flops), over the cap | `make synth` |
+| SRAM bits, whole engine | 7,000,000 | 6,952,320 | `make synth` |
 | Standard cells, connection table alone | (part of the above cap) | 36,738 (3,852 flip-flops) | `make TOP=vfw_conn_table RTL_F=rtl/vfw_conn_table.f synth` |
 | SRAM bits, connection table alone | (part of the above cap) | 4,279,680 | `make TOP=vfw_conn_table RTL_F=rtl/vfw_conn_table.f synth` |
 | Standard cells, event unit alone | (part of the above cap) | 1,456 (122 flip-flops) | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
 | SRAM bits, event unit alone | (part of the above cap) | 23,552 | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
+| Standard cells, lookup core alone | (part of the above cap) | 263,428 (47,372 flip-flops) | `make TOP=vfw_lookup synth` |
+| SRAM bits, lookup core alone | (part of the above cap) | 97,920 | `make TOP=vfw_lookup synth` |
 | Standard cells, ACL engine alone | (part of the above cap) | 59,383 (5,264 flip-flops) | `make synth-acl` |
 | SRAM bits, ACL engine alone | (part of the above cap) | 1,715,968 | `make synth-acl` |
-| Clock, slow corner, synthesis estimate | 575 MHz | met by 12 ps (engine), 22 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make synth-acl`, the two unit builds above |
+| Clock, slow corner, synthesis estimate | 575 MHz | missed by 152 ps (engine, on a policy loader path), met by 38 ps (lookup core), 22 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make TOP=vfw_lookup synth`, `make synth-acl`, the two unit builds above |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Keep walk of 6,306 connections, unit testbench | none stated | 109,914 cycles | `make test-sweeper` |
 | New connections of one zone at `TOKEN_RATE` 3 over 200 ticks, unit testbench | 3 per tick | 600 | `make test-admission` |
@@ -155,6 +159,12 @@ Weaknesses found by tests, probes or reasoning:
   the other order and does not offer this outcome.
 - The lookup unit testbench's flood phase has little margin
   (Velar-FW Lookup Path Testbench, section 4).
+- The whole engine misses the clock by 152 ps on a policy loader path and
+  is over the 400,000-cell cap (`make synth`). In the lookup core the
+  largest register groups are the tracker's keys (19,264 bits), the two
+  ports' ACL wait queues and the read multiplexers of the merge-list links.
+  The links and the per-handle flags are still in flops, not behind the RAM
+  wrapper.
 
 - Two mutants (M12, M30 in `dv/mutants/mutants.tsv`) survive and are waived
   as equivalent by argument, without a proof.
