@@ -592,8 +592,17 @@ class vfw_lookup_tests extends vfw_tests;
     foreach (flows[i]) if (!established(flows[i])) env.fail($sformatf("flow %0d not established", i));
 
     // Traffic with a fresh and an edit commit inside it, then traffic alone
+    // Traffic keeps coming while a load runs, so that frames meet the commit
     for (int round = 0; ok && round < 3; round++) begin
+      bit loading = 1;
       queue_traffic(chunk);
+      if (round < 2)
+        fork
+          while (loading) begin
+            if (env.rx[0].queue.size() < 8 && env.rx[1].queue.size() < 8) queue_traffic(8);
+            env.cycles(16);
+          end
+        join_none
       env.cycles($urandom_range(200, 2000));
       if (round == 0) begin
         random_set(rules, $urandom_range(20, 60));
@@ -601,6 +610,7 @@ class vfw_lookup_tests extends vfw_tests;
         rules.push_front(allow_flows(0));
         loader.load_fresh(rules, ok);
       end else if (round == 1) edit_build(ok);
+      loading = 0;
       if (round < 2) begin
         int in_window = 0;
         foreach (env.sb.items[p]) foreach (env.sb.items[p][i])
@@ -696,6 +706,7 @@ class vfw_lookup_tests extends vfw_tests;
     int        forwarded[Ports];
     int        denied[Ports];
     int        lost = 0;
+    int        from[Ports];
     hit_setup(ok);
     if (!ok) return;
 
@@ -709,6 +720,7 @@ class vfw_lookup_tests extends vfw_tests;
     rules.push_back(allow_all());
     load_rules(rules, ok);
     if (!ok) return;
+    foreach (from[p]) from[p] = env.sb.items[p].size();
 
     for (int length = 60; length <= 1514; length++)
       for (int p = 0; p < Ports; p++) begin
@@ -730,14 +742,14 @@ class vfw_lookup_tests extends vfw_tests;
     for (int p = 0; p < Ports; p++) begin
       int left = 0;
       int deny_seen = 0;
-      foreach (env.sb.items[p][i]) begin
+      for (int i = from[p]; i < env.sb.items[p].size(); i++) begin
         vfw_sb_item e = env.sb.items[p][i];
         if (e.decision.action == ACT_FORWARD && !e.tx_seen) lost++;
         if (e.tx_seen) left++;
         if (e.decision.reason == DROP_ACL_DENY) deny_seen++;
       end
       $display("DROP_SWEEP: port %0d frames %0d forwarded %0d of %0d, denied %0d of %0d", p,
-               env.sb.items[p].size(), left, forwarded[p], deny_seen, denied[p]);
+               env.sb.items[p].size() - from[p], left, forwarded[p], deny_seen, denied[p]);
       if (left != forwarded[p]) env.fail($sformatf("port %0d: %0d of %0d hits left", p, left,
                                                    forwarded[p]));
       if (deny_seen != denied[p]) env.fail($sformatf("port %0d: the model denies %0d of %0d", p,
@@ -899,6 +911,7 @@ class vfw_lookup_tests extends vfw_tests;
     for (int k = 255; k >= 1; k--) rules.push_back(at_least(k));
     loader.load_fresh(rules, ok);
     if (!ok) return;
+    $display("LOAD: 255 rules committed at cycle %0d", env.cif.cycle);
     expect_rows(0, "with 255 boundaries live", free_rows);
     probe_ports(300);
 
@@ -908,6 +921,7 @@ class vfw_lookup_tests extends vfw_tests;
     for (int k = 255; k >= 1; k--) if (k != 100 && k != 200) rules.push_back(at_least(k));
     loader.load_fresh(rules, ok);
     if (!ok) return;
+    $display("LOAD: the changed set committed as a fresh build at cycle %0d", env.cif.cycle);
     probe_ports(500);
 
     // An edit build removes ten rules, whose boundaries leave the shadow while

@@ -9,6 +9,11 @@ localparam bit VfwTbLookupBuilt = 1;
 // The register chapter of the release maps the lookup path's registers
 localparam bit VfwTbLookupRegisters = 1;
 
+// The release has the sweeper's commit walk. Without it a keep commit leaves
+// every connection's rule and generation as they were, and the model leaves
+// them unchecked after a commit instead of expecting the retag.
+localparam bit VfwTbWalkBuilt = 0;
+
 // Walk over every table row after reset, one row of each bank per cycle.
 // The loader's tables take longer, about 10,000 cycles at full size, which
 // the model takes as at most 20,000.
@@ -103,6 +108,9 @@ class vfw_conn;
   // Originator's first frame, looked up again by a revalidating commit
   vfw_tb_desc_t       orig_desc;
   bit                 doomed;
+  // Decision a revalidating walk gives the connection when it reaches it
+  bit                 reval_pending;
+  vfw_tb_decision_t   reval;
 
   function vfw_conn clone();
     vfw_conn other = new();
@@ -125,9 +133,23 @@ class vfw_conn;
     other.ipv6             = ipv6;
     other.orig_desc        = orig_desc;
     other.doomed           = doomed;
+    other.reval_pending    = reval_pending;
+    other.reval            = reval;
     return other;
   endfunction
 endclass
+
+// A TCP check of the last few cycles, which a later frame of the other port
+// may still reach (interface section 7.7, rule 10)
+typedef struct {
+  vfw_frame         frame;
+  string            key;
+  bit               upper;
+  vfw_tb_desc_t     desc;
+  vfw_conn          state;
+  bit               ok;
+  vfw_tb_decision_t decision;
+} vfw_tb_check_t;
 
 // A decided frame whose state update waits for its last beat
 typedef struct {
@@ -167,6 +189,10 @@ class vfw_model;
   // just decided, and the conditions under which they are offered
   vfw_tb_decision_t alts[$];
   bit               retag_open;
+  // Open outcomes found later for frames already decided
+  vfw_frame         late_frames[$];
+  vfw_tb_decision_t late_alts[$];
+  vfw_tb_check_t    recent[$];
   bit               busy_possible;
   bit               busy_port[Ports];
   int               full_threshold = VfwCfgDefault.buckets * Ways * 3 / 4;
@@ -180,6 +206,11 @@ class vfw_model;
   // frame took, resolved from what the frame did at the ports
   vfw_frame         open_create[string];
   bit               open_create_ipv6[string];
+  // Connections of the model whose insert is open
+  int               open_held;
+  // A flush is running: every frame of the lookup path may meet the table
+  // not ready, and a connection may already be gone
+  bit               flushing;
 
   function new();
     parser = new();
@@ -208,6 +239,8 @@ class vfw_model;
       rule_slot[g].delete();
     end
     conns.delete();
+    open_held = 0;
+    flushing  = 0;
     commits.delete();
     open_create.delete();
     open_create_ipv6.delete();
@@ -275,7 +308,7 @@ class vfw_model;
       end
     end else begin
       r = lookup(f, d, z);
-      if (!table_ready && f.first_cycle < ready_by) begin
+      if ((!table_ready && f.first_cycle < ready_by) || flushing) begin
         vfw_tb_decision_t walking = r;
         walking.source = SRC_FAIL_MODE;
         walking.rule_valid = 0;
@@ -393,10 +426,13 @@ class vfw_model;
           r = c.decision[upper];
           return r;
         end
+        // Only an allowed direction keeps its decision
         r = acl(d, z);
         offer_busy(f, r);
-        c.has_decision[upper] = 1;
-        c.decision[upper]     = r;
+        if (r.action != ACT_DROP) begin
+          c.has_decision[upper] = 1;
+          c.decision[upper]     = r;
+        end
         return r;
       end
       return conn_hit(f, key, c, d, upper);
@@ -419,14 +455,18 @@ class vfw_model;
 
     offer_busy(f, r);
     if (r.action == ACT_DROP) return r;
-    if (conns.num() >= conn_limit) begin
+    // Full for certain only with the connections that surely exist
+    if (conns.num() - open_held >= conn_limit) begin
       r.action = ACT_DROP;
       r.reason = DROP_TABLE_FULL;
       return r;
     end
 
-    // Which insert finds both buckets full depends on the keyed hashes
-    if (conns.num() >= full_threshold) begin
+    // Which insert finds both buckets full depends on the keyed hashes, which
+    // the model does not know. Past 3/4 occupancy any insert may be refused.
+    // An IPv6 insert needs a free aligned pair in one of its two buckets,
+    // which can be missing at any occupancy, so it may always be refused.
+    if (conns.num() >= full_threshold || d.ipv6) begin
       vfw_tb_decision_t full = r;
       full.action = ACT_DROP;
       full.reason = (overflow == OVERFLOW_RANDOM) ? DROP_ADMISSION : DROP_TABLE_FULL;
@@ -462,9 +502,10 @@ class vfw_model;
     end
     conns[key] = c;
     // A create with a drop left open exists only if its frame left
-    foreach (alts[i]) if (alts[i].action == ACT_DROP) begin
+    foreach (alts[i]) if (alts[i].action == ACT_DROP && !open_create.exists(key)) begin
       open_create[key]      = f;
       open_create_ipv6[key] = d.ipv6;
+      open_held++;
     end
     if (!c.stateless) schedule(f, key, upper, d, 1, 1);
     return r;
@@ -476,20 +517,68 @@ class vfw_model;
 
   // A revalidating commit dooms each connection whose originator direction
   // the new generation denies
+  // The walk looks each connection up with its key and the fragment flags
+  // clear. One that stays allowed takes the new rule, action and mirror bit.
   function void revalidate_all(bit gen);
     foreach (conns[key]) begin
-      vfw_conn c = conns[key];
+      vfw_conn          c = conns[key];
+      vfw_tb_desc_t     d = c.orig_desc;
+      vfw_tb_decision_t r;
       if (c.stateless) continue;
-      if (acl_in(c.orig_desc, zone_cfg[c.orig_desc.zone], gen).action == ACT_DROP)
-        c.doomed = 1;
+      d.frag = FRAG_NONE;
+      r = acl_in(d, zone_cfg[d.zone], gen);
+      if (r.action == ACT_DROP) c.doomed = 1;
+      else begin
+        c.reval_pending = 1;
+        c.reval         = r;
+      end
     end
   endfunction
 
+  function void forget(string key);
+    if (open_create.exists(key) && conns.exists(key)) open_held--;
+    conns.delete(key);
+  endfunction
+
+  // The flush walk has ended and the table is ready again: no connection
+  // is left
+  function void flush_done();
+    string gone[$];
+    foreach (conns[key]) gone.push_back(key);
+    foreach (gone[i]) forget(gone[i]);
+    commits.delete();
+    flushing = 0;
+  endfunction
+
   // The walk has ended: doomed connections are gone
+  // The walk has also retagged every connection with the generation in
+  // force. In keep mode one whose rule left the set is retired: rule slot
+  // 1,023 with the rule-valid bit clear, its action kept.
   function void walk_done();
     string gone[$];
     foreach (conns[key]) if (conns[key].doomed) gone.push_back(key);
-    foreach (gone[i]) conns.delete(gone[i]);
+    foreach (gone[i]) forget(gone[i]);
+    if (!VfwTbWalkBuilt) return;
+    foreach (conns[key]) begin
+      vfw_conn c = conns[key];
+      bit      member = 0;
+      if (c.stateless) continue;
+      if (c.reval_pending) begin
+        c.rule          = c.reval.rule;
+        c.rule_valid    = c.reval.rule_valid;
+        c.action        = c.reval.action;
+        c.mirror        = c.reval.mirror;
+        c.reval_pending = 0;
+      end else if (c.rule_valid) begin
+        foreach (rule_slot[generation][i]) if (rule_slot[generation][i] == c.rule) member = 1;
+        if (!member) begin
+          c.rule       = 1023;
+          c.rule_valid = 0;
+        end
+      end
+      c.generation = generation;
+      c.epoch      = commits_made;
+    end
   endfunction
 
   // ==========================================================================
@@ -524,7 +613,7 @@ class vfw_model;
         c.originators_in_flight--;
         if (!cm.error) c.provisional = 0;
         else if (c.originators_in_flight == 0) begin
-          conns.delete(cm.key);
+          forget(cm.key);
           continue;
         end
       end
@@ -556,6 +645,27 @@ class vfw_model;
       offer(gone);
     end
 
+    // Until the walk reaches it, a revalidated connection keeps its decision
+    if (c.reval_pending) begin
+      vfw_tb_decision_t next = r;
+      next.action     = c.reval.action;
+      next.mirror     = c.reval.mirror;
+      next.rule       = c.reval.rule;
+      next.rule_valid = c.reval.rule_valid;
+      next.generation = c.reval.generation;
+      offer(next);
+    end
+
+    // A flushed connection is gone once the walk has passed it, and a TCP
+    // segment of it then finds no connection
+    if (flushing && d.protocol == ProtoTcp && !plain_syn(d)) begin
+      vfw_tb_decision_t gone = r;
+      gone.action = ACT_DROP;
+      gone.reason = DROP_TCP_NO_CONN;
+      gone.mirror = 0;
+      offer(gone);
+    end
+
     // A reopening SYN is looked up in the ACL as a miss is. A denied one is
     // dropped and leaves the connection as it was.
     if (d.protocol == ProtoTcp && reopens(c, d, upper)) begin
@@ -567,10 +677,19 @@ class vfw_model;
       c.action     = r.action;
       c.mirror     = r.mirror;
       c.epoch      = commits_made;
+      // A reopened connection is provisional again, as a new one is
+      c.provisional           = 1;
+      c.originators_in_flight = 0;
+      c.orig_desc             = d;
     end
     if (d.protocol == ProtoTcp) begin
+      vfw_tb_check_t check;
       ok = tcp_step(c.clone(), d, upper);
       open_check(f, key, c, d, upper, ok, r);
+      check = '{frame: f, key: key, upper: upper, desc: d, state: c.clone(), ok: ok, decision: r};
+      while (recent.size() > 0 && recent[0].frame.first_cycle + check_window < f.first_cycle)
+        void'(recent.pop_front());
+      recent.push_back(check);
     end
     if (!ok) begin
       r.action = ACT_DROP;
@@ -580,7 +699,38 @@ class vfw_model;
     end
     if (originator && c.provisional) c.originators_in_flight++;
     schedule(f, key, upper, d, 0, originator);
+    if (d.protocol == ProtoTcp && !f.error) reach_back(f, key);
     return r;
+  endfunction
+
+  // A frame of the other port decided before this one, whose check may come
+  // after this frame's last beat, may see this update. When seeing it changes
+  // that frame's verdict, the other verdict is offered for it.
+  function void reach_back(vfw_frame f, string key);
+    longint last = f.first_cycle + f.beats() - 1;
+    foreach (recent[i]) begin
+      vfw_conn later;
+      bit      ok_later;
+      if (recent[i].key != key || recent[i].frame.port == f.port || recent[i].frame == f) continue;
+      if (last >= recent[i].frame.first_cycle + check_window) continue;
+      later = recent[i].state.clone();
+      foreach (commits[k])
+        if (commits[k].key == key && commits[k].at < recent[i].frame.first_cycle + check_window &&
+            !commits[k].error && !commits[k].creates && commits[k].desc.protocol == ProtoTcp)
+          void'(tcp_step(later, commits[k].desc, commits[k].upper));
+      ok_later = tcp_step(later, recent[i].desc, recent[i].upper);
+      if (ok_later == recent[i].ok) continue;
+      begin
+        vfw_tb_decision_t other = recent[i].decision;
+        if (!ok_later) begin
+          other.action = ACT_DROP;
+          other.reason = DROP_TCP_INVALID;
+          other.mirror = 0;
+        end
+        late_frames.push_back(recent[i].frame);
+        late_alts.push_back(other);
+      end
+    end
   endfunction
 
   // The check runs some cycles after the frame's first beat, so an update

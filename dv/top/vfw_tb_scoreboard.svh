@@ -85,6 +85,9 @@ class vfw_scoreboard;
       tx_frames[p]      = 0;
     end
     host_frames = 0;
+    // Reset empties the table, so no key is live any more
+    live_keys.delete();
+    event_log.delete();
   endfunction
 
   // ==========================================================================
@@ -118,6 +121,9 @@ class vfw_scoreboard;
     if (item.to_host) host_queue[f.port].push_back(item);
     item.retag_open = model.retag_open;
     foreach (model.alts[i]) apply_alternative(item, model.alts[i]);
+    foreach (model.late_frames[i]) allow_outcome(model.late_frames[i], model.late_alts[i]);
+    model.late_frames.delete();
+    model.late_alts.delete();
   endfunction
 
   // A second outcome that the specification allows for this frame
@@ -134,6 +140,9 @@ class vfw_scoreboard;
       item.may_drop = 1;
       item.drop_alts.push_back(alt.reason);
     end
+    if (alt.action == ACT_DROP && item.decision.action == ACT_DROP &&
+        alt.reason != item.decision.reason)
+      item.drop_alts.push_back(alt.reason);
     if (alt_tx && !item.to_tx && !item.alt_forward) begin
       int k = tx_queue[p].size();
       item.alt_forward = 1;
@@ -234,7 +243,7 @@ class vfw_scoreboard;
     if (user[2] !== mirror) why = {why, " mirror"};
     if (user[6:3] !== d.zone) why = {why, " zone"};
     if (user[9:7] !== 3'(d.source)) why = {why, " source"};
-    if (user[20] !== d.rule_valid) why = {why, " rule_valid"};
+    if (user[20] !== d.rule_valid && !e.retag_open) why = {why, " rule_valid"};
     if (!e.retag_open) begin
       if (d.rule_valid && user[19:10] !== 10'(d.rule)) why = {why, " rule"};
       if (user[21] !== d.generation) why = {why, " generation"};
