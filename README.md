@@ -59,7 +59,8 @@ on eight cores. Other targets: `coverage` (line and branch coverage under
 Verilator, outside CI for now), `model` (flow-state protocol models, outside
 CI, needs the Debian package `rumur`), `synth` and `synth-acl`
 (synthesis and area report), `test-top-known-failing` (tests of features not
-yet built).
+yet built), `test-lookup_key-zone` (bucket choice against the zone, which
+fails at present).
 
 ## Measured results
 
@@ -137,6 +138,13 @@ Tests that fail now and are kept out of `make test`:
 
 - The top-level tests of the lookup path (`make test-top-known-failing`) fail
   because that path is not built; each is listed in `dv/top/top.mk`.
+- The zone check of the lookup key testbench (`make test-lookup_key-zone`)
+  fails: 41 of 200 keys keep both buckets when only their zone changes. The
+  second bucket hash does not see the zone, and the first sees only zone bits
+  1:0, because the zone enters above the hash bits that pick a bucket and the
+  final rotation brings only bits 28 and 29 down. Keys of zones that differ
+  only in bits 3:2 therefore always share both buckets. The same testbench
+  with a changed protocol (`make test-lookup_key`) passes.
 
 Weaknesses found by tests, probes or reasoning:
 
@@ -150,13 +158,6 @@ Weaknesses found by tests, probes or reasoning:
 - The tracker must keep an entry it answered as attached until the walk's
   order for it arrives; this duty is stated in the architecture but the
   tracker side is not built.
-- `make top-tcp-bidir` fails on its testbench model, which accepts only one
-  order for two frames of one connection that start in the same cycle on the
-  two ports. In the failing run A's FIN+ACK (frame 4003) and B's RST+ACK both
-  start at cycle 23619, and the lookup path takes B's descriptor first. The
-  RST closes the connection and the FIN is then dropped as `tcp_invalid`,
-  which section 7.7 of the specification allows (rule 10). The model expects
-  the other order and does not offer this outcome.
 - The lookup unit testbench's flood phase has little margin
   (Velar-FW Lookup Path Testbench, section 4).
 - The whole engine misses the clock by 152 ps on a policy loader path and
@@ -165,7 +166,11 @@ Weaknesses found by tests, probes or reasoning:
   ports' ACL wait queues and the read multiplexers of the merge-list links.
   The links and the per-handle flags are still in flops, not behind the RAM
   wrapper.
-
+- The stateless phase of the lookup testbench expects its twelve keys that
+  differ only in protocol all to be placed. The specification does not fix
+  the hash function, so this holds for the hash keys that testbench writes
+  and not for every hash. The phase varies neither the zone nor the IPv6
+  flag.
 - Two mutants (M12, M30 in `dv/mutants/mutants.tsv`) survive and are waived
   as equivalent by argument, without a proof.
 - Mutant M29 (the ACL cluster bound) is equivalent since the slice products
