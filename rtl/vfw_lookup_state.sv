@@ -417,8 +417,10 @@ module vfw_lookup_state
       .new_high     (new_high)
   );
 
+  // The ACL key holds the frame's zone, so the admission reads it from the
+  // operation's registers rather than from the record RAM
   assign admit_valid        = admission_ask;
-  assign admit_zone         = rec.zone;
+  assign admit_zone         = op.acl.acl_key.ternary.zone;
   assign copy_write         = forward_valid_q;
   assign copy_waddr         = forward_entry_q;
   assign copy_wdata         = forward_slot_q;
