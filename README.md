@@ -83,11 +83,11 @@ full configuration unless stated.
 | SRAM bits, connection table alone | (part of the above cap) | 4,279,680 | `make TOP=vfw_conn_table RTL_F=rtl/vfw_conn_table.f synth` |
 | Standard cells, event unit alone | (part of the above cap) | 1,456 (122 flip-flops) | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
 | SRAM bits, event unit alone | (part of the above cap) | 23,552 | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
-| Standard cells, lookup core alone | (part of the above cap) | 264,018 (47,372 flip-flops) | `make TOP=vfw_lookup synth` |
+| Standard cells, lookup core alone | (part of the above cap) | 264,761 (47,372 flip-flops) | `make TOP=vfw_lookup synth` |
 | SRAM bits, lookup core alone | (part of the above cap) | 97,920 | `make TOP=vfw_lookup synth` |
 | Standard cells, ACL engine alone | (part of the above cap) | 59,383 (5,264 flip-flops) | `make synth-acl` |
 | SRAM bits, ACL engine alone | (part of the above cap) | 1,715,968 | `make synth-acl` |
-| Clock, slow corner, synthesis estimate | 575 MHz | missed by 152 ps (engine, on a policy loader path), met by 1 ps (lookup core), 22 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make TOP=vfw_lookup synth`, `make synth-acl`, the two unit builds above |
+| Clock, slow corner, synthesis estimate | 575 MHz | missed by 152 ps (engine, on a policy loader path), met by 22 ps (lookup core), 22 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make TOP=vfw_lookup synth`, `make synth-acl`, the two unit builds above |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Keep walk of 6,306 connections, unit testbench | none stated | 109,914 cycles | `make test-sweeper` |
 | New connections of one zone at `TOKEN_RATE` 3 over 200 ticks, unit testbench | 3 per tick | 600 | `make test-admission` |
