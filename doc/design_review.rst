@@ -89,8 +89,8 @@ kept out of the suite, with its reason in the README.
      - Per-port ACL queues, boundary search beside the bank read, inserts
        first at a bank, early release
      - ``top-syn-flood`` (ACL rate and the other port's loss);
-       ``top-hit-behind-syn`` (known failing: 66 cycles with a flood on the
-       other port)
+       ``top-hit-behind-syn`` (63 cycles at most with a flood on the other
+       port)
    * - R9
      - Stateless entries with one rule slot counted replies against the
        wrong rule

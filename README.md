@@ -53,14 +53,14 @@ make ci
 It runs `lint` (Verilator and slang on the full and layout builds and on
 each unit not yet in the top), `elab` (synthesis tool design checks), `test`
 (unit and top-level tests on fixed seeds), `formal` (SymbiYosys proofs of the
-free page list, the reorder window and one tracker entry per key) and `mutants`, in about four minutes
+free page list, the reorder window, one tracker entry per key and the
+tracker's merge lists) and `mutants`, in about four minutes
 on eight cores. Other targets: `coverage` (line and branch coverage under
 Verilator, outside CI for now), `model` (flow-state protocol models, outside
 CI, needs the Debian package `rumur`), `synth` and `synth-acl`
 (synthesis and area report), `test-top-known-failing` (tests of features not
-yet built), `formal-miss_merge-lists` (the tracker's merge list proof, which
-fails at present), `test-lookup_key-zone` (bucket choice against the zone,
-which fails at present).
+yet built), `test-lookup_key-zone` (bucket choice against the zone, which
+fails at present).
 
 ## Measured results
 
@@ -71,19 +71,23 @@ full configuration unless stated.
 | --- | --- | --- | --- |
 | Line rate, both ports, 64, 66, 129, 153, 1,518 and 9,216-byte frames | 100 Gb/s, zero loss | 100.00 Gb/s, zero loss (bypass zones) | `make top-line-rate-<size>` |
 | First beat in to first beat out under that load | 64 cycles or fewer | 24 (port 0), 26 (port 1), no lookup | `make top-line-rate-<size>` |
+| Hits on established connections at line rate, 64-byte frames, first beat in to first beat out | 64 cycles or fewer | 33 (port 0), 34 (port 1) | `make top-hit-line-rate-64` |
+| Hits queued right behind new flows' SYNs on port 0, first beat in to first beat out | 64 cycles or fewer | 58 (mean 56.9) with hits on port 1, 63 (mean 61.5) with a SYN flood on port 1 | `make top-hit-behind-syn` |
 | TX pauses with 64-byte frames every 4 or 5 cycles | no loss | no loss, no `window_full` | `make top-tx-pause` |
 | Parser latency, first beat to descriptor | 16 cycles (budget 12) | 12 cycles | `make test-parser` |
 | ACL lookups | one every 4 cycles | 0.25 per cycle, with loader writes queued | `make test-acl` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
-| Standard cells, engine without the lookup path | 400,000 for the whole engine | 83,754 (21,055 flip-flops) | `make synth` |
-| SRAM bits, engine without the lookup path | 7,000,000 for the whole engine | 640,768 | `make synth` |
+| Standard cells, whole engine | 400,000 | 539,944 (98,678 flip-flops), over the cap | `make synth` |
+| SRAM bits, whole engine | 7,000,000 | 6,952,320 | `make synth` |
 | Standard cells, connection table alone | (part of the above cap) | 36,738 (3,852 flip-flops) | `make TOP=vfw_conn_table RTL_F=rtl/vfw_conn_table.f synth` |
 | SRAM bits, connection table alone | (part of the above cap) | 4,279,680 | `make TOP=vfw_conn_table RTL_F=rtl/vfw_conn_table.f synth` |
 | Standard cells, event unit alone | (part of the above cap) | 1,456 (122 flip-flops) | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
 | SRAM bits, event unit alone | (part of the above cap) | 23,552 | `make TOP=vfw_events RTL_F=rtl/vfw_events.f synth` |
+| Standard cells, lookup core alone | (part of the above cap) | 264,761 (47,372 flip-flops) | `make TOP=vfw_lookup synth` |
+| SRAM bits, lookup core alone | (part of the above cap) | 97,920 | `make TOP=vfw_lookup synth` |
 | Standard cells, ACL engine alone | (part of the above cap) | 59,383 (5,264 flip-flops) | `make synth-acl` |
 | SRAM bits, ACL engine alone | (part of the above cap) | 1,715,968 | `make synth-acl` |
-| Clock, slow corner, synthesis estimate | 575 MHz | met by 12 ps (engine), 22 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make synth-acl`, the two unit builds above |
+| Clock, slow corner, synthesis estimate | 575 MHz | missed by 152 ps (engine, on a policy loader path), met by 22 ps (lookup core), 22 ps (ACL), 56 ps (connection table), 27 ps (events) | `make synth`, `make TOP=vfw_lookup synth`, `make synth-acl`, the two unit builds above |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Keep walk of 6,306 connections, unit testbench | none stated | 109,914 cycles | `make test-sweeper` |
 | New connections of one zone at `TOKEN_RATE` 3 over 200 ticks, unit testbench | 3 per tick | 600 | `make test-admission` |
@@ -134,11 +138,6 @@ Tests that fail now and are kept out of `make test`:
 
 - The top-level tests of the lookup path (`make test-top-known-failing`) fail
   because that path is not built; each is listed in `dv/top/top.mk`.
-- The merge list proof of the miss tracker (`make formal-miss_merge-lists`)
-  fails: an append to an empty merge list writes the link of the entry's
-  stale tail register, which can name a frame waiting in another entry's
-  list, so that list loses its later frames and hands out a frame of the
-  other entry (`dv/formal/miss_merge/README.rst`, section 5).
 - The zone check of the lookup key testbench (`make test-lookup_key-zone`)
   fails: 41 of 200 keys keep both buckets when only their zone changes. The
   second bucket hash does not see the zone, and the first sees only zone bits
@@ -159,7 +158,14 @@ Weaknesses found by tests, probes or reasoning:
 - The tracker must keep an entry it answered as attached until the walk's
   order for it arrives; this duty is stated in the architecture but the
   tracker side is not built.
-
+- The lookup unit testbench's flood phase has little margin
+  (Velar-FW Lookup Path Testbench, section 4).
+- The whole engine misses the clock by 152 ps on a policy loader path and
+  is over the 400,000-cell cap (`make synth`). In the lookup core the
+  largest register groups are the tracker's keys (19,264 bits), the two
+  ports' ACL wait queues and the read multiplexers of the merge-list links.
+  The links and the per-handle flags are still in flops, not behind the RAM
+  wrapper.
 - The stateless phase of the lookup testbench expects its twelve keys that
   differ only in protocol all to be placed. The specification does not fix
   the hash function, so this holds for the hash keys that testbench writes
