@@ -67,7 +67,7 @@ each unit not yet in the top), `elab` (synthesis tool design checks), `test`
 (unit and top-level tests on fixed seeds), `formal` (SymbiYosys proofs of the
 free page list, the reorder window and the miss tracker's merge) and
 `mutants` (the one-line fault table, `dv/mutants/mutants.tsv`), in about
-20 minutes on eight cores. Other targets: `coverage` (line and branch
+13 minutes on eight cores. Other targets: `coverage` (line and branch
 coverage under Verilator), `model` (flow-state protocol models, needs the
 Debian package `rumur`), `synth`, `synth-acl` and `synth-tcp` (synthesis and
 area reports), `test-top-known-failing` and `mutants-open` (the failing
