@@ -242,3 +242,6 @@ TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-
              top-first-cycle-short top-first-cycle-access top-registers \
              top-reset-access top-layout-registers top-layout-classify top-random-init \
              $(TOP_RANDOM) $(TOP_LOOKUP_PASSING)
+
+# Further test groups, each with its own targets and known-failing list
+-include $(filter-out dv/top/top.mk,$(sort $(wildcard dv/top/*.mk)))

@@ -97,8 +97,8 @@ module vfw_tb;
   // Test selection
   // ==========================================================================
 
-  vfw_env          env;
-  vfw_lookup_tests tests;
+  vfw_env   env;
+  vfw_tests tests;
 
   initial begin
     string  name;
@@ -110,7 +110,7 @@ module vfw_tb;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     env = new(cif, rx0, rx1, tx0, tx1, host, events, axil);
     if ($value$plusargs("WATCHDOG=%d", limit)) env.watchdog_cycles = limit;
-    tests = new(env);
+    tests = vfw_select_tests(name, env);
     env.start();
     tests.run(name);
   end

@@ -45,7 +45,7 @@ class vfw_tests;
     loader.tag_window = plusarg_int("TAG_WINDOW", loader.tag_window);
   endfunction
 
-  task run(string name);
+  virtual task run(string name);
     env.test_name = name;
     case (name)
       "line_rate":         line_rate();
