@@ -1,18 +1,27 @@
 # ============================================================================
-# coverage.mk : line and branch coverage of the RTL under Verilator
+# coverage.mk : line, branch and cover point coverage under Verilator
 # ============================================================================
 
 COVERAGE_BUILD   := $(BUILD)/coverage
-COVERAGE_TIMEOUT ?= 1800
+COVERAGE_TIMEOUT ?= 900
 
-# Fails on a build, run or data file that is missing or failed, never on the
-# figures themselves. The shortfall against 90% is printed.
+coverage_run = python3 dv/coverage/coverage.py --out $(COVERAGE_BUILD) \
+  --top-tests "$(TOP_TESTS)"
+
+# Builds, runs and reports. Fails on a build or run that fails, a data file
+# that is missing or not understood, or an exclusion that leaves out nothing
+# or something reached, never on the figures themselves.
 coverage:
-	python3 dv/coverage/coverage.py --out $(COVERAGE_BUILD) --jobs $(JOBS) \
-	  --timeout $(COVERAGE_TIMEOUT)
+	@echo "coverage: $(words $(TOP_TESTS)) top-level targets, unit runs of dv/coverage/runs.tsv"
+	@$(coverage_run) --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT)
 
-# The summary again from the data of the last run
+# The report again from the data of the last run
 coverage-report:
-	python3 dv/coverage/coverage.py --out $(COVERAGE_BUILD) --report-only
+	@$(coverage_run) --report-only
 
-.PHONY: coverage coverage-report
+# Fails below 90% of lines or branches, or on a cover point never reached, in
+# the figures of the last complete coverage run
+coverage-check:
+	python3 dv/coverage/coverage.py --out $(COVERAGE_BUILD) --check
+
+.PHONY: coverage coverage-report coverage-check

@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
 # ============================================================================
-# coverage.py : Verilator line and branch coverage of the RTL
+# coverage.py : Verilator line, branch and cover point coverage of the RTL
 # ============================================================================
 
 import argparse
 import concurrent.futures
 import fnmatch
+import json
 import os
 import re
+import resource
 import subprocess
 import sys
 import threading
@@ -17,11 +19,23 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 RTL_DIR = "rtl"
 REQUIRED = 90.0
+FIGURES = "figures.json"
 
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "--coverage-line", "--x-initial", "unique",
-    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD", "--timescale", "1ns/1ps",
+    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
+    "--timescale", "1ns/1ps",
 ]
+
+# Point types written by the flags above. Any other type in a data file is an
+# unparsed point and fails the run.
+CODE_TYPES = ("line", "branch")
+COVER_TYPES = ("user", "covergroup")
+
+# The proofs' checkers are bound into the lookup and egress testbenches too.
+# Their cover points belong to the proofs' cover tasks, so simulation only
+# reports them.
+PROOF_DIR = "dv/formal/"
 
 
 class CheckError(Exception):
@@ -54,13 +68,74 @@ def read_table(path, columns):
     return rows
 
 
-def plan():
-    builds = read_table(HERE / "builds.tsv", ["build", "files", "top", "defines"])
+def top_runs(targets, build):
+    """Runs of the top-level test targets, read from their make recipes.
+
+    Every top-level test calls top_sim or top_sim_random of top.mk. Both are
+    replaced on the make command line by an echo of their arguments, and make
+    only prints the recipes, so nothing is simulated here.
+    """
+    skips = {row["target"]: row for row in read_table(HERE / "skipped.tsv", ["target", "reason"])}
+    for target in skips:
+        if target not in targets:
+            raise CheckError(f"skipped.tsv: {target} is not a top-level test")
+    fields = "$@;$(1);$(2);$(3);$(4);$(5)"
+    command = ["make", "-n", "--no-print-directory",
+               f"top_sim=echo 'COVERAGE_RUN;{fields};plain'",
+               f"top_sim_random=echo 'COVERAGE_RUN;{fields};random'", *targets]
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise CheckError(f"make -n of the top-level tests: exit {result.returncode}: "
+                         f"{result.stderr.strip()}")
+    found = {}
+    for line in result.stdout.splitlines():
+        if "COVERAGE_RUN;" not in line:
+            continue
+        match = re.fullmatch(r"echo 'COVERAGE_RUN;([\w.-]+);([\w.-]+);(\d+);(\w+);(\w+);"
+                             r"([^;']*);(plain|random)'", line.strip())
+        if not match:
+            raise CheckError(f"top-level test recipe not understood: {line.strip()}")
+        target, name, seed, test, passed, extra, start = match.groups()
+        found[target] = {
+            "build": build, "run": name, "seed": seed,
+            "random_start": "vfw_top" if start == "random" else "-",
+            "plusargs": " ".join([f"+TEST={test}", *extra.split()]),
+            "checks": f"^PASS: {re.escape(passed)}$", "number": f"{target} recipe",
+        }
+    runs = []
+    skipped = []
+    for target in targets:
+        if target in skips:
+            skipped.append((target, skips[target]["reason"]))
+        elif target not in found:
+            raise CheckError(f"{target}: not a top_sim test and not in skipped.tsv")
+        elif "+define+" in found[target]["plusargs"]:
+            raise CheckError(f"{target}: needs a build with other defines, "
+                             f"and is not in skipped.tsv")
+        else:
+            runs.append(found[target])
+    return runs, skipped
+
+
+def plan(targets):
+    builds = read_table(HERE / "builds.tsv", ["build", "files", "top", "defines", "extra"])
     runs = read_table(HERE / "runs.tsv",
                       ["build", "run", "seed", "random_start", "plusargs", "checks"])
+    if not targets:
+        raise CheckError("no top-level test given (--top-tests)")
+    if "top" not in [build["build"] for build in builds]:
+        raise CheckError("builds.tsv: no build named top")
+    if any(run["build"] == "top" for run in runs):
+        raise CheckError("runs.tsv: runs of the top build come from the top-level tests")
+    derived, skipped = top_runs(targets, "top")
+    runs = derived + runs
     names = [build["build"] for build in builds]
     if len(set(names)) != len(names):
         raise CheckError("builds.tsv: a build is named twice")
+    for build in builds:
+        for path in [build["files"]] + extra_files(build):
+            if not Path(path).is_file():
+                raise CheckError(f"builds.tsv:{build['number']}: {path} missing")
     for run in runs:
         if run["build"] not in names:
             raise CheckError(f"runs.tsv:{run['number']}: unknown build {run['build']}")
@@ -72,7 +147,11 @@ def plan():
     for name in names:
         if name not in {run["build"] for run in runs}:
             raise CheckError(f"builds.tsv: build {name} has no run")
-    return builds, runs
+    return builds, runs, skipped
+
+
+def extra_files(build):
+    return [] if build["extra"] == "-" else build["extra"].split(",")
 
 
 # ============================================================================
@@ -109,10 +188,10 @@ def list_files(path, seen=None):
 def build_one(build, out, jobs, log):
     directory = out / build["build"]
     directory.mkdir(parents=True, exist_ok=True)
-    for stale in directory.glob("*.dat"):
+    for stale in list(directory.glob("*.dat")) + list(directory.glob("*.log")):
         stale.unlink()
     command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
-               "--Mdir", str(directory / "obj"), "-f", build["files"],
+               "--Mdir", str(directory / "obj"), "-f", build["files"], *extra_files(build),
                "--top-module", build["top"], "-o", "sim"]
     if build["defines"] != "-":
         command += [f"+define+{define}" for define in build["defines"].split(",")]
@@ -127,7 +206,7 @@ def build_one(build, out, jobs, log):
         log.fail(f"build {build['build']}: exit {result.returncode}, "
                  f"see {directory / 'build.log'}")
         return False
-    log.say(f"built  {build['build']:<18} {seconds:6.0f} s")
+    log.say(f"built  {build['build']:<40} {seconds:6.0f} s")
     return True
 
 
@@ -135,6 +214,10 @@ def run_one(run, out, timeout, log):
     directory = out / run["build"]
     data = directory / f"{run['run']}.dat"
     text_log = directory / f"{run['run']}.log"
+    passed = directory / f"{run['run']}.passed"
+    for stale in (data, passed):
+        if stale.exists():
+            stale.unlink()
     command = [str(directory / "obj" / "sim"), f"+verilator+seed+{run['seed']}",
                f"+verilator+coverage+file+{data}"]
     # Verilator cannot start one module from random state, so the random
@@ -164,31 +247,39 @@ def run_one(run, out, timeout, log):
     elif not data.is_file():
         log.fail(f"run {name}: passed but wrote no coverage data")
     else:
+        passed.write_text(f"{seconds:.0f} s\n")
         log.say(f"passed {name:<40} {seconds:6.0f} s")
 
 
 def build_and_run(builds, runs, out, jobs, timeout, log):
-    # The top builds take longest, so they start first and their runs are
-    # queued as soon as each build is done.
-    build_jobs = max(1, jobs // 2)
+    # Builds are listed longest first. The first build gets half of the jobs,
+    # the others two each, and each build's runs are queued as soon as it is
+    # done, so the runs of small builds fill the cores while the top compiles.
     run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=jobs)
     run_futures = []
     futures_lock = threading.Lock()
 
-    def build_then_queue(build):
+    def build_then_queue(build, build_jobs):
         if build_one(build, out, build_jobs, log):
             with futures_lock:
                 for run in runs:
                     if run["build"] == build["build"]:
                         run_futures.append(run_pool.submit(run_one, run, out, timeout, log))
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=4) as build_pool:
-        for future in [build_pool.submit(build_then_queue, build) for build in builds]:
+    workers = max(2, jobs // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as build_pool:
+        futures = [build_pool.submit(build_then_queue, build,
+                                     max(2, jobs // 2) if index == 0 else 2)
+                   for index, build in enumerate(builds)]
+        for future in futures:
             future.result()
-    with futures_lock:
-        pending = list(run_futures)
-    for future in pending:
-        future.result()
+    while True:
+        with futures_lock:
+            pending = [future for future in run_futures if not future.done()]
+        if not pending:
+            break
+        for future in pending:
+            future.result()
     run_pool.shutdown()
 
 
@@ -209,14 +300,14 @@ def parse_lines(text):
     return lines
 
 
-def read_points(path, root):
-    """Points of one data file as {(file, line, column, type, comment): (count, lines)}."""
+def data_records(path):
+    """(fields, count) of every point of one data file."""
     if not path.is_file():
         raise CheckError(f"{path}: coverage data missing")
-    points = {}
     text = path.read_text(errors="strict").splitlines()
     if not text or not text[0].startswith("# SystemC::Coverage-"):
         raise CheckError(f"{path}: not a Verilator coverage data file")
+    records = []
     for number, line in enumerate(text[1:], 2):
         match = re.fullmatch(r"C '(.*)' (\d+)", line)
         if not match:
@@ -230,12 +321,34 @@ def read_points(path, root):
         for key in ("f", "l", "t"):
             if key not in fields:
                 raise CheckError(f"{path}:{number}: no field {key}")
+        if fields["t"] not in CODE_TYPES + COVER_TYPES:
+            raise CheckError(f"{path}:{number}: point type {fields['t']!r} not expected")
+        if fields["t"] == "user" and "o" not in fields:
+            raise CheckError(f"{path}:{number}: cover point without a name")
+        if fields["t"] == "covergroup" and "h" not in fields:
+            raise CheckError(f"{path}:{number}: covergroup bin without a name")
+        records.append((fields, int(match.group(2))))
+    return records
+
+
+def cover_name(fields):
+    """Name of a cover point, the same in every instance and testbench."""
+    if fields["t"] == "user":
+        return fields["o"]
+    return fields["h"]
+
+
+def read_points(path, root):
+    """Points of one data file as {(file, line, column, type, name): (count, lines)}."""
+    points = {}
+    for fields, count in data_records(path):
         source = os.path.relpath(os.path.abspath(fields["f"]), root)
         anchor = int(fields["l"])
         lines = parse_lines(fields["S"]) if fields.get("S") else {anchor}
-        ident = (source, anchor, fields.get("n", ""), fields["t"], fields.get("o", ""))
-        count, seen = points.get(ident, (0, set()))
-        points[ident] = (count + int(match.group(2)), seen | lines)
+        name = cover_name(fields) if fields["t"] in COVER_TYPES else fields.get("o", "")
+        ident = (source, anchor, fields.get("n", ""), fields["t"], name)
+        seen_count, seen = points.get(ident, (0, set()))
+        points[ident] = (seen_count + count, seen | lines)
     return points
 
 
@@ -246,26 +359,27 @@ def raw_summary(path):
         raise CheckError(f"verilator_coverage {path}: exit {result.returncode}: {result.stderr}")
     totals = {}
     for line in result.stdout.splitlines():
-        match = re.match(r"\s+(line|branch)\s*:\s*[\d.]+% \((\d+)/(\d+)\)", line)
+        match = re.match(r"\s+(\w+)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)", line)
         if match:
             totals[match.group(1)] = (int(match.group(2)), int(match.group(3)))
-    if set(totals) != {"line", "branch"}:
-        raise CheckError(f"verilator_coverage {path}: no line and branch summary")
+    # A type with no point at all is left out of the summary
+    if not set(CODE_TYPES) <= set(totals):
+        raise CheckError(f"verilator_coverage {path}: summary lacks "
+                         f"{sorted(set(CODE_TYPES) - set(totals))}")
+    for kind in COVER_TYPES:
+        totals.setdefault(kind, (0, 0))
     return totals
 
 
-def check_raw(path, root):
+def check_raw(path):
     """The parser must count the same points as verilator_coverage."""
     totals = {}
-    for line in path.read_text().splitlines()[1:]:
-        fields = dict(item.partition("\x02")[::2]
-                      for item in re.fullmatch(r"C '(.*)' \d+", line).group(1).split("\x01")[1:])
-        hit = int(line.rsplit(" ", 1)[1]) > 0
+    for fields, count in data_records(path):
         seen = totals.setdefault(fields["t"], [0, 0])
-        seen[0] += hit
+        seen[0] += count > 0
         seen[1] += 1
     reference = raw_summary(path)
-    for kind in ("line", "branch"):
+    for kind in CODE_TYPES + COVER_TYPES:
         if tuple(totals.get(kind, [0, 0])) != reference[kind]:
             raise CheckError(f"{path}: {kind} points {totals.get(kind)} but "
                              f"verilator_coverage counts {reference[kind]}")
@@ -302,17 +416,28 @@ def conditional_regions(path, name):
 
 
 def excluded_lines(rows, files):
-    """{file: {line: reason}} and the number of lines each row excludes."""
+    """{file: {line: row}} for code, [(row, pattern)] for cover bins."""
     excluded = {}
-    used = {}
+    bins = []
     for row in rows:
-        matched = [name for name in files if fnmatch.fnmatch(name, row["file"])]
         where = row["where"]
+        if where.startswith("bin /") and where.endswith("/") and len(where) > 6:
+            bins.append((row, re.compile(where[5:-1])))
+            continue
+        matched = [name for name in files if fnmatch.fnmatch(name, row["file"])]
+        if not matched:
+            raise CheckError(f"exclusions.tsv:{row['number']}: no file matches {row['file']}")
         for name in matched:
             lines = set()
-            if re.fullmatch(r"\d+-\d+", where):
-                first, last = (int(value) for value in where.split("-"))
-                lines = set(range(first, last + 1))
+            if re.fullmatch(r"\d+ /.+/", where):
+                # One line, which must still read as the row says, so that an
+                # edit of the file cannot move the exclusion onto other code
+                number, pattern = where.split(" ", 1)
+                text = Path(name).read_text().splitlines()
+                if int(number) > len(text) or not re.search(pattern[1:-1], text[int(number) - 1]):
+                    raise CheckError(f"exclusions.tsv:{row['number']}: {name} line {number} "
+                                     f"no longer matches {pattern}")
+                lines = {int(number)}
             elif where.startswith("ifndef "):
                 for first, last in conditional_regions(name, where.split()[1]):
                     lines |= set(range(first, last + 1))
@@ -325,30 +450,34 @@ def excluded_lines(rows, files):
                 raise CheckError(f"exclusions.tsv:{row['number']}: where {where!r} not understood")
             for line in lines:
                 excluded.setdefault(name, {}).setdefault(line, row["number"])
-        used[row["number"]] = 0
-    return excluded, used
+    return excluded, bins
 
 
 # ============================================================================
-# Summary
+# Figures
 # ============================================================================
 
-def measure(points, excluded, used):
-    """Per file: [lines hit, lines, branches hit, branches]."""
+def measure(points, excluded, used, contradicted=None):
+    """Per file: [lines hit, lines, branches hit, branches].
+
+    An excluded point that was reached is noted in contradicted by row.
+    """
     by_file = {}
     line_state = {}
-    for (source, anchor, _column, kind, _comment), (count, lines) in points.items():
-        if not source.startswith(RTL_DIR + "/"):
+    for (source, anchor, _column, kind, _name), (count, lines) in points.items():
+        if not source.startswith(RTL_DIR + "/") or kind not in CODE_TYPES:
             continue
         skip = excluded.get(source, {})
         if anchor in skip:
             used[skip[anchor]] += 1
+            if count > 0 and contradicted is not None:
+                contradicted.setdefault(skip[anchor], []).append(f"{source}:{anchor}")
             continue
         figures = by_file.setdefault(source, [0, 0, 0, 0])
         if kind == "branch":
             figures[2] += count > 0
             figures[3] += 1
-        elif kind == "line":
+        else:
             for line in lines - set(skip):
                 state = line_state.setdefault((source, line), True)
                 line_state[(source, line)] = state and count > 0
@@ -357,6 +486,23 @@ def measure(points, excluded, used):
         figures[0] += hit
         figures[1] += 1
     return by_file
+
+
+def cover_points(points, bins, used, contradicted):
+    """{(source, name): count} of the cover points and bins, less exclusions."""
+    covers = {}
+    for (source, _anchor, _column, kind, name), (count, _lines) in points.items():
+        if kind not in COVER_TYPES:
+            continue
+        rule = next((row for row, pattern in bins
+                     if fnmatch.fnmatch(source, row["file"]) and pattern.search(name)), None)
+        if rule is not None:
+            used[rule["number"]] += 1
+            if count > 0:
+                contradicted.setdefault(rule["number"], []).append(name)
+            continue
+        covers[(source, name)] = covers.get((source, name), 0) + count
+    return covers
 
 
 def percent(hit, total):
@@ -369,12 +515,16 @@ def format_row(name, figures):
             f"{branches_hit:>5} / {branches:<5} {percent(branches_hit, branches):6.1f}%")
 
 
-def summarize(out, builds, runs, root, failures):
+def summarize(out, builds, runs, skipped, root, failures, seconds, cpu):
+    # Only the data of runs that passed are merged, also when the report is
+    # written again from an earlier run
     data = [out / run["build"] / f"{run['run']}.dat" for run in runs]
-    present = [path for path in data if path.is_file()]
+    present = [path for path in data if path.is_file() and path.with_suffix(".passed").is_file()]
     for path in data:
         if not path.is_file():
             failures.append(f"{path}: coverage data missing")
+        elif path not in present:
+            failures.append(f"{path}: its run did not pass")
     if not present:
         raise CheckError("no coverage data to merge")
 
@@ -385,24 +535,42 @@ def summarize(out, builds, runs, root, failures):
     subprocess.run(["verilator_coverage", "--annotate", str(annotated), "--annotate-all",
                     "--annotate-min", "1", "--annotate-points", str(merged)],
                    check=True, stdout=subprocess.DEVNULL)
-    check_raw(merged, root)
+    check_raw(merged)
 
     rtl_files = sorted(str(path.relative_to(root)) for path in (root / RTL_DIR).glob("*.sv"))
-    rows = read_table(HERE / "exclusions.tsv", ["file", "where", "reason"])
-    excluded, used = excluded_lines(rows, rtl_files)
     points = read_points(merged, root)
-    by_file = measure(points, excluded, used)
+    sources = sorted(rtl_files + list({ident[0] for ident in points}))
+    rows = read_table(HERE / "exclusions.tsv", ["file", "where", "reason"])
+    excluded, bins = excluded_lines(rows, sources)
+    used = {row["number"]: 0 for row in rows}
+    # Rows other than ifndef regions claim their code or bins unreachable,
+    # so a hit on one of them fails the run
+    contradicted = {}
+    by_file = measure(points, excluded, used, contradicted)
+    covers = cover_points(points, bins, used, contradicted)
+    for row in rows:
+        if row["where"].startswith("ifndef "):
+            contradicted.pop(row["number"], None)
+    for number, where in sorted(contradicted.items()):
+        failures.append(f"exclusions.tsv:{number}: reached although excluded as unreachable: "
+                        f"{', '.join(where[:5])}")
+    proof_covers = {key: count for key, count in covers.items() if key[0].startswith(PROOF_DIR)}
+    covers = {key: count for key, count in covers.items() if key not in proof_covers}
 
     report = []
-    report.append("Line and branch coverage of rtl/ under Verilator (make coverage)")
+    report.append("Line, branch and cover point coverage under Verilator (make coverage)")
     if failures:
         report.append(f"INCOMPLETE: {len(failures)} builds, runs or data files failed")
+    report.append(f"{len(present)} of {len(runs)} runs in {len(builds)} builds")
+    if seconds is not None:
+        report.append(f"{seconds:.0f} s wall, {cpu:.0f} s of processor time in builds and runs")
     report.append("")
     compiled = set()
     for build in builds:
         compiled |= list_files(build["files"])
     report.append(f"{'file':<34} {'lines hit / total':>24}   {'branches hit / total':>22}")
     total = [0, 0, 0, 0]
+    files = {}
     for name in rtl_files:
         figures = by_file.get(name)
         if name not in compiled:
@@ -413,16 +581,21 @@ def summarize(out, builds, runs, root, failures):
             report.append(f"{name:<34} {'no points':>24}")
             continue
         report.append(format_row(name, figures))
+        files[name] = figures
         total = [a + b for a, b in zip(total, figures)]
     report.append(format_row("total", total))
     report.append("")
 
-    # Per testbench, over the RTL files each one compiles
-    report.append("Per testbench")
+    # Per testbench, over the RTL files each one compiles, and the code
+    # points that no other testbench reaches
+    report.append(f"Per testbench{'':<21} {'lines hit / total':>24}   {'branches hit / total':>22}"
+                  f"   only here")
+    reached = {}
+    rows_by_build = {}
     for build in builds:
         own = [path for path in present if path.parent.name == build["build"]]
         if not own:
-            report.append(f"{build['build']:<34} no data")
+            rows_by_build[build["build"]] = f"{build['build']:<34} no data"
             continue
         own_points = {}
         for path in own:
@@ -432,41 +605,81 @@ def summarize(out, builds, runs, root, failures):
         figures = [0, 0, 0, 0]
         for part in measure(own_points, excluded, {key: 0 for key in used}).values():
             figures = [a + b for a, b in zip(figures, part)]
-        report.append(format_row(build["build"], figures))
+        rows_by_build[build["build"]] = format_row(build["build"], figures)
+        reached[build["build"]] = {
+            ident for ident, (count, _lines) in own_points.items()
+            if count > 0 and ident[3] in CODE_TYPES and ident[0].startswith(RTL_DIR + "/")
+            and ident[1] not in excluded.get(ident[0], {})}
+    for build in builds:
+        name = build["build"]
+        if name in reached:
+            others = set().union(*(points for other, points in reached.items() if other != name))
+            rows_by_build[name] += f"   {len(reached[name] - others):>9}"
+        report.append(rows_by_build[name])
     report.append("")
 
-    report.append(f"Below the required {REQUIRED:.0f}% of lines or branches")
-    for name in rtl_files:
-        figures = by_file.get(name)
-        if figures is None:
-            continue
-        line_percent = percent(figures[0], figures[1])
-        branch_percent = percent(figures[2], figures[3])
-        if line_percent < REQUIRED or branch_percent < REQUIRED:
-            report.append(f"{name:<34} lines {line_percent:5.1f}%   branches {branch_percent:5.1f}%")
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
-    verdict = ("below" if min(line_percent, branch_percent) < REQUIRED else "meets")
-    report.append(f"{'total':<34} lines {line_percent:5.1f}%   branches {branch_percent:5.1f}%   "
-                  f"{verdict} {REQUIRED:.0f}%")
+    report.append(f"Files below {REQUIRED:.0f}% of lines or branches, lowest branches first")
+    low = sorted((percent(f[2], f[3]), percent(f[0], f[1]), name)
+                 for name, f in files.items()
+                 if percent(f[0], f[1]) < REQUIRED or percent(f[2], f[3]) < REQUIRED)
+    for branch_share, line_share, name in low:
+        report.append(f"{name:<34} lines {line_share:5.1f}%   branches {branch_share:5.1f}%")
+    if not low:
+        report.append("none")
     report.append("")
 
-    report.append("Points never reached")
-    missed = sorted((source, anchor, kind, comment)
-                    for (source, anchor, _column, kind, comment), (count, _lines) in points.items()
-                    if count == 0 and source.startswith(RTL_DIR + "/")
+    missed_covers = sorted(key for key, count in covers.items() if count == 0)
+    report.append(f"Cover points: {len(covers) - len(missed_covers)} of {len(covers)} reached")
+    for source in sorted({key[0] for key in covers}):
+        own = [count for key, count in covers.items() if key[0] == source]
+        report.append(f"{source:<50} {sum(1 for count in own if count):>5} of {len(own):<5}")
+    report.append("")
+    report.append("Test plan cover points")
+    for (source, name), count in sorted(covers.items()):
+        if source.startswith("dv/coverage/"):
+            report.append(f"{name:<50} {count:>9}")
+    report.append("")
+    report.append("Cover points and bins never reached")
+    for source, name in missed_covers:
+        report.append(f"{source:<50} {name}")
+    if not missed_covers:
+        report.append("none")
+    report.append("")
+    report.append("Cover points of the proofs' checkers, reported only")
+    for (source, name), count in sorted(proof_covers.items()):
+        report.append(f"{source:<50} {name:<20} {count:>9}")
+    if not proof_covers:
+        report.append("none")
+    report.append("")
+
+    report.append("Code points never reached")
+    missed = sorted((source, anchor, kind, name)
+                    for (source, anchor, _column, kind, name), (count, _lines) in points.items()
+                    if count == 0 and kind in CODE_TYPES and source.startswith(RTL_DIR + "/")
                     and anchor not in excluded.get(source, {}))
-    for source, anchor, kind, comment in missed:
-        report.append(f"{source + ':' + str(anchor):<34} {kind:<7} {comment}")
+    for source, anchor, kind, name in missed:
+        report.append(f"{source + ':' + str(anchor):<34} {kind:<7} {name}")
     if not missed:
+        report.append("none")
+    report.append("")
+
+    report.append("Top-level tests not run (dv/coverage/skipped.tsv)")
+    for target, reason in skipped:
+        report.append(f"{target:<34} {reason}")
+    if not skipped:
         report.append("none")
     report.append("")
 
     report.append("Exclusions (dv/coverage/exclusions.tsv)")
     for row in rows:
-        report.append(f"{row['file']:<20} {row['where']:<20} {used[row['number']]:>5} points   "
+        report.append(f"{row['file']:<34} {row['where']:<28} {used[row['number']]:>5} points   "
                       f"{row['reason']}")
     report.append("")
+
+    report.append(f"{'total':<34} lines {line_percent:5.1f}%   branches {branch_percent:5.1f}%   "
+                  f"cover points {len(covers) - len(missed_covers)} of {len(covers)}")
 
     text = "\n".join(report)
     print(text)
@@ -474,6 +687,59 @@ def summarize(out, builds, runs, root, failures):
     for row in rows:
         if used[row["number"]] == 0:
             failures.append(f"exclusions.tsv:{row['number']}: excludes no point")
+    if not covers:
+        failures.append("no cover point in the data")
+
+    figures = {
+        "complete": not failures,
+        "lines": [total[0], total[1]],
+        "branches": [total[2], total[3]],
+        "files": {name: list(f) for name, f in files.items()},
+        "covers": [[source, name, count] for (source, name), count in sorted(covers.items())],
+    }
+    (out / FIGURES).write_text(json.dumps(figures, indent=1) + "\n")
+
+
+# ============================================================================
+# Check
+# ============================================================================
+
+def check(out):
+    """Fails below the required share or on a cover point never reached."""
+    path = out / FIGURES
+    if not path.is_file():
+        print(f"FAIL: {path} missing, run make coverage first")
+        return 1
+    try:
+        figures = json.loads(path.read_text())
+        lines_hit, lines = figures["lines"]
+        branches_hit, branches = figures["branches"]
+        covers = figures["covers"]
+        complete = figures["complete"]
+    except (ValueError, KeyError, TypeError) as error:
+        print(f"FAIL: {path} not understood: {error}")
+        return 1
+    problems = []
+    if not complete:
+        problems.append("the collecting run had failures, so its figures are incomplete")
+    if not lines or not branches or not covers:
+        problems.append("no lines, branches or cover points measured")
+    line_percent = percent(lines_hit, lines)
+    branch_percent = percent(branches_hit, branches)
+    for kind, share in (("lines", line_percent), ("branches", branch_percent)):
+        if share < REQUIRED:
+            problems.append(f"{kind} {share:.1f}% below {REQUIRED:.0f}%")
+    missed = [f"{source} {name}" for source, name, count in covers if count == 0]
+    for name in missed:
+        problems.append(f"cover point never reached: {name}")
+    print(f"lines {lines_hit} / {lines} ({line_percent:.1f}%), "
+          f"branches {branches_hit} / {branches} ({branch_percent:.1f}%), "
+          f"cover points {len(covers) - len(missed)} of {len(covers)}")
+    for problem in problems:
+        print(f"FAIL: {problem}")
+    passed = 0 if problems else 1
+    print(f"coverage-check: {passed} passed, {1 - passed} failed")
+    return 1 if problems else 0
 
 
 # ============================================================================
@@ -481,31 +747,45 @@ def summarize(out, builds, runs, root, failures):
 # ============================================================================
 
 def main():
-    parser = argparse.ArgumentParser(description="Line and branch coverage of the RTL under Verilator")
+    parser = argparse.ArgumentParser(description="Coverage of the RTL under Verilator")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per run")
     parser.add_argument("--report-only", action="store_true",
                         help="merge and summarize the data of an earlier run")
+    parser.add_argument("--top-tests", default="",
+                        help="top-level test targets, each run on the top build")
+    parser.add_argument("--check", action="store_true",
+                        help="check the figures of the last run against the requirement")
     arguments = parser.parse_args()
 
-    root = Path.cwd()
     out = Path(arguments.out)
+    if arguments.check:
+        return check(out)
+
+    root = Path.cwd()
     out.mkdir(parents=True, exist_ok=True)
     log = Log()
     start = time.monotonic()
     try:
-        builds, runs = plan()
+        builds, runs, skipped = plan(arguments.top_tests.split())
         if not arguments.report_only:
-            for path in (out / "merged.dat", out / "summary.txt"):
+            for path in (out / "merged.dat", out / "summary.txt", out / FIGURES):
                 if path.exists():
                     path.unlink()
             build_and_run(builds, runs, out, arguments.jobs, arguments.timeout, log)
-        summarize(out, builds, runs, root, log.failures)
+        usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+        summarize(out, builds, runs, skipped, root, log.failures,
+                  None if arguments.report_only else time.monotonic() - start,
+                  usage.ru_utime + usage.ru_stime)
     except (CheckError, OSError, subprocess.CalledProcessError) as error:
         log.failures.append(str(error))
-    print(f"coverage: {time.monotonic() - start:.0f} s")
     if log.failures:
+        figures = out / FIGURES
+        if figures.exists():
+            data = json.loads(figures.read_text())
+            data["complete"] = False
+            figures.write_text(json.dumps(data, indent=1) + "\n")
         print(f"{len(log.failures)} failures:")
         for failure in log.failures:
             print(f"  {failure}")
