@@ -67,11 +67,14 @@ each unit not yet in the top), `elab` (synthesis tool design checks), `test`
 (unit and top-level tests on fixed seeds), `formal` (SymbiYosys proofs of the
 free page list, the reorder window and the miss tracker's merge) and
 `mutants` (the one-line fault table, `dv/mutants/mutants.tsv`), in about
-13 minutes on eight cores. Other targets: `coverage` (line and branch
-coverage under Verilator), `model` (flow-state protocol models, needs the
-Debian package `rumur`), `synth`, `synth-acl` and `synth-tcp` (synthesis and
-area reports), `test-top-known-failing` and `mutants-open` (the failing
-checks listed below).
+13 minutes on eight cores, and then `coverage` (line, branch and cover point
+coverage of the unit and top-level tests under Verilator,
+[dv/coverage/README.rst](dv/coverage/README.rst)), whose time on eight
+cores has not been measured. Other targets: `coverage-check` (the coverage
+figures against 90% and the test plan's cover points), `model` (flow-state
+protocol models, needs the Debian package `rumur`), `synth`, `synth-acl` and
+`synth-tcp` (synthesis and area reports), `test-top-known-failing` and
+`mutants-open` (the failing checks listed below).
 
 ## Measured results
 
@@ -95,6 +98,10 @@ full configuration unless stated.
 | Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps | `make synth-tcp` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
+| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.5% (2,644 of 2,684 lines) | `make coverage` |
+| Branch coverage of `rtl/`, same runs | 90% | 97.2% (1,495 of 1,538 branches) | `make coverage` |
+| Test plan cover points at the top | every one reached | 32 of 41 reached | `make coverage`, `make coverage-check` |
+| Parser covergroup bins, reachable combinations | every one reached | 401 of 401 | `make coverage` |
 
 Synthesis figures are the synthesis tool's estimates before placement. No
 layout has been run (`make pnr` does not exist yet).
@@ -111,8 +118,7 @@ Features not yet built:
   used, and no delete event is sent (flush and provisional deletes
   included). The tracker has no lock, attach or release port for it.
 - `make pnr`, the equivalence check of a routed netlist and the gate-level
-  test do not exist. `make coverage` is not part of CI and has not been run
-  since the lookup path was connected.
+  test do not exist.
 
 Targets not met:
 
@@ -140,6 +146,19 @@ Tests and checks that fail now and are kept out of `make ci`:
   bank in every cycle exceed the bank's one update per cycle, and increments
   are lost. Line-rate traffic cannot sustain it, but a burst of dropped
   frames released from both windows at once can.
+- `make coverage-check`: lines (98.5%) and branches (97.2%) meet 90%, but 9
+  of the 41 test plan cover points are never reached: the five delete
+  events, the revalidated drop and the revalidating walk (the sweeper is not
+  connected), a commit with lookups of the old generation in flight (the
+  only tests that commit under traffic, `top-acl-random-N`, fail under
+  Verilator and are not run), and a token bucket refusal (no top-level test
+  sets a token rate). The files below 90% are `vfw_csr_lookup.sv` (lines
+  73%, branches 64%, arms that return at once, which Verilator does not
+  count), `vfw_lookup_outcome.sv` (branches 81%: flush at resolve or ACL
+  answer, provisional decision entries, denied reopening SYNs, admission
+  refusals without a rule hit, cancelled inserts) and
+  `vfw_policy_loader_mem.sv` (branches 83%: no added rule shares a port
+  boundary already in the list).
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
@@ -149,6 +168,18 @@ Weaknesses found by tests, probes or reasoning:
 
 - Mutants M12 and M30 survive and are waived as equivalent by argument,
   without a proof.
+- `top-acl-random-41` to `-43` fail under Verilator, which `make coverage`
+  uses: after the first commit a frame other than the expected one reaches
+  TX or the host. They pass under the simulator (also at seeds 44 and 45).
+  The cause was not traced, so the testbench, the design and Verilator are
+  all open. `make coverage` skips them, with `top-random-init` (the whole
+  model starts random under Verilator and fails at time 0), and runs
+  `test-acl` at the layout size on seed 1 only, since seeds 2 and 3 stop on
+  the testbench's own stimulus precondition under Verilator's random stream.
+- Coverage is measured at the full size at the top, and at the layout size
+  only in the ACL unit testbench. The loader unit testbench is not part of
+  the coverage runs (13 minutes under Verilator), and Verilator draws other
+  random streams than the simulator at the same seeds.
 - Write-back of an IPv6 connection writes only the first way of its pair
   (the second holds only address bits, which do not change).
 - The connection table's time input is held while inserts are in flight, so
