@@ -88,4 +88,5 @@ ci: lint elab
 	$(MAKE) test
 	$(MAKE) formal
 	$(MAKE) mutants
-	@echo "$(words $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL) mutants) passed, 0 failed"
+	$(MAKE) coverage
+	@echo "$(words $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL) mutants coverage) passed, 0 failed"
