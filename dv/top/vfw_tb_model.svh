@@ -154,6 +154,7 @@ typedef struct {
 // A decided frame whose state update waits for its last beat
 typedef struct {
   longint       at;
+  int           port;
   string        key;
   bit           upper;
   vfw_tb_desc_t desc;
@@ -165,6 +166,8 @@ typedef struct {
 // ============================================================================
 // Model
 // ============================================================================
+
+typedef class vfw_stats_model;
 
 class vfw_model;
   vfw_zone_cfg_t    zone_cfg[Zones];
@@ -211,6 +214,8 @@ class vfw_model;
   // A flush is running: every frame of the lookup path may meet the table
   // not ready, and a connection may already be gone
   bit               flushing;
+  // Event records the statistics tests expect, when they set it
+  vfw_stats_model   stats;
 
   function new();
     parser = new();
@@ -244,6 +249,7 @@ class vfw_model;
     commits.delete();
     open_create.delete();
     open_create_ipv6.delete();
+    if (stats != null) stats.reset();
   endfunction
 
   function void offer(vfw_tb_decision_t alt);
@@ -415,6 +421,7 @@ class vfw_model;
       d.dst_port = 0;
       r = acl(d, z);
       offer_busy(f, r);
+      if (stats != null && r.action == ACT_DROP) stats.denied(f, d, r, 1);
       return r;
     end
 
@@ -429,6 +436,7 @@ class vfw_model;
         // Only an allowed direction keeps its decision
         r = acl(d, z);
         offer_busy(f, r);
+        if (stats != null && r.action == ACT_DROP) stats.denied(f, d, r, 0);
         if (r.action != ACT_DROP) begin
           c.has_decision[upper] = 1;
           c.decision[upper]     = r;
@@ -454,7 +462,14 @@ class vfw_model;
     end
 
     offer_busy(f, r);
+    if (stats != null && r.action == ACT_DROP) stats.denied(f, d, r, 0);
     if (r.action == ACT_DROP) return r;
+    if (stats != null && stats.refuses(d)) begin
+      r.action = ACT_DROP;
+      r.reason = DROP_ADMISSION;
+      r.mirror = 0;
+      return r;
+    end
     // Full for certain only with the connections that surely exist
     if (conns.num() - open_held >= conn_limit) begin
       r.action = ACT_DROP;
@@ -593,6 +608,7 @@ class vfw_model;
     vfw_tb_commit_t cm;
     int             k = commits.size();
     cm.at         = f.first_cycle + f.beats() - 1;
+    cm.port       = f.port;
     cm.key        = key;
     cm.upper      = upper;
     cm.desc       = d;
@@ -611,7 +627,10 @@ class vfw_model;
       c = conns[cm.key];
       if (cm.originator && c.provisional) begin
         c.originators_in_flight--;
-        if (!cm.error) c.provisional = 0;
+        if (!cm.error) begin
+          c.provisional = 0;
+          if (stats != null) stats.created(cm.key, c, cm.port, cm.at);
+        end
         else if (c.originators_in_flight == 0) begin
           forget(cm.key);
           continue;
@@ -670,6 +689,7 @@ class vfw_model;
     // dropped and leaves the connection as it was.
     if (d.protocol == ProtoTcp && reopens(c, d, upper)) begin
       r = acl(d, zone_cfg[d.zone]);
+      if (stats != null && r.action == ACT_DROP) stats.denied(f, d, r, 1);
       if (r.action == ACT_DROP) return r;
       c.rule       = r.rule;
       c.rule_valid = r.rule_valid;

@@ -88,6 +88,7 @@ class vfw_scoreboard;
     // Reset empties the table, so no key is live any more
     live_keys.delete();
     event_log.delete();
+    event_frames.delete();
   endfunction
 
   // ==========================================================================
@@ -325,6 +326,7 @@ class vfw_scoreboard;
   // Event records: six 64-bit beats. A key is live from its create event to
   // its delete event, and may never be created twice while live.
   bit [63:0] event_log[$];
+  vfw_frame  event_frames[$];
   bit        live_keys[string];
   int        creates;
   int        deletes;
@@ -348,6 +350,7 @@ class vfw_scoreboard;
       fail("event record while the connection table was never ready");
     head = event_word(seen, 0);
     event_log.push_back(head);
+    event_frames.push_back(seen);
     if (head[47:33] != 0) fail($sformatf("event reserved bits set: %016h", head));
     key = $sformatf("%0h/%0h/%0h/%0h%0h/%0h%0h/%0h", head[11:8], head[19:12], head[20],
                     event_word(seen, 1), event_word(seen, 2), event_word(seen, 3),

@@ -5,6 +5,14 @@
 // Each test class answers for its own names and hands the rest to its parent
 function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   vfw_lookup_tests lookup;
+  vfw_stats_tests  stats;
+  if (name inside {"rule_counters", "rule_counter_burst", "rule_counter_reuse",
+                   "rule_counter_retired", "event_fields", "event_mask", "event_flood",
+                   "event_delete", "control", "reset_stats", "drop_reasons",
+                   "drop_revalidated"}) begin
+    stats = new(env);
+    return stats;
+  end
   lookup = new(env);
   return lookup;
 endfunction
