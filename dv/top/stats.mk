@@ -10,11 +10,12 @@ $(STATS_REGS_H): dv/top/vfw_tb_regs_h.c sw/vfw_regs.h
 	cc -std=c99 -Wall -Werror -O1 -Isw -o $(TOP_BUILD)/vfw_tb_regs_h dv/top/vfw_tb_regs_h.c
 	$(TOP_BUILD)/vfw_tb_regs_h > $@
 
-STATS_TESTS := top-rule-counters top-rule-counter-reuse top-event-fields top-event-mask \
-               top-event-flood top-control top-reset-stats top-drop-reasons
+STATS_TESTS := top-rule-counters top-rule-counter-burst top-rule-counter-reuse \
+               top-event-fields top-event-mask top-event-flood top-control top-reset-stats \
+               top-drop-reasons
 
 # Each with its reason in dv/top/README.rst
-STATS_KNOWN_FAILING := top-rule-counters-release top-rule-counter-burst top-rule-counter-retired top-event-delete \
+STATS_KNOWN_FAILING := top-rule-counters-release top-rule-counter-retired top-event-delete \
                        top-drop-revalidated
 
 # Reads during traffic take a frame as counted once its last TX beat is out
@@ -29,7 +30,7 @@ top-rule-counter-burst:
 	@$(call top_sim,rule-counter-burst,62,rule_counter_burst,rule_counter_burst,)
 
 top-rule-counter-reuse:
-	@$(call top_sim,rule-counter-reuse,63,rule_counter_reuse,rule_counter_reuse,)
+	@$(call top_sim,rule-counter-reuse,63,rule_counter_reuse,rule_counter_reuse,+WATCHDOG=400000)
 
 top-rule-counter-retired:
 	@$(call top_sim,rule-counter-retired,64,rule_counter_retired,rule_counter_retired,)

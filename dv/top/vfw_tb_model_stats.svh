@@ -109,6 +109,8 @@ class vfw_stats_model;
   vfw_model    model;
   vfw_tb_event expected[$];
   bit [3:0]    event_mask = 4'hE;
+  // Keys whose create record has been received, for the deletes to come
+  bit          created_keys[string];
   bit          refuse_zone[Zones];
 
   // Tick of a cycle, for timestamps: ticks counted from reset_cycle
@@ -128,6 +130,7 @@ class vfw_stats_model;
 
   function void reset();
     expected.delete();
+    created_keys.delete();
     event_mask = 4'hE;
     divider    = 57500;
     check_time = 1;
@@ -254,6 +257,8 @@ class vfw_stats_model;
       end
       want.matched = 1;
       want.seen_at = got.seen_at;
+      if (got.kind == StatsEventCreate) created_keys[got.key()] = 1;
+      if (got.kind == StatsEventDelete) created_keys.delete(got.key());
       if (want.optional) optional_seen++;
       if (!want.rule_known && got.rule != 0)
         $display("%s: note: record with no rule carries rule %0d generation %0d", tag, got.rule,

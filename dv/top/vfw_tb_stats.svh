@@ -394,10 +394,11 @@ class vfw_stats_tests extends vfw_lookup_tests;
   // Bursts of dropped frames of distinct bank-0 rules from both windows
   // ==========================================================================
 
-  // Each round puts a miss at the head of both windows and 24 refused TCP
-  // segments behind it, so that both windows release their drops together
-  // once the misses are decided. Port 0 uses the flows it originates and
-  // port 1 its own, so the two ports hit distinct rules of bank 0.
+  // Each round puts eight misses at the head of both windows and 40 refused
+  // TCP segments of 16 flows behind them. The misses wait for the ACL in turn, so both
+  // windows hold a backlog of drops when the last miss is decided, and both
+  // release it at once. Port 0 uses the flows it originates and port 1 its
+  // own, so the two ports hit distinct rules of bank 0.
   task rule_counter_burst();
     bit      ok;
     vfw_rule rules[$];
@@ -407,11 +408,11 @@ class vfw_stats_tests extends vfw_lookup_tests;
     stats_start(ZONE_STATEFUL);
     flows.delete();
     for (int p = 0; p < Ports; p++)
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < 16; i++) begin
         vfw_flow fl = new_flow(1, 0, p, i);
         flows.push_back(fl);
         mine[p].push_back(fl);
-        slots.push_back(4 * (8 * p + i) + 4);
+        slots.push_back(4 * (16 * p + i) + 4);
         rules.push_back(flow_rule(fl));
       end
     allow_slot = 1;
@@ -421,9 +422,10 @@ class vfw_stats_tests extends vfw_lookup_tests;
     if (!ok) return;
     open_flows(flows);
     for (int round = 0; round < rounds; round++) begin
-      for (int p = 0; p < Ports; p++) env.send(p, new_udp(p, 6000 + round));
-      for (int k = 0; k < 24; k++)
-        for (int p = 0; p < Ports; p++) env.send(p, no_flags(mine[p][k % 8], 0));
+      for (int k = 0; k < 8; k++)
+        for (int p = 0; p < Ports; p++) env.send(p, new_udp(p, 6000 + round));
+      for (int k = 0; k < 40; k++)
+        for (int p = 0; p < Ports; p++) env.send(p, no_flags(mine[p][k % 16], 0));
       env.drain(100);
     end
     finish_traffic();
@@ -811,7 +813,7 @@ class vfw_stats_tests extends vfw_lookup_tests;
     bit [31:0]   drops, status;
     int          required, open;
     int          floods = plusarg_int("FLOODS", 2000);
-    vfw_tb_event made[$];
+    bit          first_keys[string];
     hit_setup(ok);
     if (!ok) return;
     stats.reset_cycle = env.sb.accept_from - 3;
@@ -843,8 +845,15 @@ class vfw_stats_tests extends vfw_lookup_tests;
       env.fail($sformatf("EVENT_DROPS %0d, records made %0d less 10 held", drops, required));
     if (!status[StatsIrqEventDrop]) env.fail("IRQ_STATUS.event_drop not set after lost records");
     if (env.cif.irq !== 1'b1) env.fail("irq low with event_drop set and enabled");
-    made = stats.expected;
-    made.sort() with (item.made_from);
+    // The buffer keeps the first records made. Which of two SYNs close
+    // together makes its record first is not stated (a create waits for the
+    // insert, a deny does not), so each held record must come from one of
+    // the first 20 SYNs.
+    for (int i = 0; i < 20 && i < order.size(); i++) begin
+      vfw_tb_event early = new();
+      early.set_key(env.model.parse(order[i]));
+      first_keys[early.key()] = 1;
+    end
     env.events.stall_percent = 0;
     env.cycles(300);
     if (env.sb.event_frames.size() != 10)
@@ -852,9 +861,8 @@ class vfw_stats_tests extends vfw_lookup_tests;
                          env.sb.event_frames.size()));
     foreach (env.sb.event_frames[r]) begin
       vfw_tb_event got = vfw_tb_event::decode(env.sb.event_frames[r]);
-      if (r < made.size() && got.key() != made[r].key())
-        env.fail($sformatf("held record %0d is %s, the record made %0d was %s", r,
-                           got.describe(), r, made[r].describe()));
+      if (!first_keys.exists(got.key()))
+        env.fail($sformatf("held record %0d is %s, not of the first 20 SYNs", r, got.describe()));
     end
     foreach (stats.expected[i]) stats.expected[i].optional = 1;
     env.errors += stats.check_events(env.sb, "held flood");
@@ -897,15 +905,25 @@ class vfw_stats_tests extends vfw_lookup_tests;
   // Delete events: revalidation, flush, TCP close and idle
   // ==========================================================================
 
-  // Expect one delete of every connection the model holds, then forget them
-  function void expect_deletes(bit [3:0] reason, bit only_doomed = 0);
-    foreach (env.model.conns[key]) begin
-      vfw_conn c = env.model.conns[key];
-      bit [3:0] why = reason;
-      if (only_doomed && !c.doomed) continue;
-      if (reason == StatsDeleteIdle && c.state inside {TCP_TIME_WAIT, TCP_CLOSED})
+  // Expect one delete of each connection listed. One whose create record
+  // never came may or may not be deleted with a record.
+  function void expect_deletes(vfw_conn list[$], bit [3:0] reason);
+    foreach (list[i]) begin
+      vfw_tb_event probe = new();
+      bit [3:0]    why = reason;
+      probe.set_key(list[i].orig_desc);
+      if (reason == StatsDeleteIdle && list[i].state inside {TCP_TIME_WAIT, TCP_CLOSED})
         why = StatsDeleteTcpClose;
-      stats.deleted(c, why, env.cif.cycle, env.model.open_create.exists(key));
+      stats.deleted(list[i], why, env.cif.cycle, !stats.created_keys.exists(probe.key()));
+    end
+  endfunction
+
+  function void live_connections(ref vfw_conn list[$], ref string keys[$]);
+    list.delete();
+    keys.delete();
+    foreach (env.model.conns[key]) begin
+      list.push_back(env.model.conns[key]);
+      keys.push_back(key);
     end
   endfunction
 
@@ -913,6 +931,9 @@ class vfw_stats_tests extends vfw_lookup_tests;
     bit      ok;
     vfw_rule rules[$];
     vfw_rule deny_udp;
+    vfw_conn live[$];
+    vfw_conn doomed[$];
+    string   keys[$];
     stats_start(ZONE_STATEFUL);
     rules.push_back(allow_all());
     load_at('{0}, rules, ok);
@@ -929,9 +950,14 @@ class vfw_stats_tests extends vfw_lookup_tests;
     rules.push_back(deny_udp);
     rules.push_back(allow_all());
     env.model.settle(longint'(1) << 62);
+    check_events("flows opened");
+    events_checked();
+    live_connections(live, keys);
     load_at('{1, 2}, rules, ok);
     if (!ok) return;
-    expect_deletes(StatsDeleteRevalidate, 1);
+    foreach (keys[i]) if (!env.model.conns.exists(keys[i])) doomed.push_back(live[i]);
+    if (doomed.size() == 0) env.fail("the revalidating commit denied no connection");
+    expect_deletes(doomed, StatsDeleteRevalidate);
     env.cycles(2000);
     check_events("revalidate");
     events_checked();
@@ -939,7 +965,8 @@ class vfw_stats_tests extends vfw_lookup_tests;
     // Flush: every connection left
     env.model.flushing = 1;
     env.model.settle(longint'(1) << 62);
-    expect_deletes(StatsDeleteFlush);
+    live_connections(live, keys);
+    expect_deletes(live, StatsDeleteFlush);
     env.set_ctrl(0, 1, OVERFLOW_REFUSE, 1);
     env.wait_table_ready(TableInitCycles, ok);
     env.model.flush_done();
@@ -988,7 +1015,10 @@ class vfw_stats_tests extends vfw_lookup_tests;
     end
     env.drain(200);
     env.model.settle(longint'(1) << 62);
-    expect_deletes(StatsDeleteIdle);
+    check_events("flows opened again");
+    events_checked();
+    live_connections(live, keys);
+    expect_deletes(live, StatsDeleteIdle);
     stats.check_time = 0;
     env.write(StatsTickDivider, 32'd8);
     for (int s = 0; s < 8; s++) env.write(StatsTimeout + 16'(4 * s), 32'd40);
