@@ -131,6 +131,11 @@ Tests and checks that fail now and are kept out of `make ci`:
   connection in place, because the commit walk is not connected.
 - `top-flow-case-4` and `-5`: the flow-model cases of aging and eviction are
   not written, because neither is connected.
+- `top-rule-counter-retired`, `top-event-delete` and `top-drop-revalidated`:
+  the retired-rule pair, delete records and `revalidated` drops need the
+  sweeper, which is not connected.
+- `top-rule-counters-release`: a rule counter read misses a frame that began
+  on TX before the read but had not been sent out in full.
 - `test-lookup_key-zone`: the bucket hashes do not see zone bits 3:2, so keys
   of zones that differ only there share both buckets. Moving the zone into
   the hashed bits passed this check but changed the bucket spread enough to
@@ -203,8 +208,8 @@ Weaknesses found by tests, probes or reasoning:
   connections older than the last commit while the walk is missing, tells
   forward decisions apart by rule only through host copies, accepts
   `table_full` for IPv6 inserts and for IPv4 inserts past 3/4 occupancy
-  because it cannot know the keyed hashes, checks events only for a second
-  create of a live key and a delete of an unknown key, and takes the table
+  because it cannot know the keyed hashes, compares event records field by
+  field only in the tests of `dv/top/stats.mk`, and takes the table
   as possibly ready anywhere between the walk and 20,000 cycles after reset.
 - The loader testbench skips the R11 sets at the layout size (no free
   slots), does not check `LOAD_ROWS` and `LOAD_FREE` during a drain (the
