@@ -1488,11 +1488,22 @@ class vfw_stats_tests extends vfw_lookup_tests;
     if (!(bus.arready && bus.awready && bus.wready))
       env.fail($sformatf("access not taken in the second cycle after reset: ready %b%b%b",
                          bus.arready, bus.awready, bus.wready));
-    while (!(bus.arready && bus.awready && bus.wready)) begin
-      if (bus.arready) bus.arvalid <= 0;
-      if (bus.awready) bus.awvalid <= 0;
-      if (bus.wready) bus.wvalid <= 0;
-      @(posedge bus.clk);
+    begin
+      bit read_taken = bus.arready;
+      bit address_taken = bus.awready;
+      bit data_taken = bus.wready;
+      waited = 0;
+      while (!(read_taken && address_taken && data_taken) && waited++ < 100) begin
+        if (read_taken) bus.arvalid <= 0;
+        if (address_taken) bus.awvalid <= 0;
+        if (data_taken) bus.wvalid <= 0;
+        @(posedge bus.clk);
+        read_taken |= bus.arready;
+        address_taken |= bus.awready;
+        data_taken |= bus.wready;
+      end
+      if (!(read_taken && address_taken && data_taken))
+        env.fail("access presented in the first cycle after reset never taken");
     end
     bus.arvalid <= 0;
     bus.awvalid <= 0;
@@ -1712,7 +1723,6 @@ class vfw_stats_tests extends vfw_lookup_tests;
       send_spaced(gen.malformed(0, 0, i).build(p), 20);
       send_spaced(gen.too_deep(300).build(p), 20);
       send_spaced(gen.non_ip(80).build(p), 20);
-      f = udp(100, p);
       f = gen.base(100, 1, 12'd400).build(p);
       f.error = 1;
       send_spaced(f, 20);
