@@ -58,6 +58,7 @@ rtl/vfw_policy_loader_cmd.sv
 rtl/vfw_policy_loader_mem.sv
 rtl/vfw_policy_loader.sv
 rtl/vfw_csr_window.sv
+rtl/vfw_csr_control.sv
 rtl/vfw_csr_lookup.sv
 rtl/vfw_csr.sv
 rtl/vfw_top.sv

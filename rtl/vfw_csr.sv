@@ -97,47 +97,15 @@ module vfw_csr
   // ==========================================================================
 
   localparam int unsigned StrbBits = AxilDataBits / 8;
-  localparam int unsigned IrqBits = 3;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
 
-  // One tick every 100 us at 575 MHz, so the 16-bit timestamp wraps in 6.5 s
-  localparam logic [15:0] TickDividerReset = 16'd57500;
-
-
-  // Table windows are aligned to their size
-  localparam logic [AxilAddrBits-1:0] TableMask = AxilAddrBits'(Zones * 4 - 1);
-  localparam logic [AxilAddrBits-1:0] VlanMask = AxilAddrBits'(VlanMapEntries * 4 - 1);
   localparam int unsigned PortShift = $clog2(RegCounterPort);
   localparam int unsigned CounterCount = CntHostCut + 1;
 
-  // Register field positions
-  localparam int unsigned ZoneModeLo = 0;
-  localparam int unsigned ZoneNonIpLo = 2;
-  localparam int unsigned ZoneNoMatchLo = 4;
-  localparam int unsigned ZoneMirror = 6;
-  localparam int unsigned VlanVidLo = 0;
-  localparam int unsigned VlanZoneLo = 16;
-  localparam int unsigned VlanValid = 31;
-
-  typedef enum logic [4:0] {
+  typedef enum logic [2:0] {
     SEL_NONE,
-    SEL_ID,
-    SEL_CONFIG_RULES,
-    SEL_CONFIG_SLOTS,
-    SEL_CTRL,
-    SEL_STATUS,
-    SEL_IRQ_STATUS,
-    SEL_IRQ_ENABLE,
-    SEL_BUF_RESERVE0,
-    SEL_BUF_RESERVE1,
-    SEL_BUF_FREE,
-    SEL_TICK_DIVIDER,
-    SEL_ZONE_CFG,
-    SEL_VLAN_MAP0,
-    SEL_VLAN_MAP1,
-    SEL_ZONE_DEFAULTS,
     SEL_COUNTER_LOW,
     SEL_COUNTER_HIGH,
     SEL_LOADER,
@@ -145,10 +113,9 @@ module vfw_csr
   } vfw_csr_sel_e;
 
   typedef struct packed {
-    vfw_csr_sel_e        kind;
-    logic [ZoneBits-1:0] entry;
-    logic                port;
-    logic [4:0]          index;
+    vfw_csr_sel_e kind;
+    logic         port;
+    logic [4:0]   index;
   } vfw_csr_sel_t;
 
   typedef enum logic [2:0] {
@@ -163,6 +130,7 @@ module vfw_csr
   // Address decode
   // ==========================================================================
 
+  // Counters and register windows. The register blocks decode their own.
   function automatic vfw_csr_sel_t decode(logic [AxilAddrBits-1:2] addr);
     vfw_csr_sel_t                    sel;
     logic         [AxilAddrBits-1:0] word;
@@ -174,41 +142,10 @@ module vfw_csr
     counter   = offset[PortShift-1:3];
     sel       = '0;
     sel.kind  = SEL_NONE;
-    sel.entry = word[2+:ZoneBits];
     sel.port  = offset[PortShift];
     sel.index = 5'(counter);
 
-    if (word == RegId) begin
-      sel.kind = SEL_ID;
-    end else if (word == RegConfigRules) begin
-      sel.kind = SEL_CONFIG_RULES;
-    end else if (word == RegConfigSlots) begin
-      sel.kind = SEL_CONFIG_SLOTS;
-    end else if (word == RegCtrl) begin
-      sel.kind = SEL_CTRL;
-    end else if (word == RegStatus) begin
-      sel.kind = SEL_STATUS;
-    end else if (word == RegIrqStatus) begin
-      sel.kind = SEL_IRQ_STATUS;
-    end else if (word == RegIrqEnable) begin
-      sel.kind = SEL_IRQ_ENABLE;
-    end else if (word == RegBufReserve0) begin
-      sel.kind = SEL_BUF_RESERVE0;
-    end else if (word == RegBufReserve1) begin
-      sel.kind = SEL_BUF_RESERVE1;
-    end else if (word == RegBufFree) begin
-      sel.kind = SEL_BUF_FREE;
-    end else if (word == RegTickDivider) begin
-      sel.kind = SEL_TICK_DIVIDER;
-    end else if ((word & ~TableMask) == RegZoneCfgBase) begin
-      sel.kind = SEL_ZONE_CFG;
-    end else if ((word & ~VlanMask) == RegVlanMap0Base) begin
-      sel.kind = SEL_VLAN_MAP0;
-    end else if ((word & ~VlanMask) == RegVlanMap1Base) begin
-      sel.kind = SEL_VLAN_MAP1;
-    end else if (word == RegZoneDefaults) begin
-      sel.kind = SEL_ZONE_DEFAULTS;
-    end else if (word >= RegLoaderBase && word <= RegLoaderLast) begin
+    if (word >= RegLoaderBase && word <= RegLoaderLast) begin
       sel.kind = SEL_LOADER;
     end else if (word >= RegRuleCntBase && word <= RegRuleCntLast) begin
       sel.kind = SEL_RULE_CNT;
@@ -219,70 +156,37 @@ module vfw_csr
     return sel;
   endfunction
 
-  // Byte lanes
-  function automatic logic [AxilDataBits-1:0] merge(logic [AxilDataBits-1:0] old_value,
-                                                    logic [AxilDataBits-1:0] new_value,
-                                                    logic [StrbBits-1:0] strobe);
-    logic [AxilDataBits-1:0] merged;
-    for (int lane = 0; lane < StrbBits; lane++) begin
-      merged[lane*8+:8] = strobe[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
-    end
-    return merged;
-  endfunction
-
-  // ==========================================================================
-  // Register state
-  // ==========================================================================
-
-  logic                                                 active_q;
-  logic                                                 fail_open_q;
-  logic                                                 revalidate_q;
-  vfw_overflow_e                                        overflow_q;
-  logic          [     IrqBits-1:0]                     irq_status_q;
-  logic          [     IrqBits-1:0]                     irq_enable_q;
-  logic                                                 irq_q;
-  logic          [       Ports-1:0][     CountBits-1:0] reserve_q;
-  logic          [            15:0]                     tick_divider_q;
-  vfw_zone_cfg_t [       Zones-1:0]                     zone_cfg_q;
-  vfw_vlan_map_t [       Ports-1:0][VlanMapEntries-1:0] vlan_map_q;
-  logic          [       Ports-1:0][      ZoneBits-1:0] untagged_zone_q;
-  logic          [       Ports-1:0][      ZoneBits-1:0] default_zone_q;
-  logic          [            31:0]                     snapshot_high_q;
-  logic                                                 flush_q;
-
   // ==========================================================================
   // Write channel
   // ==========================================================================
 
-  logic                                                 aw_held_q;
-  logic          [AxilAddrBits-1:2]                     aw_addr_q;
-  logic                                                 w_held_q;
-  logic          [AxilDataBits-1:0]                     w_data_q;
-  logic          [    StrbBits-1:0]                     w_strb_q;
-  logic                                                 bvalid_q;
-  logic          [             1:0]                     bresp_q;
-  logic                                                 write_wait_q;
+  logic                            active_q;
+  logic                            aw_held_q;
+  logic         [AxilAddrBits-1:2] aw_addr_q;
+  logic                            w_held_q;
+  logic         [AxilDataBits-1:0] w_data_q;
+  logic         [    StrbBits-1:0] w_strb_q;
+  logic                            bvalid_q;
+  logic         [             1:0] bresp_q;
+  logic                            write_wait_q;
 
-  logic                                                 write_fire;
+  logic                            write_fire;
   // Counter fields are decoded for reads only
   /* verilator lint_off UNUSEDSIGNAL */
-  vfw_csr_sel_t                                         write_sel;
+  vfw_csr_sel_t                    write_sel;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [AxilDataBits-1:0]                     write_old;
-  logic          [AxilDataBits-1:0]                     write_value;
-  logic                                                 write_window;
-  logic                                                 write_refused;
-  logic                                                 lookup_write_hit;
-  logic                                                 lookup_refused;
-  logic                                                 lookup_read_hit;
-  logic          [AxilDataBits-1:0]                     lookup_read_value;
+  logic                            write_window;
+  logic                            write_refused;
+  logic                            control_write_hit;
+  logic                            lookup_write_hit;
+  logic                            lookup_refused;
 
   // Window accesses
-  logic                                                 window_write_done;
-  logic                                                 window_read_done;
-  reg_rsp_t                                             window_rsp;
-  reg_req_t                                             window_write_req;
-  reg_req_t                                             window_read_req;
+  logic                            window_write_done;
+  logic                            window_read_done;
+  reg_rsp_t                        window_rsp;
+  reg_req_t                        window_write_req;
+  reg_req_t                        window_read_req;
 
   assign s_axil_awready = active_q && !aw_held_q && !bvalid_q && !write_wait_q;
   assign s_axil_wready = active_q && !w_held_q && !bvalid_q && !write_wait_q;
@@ -291,10 +195,11 @@ module vfw_csr
 
   assign write_fire = aw_held_q && w_held_q && !bvalid_q;
   assign write_sel = decode(aw_addr_q);
-  assign write_value = merge(write_old, w_data_q, w_strb_q);
   assign write_window = (write_sel.kind == SEL_LOADER) || (write_sel.kind == SEL_RULE_CNT);
 
-  assign write_refused = ((write_sel.kind == SEL_NONE) && !lookup_write_hit) || lookup_refused;
+  // Counters are read only, and a write of them is answered OKAY
+  assign write_refused = ((write_sel.kind == SEL_NONE) && !control_write_hit && !lookup_write_hit)
+      || lookup_refused;
 
   always_comb begin
     window_write_req       = '0;
@@ -355,12 +260,19 @@ module vfw_csr
   logic          [AxilAddrBits-1:2] ar_addr_q;
   logic          [AxilDataBits-1:0] rdata_q;
   logic          [             1:0] rresp_q;
+  logic          [            31:0] snapshot_high_q;
 
   vfw_csr_sel_t                     read_sel;
-  logic          [AxilDataBits-1:0] read_value;
   logic                             read_window;
+  logic                             read_mapped;
+  logic          [AxilDataBits-1:0] read_value;
+  logic                             control_read_hit;
+  logic          [AxilDataBits-1:0] control_read_value;
+  logic                             lookup_read_hit;
+  logic          [AxilDataBits-1:0] lookup_read_value;
 
   assign read_window = (read_sel.kind == SEL_LOADER) || (read_sel.kind == SEL_RULE_CNT);
+  assign read_mapped = (read_sel.kind != SEL_NONE) || control_read_hit || lookup_read_hit;
 
   always_comb begin
     window_read_req      = '0;
@@ -374,9 +286,20 @@ module vfw_csr
 
   assign read_sel = decode(ar_addr_q);
 
+  always_comb begin
+    read_value = '0;
+    if (control_read_hit) begin
+      read_value = control_read_value;
+    end else if (lookup_read_hit) begin
+      read_value = lookup_read_value;
+    end else if (read_sel.kind == SEL_COUNTER_HIGH) begin
+      read_value = snapshot_high_q;
+    end
+  end
+
   // Counter fetch
-  assign cnt_rd_req = (read_state_q == READ_DECODE) && (read_sel.kind == SEL_COUNTER_LOW);
-  assign cnt_rd_port = read_sel.port;
+  assign cnt_rd_req   = (read_state_q == READ_DECODE) && (read_sel.kind == SEL_COUNTER_LOW);
+  assign cnt_rd_port  = read_sel.port;
   assign cnt_rd_index = read_sel.index;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -395,13 +318,13 @@ module vfw_csr
           end
         end
         READ_DECODE: begin
-          rresp_q <= (read_sel.kind == SEL_NONE && !lookup_read_hit) ? RespSlverr : RespOkay;
+          rresp_q <= read_mapped ? RespOkay : RespSlverr;
           if (read_sel.kind == SEL_COUNTER_LOW) begin
             read_state_q <= READ_COUNTER;
           end else if (read_window) begin
             read_state_q <= READ_WINDOW;
           end else begin
-            rdata_q      <= lookup_read_hit ? lookup_read_value : read_value;
+            rdata_q      <= read_value;
             read_state_q <= READ_RESPOND;
           end
         end
@@ -429,199 +352,38 @@ module vfw_csr
   end
 
   // ==========================================================================
-  // Register views
+  // Mode, zone, buffer and interrupt registers
   // ==========================================================================
 
-  function automatic logic [31:0] zone_cfg_word(vfw_zone_cfg_t cfg);
-    logic [31:0] word;
-    word                   = '0;
-    word[ZoneModeLo+:2]    = cfg.mode;
-    word[ZoneNonIpLo+:2]   = cfg.non_ip_action;
-    word[ZoneNoMatchLo+:2] = cfg.no_match_action;
-    word[ZoneMirror]       = cfg.mirror;
-    return word;
-  endfunction
-
-  function automatic logic [31:0] vlan_map_word(vfw_vlan_map_t entry);
-    logic [31:0] word;
-    word                        = '0;
-    word[VlanValid]             = entry.valid;
-    word[VlanZoneLo+:ZoneBits]  = entry.zone;
-    word[VlanVidLo+:VlanIdBits] = entry.vid;
-    return word;
-  endfunction
-
-  function automatic logic [31:0] ctrl_word();
-    logic [31:0] word;
-    word                    = '0;
-    word[CtrlFailOpen]      = fail_open_q;
-    word[CtrlRevalidate]    = revalidate_q;
-    word[CtrlOverflowLo+:2] = overflow_q;
-    return word;
-  endfunction
-
-  function automatic logic [31:0] zone_defaults_word();
-    logic [31:0] word;
-    word = '0;
-    for (int p = 0; p < Ports; p++) begin
-      word[p*2*ZoneBits+:ZoneBits]          = untagged_zone_q[p];
-      word[p*2*ZoneBits+ZoneBits+:ZoneBits] = default_zone_q[p];
-    end
-    return word;
-  endfunction
-
-  always_comb begin
-    read_value = '0;
-    unique case (read_sel.kind)
-      SEL_ID: read_value = VfwIdValue;
-      SEL_CONFIG_RULES: read_value = 32'(CFG.rules);
-      SEL_CONFIG_SLOTS: read_value = 32'(CFG.buckets * Ways);
-      SEL_CTRL: read_value = ctrl_word();
-      SEL_STATUS:
-      read_value = (32'(table_ready) << StatusTableReady) | (32'(table_empty) << StatusTableEmpty);
-      SEL_IRQ_STATUS: read_value = 32'(irq_status_q);
-      SEL_IRQ_ENABLE: read_value = 32'(irq_enable_q);
-      SEL_BUF_RESERVE0: read_value = 32'(reserve_q[0]);
-      SEL_BUF_RESERVE1: read_value = 32'(reserve_q[1]);
-      SEL_BUF_FREE: read_value = 32'(free_pages);
-      SEL_TICK_DIVIDER: read_value = 32'(tick_divider_q);
-      SEL_ZONE_CFG: read_value = zone_cfg_word(zone_cfg_q[read_sel.entry]);
-      SEL_VLAN_MAP0: read_value = vlan_map_word(vlan_map_q[0][read_sel.entry]);
-      SEL_VLAN_MAP1: read_value = vlan_map_word(vlan_map_q[1][read_sel.entry]);
-      SEL_ZONE_DEFAULTS: read_value = zone_defaults_word();
-      SEL_COUNTER_HIGH: read_value = snapshot_high_q;
-      default: read_value = '0;
-    endcase
-  end
-
-  // Old value under the write, so unstrobed bytes keep their contents
-  always_comb begin
-    write_old = '0;
-    unique case (write_sel.kind)
-      SEL_CTRL:          write_old = ctrl_word();
-      SEL_IRQ_ENABLE:    write_old = 32'(irq_enable_q);
-      SEL_BUF_RESERVE0:  write_old = 32'(reserve_q[0]);
-      SEL_BUF_RESERVE1:  write_old = 32'(reserve_q[1]);
-      SEL_TICK_DIVIDER:  write_old = 32'(tick_divider_q);
-      SEL_ZONE_CFG:      write_old = zone_cfg_word(zone_cfg_q[write_sel.entry]);
-      SEL_VLAN_MAP0:     write_old = vlan_map_word(vlan_map_q[0][write_sel.entry]);
-      SEL_VLAN_MAP1:     write_old = vlan_map_word(vlan_map_q[1][write_sel.entry]);
-      SEL_ZONE_DEFAULTS: write_old = zone_defaults_word();
-      default:           write_old = '0;
-    endcase
-  end
-
-  // ==========================================================================
-  // Register writes
-  // ==========================================================================
-
-  // A field written with its reserved code 3 keeps its value
-  function automatic logic is_reserved(logic [1:0] code);
-    return code == 2'd3;
-  endfunction
-
-  logic [IrqBits-1:0] irq_set;
-  logic [IrqBits-1:0] irq_clear;
-
-  assign irq_set = {irq_counter_half, irq_event_drop, irq_host_cut};
-  assign irq_clear = (write_fire && (write_sel.kind == SEL_IRQ_STATUS)) ?
-      (w_data_q[IrqBits-1:0] & {IrqBits{w_strb_q[0]}}) : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fail_open_q     <= 1'b0;
-      revalidate_q    <= 1'b0;
-      overflow_q      <= OVERFLOW_REFUSE;
-      irq_status_q    <= '0;
-      irq_enable_q    <= '0;
-      irq_q           <= 1'b0;
-      reserve_q       <= {Ports{CountBits'(CFG.reserve_pages)}};
-      tick_divider_q  <= TickDividerReset;
-      untagged_zone_q <= '0;
-      default_zone_q  <= '0;
-      for (int z = 0; z < Zones; z++) begin
-        zone_cfg_q[z] <= '{
-            mode: ZONE_BYPASS,
-            non_ip_action: ACT_FORWARD,
-            no_match_action: ACT_DROP,
-            mirror: 1'b0
-        };
-      end
-      vlan_map_q <= '0;
-      flush_q    <= 1'b0;
-    end else begin
-      // Set wins over a clear in the same cycle
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-      irq_q        <= |(irq_status_q & irq_enable_q);
-      flush_q      <= write_fire && (write_sel.kind == SEL_CTRL) && write_value[CtrlFlush];
-
-      if (write_fire) begin
-        unique case (write_sel.kind)
-          SEL_CTRL: begin
-            fail_open_q  <= write_value[CtrlFailOpen];
-            revalidate_q <= write_value[CtrlRevalidate];
-            if (!is_reserved(write_value[CtrlOverflowLo+:2])) begin
-              overflow_q <= vfw_overflow_e'(write_value[CtrlOverflowLo+:2]);
-            end
-          end
-          SEL_IRQ_ENABLE: begin
-            irq_enable_q <= write_value[IrqBits-1:0];
-          end
-          SEL_BUF_RESERVE0: begin
-            reserve_q[0] <= write_value[CountBits-1:0];
-          end
-          SEL_BUF_RESERVE1: begin
-            reserve_q[1] <= write_value[CountBits-1:0];
-          end
-          SEL_TICK_DIVIDER: begin
-            tick_divider_q <= write_value[15:0];
-          end
-          SEL_ZONE_CFG: begin
-            if (!is_reserved(write_value[ZoneModeLo+:2])) begin
-              zone_cfg_q[write_sel.entry].mode <= vfw_zone_mode_e'(write_value[ZoneModeLo+:2]);
-            end
-            if (!is_reserved(write_value[ZoneNonIpLo+:2])) begin
-              zone_cfg_q[write_sel.entry].non_ip_action <=
-                  vfw_action_e'(write_value[ZoneNonIpLo+:2]);
-            end
-            if (!is_reserved(write_value[ZoneNoMatchLo+:2])) begin
-              zone_cfg_q[write_sel.entry].no_match_action <=
-                  vfw_action_e'(write_value[ZoneNoMatchLo+:2]);
-            end
-            zone_cfg_q[write_sel.entry].mirror <= write_value[ZoneMirror];
-          end
-          SEL_VLAN_MAP0, SEL_VLAN_MAP1: begin
-            vlan_map_q[write_sel.kind==SEL_VLAN_MAP1][write_sel.entry] <= '{
-                valid: write_value[VlanValid],
-                vid: write_value[VlanVidLo+:VlanIdBits],
-                zone: write_value[VlanZoneLo+:ZoneBits]
-            };
-          end
-          SEL_ZONE_DEFAULTS: begin
-            for (int p = 0; p < Ports; p++) begin
-              untagged_zone_q[p] <= write_value[p*2*ZoneBits+:ZoneBits];
-              default_zone_q[p]  <= write_value[p*2*ZoneBits+ZoneBits+:ZoneBits];
-            end
-          end
-          default: begin
-          end
-        endcase
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Outputs
-  // ==========================================================================
-
-  assign fail_open       = fail_open_q;
-  assign revalidate      = revalidate_q;
-  assign overflow_policy = overflow_q;
-  assign tick_divider    = tick_divider_q;
-  assign reserve_pages   = reserve_q;
-  assign zone_cfg        = zone_cfg_q;
-  assign irq             = irq_q;
-  assign flush           = flush_q;
+  vfw_csr_control #(
+      .CFG(CFG)
+  ) u_control (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write           (write_fire && control_write_hit),
+      .write_addr      (aw_addr_q),
+      .write_data      (w_data_q),
+      .write_strb      (w_strb_q),
+      .write_hit       (control_write_hit),
+      .read_addr       (ar_addr_q),
+      .read_hit        (control_read_hit),
+      .read_value      (control_read_value),
+      .zone_cfg        (zone_cfg),
+      .zone_map        (zone_map),
+      .fail_open       (fail_open),
+      .revalidate      (revalidate),
+      .overflow_policy (overflow_policy),
+      .tick_divider    (tick_divider),
+      .reserve_pages   (reserve_pages),
+      .flush           (flush),
+      .free_pages      (free_pages),
+      .table_ready     (table_ready),
+      .table_empty     (table_empty),
+      .irq_host_cut    (irq_host_cut),
+      .irq_event_drop  (irq_event_drop),
+      .irq_counter_half(irq_counter_half),
+      .irq             (irq)
+  );
 
   // ==========================================================================
   // Lookup path and event registers
@@ -684,12 +446,6 @@ module vfw_csr
       .rule_cnt_reg_rsp_valid(rule_cnt_reg_rsp_valid),
       .rule_cnt_reg_rsp      (rule_cnt_reg_rsp)
   );
-
-  for (genvar p = 0; p < Ports; p++) begin : g_zone_map
-    assign zone_map[p].entries       = vlan_map_q[p];
-    assign zone_map[p].untagged_zone = untagged_zone_q[p];
-    assign zone_map[p].default_zone  = default_zone_q[p];
-  end
 
   // ==========================================================================
   // Assertions
