@@ -53,6 +53,8 @@ Unit                  Count    Function
 ``vfw_host_mux``      1        Joins both host copy streams at frame boundaries
 ``vfw_counters``      1        Frame, byte and drop counters per port
 ``vfw_csr``           1        AXI4-Lite registers
+``vfw_rule_counters`` 1        Packet and byte counters of every rule slot
+``vfw_events``        1        Event record buffer and event stream
 ``vfw_acl``           1        Bit-vector classifier with 1,024 rule slots
 ``vfw_conn_table``    1        Eight banks of four-way buckets, inserts, walks
 ``vfw_tcp_prep``      1        Segment-only terms of the TCP check
@@ -183,6 +185,7 @@ Array                                           Macro bits   Macros
 Free page list, 2 x 256 x 9                     32,768       4 of 128 x 64
 Packet buffer frame records, 2 x 64 x 37        5,888        4 of 32 x 46
 Event records, 2 x 5 x 337                      23,552       16 of 32 x 46
+Rule counter update queues, 2 x 64 x 24         5,888        4 of 32 x 46
 Connection table insert data, 4 x 512           17,664       12 of 32 x 46
 Connection table held buckets, 2 x 4 x 1,024    67,712       46 of 32 x 46
 =============================================== ============ ===============

@@ -432,20 +432,33 @@ Offset              Counter
 Slots at or above ``CONFIG_RULES`` and every write answer SLVERR. The window
 keeps its own snapshot word, so a low-word read here latches a high word that
 only a high-word read inside this window returns. A low-word read includes
-every increment of frames released before its request was taken and is
-answered within 8 cycles (``make test-rule_counters``). When the loader
-places a rule in a slot, both counters of the slot are cleared. Increments of
-frames released up to the cycle the clear is taken are lost, and later ones
-are counted.
+every increment of frames released before its request was taken. It is
+answered within 8 cycles when no update is queued (``make
+test-rule_counters``), and otherwise once the updates queued ahead of it have
+reached the banks, within 140 cycles (``make test-rule_counters-overload``).
+When the loader places a rule in a slot, both counters of the slot are
+cleared. Increments of frames released up to the cycle the clear is taken
+are lost, and later ones are counted. A clear is not taken while an update
+is queued.
 
 The counters sit in four banks selected by the two low bits of the slot, each
 a one-read-one-write memory with one read-modify-write per cycle and eight
 combining registers in front. Two frames of one rule in one cycle are merged
-before the banks. A bank sustains one update per cycle, which covers both
-ports at line rate. A burst of frames of distinct rules in one bank from both
-ports at once, longer than the combining registers absorb, loses increments
-(known issue in the README). After reset a clearing pass of ``CONFIG_RULES``
-/ 4 cycles zeroes the memory, and reads wait for it.
+before the banks. An update that finds no combining register in its bank
+waits in its port's queue of 64 updates, and the later updates of that port
+follow it through the queue. When both ports wait for one bank, its free
+combining registers go to the two ports in alternate cycles.
+
+No increment is lost while each RX port stays within the 100 Gb/s line rate,
+whatever the frame sizes and rules. A window releases at most one frame per
+cycle, and in any n cycles at most the 64 frames it holds plus those that
+arrive meanwhile (one per 3.86 cycles for 64-byte frames). Both ports
+bursting into one bank therefore queue at most about 50 updates each (42 in
+``make test-rule_counters-overload``), which the bank drains at one per
+cycle. Two rule-counted releases in every cycle
+cannot last, because a frame takes at least two beats, and a simulation
+assertion flags a queue that would overflow. After reset a clearing pass of
+``CONFIG_RULES`` / 4 cycles zeroes the memory, and reads wait for it.
 
 5. Reset
 ========

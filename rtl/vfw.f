@@ -50,6 +50,7 @@ rtl/vfw_lookup.sv
 rtl/vfw_flow_ctrl.sv
 rtl/vfw_counters.sv
 rtl/vfw_events.sv
+rtl/vfw_rule_counters_queue.sv
 rtl/vfw_rule_counters_bank.sv
 rtl/vfw_rule_counters.sv
 rtl/vfw_policy_loader_regs.sv

@@ -48,6 +48,8 @@ module vfw_rule_counters
   localparam int unsigned CountBits       = 64;
   localparam int unsigned HalfBits        = 32;
   localparam int unsigned ReadBound       = 8;
+  localparam int unsigned QueueDepth      = 64;
+  localparam int unsigned QueueCountBits  = $clog2(QueueDepth + 2);
   // verilog_format: on
 
   // Register window
@@ -92,6 +94,68 @@ module vfw_rule_counters
   end
 
   // ==========================================================================
+  // Port queues
+  // ==========================================================================
+
+  // A port's update waits in its queue when its bank has no slot for it,
+  // and every later update of the port then goes through the queue as well.
+  // The head of a non-empty queue is offered in place of the port's frame.
+  typedef struct packed {
+    logic [RuleBits-1:0]     rule;
+    logic [FrameLenBits-1:0] length;
+  } update_t;
+
+  logic    [Ports-1:0]                     queue_push;
+  logic    [Ports-1:0]                     queue_pop;
+  logic    [Ports-1:0]                     queue_head_valid;
+  update_t [Ports-1:0]                     queue_head;
+  logic    [Ports-1:0][QueueCountBits-1:0] queue_count;
+  logic    [Ports-1:0][QueueCountBits-1:0] queue_count_next;
+  update_t [Ports-1:0]                     live;
+  logic    [Ports-1:0]                     offer_valid;
+  update_t [Ports-1:0]                     offer;
+  logic    [Ports-1:0]                     taken;
+  logic                                    swap_q;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      live[p].rule = in_slot_q[p];
+      live[p].length = in_length_q[p];
+      offer_valid[p] = queue_head_valid[p] || in_rule_q[p];
+      offer[p] = queue_head_valid[p] ? queue_head[p] : live[p];
+      queue_pop[p] = queue_head_valid[p] && taken[p];
+      queue_push[p] = in_rule_q[p] && (queue_head_valid[p] || !taken[p]);
+      queue_count_next[p] = queue_count[p] + QueueCountBits'(queue_push[p]) -
+          QueueCountBits'(queue_pop[p]);
+    end
+  end
+
+  for (genvar p = 0; p < Ports; p++) begin : g_queue
+    vfw_rule_counters_queue #(
+        .WIDTH($bits(update_t)),
+        .DEPTH(QueueDepth)
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (queue_push[p]),
+        .push_entry(live[p]),
+        .head_valid(queue_head_valid[p]),
+        .head_entry(queue_head[p]),
+        .pop       (queue_pop[p]),
+        .count     (queue_count[p])
+    );
+  end
+
+  // Alternate which port's new word takes a free slot first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_q <= 1'b0;
+    end else begin
+      swap_q <= !swap_q;
+    end
+  end
+
+  // ==========================================================================
   // Port merge and bank routing
   // ==========================================================================
 
@@ -100,21 +164,23 @@ module vfw_rule_counters
   logic [       Ports-1:0]                                 update_valid;
   logic [       Ports-1:0][PacketBits-1:0]                 update_packets;
   logic [       Ports-1:0][LengthBits-1:0]                 update_bytes;
+  logic [       Ports-1:0]                                 refused;
 
   logic [CounterBanks-1:0][     Ports-1:0]                 bank_arrival_valid;
   logic [CounterBanks-1:0][     Ports-1:0][ IndexBits-1:0] bank_arrival_index;
   logic [CounterBanks-1:0][     Ports-1:0][PacketBits-1:0] bank_arrival_packets;
   logic [CounterBanks-1:0][     Ports-1:0][LengthBits-1:0] bank_arrival_bytes;
+  logic [CounterBanks-1:0][     Ports-1:0]                 bank_refused;
 
-  assign same_rule = in_rule_q[0] && in_rule_q[1] && (in_slot_q[0] == in_slot_q[1]);
+  assign same_rule = offer_valid[0] && offer_valid[1] && (offer[0].rule == offer[1].rule);
 
   always_comb begin
-    update_valid = in_rule_q;
+    update_valid = offer_valid;
     update_packets[0] = same_rule ? PacketBits'(2) : PacketBits'(1);
     update_packets[1] = PacketBits'(1);
-    update_bytes[0]   = LengthBits'(in_length_q[0]) +
-        (same_rule ? LengthBits'(in_length_q[1]) : LengthBits'(0));
-    update_bytes[1] = LengthBits'(in_length_q[1]);
+    update_bytes[0]   = LengthBits'(offer[0].length) +
+        (same_rule ? LengthBits'(offer[1].length) : LengthBits'(0));
+    update_bytes[1] = LengthBits'(offer[1].length);
     if (same_rule) begin
       update_valid[1] = 1'b0;
     end
@@ -124,12 +190,24 @@ module vfw_rule_counters
     for (int b = 0; b < CounterBanks; b++) begin
       for (int p = 0; p < Ports; p++) begin
         bank_arrival_valid[b][p] = update_valid[p] &&
-            (in_slot_q[p][CounterBankBits-1:0] == CounterBankBits'(b));
-        bank_arrival_index[b][p] = in_slot_q[p][CounterBankBits+:IndexBits];
+            (offer[p].rule[CounterBankBits-1:0] == CounterBankBits'(b));
+        bank_arrival_index[b][p] = offer[p].rule[CounterBankBits+:IndexBits];
         bank_arrival_packets[b][p] = update_packets[p];
         bank_arrival_bytes[b][p] = update_bytes[p];
       end
     end
+  end
+
+  // A merged update is taken or refused for both ports
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      refused[p] = 1'b0;
+      for (int b = 0; b < CounterBanks; b++) begin
+        refused[p] |= bank_refused[b][p];
+      end
+    end
+    taken[0] = offer_valid[0] && !refused[0];
+    taken[1] = same_rule ? taken[0] : (offer_valid[1] && !refused[1]);
   end
 
   // ==========================================================================
@@ -245,6 +323,27 @@ module vfw_rule_counters
     end
   end
 
+  // A read waits until the updates queued before its request have left the
+  // queues, because it must count them
+  logic [Ports-1:0][QueueCountBits-1:0] ahead_q;
+  logic                                 read_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= '0;
+    end else begin
+      for (int p = 0; p < Ports; p++) begin
+        if (accept) begin
+          ahead_q[p] <= queue_count_next[p];
+        end else if (queue_pop[p] && (ahead_q[p] != '0)) begin
+          ahead_q[p] <= ahead_q[p] - QueueCountBits'(1);
+        end
+      end
+    end
+  end
+
+  assign read_clear = (ahead_q == '0);
+
   // ==========================================================================
   // Loader clears
   // ==========================================================================
@@ -253,12 +352,14 @@ module vfw_rule_counters
   // else in its bank, so updates presented up to the handshake cycle are
   // lost and later ones are counted. Clears are refused while a read waits
   // and in the cycle after a clear, so neither reads nor pending updates
-  // starve.
+  // starve. They are also refused while an update is queued or being
+  // queued, because a queued update of the slot would outlive the clear.
   logic                    banks_ready;
   logic                    clear_q;
   logic [RuleSlotBits-1:0] clear_slot_q;
 
-  assign clear_ready = banks_ready && !read_pending_q && !clear_q;
+  assign clear_ready = banks_ready && !read_pending_q && !clear_q && (queue_head_valid == '0) &&
+      (queue_push == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,7 +386,8 @@ module vfw_rule_counters
     logic here_read;
 
     assign here_clear = clear_q && (clear_slot_q[CounterBankBits-1:0] == CounterBankBits'(b));
-    assign here_read  = read_pending_q && (slot_q[CounterBankBits-1:0] == CounterBankBits'(b));
+    assign here_read  = read_pending_q && read_clear &&
+        (slot_q[CounterBankBits-1:0] == CounterBankBits'(b));
 
     vfw_rule_counters_bank #(
         .ENTRIES         (Entries),
@@ -299,6 +401,8 @@ module vfw_rule_counters
         .arrival_index  (bank_arrival_index[b]),
         .arrival_packets(bank_arrival_packets[b]),
         .arrival_bytes  (bank_arrival_bytes[b]),
+        .arrival_swap   (swap_q),
+        .arrival_refused(bank_refused[b]),
         .clear_valid    (here_clear),
         .clear_index    (clear_slot_q[CounterBankBits+:IndexBits]),
         .read_valid     (here_read),
@@ -409,8 +513,13 @@ module vfw_rule_counters
 
   a_read_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && banks_ready) |-> ##[1:ReadBound] reg_rsp_valid)
+      (accept && banks_ready && (queue_count_next == '0)) |-> ##[1:ReadBound] reg_rsp_valid)
   else $error("register read not answered within %0d cycles", ReadBound);
+
+  a_queued_read_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (read_pending_q && read_clear && banks_ready) |-> ##[0:4] (|bank_read_issue))
+  else $error("rule counter read not issued once the queues ahead of it drained");
 
   a_rule_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

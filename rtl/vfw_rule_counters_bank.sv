@@ -12,11 +12,14 @@ module vfw_rule_counters_bank #(
     input logic clk,
     input logic rst_n,
 
-    // Updates for this bank, distinct indices
-    input logic [ARRIVALS-1:0]                       arrival_valid,
-    input logic [ARRIVALS-1:0][       IndexBits-1:0] arrival_index,
-    input logic [ARRIVALS-1:0][ARRIVAL_PKT_BITS-1:0] arrival_packets,
-    input logic [ARRIVALS-1:0][ARRIVAL_LEN_BITS-1:0] arrival_bytes,
+    // Updates for this bank, distinct indices. An update that finds no slot
+    // is refused and offered again by its port's queue.
+    input  logic [ARRIVALS-1:0]                       arrival_valid,
+    input  logic [ARRIVALS-1:0][       IndexBits-1:0] arrival_index,
+    input  logic [ARRIVALS-1:0][ARRIVAL_PKT_BITS-1:0] arrival_packets,
+    input  logic [ARRIVALS-1:0][ARRIVAL_LEN_BITS-1:0] arrival_bytes,
+    input  logic                                      arrival_swap,
+    output logic [ARRIVALS-1:0]                       arrival_refused,
 
     // Zeroing of one word, issued in the cycle it is presented
     input logic                 clear_valid,
@@ -196,6 +199,10 @@ module vfw_rule_counters_bank #(
   logic [       ARRIVALS-1:0][        Slots-1:0] arrival_match;
   logic [       ARRIVALS-1:0][        Slots-1:0] arrival_alloc;
   logic [       ARRIVALS-1:0]                    arrival_lost;
+  logic [       ARRIVALS-1:0]                    arrival_new;
+  logic [       ARRIVALS-1:0]                    turn_new;
+  logic [       ARRIVALS-1:0][        Slots-1:0] turn_alloc;
+  logic [       ARRIVALS-1:0]                    turn_lost;
   logic [          Slots-1:0]                    slot_keep;
   logic [          Slots-1:0]                    slot_next_valid;
   logic [          Slots-1:0][PacketDeltaBits:0] slot_next_packets;
@@ -215,27 +222,39 @@ module vfw_rule_counters_bank #(
   end
 
   always_comb begin
-    logic [Slots-1:0] taken;
-    taken = slot_valid_q;
     for (int a = 0; a < ARRIVALS; a++) begin
       arrival_live[a] = arrival_valid[a] && !(op_clear && (arrival_index[a] == op_index));
       for (int s = 0; s < Slots; s++) begin
         arrival_match[a][s] = arrival_live[a] && slot_valid_q[s] &&
             (slot_index_q[s] == arrival_index[a]);
       end
-      arrival_alloc[a] = '0;
-      arrival_lost[a]  = 1'b0;
-      if (arrival_live[a] && (arrival_match[a] == '0)) begin
-        arrival_lost[a] = 1'b1;
+      arrival_new[a] = arrival_live[a] && (arrival_match[a] == '0);
+    end
+  end
+
+  // Free slots go to the new words in turn, the first turn alternating
+  // between the arrivals so that neither port's queue waits behind the other
+  always_comb begin
+    logic [Slots-1:0] taken;
+    taken = slot_valid_q;
+    for (int turn = 0; turn < ARRIVALS; turn++) begin
+      turn_new[turn]   = arrival_swap ? arrival_new[ARRIVALS-1-turn] : arrival_new[turn];
+      turn_alloc[turn] = '0;
+      turn_lost[turn]  = turn_new[turn];
+      if (turn_new[turn]) begin
         for (int s = Slots - 1; s >= 0; s--) begin
           if (!taken[s]) begin
-            arrival_alloc[a] = '0;
-            arrival_alloc[a][s] = 1'b1;
-            arrival_lost[a] = 1'b0;
+            turn_alloc[turn]    = '0;
+            turn_alloc[turn][s] = 1'b1;
+            turn_lost[turn]     = 1'b0;
           end
         end
-        taken = taken | arrival_alloc[a];
       end
+      taken = taken | turn_alloc[turn];
+    end
+    for (int a = 0; a < ARRIVALS; a++) begin
+      arrival_alloc[a] = arrival_swap ? turn_alloc[ARRIVALS-1-a] : turn_alloc[a];
+      arrival_lost[a]  = arrival_swap ? turn_lost[ARRIVALS-1-a] : turn_lost[a];
     end
   end
 
@@ -253,6 +272,8 @@ module vfw_rule_counters_bank #(
       end
     end
   end
+
+  assign arrival_refused = arrival_lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,10 +388,6 @@ module vfw_rule_counters_bank #(
 `ifndef SYNTHESIS
   // Assertions sample the reset only to disable themselves.
   /* verilator lint_off SYNCASYNCNET */
-  a_no_slot_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) arrival_lost == '0)
-  else $error("rule counter update found no free slot");
-
   logic delta_overflow;
   logic slots_unique;
 

@@ -15,6 +15,7 @@ module tb_rule_counters;
   localparam int unsigned Rules          = Cfg.rules;
   localparam int unsigned PassCycles     = Rules / 4;
   localparam int unsigned ReadBound      = 8;
+  localparam int unsigned QueuedReadBound = 140;
   localparam int unsigned MaxLength      = 9216;
   localparam int unsigned WatchdogCycles = 2000000;
   // verilog_format: on
@@ -143,6 +144,34 @@ module tb_rule_counters;
   logic        [RuleBits-1:0] last_rule       [Ports];
   bit                         last_valid      [Ports];
 
+  // Releases of one port within the line rate. Frames reach the window at
+  // most at the 64-byte line rate (84 bytes with preamble and gap, in
+  // thousandths of a bit against 173.913 bits per cycle at 100 Gb/s), the
+  // window holds 64 of them, and the releases are held back until it is
+  // full and then sent one per cycle until it is empty.
+  localparam longint unsigned MilliBitsPerCycle = 173913;
+  localparam longint unsigned MilliBitsPerFrame = 672000;
+  localparam int unsigned     WindowDepth       = 64;
+
+  longint unsigned            wire_credit       [Ports];
+  int unsigned                window_held       [Ports];
+  bit                         bursting          [Ports];
+
+  function automatic bit burst_release(int port);
+    wire_credit[port] += MilliBitsPerCycle;
+    if (wire_credit[port] >= MilliBitsPerFrame) begin
+      wire_credit[port] -= MilliBitsPerFrame;
+      if (window_held[port] < WindowDepth) window_held[port]++;
+    end
+    if (window_held[port] == WindowDepth) bursting[port] = 1'b1;
+    if (bursting[port] && window_held[port] > 0) begin
+      window_held[port]--;
+      return 1'b1;
+    end
+    bursting[port] = 1'b0;
+    return 1'b0;
+  endfunction
+
   function automatic logic [RuleBits-1:0] pick_rule(int port);
     int unsigned choice;
     choice = $urandom_range(99);
@@ -187,14 +216,14 @@ module tb_rule_counters;
       end
       // Same rule on both ports in one cycle
       if ($urandom_range(99) < 20) next[1].rule = next[0].rule;
-      // Distinct rules with equal low slot bits on both ports, every cycle
+      // Bursts of window releases on distinct rules with equal low slot bits
       if (overload_mode) begin
-        valid              = '1;
-        retired            = '0;
-        next[0].rule_valid = 1'b1;
-        next[1].rule_valid = 1'b1;
-        next[0].rule       = RuleBits'(4 * $urandom_range(Rules / 4 - 1));
-        next[1].rule       = RuleBits'(4 * $urandom_range(Rules / 4 - 1));
+        for (int p = 0; p < Ports; p++) begin
+          valid[p]           = traffic_counted && burst_release(p);
+          retired[p]         = 1'b0;
+          next[p].rule_valid = 1'b1;
+          next[p].rule       = RuleBits'(4 * $urandom_range(Rules / 4 - 1));
+        end
       end
       // Long frames on one rule and on the retired counter, to carry into the high words
       if (carry_mode) begin
@@ -332,7 +361,7 @@ module tb_rule_counters;
                  cycle - reset_cycle
                  ));
           end
-          if (pending_after_pass && (cycle - pending_cycle > ReadBound)) begin
+          if (pending_after_pass && (cycle - pending_cycle > read_bound)) begin
             fail($sformatf(
                  "read of %h answered after %0d cycles", pending_req.addr, cycle - pending_cycle));
           end
@@ -439,6 +468,16 @@ module tb_rule_counters;
     end
   end
 
+  // Queue depth reached, for the report only
+  int unsigned max_queued;
+
+  initial max_queued = 0;
+
+  always @(posedge clk) begin
+    if (32'(u_dut.g_queue[0].u_queue.count) > max_queued) max_queued = u_dut.g_queue[0].u_queue.count;
+    if (32'(u_dut.g_queue[1].u_queue.count) > max_queued) max_queued = u_dut.g_queue[1].u_queue.count;
+  end
+
   // ==========================================================================
   // Phases
   // ==========================================================================
@@ -495,6 +534,7 @@ module tb_rule_counters;
   endtask
 
   int unsigned main_cycles;
+  int unsigned read_bound;
   int unsigned carry_cycles;
 
   initial begin
@@ -502,6 +542,12 @@ module tb_rule_counters;
     if (!$value$plusargs("carry_cycles=%d", carry_cycles)) carry_cycles = 480000;
     carry_mode    = 1'b0;
     overload_mode = $test$plusargs("overload");
+    read_bound    = overload_mode ? QueuedReadBound : ReadBound;
+    foreach (wire_credit[p]) begin
+      wire_credit[p] = 0;
+      window_held[p] = 0;
+      bursting[p]    = 1'b0;
+    end
     $display("main phase %0d cycles, carry phase %0d cycles", main_cycles, carry_cycles);
     errors          = 0;
     checks          = 0;
@@ -578,7 +624,8 @@ module tb_rule_counters;
              frames_counted, same_cycle_hits, back_to_back_hits, clears_done);
     $display(
         "checked responses %0d, rule low-word reads %0d, longest read wait %0d cycles (bound %0d)",
-        checks, rule_reads, max_read_wait, ReadBound);
+        checks, rule_reads, max_read_wait, read_bound);
+    $display("longest port queue %0d updates", max_queued);
     if (same_cycle_hits == 0 || back_to_back_hits == 0 || clears_done == 0 || rule_reads < Rules * 2) begin
       fail("stimulus did not reach every case");
     end

@@ -51,13 +51,18 @@ test-rule_counters:
 	  $(call rule_counters_check,$(RULE_COUNTERS_VERILATOR)/run_$$seed.log) || exit 1; \
 	done
 
-# Both ports every cycle on distinct rules of one bank. This exceeds what the
-# banks sustain and fails, so it stays out of UNIT_TESTS and is listed as a
-# known issue.
+# Both ports release bursts of 64 frames, one per cycle, on distinct rules of
+# one bank, as often as the line rate lets their windows refill, with reads
+# and clears. The update queues take what the bank slots cannot. Two
+# releases in every cycle without end are beyond any engine traffic, because
+# a frame takes at least two beats, so the bursts keep to the line rate.
+UNIT_TESTS += test-rule_counters-overload
+
 test-rule_counters-overload:
 	@mkdir -p $(RULE_COUNTERS_BUILD)
-	set -o pipefail; $(call sim_run,$(RULE_COUNTERS_FILES),tb_rule_counters,1,+overload +main_cycles=2000 $(RULE_COUNTERS_SHORT)) \
-	  > $(RULE_COUNTERS_BUILD)/sim_overload.log 2>&1
-	$(call rule_counters_check,$(RULE_COUNTERS_BUILD)/sim_overload.log)
-
-.PHONY: test-rule_counters-overload
+	set -o pipefail; for seed in 1 2; do \
+	  $(call sim_run,$(RULE_COUNTERS_FILES),tb_rule_counters,$$seed,+overload +main_cycles=20000 $(RULE_COUNTERS_SHORT)) \
+	    > $(RULE_COUNTERS_BUILD)/sim_overload_$$seed.log 2>&1 || exit 1; \
+	  echo "rule_counters bursts on one bank, seed $$seed"; tail -n 3 $(RULE_COUNTERS_BUILD)/sim_overload_$$seed.log; \
+	  $(call rule_counters_check,$(RULE_COUNTERS_BUILD)/sim_overload_$$seed.log) || exit 1; \
+	done

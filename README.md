@@ -136,10 +136,6 @@ Tests and checks that fail now and are kept out of `make ci`:
   the hashed bits passed this check but changed the bucket spread enough to
   make the lookup test's random-start run refuse a hit as
   `classifier_busy`, so that change was reverted.
-- `test-rule_counters-overload`: both ports on distinct rules of one counter
-  bank in every cycle exceed the bank's one update per cycle, and increments
-  are lost. Line-rate traffic cannot sustain it, but a burst of dropped
-  frames released from both windows at once can.
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
@@ -185,6 +181,12 @@ Weaknesses found by tests, probes or reasoning:
   `TICK_DIVIDER` of 8 or more. An IPv6 insert that evicts two IPv4
   occupants and cannot take the second leaves the first deleted. A
   revalidating walk looks directions up with the fragment flags clear.
+- The rule counters are exact only while each RX port stays within the
+  100 Gb/s line rate. Frames sent faster than that, all counted against
+  distinct rules of one counter bank, can overflow a port's update queue,
+  which only a simulation assertion reports. Under a burst into one bank a
+  rule counter read waits for the queued updates (85 cycles at most in
+  `make test-rule_counters-overload`).
 - The rule counters assume no rule-counted frame during their clearing pass
   after reset (`CFG.rules/4` cycles), which the table's longer walk
   guarantees in the engine.
