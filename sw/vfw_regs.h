@@ -65,6 +65,19 @@
   (VFW_REG_COUNTER_BASE + VFW_REG_COUNTER_PORT * (unsigned)(p) + 8u * (unsigned)(k))
 #define VFW_REG_COUNTER_HI(p, k) (VFW_REG_COUNTER_LO(p, k) + 4u)
 
+/* Rule counters, read low word first inside their own window */
+#define VFW_REG_RETIRED_PACKETS_LO  0x3FF0u
+#define VFW_REG_RETIRED_PACKETS_HI  0x3FF4u
+#define VFW_REG_RETIRED_BYTES_LO    0x3FF8u
+#define VFW_REG_RETIRED_BYTES_HI    0x3FFCu
+#define VFW_REG_RULE_COUNTER_BASE   0x4000u
+#define VFW_REG_RULE_COUNTER_STRIDE 0x10u
+#define VFW_REG_RULE_PACKETS_LO(r) \
+  (VFW_REG_RULE_COUNTER_BASE + VFW_REG_RULE_COUNTER_STRIDE * (unsigned)(r))
+#define VFW_REG_RULE_PACKETS_HI(r)  (VFW_REG_RULE_PACKETS_LO(r) + 4u)
+#define VFW_REG_RULE_BYTES_LO(r)    (VFW_REG_RULE_PACKETS_LO(r) + 8u)
+#define VFW_REG_RULE_BYTES_HI(r)    (VFW_REG_RULE_PACKETS_LO(r) + 12u)
+
 /* ============================================================================
  * Fixed values
  * ============================================================================
@@ -80,6 +93,22 @@
 #define VFW_TOKEN_RATE_RESET     0xFFFFu
 #define VFW_TOKEN_BURST_RESET    0xFFFFu
 #define VFW_EVENT_MASK_RESET     0xEu
+#define VFW_ZONE_CFG_RESET       0x10u
+#define VFW_BUF_RESERVE_RESET    64u
+#define VFW_MISS_CAP_RESET       24u
+
+/* Three quarters of CONFIG_SLOTS */
+#define VFW_RANDOM_THRESHOLD_RESET(slots) ((unsigned)(slots) / 4u * 3u)
+
+/* Idle timeouts after reset, in ticks */
+#define VFW_TIMEOUT_SYN_RESET       5u
+#define VFW_TIMEOUT_EST_RESET       3600u
+#define VFW_TIMEOUT_FIN_RESET       60u
+#define VFW_TIMEOUT_CLOSE_RESET     10u
+#define VFW_TIMEOUT_UDP_NEW_RESET   30u
+#define VFW_TIMEOUT_UDP_EST_RESET   180u
+#define VFW_TIMEOUT_ICMP_RESET      30u
+#define VFW_TIMEOUT_STATELESS_RESET 300u
 
 /* ============================================================================
  * CTRL
@@ -166,6 +195,10 @@
 #define VFW_TOKEN_RATE_MASK        0x0000FFFFu
 #define VFW_TOKEN_BURST_MASK       0x0000FFFFu
 #define VFW_EVENT_MASK_MASK        0x0000000Fu
+#define VFW_EVENT_MASK_CREATE      0x00000002u
+#define VFW_EVENT_MASK_DELETE      0x00000004u
+#define VFW_EVENT_MASK_DENY        0x00000008u
+#define VFW_EVENT_DROPS_MASK       0xFFFFFFFFu
 
 /* Idle timeouts, in register order */
 enum vfw_timeout {
@@ -316,6 +349,63 @@ enum vfw_counter {
   VFW_CNT_HOST_FRAMES = 20,
   VFW_CNT_HOST_CUT    = 21,
   VFW_CNT_MAPPED      = 22
+};
+
+/* ============================================================================
+ * Event records
+ * ============================================================================
+ */
+
+/* Six 64-bit beats, tlast on the last. Beats 1 and 2 hold the lower address
+ * (bits 127:64, then 63:0) and beats 3 and 4 the upper address. */
+#define VFW_EVENT_BEATS                6u
+#define VFW_EVENT_BEAT_HEADER          0u
+#define VFW_EVENT_BEAT_LOWER_ADDR_HI   1u
+#define VFW_EVENT_BEAT_LOWER_ADDR_LO   2u
+#define VFW_EVENT_BEAT_UPPER_ADDR_HI   3u
+#define VFW_EVENT_BEAT_UPPER_ADDR_LO   4u
+#define VFW_EVENT_BEAT_PORTS           5u
+
+/* Header beat */
+#define VFW_EVENT_TYPE_SHIFT        0u
+#define VFW_EVENT_TYPE_MASK         0x000000000000000Full
+#define VFW_EVENT_DETAIL_SHIFT      4u
+#define VFW_EVENT_DETAIL_MASK       0x00000000000000F0ull
+#define VFW_EVENT_ZONE_SHIFT        8u
+#define VFW_EVENT_ZONE_MASK         0x0000000000000F00ull
+#define VFW_EVENT_PROTOCOL_SHIFT    12u
+#define VFW_EVENT_PROTOCOL_MASK     0x00000000000FF000ull
+#define VFW_EVENT_IPV6_SHIFT        20u
+#define VFW_EVENT_IPV6_MASK         0x0000000000100000ull
+#define VFW_EVENT_PORT_SHIFT        21u
+#define VFW_EVENT_PORT_MASK         0x0000000000200000ull
+#define VFW_EVENT_RULE_SHIFT        22u
+#define VFW_EVENT_RULE_MASK         0x00000000FFC00000ull
+#define VFW_EVENT_GENERATION_SHIFT  32u
+#define VFW_EVENT_GENERATION_MASK   0x0000000100000000ull
+#define VFW_EVENT_TIMESTAMP_SHIFT   48u
+#define VFW_EVENT_TIMESTAMP_MASK    0xFFFF000000000000ull
+
+/* Port beat */
+#define VFW_EVENT_LOWER_PORT_SHIFT  48u
+#define VFW_EVENT_LOWER_PORT_MASK   0xFFFF000000000000ull
+#define VFW_EVENT_UPPER_PORT_SHIFT  32u
+#define VFW_EVENT_UPPER_PORT_MASK   0x0000FFFF00000000ull
+
+enum vfw_event_type {
+  VFW_EVENT_CREATE = 1,
+  VFW_EVENT_DELETE = 2,
+  VFW_EVENT_DENY   = 3
+};
+
+/* Detail of a delete event */
+enum vfw_delete_reason {
+  VFW_DELETE_IDLE       = 0,
+  VFW_DELETE_TCP_CLOSE  = 1,
+  VFW_DELETE_EVICT      = 2,
+  VFW_DELETE_REVALIDATE = 3,
+  VFW_DELETE_FLUSH      = 4,
+  VFW_DELETE_HOST       = 5
 };
 
 #endif /* VFW_REGS_H */

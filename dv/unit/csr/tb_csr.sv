@@ -980,6 +980,145 @@ module tb_csr;
   endtask
 
   // ==========================================================================
+  // Register header
+  // ==========================================================================
+
+  import "DPI-C" function int vfw_header_known(input string name);
+  import "DPI-C" function longint vfw_header_value(input string name);
+
+  function automatic longint unsigned header(string name);
+    check(vfw_header_known(name) != 0, $sformatf("header has no %s", name));
+    return longint'(vfw_header_value(name));
+  endfunction
+
+  task automatic header_equals(string name, longint unsigned expected);
+    longint unsigned value;
+    value = header(name);
+    check(value == expected, $sformatf("header %s is %h, expected %h", name, value, expected));
+  endtask
+
+  // A register read over the port right after reset against the header
+  task automatic header_reset(string offset, string reset_value, longint unsigned mask);
+    bit [31:0] seen;
+    bit [ 1:0] resp;
+    master.read(16'(header(offset)), seen, resp);
+    check(resp == Okay && longint'(seen) == (header(reset_value) & mask), $sformatf(
+          "%s reads %h/%0d after reset, header reset %s is %h",
+          offset,
+          seen,
+          resp,
+          reset_value,
+          header(reset_value)
+          ));
+  endtask
+
+  // Offsets and codes against the register chapter as the model holds it,
+  // field positions against the RTL package, reset values against the engine
+  task automatic test_header();
+    header_equals("VFW_REG_ID", AddrId);
+    header_equals("VFW_REG_CONFIG_RULES", AddrConfigRules);
+    header_equals("VFW_REG_CONFIG_SLOTS", AddrConfigSlots);
+    header_equals("VFW_REG_CTRL", AddrCtrl);
+    header_equals("VFW_REG_STATUS", AddrStatus);
+    header_equals("VFW_REG_IRQ_STATUS", AddrIrqStatus);
+    header_equals("VFW_REG_IRQ_ENABLE", AddrIrqEnable);
+    header_equals("VFW_REG_BUF_RESERVE0", AddrBufReserve0);
+    header_equals("VFW_REG_BUF_RESERVE1", AddrBufReserve1);
+    header_equals("VFW_REG_BUF_FREE", AddrBufFree);
+    header_equals("VFW_REG_TICK_DIVIDER", AddrTickDivider);
+    header_equals("VFW_REG_OCCUPANCY", AddrOccupancy);
+    header_equals("VFW_REG_ZONE_CFG_BASE", AddrZoneCfg);
+    header_equals("VFW_REG_VLAN_MAP0_BASE", AddrVlanMap0);
+    header_equals("VFW_REG_VLAN_MAP1_BASE", AddrVlanMap1);
+    header_equals("VFW_REG_ZONE_DEFAULTS", AddrZoneDefaults);
+    header_equals("VFW_REG_HASH_KEY_BASE", AddrHashKey);
+    header_equals("VFW_REG_TIMEOUT_BASE", AddrTimeout);
+    header_equals("VFW_REG_EVICT_IDLE", AddrEvictIdle);
+    header_equals("VFW_REG_RANDOM_THRESHOLD", AddrRandomThreshold);
+    header_equals("VFW_REG_MISS_CAP", AddrMissCap);
+    header_equals("VFW_REG_TOKEN_RATE_BASE", AddrTokenRate);
+    header_equals("VFW_REG_TOKEN_BURST_BASE", AddrTokenBurst);
+    header_equals("VFW_REG_EVENT_MASK", AddrEventMask);
+    header_equals("VFW_REG_EVENT_DROPS", AddrEventDrops);
+    header_equals("VFW_REG_COUNTER_BASE", AddrCounter);
+    header_equals("VFW_REG_COUNTER_PORT", CounterPortSpan);
+    header_equals("VFW_REG_LOADER_FIRST", AddrLoaderFirst);
+    header_equals("VFW_REG_LOADER_LAST", AddrLoaderLast);
+    header_equals("VFW_REG_RULE_CNT_FIRST", AddrRuleCntFirst);
+    header_equals("VFW_REG_RULE_CNT_LAST", AddrRuleCntLast);
+    header_equals("VFW_REG_RETIRED_PACKETS_LO", 'h3FF0);
+    header_equals("VFW_REG_RETIRED_BYTES_LO", 'h3FF8);
+    header_equals("VFW_REG_RULE_COUNTER_BASE", 'h4000);
+    header_equals("VFW_REG_RULE_COUNTER_STRIDE", 'h10);
+    header_equals("VFW_CNT_MAPPED", CountersMapped);
+    header_equals("VFW_CNT_RX_FRAMES", CntRxFrames);
+    header_equals("VFW_CNT_HOST_CUT", CntHostCut);
+    header_equals("VFW_DROP_WINDOW_FULL", DROP_WINDOW_FULL);
+    header_equals("VFW_DROP_REVALIDATED", DROP_REVALIDATED);
+
+    header_equals("VFW_CTRL_FAIL_OPEN_MASK", 1 << CtrlFailOpen);
+    header_equals("VFW_CTRL_REVALIDATE_MASK", 1 << CtrlRevalidate);
+    header_equals("VFW_CTRL_OVERFLOW_SHIFT", CtrlOverflowLo);
+    header_equals("VFW_CTRL_FLUSH_MASK", 1 << CtrlFlush);
+    header_equals("VFW_STATUS_TABLE_READY_MASK", 1 << StatusTableReady);
+    header_equals("VFW_STATUS_TABLE_EMPTY_MASK", 1 << StatusTableEmpty);
+    header_equals("VFW_IRQ_HOST_CUT_MASK", 1 << IrqHostCut);
+    header_equals("VFW_IRQ_EVENT_DROP_MASK", 1 << IrqEventDrop);
+    header_equals("VFW_IRQ_COUNTER_HALF_MASK", 1 << IrqCounterHalf);
+    header_equals("VFW_EVENT_MASK_CREATE", 1 << EVENT_CREATE);
+    header_equals("VFW_EVENT_MASK_DELETE", 1 << EVENT_DELETE);
+    header_equals("VFW_EVENT_MASK_DENY", 1 << EVENT_DENY);
+    header_equals("VFW_EVENT_CREATE", EVENT_CREATE);
+    header_equals("VFW_EVENT_DELETE", EVENT_DELETE);
+    header_equals("VFW_EVENT_DENY", EVENT_DENY);
+    header_equals("VFW_DELETE_IDLE", DELETE_IDLE);
+    header_equals("VFW_DELETE_TCP_CLOSE", DELETE_TCP_CLOSE);
+    header_equals("VFW_DELETE_EVICT", DELETE_EVICT);
+    header_equals("VFW_DELETE_REVALIDATE", DELETE_REVALIDATE);
+    header_equals("VFW_DELETE_FLUSH", DELETE_FLUSH);
+    header_equals("VFW_DELETE_HOST", DELETE_HOST);
+    header_equals("VFW_EVENT_BEATS", EventBeats);
+
+    // Event header beat, as the interface specification lays it out
+    header_equals("VFW_EVENT_TYPE_MASK", 64'h0000_0000_0000_000F);
+    header_equals("VFW_EVENT_DETAIL_MASK", 64'h0000_0000_0000_00F0);
+    header_equals("VFW_EVENT_ZONE_MASK", 64'h0000_0000_0000_0F00);
+    header_equals("VFW_EVENT_PROTOCOL_MASK", 64'h0000_0000_000F_F000);
+    header_equals("VFW_EVENT_IPV6_MASK", 64'h0000_0000_0010_0000);
+    header_equals("VFW_EVENT_PORT_MASK", 64'h0000_0000_0020_0000);
+    header_equals("VFW_EVENT_RULE_MASK", 64'h0000_0000_FFC0_0000);
+    header_equals("VFW_EVENT_GENERATION_MASK", 64'h0000_0001_0000_0000);
+    header_equals("VFW_EVENT_TIMESTAMP_MASK", 64'hFFFF_0000_0000_0000);
+    header_equals("VFW_EVENT_LOWER_PORT_MASK", 64'hFFFF_0000_0000_0000);
+    header_equals("VFW_EVENT_UPPER_PORT_MASK", 64'h0000_FFFF_0000_0000);
+
+    header_reset("VFW_REG_ID", "VFW_ID_VALUE", 'hFFFF_FFFF);
+    header_reset("VFW_REG_TICK_DIVIDER", "VFW_TICK_DIVIDER_RESET", 'hFFFF);
+    header_reset("VFW_REG_EVICT_IDLE", "VFW_EVICT_IDLE_RESET", 'hFFFF);
+    header_reset("VFW_REG_EVENT_MASK", "VFW_EVENT_MASK_RESET", 'hF);
+    header_reset("VFW_REG_ZONE_CFG_BASE", "VFW_ZONE_CFG_RESET", 'hFFFF_FFFF);
+    header_reset("VFW_REG_BUF_RESERVE0", "VFW_BUF_RESERVE_RESET", 'h3FF);
+    header_reset("VFW_REG_BUF_RESERVE1", "VFW_BUF_RESERVE_RESET", 'h3FF);
+    header_reset("VFW_REG_MISS_CAP", "VFW_MISS_CAP_RESET", 'h3F);
+    header_reset("VFW_REG_TOKEN_RATE_BASE", "VFW_TOKEN_RATE_RESET", 'hFFFF);
+    header_reset("VFW_REG_TOKEN_BURST_BASE", "VFW_TOKEN_BURST_RESET", 'hFFFF);
+    header_equals("VFW_RANDOM_THRESHOLD_RESET(16384u)", Cfg.buckets * 4 * 3 / 4);
+    header_reset("VFW_REG_RANDOM_THRESHOLD", "VFW_RANDOM_THRESHOLD_RESET(16384u)", 'hFFFF);
+    header_reset("VFW_REG_HASH_KEY_BASE", "VFW_HASH_KEY0_RESET", 'hFFFF_FFFF);
+    header_equals("VFW_HASH_KEY1_RESET", HashKeyReset[1]);
+    header_equals("VFW_HASH_KEY2_RESET", HashKeyReset[2]);
+    header_equals("VFW_HASH_KEY3_RESET", HashKeyReset[3]);
+    header_reset("VFW_REG_TIMEOUT_BASE", "VFW_TIMEOUT_SYN_RESET", 'hFFFF);
+    header_equals("VFW_TIMEOUT_EST_RESET", TimeoutReset[1]);
+    header_equals("VFW_TIMEOUT_FIN_RESET", TimeoutReset[2]);
+    header_equals("VFW_TIMEOUT_CLOSE_RESET", TimeoutReset[3]);
+    header_equals("VFW_TIMEOUT_UDP_NEW_RESET", TimeoutReset[4]);
+    header_equals("VFW_TIMEOUT_UDP_EST_RESET", TimeoutReset[5]);
+    header_equals("VFW_TIMEOUT_ICMP_RESET", TimeoutReset[6]);
+    header_equals("VFW_TIMEOUT_STATELESS_RESET", TimeoutReset[7]);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -1013,6 +1152,7 @@ module tb_csr;
     quiet_increments();
 
     apply_reset(4);
+    test_header();
     test_reset_values();
     test_random_registers(600);
     test_lookup_registers();
