@@ -30,17 +30,18 @@ module vfw_events
   // Parameters
   // ==========================================================================
 
-  // Whole records are kept in two register-file banks of alternate entries,
-  // so the two sources can be written in one cycle.
+  // Each source writes whole records into a register-file bank of its own,
+  // so two records can be written in one cycle without a data select. The
+  // record count is shared, and an order ring says which bank holds each
+  // record in turn.
   // verilog_format: off
-  localparam int unsigned BankDepth   = CFG.event_fifo_beats / (2 * EventBeats);
-  localparam int unsigned Records     = 2 * BankDepth;
-  localparam int unsigned RecordBits  = $clog2(Records);
-  localparam int unsigned CountBits   = $clog2(Records + 1);
-  localparam int unsigned RowBits     = $clog2(BankDepth);
-  localparam int unsigned BeatIndexBits    = $clog2(EventBeats);
-  localparam int unsigned LastBeat    = EventBeats - 1;
-  localparam int unsigned KindBits    = 4;
+  localparam int unsigned Records       = CFG.event_fifo_beats / EventBeats;
+  localparam int unsigned CountBits     = $clog2(Records + 1);
+  localparam int unsigned RowBits       = $clog2(Records);
+  localparam int unsigned BankRows      = 2 ** RowBits;
+  localparam int unsigned BeatIndexBits = $clog2(EventBeats);
+  localparam int unsigned LastBeat      = EventBeats - 1;
+  localparam int unsigned KindBits      = 4;
   // verilog_format: on
 
   typedef struct packed {
@@ -72,13 +73,8 @@ module vfw_events
   logic [EventSources-1:0] dropped;
   logic [   CountBits-1:0] held_q;
   logic [   CountBits-1:0] room;
-  logic [  RecordBits-1:0] write_slot_q;
   logic [   CountBits-1:0] accepted_count;
   logic [             1:0] dropped_count;
-
-  function automatic logic [RecordBits-1:0] next_slot(logic [RecordBits-1:0] slot);
-    return (32'(slot) == Records - 1) ? '0 : slot + RecordBits'(1);
-  endfunction
 
   function automatic record_t make_record(event_t source, logic [TimestampBits-1:0] stamp);
     record_t record;
@@ -117,79 +113,61 @@ module vfw_events
   assign dropped_count  = 2'(dropped[0]) + 2'(dropped[1]);
 
   // ==========================================================================
-  // Record banks
+  // Record banks and order ring
   // ==========================================================================
 
-  logic    [RecordBits-1:0]                  first_slot;
-  logic    [RecordBits-1:0]                  second_slot;
-  logic                                      read_issue;
-  logic    [RecordBits-1:0]                  read_slot_q;
-  logic                                      read_bank_q;
-  logic    [           1:0][RecordWidth-1:0] bank_rdata;
-  record_t                                   current;
+  // A bank never holds more than Records rows, so its ring of BankRows rows
+  // never wraps onto a row still unread, and a row is never read and
+  // written in one cycle.
+  logic    [EventSources-1:0][    RowBits-1:0] write_row_q;
+  logic    [EventSources-1:0][    RowBits-1:0] read_row_q;
+  logic    [    BankRows-1:0]                  order_q;
+  logic    [     RowBits-1:0]                  order_write_q;
+  logic    [     RowBits-1:0]                  order_read_q;
+  logic                                        read_issue;
+  logic                                        read_bank;
+  logic                                        current_bank_q;
+  logic    [EventSources-1:0][RecordWidth-1:0] bank_rdata;
+  record_t                                     current;
 
-  // The first accepted record takes the write slot and the second the next
-  assign first_slot  = write_slot_q;
-  assign second_slot = next_slot(write_slot_q);
+  assign read_bank = order_q[order_read_q];
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-
-    logic                   write;
-    logic [    RowBits-1:0] waddr;
-    logic [RecordWidth-1:0] wdata;
-
-    always_comb begin
-      write = 1'b0;
-      waddr = RowBits'(first_slot[RecordBits-1:1]);
-      wdata = make_record(event_in[0], now);
-      for (int s = 0; s < EventSources; s++) begin
-        logic [RecordBits-1:0] slot;
-        slot = (s == 1 && accepted[0]) ? second_slot : first_slot;
-        if (accepted[s] && (slot[0] == b[0])) begin
-          write = 1'b1;
-          waddr = RowBits'(slot[RecordBits-1:1]);
-          wdata = make_record(event_in[s], now);
-        end
-      end
-    end
-
+  for (genvar b = 0; b < EventSources; b++) begin : g_bank
     vfw_ram_1r1w #(
         .WIDTH      (RecordWidth),
-        .DEPTH      (BankDepth),
+        .DEPTH      (BankRows),
         .FORCE_MACRO(1'b1)
     ) u_ram (
         .clk  (clk),
-        .read (read_issue && (read_slot_q[0] == b[0])),
-        .raddr(RowBits'(read_slot_q[RecordBits-1:1])),
+        .read (read_issue && (read_bank == b[0])),
+        .raddr(read_row_q[b]),
         .rdata(bank_rdata[b]),
-        .write(write),
-        .waddr(waddr),
-        .wdata(wdata)
+        .write(accepted[b]),
+        .waddr(write_row_q[b]),
+        .wdata(make_record(event_in[b], now))
     );
-
   end
 
-  assign current = record_t'(bank_rdata[read_bank_q]);
+  assign current = record_t'(bank_rdata[current_bank_q]);
 
   // ==========================================================================
   // Output beats
   // ==========================================================================
 
+  // The stream is driven from the bank's held read data, which changes only
+  // when the next record is read after a last beat
   logic [    CountBits-1:0] unread_q;
   logic                     loaded_q;
   logic [BeatIndexBits-1:0] beat_q;
-  logic                     load;
-  logic                     load_last;
-  logic                     tvalid_q;
-  logic                     tlast_q;
-  logic [    EventBits-1:0] tdata_q;
-  logic [    EventBits-1:0] beat_data;
+  logic                     last_beat;
+  logic                     beat_taken;
   logic                     sent_last;
+  logic [    EventBits-1:0] beat_data;
 
-  assign load       = loaded_q && (!tvalid_q || m_axis_event_tready);
-  assign load_last  = load && (32'(beat_q) == LastBeat);
-  assign read_issue = (unread_q != '0) && (!loaded_q || load_last);
-  assign sent_last  = tvalid_q && m_axis_event_tready && tlast_q;
+  assign last_beat  = 32'(beat_q) == LastBeat;
+  assign beat_taken = loaded_q && m_axis_event_tready;
+  assign sent_last  = beat_taken && last_beat;
+  assign read_issue = (unread_q != '0) && (!loaded_q || sent_last);
 
   // Beat layout of the record
   always_comb begin
@@ -216,48 +194,53 @@ module vfw_events
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q       <= '0;
-      unread_q     <= '0;
-      write_slot_q <= '0;
-      read_slot_q  <= '0;
-      read_bank_q  <= 1'b0;
-      loaded_q     <= 1'b0;
-      beat_q       <= '0;
-      tvalid_q     <= 1'b0;
-      tlast_q      <= 1'b0;
-      tdata_q      <= '0;
+      held_q         <= '0;
+      unread_q       <= '0;
+      write_row_q    <= '0;
+      read_row_q     <= '0;
+      order_q        <= '0;
+      order_write_q  <= '0;
+      order_read_q   <= '0;
+      current_bank_q <= 1'b0;
+      loaded_q       <= 1'b0;
+      beat_q         <= '0;
     end else begin
       held_q   <= held_q + accepted_count - CountBits'(sent_last);
       unread_q <= unread_q + accepted_count - CountBits'(read_issue);
 
-      if (accepted[0] && accepted[1]) begin
-        write_slot_q <= next_slot(second_slot);
-      end else if (accepted != '0) begin
-        write_slot_q <= second_slot;
+      for (int b = 0; b < EventSources; b++) begin
+        if (accepted[b]) begin
+          write_row_q[b] <= write_row_q[b] + RowBits'(1);
+        end
       end
 
+      // Source 0 goes ahead of source 1 in the order ring
+      if (accepted[0]) begin
+        order_q[order_write_q] <= 1'b0;
+      end
+      if (accepted[1]) begin
+        order_q[order_write_q+RowBits'(accepted[0])] <= 1'b1;
+      end
+      order_write_q <= order_write_q + RowBits'(accepted_count);
+
       if (read_issue) begin
-        read_slot_q <= next_slot(read_slot_q);
-        read_bank_q <= read_slot_q[0];
-        loaded_q    <= 1'b1;
-      end else if (load_last) begin
+        read_row_q[read_bank] <= read_row_q[read_bank] + RowBits'(1);
+        order_read_q          <= order_read_q + RowBits'(1);
+        current_bank_q        <= read_bank;
+        loaded_q              <= 1'b1;
+      end else if (sent_last) begin
         loaded_q <= 1'b0;
       end
 
-      if (load) begin
-        beat_q   <= load_last ? '0 : beat_q + BeatIndexBits'(1);
-        tvalid_q <= 1'b1;
-        tlast_q  <= load_last;
-        tdata_q  <= beat_data;
-      end else if (m_axis_event_tready) begin
-        tvalid_q <= 1'b0;
+      if (beat_taken) begin
+        beat_q <= last_beat ? '0 : beat_q + BeatIndexBits'(1);
       end
     end
   end
 
-  assign m_axis_event_tvalid = tvalid_q;
-  assign m_axis_event_tdata  = tdata_q;
-  assign m_axis_event_tlast  = tlast_q;
+  assign m_axis_event_tvalid = loaded_q;
+  assign m_axis_event_tdata  = beat_data;
+  assign m_axis_event_tlast  = loaded_q && last_beat;
 
   // ==========================================================================
   // Drops
@@ -304,19 +287,12 @@ module vfw_events
   )))
   else $error("event beat changed or withdrawn before it was taken");
 
-  a_no_write_collision :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(accepted[0] && accepted[1] && (first_slot[0] == second_slot[0])))
-  else $error("two event records written to one bank");
-
   // The macros return an unknown word when a read meets a write of the same
-  // row. A slot is written only while free and read only while unread, so
+  // row. A row is written only while free and read only while unread, so
   // the two never meet.
   a_no_read_write_overlap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(read_issue && (accepted != '0) && (
-      ((first_slot == read_slot_q) && (accepted[0] || accepted[1])) ||
-      ((second_slot == read_slot_q) && accepted[0] && accepted[1]))))
+      !(read_issue && accepted[read_bank] && (read_row_q[read_bank] == write_row_q[read_bank])))
   else $error("event record read and written in one cycle");
 
   a_inputs_known :

@@ -474,9 +474,17 @@ module tb_rule_counters;
   initial max_queued = 0;
 
   always @(posedge clk) begin
-    if (32'(u_dut.g_queue[0].u_queue.count) > max_queued) max_queued = u_dut.g_queue[0].u_queue.count;
-    if (32'(u_dut.g_queue[1].u_queue.count) > max_queued) max_queued = u_dut.g_queue[1].u_queue.count;
+    if (rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (32'(queue_count[p]) > max_queued) max_queued = 32'(queue_count[p]);
+      end
+    end
   end
+
+  logic [Ports-1:0][7:0] queue_count;
+
+  assign queue_count[0] = 8'(u_dut.g_queue[0].u_queue.count);
+  assign queue_count[1] = 8'(u_dut.g_queue[1].u_queue.count);
 
   // ==========================================================================
   // Phases
