@@ -109,17 +109,6 @@ module vfw_csr_control
     return REG_NONE;
   endfunction
 
-  // Byte lanes
-  function automatic logic [AxilDataBits-1:0] merge(logic [AxilDataBits-1:0] old_value,
-                                                    logic [AxilDataBits-1:0] new_value,
-                                                    logic [StrbBits-1:0] strobe);
-    logic [AxilDataBits-1:0] merged;
-    for (int lane = 0; lane < StrbBits; lane++) begin
-      merged[lane*8+:8] = strobe[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
-    end
-    return merged;
-  endfunction
-
   // A field written with its reserved code 3 keeps its value
   function automatic logic is_reserved(logic [1:0] code);
     return code == 2'd3;
@@ -210,7 +199,7 @@ module vfw_csr_control
   vfw_csr_control_e                    write_kind;
   vfw_csr_control_e                    read_kind;
   logic             [    ZoneBits-1:0] write_entry;
-  logic             [AxilDataBits-1:0] value;
+  logic             [AxilDataBits-1:0] lanes;
 
   assign write_kind  = decode(write_addr);
   assign read_kind   = decode(read_addr);
@@ -219,8 +208,11 @@ module vfw_csr_control
   assign read_hit    = read_kind != REG_NONE;
   assign read_value  = view(read_kind, read_addr[2+:ZoneBits]);
 
-  // Old value under the write, so unstrobed bytes keep their contents
-  assign value       = merge(view(write_kind, write_entry), write_data, write_strb);
+  // Each byte lane with its strobe set is written on its own, so no
+  // register is read back for the write
+  for (genvar lane = 0; lane < StrbBits; lane++) begin : g_lane
+    assign lanes[lane*8+:8] = {8{write && write_strb[lane]}};
+  end
 
   // ==========================================================================
   // Register writes
@@ -259,58 +251,78 @@ module vfw_csr_control
       // Set wins over a clear in the same cycle
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       irq_q        <= |(irq_status_q & irq_enable_q);
-      flush_q      <= write && (write_kind == REG_CTRL) && value[CtrlFlush];
+      flush_q      <= lanes[CtrlFlush] && (write_kind == REG_CTRL) && write_data[CtrlFlush];
 
-      if (write) begin
-        unique case (write_kind)
-          REG_CTRL: begin
-            fail_open_q  <= value[CtrlFailOpen];
-            revalidate_q <= value[CtrlRevalidate];
-            if (!is_reserved(value[CtrlOverflowLo+:2])) begin
-              overflow_q <= vfw_overflow_e'(value[CtrlOverflowLo+:2]);
+      unique case (write_kind)
+        REG_CTRL: begin
+          if (lanes[0]) begin
+            fail_open_q  <= write_data[CtrlFailOpen];
+            revalidate_q <= write_data[CtrlRevalidate];
+            if (!is_reserved(write_data[CtrlOverflowLo+:2])) begin
+              overflow_q <= vfw_overflow_e'(write_data[CtrlOverflowLo+:2]);
             end
           end
-          REG_IRQ_ENABLE: begin
-            irq_enable_q <= value[IrqBits-1:0];
+        end
+        REG_IRQ_ENABLE: begin
+          if (lanes[0]) begin
+            irq_enable_q <= write_data[IrqBits-1:0];
           end
-          REG_BUF_RESERVE0: begin
-            reserve_q[0] <= value[CountBits-1:0];
-          end
-          REG_BUF_RESERVE1: begin
-            reserve_q[1] <= value[CountBits-1:0];
-          end
-          REG_TICK_DIVIDER: begin
-            tick_divider_q <= value[15:0];
-          end
-          REG_ZONE_CFG: begin
-            if (!is_reserved(value[ZoneModeLo+:2])) begin
-              zone_cfg_q[write_entry].mode <= vfw_zone_mode_e'(value[ZoneModeLo+:2]);
-            end
-            if (!is_reserved(value[ZoneNonIpLo+:2])) begin
-              zone_cfg_q[write_entry].non_ip_action <= vfw_action_e'(value[ZoneNonIpLo+:2]);
-            end
-            if (!is_reserved(value[ZoneNoMatchLo+:2])) begin
-              zone_cfg_q[write_entry].no_match_action <= vfw_action_e'(value[ZoneNoMatchLo+:2]);
-            end
-            zone_cfg_q[write_entry].mirror <= value[ZoneMirror];
-          end
-          REG_VLAN_MAP0, REG_VLAN_MAP1: begin
-            vlan_map_q[write_kind==REG_VLAN_MAP1][write_entry] <= '{
-                valid: value[VlanValid],
-                vid: value[VlanVidLo+:VlanIdBits],
-                zone: value[VlanZoneLo+:ZoneBits]
-            };
-          end
-          REG_ZONE_DEFAULTS: begin
-            for (int p = 0; p < Ports; p++) begin
-              untagged_zone_q[p] <= value[p*2*ZoneBits+:ZoneBits];
-              default_zone_q[p]  <= value[p*2*ZoneBits+ZoneBits+:ZoneBits];
+        end
+        REG_BUF_RESERVE0, REG_BUF_RESERVE1: begin
+          for (int bit_index = 0; bit_index < CountBits; bit_index++) begin
+            if (lanes[bit_index]) begin
+              reserve_q[write_kind==REG_BUF_RESERVE1][bit_index] <= write_data[bit_index];
             end
           end
-          default: begin
+        end
+        REG_TICK_DIVIDER: begin
+          for (int bit_index = 0; bit_index < 16; bit_index++) begin
+            if (lanes[bit_index]) begin
+              tick_divider_q[bit_index] <= write_data[bit_index];
+            end
           end
-        endcase
-      end
+        end
+        REG_ZONE_CFG: begin
+          if (lanes[0]) begin
+            if (!is_reserved(write_data[ZoneModeLo+:2])) begin
+              zone_cfg_q[write_entry].mode <= vfw_zone_mode_e'(write_data[ZoneModeLo+:2]);
+            end
+            if (!is_reserved(write_data[ZoneNonIpLo+:2])) begin
+              zone_cfg_q[write_entry].non_ip_action <= vfw_action_e'(write_data[ZoneNonIpLo+:2]);
+            end
+            if (!is_reserved(write_data[ZoneNoMatchLo+:2])) begin
+              zone_cfg_q[write_entry].no_match_action <=
+                  vfw_action_e'(write_data[ZoneNoMatchLo+:2]);
+            end
+            zone_cfg_q[write_entry].mirror <= write_data[ZoneMirror];
+          end
+        end
+        REG_VLAN_MAP0, REG_VLAN_MAP1: begin
+          for (int bit_index = 0; bit_index < VlanIdBits; bit_index++) begin
+            if (lanes[VlanVidLo+bit_index]) begin
+              vlan_map_q[write_kind==REG_VLAN_MAP1][write_entry].vid[bit_index] <=
+                  write_data[VlanVidLo+bit_index];
+            end
+          end
+          if (lanes[VlanZoneLo]) begin
+            vlan_map_q[write_kind==REG_VLAN_MAP1][write_entry].zone <=
+                write_data[VlanZoneLo+:ZoneBits];
+          end
+          if (lanes[VlanValid]) begin
+            vlan_map_q[write_kind==REG_VLAN_MAP1][write_entry].valid <= write_data[VlanValid];
+          end
+        end
+        REG_ZONE_DEFAULTS: begin
+          for (int p = 0; p < Ports; p++) begin
+            if (lanes[p*2*ZoneBits]) begin
+              untagged_zone_q[p] <= write_data[p*2*ZoneBits+:ZoneBits];
+              default_zone_q[p]  <= write_data[p*2*ZoneBits+ZoneBits+:ZoneBits];
+            end
+          end
+        end
+        default: begin
+        end
+      endcase
     end
   end
 

@@ -91,15 +91,6 @@ module vfw_csr_lookup
     return REG_NONE;
   endfunction
 
-  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
-                                        logic [3:0] strobe);
-    logic [31:0] merged;
-    for (int lane = 0; lane < 4; lane++) begin
-      merged[lane*8+:8] = strobe[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
-    end
-    return merged;
-  endfunction
-
   // ==========================================================================
   // Registers
   // ==========================================================================
@@ -129,18 +120,16 @@ module vfw_csr_lookup
     endcase
   endfunction
 
-  vfw_csr_lookup_e        write_kind;
-  vfw_csr_lookup_e        read_kind;
-  logic            [ 3:0] write_entry;
-  logic            [31:0] value;
+  vfw_csr_lookup_e       write_kind;
+  vfw_csr_lookup_e       read_kind;
+  logic            [3:0] write_entry;
 
-  assign write_kind    = decode(write_addr);
-  assign read_kind     = decode(read_addr);
-  assign write_entry   = write_addr[5:2];
-  assign write_hit     = write_kind != REG_NONE;
-  assign read_hit      = read_kind != REG_NONE;
-  assign read_value    = view(read_kind, read_addr[5:2]);
-  assign value         = merge(view(write_kind, write_entry), write_data, write_strb);
+  assign write_kind  = decode(write_addr);
+  assign read_kind   = decode(read_addr);
+  assign write_entry = write_addr[5:2];
+  assign write_hit   = write_kind != REG_NONE;
+  assign read_hit    = read_kind != REG_NONE;
+  assign read_value  = view(read_kind, read_addr[5:2]);
 
   // The hash keys may change only while no entry was placed with them
   assign write_refused = (write_kind == REG_HASH_KEY) && !table_empty;
@@ -156,26 +145,36 @@ module vfw_csr_lookup
       token_rate_q   <= {Buckets{TokenReset}};
       token_burst_q  <= {Buckets{TokenReset}};
     end else if (write) begin
-      unique case (write_kind)
-        REG_HASH_KEY: begin
-          if (table_empty) begin
-            hash_key_q[write_entry[1:0]] <= value;
+      // Each byte lane with its strobe set is written on its own, so no
+      // register is read back for the write
+      for (int lane = 0; lane < 4; lane++) begin
+        if (write_strb[lane]) begin
+          if (write_kind == REG_HASH_KEY && table_empty) begin
+            hash_key_q[write_entry[1:0]][lane*8+:8] <= write_data[lane*8+:8];
           end
         end
-        REG_TIMEOUT:      timeout_q[write_entry[2:0]] <= value[15:0];
-        REG_EVICT_IDLE:   evict_idle_q <= value[15:0];
-        REG_RANDOM_LIMIT: random_limit_q <= value[15:0];
-        REG_MISS_CAP: begin
-          if (value[5:0] != '0) begin
-            miss_cap_q <= value[5:0];
-          end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (write_strb[lane]) begin
+          unique case (write_kind)
+            REG_TIMEOUT:      timeout_q[write_entry[2:0]][lane*8+:8] <= write_data[lane*8+:8];
+            REG_EVICT_IDLE:   evict_idle_q[lane*8+:8] <= write_data[lane*8+:8];
+            REG_RANDOM_LIMIT: random_limit_q[lane*8+:8] <= write_data[lane*8+:8];
+            REG_TOKEN_RATE:   token_rate_q[write_entry][lane*8+:8] <= write_data[lane*8+:8];
+            REG_TOKEN_BURST:  token_burst_q[write_entry][lane*8+:8] <= write_data[lane*8+:8];
+            default: begin
+            end
+          endcase
         end
-        REG_EVENT_MASK:   event_mask_q <= value[3:0];
-        REG_TOKEN_RATE:   token_rate_q[write_entry] <= value[15:0];
-        REG_TOKEN_BURST:  token_burst_q[write_entry] <= value[15:0];
-        default: begin
+      end
+      if (write_strb[0]) begin
+        if (write_kind == REG_MISS_CAP && write_data[5:0] != '0) begin
+          miss_cap_q <= write_data[5:0];
         end
-      endcase
+        if (write_kind == REG_EVENT_MASK) begin
+          event_mask_q <= write_data[3:0];
+        end
+      end
     end
   end
 

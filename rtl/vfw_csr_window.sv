@@ -11,7 +11,8 @@ module vfw_csr_window
     input logic clk,
     input logic rst_n,
 
-    // Accesses from the write and read channels, one of each at a time
+    // Accesses from the write and read channels, one of each at a time. A
+    // channel holds its request and target from the start to the done.
     input  logic     write_start,
     input  logic     write_target,
     input  reg_req_t write_req,
@@ -47,21 +48,15 @@ module vfw_csr_window
   // Pending accesses
   // ==========================================================================
 
-  // Each channel holds its access until the window has answered it. A read
-  // and a write that meet are served one after the other, read first when
-  // the last one served was a write.
+  // A read and a write that meet are served one after the other, read first
+  // when the last one served was a write.
   logic              write_pending_q;
-  logic              write_target_q;
-  reg_req_t          write_req_q;
   logic              read_pending_q;
-  logic              read_target_q;
-  reg_req_t          read_req_q;
   logic              last_was_read_q;
 
   vfw_window_state_e state_q;
   logic              owner_read_q;
   logic              target_q;
-  reg_req_t          req_q;
 
   logic              pick;
   logic              pick_read;
@@ -100,7 +95,7 @@ module vfw_csr_window
             state_q         <= WINDOW_REQUEST;
             owner_read_q    <= pick_read;
             last_was_read_q <= pick_read;
-            target_q        <= pick_read ? read_target_q : write_target_q;
+            target_q        <= pick_read ? read_target : write_target;
           end
         end
         WINDOW_REQUEST: begin
@@ -122,28 +117,14 @@ module vfw_csr_window
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (write_start) begin
-      write_target_q <= write_target;
-      write_req_q    <= write_req;
-    end
-    if (read_start) begin
-      read_target_q <= read_target;
-      read_req_q    <= read_req;
-    end
-    if (pick) begin
-      req_q <= pick_read ? read_req_q : write_req_q;
-    end
-  end
-
   // ==========================================================================
   // Window buses and answers
   // ==========================================================================
 
   assign loader_reg_valid   = (state_q == WINDOW_REQUEST) && !target_q;
   assign rule_cnt_reg_valid = (state_q == WINDOW_REQUEST) && target_q;
-  assign loader_reg_req     = req_q;
-  assign rule_cnt_reg_req   = req_q;
+  assign loader_reg_req     = owner_read_q ? read_req : write_req;
+  assign rule_cnt_reg_req   = loader_reg_req;
 
   assign write_done         = answered && !owner_read_q;
   assign read_done          = answered && owner_read_q;
@@ -163,6 +144,22 @@ module vfw_csr_window
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) read_start |-> !read_pending_q)
   else $error("window read started while one is pending");
+
+  a_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n) write_pending_q |-> $stable(
+      write_req
+  ) && $stable(
+      write_target
+  ))
+  else $error("window write request changed before its answer");
+
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n) read_pending_q |-> $stable(
+      read_req
+  ) && $stable(
+      read_target
+  ))
+  else $error("window read request changed before its answer");
 
   a_loader_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
