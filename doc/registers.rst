@@ -393,23 +393,25 @@ memory, which can be up to one walk (section 4.5) after the increment.
 4.5 Implementation
 ------------------
 
-The 128 counter words sit in one 64 x 64-bit register-file macro, and every
-counter has a small register of pending increments (10 bits for frame
-counters, 24 bits for byte counters). Up to seven counters of each port can
-change in one cycle, and every change goes to its own pending register, so
-no increment waits for the memory. A walker visits one memory word per cycle
-and adds the word's pending count to it in a read, add and write-back pipeline
-of four cycles. The 64-bit add is split into two 32-bit halves. A counter
-read takes the place of one walker visit, so the value returned is exact.
-A waiting read goes ahead of the walker, and neither starts on a word that is
-still in the pipeline.
+The counter words, 32 per port of which 22 are mapped, sit in one 64 x
+64-bit register-file macro, and every counter has a small register of
+pending increments (9 bits for frame counters, 22 bits for byte counters). Up
+to seven counters of each port can change in one cycle, and every change
+goes to its own pending register, so no increment waits for the memory. A
+walker visits one memory word per cycle and adds the word's pending count to
+it in a read, add and write-back pipeline of three cycles. The 64-bit add is
+split into two 32-bit halves, the low half added to the read data and the
+carry taken into the high half in the write-back cycle. A counter read takes
+the place of one walker visit and is answered with the word being written
+back, so the value returned is exact. A waiting read goes ahead of the
+walker, and neither starts on a word that is still in the pipeline.
 
 A walk takes 64 cycles without reads. Only one read may be outstanding, so
-reads come at most once per six cycles, and each costs the walker at most four
-cycles (its slot and a wait for a word in the pipeline). A walk therefore takes
-at most 192 cycles, in which a pending register receives at most 384 frames
-or 3.2 million bytes, within its 10 or 24 bits. A simulation assertion flags
-any pending register that would overflow.
+reads come at most once per six cycles, and each costs the walker at most
+three cycles (its slot and a wait for a word in the pipeline). A walk
+therefore takes at most 128 cycles, in which a pending register receives at
+most 256 frames or 2.1 million bytes, within its 9 or 22 bits. A simulation
+assertion flags any pending register that would overflow.
 
 4.6 Per-rule counters
 ---------------------

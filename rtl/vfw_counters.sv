@@ -43,10 +43,10 @@ module vfw_counters
   localparam int unsigned HalfFlagBit = 62;
 
   // Pending increments drain into the RAM once per walk. A walk takes at most
-  // 192 cycles while reads are served, so 10 bits hold two frames a cycle and
-  // 24 bits hold a 16,383-byte frame every cycle.
-  localparam int unsigned FrameDeltaBits = 10;
-  localparam int unsigned ByteDeltaBits = 24;
+  // 128 cycles while reads are served, so 9 bits hold two frames a cycle and
+  // 22 bits hold a 16,383-byte frame every cycle.
+  localparam int unsigned FrameDeltaBits = 9;
+  localparam int unsigned ByteDeltaBits = 22;
 
   // The 4,096-bit array would stay in flops by size, but the register-file
   // macro is far smaller than 4,096 flops.
@@ -109,8 +109,6 @@ module vfw_counters
   logic [EntryBits-1:0]                p1_addr_q;
   logic                                p2_valid_q;
   logic [EntryBits-1:0]                p2_addr_q;
-  logic                                p3_valid_q;
-  logic [EntryBits-1:0]                p3_addr_q;
 
   logic                                walk_ok;
   logic                                read_ok;
@@ -119,22 +117,22 @@ module vfw_counters
   logic                                slot_take;
   logic [EntryBits-1:0]                slot_addr;
 
-  logic [          2:0]                stage_valid;
-  logic [          2:0][EntryBits-1:0] stage_addrs;
+  logic [          1:0]                stage_valid;
+  logic [          1:0][EntryBits-1:0] stage_addrs;
 
   // A counter in the pipeline has not been written back yet
-  function automatic logic in_flight(logic [EntryBits-1:0] addr, logic [2:0] valid,
-                                     logic [2:0][EntryBits-1:0] addrs);
+  function automatic logic in_flight(logic [EntryBits-1:0] addr, logic [1:0] valid,
+                                     logic [1:0][EntryBits-1:0] addrs);
     logic hit;
     hit = 1'b0;
-    for (int stage = 0; stage < 3; stage++) begin
+    for (int stage = 0; stage < 2; stage++) begin
       hit |= valid[stage] && (addrs[stage] == addr);
     end
     return hit;
   endfunction
 
-  assign stage_valid = {p3_valid_q, p2_valid_q, p1_valid_q};
-  assign stage_addrs = {p3_addr_q, p2_addr_q, p1_addr_q};
+  assign stage_valid = {p2_valid_q, p1_valid_q};
+  assign stage_addrs = {p2_addr_q, p1_addr_q};
 
   assign walk_ok = !in_flight(walk_index_q, stage_valid, stage_addrs);
   assign read_ok = read_pending_q && !clearing_q && !in_flight(
@@ -229,21 +227,16 @@ module vfw_counters
   logic [ByteDeltaBits-1:0] p1_delta_q;
 
   logic                     p2_read_q;
-  logic [ByteDeltaBits-1:0] p2_delta_q;
-  logic [    CountBits-1:0] p2_old_q;
-
-  logic                     p3_read_q;
-  logic [     HalfBits-1:0] p3_low_q;
-  logic                     p3_carry_q;
-  logic [     HalfBits-1:0] p3_high_q;
+  logic [     HalfBits-1:0] p2_low_q;
+  logic                     p2_carry_q;
+  logic [     HalfBits-1:0] p2_high_q;
 
   logic [    CountBits-1:0] ram_rdata;
+  logic [    CountBits-1:0] old_count;
   logic [       HalfBits:0] low_sum;
   logic [     HalfBits-1:0] new_high;
   logic [    CountBits-1:0] new_count;
 
-  logic                     rd_valid_q;
-  logic [    CountBits-1:0] rd_data_q;
   logic                     half_irq_q;
 
   // The clearing pass writes the pending count over whatever the RAM holds
@@ -256,15 +249,16 @@ module vfw_counters
       .read (slot_take && !clearing_q),
       .raddr(slot_addr),
       .rdata(ram_rdata),
-      .write(p3_valid_q),
-      .waddr(p3_addr_q),
+      .write(p2_valid_q),
+      .waddr(p2_addr_q),
       .wdata(new_count)
   );
 
-  // Split add, low half then carry into the high half
-  assign low_sum   = {1'b0, p2_old_q[HalfBits-1:0]} + (HalfBits + 1)'(p2_delta_q);
-  assign new_high  = p3_high_q + HalfBits'(p3_carry_q);
-  assign new_count = {new_high, p3_low_q};
+  // Split add, low half from the read data, then carry into the high half
+  assign old_count = p1_clear_q ? '0 : ram_rdata;
+  assign low_sum   = {1'b0, old_count[HalfBits-1:0]} + (HalfBits + 1)'(p1_delta_q);
+  assign new_high  = p2_high_q + HalfBits'(p2_carry_q);
+  assign new_count = {new_high, p2_low_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,33 +266,20 @@ module vfw_counters
       p1_addr_q  <= '0;
       p2_valid_q <= 1'b0;
       p2_addr_q  <= '0;
-      p3_valid_q <= 1'b0;
-      p3_addr_q  <= '0;
       p1_read_q  <= 1'b0;
       p2_read_q  <= 1'b0;
-      p3_read_q  <= 1'b0;
-      rd_valid_q <= 1'b0;
-      rd_data_q  <= '0;
       half_irq_q <= 1'b0;
     end else begin
       p1_valid_q <= slot_take;
-      p1_addr_q  <= slot_addr;
-      p1_read_q  <= take_read;
+      p1_addr_q <= slot_addr;
+      p1_read_q <= take_read;
 
       p2_valid_q <= p1_valid_q;
-      p2_addr_q  <= p1_addr_q;
-      p2_read_q  <= p1_read_q;
+      p2_addr_q <= p1_addr_q;
+      p2_read_q <= p1_read_q;
 
-      p3_valid_q <= p2_valid_q;
-      p3_addr_q  <= p2_addr_q;
-      p3_read_q  <= p2_read_q;
-
-      rd_valid_q <= p3_valid_q && p3_read_q;
-      if (p3_valid_q && p3_read_q) begin
-        rd_data_q <= new_count;
-      end
-      half_irq_q <= p3_valid_q && new_high[HalfFlagBit-HalfBits] &&
-          !p3_high_q[HalfFlagBit-HalfBits];
+      half_irq_q <= p2_valid_q && new_high[HalfFlagBit-HalfBits] &&
+          !p2_high_q[HalfFlagBit-HalfBits];
     end
   end
 
@@ -307,16 +288,14 @@ module vfw_counters
     p1_clear_q <= clearing_q;
     p1_delta_q <= delta_value[slot_addr[EntryBits-1]][slot_addr[IndexBits-1:0]];
 
-    p2_delta_q <= p1_delta_q;
-    p2_old_q   <= p1_clear_q ? '0 : ram_rdata;
-
-    p3_low_q   <= low_sum[HalfBits-1:0];
-    p3_carry_q <= low_sum[HalfBits];
-    p3_high_q  <= p2_old_q[CountBits-1:HalfBits];
+    p2_low_q   <= low_sum[HalfBits-1:0];
+    p2_carry_q <= low_sum[HalfBits];
+    p2_high_q  <= old_count[CountBits-1:HalfBits];
   end
 
-  assign rd_valid = rd_valid_q;
-  assign rd_data  = rd_data_q;
+  // The answer is the word being written back, taken by the slave at once
+  assign rd_valid = p2_valid_q && p2_read_q;
+  assign rd_data  = new_count;
   assign half_irq = half_irq_q;
 
   // ==========================================================================
@@ -328,8 +307,7 @@ module vfw_counters
   /* verilator lint_off SYNCASYNCNET */
   logic read_busy;
 
-  assign read_busy = read_pending_q || (p1_valid_q && p1_read_q) || (p2_valid_q && p2_read_q) ||
-      (p3_valid_q && p3_read_q) || rd_valid_q;
+  assign read_busy = read_pending_q || (p1_valid_q && p1_read_q) || (p2_valid_q && p2_read_q);
 
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req |-> !read_busy)
@@ -347,7 +325,7 @@ module vfw_counters
 
   a_no_write_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (slot_take && !clearing_q && p3_valid_q) |-> (slot_addr != p3_addr_q))
+      (slot_take && !clearing_q && p2_valid_q) |-> (slot_addr != p2_addr_q))
   else $error("counter read meets its own write-back");
 
   // Reads are answered within the clearing pass and one pipeline pass
@@ -356,7 +334,7 @@ module vfw_counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_wait <= 0;
-    end else if (rd_valid_q) begin
+    end else if (rd_valid) begin
       read_wait <= 0;
     end else if (read_busy) begin
       read_wait <= read_wait + 1;

@@ -352,14 +352,16 @@ module vfw_rule_counters
   // else in its bank, so updates presented up to the handshake cycle are
   // lost and later ones are counted. Clears are refused while a read waits
   // and in the cycle after a clear, so neither reads nor pending updates
-  // starve. They are also refused while an update is queued or being
-  // queued, because a queued update of the slot would outlive the clear.
+  // starve. They are also refused while an update is queued, or while a
+  // bank is short of the slots that would keep this cycle's updates out of
+  // the queues, because a queued update of the slot would outlive the clear.
   logic                    banks_ready;
+  logic [CounterBanks-1:0] bank_roomy;
   logic                    clear_q;
   logic [RuleSlotBits-1:0] clear_slot_q;
 
   assign clear_ready = banks_ready && !read_pending_q && !clear_q && (queue_head_valid == '0) &&
-      (queue_push == '0);
+      (&bank_roomy);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,6 +413,7 @@ module vfw_rule_counters
         .done_valid     (bank_done[b]),
         .done_packets   (bank_done_packets[b]),
         .done_bytes     (bank_done_bytes[b]),
+        .roomy          (bank_roomy[b]),
         .ready          (bank_ready[b])
     );
 
@@ -515,6 +518,11 @@ module vfw_rule_counters
   assert property (@(posedge clk) disable iff (!rst_n)
       (accept && banks_ready && (queue_count_next == '0)) |-> ##[1:ReadBound] reg_rsp_valid)
   else $error("register read not answered within %0d cycles", ReadBound);
+
+  a_clear_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (clear_valid && clear_ready) |-> (queue_push == '0))
+  else $error("rule counter update queued in the cycle a clear was taken");
 
   a_queued_read_served :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -34,6 +34,9 @@ module vfw_rule_counters_bank #(
     output logic [63:0] done_packets,
     output logic [63:0] done_bytes,
 
+    // Room for every arrival of a cycle, from the slots alone
+    output logic roomy,
+
     output logic ready
 );
 
@@ -258,22 +261,37 @@ module vfw_rule_counters_bank #(
     end
   end
 
+  // Arrivals have distinct indices, so at most one of them lands in a slot
+  // and each slot needs a single adder
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      slot_next_valid[s]   = slot_keep[s];
-      slot_next_packets[s] = slot_keep[s] ? {1'b0, slot_packets_q[s]} : '0;
-      slot_next_bytes[s]   = slot_keep[s] ? {1'b0, slot_bytes_q[s]} : '0;
+      logic [PacketDeltaBits:0] add_packets;
+      logic [  ByteDeltaBits:0] add_bytes;
+      slot_next_valid[s] = slot_keep[s];
+      add_packets        = '0;
+      add_bytes          = '0;
       for (int a = 0; a < ARRIVALS; a++) begin
         if (arrival_match[a][s] || arrival_alloc[a][s]) begin
-          slot_next_valid[s]   = 1'b1;
-          slot_next_packets[s] = slot_next_packets[s] + (PacketDeltaBits + 1)'(arrival_packets[a]);
-          slot_next_bytes[s]   = slot_next_bytes[s] + (ByteDeltaBits + 1)'(arrival_bytes[a]);
+          slot_next_valid[s] = 1'b1;
+          add_packets        = (PacketDeltaBits + 1)'(arrival_packets[a]);
+          add_bytes          = (ByteDeltaBits + 1)'(arrival_bytes[a]);
         end
       end
+      slot_next_packets[s] = (slot_keep[s] ? {1'b0, slot_packets_q[s]} : '0) + add_packets;
+      slot_next_bytes[s]   = (slot_keep[s] ? {1'b0, slot_bytes_q[s]} : '0) + add_bytes;
     end
   end
 
   assign arrival_refused = arrival_lost;
+
+  always_comb begin
+    int unsigned free;
+    free = 0;
+    for (int s = 0; s < Slots; s++) begin
+      free += 32'(!slot_valid_q[s]);
+    end
+    roomy = free >= ARRIVALS;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -417,6 +435,11 @@ module vfw_rule_counters_bank #(
       op_index, p1_valid_q, p1_index_q, p2_valid_q, p2_index_q
   ))
   else $error("rule counter word issued while in the pipeline");
+
+  a_one_arrival_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|((arrival_match[0] | arrival_alloc[0]) &
+      (arrival_match[1] | arrival_alloc[1]))))
+  else $error("two rule counter arrivals in one slot");
 
   a_one_slot_per_word :
   assert property (@(posedge clk) disable iff (!rst_n) slots_unique)

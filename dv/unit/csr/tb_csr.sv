@@ -287,8 +287,8 @@ module tb_csr;
     end
   end
 
-  // Walks are at most 192 cycles long while reads are served
-  localparam int WalkLimit = 192;
+  // Walks are at most 128 cycles long while reads are served
+  localparam int WalkLimit = 128;
 
   longint unsigned walk_start;
   int              walk_max;
@@ -591,7 +591,7 @@ module tb_csr;
     int entry;
     entry = port * CntPerPort + index;
     wait_cycles(2 * 64 + 8);
-    do @(negedge clk); while (!(u_counters.p3_valid_q && u_counters.p3_addr_q == 6'(entry)));
+    do @(negedge clk); while (!(u_counters.p2_valid_q && u_counters.p2_addr_q == 6'(entry)));
     @(negedge clk);
     u_counters.u_ram.g_macro.g_row[0].g_column[0].g_64x64.u_macro.mem[entry] = value;
     counters.count[port][index] = value;
