@@ -387,8 +387,9 @@ and is answered like a register.
 -------------
 
 ``IRQ_STATUS.counter_half`` is set when bit 62 of any counter goes from 0 to
-1. The flag is set when the counter's new value is written to the counter
-memory, which can be up to one walk (section 4.5) after the increment.
+1, a per-rule counter (section 4.6) included. The flag is set when the
+counter's new value is written to the counter memory, which can be up to one
+walk (section 4.5) after the increment for a per-port counter.
 
 4.5 Implementation
 ------------------

@@ -28,7 +28,9 @@ module vfw_rule_counters
     output logic     reg_ready,
     input  reg_req_t reg_req,
     output logic     reg_rsp_valid,
-    output reg_rsp_t reg_rsp
+    output reg_rsp_t reg_rsp,
+
+    output logic half_irq
 );
 
   // ==========================================================================
@@ -241,6 +243,15 @@ module vfw_rule_counters
   assign retired_packets_sum = {1'b0, retired_packets_low_q} + (HalfBits + 1)'(retired_packets);
   assign retired_bytes_sum   = {1'b0, retired_bytes_low_q} + (HalfBits + 1)'(retired_bytes);
 
+  // Bit 62 is bit 30 of a high word, which moves by its carry
+  logic retired_half;
+
+  assign retired_half =
+      (retired_packets_carry_q && (retired_packets_high_q[HalfBits-3:0] == '1) &&
+       !retired_packets_high_q[HalfBits-2]) ||
+      (retired_bytes_carry_q && (retired_bytes_high_q[HalfBits-3:0] == '1) &&
+       !retired_bytes_high_q[HalfBits-2]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retired_packets_low_q   <= '0;
@@ -381,6 +392,7 @@ module vfw_rule_counters
   logic [CounterBanks-1:0]                bank_done;
   logic [CounterBanks-1:0][CountBits-1:0] bank_done_packets;
   logic [CounterBanks-1:0][CountBits-1:0] bank_done_bytes;
+  logic [CounterBanks-1:0]                bank_half;
 
   for (genvar b = 0; b < CounterBanks; b++) begin : g_bank
 
@@ -413,6 +425,7 @@ module vfw_rule_counters
         .done_valid     (bank_done[b]),
         .done_packets   (bank_done_packets[b]),
         .done_bytes     (bank_done_bytes[b]),
+        .half           (bank_half[b]),
         .roomy          (bank_roomy[b]),
         .ready          (bank_ready[b])
     );
@@ -425,6 +438,7 @@ module vfw_rule_counters
   // Responses and snapshot
   // ==========================================================================
 
+  logic                     half_irq_q;
   logic                     answer;
   logic     [CountBits-1:0] answer_count;
   logic     [ HalfBits-1:0] snapshot_q;
@@ -482,6 +496,16 @@ module vfw_rule_counters
 
   assign reg_rsp_valid = rsp_valid_q;
   assign reg_rsp       = rsp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_irq_q <= 1'b0;
+    end else begin
+      half_irq_q <= (|bank_half) || retired_half;
+    end
+  end
+
+  assign half_irq = half_irq_q;
 
   // ==========================================================================
   // Assertions

@@ -34,6 +34,9 @@ module vfw_rule_counters_bank #(
     output logic [63:0] done_packets,
     output logic [63:0] done_bytes,
 
+    // Bit 62 of a counter set by this write-back
+    output logic half,
+
     // Room for every arrival of a cycle, from the slots alone
     output logic roomy,
 
@@ -51,6 +54,7 @@ module vfw_rule_counters_bank #(
   localparam int unsigned ByteDeltaBits   = 22;
   localparam int unsigned CountBits       = 64;
   localparam int unsigned HalfBits        = 32;
+  localparam int unsigned HalfFlagBit     = 62;
   localparam int unsigned WordBits        = 2 * CountBits;
   // verilog_format: on
 
@@ -395,9 +399,12 @@ module vfw_rule_counters_bank #(
     p2_bytes_high_q    <= old_word[CountBits+HalfBits+:HalfBits];
   end
 
-  assign done_valid   = p2_valid_q && p2_read_q;
+  assign done_valid = p2_valid_q && p2_read_q;
   assign done_packets = new_packets;
-  assign done_bytes   = new_bytes;
+  assign done_bytes = new_bytes;
+
+  assign half = p2_valid_q && ((new_packets[HalfFlagBit] && !p2_packets_high_q[HalfFlagBit-HalfBits])
+      || (new_bytes[HalfFlagBit] && !p2_bytes_high_q[HalfFlagBit-HalfBits]));
 
   // ==========================================================================
   // Assertions

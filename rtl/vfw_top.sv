@@ -157,6 +157,7 @@ module vfw_top
   logic                                                     cnt_rd_valid;
   logic                 [             63:0]                 cnt_rd_data;
   logic                                                     counter_half;
+  logic                                                     rule_counter_half;
 
   // Lookup path
   logic                                                     table_ready;
@@ -520,7 +521,8 @@ module vfw_top
       .reg_ready    (rule_cnt_reg_ready),
       .reg_req      (rule_cnt_reg_req),
       .reg_rsp_valid(rule_cnt_reg_rsp_valid),
-      .reg_rsp      (rule_cnt_reg_rsp)
+      .reg_rsp      (rule_cnt_reg_rsp),
+      .half_irq     (rule_counter_half)
   );
 
   // ==========================================================================
@@ -735,7 +737,7 @@ module vfw_top
       .event_drops           (event_drops),
       .irq_host_cut          (|host_cut),
       .irq_event_drop        (event_drop),
-      .irq_counter_half      (counter_half),
+      .irq_counter_half      (counter_half || rule_counter_half),
       .irq                   (irq)
   );
 

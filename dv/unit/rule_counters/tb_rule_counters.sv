@@ -47,6 +47,7 @@ module tb_rule_counters;
   vfw_reg_req_t                reg_req;
   logic                        reg_rsp_valid;
   vfw_reg_rsp_t                reg_rsp;
+  logic                        half_irq;
 
   vfw_rule_counters #(
       .CFG(Cfg)
@@ -63,7 +64,8 @@ module tb_rule_counters;
       .reg_ready    (reg_ready),
       .reg_req      (reg_req),
       .reg_rsp_valid(reg_rsp_valid),
-      .reg_rsp      (reg_rsp)
+      .reg_rsp      (reg_rsp),
+      .half_irq     (half_irq)
   );
 
   // ==========================================================================
@@ -189,11 +191,24 @@ module tb_rule_counters;
     return FrameLenBits'($urandom_range(MaxLength, 1));
   endfunction
 
+  // Directed frames on port 0, one every fourth cycle, with the traffic off
+  int unsigned directed_frames;
+  int unsigned directed_slot;
+
+  initial directed_frames = 0;
+
   always @(negedge clk) begin
     for (int p = 0; p < Ports; p++) begin
       fate_valid[p]   <= 1'b0;
       fate_retired[p] <= 1'b0;
       fate[p]         <= '0;
+    end
+    if (!traffic_on && directed_frames > 0 && cycle % 4 == 0) begin
+      fate_valid[0]      <= 1'b1;
+      fate[0].rule_valid <= 1'b1;
+      fate[0].rule       <= RuleBits'(directed_slot);
+      fate[0].length     <= FrameLenBits'(64);
+      directed_frames--;
     end
     if (traffic_on) begin
       vfw_fate_t [Ports-1:0] next;
@@ -541,6 +556,53 @@ module tb_rule_counters;
     while (clear_valid) @(posedge clk);
   endtask
 
+  // Half flag: one pulse when a counter's bit 62 becomes set, none otherwise
+  bit          half_expected;
+  int unsigned half_pulses;
+
+  initial begin
+    half_expected = 1'b0;
+    half_pulses   = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && half_irq === 1'b1) begin
+      half_pulses++;
+      if (!half_expected) fail("half flag with no counter at bit 62");
+    end
+  end
+
+  // The packet counter of a slot of bank 1 is set to 2^62 - 3 with the
+  // traffic stopped, and five frames of the slot then cross bit 62
+  task automatic half_phase();
+    int unsigned     slot;
+    int unsigned     index;
+    longint unsigned start;
+    slot  = 4 * $urandom_range(Rules / 4 - 1) + 1;
+    index = slot / 4;
+    start = 64'h3FFF_FFFF_FFFF_FFFD;
+    wait_cycles(20);
+`ifdef VFW_LAYOUT
+    u_dut.g_bank[1].u_bank.u_ram.g_macro.g_row[0].g_column[0].g_64x64.u_macro.mem[index] = start;
+`else
+    if (index < 128) begin
+      u_dut.g_bank[1].u_bank.u_ram.g_macro.g_row[0].g_column[0].g_128x64.u_macro.mem[index] = start;
+    end else begin
+      u_dut.g_bank[1].u_bank.u_ram.g_macro.g_row[1].g_column[0].g_128x64.u_macro.mem[index-128] =
+          start;
+    end
+`endif
+    model_packets[slot] = start;
+    half_expected = 1'b1;
+    half_pulses   = 0;
+    directed_slot   = slot;
+    directed_frames = 5;
+    while (directed_frames > 0) @(posedge clk);
+    wait_cycles(20);
+    if (half_pulses != 1) fail($sformatf("%0d half flag pulses for one crossing", half_pulses));
+    half_expected = 1'b0;
+  endtask
+
   int unsigned main_cycles;
   int unsigned read_bound;
   int unsigned carry_cycles;
@@ -625,6 +687,10 @@ module tb_rule_counters;
     if (carry_cycles > 0 && (model_bytes[hot_rules[0]] < 64'h1_0000_0000 || retired_bytes < 64'h1_0000_0000)) begin
       fail("carry phase did not reach the high words");
     end
+
+    // Bit 62 of a packet counter, loaded just below it through the macro
+    half_phase();
+    sweep_all();
 
     // Final report
     wait_cycles(10);
