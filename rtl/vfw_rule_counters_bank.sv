@@ -399,12 +399,17 @@ module vfw_rule_counters_bank #(
     p2_bytes_high_q    <= old_word[CountBits+HalfBits+:HalfBits];
   end
 
-  assign done_valid = p2_valid_q && p2_read_q;
+  assign done_valid   = p2_valid_q && p2_read_q;
   assign done_packets = new_packets;
-  assign done_bytes = new_bytes;
+  assign done_bytes   = new_bytes;
 
-  assign half = p2_valid_q && ((new_packets[HalfFlagBit] && !p2_packets_high_q[HalfFlagBit-HalfBits])
-      || (new_bytes[HalfFlagBit] && !p2_bytes_high_q[HalfFlagBit-HalfBits]));
+  // Bit 62 is bit 30 of the high half
+  logic packets_half;
+  logic bytes_half;
+
+  assign packets_half = new_packets[HalfFlagBit] && !p2_packets_high_q[HalfFlagBit-HalfBits];
+  assign bytes_half   = new_bytes[HalfFlagBit] && !p2_bytes_high_q[HalfFlagBit-HalfBits];
+  assign half         = p2_valid_q && (packets_half || bytes_half);
 
   // ==========================================================================
   // Assertions
