@@ -20,7 +20,7 @@ SYNTH_MACRO_LIBS := $(foreach f,$(shell cat $(MACRO_F)),\
 SYNTH_LIB_ARGS := $(foreach f,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(f))
 SYNTH_BOXES    := $(foreach f,$(shell cat $(MACRO_F)),--blackbox $(basename $(notdir $(f))))
 
-.PHONY: synth synth-acl synth-tcp
+.PHONY: synth synth-acl synth-tcp synth-events synth-rule_counters synth-csr synth-counters
 synth:
 	mkdir -p $(SYNTH_BUILD)
 	$(GATESYN) --top $(TOP) $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc \
@@ -41,6 +41,30 @@ synth-acl:
 	$(GATESYN) counts $(SYNTH_LIB_ARGS) --top vfw_acl -o $(SYNTH_BUILD)/acl/counts.txt \
 	  $(SYNTH_BUILD)/acl/vfw_acl.v > $(SYNTH_BUILD)/acl/counts.log 2>&1
 	python3 syn/area_report.py $(SYNTH_BUILD)/acl/counts.txt
+
+# One unit alone at full size, from its own file list, with its area report:
+# $(call synth_alone,TOP,FILELIST)
+synth_alone = mkdir -p $(SYNTH_BUILD)/$(1) && \
+  $(GATESYN) --top $(1) $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc \
+    --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+    --dont-use 'SDF*' --dont-use 'ICG*' --threads $(JOBS) \
+    -o $(SYNTH_BUILD)/$(1)/$(1).v -f $(MACRO_F) -f $(2) > $(SYNTH_BUILD)/$(1)/synth.log 2>&1 && \
+  grep "\[FLOW-040\]" $(SYNTH_BUILD)/$(1)/synth.log && \
+  $(GATESYN) counts $(SYNTH_LIB_ARGS) --top $(1) -o $(SYNTH_BUILD)/$(1)/counts.txt \
+    $(SYNTH_BUILD)/$(1)/$(1).v > $(SYNTH_BUILD)/$(1)/counts.log 2>&1 && \
+  python3 syn/area_report.py $(SYNTH_BUILD)/$(1)/counts.txt
+
+synth-events:
+	$(call synth_alone,vfw_events,rtl/vfw_events.f)
+
+synth-rule_counters:
+	$(call synth_alone,vfw_rule_counters,rtl/vfw_rule_counters.f)
+
+synth-csr:
+	$(call synth_alone,vfw_csr,rtl/vfw_csr.f)
+
+synth-counters:
+	$(call synth_alone,vfw_counters,rtl/vfw_counters.f)
 
 # TCP step between its registers, as the forwarded state stage holds it. Both
 # slacks must be met: the estimate of the layout (FLOW-040) and the worst
