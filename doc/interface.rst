@@ -769,8 +769,10 @@ Bits   Field          Meaning
 ====== ============== ========================================================
 
 The event buffer holds 10 whole records, and a record is sent without gaps
-between its beats. A record that finds the buffer full is dropped whole and
-counted in ``EVENT_DROPS``, and ``IRQ_STATUS.event_drop`` is set. Events of a
+between its beats. Records are sent in the order they were raised, and of two
+raised in one cycle the lookup path's goes first. A record that finds the
+buffer full is dropped whole and counted in ``EVENT_DROPS``, and
+``IRQ_STATUS.event_drop`` is set. Events never hold up a frame. Events of a
 type masked off in ``EVENT_MASK`` are neither sent nor counted. When the
 lookup path and the sweeper raise events in one cycle and the buffer has room
 for one, the lookup path's event is kept. A record's buffer entry is free

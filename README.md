@@ -93,6 +93,11 @@ full configuration unless stated.
 | Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 86 ps | `make synth` |
 | Standard cells, ACL engine alone | (part of the cap) | 59,383 (5,264 flip-flops) | `make synth-acl` |
 | Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps | `make synth-tcp` |
+| Standard cells, rule counters alone | (part of the cap) | 15,812 (2,407 flip-flops), clock met by 2 ps | `make synth-rule_counters` |
+| Standard cells, register block alone | (part of the cap) | 7,232 (1,674 flip-flops) | `make synth-csr` |
+| Standard cells, per-port counters alone | (part of the cap) | 2,517 (550 flip-flops) | `make synth-counters` |
+| Standard cells, events unit alone | (part of the cap) | 740 (88 flip-flops) | `make synth-events` |
+| Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 42 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
 
@@ -174,8 +179,8 @@ Weaknesses found by tests, probes or reasoning:
   with about 255 intervals per field takes about 4 ms.
 - The loader's drain assumes that `generation_busy` shows a lookup within 3
   cycles of the generation flip.
-- `vfw_policy_loader.sv` (about 690 lines of logic), `vfw_csr.sv` (about 620)
-  and `vfw_sweeper.sv` (about 670) exceed the 600-line guideline.
+- `vfw_policy_loader.sv` (about 690 lines of logic) and `vfw_sweeper.sv`
+  (about 670) exceed the 600-line guideline.
 - The sweeper's aging and walk share one bucket register, so a walk stalled
   under a flood also holds aging back; the aging schedule holds only for
   `TICK_DIVIDER` of 8 or more. An IPv6 insert that evicts two IPv4
