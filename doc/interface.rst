@@ -831,7 +831,7 @@ runs                                 ``busy``. A staging register write is held
                                      until the running command ends.
 Reads or writes of two register      Served one at a time, in turn.
 windows
-Rule counter clear and a frame of    Frames released up to the cycle the clear is
+Rule counter clear and a frame of    Frames retired before the cycle the clear is
 that rule                            taken are not counted, later ones are.
 Two frames of one rule in one cycle  Both are counted.
 Events of the lookup path and the    Both are kept when the buffer has room. With

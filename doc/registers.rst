@@ -419,9 +419,15 @@ assertion flags any pending register that would overflow.
 
 Each rule slot has a 64-bit packet counter and a 64-bit byte counter, and one
 further pair counts frames of connections whose rule was retired by a keep
-commit. A released frame counts against the rule slot named by its decision
-(on a connection hit, the rule stored with the connection), whether it was
-forwarded or dropped. The addresses are given in the following table.
+commit. A frame counts against the rule slot named by its decision (on a
+connection hit, the rule stored with the connection), whether it was
+forwarded or dropped. It is counted when its reorder window entry is retired,
+which is once its last beat has been received and the frame has been handed
+in full to TX and the host buffer, or discarded, and after every earlier
+frame of its port. A forwarded frame is therefore counted by the cycle its
+last beat leaves on TX, and a frame released while its last beat is still
+being received or sent is not yet counted. The addresses are given in the
+following table.
 
 =================== =============================================================
 Offset              Counter
@@ -435,14 +441,15 @@ Offset              Counter
 Slots at or above ``CONFIG_RULES`` and every write answer SLVERR. The window
 keeps its own snapshot word, so a low-word read here latches a high word that
 only a high-word read inside this window returns. A low-word read includes
-every increment of frames released before its request was taken. It is
+every frame retired before its read address was taken on the bus, and may
+include frames retired up to its answer. It is
 answered within 8 cycles when no update is queued (``make
 test-rule_counters``), and otherwise once the updates queued ahead of it have
 reached the banks, within 140 cycles (``make test-rule_counters-overload``).
 When the loader places a rule in a slot, both counters of the slot are
-cleared. Increments of frames released up to the cycle the clear is taken
-are lost, and later ones are counted. A clear is not taken while an update
-is queued.
+cleared. Increments of frames retired before the cycle the clear is taken
+are lost, and those of frames retired in that cycle or later are counted. A
+clear is not taken while an update is queued.
 
 The counters sit in four banks selected by the two low bits of the slot, each
 a one-read-one-write memory with one read-modify-write per cycle and eight
