@@ -770,7 +770,12 @@ Bits   Field          Meaning
 
 The event buffer holds 10 whole records, and a record is sent without gaps
 between its beats. Records are sent in the order they were raised, and of two
-raised in one cycle the lookup path's goes first. A record that finds the
+raised in one cycle the lookup path's goes first. A deny record is raised
+when the ACL answer denies the frame, a create record when the connection
+stops being provisional (section 7.4), which is at the last beat of a frame,
+and a delete record when the connection is removed. Records of different
+connections therefore follow those times, not the arrival order of their
+frames. A record that finds the
 buffer full is dropped whole and counted in ``EVENT_DROPS``, and
 ``IRQ_STATUS.event_drop`` is set. Events never hold up a frame. Events of a
 type masked off in ``EVENT_MASK`` are neither sent nor counted. When the
