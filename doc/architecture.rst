@@ -184,7 +184,7 @@ Array                                           Macro bits   Macros
 =============================================== ============ ===============
 Free page list, 2 x 256 x 9                     32,768       4 of 128 x 64
 Packet buffer frame records, 2 x 64 x 37        5,888        4 of 32 x 46
-Event records, 2 x 5 x 337                      23,552       16 of 32 x 46
+Event records, 2 banks of 16 x 337              23,552       16 of 32 x 46
 Rule counter update queues, 2 x 64 x 24         5,888        4 of 32 x 46
 Connection table insert data, 4 x 512           17,664       12 of 32 x 46
 Connection table held buckets, 2 x 4 x 1,024    67,712       46 of 32 x 46
