@@ -308,7 +308,8 @@ Index Offset       Register               Reset (ticks)
 Bit ``t`` of ``EVENT_MASK`` (bits 3:0) enables event records of type ``t``
 (1 create, 2 delete, 3 deny). ``EVENT_DROPS`` shows the number of event
 records dropped because the event buffer was full, modulo 2^32, as the event
-unit counts them. Bit 0 of ``EVENT_MASK`` is stored and has no effect.
+unit counts them. Bit 0 of ``EVENT_MASK`` is stored and enables type 0,
+which no unit raises.
 
 3.12 Register windows
 ---------------------
