@@ -464,7 +464,7 @@ No increment is lost while each RX port stays within the 100 Gb/s line rate,
 whatever the frame sizes and rules. A window releases at most one frame per
 cycle, and in any n cycles at most the 64 frames it holds plus those that
 arrive meanwhile (one per 3.86 cycles for 64-byte frames). Both ports
-bursting into one bank therefore queue at most about 50 updates each (42 in
+bursting into one bank therefore queue at most about 50 updates each (43 in
 ``make test-rule_counters-overload``), which the bank drains at one per
 cycle. Two rule-counted releases in every cycle
 cannot last, because a frame takes at least two beats, and a simulation
