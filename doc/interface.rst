@@ -382,7 +382,9 @@ The connection table has 16,384 slots, 4,096 buckets of four ways in eight
 banks. Two keyed hashes select one bucket in banks 0 to 3 and one in banks 4
 to 7. An IPv4 connection takes one way, and an IPv6 connection takes an
 aligned pair (ways 0 and 1, or 2 and 3). The hash keys may be written only
-while the table is flushed. A key never has two entries.
+while the table and the miss tracker are empty (``STATUS.table_empty``), as
+they are from reset on and once a flush has ended. A key never has two
+entries.
 
 7.3 Hits
 --------
@@ -756,7 +758,7 @@ Bits   Field          Meaning
 ====== ============== ========================================================
 3:0    type           1 create, 2 delete, 3 deny
 7:4    detail         Delete reason: 0 idle, 1 TCP close, 2 evict,
-                      3 revalidate, 4 flush, 5 host
+                      3 revalidate, 4 flush, 5 reserved
 11:8   zone           Zone
 19:12  protocol       Protocol
 20     ipv6           IPv6 key
@@ -775,7 +777,21 @@ when the ACL answer denies the frame, a create record when the connection
 stops being provisional (section 7.4), which is at the last beat of a frame,
 and a delete record when the connection is removed. Records of different
 connections therefore follow those times, not the arrival order of their
-frames. A record that finds the
+frames.
+
+The following rules settle which frames raise records.
+
+* Every ACL answer that denies a frame raises a deny record, whether a drop
+  rule matched or the zone's no-match action is drop, and whether the frame
+  is a miss, a non-first fragment or a stateless direction without a
+  decision. A frame that shares another frame's deny (section 7.5) raises
+  none, and an admission refusal raises none.
+* A connection raises its create record when it stops being provisional, a
+  reopened TCP connection (section 7.6, rule 10) included. A stateless
+  decision entry is never provisional and raises its create record when it
+  is inserted.
+* The rule field holds the decision's rule slot, and 0 when no rule matched.
+  The detail field is 0 in create and deny records. A record that finds the
 buffer full is dropped whole and counted in ``EVENT_DROPS``, and
 ``IRQ_STATUS.event_drop`` is set. Events never hold up a frame. Events of a
 type masked off in ``EVENT_MASK`` are neither sent nor counted. When the

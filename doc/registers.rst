@@ -56,7 +56,7 @@ Offset           Name                   Access Reset            Description
 ``0x0004``       ``CONFIG_RULES``       RO     ``CFG.rules``    ACL rule slots
 ``0x0008``       ``CONFIG_SLOTS``       RO     see text         Connection table ways, ``CFG.buckets`` x 4
 ``0x0010``       ``CTRL``               RW     ``0x0``          Modes and table flush (section 3.1)
-``0x0014``       ``STATUS``             RO     ``0x0``          Table state (section 3.2)
+``0x0014``       ``STATUS``             RO     ``0x2``          Table state (section 3.2)
 ``0x0018``       ``IRQ_STATUS``         W1C    ``0x0``          Interrupt causes (section 3.3)
 ``0x001C``       ``IRQ_ENABLE``         RW     ``0x0``          Interrupt enables (section 3.3)
 ``0x0020``       ``BUF_RESERVE0``       RW     64               Reserved pages of port 0 (section 3.4)
@@ -120,9 +120,12 @@ The fields of ``STATUS`` are given in the following table.
 Bits   Field               Access Reset   Description
 ====== =================== ====== ======= =============================================
 0      ``table_ready``     RO     0       The connection table is ready for lookups
-1      ``table_empty``     RO     0       The table holds no connection and the miss
+1      ``table_empty``     RO     1       The table holds no connection and the miss
                                           tracker no entry
 ====== =================== ====== ======= =============================================
+
+The table is empty from reset on, so ``table_empty`` reads 1 during the
+initialization walk and the hash keys may be written then.
 
 3.3 IRQ_STATUS and IRQ_ENABLE
 -----------------------------
@@ -447,6 +450,8 @@ include frames retired up to its answer. It is
 answered within 8 cycles when no update is queued (``make
 test-rule_counters``), and otherwise once the updates queued ahead of it have
 reached the banks, within 140 cycles (``make test-rule_counters-overload``).
+A read made during the clearing pass after reset is answered within
+``CONFIG_RULES`` / 4 + 8 cycles of its request.
 When the loader places a rule in a slot, both counters of the slot are
 cleared. Increments of frames retired before the cycle the clear is taken
 are lost, and those of frames retired in that cycle or later are counted. A
@@ -550,7 +555,9 @@ The unused bits of ``RULE_MISC`` and ``RULE_MISC_MASK`` read 0, and an
 action written with the reserved code 3 keeps its value. A write to a
 staging register while ``busy`` is 1 is held until the command ends, and
 only then performed and answered, because the running command reads the
-staged rule. A
+staged rule. After reset ``LOAD_ROWS`` reads 255 in each field
+(``0x00FF00FF``), because the single interval of each field in both
+generations takes one row. A
 ``LOAD_CMD`` write without ``wstrb[0]`` has no effect. ``LOAD_ROWS`` counts
 the rows an ``ADD`` may take: while a fresh build is open, the rows that no
 shadow interval uses, and otherwise the rows that no interval of either

@@ -93,6 +93,7 @@
 #define VFW_TOKEN_RATE_RESET     0xFFFFu
 #define VFW_TOKEN_BURST_RESET    0xFFFFu
 #define VFW_EVENT_MASK_RESET     0xEu
+#define VFW_STATUS_RESET         0x2u
 #define VFW_ZONE_CFG_RESET       0x10u
 #define VFW_BUF_RESERVE_RESET    64u
 #define VFW_MISS_CAP_RESET       24u
@@ -351,6 +352,43 @@ enum vfw_counter {
   VFW_CNT_MAPPED      = 22
 };
 
+/* CONFIG_RULES and CONFIG_SLOTS of the full and the layout configuration */
+#define VFW_CONFIG_RULES_FULL    1024u
+#define VFW_CONFIG_SLOTS_FULL    16384u
+#define VFW_CONFIG_RULES_LAYOUT  256u
+#define VFW_CONFIG_SLOTS_LAYOUT  2048u
+
+/* ============================================================================
+ * Host stream metadata (tuser of the first beat of a copy)
+ * ============================================================================
+ */
+
+#define VFW_HOST_ERROR_MASK        0x00000001u
+#define VFW_HOST_PORT_SHIFT        1u
+#define VFW_HOST_PORT_MASK         0x00000002u
+#define VFW_HOST_MIRROR_SHIFT      2u
+#define VFW_HOST_MIRROR_MASK       0x00000004u
+#define VFW_HOST_ZONE_SHIFT        3u
+#define VFW_HOST_ZONE_MASK         0x00000078u
+#define VFW_HOST_SOURCE_SHIFT      7u
+#define VFW_HOST_SOURCE_MASK       0x00000380u
+#define VFW_HOST_RULE_SHIFT        10u
+#define VFW_HOST_RULE_MASK         0x000FFC00u
+#define VFW_HOST_RULE_VALID_SHIFT  20u
+#define VFW_HOST_RULE_VALID_MASK   0x00100000u
+#define VFW_HOST_GENERATION_SHIFT  21u
+#define VFW_HOST_GENERATION_MASK   0x00200000u
+
+/* Decision source in the host metadata */
+enum vfw_host_source {
+  VFW_SOURCE_BYPASS     = 0,
+  VFW_SOURCE_NON_IP     = 1,
+  VFW_SOURCE_FAIL_MODE  = 2,
+  VFW_SOURCE_RULE       = 3,
+  VFW_SOURCE_CONNECTION = 4,
+  VFW_SOURCE_NO_MATCH   = 5
+};
+
 /* ============================================================================
  * Event records
  * ============================================================================
@@ -404,8 +442,7 @@ enum vfw_delete_reason {
   VFW_DELETE_TCP_CLOSE  = 1,
   VFW_DELETE_EVICT      = 2,
   VFW_DELETE_REVALIDATE = 3,
-  VFW_DELETE_FLUSH      = 4,
-  VFW_DELETE_HOST       = 5
+  VFW_DELETE_FLUSH      = 4
 };
 
 #endif /* VFW_REGS_H */

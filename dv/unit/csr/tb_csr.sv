@@ -1076,7 +1076,23 @@ module tb_csr;
     header_equals("VFW_DELETE_EVICT", DELETE_EVICT);
     header_equals("VFW_DELETE_REVALIDATE", DELETE_REVALIDATE);
     header_equals("VFW_DELETE_FLUSH", DELETE_FLUSH);
-    header_equals("VFW_DELETE_HOST", DELETE_HOST);
+    header_equals("VFW_CONFIG_RULES_FULL", VfwCfgFull.rules);
+    header_equals("VFW_CONFIG_SLOTS_FULL", VfwCfgFull.buckets * 4);
+    header_equals("VFW_CONFIG_RULES_LAYOUT", VfwCfgLayout.rules);
+    header_equals("VFW_CONFIG_SLOTS_LAYOUT", VfwCfgLayout.buckets * 4);
+    header_equals("VFW_SOURCE_RULE", SRC_RULE);
+    header_equals("VFW_SOURCE_CONNECTION", SRC_CONN);
+    header_equals("VFW_SOURCE_NO_MATCH", SRC_DEFAULT);
+
+    // Host metadata, as the interface specification lays it out
+    header_equals("VFW_HOST_ERROR_MASK", 'h0000_0001);
+    header_equals("VFW_HOST_PORT_MASK", 'h0000_0002);
+    header_equals("VFW_HOST_MIRROR_MASK", 'h0000_0004);
+    header_equals("VFW_HOST_ZONE_MASK", 'h0000_0078);
+    header_equals("VFW_HOST_SOURCE_MASK", 'h0000_0380);
+    header_equals("VFW_HOST_RULE_MASK", 'h000F_FC00);
+    header_equals("VFW_HOST_RULE_VALID_MASK", 'h0010_0000);
+    header_equals("VFW_HOST_GENERATION_MASK", 'h0020_0000);
     header_equals("VFW_EVENT_BEATS", EventBeats);
 
     // Event header beat, as the interface specification lays it out
@@ -1093,6 +1109,7 @@ module tb_csr;
     header_equals("VFW_EVENT_UPPER_PORT_MASK", 64'h0000_FFFF_0000_0000);
 
     header_reset("VFW_REG_ID", "VFW_ID_VALUE", 'hFFFF_FFFF);
+    header_equals("VFW_STATUS_RESET", 1 << StatusTableEmpty);
     header_reset("VFW_REG_TICK_DIVIDER", "VFW_TICK_DIVIDER_RESET", 'hFFFF);
     header_reset("VFW_REG_EVICT_IDLE", "VFW_EVICT_IDLE_RESET", 'hFFFF);
     header_reset("VFW_REG_EVENT_MASK", "VFW_EVENT_MASK_RESET", 'hF);
