@@ -192,6 +192,14 @@ Weaknesses found by tests, probes or reasoning:
   which only a simulation assertion reports. Under a burst into one bank a
   rule counter read waits for the queued updates (85 cycles at most in
   `make test-rule_counters-overload`).
+- Until the commit walk is connected, a rule slot that the loader reuses
+  also counts the frames of connections that still hold the slot's old rule.
+- The rule counters meet the clock by 2 ps alone (`make
+  synth-rule_counters`); the path runs from a port queue's head through the
+  bank's combining registers.
+- The event buffer takes 16 register-file macros (23,552 bits) for 10
+  records of 337 bits, because each source writes whole records into a bank
+  of its own.
 - The rule counters assume no rule-counted frame during their clearing pass
   after reset (`CFG.rules/4` cycles), which the table's longer walk
   guarantees in the engine.
