@@ -12,11 +12,14 @@ module vfw_rule_counters_bank #(
     input logic clk,
     input logic rst_n,
 
-    // Updates for this bank, distinct indices
-    input logic [ARRIVALS-1:0]                       arrival_valid,
-    input logic [ARRIVALS-1:0][       IndexBits-1:0] arrival_index,
-    input logic [ARRIVALS-1:0][ARRIVAL_PKT_BITS-1:0] arrival_packets,
-    input logic [ARRIVALS-1:0][ARRIVAL_LEN_BITS-1:0] arrival_bytes,
+    // Updates for this bank, distinct indices. An update that finds no slot
+    // is refused and offered again by its port's queue.
+    input  logic [ARRIVALS-1:0]                       arrival_valid,
+    input  logic [ARRIVALS-1:0][       IndexBits-1:0] arrival_index,
+    input  logic [ARRIVALS-1:0][ARRIVAL_PKT_BITS-1:0] arrival_packets,
+    input  logic [ARRIVALS-1:0][ARRIVAL_LEN_BITS-1:0] arrival_bytes,
+    input  logic                                      arrival_swap,
+    output logic [ARRIVALS-1:0]                       arrival_refused,
 
     // Zeroing of one word, issued in the cycle it is presented
     input logic                 clear_valid,
@@ -30,6 +33,12 @@ module vfw_rule_counters_bank #(
     output logic        done_valid,
     output logic [63:0] done_packets,
     output logic [63:0] done_bytes,
+
+    // Bit 62 of a counter set by this write-back
+    output logic half,
+
+    // Room for every arrival of a cycle, from the slots alone
+    output logic roomy,
 
     output logic ready
 );
@@ -45,6 +54,7 @@ module vfw_rule_counters_bank #(
   localparam int unsigned ByteDeltaBits   = 22;
   localparam int unsigned CountBits       = 64;
   localparam int unsigned HalfBits        = 32;
+  localparam int unsigned HalfFlagBit     = 62;
   localparam int unsigned WordBits        = 2 * CountBits;
   // verilog_format: on
 
@@ -196,6 +206,10 @@ module vfw_rule_counters_bank #(
   logic [       ARRIVALS-1:0][        Slots-1:0] arrival_match;
   logic [       ARRIVALS-1:0][        Slots-1:0] arrival_alloc;
   logic [       ARRIVALS-1:0]                    arrival_lost;
+  logic [       ARRIVALS-1:0]                    arrival_new;
+  logic [       ARRIVALS-1:0]                    turn_new;
+  logic [       ARRIVALS-1:0][        Slots-1:0] turn_alloc;
+  logic [       ARRIVALS-1:0]                    turn_lost;
   logic [          Slots-1:0]                    slot_keep;
   logic [          Slots-1:0]                    slot_next_valid;
   logic [          Slots-1:0][PacketDeltaBits:0] slot_next_packets;
@@ -215,43 +229,72 @@ module vfw_rule_counters_bank #(
   end
 
   always_comb begin
-    logic [Slots-1:0] taken;
-    taken = slot_valid_q;
     for (int a = 0; a < ARRIVALS; a++) begin
       arrival_live[a] = arrival_valid[a] && !(op_clear && (arrival_index[a] == op_index));
       for (int s = 0; s < Slots; s++) begin
         arrival_match[a][s] = arrival_live[a] && slot_valid_q[s] &&
             (slot_index_q[s] == arrival_index[a]);
       end
-      arrival_alloc[a] = '0;
-      arrival_lost[a]  = 1'b0;
-      if (arrival_live[a] && (arrival_match[a] == '0)) begin
-        arrival_lost[a] = 1'b1;
-        for (int s = Slots - 1; s >= 0; s--) begin
-          if (!taken[s]) begin
-            arrival_alloc[a] = '0;
-            arrival_alloc[a][s] = 1'b1;
-            arrival_lost[a] = 1'b0;
-          end
-        end
-        taken = taken | arrival_alloc[a];
-      end
+      arrival_new[a] = arrival_live[a] && (arrival_match[a] == '0);
     end
   end
 
+  // Free slots go to the new words in turn, the first turn alternating
+  // between the arrivals so that neither port's queue waits behind the other
   always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      slot_next_valid[s]   = slot_keep[s];
-      slot_next_packets[s] = slot_keep[s] ? {1'b0, slot_packets_q[s]} : '0;
-      slot_next_bytes[s]   = slot_keep[s] ? {1'b0, slot_bytes_q[s]} : '0;
-      for (int a = 0; a < ARRIVALS; a++) begin
-        if (arrival_match[a][s] || arrival_alloc[a][s]) begin
-          slot_next_valid[s]   = 1'b1;
-          slot_next_packets[s] = slot_next_packets[s] + (PacketDeltaBits + 1)'(arrival_packets[a]);
-          slot_next_bytes[s]   = slot_next_bytes[s] + (ByteDeltaBits + 1)'(arrival_bytes[a]);
+    logic [Slots-1:0] taken;
+    taken = slot_valid_q;
+    for (int turn = 0; turn < ARRIVALS; turn++) begin
+      turn_new[turn]   = arrival_swap ? arrival_new[ARRIVALS-1-turn] : arrival_new[turn];
+      turn_alloc[turn] = '0;
+      turn_lost[turn]  = turn_new[turn];
+      if (turn_new[turn]) begin
+        for (int s = Slots - 1; s >= 0; s--) begin
+          if (!taken[s]) begin
+            turn_alloc[turn]    = '0;
+            turn_alloc[turn][s] = 1'b1;
+            turn_lost[turn]     = 1'b0;
+          end
         end
       end
+      taken = taken | turn_alloc[turn];
     end
+    for (int a = 0; a < ARRIVALS; a++) begin
+      arrival_alloc[a] = arrival_swap ? turn_alloc[ARRIVALS-1-a] : turn_alloc[a];
+      arrival_lost[a]  = arrival_swap ? turn_lost[ARRIVALS-1-a] : turn_lost[a];
+    end
+  end
+
+  // Arrivals have distinct indices, so at most one of them lands in a slot
+  // and each slot needs a single adder
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      logic [PacketDeltaBits:0] add_packets;
+      logic [  ByteDeltaBits:0] add_bytes;
+      slot_next_valid[s] = slot_keep[s];
+      add_packets        = '0;
+      add_bytes          = '0;
+      for (int a = 0; a < ARRIVALS; a++) begin
+        if (arrival_match[a][s] || arrival_alloc[a][s]) begin
+          slot_next_valid[s] = 1'b1;
+          add_packets        = (PacketDeltaBits + 1)'(arrival_packets[a]);
+          add_bytes          = (ByteDeltaBits + 1)'(arrival_bytes[a]);
+        end
+      end
+      slot_next_packets[s] = (slot_keep[s] ? {1'b0, slot_packets_q[s]} : '0) + add_packets;
+      slot_next_bytes[s]   = (slot_keep[s] ? {1'b0, slot_bytes_q[s]} : '0) + add_bytes;
+    end
+  end
+
+  assign arrival_refused = arrival_lost;
+
+  always_comb begin
+    int unsigned free;
+    free = 0;
+    for (int s = 0; s < Slots; s++) begin
+      free += 32'(!slot_valid_q[s]);
+    end
+    roomy = free >= ARRIVALS;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -360,6 +403,14 @@ module vfw_rule_counters_bank #(
   assign done_packets = new_packets;
   assign done_bytes   = new_bytes;
 
+  // Bit 62 is bit 30 of the high half
+  logic packets_half;
+  logic bytes_half;
+
+  assign packets_half = new_packets[HalfFlagBit] && !p2_packets_high_q[HalfFlagBit-HalfBits];
+  assign bytes_half   = new_bytes[HalfFlagBit] && !p2_bytes_high_q[HalfFlagBit-HalfBits];
+  assign half         = p2_valid_q && (packets_half || bytes_half);
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -367,10 +418,6 @@ module vfw_rule_counters_bank #(
 `ifndef SYNTHESIS
   // Assertions sample the reset only to disable themselves.
   /* verilator lint_off SYNCASYNCNET */
-  a_no_slot_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) arrival_lost == '0)
-  else $error("rule counter update found no free slot");
-
   logic delta_overflow;
   logic slots_unique;
 
@@ -400,6 +447,11 @@ module vfw_rule_counters_bank #(
       op_index, p1_valid_q, p1_index_q, p2_valid_q, p2_index_q
   ))
   else $error("rule counter word issued while in the pipeline");
+
+  a_one_arrival_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|((arrival_match[0] | arrival_alloc[0]) &
+      (arrival_match[1] | arrival_alloc[1]))))
+  else $error("two rule counter arrivals in one slot");
 
   a_one_slot_per_word :
   assert property (@(posedge clk) disable iff (!rst_n) slots_unique)

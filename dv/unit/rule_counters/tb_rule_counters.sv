@@ -15,6 +15,7 @@ module tb_rule_counters;
   localparam int unsigned Rules          = Cfg.rules;
   localparam int unsigned PassCycles     = Rules / 4;
   localparam int unsigned ReadBound      = 8;
+  localparam int unsigned QueuedReadBound = 140;
   localparam int unsigned MaxLength      = 9216;
   localparam int unsigned WatchdogCycles = 2000000;
   // verilog_format: on
@@ -46,6 +47,7 @@ module tb_rule_counters;
   vfw_reg_req_t                reg_req;
   logic                        reg_rsp_valid;
   vfw_reg_rsp_t                reg_rsp;
+  logic                        half_irq;
 
   vfw_rule_counters #(
       .CFG(Cfg)
@@ -62,7 +64,8 @@ module tb_rule_counters;
       .reg_ready    (reg_ready),
       .reg_req      (reg_req),
       .reg_rsp_valid(reg_rsp_valid),
-      .reg_rsp      (reg_rsp)
+      .reg_rsp      (reg_rsp),
+      .half_irq     (half_irq)
   );
 
   // ==========================================================================
@@ -143,6 +146,34 @@ module tb_rule_counters;
   logic        [RuleBits-1:0] last_rule       [Ports];
   bit                         last_valid      [Ports];
 
+  // Releases of one port within the line rate. Frames reach the window at
+  // most at the 64-byte line rate (84 bytes with preamble and gap, in
+  // thousandths of a bit against 173.913 bits per cycle at 100 Gb/s), the
+  // window holds 64 of them, and the releases are held back until it is
+  // full and then sent one per cycle until it is empty.
+  localparam longint unsigned MilliBitsPerCycle = 173913;
+  localparam longint unsigned MilliBitsPerFrame = 672000;
+  localparam int unsigned     WindowDepth       = 64;
+
+  longint unsigned            wire_credit       [Ports];
+  int unsigned                window_held       [Ports];
+  bit                         bursting          [Ports];
+
+  function automatic bit burst_release(int port);
+    wire_credit[port] += MilliBitsPerCycle;
+    if (wire_credit[port] >= MilliBitsPerFrame) begin
+      wire_credit[port] -= MilliBitsPerFrame;
+      if (window_held[port] < WindowDepth) window_held[port]++;
+    end
+    if (window_held[port] == WindowDepth) bursting[port] = 1'b1;
+    if (bursting[port] && window_held[port] > 0) begin
+      window_held[port]--;
+      return 1'b1;
+    end
+    bursting[port] = 1'b0;
+    return 1'b0;
+  endfunction
+
   function automatic logic [RuleBits-1:0] pick_rule(int port);
     int unsigned choice;
     choice = $urandom_range(99);
@@ -160,11 +191,24 @@ module tb_rule_counters;
     return FrameLenBits'($urandom_range(MaxLength, 1));
   endfunction
 
+  // Directed frames on port 0, one every fourth cycle, with the traffic off
+  int unsigned directed_frames;
+  int unsigned directed_slot;
+
+  initial directed_frames = 0;
+
   always @(negedge clk) begin
     for (int p = 0; p < Ports; p++) begin
       fate_valid[p]   <= 1'b0;
       fate_retired[p] <= 1'b0;
       fate[p]         <= '0;
+    end
+    if (!traffic_on && directed_frames > 0 && cycle % 4 == 0) begin
+      fate_valid[0]      <= 1'b1;
+      fate[0].rule_valid <= 1'b1;
+      fate[0].rule       <= RuleBits'(directed_slot);
+      fate[0].length     <= FrameLenBits'(64);
+      directed_frames--;
     end
     if (traffic_on) begin
       vfw_fate_t [Ports-1:0] next;
@@ -187,14 +231,14 @@ module tb_rule_counters;
       end
       // Same rule on both ports in one cycle
       if ($urandom_range(99) < 20) next[1].rule = next[0].rule;
-      // Distinct rules with equal low slot bits on both ports, every cycle
+      // Bursts of window releases on distinct rules with equal low slot bits
       if (overload_mode) begin
-        valid              = '1;
-        retired            = '0;
-        next[0].rule_valid = 1'b1;
-        next[1].rule_valid = 1'b1;
-        next[0].rule       = RuleBits'(4 * $urandom_range(Rules / 4 - 1));
-        next[1].rule       = RuleBits'(4 * $urandom_range(Rules / 4 - 1));
+        for (int p = 0; p < Ports; p++) begin
+          valid[p]           = traffic_counted && burst_release(p);
+          retired[p]         = 1'b0;
+          next[p].rule_valid = 1'b1;
+          next[p].rule       = RuleBits'(4 * $urandom_range(Rules / 4 - 1));
+        end
       end
       // Long frames on one rule and on the retired counter, to carry into the high words
       if (carry_mode) begin
@@ -332,7 +376,7 @@ module tb_rule_counters;
                  cycle - reset_cycle
                  ));
           end
-          if (pending_after_pass && (cycle - pending_cycle > ReadBound)) begin
+          if (pending_after_pass && (cycle - pending_cycle > read_bound)) begin
             fail($sformatf(
                  "read of %h answered after %0d cycles", pending_req.addr, cycle - pending_cycle));
           end
@@ -439,6 +483,24 @@ module tb_rule_counters;
     end
   end
 
+  // Queue depth reached, for the report only
+  int unsigned max_queued;
+
+  initial max_queued = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (32'(queue_count[p]) > max_queued) max_queued = 32'(queue_count[p]);
+      end
+    end
+  end
+
+  logic [Ports-1:0][7:0] queue_count;
+
+  assign queue_count[0] = 8'(u_dut.g_queue[0].u_queue.count);
+  assign queue_count[1] = 8'(u_dut.g_queue[1].u_queue.count);
+
   // ==========================================================================
   // Phases
   // ==========================================================================
@@ -494,7 +556,55 @@ module tb_rule_counters;
     while (clear_valid) @(posedge clk);
   endtask
 
+  // Half flag: one pulse when a counter's bit 62 becomes set, none otherwise
+  bit          half_expected;
+  int unsigned half_pulses;
+
+  initial begin
+    half_expected = 1'b0;
+    half_pulses   = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && half_irq === 1'b1) begin
+      half_pulses++;
+      if (!half_expected) fail("half flag with no counter at bit 62");
+    end
+  end
+
+  // The packet counter of a slot of bank 1 is set to 2^62 - 3 with the
+  // traffic stopped, and five frames of the slot then cross bit 62
+  task automatic half_phase();
+    int unsigned     slot;
+    int unsigned     index;
+    longint unsigned start;
+    slot  = 4 * $urandom_range(Rules / 4 - 1) + 1;
+    index = slot / 4;
+    start = 64'h3FFF_FFFF_FFFF_FFFD;
+    wait_cycles(20);
+`ifdef VFW_LAYOUT
+    u_dut.g_bank[1].u_bank.u_ram.g_macro.g_row[0].g_column[0].g_64x64.u_macro.mem[index] = start;
+`else
+    if (index < 128) begin
+      u_dut.g_bank[1].u_bank.u_ram.g_macro.g_row[0].g_column[0].g_128x64.u_macro.mem[index] = start;
+    end else begin
+      u_dut.g_bank[1].u_bank.u_ram.g_macro.g_row[1].g_column[0].g_128x64.u_macro.mem[index-128] =
+          start;
+    end
+`endif
+    model_packets[slot] = start;
+    half_expected = 1'b1;
+    half_pulses   = 0;
+    directed_slot   = slot;
+    directed_frames = 5;
+    while (directed_frames > 0) @(posedge clk);
+    wait_cycles(20);
+    if (half_pulses != 1) fail($sformatf("%0d half flag pulses for one crossing", half_pulses));
+    half_expected = 1'b0;
+  endtask
+
   int unsigned main_cycles;
+  int unsigned read_bound;
   int unsigned carry_cycles;
 
   initial begin
@@ -502,6 +612,12 @@ module tb_rule_counters;
     if (!$value$plusargs("carry_cycles=%d", carry_cycles)) carry_cycles = 480000;
     carry_mode    = 1'b0;
     overload_mode = $test$plusargs("overload");
+    read_bound    = overload_mode ? QueuedReadBound : ReadBound;
+    foreach (wire_credit[p]) begin
+      wire_credit[p] = 0;
+      window_held[p] = 0;
+      bursting[p]    = 1'b0;
+    end
     $display("main phase %0d cycles, carry phase %0d cycles", main_cycles, carry_cycles);
     errors          = 0;
     checks          = 0;
@@ -572,13 +688,18 @@ module tb_rule_counters;
       fail("carry phase did not reach the high words");
     end
 
+    // Bit 62 of a packet counter, loaded just below it through the macro
+    half_phase();
+    sweep_all();
+
     // Final report
     wait_cycles(10);
     $display("frames counted %0d, same-cycle hits %0d, back-to-back hits %0d, clears %0d",
              frames_counted, same_cycle_hits, back_to_back_hits, clears_done);
     $display(
         "checked responses %0d, rule low-word reads %0d, longest read wait %0d cycles (bound %0d)",
-        checks, rule_reads, max_read_wait, ReadBound);
+        checks, rule_reads, max_read_wait, read_bound);
+    $display("longest port queue %0d updates", max_queued);
     if (same_cycle_hits == 0 || back_to_back_hits == 0 || clears_done == 0 || rule_reads < Rules * 2) begin
       fail("stimulus did not reach every case");
     end

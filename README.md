@@ -93,6 +93,11 @@ full configuration unless stated.
 | Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 86 ps | `make synth` |
 | Standard cells, ACL engine alone | (part of the cap) | 59,383 (5,264 flip-flops) | `make synth-acl` |
 | Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps | `make synth-tcp` |
+| Standard cells, rule counters alone | (part of the cap) | 15,812 (2,407 flip-flops), clock met by 2 ps | `make synth-rule_counters` |
+| Standard cells, register block alone | (part of the cap) | 7,232 (1,674 flip-flops) | `make synth-csr` |
+| Standard cells, per-port counters alone | (part of the cap) | 2,517 (550 flip-flops) | `make synth-counters` |
+| Standard cells, events unit alone | (part of the cap) | 740 (88 flip-flops) | `make synth-events` |
+| Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 43 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
 
@@ -141,10 +146,6 @@ Tests and checks that fail now and are kept out of `make ci`:
   the hashed bits passed this check but changed the bucket spread enough to
   make the lookup test's random-start run refuse a hit as
   `classifier_busy`, so that change was reverted.
-- `test-rule_counters-overload`: both ports on distinct rules of one counter
-  bank in every cycle exceed the bank's one update per cycle, and increments
-  are lost. Line-rate traffic cannot sustain it, but a burst of dropped
-  frames released from both windows at once can.
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
@@ -183,13 +184,27 @@ Weaknesses found by tests, probes or reasoning:
   with about 255 intervals per field takes about 4 ms.
 - The loader's drain assumes that `generation_busy` shows a lookup within 3
   cycles of the generation flip.
-- `vfw_policy_loader.sv` (about 690 lines of logic), `vfw_csr.sv` (about 620)
-  and `vfw_sweeper.sv` (about 670) exceed the 600-line guideline.
+- `vfw_policy_loader.sv` (about 690 lines of logic) and `vfw_sweeper.sv`
+  (about 670) exceed the 600-line guideline.
 - The sweeper's aging and walk share one bucket register, so a walk stalled
   under a flood also holds aging back; the aging schedule holds only for
   `TICK_DIVIDER` of 8 or more. An IPv6 insert that evicts two IPv4
   occupants and cannot take the second leaves the first deleted. A
   revalidating walk looks directions up with the fragment flags clear.
+- The rule counters are exact only while each RX port stays within the
+  100 Gb/s line rate. Frames sent faster than that, all counted against
+  distinct rules of one counter bank, can overflow a port's update queue,
+  which only a simulation assertion reports. Under a burst into one bank a
+  rule counter read waits for the queued updates (85 cycles at most in
+  `make test-rule_counters-overload`).
+- Until the commit walk is connected, a rule slot that the loader reuses
+  also counts the frames of connections that still hold the slot's old rule.
+- The rule counters meet the clock by 2 ps alone (`make
+  synth-rule_counters`); the path runs from a port queue's head through the
+  bank's combining registers.
+- The event buffer takes 16 register-file macros (23,552 bits) for 10
+  records of 337 bits, because each source writes whole records into a bank
+  of its own.
 - The rule counters assume no rule-counted frame during their clearing pass
   after reset (`CFG.rules/4` cycles), which the table's longer walk
   guarantees in the engine.
