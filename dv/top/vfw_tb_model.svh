@@ -211,6 +211,13 @@ class vfw_model;
   // A flush is running: every frame of the lookup path may meet the table
   // not ready, and a connection may already be gone
   bit               flushing;
+  // Last beat of the errored frame that deleted each provisional connection.
+  // The specification does not bound the delete, so frames of the key up to
+  // delete_window cycles later may still meet it and be dropped as not_ready.
+  longint           deleted_at[string];
+  int               delete_window = 64;
+  // Reopened connections whose create event may repeat a live key's
+  int               reopen_creates;
 
   function new();
     parser = new();
@@ -241,6 +248,8 @@ class vfw_model;
     conns.delete();
     open_held = 0;
     flushing  = 0;
+    deleted_at.delete();
+    reopen_creates = 0;
     commits.delete();
     open_create.delete();
     open_create_ipv6.delete();
@@ -419,6 +428,12 @@ class vfw_model;
     end
 
     key = key_of(d, upper);
+    if (deleted_at.exists(key) && f.first_cycle <= deleted_at[key] + delete_window) begin
+      vfw_tb_decision_t gone = '{action: ACT_DROP, mirror: 0, reason: DROP_NOT_READY,
+                                 source: SRC_FAIL_MODE, zone: d.zone, rule_valid: 0, rule: 0,
+                                 generation: generation};
+      offer(gone);
+    end
     if (conns.exists(key)) begin
       c = conns[key];
       if (c.stateless) begin
@@ -614,6 +629,7 @@ class vfw_model;
         if (!cm.error) c.provisional = 0;
         else if (c.originators_in_flight == 0) begin
           forget(cm.key);
+          deleted_at[cm.key] = cm.at;
           continue;
         end
       end
@@ -677,7 +693,9 @@ class vfw_model;
       c.action     = r.action;
       c.mirror     = r.mirror;
       c.epoch      = commits_made;
-      // A reopened connection is provisional again, as a new one is
+      // A reopened connection is provisional again, as a new one is, and
+      // its create event follows the old connection's without a delete
+      reopen_creates++;
       c.provisional           = 1;
       c.originators_in_flight = 0;
       c.orig_desc             = d;
@@ -735,33 +753,57 @@ class vfw_model;
 
   // The check runs some cycles after the frame's first beat, so an update
   // whose last beat falls within check_window cycles after that first beat
-  // may or may not be seen. When seeing it changes the verdict, the other
-  // verdict is offered as an open outcome.
+  // may or may not be seen. The updates are seen in last-beat order, so any
+  // leading run of them may be, and a verdict that differs under one of
+  // those runs is offered as an open outcome. A pending errored frame that
+  // deletes a provisional connection may also have begun its delete.
   int check_window = 24;
 
   function void open_check(vfw_frame f, string key, vfw_conn c, vfw_tb_desc_t d, bit upper,
                            bit ok, vfw_tb_decision_t r);
     vfw_conn later = c.clone();
-    bit      seen = 0;
-    bit      ok_later;
+    int      in_flight = c.originators_in_flight;
+    bit      offered = 0;
     foreach (commits[i]) begin
-      if (commits[i].key != key || commits[i].at >= f.first_cycle + check_window) continue;
-      seen = 1;
-      if (!commits[i].error && !commits[i].creates && commits[i].desc.protocol == ProtoTcp)
-        void'(tcp_step(later, commits[i].desc, commits[i].upper));
-    end
-    if (!seen) return;
-    ok_later = tcp_step(later.clone(), d, upper);
-    if (ok_later == ok) return;
-    begin
-      vfw_tb_decision_t other = r;
-      if (!ok_later) begin
-        other.action = ACT_DROP;
-        other.reason = DROP_TCP_INVALID;
-        other.mirror = 0;
+      bit ok_later;
+      if (commits[i].at >= f.first_cycle + check_window) break;
+      if (commits[i].key != key) continue;
+      if (commits[i].originator && c.provisional) begin
+        in_flight--;
+        if (commits[i].error && in_flight == 0) begin
+          offer(deleted_decision(r));
+          return;
+        end
       end
-      offer(other);
+      if (commits[i].error || commits[i].creates || commits[i].desc.protocol != ProtoTcp)
+        continue;
+      void'(tcp_step(later, commits[i].desc, commits[i].upper));
+      ok_later = tcp_step(later.clone(), d, upper);
+      if (ok_later == ok || offered) continue;
+      begin
+        vfw_tb_decision_t other = r;
+        if (!ok_later) begin
+          other.action = ACT_DROP;
+          other.reason = DROP_TCP_INVALID;
+          other.mirror = 0;
+        end
+        offer(other);
+        offered = 1;
+      end
     end
+  endfunction
+
+  // A frame that reaches a provisional connection after its delete has begun
+  // is dropped as not_ready with source fail mode and no rule
+  function vfw_tb_decision_t deleted_decision(vfw_tb_decision_t r);
+    vfw_tb_decision_t gone = r;
+    gone.action     = ACT_DROP;
+    gone.reason     = DROP_NOT_READY;
+    gone.source     = SRC_FAIL_MODE;
+    gone.mirror     = 0;
+    gone.rule_valid = 0;
+    gone.rule       = 0;
+    return gone;
   endfunction
 
   // ==========================================================================

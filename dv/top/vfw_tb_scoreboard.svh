@@ -355,7 +355,8 @@ class vfw_scoreboard;
     case (head[3:0])
       EVENT_CREATE: begin
         creates++;
-        if (live_keys.exists(key)) fail({"second create of a live key ", key});
+        if (live_keys.exists(key) && model.reopen_creates > 0) model.reopen_creates--;
+        else if (live_keys.exists(key)) fail({"second create of a live key ", key});
         live_keys[key] = 1;
       end
       EVENT_DELETE: begin
