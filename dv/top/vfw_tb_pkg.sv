@@ -16,5 +16,6 @@ package vfw_tb_pkg;
   `include "vfw_tb_traffic.svh"
   `include "vfw_tb_tests.svh"
   `include "vfw_tb_lookup.svh"
+  `include "vfw_tb_tcp.svh"
   `include "vfw_tb_select.svh"
 endpackage
