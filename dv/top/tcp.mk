@@ -43,3 +43,12 @@ top-tcp-bidir-sweep:
 	@$(call top_sim,tcp-bidir-sweep,72,tcp_bidir_sweep,tcp_bidir_sweep,)
 
 .PHONY: $(TOP_TCP)
+
+TOP_TESTS += $(TOP_TCP)
+
+# Deliberate faults in a copy of the model, each to be told apart from the
+# engine by the scoreboard; about ten minutes, not part of TOP_TESTS
+top-tcp-faults:
+	python3 dv/top/tcp_faults.py
+
+.PHONY: top-tcp-faults

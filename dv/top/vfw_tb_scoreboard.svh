@@ -323,7 +323,7 @@ class vfw_scoreboard;
   endfunction
 
   // Event records: six 64-bit beats. A key is live from its create event to
-  // its delete event, and may never be created twice while live.
+  // its delete event, and may be created twice while live only by a reopen.
   bit [63:0] event_log[$];
   bit        live_keys[string];
   int        creates;

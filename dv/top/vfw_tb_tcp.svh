@@ -9,6 +9,7 @@ class vfw_tcp_tests extends vfw_lookup_tests;
   bit [15:0] a_port = 16'd30000;
   int        a_rx;
   bit [15:0] window = 16'h8000;
+  int        frame_length = 60;
 
   // Decisions compared with the reading of the specification
   int        expected;
@@ -61,7 +62,7 @@ class vfw_tcp_tests extends vfw_lookup_tests;
     pkt.ack       = ack;
     pkt.window    = win < 0 ? window : 16'(win);
     pkt.payload   = payload;
-    pkt.frame_len = 60;
+    pkt.frame_len = frame_length;
     pkt.smac      = {16'h0200, 16'(a_port), 16'(from_a)};
     if (wscale >= 0) pkt.set_wscale(wscale);
     if (port < 0) port = from_a ? a_rx : 1 - a_rx;
@@ -302,6 +303,7 @@ class vfw_tcp_tests extends vfw_lookup_tests;
     expect_state(TCP_CLOSING, "after the second side's ACK");
     send_ok(seg(first_a, 8'h10, f + 1, s), "first side ACK short of the second FIN");
     expect_state(TCP_CLOSING, "after an ACK short of the second FIN");
+    send_invalid(seg(1, 8'h02, edge_of[1] + 1000, 0), "A SYN beyond its edge in closing");
     send_ok(seg(first_a, 8'h10, f + 1, s + 1), "first side ACK of the second FIN");
     expect_state(TCP_TIME_WAIT, "after the ACK of the second FIN");
     send_ok(seg(!first_a, 8'h11, s, f + 1), "second FIN repeated in time_wait");
@@ -310,6 +312,7 @@ class vfw_tcp_tests extends vfw_lookup_tests;
     send_invalid(seg(first_a, 8'h18, f + 1, s + 1, 1), "first side data past its FIN in time_wait");
     send_invalid(seg(!first_a, 8'h10, s + 1, f + 2), "ACK past the first side's edge");
     expect_state(TCP_TIME_WAIT, "at the end of the close");
+    send_ok(seg(1, 8'h02, edge_of[1] + 1000, 0), "A SYN beyond its edge in time_wait");
   endtask
 
   task tcp_close();
@@ -352,6 +355,34 @@ class vfw_tcp_tests extends vfw_lookup_tests;
     send_ok(seg(0, 8'h10, b, a + 21), "B ACK of A's FIN");
     send_invalid(seg(0, 8'h10, b, a + 22), "B ACK past A's FIN");
     expect_state(TCP_FIN_WAIT, "after a FIN with data");
+
+    // A 1,518-byte FIN is checked early but updates at its last beat: B's
+    // acknowledgment of it is refused before that beat and taken after
+    a_port = 16'd31005;
+    open_conn(5000, 9000);
+    begin
+      int       p = long_payload();
+      vfw_frame fin = long_seg(1, 8'h19, 5001, 9001);
+      vfw_frame early = seg(0, 8'h10, 9001, 5001 + p + 1);
+      vfw_frame short_ack = seg(0, 8'h10, 9001, 5001 + p);
+      vfw_frame behind = seg(0, 8'h10, 9001, 5001);
+      env.send(fin.port, fin);
+      env.cycles(16);
+      env.send(early.port, early);
+      env.send(short_ack.port, short_ack);
+      env.send(behind.port, behind);
+      env.cycles(200);
+      expected++;
+      if (short_ack.first_cycle + 24 > fin.first_cycle + fin.beats() - 1)
+        env.fail("the early acknowledgments did not start well before the FIN's last beat");
+      expect_seg(fin, ACT_FORWARD, DROP_NONE, "long FIN");
+      expect_seg(early, ACT_DROP, DROP_TCP_INVALID, "ACK of the long FIN before its last beat");
+      expect_seg(short_ack, ACT_DROP, DROP_TCP_INVALID, "ACK of its data before its last beat");
+      expect_seg(behind, ACT_FORWARD, DROP_NONE, "ACK of the old edge before its last beat", 1);
+      send_ok(seg(0, 8'h10, 9001, 5001 + p + 1), "ACK of the long FIN after its last beat");
+      send_invalid(seg(1, 8'h10, 5001 + p + 2, 9001), "A ACK past its long FIN");
+      expect_state(TCP_FIN_WAIT, "after the long FIN");
+    end
     finish_traffic();
   endtask
 
@@ -959,6 +990,37 @@ class vfw_tcp_tests extends vfw_lookup_tests;
         expect_seg(originator[1], ACT_FORWARD, DROP_NONE, "data after the ACK");
         expect_state(TCP_ESTABLISHED, "after both directions' bursts");
       end
+
+      // A reopening SYN with the old connection's FIN and the new SYN+ACK
+      // arriving on the other port during its lookup
+      a_port = 16'(39030 + family);
+      begin
+        bit [31:0] a, b;
+        vfw_frame  syn;
+        vfw_frame  originator[$];
+        vfw_frame  responder[$];
+        close_conn(600, 900, a, b);
+        syn = seg(1, 8'h02, a + 50, 0);
+        env.send(syn.port, syn);
+        originator = '{seg(1, 8'h02, a + 50, 0), seg(1, 8'h10, a + 51, 0)};
+        foreach (originator[i]) env.send(originator[i].port, originator[i]);
+        env.cycles(5);
+        responder = '{seg(0, 8'h11, b - 1, a), seg(0, 8'h12, 3000, a + 51)};
+        foreach (responder[i]) env.send(responder[i].port, responder[i]);
+        env.cycles(60);
+        originator.push_back(seg(1, 8'h10, a + 51, 3001));
+        env.send(originator[2].port, originator[2]);
+        env.cycles(200);
+        expect_seg(syn, ACT_FORWARD, DROP_NONE, "reopening SYN");
+        // The SYN+ACK's update comes within the model's check window of
+        // the repeat, which therefore may also be refused
+        expect_seg(originator[0], ACT_FORWARD, DROP_NONE, "reopening SYN repeated", 1);
+        expect_seg(originator[1], ACT_DROP, DROP_TCP_INVALID, "ACK behind the reopening SYN");
+        expect_seg(responder[0], ACT_DROP, DROP_TCP_INVALID, "old FIN during the reopen");
+        expect_seg(responder[1], ACT_FORWARD, DROP_NONE, "SYN+ACK of the reopened connection");
+        expect_seg(originator[2], ACT_FORWARD, DROP_NONE, "ACK of the reopened connection");
+        expect_state(TCP_ESTABLISHED, "after the reopen during a lookup");
+      end
     end
     v6 = 0;
     finish_traffic();
@@ -1033,6 +1095,11 @@ class vfw_tcp_tests extends vfw_lookup_tests;
     send_ok(seg(0, 8'h10, 5, 1), "B frame after the set allows it");
     send_ok(seg(0, 8'h04, 6, 1), "B RST after the set allows it");
     send_ok(seg(1, 8'h10, 7, 1), "A frame after the commit");
+
+    // A direction whose decision was stored before the commit keeps it
+    a_port = 16'd40001;
+    send_ok(seg(0, 8'h10, 8, 1), "B frame with a stored decision after the commit");
+    send_ok(seg(1, 8'h10, 9, 1), "A frame with a stored decision after the commit");
     finish_traffic();
   endtask
 
@@ -1070,16 +1137,34 @@ class vfw_tcp_tests extends vfw_lookup_tests;
 
     // Phases 0 to 3: A on port 0, B on port 1, port 1 starting 0 to 3 cycles
     // later. Phases 4 and 5: each port carries both directions at random.
+    // (IPv4 first, then IPv6)
     for (int phase = 0; phase < 6; phase++) begin
       vfw_frame      lead[Ports];
       vfw_tcp_plan_t plan[$];
       vfw_frame      built[$];
       longint        start0[Ports];
-      longint        millis = vfw_wire_millicycles(60);
+      longint        millis;
+      int            beats;
       bit            mixed = (phase >= 4);
       bit [31:0]     visible[2];
       int            turn[2];
       int            seen = 0;
+
+      // The mixed phases run on an IPv6 connection of their own
+      if (phase == 4) begin
+        v6     = 1;
+        a_port = 16'd41002;
+        open_conn(isn[1], isn[0]);
+        next_seq[1] = isn[1] + 1;
+        next_seq[0] = isn[0] + 1;
+        send_ok(seg(0, 8'h10, next_seq[0], next_seq[1]), "B ACK replacing its SYN window");
+      end
+
+      // Every frame of a phase has one length, padded, so that the pacing
+      // does not depend on the mix
+      frame_length = v6 ? 80 : 60;
+      millis       = vfw_wire_millicycles(frame_length);
+      beats        = (frame_length + 31) / 32;
 
       // Lead frames fix each port's pacing
       lead[0] = seg(1, 8'h10, next_seq[1], next_seq[0], 0, -1, -1, 0);
@@ -1106,7 +1191,7 @@ class vfw_tcp_tests extends vfw_lookup_tests;
       foreach (plan[i]) begin
         bit       side = plan[i].from_a;
         vfw_frame f;
-        while (seen < i && plan[seen].start + 1 < plan[i].start) begin
+        while (seen < i && plan[seen].start + beats - 1 < plan[i].start) begin
           if (!plan[seen].keepalive) visible[plan[seen].from_a] = plan[seen].end_seq;
           seen++;
         end
@@ -1139,7 +1224,9 @@ class vfw_tcp_tests extends vfw_lookup_tests;
         if (env.errors > 20) break;
       end
     end
-    $display("TCP: %0d frames of one connection at line rate in six phases", frames_sent);
+    $display("TCP: %0d frames at line rate in six phases", frames_sent);
+    v6           = 0;
+    frame_length = 60;
     finish_traffic();
     check_all_forwarded();
   endtask
