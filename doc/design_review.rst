@@ -81,7 +81,10 @@ kept out of the suite, with its reason in the README.
      - The state stage forwards every update to the next operation on the
        entry
      - ``test-tcp`` (forwarded back-to-back steps), ``make model``;
-       ``top-tcp-bidir``
+       ``top-tcp-bidir``; ``top-tcp-bidir-sweep`` (checks of one connection
+       0 to 4 cycles apart on both ports, each acknowledging the latest
+       visible edge); ``top-tcp-merged`` (frames waiting behind a first
+       lookup, each checked against the ones ahead)
    * - R8
      - A SYN queued behind a flood on the other port pushed the hit behind it
        past 64 cycles
@@ -99,7 +102,9 @@ kept out of the suite, with its reason in the README.
        revalidated
      - ``test-sweeper`` (both directions of decision entries revalidated, at
        the unit only); ``test-lookup`` (stateless phase: a direction with a
-       decision makes no ACL lookup)
+       decision makes no ACL lookup); ``top-tcp-stateless`` (each direction
+       forwarded by its own rule with no TCP checks, a denied direction
+       looked up for every frame)
    * - R10
      - A rule slot reused after a keep commit took the counts of old
        connections

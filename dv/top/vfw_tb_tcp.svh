@@ -205,6 +205,7 @@ class vfw_tcp_tests extends vfw_lookup_tests;
     send_invalid(seg(0, 8'h14, 9000, 7002), "B RST acking past the SYN");
     send_invalid(seg(0, 8'h14, 9000, 7000), "B RST acking before the SYN");
     send_ok(seg(1, 8'h02, 7000, 0), "SYN again");
+    send_invalid(seg(0, 8'h02, 9000, 0), "B plain SYN in syn_sent (simultaneous open)");
     send_ok(seg(0, 8'h14, 9000, 7001), "B RST acking the SYN");
     expect_state(TCP_CLOSED, "after the RST in syn_sent");
     send_invalid(seg(0, 8'h12, 9000, 7001), "SYN+ACK on the closed connection");
@@ -238,6 +239,7 @@ class vfw_tcp_tests extends vfw_lookup_tests;
     send_invalid(seg(1, 8'h03, a, b), "A SYN+FIN");
     send_invalid(seg(1, 8'h00, a, b), "A segment with no flags");
     send_invalid(seg(0, 8'h08, b, a, 4), "B PSH alone");
+    send_invalid(seg(1, 8'h01, a, b), "A FIN without ACK");
     send_ok(seg(1, 8'h18, a, b, 30), "A data after the SYNs");
     expect_state(TCP_ESTABLISHED, "after SYNs on established");
 
@@ -439,6 +441,13 @@ class vfw_tcp_tests extends vfw_lookup_tests;
     send_invalid(seg(0, 8'h10, b, a - 65536, 0, -1, 60000), "B ACK 65,536 below A's edge");
     send_invalid(seg(0, 8'h10, b, a + 1, 0, -1, 60000), "B ACK one past A's edge");
     send_ok(seg(0, 8'h10, b, a, 0, -1, 60000), "B ACK of A's edge");
+
+    // A zero window leaves room for empty segments only
+    send_ok(seg(0, 8'h10, b, a, 0, -1, 0), "B ACK with window zero");
+    send_invalid(seg(1, 8'h18, a, b, 1), "A probe of one byte into the zero window");
+    send_ok(seg(1, 8'h10, a, b), "A empty segment at its edge");
+    send_ok(seg(0, 8'h10, b, a, 0, -1, 10), "B ACK opening the window to 10");
+    send_ok(seg(1, 8'h18, a, b, 10), "A data filling the window of 10");
     finish_traffic();
   endtask
 
