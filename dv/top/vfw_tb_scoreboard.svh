@@ -324,7 +324,7 @@ class vfw_scoreboard;
   endfunction
 
   // Event records: six 64-bit beats. A key is live from its create event to
-  // its delete event, and may never be created twice while live.
+  // its delete event, and may be created twice while live only by a reopen.
   bit [63:0] event_log[$];
   vfw_frame  event_frames[$];
   bit        live_keys[string];
@@ -358,7 +358,8 @@ class vfw_scoreboard;
     case (head[3:0])
       EVENT_CREATE: begin
         creates++;
-        if (live_keys.exists(key)) fail({"second create of a live key ", key});
+        if (live_keys.exists(key) && model.reopen_creates > 0) model.reopen_creates--;
+        else if (live_keys.exists(key)) fail({"second create of a live key ", key});
         live_keys[key] = 1;
       end
       EVENT_DELETE: begin

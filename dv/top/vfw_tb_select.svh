@@ -6,12 +6,17 @@
 function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   vfw_lookup_tests lookup;
   vfw_stats_tests  stats;
+  vfw_tcp_tests    tcp;
   if (name inside {"rule_counters", "rule_counter_burst", "rule_counter_reuse",
                    "rule_counter_retired", "event_fields", "event_mask", "event_flood",
                    "event_delete", "control", "reset_stats", "drop_reasons",
                    "drop_revalidated"}) begin
     stats = new(env);
     return stats;
+  end
+  if (name.substr(0, 3) == "tcp_") begin
+    tcp = new(env);
+    return tcp;
   end
   lookup = new(env);
   return lookup;
