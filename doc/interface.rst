@@ -686,7 +686,10 @@ follows on the lookup path. A frame decided by a connection, including a
 waiting frame checked against a connection, reports source 4 with the
 connection's rule. A frame decided by an ACL rule reports source 3 with that
 rule, and a waiting frame that shares a first frame's deny carries the first
-frame's rule. A frame that no rule matches reports source 5 with no rule. A
+frame's rule. A frame of a stateless zone that takes its direction's stored
+decision also reports source 3, with the rule of that decision, because a
+stateless entry caches rule decisions and holds no connection state. A frame
+that no rule matches reports source 5 with no rule. A
 frame dropped as ``not_ready`` (table not ready, flush, or a deleted
 provisional connection) or ``classifier_busy`` reports source 2. A reopened
 connection (section 7.6, rule 10) is provisional again, as a new one is.
