@@ -211,6 +211,9 @@ class vfw_model;
   // A flush is running: every frame of the lookup path may meet the table
   // not ready, and a connection may already be gone
   bit               flushing;
+  // The walk retags connections once LOAD_STATUS shows the commit drained.
+  // Tests of the walk set it whatever the release.
+  bit               walk_built = VfwTbWalkBuilt;
 
   function new();
     parser = new();
@@ -219,7 +222,7 @@ class vfw_model;
 
   // Register values after reset: every zone bypass, non-IP forward, no-match
   // drop, untagged and default zone 0, no VLAN entries, fail-closed.
-  function void reset();
+  virtual function void reset();
     foreach (zone_cfg[z]) zone_cfg[z] = '{mode: ZONE_BYPASS, non_ip_action: ACT_FORWARD,
                                          no_match_action: ACT_DROP, mirror: 1'b0};
     foreach (zone_map[p]) zone_map[p] = '0;
@@ -419,11 +422,13 @@ class vfw_model;
     end
 
     key = key_of(d, upper);
+    before_lookup(f, d, key);
     if (conns.exists(key)) begin
       c = conns[key];
       if (c.stateless) begin
         if (c.has_decision[upper]) begin
           r = c.decision[upper];
+          touched(key, c, f, 1);
           return r;
         end
         // Only an allowed direction keeps its decision
@@ -455,24 +460,7 @@ class vfw_model;
 
     offer_busy(f, r);
     if (r.action == ACT_DROP) return r;
-    // Full for certain only with the connections that surely exist
-    if (conns.num() - open_held >= conn_limit) begin
-      r.action = ACT_DROP;
-      r.reason = DROP_TABLE_FULL;
-      return r;
-    end
-
-    // Which insert finds both buckets full depends on the keyed hashes, which
-    // the model does not know. Past 3/4 occupancy any insert may be refused.
-    // An IPv6 insert needs a free aligned pair in one of its two buckets,
-    // which can be missing at any occupancy, so it may always be refused.
-    if (conns.num() >= full_threshold || d.ipv6) begin
-      vfw_tb_decision_t full = r;
-      full.action = ACT_DROP;
-      full.reason = (overflow == OVERFLOW_RANDOM) ? DROP_ADMISSION : DROP_TABLE_FULL;
-      full.mirror = 0;
-      offer(full);
-    end
+    if (insert_refused(f, d, r)) return r;
     c = new();
     c.stateless        = (z.mode == ZONE_STATELESS);
     c.originator_upper = upper;
@@ -508,7 +496,40 @@ class vfw_model;
       open_held++;
     end
     if (!c.stateless) schedule(f, key, upper, d, 1, 1);
+    touched(key, c, f, 1);
     return r;
+  endfunction
+
+  // Admission and overflow of an allowed miss: true with r changed when the
+  // insert is refused for certain, open refusals offered
+  virtual function bit insert_refused(vfw_frame f, vfw_tb_desc_t d, inout vfw_tb_decision_t r);
+    // Full for certain only with the connections that surely exist
+    if (conns.num() - open_held >= conn_limit) begin
+      r.action = ACT_DROP;
+      r.reason = DROP_TABLE_FULL;
+      return 1;
+    end
+
+    // Which insert finds both buckets full depends on the keyed hashes, which
+    // the model does not know. Past 3/4 occupancy any insert may be refused.
+    // An IPv6 insert needs a free aligned pair in one of its two buckets,
+    // which can be missing at any occupancy, so it may always be refused.
+    if (conns.num() >= full_threshold || d.ipv6) begin
+      vfw_tb_decision_t full = r;
+      full.action = ACT_DROP;
+      full.reason = (overflow == OVERFLOW_RANDOM) ? DROP_ADMISSION : DROP_TABLE_FULL;
+      full.mirror = 0;
+      offer(full);
+    end
+    return 0;
+  endfunction
+
+  // A frame reached a connection (accepted: its update is scheduled)
+  virtual function void touched(string key, vfw_conn c, vfw_frame f, bit accepted);
+  endfunction
+
+  // Before a frame's key is looked up, for outcomes the sweeper leaves open
+  virtual function void before_lookup(vfw_frame f, vfw_tb_desc_t d, string key);
   endfunction
 
   // ==========================================================================
@@ -542,7 +563,7 @@ class vfw_model;
 
   // The flush walk has ended and the table is ready again: no connection
   // is left
-  function void flush_done();
+  virtual function void flush_done();
     string gone[$];
     foreach (conns[key]) gone.push_back(key);
     foreach (gone[i]) forget(gone[i]);
@@ -554,11 +575,11 @@ class vfw_model;
   // The walk has also retagged every connection with the generation in
   // force. In keep mode one whose rule left the set is retired: rule slot
   // 1,023 with the rule-valid bit clear, its action kept.
-  function void walk_done();
+  virtual function void walk_done();
     string gone[$];
     foreach (conns[key]) if (conns[key].doomed) gone.push_back(key);
     foreach (gone[i]) forget(gone[i]);
-    if (!VfwTbWalkBuilt) return;
+    if (!walk_built) return;
     foreach (conns[key]) begin
       vfw_conn c = conns[key];
       bit      member = 0;
@@ -636,13 +657,19 @@ class vfw_model;
     if (c.epoch != commits_made) retag_open = 1;
 
     // Until the walk deletes a connection that a revalidating commit denied,
-    // its frames may take its decision or be dropped as revalidated
+    // its frames may take its decision or be dropped as revalidated. Once
+    // the delete is done, which can be before LOAD_STATUS shows the commit
+    // drained, a TCP segment of it finds no connection.
     if (c.doomed) begin
       vfw_tb_decision_t gone = r;
       gone.action = ACT_DROP;
       gone.reason = DROP_REVALIDATED;
       gone.mirror = 0;
       offer(gone);
+      if (d.protocol == ProtoTcp && !plain_syn(d)) begin
+        gone.reason = DROP_TCP_NO_CONN;
+        offer(gone);
+      end
     end
 
     // Until the walk reaches it, a revalidated connection keeps its decision
@@ -695,10 +722,12 @@ class vfw_model;
       r.action = ACT_DROP;
       r.reason = DROP_TCP_INVALID;
       r.mirror = 0;
+      touched(key, c, f, 0);
       return r;
     end
     if (originator && c.provisional) c.originators_in_flight++;
     schedule(f, key, upper, d, 0, originator);
+    touched(key, c, f, 1);
     if (d.protocol == ProtoTcp && !f.error) reach_back(f, key);
     return r;
   endfunction
