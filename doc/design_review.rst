@@ -39,7 +39,9 @@ kept out of the suite, with its reason in the README.
      - Data corruption
      - Flush stops allocation, dooms every entry, cancels queued inserts and
        walks only when the tracker is empty
-     - ``make model``; ``top-flush-traffic``; ``test-lookup`` (flush phase)
+     - ``make model``; ``top-flush-traffic``; ``test-lookup`` (flush phase);
+       ``top-flush-events`` (a flush delete event per connection under
+       traffic, known failing until the sweeper is connected)
    * - R3
      - The random policy acted only on full buckets, so an admitted flow
        found no way
@@ -48,7 +50,9 @@ kept out of the suite, with its reason in the README.
        of buckets refuses
      - ``test-conn_table`` (full buckets under each policy);
        ``test-admission`` (refusal rate against occupancy);
-       ``top-table-full``
+       ``top-table-full``; ``top-overflow-refuse``, ``top-overflow-random``
+       and ``top-overflow-evict`` (the layout table filled under each
+       policy, the last known failing); ``top-token-bucket``
    * - R4
      - IPv6 inserts and evictions handled one way at a time wrote half an
        entry over a live neighbour
@@ -64,8 +68,10 @@ kept out of the suite, with its reason in the README.
      - The walk starts after the old generation drains, attaches to live
        entries, visits every slot and gets one ACL lookup in 64
      - ``make model``; ``test-sweeper`` (walks with held and attached
-       entries, whatever the generation bit); ``top-commit-in-flight``
-       (known failing). The ACL share of one lookup in 64 is not yet covered
+       entries, whatever the generation bit); ``top-commit-in-flight``,
+       ``top-commit-revalidate`` and ``top-commit-flood`` (the flood's rate
+       during the walk against the share of one lookup in 64), all known
+       failing; ``top-reset-walk``
    * - R6
      - Both directions' first UDP frames merged into one lookup and shared
        its deny
@@ -99,7 +105,9 @@ kept out of the suite, with its reason in the README.
        revalidated
      - ``test-sweeper`` (both directions of decision entries revalidated, at
        the unit only); ``test-lookup`` (stateless phase: a direction with a
-       decision makes no ACL lookup)
+       decision makes no ACL lookup); ``top-aging-states`` ages a stateless
+       entry by its own timeout (known failing). Stateless revalidation is
+       not covered at the top
    * - R10
      - A rule slot reused after a keep commit took the counts of old
        connections
@@ -107,7 +115,8 @@ kept out of the suite, with its reason in the README.
      - Every commit retags connections, retired rules count apart, and slots
        free after the walk
      - ``test-sweeper`` (retag and retired-rule marker, at the unit only);
-       the retired-rule counter is not yet fed
+       ``top-commit-retired`` (retired-rule counter, removed slot and host
+       metadata after a keep commit, known failing)
    * - R11
      - A new set sharing columns with the live set needed 257 interval rows
      - Atomic commit missed
@@ -152,14 +161,14 @@ listed in the following table.
        is checked, and after ``tcp_no_conn`` each merged frame is a fresh
        lookup (specification section 7.5)
      - ``make model``; ``top-flow-case-1`` to ``-3`` and ``-6`` to ``-9``;
-       ``top-flow-case-4`` and ``-5`` (aging and eviction) are not written
+       ``top-flow-case-4`` and ``-5`` (aging and eviction, known failing)
    * - S2
      - The sweeper wrote back a copy read before it locked the key, undoing
        a newer state
      - Data corruption
      - The sweeper re-reads the slot under its lock and confirms key, state
        and idle time (section 7.10)
-     - ``make model``
+     - ``make model``; ``top-flow-case-4`` and ``-5`` (known failing)
    * - S3
      - A first frame ending in error had already inserted its connection
      - Wrong state

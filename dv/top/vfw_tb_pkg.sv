@@ -8,6 +8,7 @@ package vfw_tb_pkg;
   `include "vfw_tb_frame.svh"
   `include "vfw_tb_parse.svh"
   `include "vfw_tb_model.svh"
+  `include "vfw_tb_model_sweep.svh"
   `include "vfw_tb_agents.svh"
   `include "vfw_tb_scoreboard.svh"
   `include "vfw_tb_regs.svh"
@@ -16,5 +17,6 @@ package vfw_tb_pkg;
   `include "vfw_tb_traffic.svh"
   `include "vfw_tb_tests.svh"
   `include "vfw_tb_lookup.svh"
+  `include "vfw_tb_sweep.svh"
   `include "vfw_tb_select.svh"
 endpackage

@@ -1679,19 +1679,14 @@ class vfw_tests;
     if (env.sb.creates != 0) env.fail("a create event for a SYN that ended in error");
   endtask
 
-  // 2.4 Aging against a refreshing frame. The sweep around the sweeper's
-  // visit needs the sweeper, which is not built, so the case is not written.
-  task flow_case_aging();
-    key0_established(1000, 9000);
-    env.fail("case 2.4 needs the sweeper (aging), which is not built");
+  // 2.4 and 2.5 need the sweeper's registers and events, and are written in
+  // the sweeper tests (vfw_sweep_tests), which the selection gives these cases
+  virtual task flow_case_aging();
+    env.fail("case 2.4 runs in the sweeper tests");
   endtask
 
-  // 2.5 Eviction against a refreshing frame. Eviction is part of the sweeper,
-  // which is not built, so the case is not written.
-  task flow_case_evict();
-    key0_established(1000, 9000);
-    env.set_ctrl(0, 0, OVERFLOW_EVICT);
-    env.fail("case 2.5 needs eviction, which is not built");
+  virtual task flow_case_evict();
+    env.fail("case 2.5 runs in the sweeper tests");
   endtask
 
   // 2.6 Keep commit against a RST: the same rule set is committed in keep
