@@ -330,18 +330,19 @@ class vfw_sweep_tests extends vfw_lookup_tests;
   // Batches of new UDP flows from port 0, each batch settled before the next
   // so that the model's occupancy is exact when a batch starts
   task offer_batch(int count, int period, output int admitted, output int sure_before);
-    int from = env.sb.items[0].size();
+    int       from = env.sb.items[0].size();
+    vfw_frame batch[$];
     sure_before = sweep.ways_sure();
     for (int i = 0; i < count; i++) begin
       vfw_frame f = new_udp(0);
       f.min_period = period;
       env.send(0, f);
+      batch.push_back(f);
     end
     env.drain(120);
     resolve_since(0, from);
     admitted = 0;
-    for (int i = from; i < env.sb.items[0].size(); i++)
-      if (env.sb.items[0][i].tx_seen) admitted++;
+    foreach (batch[i]) if (left(batch[i])) admitted++;
   endtask
 
   task overflow();
@@ -793,6 +794,9 @@ class vfw_sweep_tests extends vfw_lookup_tests;
     end
     $display("FLOW_CASE: 2.5 over 17 offsets, key 0 kept %0d, evicted first %0d, evictions %0d",
              kept, evicted, sweep.deletes_by_reason[DELETE_EVICT]);
+    // Without one eviction the case has not met the evictor at all
+    if (sweep.deletes_by_reason[DELETE_EVICT] == 0)
+      env.fail("no connection was evicted in the 17 rounds");
     collect_failures();
   endtask
 
