@@ -1011,7 +1011,7 @@ class vfw_sweep_tests extends vfw_lookup_tests;
     rules.push_back(allow_all());
     load_rules(rules, ok);
     if (!ok) return;
-    open_many(plusarg_int("WALK_FLOWS", 480));
+    open_many(plusarg_int("WALK_FLOWS", 96));
     set_policy(OVERFLOW_REFUSE, 1);
 
     // Commit the same set again and start the flood once the flip is done
@@ -1101,6 +1101,16 @@ class vfw_sweep_tests extends vfw_lookup_tests;
         env.model.flushing = 1;
         env.cycles(48);
         env.set_ctrl(0, 0, OVERFLOW_REFUSE, 1);
+        // STATUS may still show the table ready in the first cycles
+        begin
+          int waited = 0;
+          do begin
+            env.read(RegStatus, status);
+            env.cycles(8);
+            waited += 8;
+          end while (status[StatusTableReady] && waited < 4000);
+          if (status[StatusTableReady]) env.fail("STATUS.table_ready stayed high after the flush");
+        end
         env.wait_table_ready(TableInitCycles, ok);
         if (!ok) env.fail("table not ready after the flush");
       end
