@@ -201,6 +201,9 @@ class vfw_model;
   // generation, because its lookup starts some cycles after its first beat.
   bit               commit_open;
   int               commits_made;
+  // The walk retags connections once LOAD_STATUS shows the commit drained.
+  // Tests of the walk set it whatever the release.
+  bit               walk_built = VfwTbWalkBuilt;
 
   // New connections whose existence depends on the generation their first
   // frame took, resolved from what the frame did at the ports
@@ -211,9 +214,6 @@ class vfw_model;
   // A flush is running: every frame of the lookup path may meet the table
   // not ready, and a connection may already be gone
   bit               flushing;
-  // The walk retags connections once LOAD_STATUS shows the commit drained.
-  // Tests of the walk set it whatever the release.
-  bit               walk_built = VfwTbWalkBuilt;
 
   function new();
     parser = new();
