@@ -420,9 +420,9 @@ class vfw_model;
       offer_busy(f, r);
       return r;
     end
+    before_lookup(f, d);
 
     key = key_of(d, upper);
-    before_lookup(f, d, key);
     if (conns.exists(key)) begin
       c = conns[key];
       if (c.stateless) begin
@@ -529,7 +529,7 @@ class vfw_model;
   endfunction
 
   // Before a frame's key is looked up, for outcomes the sweeper leaves open
-  virtual function void before_lookup(vfw_frame f, vfw_tb_desc_t d, string key);
+  virtual function void before_lookup(vfw_frame f, vfw_tb_desc_t d);
   endfunction
 
   // ==========================================================================

@@ -222,8 +222,10 @@ class vfw_sweep_model extends vfw_model;
   // A TCP segment of a connection that aging or eviction may already have
   // deleted may find no connection. Other frames of such a connection are
   // not modelled, and the tests send none.
-  virtual function void before_lookup(vfw_frame f, vfw_tb_desc_t d, string key);
+  virtual function void before_lookup(vfw_frame f, vfw_tb_desc_t d);
     vfw_tb_decision_t gone;
+    bit               upper;
+    string            key = key_of(d, upper);
     if (!conns.exists(key) || d.protocol != ProtoTcp || plain_syn(d)) return;
     if (!may_have_aged(key, f.first_cycle) && !may_be_evicted(key, f.first_cycle)) return;
     if (last_accept.exists(key)) refresh_open[key] = last_accept[key];
