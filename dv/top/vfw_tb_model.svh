@@ -428,7 +428,9 @@ class vfw_model;
       if (c.stateless) begin
         if (c.has_decision[upper]) begin
           r = c.decision[upper];
-          touched(key, c, f, 1);
+          // A stateless hit applies no update, so it may not refresh the
+          // entry's last-seen tick
+          touched(key, c, f, 0);
           return r;
         end
         // Only an allowed direction keeps its decision

@@ -24,8 +24,8 @@ class vfw_sweep_tests extends vfw_lookup_tests;
   // An IPv4 insert may find both of its buckets full once that many ways
   // are in use. The specification gives no lower occupancy for it.
   localparam int BothBucketsWays = 8;
-  // ACL lookups left to a flood while the walk runs: the walk takes one
-  // lookup in 64 (design review, row R5) of the one every four cycles
+  // ACL lookups left to a flood while the walk runs: 63 of every 64 slots
+  // of one every four cycles (interface section 8.2)
   localparam real WalkFloodRate = 0.25 * 63.0 / 64.0;
 
   vfw_sweep_model sweep;
