@@ -55,8 +55,6 @@ module vfw_lookup_outcome
   logic           acl_allow;
   vfw_slot_high_t inserted_high;
 
-
-
   // ACL answer as an action, with the zone no-match action on a miss
   vfw_action_e    acl_action;
 
@@ -82,7 +80,6 @@ module vfw_lookup_outcome
     acl_direction.rule       = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
     acl_direction.generation = rec.generation;
   end
-
 
   // New connection slot from the frame key, the ACL answer and the initial
   // state that the first frame's check left in the copy
@@ -131,6 +128,27 @@ module vfw_lookup_outcome
     new_high.upper_high = upper_addr[AddrBits-1:32];
   end
 
+  // First frame of a new or reopened connection. With its last beat in, the
+  // frame keeps the connection, or deletes it when errored. Otherwise it is
+  // counted as the one originator in flight, and its last beat settles it.
+  typedef struct packed {
+    logic done;
+    logic provisional;
+    logic create;
+    logic doom;
+    logic pending;
+  } settle_t;
+
+  function automatic settle_t settle_first(input logic last_beat, input logic error);
+    settle_t settle;
+    settle.done        = last_beat;
+    settle.provisional = !last_beat || error;
+    settle.create      = last_beat && !error;
+    settle.doom        = last_beat && error;
+    settle.pending     = !last_beat;
+    return settle;
+  endfunction
+
   // Decision of the first frame once its insert has a way
   vfw_slot_t inserted_slot;
 
@@ -139,6 +157,10 @@ module vfw_lookup_outcome
 
   always_comb begin
     vfw_slot_t checked;
+    settle_t   settle;
+    logic      settle_now;
+    settle_now        = 1'b0;
+    settle            = '0;
     verdict           = '0;
     verdict_valid     = 1'b0;
     change            = '0;
@@ -345,20 +367,7 @@ module vfw_lookup_outcome
               verdict = connection_decision(op.handle, rec, copy_next.slot,
                                             new_slot.rule_valid ? SRC_RULE : SRC_DEFAULT);
               // Provisional again, as a new connection is
-              copy_next.provisional = 1'b1;
-              if (eof_in) begin
-                change.done = 1'b1;
-                if (!eof_error) begin
-                  copy_next.provisional = 1'b0;
-                  create_event          = 1'b1;
-                end else begin
-                  doom = 1'b1;
-                end
-              end else begin
-                pending_now           = 1'b1;
-                pending_noop          = 1'b1;
-                copy_next.originators = 1;
-              end
+              settle_now = 1'b1;
             end else begin
               verdict = drop_decision(op.handle, rec, DROP_ACL_DENY,
                                       op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT);
@@ -462,18 +471,8 @@ module vfw_lookup_outcome
               change.done = 1'b1;
               copy_next.provisional = 1'b0;
               create_event = 1'b1;
-            end else if (eof_in) begin
-              change.done = 1'b1;
-              if (!eof_error) begin
-                copy_next.provisional = 1'b0;
-                create_event          = 1'b1;
-              end else begin
-                doom = 1'b1;
-              end
             end else begin
-              pending_now           = 1'b1;
-              pending_noop          = 1'b1;
-              copy_next.originators = 1;
+              settle_now = 1'b1;
             end
           end else if (op.inserted.cancelled) begin
             verdict            = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
@@ -525,6 +524,18 @@ module vfw_lookup_outcome
         end
       endcase
 
+      // Settle a new or reopened connection
+      if (settle_now) begin
+        settle                = settle_first(eof_in, eof_error);
+        change.done           = settle.done;
+        copy_next.provisional = settle.provisional;
+        create_event          = settle.create;
+        doom                  = settle.doom;
+        pending_now           = settle.pending;
+        pending_noop          = settle.pending;
+        if (settle.pending) copy_next.originators = InflightBits'(1);
+      end
+
       // Deleting a provisional slot: the frames still to come on the entry
       // are dropped as not ready until the delete is acknowledged
       if (doom) begin
@@ -539,7 +550,6 @@ module vfw_lookup_outcome
       end
     end
   end
-
 
   // ==========================================================================
   // Unused fields
