@@ -20,7 +20,7 @@ SYNTH_MACRO_LIBS := $(foreach f,$(shell cat $(MACRO_F)),\
 SYNTH_LIB_ARGS := $(foreach f,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(f))
 SYNTH_BOXES    := $(foreach f,$(shell cat $(MACRO_F)),--blackbox $(basename $(notdir $(f))))
 
-.PHONY: synth synth-acl synth-tcp
+.PHONY: synth synth-acl synth-lookup synth-tcp
 synth:
 	mkdir -p $(SYNTH_BUILD)
 	$(GATESYN) --top $(TOP) $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc \
@@ -41,6 +41,20 @@ synth-acl:
 	$(GATESYN) counts $(SYNTH_LIB_ARGS) --top vfw_acl -o $(SYNTH_BUILD)/acl/counts.txt \
 	  $(SYNTH_BUILD)/acl/vfw_acl.v > $(SYNTH_BUILD)/acl/counts.log 2>&1
 	python3 syn/area_report.py $(SYNTH_BUILD)/acl/counts.txt
+
+# Lookup core alone, with every module kept, so that the cell table of the
+# statistics file gives each unit's share
+synth-lookup:
+	mkdir -p $(SYNTH_BUILD)/lookup
+	$(GATESYN) --top vfw_lookup $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc \
+	  --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+	  --dont-use 'SDF*' --dont-use 'ICG*' --threads $(JOBS) --hierarchical \
+	  --stat $(SYNTH_BUILD)/lookup/stat.txt \
+	  -o $(SYNTH_BUILD)/lookup/vfw_lookup.v -f $(MACRO_F) -f $(RTL_F) \
+	  > $(SYNTH_BUILD)/lookup/synth.log 2>&1
+	$(GATESYN) counts $(SYNTH_LIB_ARGS) --top vfw_lookup -o $(SYNTH_BUILD)/lookup/counts.txt \
+	  $(SYNTH_BUILD)/lookup/vfw_lookup.v > $(SYNTH_BUILD)/lookup/counts.log 2>&1
+	python3 syn/area_report.py $(SYNTH_BUILD)/lookup/counts.txt
 
 # TCP step between its registers, as the forwarded state stage holds it. Both
 # slacks must be met: the estimate of the layout (FLOW-040) and the worst
