@@ -185,7 +185,12 @@ Packet buffer frame records, 2 x 64 x 37        5,888        4 of 32 x 46
 Event records, 2 x 5 x 337                      23,552       16 of 32 x 46
 Connection table insert data, 4 x 512           17,664       12 of 32 x 46
 Connection table held buckets, 2 x 4 x 1,024    67,712       46 of 32 x 46
+Bucket read places, 64 x 24                     2,944        2 of 32 x 46
 =============================================== ============ ===============
+
+The bucket reads waiting in the lookup path are stored under their tracker
+entry, so that the miss tracker never refuses a lookup for want of a read
+place. Their keys take 5 register-file macros of 64 x 64 (20,480 bits).
 
 The sum stays under the 7,000,000-bit cap of the requirements.
 

@@ -10,9 +10,10 @@ module vfw_lookup_read
     parameter  type         resolve_t   = vfw_resolve_t,
     parameter  type         bank_req_t  = vfw_bank_req_t,
     parameter  type         bank_rsp_t  = vfw_bank_rsp_t,
-    parameter  int unsigned READ_DEPTH  = 4,
     parameter  int unsigned QUEUE_DEPTH = 8,
-    localparam int unsigned Halves      = 2
+    localparam int unsigned Halves      = 2,
+    localparam int unsigned EntryBits   = TrackerBits,
+    localparam int unsigned Entries     = 2 ** EntryBits
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,61 +35,177 @@ module vfw_lookup_read
     input  logic     resolve_take
 );
 
-  localparam int unsigned ReadCountBits = $clog2(READ_DEPTH + 1);
   localparam int unsigned QueueCountBits = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned WaitCountBits = $clog2(Entries + 1);
   localparam int unsigned InFlight = 3;
 
+  typedef logic [EntryBits-1:0] entry_t;
+
+  // Buckets of a waiting read, needed at its issue
+  typedef struct packed {
+    logic [BankBits-1:0]      bank1;
+    logic [BucketRowBits-1:0] row1;
+    logic [BankBits-1:0]      bank2;
+    logic [BucketRowBits-1:0] row2;
+  } place_t;
+
+  // Key, frame and outcome class of a read, needed at its answer
+  typedef struct packed {
+    vfw_key_t    key;
+    vfw_handle_t handle;
+    logic        may_open;
+  } lookup_t;
+
   // ==========================================================================
-  // Read queue
+  // Waiting reads
   // ==========================================================================
 
-  logic                       head_valid;
-  read_t                      head;
-  logic                       issue;
-  logic  [ ReadCountBits-1:0] read_count;
-  logic  [QueueCountBits-1:0] queue_count;
-  logic  [      InFlight-1:0] flight_q;
-  logic                       queue_room;
+  // Every read is stored under its tracker entry, and only the entry index
+  // waits in order. An entry has at most one read, so the index queue never
+  // fills and a lookup is never refused here. Both arrays sit in macros,
+  // which cost far fewer cells than a queue of whole reads.
+  place_t  push_place;
+  place_t  stored_place;
+  logic    place_read;
+  entry_t  place_raddr;
+  lookup_t push_lookup;
 
-  vfw_lookup_fifo #(
-      .DEPTH  (READ_DEPTH),
-      .WRITES (1),
-      .data_t (read_t),
-      .OUT_REG(1'b1)
-  ) u_reads (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (push),
-      .push_data(push_read),
-      .pop      (issue),
-      .out_valid(head_valid),
-      .out_data (head),
-      .count    (read_count)
+  assign push_place = '{
+          bank1: push_read.bank1,
+          row1: push_read.row1,
+          bank2: push_read.bank2,
+          row2: push_read.row2
+      };
+
+  assign push_lookup = '{
+          key: push_read.key,
+          handle: push_read.handle,
+          may_open: push_read.may_open
+      };
+
+  vfw_ram_1r1w #(
+      .WIDTH      ($bits(place_t)),
+      .DEPTH      (Entries),
+      .FORCE_MACRO(1'b1)
+  ) u_places (
+      .clk  (clk),
+      .read (place_read),
+      .raddr(place_raddr),
+      .rdata(stored_place),
+      .write(push),
+      .waddr(push_read.entry),
+      .wdata(push_place)
   );
 
-  assign room = 32'(read_count) < READ_DEPTH;
+  logic                       wait_valid;
+  entry_t                     wait_head;
+  logic                       wait_pop;
+  logic   [WaitCountBits-1:0] wait_count;
+  logic                       wait_push;
+
+  vfw_lookup_fifo #(
+      .DEPTH (Entries),
+      .WRITES(1),
+      .data_t(entry_t)
+  ) u_waiting (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (wait_push),
+      .push_data(push_read.entry),
+      .pop      (wait_pop),
+      .out_valid(wait_valid),
+      .out_data (wait_head),
+      .count    (wait_count)
+  );
+
+  assign room = 32'(wait_count) < Entries;
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+
+  // The read at the head of the line sits in flops, so that the table sees
+  // its buckets from a register. The next read sits behind it, either in the
+  // place array's output a cycle after its index leaves the queue, or taken
+  // from the push when nothing waits. A push goes to the first free of the
+  // head, the next place and the queue.
+  logic                        issue;
+  logic                        queue_room;
+  logic   [QueueCountBits-1:0] queue_count;
+  logic   [      InFlight-1:0] flight_q;
+  logic                        head_valid_q;
+  entry_t                      head_entry_q;
+  place_t                      head_place_q;
+  logic                        head_free;
+  logic                        next_valid_q;
+  entry_t                      next_entry_q;
+  logic                        next_free;
+  logic                        next_pushed_q;
+  place_t                      next_place_q;
+  place_t                      next_place;
+  logic                        head_from_push;
+  logic                        next_from_push;
+
+  assign head_free      = !head_valid_q || issue;
+  assign next_free      = !next_valid_q || head_free;
+  assign head_from_push = head_free && !next_valid_q && !wait_valid;
+  assign next_from_push = next_free && !wait_valid && !head_from_push;
+  assign next_place     = next_pushed_q ? next_place_q : stored_place;
+  assign wait_pop       = next_free && wait_valid;
+  assign wait_push      = push && !head_from_push && !next_from_push;
+  assign place_read     = wait_pop;
+  assign place_raddr    = wait_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q  <= 1'b0;
+      next_valid_q  <= 1'b0;
+      next_pushed_q <= 1'b0;
+    end else begin
+      if (head_free) begin
+        head_valid_q <= next_valid_q || (head_from_push && push);
+      end
+      if (next_free) begin
+        next_valid_q  <= wait_valid || (next_from_push && push);
+        next_pushed_q <= !wait_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_free) begin
+      head_entry_q <= next_valid_q ? next_entry_q : push_read.entry;
+      head_place_q <= next_valid_q ? next_place : push_place;
+    end
+    if (next_free) begin
+      next_entry_q <= wait_valid ? wait_head : push_read.entry;
+      next_place_q <= push_place;
+    end
+  end
 
   // Both buckets are read in one cycle so their answers return together.
   // Valid is raised only with both readies, so a request never waits at the
   // table.
   assign queue_room = 32'(queue_count) + 32'($countones(flight_q)) < QUEUE_DEPTH;
-  assign issue = head_valid && (&lookup_ready) && queue_room;
+  assign issue = head_valid_q && (&lookup_ready) && queue_room;
 
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
       lookup_valid[h]   = issue;
       lookup_req[h]     = '0;
       lookup_req[h].op  = BANK_READ;
-      lookup_req[h].tag = BankTagBits'(head.entry);
+      lookup_req[h].tag = BankTagBits'(head_entry_q);
     end
-    lookup_req[0].bank = head.bank1;
-    lookup_req[0].row  = head.row1;
-    lookup_req[1].bank = head.bank2;
-    lookup_req[1].row  = head.row2;
+    lookup_req[0].bank = head_place_q.bank1;
+    lookup_req[0].row  = head_place_q.row1;
+    lookup_req[1].bank = head_place_q.bank2;
+    lookup_req[1].row  = head_place_q.row2;
   end
 
-  // Key and handle follow the read through the table latency
-  read_t sent_q[2];
+  // The entry follows the read through the table latency, and the key is
+  // read in the cycle after the issue so that it lands with the answer
+  entry_t  sent_q        [2];
+  lookup_t stored_lookup;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,21 +216,34 @@ module vfw_lookup_read
   end
 
   always_ff @(posedge clk) begin
-    sent_q[0] <= head;
+    sent_q[0] <= head_entry_q;
     sent_q[1] <= sent_q[0];
   end
+
+  vfw_ram_1r1w #(
+      .WIDTH($bits(lookup_t)),
+      .DEPTH(Entries)
+  ) u_lookups (
+      .clk  (clk),
+      .read (flight_q[0]),
+      .raddr(sent_q[0]),
+      .rdata(stored_lookup),
+      .write(push),
+      .waddr(push_read.entry),
+      .wdata(push_lookup)
+  );
 
   // ==========================================================================
   // Compare all eight ways
   // ==========================================================================
 
-  read_t                   current;
+  vfw_key_t                key;
   logic                    hit;
   logic                    hit_half;
   logic      [WayBits-1:0] hit_way;
   vfw_slot_t               hit_slot;
 
-  assign current = sent_q[1];
+  assign key = stored_lookup.key;
 
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
@@ -129,16 +259,16 @@ module vfw_lookup_read
         slot = vfw_slot_t'(lookup_rsp[h].ways[w]);
         high = vfw_slot_high_t'(lookup_rsp[h].ways[w|1]);
         match = slot.valid && !slot.second_half
-            && slot.ipv6 == current.key.ipv6
-            && slot.zone == current.key.zone && slot.protocol == current.key.protocol
-            && slot.lower_addr == current.key.lower_addr[31:0]
-            && slot.upper_addr == current.key.upper_addr[31:0]
-            && slot.lower_port == current.key.lower_port
-            && slot.upper_port == current.key.upper_port;
-        if (current.key.ipv6) begin
+            && slot.ipv6 == key.ipv6
+            && slot.zone == key.zone && slot.protocol == key.protocol
+            && slot.lower_addr == key.lower_addr[31:0]
+            && slot.upper_addr == key.upper_addr[31:0]
+            && slot.lower_port == key.lower_port
+            && slot.upper_port == key.upper_port;
+        if (key.ipv6) begin
           match &= (w % 2 == 0) && high.valid && high.second_half
-              && high.lower_high == current.key.lower_addr[AddrBits-1:32]
-              && high.upper_high == current.key.upper_addr[AddrBits-1:32];
+              && high.lower_high == key.lower_addr[AddrBits-1:32]
+              && high.upper_high == key.upper_addr[AddrBits-1:32];
         end
         if (match) begin
           hit      = 1'b1;
@@ -167,14 +297,14 @@ module vfw_lookup_read
   end
 
   always_ff @(posedge clk) begin
-    result_q.entry  <= current.entry;
-    result_q.handle   <= current.handle;
-    result_q.may_open <= current.may_open;
-    result_q.hit    <= hit;
-    result_q.bank   <= lookup_rsp[hit_half].bank;
-    result_q.row    <= lookup_rsp[hit_half].row;
-    result_q.way    <= hit_way;
-    result_q.slot   <= hit_slot;
+    result_q.entry    <= sent_q[1];
+    result_q.handle   <= stored_lookup.handle;
+    result_q.may_open <= stored_lookup.may_open;
+    result_q.hit      <= hit;
+    result_q.bank     <= lookup_rsp[hit_half].bank;
+    result_q.row      <= lookup_rsp[hit_half].row;
+    result_q.way      <= hit_way;
+    result_q.slot     <= hit_slot;
   end
 
   vfw_lookup_fifo #(
@@ -195,16 +325,6 @@ module vfw_lookup_read
   );
 
   // ==========================================================================
-  // Unused fields
-  // ==========================================================================
-
-  // Buckets are named by the answers, and the second way's spare bits and
-  // leading flags past valid and second_half are not compared.
-  logic unused_fields;
-
-  assign unused_fields = ^{current.bank1, current.row1, current.bank2, current.row2};
-
-  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -215,13 +335,40 @@ module vfw_lookup_read
 
   a_answer_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_rsp_valid[0] |-> lookup_rsp[0].tag == BankTagBits'(current.entry)
-      && lookup_rsp[1].tag == BankTagBits'(current.entry))
+      lookup_rsp_valid[0] |-> lookup_rsp[0].tag == BankTagBits'(sent_q[1])
+      && lookup_rsp[1].tag == BankTagBits'(sent_q[1]))
   else $error("read: bucket answer for another entry");
 
   a_answer_timing :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_rsp_valid[0] == flight_q[1])
   else $error("read: bucket answer off the fixed latency");
+
+  // One read per entry, from its push until its result is queued, which
+  // bounds the index queue
+  logic [Entries-1:0] reading_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading_q <= '0;
+    end else begin
+      if (result_valid_q) reading_q[result_q.entry] <= 1'b0;
+      if (push) reading_q[push_read.entry] <= 1'b1;
+    end
+  end
+
+  a_one_read_per_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !reading_q[push_read.entry])
+  else $error("read: second read for entry %0d", push_read.entry);
+
+  // Reads move up without gaps, so the head is never idle while reads wait
+  a_line_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!wait_valid || next_valid_q) && (!next_valid_q || head_valid_q))
+  else $error("read: gap in the line of waiting reads");
+
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n) room)
+  else $error("read: index queue full");
 
   a_take :
   assert property (@(posedge clk) disable iff (!rst_n) resolve_take |-> resolve_valid)

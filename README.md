@@ -161,10 +161,11 @@ Weaknesses found by tests, probes or reasoning:
 - The miss merge proof covers the tracker alone at 3 entries and 4 frame
   handles; its handle contract is weaker than the real one.
 - The lookup unit testbench fails at the layout size (seed 4, outside
-  `make test`): its model has no table capacity, and port-0 hits were
-  refused as `classifier_busy` because the read queue was full. Its flood
-  phase at full size also has little margin: small shifts of timing or of
-  the bucket spread make it refuse a port-0 hit as `classifier_busy`.
+  `make test`), because its model has no table capacity. It accepts
+  `classifier_busy` only for misses. The specification also allows it for a
+  frame of a connection that is not resident in the tracker while its own
+  port holds `MISS_CAP` entries or no entry is free, and no run of
+  `make test-lookup` meets that case.
 - The round-robin hand-out of waiting frames is bounded in pops, not in
   cycles (at most 63 pops pass over a ready entry at full size), and the
   merge list proof checks 10 steps from reset besides its k-induction.
