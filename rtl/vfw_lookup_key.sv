@@ -140,7 +140,7 @@ module vfw_lookup_key
         round[h][w] = (s1_sum_q[w] ^ hash_key[(w+2*h)%4]) +
             rotl(s1_mix_q[w] ^ hash_key[(w+2*h+1)%4], 7 + 2 * h);
       end
-      meta[h] = {s1_desc_q.zone, s1_desc_q.protocol, 3'd0, s1_desc_q.ipv6, 16'h5a17}
+      meta[h] = {s1_desc_q.protocol, 3'd0, s1_desc_q.ipv6, 16'h5a17, s1_desc_q.zone}
           ^ hash_key[(3*h+1)%4];
     end
   end

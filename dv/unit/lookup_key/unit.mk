@@ -16,11 +16,12 @@ define lookup_key_run
 	grep -q "^[0-9]* passed, 0 failed" $(LOOKUP_KEY_BUILD)/sim_$(1).log
 endef
 
-test-lookup_key:
+test-lookup_key: test-lookup_key-protocol test-lookup_key-zone
+
+test-lookup_key-protocol:
 	$(call lookup_key_run,protocol)
 
-# Fails now: the bucket hashes do not see zone bits 3:2. Kept out of make test.
 test-lookup_key-zone:
 	$(call lookup_key_run,zone)
 
-.PHONY: test-lookup_key-zone
+.PHONY: test-lookup_key-protocol test-lookup_key-zone

@@ -131,11 +131,6 @@ Tests and checks that fail now and are kept out of `make ci`:
   connection in place, because the commit walk is not connected.
 - `top-flow-case-4` and `-5`: the flow-model cases of aging and eviction are
   not written, because neither is connected.
-- `test-lookup_key-zone`: the bucket hashes do not see zone bits 3:2, so keys
-  of zones that differ only there share both buckets. Moving the zone into
-  the hashed bits passed this check but changed the bucket spread enough to
-  make the lookup test's random-start run refuse a hit as
-  `classifier_busy`, so that change was reverted.
 - `test-rule_counters-overload`: both ports on distinct rules of one counter
   bank in every cycle exceed the bank's one update per cycle, and increments
   are lost. Line-rate traffic cannot sustain it, but a burst of dropped
