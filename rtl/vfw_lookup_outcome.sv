@@ -51,12 +51,11 @@ module vfw_lookup_outcome
     output vfw_slot_high_t new_high
 );
 
-  logic           originator;
-  logic           acl_allow;
-  vfw_slot_high_t inserted_high;
+  logic        originator;
+  logic        acl_allow;
 
   // ACL answer as an action, with the zone no-match action on a miss
-  vfw_action_e    acl_action;
+  vfw_action_e acl_action;
 
   always_comb begin
     acl_action = op.acl.rsp.hit ? op.acl.rsp.action : rec.no_match;
@@ -149,11 +148,11 @@ module vfw_lookup_outcome
     return settle;
   endfunction
 
-  // Decision of the first frame once its insert has a way
+  // Decision of the first frame once its insert has a way. The new slot
+  // waited in the state copy, so the insert queues need not carry it.
   vfw_slot_t inserted_slot;
 
-  assign inserted_slot = vfw_slot_t'(op.inserted.data[0]);
-  assign inserted_high = vfw_slot_high_t'(op.inserted.data[1]);
+  assign inserted_slot = current.slot;
 
   always_comb begin
     vfw_slot_t checked;
@@ -406,7 +405,14 @@ module vfw_lookup_outcome
             // deny is.
             admission_ask = 1'b1;
             if (admitted) begin
-              insert_now = 1'b1;
+              insert_now     = 1'b1;
+              write_copy     = 1'b1;
+              copy_next      = '0;
+              copy_next.slot = new_slot;
+              if (new_slot.ipv6) begin
+                copy_next.lower_high = new_high.lower_high;
+                copy_next.upper_high = new_high.upper_high;
+              end
             end else begin
               verdict_valid = 1'b1;
               verdict = drop_decision(op.handle, rec, DROP_ADMISSION,
@@ -455,8 +461,8 @@ module vfw_lookup_outcome
             copy_next.bank = op.inserted.bank;
             copy_next.row = op.inserted.row;
             copy_next.way = op.inserted.way;
-            copy_next.lower_high = inserted_high.lower_high;
-            copy_next.upper_high = inserted_high.upper_high;
+            copy_next.lower_high = current.lower_high;
+            copy_next.upper_high = current.upper_high;
             copy_next.slot = inserted_slot;
             // The insert already wrote the first frame's state, so its last
             // beat only settles the provisional flag. A decision entry is
@@ -556,13 +562,10 @@ module vfw_lookup_outcome
   // ==========================================================================
 
   // The record comes apart from the operation, a write-back's place is used
-  // by the stage, and the second way of an insert only gives the create
-  // event's upper address bits
+  // by the stage, and an insert answer's slot is taken from the state copy
   logic unused_fields;
 
-  assign unused_fields = ^{op.rec, op.bank, op.row, op.way, inserted_high.valid,
-                           inserted_high.decision_entry, inserted_high.ipv6,
-                           inserted_high.second_half, inserted_high.spare};
+  assign unused_fields = ^{op.rec, op.bank, op.row, op.way, op.inserted.data};
 
   // ==========================================================================
   // Assertions

@@ -320,26 +320,41 @@ module vfw_lookup_queues
     logic [WayBits-1:0]       way;
   } answer_t;
 
+  // The answer takes the new slot from the state copy, so an insert carries
+  // only its frame and entry besides the request
   typedef struct packed {
-    insert_req_t      req;
-    vfw_insert_info_t info;
+    vfw_handle_t            handle;
+    logic [TrackerBits-1:0] entry;
+    logic                   cancelled;
+  } ticket_t;
+
+  typedef struct packed {
+    insert_req_t req;
+    ticket_t     ticket;
   } insert_t;
 
-  logic             insert_head_valid;
-  insert_t          insert_head;
-  logic             insert_cancel;
-  vfw_insert_info_t insert_flight_new;
-  insert_t          insert_new;
+  logic    insert_head_valid;
+  insert_t insert_head;
+  logic    insert_cancel;
+  ticket_t insert_flight_new;
+  insert_t insert_new;
 
-  assign insert_new = '{req: insert_push_req, info: insert_push_info};
-  logic                              insert_fire;
-  logic             [FlightBits-1:0] insert_flight_count;
-  logic                              insert_flight_valid;
-  vfw_insert_info_t                  insert_flight_head;
-  logic                              insert_answer_valid;
-  logic             [FlightBits-1:0] insert_answer_count;
-  answer_t                           insert_answer;
-  answer_t                           insert_answer_new;
+  assign insert_new = '{
+          req: insert_push_req,
+          ticket: '{
+              handle: insert_push_info.handle,
+              entry: insert_push_info.entry,
+              cancelled: insert_push_info.cancelled
+          }
+      };
+  logic                     insert_fire;
+  logic    [FlightBits-1:0] insert_flight_count;
+  logic                     insert_flight_valid;
+  ticket_t                  insert_flight_head;
+  logic                     insert_answer_valid;
+  logic    [FlightBits-1:0] insert_answer_count;
+  answer_t                  insert_answer;
+  answer_t                  insert_answer_new;
 
   vfw_lookup_fifo #(
       .DEPTH  (InsertDepth),
@@ -365,14 +380,14 @@ module vfw_lookup_queues
   assign insert_cancel = insert_head_valid && 32'(insert_flight_count) < Flights && flushing;
 
   always_comb begin
-    insert_flight_new           = insert_head.info;
+    insert_flight_new           = insert_head.ticket;
     insert_flight_new.cancelled = insert_cancel;
   end
 
   vfw_lookup_fifo #(
       .DEPTH (Flights),
       .WRITES(1),
-      .data_t(vfw_insert_info_t)
+      .data_t(ticket_t)
   ) u_insert_flights (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -412,7 +427,7 @@ module vfw_lookup_queues
   assign inserted.cancelled = insert_flight_head.cancelled;
   assign inserted.handle = insert_flight_head.handle;
   assign inserted.entry = insert_flight_head.entry;
-  assign inserted.data = insert_flight_head.data;
+  assign inserted.data = '0;
   assign inserted.written = !insert_flight_head.cancelled && insert_answer.result == INSERT_WRITTEN;
   assign inserted.bank = insert_answer.bank;
   assign inserted.row = insert_answer.row;
@@ -426,7 +441,7 @@ module vfw_lookup_queues
   logic unused_fields;
 
   assign unused_fields = ^{wait_count, answer_count, insert_answer_count, insert_rsp.ways,
-                           insert_rsp.tag, insert_rsp.pair};
+                           insert_rsp.tag, insert_rsp.pair, insert_push_info.data};
 
   // ==========================================================================
   // Assertions

@@ -484,8 +484,7 @@ module vfw_lookup_state
     insert_push_info.handle    <= op.handle;
     insert_push_info.entry     <= op.entry;
     insert_push_info.cancelled <= 1'b0;
-    insert_push_info.data[0]   <= new_slot;
-    insert_push_info.data[1]   <= new_slot.ipv6 ? SlotBits'(new_high) : '0;
+    insert_push_info.data      <= '0;
 
     event_out                  <= '0;
     if (create_event) begin
