@@ -81,17 +81,17 @@ module vfw_lookup_key
     end
   end
 
+  // Data registers of every stage load in each cycle, without an enable,
+  // because the valid bits alone mark a lookup
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      s1_desc_q       <= in_desc;
-      s1_generation_q <= in_generation;
-      s1_zone_q       <= in_zone;
-      for (int w = 0; w < Words; w++) begin
-        s1_sum_q[w]   <= src_words[w] + dst_words[w];
-        s1_mix_q[w]   <= src_words[w] ^ dst_words[w];
-        s1_less_q[w]  <= src_words[w] < dst_words[w];
-        s1_equal_q[w] <= src_words[w] == dst_words[w];
-      end
+    s1_desc_q       <= in_desc;
+    s1_generation_q <= in_generation;
+    s1_zone_q       <= in_zone;
+    for (int w = 0; w < Words; w++) begin
+      s1_sum_q[w]   <= src_words[w] + dst_words[w];
+      s1_mix_q[w]   <= src_words[w] ^ dst_words[w];
+      s1_less_q[w]  <= src_words[w] < dst_words[w];
+      s1_equal_q[w] <= src_words[w] == dst_words[w];
     end
   end
 
@@ -105,13 +105,11 @@ module vfw_lookup_key
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      search            <= '0;
-      search.src_port   <= in_desc.src_port;
-      search.dst_port   <= in_desc.dst_port;
-      search.generation <= in_generation;
-      search.tag        <= AclTagBits'(in_desc.handle);
-    end
+    search            <= '0;
+    search.src_port   <= in_desc.src_port;
+    search.dst_port   <= in_desc.dst_port;
+    search.generation <= in_generation;
+    search.tag        <= AclTagBits'(in_desc.handle);
   end
 
   // ==========================================================================
@@ -162,14 +160,12 @@ module vfw_lookup_key
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid_q) begin
-      s2_desc_q       <= s1_desc_q;
-      s2_generation_q <= s1_generation_q;
-      s2_zone_q       <= s1_zone_q;
-      s2_upper_q      <= !src_lower;
-      s2_round_q      <= round;
-      s2_meta_q       <= meta;
-    end
+    s2_desc_q       <= s1_desc_q;
+    s2_generation_q <= s1_generation_q;
+    s2_zone_q       <= s1_zone_q;
+    s2_upper_q      <= !src_lower;
+    s2_round_q      <= round;
+    s2_meta_q       <= meta;
   end
 
   // ==========================================================================
@@ -203,13 +199,11 @@ module vfw_lookup_key
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      s3_desc_q       <= s2_desc_q;
-      s3_generation_q <= s2_generation_q;
-      s3_zone_q       <= s2_zone_q;
-      s3_upper_q      <= s2_upper_q;
-      s3_fold_q       <= fold;
-    end
+    s3_desc_q       <= s2_desc_q;
+    s3_generation_q <= s2_generation_q;
+    s3_zone_q       <= s2_zone_q;
+    s3_upper_q      <= s2_upper_q;
+    s3_fold_q       <= fold;
   end
 
   // Segment terms run beside the last two stages
@@ -294,23 +288,21 @@ module vfw_lookup_key
   req_t req_q;
 
   always_ff @(posedge clk) begin
-    if (s3_valid_q) begin
-      req_q.handle          <= s3_desc_q.handle;
-      req_q.key             <= key;
-      req_q.upper           <= s3_upper_q;
-      req_q.acl_key         <= acl_key;
-      req_q.rec.bank1       <= {1'b0, hash[0][1:0]};
-      req_q.rec.row1        <= BucketRowBits'(hash[0][2+:RowBits]);
-      req_q.rec.bank2       <= {1'b1, hash[1][1:0]};
-      req_q.rec.row2        <= BucketRowBits'(hash[1][2+:RowBits]);
-      req_q.rec.generation  <= s3_generation_q;
-      req_q.rec.stateless   <= s3_zone_q.mode == ZONE_STATELESS;
-      req_q.rec.fragment    <= s3_desc_q.frag == FRAG_NONFIRST;
-      req_q.rec.zone        <= s3_desc_q.zone;
-      req_q.rec.no_match    <= s3_zone_q.no_match_action;
-      req_q.rec.zone_mirror <= s3_zone_q.mirror;
-      req_q.rec.seg         <= '0;
-    end
+    req_q.handle          <= s3_desc_q.handle;
+    req_q.key             <= key;
+    req_q.upper           <= s3_upper_q;
+    req_q.acl_key         <= acl_key;
+    req_q.rec.bank1       <= {1'b0, hash[0][1:0]};
+    req_q.rec.row1        <= BucketRowBits'(hash[0][2+:RowBits]);
+    req_q.rec.bank2       <= {1'b1, hash[1][1:0]};
+    req_q.rec.row2        <= BucketRowBits'(hash[1][2+:RowBits]);
+    req_q.rec.generation  <= s3_generation_q;
+    req_q.rec.stateless   <= s3_zone_q.mode == ZONE_STATELESS;
+    req_q.rec.fragment    <= s3_desc_q.frag == FRAG_NONFIRST;
+    req_q.rec.zone        <= s3_desc_q.zone;
+    req_q.rec.no_match    <= s3_zone_q.no_match_action;
+    req_q.rec.zone_mirror <= s3_zone_q.mirror;
+    req_q.rec.seg         <= '0;
   end
 
   // The prep output lands in the same cycle as the stage 4 registers

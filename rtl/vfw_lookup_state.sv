@@ -233,10 +233,10 @@ module vfw_lookup_state
     end
   end
 
+  // Loaded in each cycle, without an enable, because read_valid_q alone
+  // marks an operation
   always_ff @(posedge clk) begin
-    if (pick_valid) begin
-      read_op_q <= pick;
-    end
+    read_op_q <= pick;
   end
 
   logic           record_read;

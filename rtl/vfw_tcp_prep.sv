@@ -80,22 +80,21 @@ module vfw_tcp_prep
     end
   end
 
+  // Data registers load in each cycle, and the valid bits mark a segment
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      seg_1_q.tcp          <= in_seg.tcp;
-      seg_1_q.upper        <= in_seg.upper;
-      seg_1_q.kind         <= kind;
-      seg_1_q.kind_bits    <= kind_bits;
-      seg_1_q.has_ack      <= ack;
-      seg_1_q.seq          <= in_seg.seq;
-      seg_1_q.seq_end      <= '0;
-      seg_1_q.ack          <= in_seg.ack;
-      seg_1_q.window       <= in_seg.window;
-      seg_1_q.wscale_valid <= in_seg.wscale_valid;
-      seg_1_q.wscale       <= in_seg.wscale_valid ? wscale : '0;
-      length_1_q           <= length;
-      tag_1_q              <= in_tag;
-    end
+    seg_1_q.tcp          <= in_seg.tcp;
+    seg_1_q.upper        <= in_seg.upper;
+    seg_1_q.kind         <= kind;
+    seg_1_q.kind_bits    <= kind_bits;
+    seg_1_q.has_ack      <= ack;
+    seg_1_q.seq          <= in_seg.seq;
+    seg_1_q.seq_end      <= '0;
+    seg_1_q.ack          <= in_seg.ack;
+    seg_1_q.window       <= in_seg.window;
+    seg_1_q.wscale_valid <= in_seg.wscale_valid;
+    seg_1_q.wscale       <= in_seg.wscale_valid ? wscale : '0;
+    length_1_q           <= length;
+    tag_1_q              <= in_tag;
   end
 
   // ==========================================================================
@@ -111,11 +110,9 @@ module vfw_tcp_prep
   end
 
   always_ff @(posedge clk) begin
-    if (valid_1_q) begin
-      out_seg         <= seg_1_q;
-      out_seg.seq_end <= seg_1_q.seq + length_1_q;
-      out_tag         <= tag_1_q;
-    end
+    out_seg         <= seg_1_q;
+    out_seg.seq_end <= seg_1_q.seq + length_1_q;
+    out_tag         <= tag_1_q;
   end
 
   // ==========================================================================
