@@ -206,8 +206,6 @@ module vfw_lookup_queues
     end
   end
 
-  assign key_read  = pick;
-  assign key_raddr = HandleBits'(wait_head[pick_port].handle);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,20 +249,34 @@ module vfw_lookup_queues
   // Flights and answers
   // ==========================================================================
 
+  // A flight keeps its frame and direction only. The frame keys of the two
+  // oldest flights are read again from the key store, in flight order and
+  // between picks, long before their answers return, so that the other
+  // flights need no copy of their own.
+  localparam int unsigned KeyedFlights = 2;
+  localparam int unsigned KeyedBits = $clog2(KeyedFlights + 1);
+
   typedef struct packed {
     vfw_acl_wait_t wait_entry;
-    vfw_acl_key_t  acl_key;
     logic          upper;
   } flight_t;
 
-  logic    flight_valid;
-  flight_t flight_head;
-  logic [FlightBits-1:0] answer_count;
-  flight_t flight_push;
+  logic                          flight_valid;
+  flight_t                       flight_head;
+  logic         [FlightBits-1:0] answer_count;
+  flight_t                       flight_push;
+  logic                          rsp_valid;
+  acl_rsp_t                      rsp_head;
+  logic                          unkeyed_valid;
+  vfw_handle_t                   unkeyed_head;
+  logic         [FlightBits-1:0] unkeyed_count;
+  logic                          flight_key_read;
+  logic                          flight_key_read_q;
+  logic                          head_key_valid;
+  vfw_acl_key_t                  head_key;
+  logic         [ KeyedBits-1:0] keyed_count;
 
-  assign flight_push = '{wait_entry: req_wait_q, acl_key: req_q.key, upper: req_upper_q};
-  logic    rsp_valid;
-  acl_rsp_t rsp_head;
+  assign flight_push = '{wait_entry: req_wait_q, upper: req_upper_q};
 
   vfw_lookup_fifo #(
       .DEPTH (Flights),
@@ -280,6 +292,52 @@ module vfw_lookup_queues
       .out_data (flight_head),
       .count    (flight_count)
   );
+
+  // Frames of the flights whose key is not yet read
+  vfw_lookup_fifo #(
+      .DEPTH (Flights),
+      .WRITES(1),
+      .data_t(vfw_handle_t)
+  ) u_unkeyed (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (req_fire),
+      .push_data(req_wait_q.handle),
+      .pop      (flight_key_read),
+      .out_valid(unkeyed_valid),
+      .out_data (unkeyed_head),
+      .count    (unkeyed_count)
+  );
+
+  assign flight_key_read = unkeyed_valid && !pick
+      && 32'(keyed_count) + 32'(flight_key_read_q) < KeyedFlights;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_key_read_q <= 1'b0;
+    end else begin
+      flight_key_read_q <= flight_key_read;
+    end
+  end
+
+  vfw_lookup_fifo #(
+      .DEPTH (KeyedFlights),
+      .WRITES(1),
+      .data_t(vfw_acl_key_t)
+  ) u_flight_keys (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (flight_key_read_q),
+      .push_data(key_rdata.acl_key),
+      .pop      (result_take),
+      .out_valid(head_key_valid),
+      .out_data (head_key),
+      .count    (keyed_count)
+  );
+
+  // The key store's read port serves the pick first
+  assign key_read  = pick || flight_key_read;
+  assign key_raddr = pick ? HandleBits'(wait_head[pick_port].handle) : HandleBits'(unkeyed_head);
 
   vfw_lookup_fifo #(
       .DEPTH (Flights),
@@ -297,12 +355,12 @@ module vfw_lookup_queues
       .count    (answer_count)
   );
 
-  assign result_valid     = rsp_valid;
+  assign result_valid     = rsp_valid && head_key_valid;
   assign result.handle    = flight_head.wait_entry.handle;
   assign result.has_entry = flight_head.wait_entry.has_entry;
   assign result.existing  = flight_head.wait_entry.existing;
   assign result.entry     = flight_head.wait_entry.entry;
-  assign result.acl_key   = flight_head.acl_key;
+  assign result.acl_key   = head_key;
   assign result.upper     = flight_head.upper;
   assign result.rsp       = rsp_head;
 
@@ -440,7 +498,7 @@ module vfw_lookup_queues
   // The insert answer's bucket copy serves eviction, which is not built here
   logic unused_fields;
 
-  assign unused_fields = ^{wait_count, answer_count, insert_answer_count, insert_rsp.ways,
+  assign unused_fields = ^{wait_count, answer_count, unkeyed_count, insert_answer_count, insert_rsp.ways,
                            insert_rsp.tag, insert_rsp.pair, insert_push_info.data};
 
   // ==========================================================================
