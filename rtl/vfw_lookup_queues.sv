@@ -144,23 +144,41 @@ module vfw_lookup_queues
   logic          [Ports-1:0]                    wait_pop;
   logic          [Ports-1:0][WaitCountBits-1:0] wait_count;
 
+  // A queued frame without its port, which the queue implies
+  typedef struct packed {
+    logic [WindowBits-1:0]  index;
+    logic                   has_entry;
+    logic                   existing;
+    logic [TrackerBits-1:0] entry;
+  } queued_t;
+
+  function automatic queued_t queued(input vfw_acl_wait_t wait_entry);
+    queued_t entry;
+    entry.index     = wait_entry.handle.index;
+    entry.has_entry = wait_entry.has_entry;
+    entry.existing  = wait_entry.existing;
+    entry.entry     = wait_entry.entry;
+    return entry;
+  endfunction
+
   // Every queued frame holds its own handle of its port, so a queue as deep
   // as the reorder window never overflows.
   for (genvar p = 0; p < Ports; p++) begin : g_queue
-    logic          [2:0] push;
-    vfw_acl_wait_t [2:0] push_data;
+    logic    [2:0] push;
+    queued_t [2:0] push_data;
+    queued_t       head;
 
     assign push[0] = delay_valid_q[Delay-1] && delay_wait_q[Delay-1].handle.port == 1'(p);
     assign push[1] = state_valid_q[StateDelay-1] && state_wait_q[StateDelay-1].handle.port == 1'(p);
-    assign push_data[0] = delay_wait_q[Delay-1];
-    assign push_data[1] = state_wait_q[StateDelay-1];
     assign push[2] = open_push && open_wait.handle.port == 1'(p);
-    assign push_data[2] = open_wait;
+    assign push_data[0] = queued(delay_wait_q[Delay-1]);
+    assign push_data[1] = queued(state_wait_q[StateDelay-1]);
+    assign push_data[2] = queued(open_wait);
 
     vfw_lookup_fifo #(
         .DEPTH (WaitDepth),
         .WRITES(3),
-        .data_t(vfw_acl_wait_t),
+        .data_t(queued_t),
         .BYPASS(1'b1)
     ) u_wait (
         .clk      (clk),
@@ -169,9 +187,16 @@ module vfw_lookup_queues
         .push_data(push_data),
         .pop      (wait_pop[p]),
         .out_valid(wait_valid[p]),
-        .out_data (wait_head[p]),
+        .out_data (head),
         .count    (wait_count[p])
     );
+
+    assign wait_head[p] = '{
+            handle: '{port: 1'(p), index: head.index},
+            has_entry: head.has_entry,
+            existing: head.existing,
+            entry: head.entry
+        };
   end
 
   // ==========================================================================
@@ -418,7 +443,7 @@ module vfw_lookup_queues
       .DEPTH  (InsertDepth),
       .WRITES (1),
       .data_t (insert_t),
-      .OUT_REG(1'b1),
+      .OUT_REG(1'b0),
       .BYPASS (1'b1)
   ) u_inserts (
       .clk      (clk),

@@ -10,7 +10,7 @@ module vfw_lookup_read
     parameter  type         resolve_t   = vfw_resolve_t,
     parameter  type         bank_req_t  = vfw_bank_req_t,
     parameter  type         bank_rsp_t  = vfw_bank_rsp_t,
-    parameter  int unsigned QUEUE_DEPTH = 8,
+    parameter  int unsigned QUEUE_DEPTH = 4,
     localparam int unsigned Halves      = 2,
     localparam int unsigned EntryBits   = TrackerBits,
     localparam int unsigned Entries     = 2 ** EntryBits
