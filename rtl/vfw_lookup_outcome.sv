@@ -263,9 +263,11 @@ module vfw_lookup_outcome
               change.phase       = PHASE_DROPPED;
               change.drop_reason = DROP_TCP_NO_CONN;
             end
-          end else if (step_accept && step_reopen && op.kind != OP_RESOLVE) begin
+          end else if (step_accept && step_reopen) begin
             // A SYN that reopens a closed connection is looked up in the ACL
-            // as a miss is, and later frames of the key wait for it
+            // as a miss is, and later frames of the key wait for it. A
+            // connection found by a bucket read keeps the place and copy
+            // that the read gave above.
             change.set_phase        = 1'b1;
             change.phase            = PHASE_ACL;
             change.set_first        = 1'b1;

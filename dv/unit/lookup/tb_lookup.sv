@@ -245,12 +245,12 @@ module tb_lookup
   longint         cycle;
   int unsigned    next_id;
 
-  tb_frame        by_handle       [Ports] [64];
-  bit             handle_used     [Ports] [64];
-  tb_frame        desc_queue      [Ports] [ $];
-  tb_frame        eof_queue       [Ports] [ $];
-  longint         rx_free_at      [Ports];
-  longint         last_desc       [Ports];
+  tb_frame        by_handle        [Ports] [64];
+  bit             handle_used      [Ports] [64];
+  tb_frame        desc_queue       [Ports] [ $];
+  tb_frame        eof_queue        [Ports] [ $];
+  longint         rx_free_at       [Ports];
+  longint         last_desc        [Ports];
   int unsigned    decided_count;
   int unsigned    sent_count;
   int unsigned    busy_count;
@@ -262,6 +262,7 @@ module tb_lookup
   int unsigned    popped;
   int unsigned    shared_behind;
   int unsigned    deferred;
+  int unsigned    reopened_by_read;
   int unsigned    deletes;
   int unsigned    flushed_count;
   bit             hold_sends;
@@ -365,6 +366,9 @@ module tb_lookup
       if (u_lookup.pop_take && u_lookup.u_tracker.phase_q[u_lookup.pop_entry] == PHASE_ACL)
         shared_behind++;
       if (u_lookup.u_state.read_valid_q && u_lookup.u_state.op.kind == OP_APPLY) deferred++;
+      if (u_lookup.u_state.read_valid_q && u_lookup.u_state.op.kind == OP_RESOLVE
+          && u_lookup.u_state.step_accept && u_lookup.u_state.step_reopen)
+        reopened_by_read++;
       if (event_valid) begin
         if (event_out.kind == EVENT_CREATE) created_events++;
         if (event_out.kind == EVENT_DENY) deny_events++;
@@ -804,6 +808,23 @@ module tb_lookup
     end
   endtask
 
+  // New UDP flows on both ports, enough to leave fewer than 16 tracker
+  // entries free, so that every clean idle entry is released
+  task automatic fill_tracker(int round);
+    tb_frame group[$];
+    int      ports[$];
+    int      gaps [$];
+    for (int k = 0; k < 56; k++) begin
+      bit [31:0] a;
+      a = 32'h0A0A_0000 + 32'(round * 256 + k * 2);
+      group.push_back(directed(a, 16'd3000, a + 1, 16'd4000, ProtoUdp, 8'h00, 32'd0, 32'd0));
+      ports.push_back(k % 2);
+      gaps.push_back(1);
+    end
+    expect_in_order(group);
+    send_group(group, ports, gaps);
+  endtask
+
   task automatic merge_cases();
     tb_frame group[$];
     bit [31:0] a;
@@ -885,6 +906,9 @@ module tb_lookup
       };
       foreach (group[k]) begin
         tb_frame one[$];
+        // In the later rounds the closed connection leaves the tracker
+        // before the SYN, which then finds it by a bucket read
+        if (k == 4 && round >= 4) fill_tracker(round);
         one = '{group[k]};
         expect_in_order(one);
         send_group(one, '{k % 2}, '{0});
@@ -920,7 +944,7 @@ module tb_lookup
   // One frame on an idle path, with the number of ACL lookups it must make
   task automatic stateless_frame(tb_frame f, int port, int lookups, string what);
     tb_frame one[$];
-    longint  lookups_before;
+    longint lookups_before;
     f.desc.zone = StatelessZone;
     one = '{f};
     expect_in_order(one);
@@ -1210,6 +1234,9 @@ module tb_lookup
         "%s: %0d frames waited behind a lookup, %0d handed out, %0d of them while the entry was in the ACL again, %0d updates applied after the check",
         NAME, appended, popped, shared_behind, deferred);
     $display("%s: %0d provisional connections deleted", NAME, deletes);
+    $display("%s: %0d reopening SYNs found their connection by a bucket read", NAME,
+             reopened_by_read);
+    check(reopened_by_read != 0, "no reopening SYN found its connection by a bucket read");
     check(
         appended != 0 && popped == appended && shared_behind != 0 && deferred != 0 && deletes != 0,
         "merge, re-lookup, deferred update or provisional delete never exercised");
