@@ -88,10 +88,12 @@ full configuration unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | about 1,440 cycles | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 540,110 (98,678 flip-flops) | `make synth` |
-| SRAM bits, whole engine | 7,000,000 | 6,952,320 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 86 ps | `make synth` |
+| Standard cells, whole engine | 400,000 | 508,204 (91,657 flip-flops) | `make synth` |
+| SRAM bits, whole engine | 7,000,000 | 6,975,744 | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 144 ps | `make synth` |
 | Standard cells, ACL engine alone | (part of the cap) | 59,383 (5,264 flip-flops) | `make synth-acl` |
+| Standard cells, lookup core alone, every module kept | (part of the cap) | 240,713 (41,017 flip-flops), 168,703 of them in the miss tracker | `make synth-lookup` |
+| Clock, slow corner, synthesis estimate, lookup core alone | 575 MHz | missed by 17 ps | `make synth-lookup` |
 | Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps | `make synth-tcp` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
@@ -116,13 +118,15 @@ Features not yet built:
 
 Targets not met:
 
-- The whole engine takes 540,110 standard cells against the cap of
-  400,000 (`make synth`). The lookup core alone takes about 265,000, most of
-  it in the miss tracker's key compare, the wait queues and the merge-list
-  link selection, which are still in flip-flops.
-- The whole engine misses 575 MHz by the synthesis estimate (missed by 86 ps,
-  `make synth`); the worst paths are in the lookup state stage.
-- SRAM is close to its cap (6,952,320 of 7,000,000 bits, `make synth`), so
+- The whole engine takes 508,204 standard cells against the cap of
+  400,000 (`make synth`). The lookup core alone takes 240,713 with every
+  module kept (`make synth-lookup`), 168,703 of them in the miss tracker,
+  whose keys and merge-list links are still in flip-flops.
+- The whole engine misses 575 MHz by the synthesis estimate (missed by
+  144 ps, `make synth`). The worst path runs in the policy loader, from its
+  commit count to the book's first free slot. The lookup core alone misses
+  by 17 ps (`make synth-lookup`), on its input to the first hash stage.
+- SRAM is close to its cap (6,975,744 of 7,000,000 bits, `make synth`), so
   moving more flop arrays into RAM must be paid for elsewhere.
 
 Tests and checks that fail now and are kept out of `make ci`:
@@ -156,11 +160,17 @@ Weaknesses found by tests, probes or reasoning:
 - The miss merge proof covers the tracker alone at 3 entries and 4 frame
   handles; its handle contract is weaker than the real one.
 - The lookup unit testbench fails at the layout size (seed 4, outside
-  `make test`), because its model has no table capacity. It accepts
-  `classifier_busy` only for misses. The specification also allows it for a
-  frame of a connection that is not resident in the tracker while its own
-  port holds `MISS_CAP` entries or no entry is free, and no run of
+  `make test`), because its model has no table capacity: its 15 failed
+  checks are frames refused as `table_full` that the model lets pass. It
+  accepts `classifier_busy` only for misses. The specification also allows
+  it for a frame of a connection that is not resident in the tracker while
+  its own port holds `MISS_CAP` entries or no entry is free, and no run of
   `make test-lookup` meets that case.
+- The whole engine's clock estimate moves by tens of picoseconds with
+  changes outside the path that sets it. The policy loader's path went from
+  86 to 160 ps with the lookup core's area changes, and to 144 ps after one
+  further condition changed in the lookup outcome, although the loader was
+  not changed (`make synth`).
 - The round-robin hand-out of waiting frames is bounded in pops, not in
   cycles (at most 63 pops pass over a ready entry at full size), and the
   merge list proof checks 10 steps from reset besides its k-induction.
