@@ -51,14 +51,11 @@ module vfw_lookup_outcome
     output vfw_slot_high_t new_high
 );
 
-  logic           originator;
-  logic           acl_allow;
-  vfw_slot_high_t inserted_high;
-
-
+  logic        originator;
+  logic        acl_allow;
 
   // ACL answer as an action, with the zone no-match action on a miss
-  vfw_action_e    acl_action;
+  vfw_action_e acl_action;
 
   always_comb begin
     acl_action = op.acl.rsp.hit ? op.acl.rsp.action : rec.no_match;
@@ -82,7 +79,6 @@ module vfw_lookup_outcome
     acl_direction.rule       = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
     acl_direction.generation = rec.generation;
   end
-
 
   // New connection slot from the frame key, the ACL answer and the initial
   // state that the first frame's check left in the copy
@@ -131,14 +127,39 @@ module vfw_lookup_outcome
     new_high.upper_high = upper_addr[AddrBits-1:32];
   end
 
-  // Decision of the first frame once its insert has a way
+  // First frame of a new or reopened connection. With its last beat in, the
+  // frame keeps the connection, or deletes it when errored. Otherwise it is
+  // counted as the one originator in flight, and its last beat settles it.
+  typedef struct packed {
+    logic done;
+    logic provisional;
+    logic create;
+    logic doom;
+    logic pending;
+  } settle_t;
+
+  function automatic settle_t settle_first(input logic last_beat, input logic error);
+    settle_t settle;
+    settle.done        = last_beat;
+    settle.provisional = !last_beat || error;
+    settle.create      = last_beat && !error;
+    settle.doom        = last_beat && error;
+    settle.pending     = !last_beat;
+    return settle;
+  endfunction
+
+  // Decision of the first frame once its insert has a way. The new slot
+  // waited in the state copy, so the insert queues need not carry it.
   vfw_slot_t inserted_slot;
 
-  assign inserted_slot = vfw_slot_t'(op.inserted.data[0]);
-  assign inserted_high = vfw_slot_high_t'(op.inserted.data[1]);
+  assign inserted_slot = current.slot;
 
   always_comb begin
     vfw_slot_t checked;
+    settle_t   settle;
+    logic      settle_now;
+    settle_now        = 1'b0;
+    settle            = '0;
     verdict           = '0;
     verdict_valid     = 1'b0;
     change            = '0;
@@ -242,9 +263,11 @@ module vfw_lookup_outcome
               change.phase       = PHASE_DROPPED;
               change.drop_reason = DROP_TCP_NO_CONN;
             end
-          end else if (step_accept && step_reopen && op.kind != OP_RESOLVE) begin
+          end else if (step_accept && step_reopen) begin
             // A SYN that reopens a closed connection is looked up in the ACL
-            // as a miss is, and later frames of the key wait for it
+            // as a miss is, and later frames of the key wait for it. A
+            // connection found by a bucket read keeps the place and copy
+            // that the read gave above.
             change.set_phase        = 1'b1;
             change.phase            = PHASE_ACL;
             change.set_first        = 1'b1;
@@ -345,20 +368,7 @@ module vfw_lookup_outcome
               verdict = connection_decision(op.handle, rec, copy_next.slot,
                                             new_slot.rule_valid ? SRC_RULE : SRC_DEFAULT);
               // Provisional again, as a new connection is
-              copy_next.provisional = 1'b1;
-              if (eof_in) begin
-                change.done = 1'b1;
-                if (!eof_error) begin
-                  copy_next.provisional = 1'b0;
-                  create_event          = 1'b1;
-                end else begin
-                  doom = 1'b1;
-                end
-              end else begin
-                pending_now           = 1'b1;
-                pending_noop          = 1'b1;
-                copy_next.originators = 1;
-              end
+              settle_now = 1'b1;
             end else begin
               verdict = drop_decision(op.handle, rec, DROP_ACL_DENY,
                                       op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT);
@@ -397,7 +407,14 @@ module vfw_lookup_outcome
             // deny is.
             admission_ask = 1'b1;
             if (admitted) begin
-              insert_now = 1'b1;
+              insert_now     = 1'b1;
+              write_copy     = 1'b1;
+              copy_next      = '0;
+              copy_next.slot = new_slot;
+              if (new_slot.ipv6) begin
+                copy_next.lower_high = new_high.lower_high;
+                copy_next.upper_high = new_high.upper_high;
+              end
             end else begin
               verdict_valid = 1'b1;
               verdict = drop_decision(op.handle, rec, DROP_ADMISSION,
@@ -446,8 +463,8 @@ module vfw_lookup_outcome
             copy_next.bank = op.inserted.bank;
             copy_next.row = op.inserted.row;
             copy_next.way = op.inserted.way;
-            copy_next.lower_high = inserted_high.lower_high;
-            copy_next.upper_high = inserted_high.upper_high;
+            copy_next.lower_high = current.lower_high;
+            copy_next.upper_high = current.upper_high;
             copy_next.slot = inserted_slot;
             // The insert already wrote the first frame's state, so its last
             // beat only settles the provisional flag. A decision entry is
@@ -462,18 +479,8 @@ module vfw_lookup_outcome
               change.done = 1'b1;
               copy_next.provisional = 1'b0;
               create_event = 1'b1;
-            end else if (eof_in) begin
-              change.done = 1'b1;
-              if (!eof_error) begin
-                copy_next.provisional = 1'b0;
-                create_event          = 1'b1;
-              end else begin
-                doom = 1'b1;
-              end
             end else begin
-              pending_now           = 1'b1;
-              pending_noop          = 1'b1;
-              copy_next.originators = 1;
+              settle_now = 1'b1;
             end
           end else if (op.inserted.cancelled) begin
             verdict            = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
@@ -525,6 +532,18 @@ module vfw_lookup_outcome
         end
       endcase
 
+      // Settle a new or reopened connection
+      if (settle_now) begin
+        settle                = settle_first(eof_in, eof_error);
+        change.done           = settle.done;
+        copy_next.provisional = settle.provisional;
+        create_event          = settle.create;
+        doom                  = settle.doom;
+        pending_now           = settle.pending;
+        pending_noop          = settle.pending;
+        if (settle.pending) copy_next.originators = InflightBits'(1);
+      end
+
       // Deleting a provisional slot: the frames still to come on the entry
       // are dropped as not ready until the delete is acknowledged
       if (doom) begin
@@ -540,19 +559,15 @@ module vfw_lookup_outcome
     end
   end
 
-
   // ==========================================================================
   // Unused fields
   // ==========================================================================
 
   // The record comes apart from the operation, a write-back's place is used
-  // by the stage, and the second way of an insert only gives the create
-  // event's upper address bits
+  // by the stage, and an insert answer's slot is taken from the state copy
   logic unused_fields;
 
-  assign unused_fields = ^{op.rec, op.bank, op.row, op.way, inserted_high.valid,
-                           inserted_high.decision_entry, inserted_high.ipv6,
-                           inserted_high.second_half, inserted_high.spare};
+  assign unused_fields = ^{op.rec, op.bank, op.row, op.way, op.inserted.data};
 
   // ==========================================================================
   // Assertions

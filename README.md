@@ -88,10 +88,12 @@ full configuration unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | about 1,440 cycles | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 540,110 (98,678 flip-flops) | `make synth` |
-| SRAM bits, whole engine | 7,000,000 | 6,952,320 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 86 ps | `make synth` |
+| Standard cells, whole engine | 400,000 | 508,204 (91,657 flip-flops) | `make synth` |
+| SRAM bits, whole engine | 7,000,000 | 6,975,744 | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 144 ps | `make synth` |
 | Standard cells, ACL engine alone | (part of the cap) | 59,383 (5,264 flip-flops) | `make synth-acl` |
+| Standard cells, lookup core alone, every module kept | (part of the cap) | 240,713 (41,017 flip-flops), 168,703 of them in the miss tracker | `make synth-lookup` |
+| Clock, slow corner, synthesis estimate, lookup core alone | 575 MHz | missed by 17 ps | `make synth-lookup` |
 | Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps | `make synth-tcp` |
 | Standard cells, rule counters alone | (part of the cap) | 15,812 (2,407 flip-flops), clock met by 2 ps | `make synth-rule_counters` |
 | Standard cells, register block alone | (part of the cap) | 7,232 (1,674 flip-flops) | `make synth-csr` |
@@ -121,13 +123,15 @@ Features not yet built:
 
 Targets not met:
 
-- The whole engine takes 540,110 standard cells against the cap of
-  400,000 (`make synth`). The lookup core alone takes about 265,000, most of
-  it in the miss tracker's key compare, the wait queues and the merge-list
-  link selection, which are still in flip-flops.
-- The whole engine misses 575 MHz by the synthesis estimate (missed by 86 ps,
-  `make synth`); the worst paths are in the lookup state stage.
-- SRAM is close to its cap (6,952,320 of 7,000,000 bits, `make synth`), so
+- The whole engine takes 508,204 standard cells against the cap of
+  400,000 (`make synth`). The lookup core alone takes 240,713 with every
+  module kept (`make synth-lookup`), 168,703 of them in the miss tracker,
+  whose keys and merge-list links are still in flip-flops.
+- The whole engine misses 575 MHz by the synthesis estimate (missed by
+  144 ps, `make synth`). The worst path runs in the policy loader, from its
+  commit count to the book's first free slot. The lookup core alone misses
+  by 17 ps (`make synth-lookup`), on its input to the first hash stage.
+- SRAM is close to its cap (6,975,744 of 7,000,000 bits, `make synth`), so
   moving more flop arrays into RAM must be paid for elsewhere.
 
 Tests and checks that fail now and are kept out of `make ci`:
@@ -141,11 +145,6 @@ Tests and checks that fail now and are kept out of `make ci`:
   sweeper, which is not connected.
 - `top-rule-counters-release`: a rule counter read misses a frame that began
   on TX before the read but had not been sent out in full.
-- `test-lookup_key-zone`: the bucket hashes do not see zone bits 3:2, so keys
-  of zones that differ only there share both buckets. Moving the zone into
-  the hashed bits passed this check but changed the bucket spread enough to
-  make the lookup test's random-start run refuse a hit as
-  `classifier_busy`, so that change was reverted.
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
@@ -167,10 +166,17 @@ Weaknesses found by tests, probes or reasoning:
 - The miss merge proof covers the tracker alone at 3 entries and 4 frame
   handles; its handle contract is weaker than the real one.
 - The lookup unit testbench fails at the layout size (seed 4, outside
-  `make test`): its model has no table capacity, and port-0 hits were
-  refused as `classifier_busy` because the read queue was full. Its flood
-  phase at full size also has little margin: small shifts of timing or of
-  the bucket spread make it refuse a port-0 hit as `classifier_busy`.
+  `make test`), because its model has no table capacity: its 15 failed
+  checks are frames refused as `table_full` that the model lets pass. It
+  accepts `classifier_busy` only for misses. The specification also allows
+  it for a frame of a connection that is not resident in the tracker while
+  its own port holds `MISS_CAP` entries or no entry is free, and no run of
+  `make test-lookup` meets that case.
+- The whole engine's clock estimate moves by tens of picoseconds with
+  changes outside the path that sets it. The policy loader's path went from
+  86 to 160 ps with the lookup core's area changes, and to 144 ps after one
+  further condition changed in the lookup outcome, although the loader was
+  not changed (`make synth`).
 - The round-robin hand-out of waiting frames is bounded in pops, not in
   cycles (at most 63 pops pass over a ready entry at full size), and the
   merge list proof checks 10 steps from reset besides its k-induction.
