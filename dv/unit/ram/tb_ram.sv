@@ -4,7 +4,7 @@
 
 module tb_ram;
 
-  localparam int Cases = 13;
+  localparam int Cases = 15;
 
   logic             clk;
   logic [Cases-1:0] done;
@@ -139,6 +139,29 @@ module tb_ram;
       .errors(errors[12])
   );
 
+  // Bit-masked one-read one-write shapes
+  tb_ram_1r1w_case #(
+      .WIDTH (32),
+      .DEPTH (16),
+      .MASKED(1'b1)
+  ) u_mask_flop (
+      .clk(clk),
+      .done(done[13]),
+      .checks(checks[13]),
+      .errors(errors[13])
+  );
+  tb_ram_1r1w_case #(
+      .WIDTH      (256),
+      .DEPTH      (64),
+      .FORCE_MACRO(1'b1),
+      .MASKED     (1'b1)
+  ) u_mask_slice (
+      .clk(clk),
+      .done(done[14]),
+      .checks(checks[14]),
+      .errors(errors[14])
+  );
+
   // Placement expected from the macro list by hand
   initial begin
     int placement_errors;
@@ -151,20 +174,25 @@ module tb_ram;
     if (u_1p_deep.dut.g_macro.Kind != 5) placement_errors++;
     if (u_1p_deep.dut.g_macro.Rows != 2) placement_errors++;
     if (u_1p_forced.dut.UseMacro != 1'b1) placement_errors++;
-    if (u_1r1w_flop.dut.UseMacro != 1'b0) placement_errors++;
-    if (u_1r1w_128x64.dut.g_macro.Kind != 0) placement_errors++;
-    if (u_1r1w_wide.dut.g_macro.Kind != 1) placement_errors++;
-    if (u_1r1w_wide.dut.g_macro.Columns != 2) placement_errors++;
+    if (u_1r1w_flop.g_plain.dut.UseMacro != 1'b0) placement_errors++;
+    if (u_1r1w_128x64.g_plain.dut.g_macro.Kind != 0) placement_errors++;
+    if (u_1r1w_wide.g_plain.dut.g_macro.Kind != 1) placement_errors++;
+    if (u_1r1w_wide.g_plain.dut.g_macro.Columns != 2) placement_errors++;
     // Register-file shapes go by least area: one 128 x 64 (275.188 um2)
     // against four 32 x 46 (329.652 um2) for 128 x 46, four 128 x 64 against
     // sixteen 32 x 46 for 512 x 9, and two 32 x 46 against one 64 x 64 for
     // 64 x 16
-    if (u_1r1w_deep.dut.g_macro.Kind != 0) placement_errors++;
-    if (u_1r1w_deep.dut.g_macro.Rows != 1) placement_errors++;
-    if (u_1r1w_links.dut.g_macro.Kind != 0) placement_errors++;
-    if (u_1r1w_links.dut.g_macro.Rows != 4) placement_errors++;
-    if (u_1r1w_small.dut.g_macro.Kind != 2) placement_errors++;
-    if (u_1r1w_small.dut.g_macro.Rows != 2) placement_errors++;
+    if (u_1r1w_deep.g_plain.dut.g_macro.Kind != 0) placement_errors++;
+    if (u_1r1w_deep.g_plain.dut.g_macro.Rows != 1) placement_errors++;
+    if (u_1r1w_links.g_plain.dut.g_macro.Kind != 0) placement_errors++;
+    if (u_1r1w_links.g_plain.dut.g_macro.Rows != 4) placement_errors++;
+    if (u_1r1w_small.g_plain.dut.g_macro.Kind != 2) placement_errors++;
+    if (u_1r1w_small.g_plain.dut.g_macro.Rows != 2) placement_errors++;
+    // A 64 x 256 slice takes four 64 x 64 macros (917.296 um2) against four
+    // 128 x 64 or twelve 32 x 46
+    if (u_mask_flop.g_masked.dut.UseMacro != 1'b0) placement_errors++;
+    if (u_mask_slice.g_masked.dut.g_macro.Kind != 1) placement_errors++;
+    if (u_mask_slice.g_masked.dut.g_macro.Columns != 4) placement_errors++;
 
     wait (&done);
     begin

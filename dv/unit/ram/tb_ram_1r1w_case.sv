@@ -6,6 +6,7 @@ module tb_ram_1r1w_case #(
     parameter  int unsigned WIDTH       = 32,
     parameter  int unsigned DEPTH       = 64,
     parameter  bit          FORCE_MACRO = 1'b0,
+    parameter  bit          MASKED      = 1'b0,
     parameter  int unsigned OPS         = 4000,
     localparam int unsigned AddrBits    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -21,20 +22,38 @@ module tb_ram_1r1w_case #(
   logic                write;
   logic [AddrBits-1:0] waddr;
   logic [   WIDTH-1:0] wdata;
+  logic [   WIDTH-1:0] wmask;
 
-  vfw_ram_1r1w #(
-      .WIDTH      (WIDTH),
-      .DEPTH      (DEPTH),
-      .FORCE_MACRO(FORCE_MACRO)
-  ) dut (
-      .clk  (clk),
-      .read (read),
-      .raddr(raddr),
-      .rdata(rdata),
-      .write(write),
-      .waddr(waddr),
-      .wdata(wdata)
-  );
+  if (MASKED) begin : g_masked
+    vfw_ram_1r1w_mask #(
+        .WIDTH      (WIDTH),
+        .DEPTH      (DEPTH),
+        .FORCE_MACRO(FORCE_MACRO)
+    ) dut (
+        .clk  (clk),
+        .read (read),
+        .raddr(raddr),
+        .rdata(rdata),
+        .write(write),
+        .waddr(waddr),
+        .wdata(wdata),
+        .wmask(wmask)
+    );
+  end else begin : g_plain
+    vfw_ram_1r1w #(
+        .WIDTH      (WIDTH),
+        .DEPTH      (DEPTH),
+        .FORCE_MACRO(FORCE_MACRO)
+    ) dut (
+        .clk  (clk),
+        .read (read),
+        .raddr(raddr),
+        .rdata(rdata),
+        .write(write),
+        .waddr(waddr),
+        .wdata(wdata)
+    );
+  end
 
   logic [WIDTH-1:0] model[int unsigned];
 
@@ -59,6 +78,7 @@ module tb_ram_1r1w_case #(
     raddr         = '0;
     waddr         = '0;
     wdata         = '0;
+    wmask         = '1;
     expect_valid  = 1'b0;
     expected      = '0;
     expected_addr = 0;
@@ -95,6 +115,8 @@ module tb_ram_1r1w_case #(
         endcase
       end
       wdata = random_word();
+      // Whole words while filling, then random masks
+      wmask = (MASKED && op >= DEPTH) ? random_word() : '1;
 
       // A read of the word written in the same cycle is undefined
       if (read && model.exists(raddr) && !(write && waddr == raddr)) begin
@@ -103,7 +125,7 @@ module tb_ram_1r1w_case #(
         expected_addr = raddr;
       end
       if (write) begin
-        model[waddr] = wdata;
+        model[waddr] = (model.exists(waddr) ? model[waddr] & ~wmask : '0) | (wdata & wmask);
       end
     end
 
