@@ -8,6 +8,7 @@ rtl/vfw_reset_sync.sv
 rtl/vfw_ram_pkg.sv
 rtl/vfw_ram_1p.sv
 rtl/vfw_ram_1r1w.sv
+rtl/vfw_ram_1r1w_mask.sv
 rtl/vfw_rx_gate.sv
 rtl/vfw_parser_pkg.sv
 rtl/vfw_parser_chain.sv

@@ -3,6 +3,7 @@ rtl/vfw_acl_pkg.sv
 rtl/vfw_ram_pkg.sv
 rtl/vfw_ram_1p.sv
 rtl/vfw_ram_1r1w.sv
+rtl/vfw_ram_1r1w_mask.sv
 rtl/vfw_acl_search.sv
 rtl/vfw_acl_slices.sv
 rtl/vfw_acl_rows.sv

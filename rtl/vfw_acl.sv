@@ -143,12 +143,8 @@ module vfw_acl
   // Programming
   // ==========================================================================
 
-  logic                                  prog_slice_read;
   logic                                  prog_slice_write;
-  logic              [              3:0] prog_slice_read_row;
-  logic              [ AclBlockBits-1:0] prog_slice_read_block;
   logic              [              3:0] prog_slice_write_row;
-  logic              [ AclBlockBits-1:0] prog_slice_write_block;
   logic              [ AclGroupBits-1:0] prog_slice_group;
   logic                                  prog_row_read;
   logic                                  prog_row_write;
@@ -168,33 +164,29 @@ module vfw_acl
       .CFG  (CFG),
       .cmd_t(cmd_t)
   ) u_prog (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cmd_valid        (cmd_valid && running_q),
-      .cmd_ready        (cmd_ready),
-      .cmd              (cmd),
-      .cmd_done         (cmd_done),
-      .table_done       (table_done),
-      .slice_busy       (slice_lookup),
-      .bank_busy        (bank_lookup),
-      .slice_read       (prog_slice_read),
-      .slice_write      (prog_slice_write),
-      .slice_read_row   (prog_slice_read_row),
-      .slice_read_block (prog_slice_read_block),
-      .slice_write_row  (prog_slice_write_row),
-      .slice_write_block(prog_slice_write_block),
-      .slice_group      (prog_slice_group),
-      .row_read         (prog_row_read),
-      .row_write        (prog_row_write),
-      .row_hold         (prog_row_hold),
-      .row_masked       (prog_row_masked),
-      .row_bank         (prog_row_bank),
-      .row_raddr        (prog_row_raddr),
-      .row_mode         (prog_row_mode),
-      .boundary_write   (boundary_write),
-      .pointer_write    (pointer_write),
-      .member_write     (member_write),
-      .action_write     (action_write)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cmd_valid      (cmd_valid && running_q),
+      .cmd_ready      (cmd_ready),
+      .cmd            (cmd),
+      .cmd_done       (cmd_done),
+      .table_done     (table_done),
+      .slice_busy     (slice_lookup),
+      .bank_busy      (bank_lookup),
+      .slice_write    (prog_slice_write),
+      .slice_write_row(prog_slice_write_row),
+      .slice_group    (prog_slice_group),
+      .row_read       (prog_row_read),
+      .row_write      (prog_row_write),
+      .row_hold       (prog_row_hold),
+      .row_masked     (prog_row_masked),
+      .row_bank       (prog_row_bank),
+      .row_raddr      (prog_row_raddr),
+      .row_mode       (prog_row_mode),
+      .boundary_write (boundary_write),
+      .pointer_write  (pointer_write),
+      .member_write   (member_write),
+      .action_write   (action_write)
   );
 
   // ==========================================================================
@@ -207,22 +199,18 @@ module vfw_acl
   vfw_acl_slices #(
       .CFG(CFG)
   ) u_slices (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .lookup_read     (slice_lookup),
-      .lookup_group    (slice_group),
-      .lookup_key      (slice_key),
-      .prog_read       (prog_slice_read),
-      .prog_write      (prog_slice_write),
-      .prog_read_row   (prog_slice_read_row),
-      .prog_read_block (prog_slice_read_block),
-      .prog_write_row  (prog_slice_write_row),
-      .prog_write_block(prog_slice_write_block),
-      .prog_group      (prog_slice_group),
-      .prog_bit        (cmd.slot[7:0]),
-      .prog_value      (cmd.value),
-      .prog_mask       (cmd.mask),
-      .cluster_q       (cluster_q)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lookup_read   (slice_lookup),
+      .lookup_group  (slice_group),
+      .lookup_key    (slice_key),
+      .prog_write    (prog_slice_write),
+      .prog_write_row(prog_slice_write_row),
+      .prog_group    (prog_slice_group),
+      .prog_bit      (cmd.slot[7:0]),
+      .prog_value    (cmd.value),
+      .prog_mask     (cmd.mask),
+      .cluster_q     (cluster_q)
   );
 
   vfw_acl_rows #(
@@ -328,8 +316,7 @@ module vfw_acl
       started_q[0] |-> store_generation == generation_q);
 
   a_slice_free_for_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slice_lookup |-> !(prog_slice_read || prog_slice_write));
+  assert property (@(posedge clk) disable iff (!rst_n) slice_lookup |-> !prog_slice_write);
 
   a_bank_free_for_writes :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -23,12 +23,8 @@ module vfw_acl_prog
     input logic              slice_busy,
     input logic [Groups-1:0] bank_busy,
 
-    output logic                    slice_read,
     output logic                    slice_write,
-    output logic [             3:0] slice_read_row,
-    output logic [AclBlockBits-1:0] slice_read_block,
     output logic [             3:0] slice_write_row,
-    output logic [AclBlockBits-1:0] slice_write_block,
     output logic [AclGroupBits-1:0] slice_group,
 
     output logic                                 row_read,
@@ -49,28 +45,12 @@ module vfw_acl_prog
   // Column position
   // ==========================================================================
 
-  // A column write reads one block of slices and writes the block read
-  // before it in the same idle cycle, so each idle cycle moves one block
-  // whatever the cycles around it do. held_q says the block at position_q
-  // has been read and waits for its write.
-  logic                    held_q;
-  logic [             3:0] position_row_q;
-  logic [AclBlockBits-1:0] position_block_q;
-  logic [             3:0] next_row;
-  logic [AclBlockBits-1:0] next_block;
-  logic                    position_last;
-  logic                    column_step;
+  // A column write sets one slice row per idle cycle, all slices at once
+  logic [3:0] position_row_q;
+  logic       position_last;
+  logic       column_step;
 
-  assign position_last = (position_row_q == 4'd15) && (32'(position_block_q) == AclBlocks - 1);
-
-  always_comb begin
-    next_row   = position_row_q;
-    next_block = position_block_q + 1'b1;
-    if (32'(position_block_q) == AclBlocks - 1) begin
-      next_row   = position_row_q + 4'd1;
-      next_block = '0;
-    end
-  end
+  assign position_last = position_row_q == 4'd15;
 
   // ==========================================================================
   // Step state
@@ -92,29 +72,25 @@ module vfw_acl_prog
   assign slot_group = cmd.slot[RuleBits-1-:AclGroupBits];
 
   always_comb begin
-    slice_read        = 1'b0;
-    slice_write       = 1'b0;
-    slice_read_row    = position_row_q;
-    slice_read_block  = position_block_q;
-    slice_write_row   = position_row_q;
-    slice_write_block = position_block_q;
-    slice_group       = slot_group;
-    row_read          = 1'b0;
-    row_write         = 1'b0;
-    row_hold          = 1'b0;
-    row_masked        = 1'b0;
-    row_bank          = slot_group;
-    row_raddr         = cmd.row;
-    row_mode          = ACL_ROW_BIT;
-    boundary_write    = 1'b0;
-    pointer_write     = 1'b0;
-    member_write      = 1'b0;
-    action_write      = 1'b0;
-    finish            = 1'b0;
-    step_last         = 1'b1;
-    target_busy       = 1'b0;
-    read_done_next    = 1'b0;
-    column_step       = 1'b0;
+    slice_write     = 1'b0;
+    slice_write_row = position_row_q;
+    slice_group     = slot_group;
+    row_read        = 1'b0;
+    row_write       = 1'b0;
+    row_hold        = 1'b0;
+    row_masked      = 1'b0;
+    row_bank        = slot_group;
+    row_raddr       = cmd.row;
+    row_mode        = ACL_ROW_BIT;
+    boundary_write  = 1'b0;
+    pointer_write   = 1'b0;
+    member_write    = 1'b0;
+    action_write    = 1'b0;
+    finish          = 1'b0;
+    step_last       = 1'b1;
+    target_busy     = 1'b0;
+    read_done_next  = 1'b0;
+    column_step     = 1'b0;
 
     // The command stays on the port through its completion cycle, when it
     // is not run again.
@@ -123,12 +99,7 @@ module vfw_acl_prog
         ACL_CMD_COLUMN: begin
           target_busy = slice_busy;
           column_step = !target_busy;
-          slice_write = column_step && held_q;
-          slice_read  = column_step && !(held_q && position_last);
-          if (held_q) begin
-            slice_read_row   = next_row;
-            slice_read_block = next_block;
-          end
+          slice_write = column_step;
         end
         ACL_CMD_ROW_BIT: begin
           target_busy = |(bank_busy & (Groups'(1) << row_bank));
@@ -170,13 +141,11 @@ module vfw_acl_prog
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_done_q      <= 1'b0;
-      target_held_q    <= 1'b0;
-      step_q           <= '0;
-      cmd_done         <= 1'b0;
-      held_q           <= 1'b0;
-      position_row_q   <= '0;
-      position_block_q <= '0;
+      read_done_q    <= 1'b0;
+      target_held_q  <= 1'b0;
+      step_q         <= '0;
+      cmd_done       <= 1'b0;
+      position_row_q <= '0;
     end else begin
       read_done_q <= read_done_next;
       cmd_done    <= finish;
@@ -194,15 +163,9 @@ module vfw_acl_prog
       end
 
       if (finish) begin
-        held_q           <= 1'b0;
-        position_row_q   <= '0;
-        position_block_q <= '0;
+        position_row_q <= '0;
       end else if (column_step) begin
-        held_q <= 1'b1;
-        if (held_q) begin
-          position_row_q   <= next_row;
-          position_block_q <= next_block;
-        end
+        position_row_q <= position_row_q + 4'd1;
       end
     end
   end
@@ -235,14 +198,11 @@ module vfw_acl_prog
   assert property (@(posedge clk) disable iff (!rst_n)
       row_write && row_mode != ACL_ROW_WORD |-> read_done_q);
 
-  a_column_write_held :
-  assert property (@(posedge clk) disable iff (!rst_n) slice_write |-> held_q);
-
   a_masked_copy_held :
   assert property (@(posedge clk) disable iff (!rst_n) row_write && row_masked |-> target_held_q);
 
   a_no_slice_access_when_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) slice_busy |-> !(slice_read || slice_write));
+  assert property (@(posedge clk) disable iff (!rst_n) slice_busy |-> !slice_write);
 
   a_no_bank_access_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
