@@ -57,6 +57,7 @@ rtl/vfw_policy_loader_regs.sv
 rtl/vfw_policy_loader_book.sv
 rtl/vfw_policy_loader_cmd.sv
 rtl/vfw_policy_loader_mem.sv
+rtl/vfw_policy_loader_edit.sv
 rtl/vfw_policy_loader.sv
 rtl/vfw_csr_window.sv
 rtl/vfw_csr_lookup.sv

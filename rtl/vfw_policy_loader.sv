@@ -56,11 +56,9 @@ module vfw_policy_loader
 
   // verilog_format: off
   localparam int unsigned Rows          = AclPortRows;
-  localparam int unsigned MaxBoundaries = AclPortRows - 1;
   localparam int unsigned IndexBits     = AclIntervalBits + 1;
   localparam int unsigned RowCountBits  = AclRowBits + 1;
   localparam int unsigned RangeBits     = 4 * L4PortBits;
-  localparam logic [L4PortBits-1:0] PortTop = '1;
   // verilog_format: on
 
 
@@ -192,69 +190,50 @@ module vfw_policy_loader
   // Sequencer registers
   // ==========================================================================
 
-  logic gen_sel_q;
-  logic init_q;
+  logic                  gen_sel_q;
+  logic                  init_q;
+  logic [ IndexBits-1:0] index_q;
+  logic [L4PortBits-1:0] entry_start_q;
+  logic [AclRowBits-1:0] entry_row_q;
+  logic [           1:0] settle_q;
 
   assign tables_ready = !init_q;
-  logic [      IndexBits-1:0]                      index_q;
-  logic [      IndexBits-1:0]                      write_index_q;
-  logic [     L4PortBits-1:0]                      entry_start_q;
-  logic [     AclRowBits-1:0]                      entry_row_q;
-  logic [                1:0]                      phase_q;
-  logic [                1:0]                      settle_q;
 
-  // Range of the rule being added or removed, and per field the intervals
-  // that start at or hold its lower bound and the port past its upper bound
-  logic [                1:0][     L4PortBits-1:0] low_q;
-  logic [                1:0][     L4PortBits-1:0] high_q;
-  logic [                1:0][       L4PortBits:0] past;
-  logic [                1:0]                      low_bound;
-  logic [                1:0]                      past_bound;
-  logic [                1:0]                      low_found_q;
-  logic [                1:0]                      past_found_q;
-  logic [                1:0][AclIntervalBits-1:0] low_index_q;
-  logic [                1:0][AclIntervalBits-1:0] past_index_q;
-  logic [                1:0][     AclRowBits-1:0] low_row_q;
-  logic [                1:0][     AclRowBits-1:0] past_row_q;
-  logic [                1:0][                1:0] need;
-  logic [                1:0][     AclRowBits-1:0] new_row_q;
-  logic                                            low_pending_q;
-  logic                                            past_pending_q;
-  logic                                            upper;
-  logic                                            phase_bound;
-  logic                                            phase_found;
-  logic [AclIntervalBits-1:0]                      phase_index;
-  logic [      IndexBits-1:0]                      field_last;
+  // ==========================================================================
+  // ADD and REMOVE steps
+  // ==========================================================================
 
-  for (genvar f = 0; f < 2; f++) begin : g_range
-    assign past[f] = {1'b0, high_q[f]} + 17'd1;
-    assign low_bound[f] = low_q[f] != '0;
-    assign past_bound[f] = high_q[f] != PortTop;
-    assign need[f] = 2'(low_bound[f] && !low_found_q[f]) + 2'(past_bound[f] && !past_found_q[f]);
-  end
-
-  // ADD takes phase 0 for the lower bound and 1 for the port past the upper
-  // bound. REMOVE takes them the other way round, so that deleting the upper
-  // entry leaves the lower one in place.
-  assign upper       = (op_q == LOAD_REMOVE) ? !phase_q[0] : phase_q[0];
-  assign phase_bound = upper ? past_bound[field_q] : low_bound[field_q];
-  assign phase_found = upper ? past_found_q[field_q] : low_found_q[field_q];
-  assign phase_index = upper ? past_index_q[field_q] : low_index_q[field_q];
-  assign field_last  = IndexBits'(last[shadow][field_q]);
+  vfw_load_step_e                                        edit_step;
+  logic                                                  edit_field;
+  logic            [      IndexBits-1:0]                 edit_index;
+  logic                                                  check_failed;
+  vfw_load_error_e                                       check_result;
+  logic                                                  upper;
+  logic            [     L4PortBits-1:0]                 edit_low;
+  logic            [     L4PortBits-1:0]                 edit_high;
+  logic            [     AclRowBits-1:0]                 split_source;
+  logic            [                1:0][AclRowBits-1:0] new_row;
+  logic            [AclIntervalBits-1:0]                 use_index;
+  logic                                                  low_pending;
+  logic                                                  past_pending;
+  logic            [AclIntervalBits-1:0]                 low_index;
+  logic            [AclIntervalBits-1:0]                 past_index;
+  logic            [     L4PortBits-1:0]                 past_start;
+  logic            [AclIntervalBits-1:0]                 write_index;
 
   // ==========================================================================
   // ACL commands, interval lists and slot ranges
   // ==========================================================================
 
-  logic                  cmd_fire;
-  logic [L4PortBits-1:0] entry_start;
-  logic [AclRowBits-1:0] entry_row;
-  logic                  entry_read;
-  logic                  entry_write;
-  logic                  entry_drop;
-  logic                  insert_upper;
-  logic [ RangeBits-1:0] range_rdata;
-  logic                  range_write;
+  logic                                                  cmd_fire;
+  logic            [     L4PortBits-1:0]                 entry_start;
+  logic            [     AclRowBits-1:0]                 entry_row;
+  logic                                                  entry_read;
+  logic                                                  entry_write;
+  logic                                                  entry_drop;
+  logic                                                  insert_upper;
+  logic            [      RangeBits-1:0]                 range_rdata;
+  logic                                                  range_write;
 
   vfw_policy_loader_cmd #(
       .cmd_t(cmd_t)
@@ -273,11 +252,11 @@ module vfw_policy_loader
       .copy_live       (op_q == LOAD_BEGIN_EDIT),
       .live_group      (live_group),
       .slot            (rule_slot),
-      .low             (low_q[field_q]),
-      .high            (high_q[field_q]),
+      .low             (edit_low),
+      .high            (edit_high),
       .upper           (upper),
-      .split_source    (upper ? past_row_q[field_q] : low_row_q[field_q]),
-      .split_row       (new_row_q[upper]),
+      .split_source    (split_source),
+      .split_row       (new_row[upper]),
       .value           (rule_value),
       .mask            (rule_mask),
       .action          (rule_action),
@@ -299,17 +278,17 @@ module vfw_policy_loader
       .table_generation(gen_sel_q),
       .field           (field_q),
       .index           (index_q),
-      .write_index     (AclIntervalBits'(write_index_q)),
+      .write_index     (write_index),
       .table_last      (last[gen_sel_q][field_q]),
       .field_last      (last[shadow][field_q]),
-      .use_index       (phase_index),
-      .low_pending     (low_pending_q),
-      .past_pending    (past_pending_q),
-      .low_index       (low_index_q[field_q]),
-      .past_index      (past_index_q[field_q]),
-      .low_start       (low_q[field_q]),
-      .past_start      (past[field_q][L4PortBits-1:0]),
-      .new_row         (new_row_q),
+      .use_index       (use_index),
+      .low_pending     (low_pending),
+      .past_pending    (past_pending),
+      .low_index       (low_index),
+      .past_index      (past_index),
+      .low_start       (edit_low),
+      .past_start      (past_start),
+      .new_row         (new_row),
       .entry_start     (entry_start),
       .entry_row       (entry_row),
       .entry_read      (entry_read),
@@ -321,6 +300,49 @@ module vfw_policy_loader
       .slot            (slot),
       .range_wdata     ({rule_high[1], rule_low[1], rule_high[0], rule_low[0]}),
       .range_rdata     (range_rdata)
+  );
+
+  vfw_policy_loader_edit u_edit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .rule_low    (rule_low),
+      .rule_high   (rule_high),
+      .op          (op_q),
+      .step        (state_q),
+      .field       (field_q),
+      .index       (index_q),
+      .next_step   (edit_step),
+      .next_field  (edit_field),
+      .next_index  (edit_index),
+      .check_failed(check_failed),
+      .check_result(check_result),
+      .cmd_fire    (cmd_fire),
+      .entry_start (entry_start),
+      .entry_row   (entry_row),
+      .entry_read  (entry_read),
+      .entry_write (entry_write),
+      .entry_drop  (entry_drop),
+      .insert_upper(insert_upper),
+      .range_rdata (range_rdata),
+      .shadow_last (last[shadow]),
+      .free_rows   (free_rows),
+      .first_free  (first_free),
+      .row_take    (row_take),
+      .last_write  (last_write),
+      .last_value  (last_value),
+      .upper       (upper),
+      .low         (edit_low),
+      .high        (edit_high),
+      .split_source(split_source),
+      .new_row     (new_row),
+      .use_index   (use_index),
+      .low_pending (low_pending),
+      .past_pending(past_pending),
+      .low_index   (low_index),
+      .past_index  (past_index),
+      .past_start  (past_start),
+      .write_index (write_index)
   );
 
   // ==========================================================================
@@ -338,21 +360,9 @@ module vfw_policy_loader
     shadow_copy_rows    = (state_q == STEP_COPY_WRITE) && field_q
                         && (index_q == IndexBits'(last[live][1]));
     shadow_fresh = (state_q == STEP_FRESH) && index_q[0];
-    row_take            = (state_q == STEP_ALLOC) && phase_bound && !phase_found
-                        && (op_q == LOAD_ADD) && !phase_q[1];
     row_drop = entry_drop;
     book_row = row_take ? first_free : entry_row;
     range_write = member_set;
-    last_write = 1'b0;
-    last_value = last[shadow][field_q];
-    if (state_q == STEP_MERGE_STEP && !entry_write && !entry_read) begin
-      last_write = 1'b1;
-      last_value = last[shadow][field_q] + AclIntervalBits'(need[field_q]);
-    end
-    if (state_q == STEP_SHIFT_READ && !entry_read) begin
-      last_write = 1'b1;
-      last_value = last[shadow][field_q] - 1'b1;
-    end
   end
 
   // ==========================================================================
@@ -361,29 +371,14 @@ module vfw_policy_loader
 
   logic            finish;
   vfw_load_error_e finish_result;
-  logic            no_boundary;
-  logic            no_row;
-
-  always_comb begin
-    no_boundary = 1'b0;
-    no_row      = 1'b0;
-    for (int f = 0; f < 2; f++) begin
-      if (32'(last[shadow][f]) + 32'(need[f]) > MaxBoundaries) begin
-        no_boundary = 1'b1;
-      end
-      if (32'(free_rows[f]) < 32'(need[f])) begin
-        no_row = 1'b1;
-      end
-    end
-  end
 
   always_comb begin
     finish        = 1'b0;
     finish_result = LOAD_OK;
     unique case (state_q)
       STEP_CHECK: begin
-        finish        = (op_q == LOAD_ADD) && (no_boundary || no_row);
-        finish_result = no_boundary ? LOAD_ERR_NO_BOUNDARY : LOAD_ERR_NO_ROW;
+        finish        = check_failed;
+        finish_result = check_result;
       end
       STEP_CLEAR:      finish = clear_ready;
       STEP_REMOVE:     finish = cmd_fire;
@@ -396,36 +391,23 @@ module vfw_policy_loader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q        <= STEP_INIT;
-      op_q           <= LOAD_NONE;
-      busy_q         <= 1'b1;
-      open_q         <= 1'b0;
-      fresh_q        <= 1'b0;
-      draining_q     <= 1'b0;
-      generation_q   <= 1'b0;
-      result_q       <= LOAD_OK;
-      commits_q      <= '0;
-      gen_sel_q      <= 1'b0;
-      init_q         <= 1'b1;
-      field_q        <= 1'b0;
-      group_q        <= '0;
-      index_q        <= '0;
-      write_index_q  <= '0;
-      entry_start_q  <= '0;
-      entry_row_q    <= '0;
-      phase_q        <= '0;
-      settle_q       <= '0;
-      low_q          <= '0;
-      high_q         <= '0;
-      low_found_q    <= '0;
-      past_found_q   <= '0;
-      low_index_q    <= '0;
-      past_index_q   <= '0;
-      low_row_q      <= '0;
-      past_row_q     <= '0;
-      new_row_q      <= '0;
-      low_pending_q  <= 1'b0;
-      past_pending_q <= 1'b0;
+      state_q       <= STEP_INIT;
+      op_q          <= LOAD_NONE;
+      busy_q        <= 1'b1;
+      open_q        <= 1'b0;
+      fresh_q       <= 1'b0;
+      draining_q    <= 1'b0;
+      generation_q  <= 1'b0;
+      result_q      <= LOAD_OK;
+      commits_q     <= '0;
+      gen_sel_q     <= 1'b0;
+      init_q        <= 1'b1;
+      field_q       <= 1'b0;
+      group_q       <= '0;
+      index_q       <= '0;
+      entry_start_q <= '0;
+      entry_row_q   <= '0;
+      settle_q      <= '0;
     end else begin
       if (refused) begin
         result_q <= refusal;
@@ -434,15 +416,11 @@ module vfw_policy_loader
       unique case (state_q)
         STEP_IDLE: begin
           if (start) begin
-            busy_q       <= 1'b1;
-            op_q         <= start_op;
-            field_q      <= 1'b0;
-            index_q      <= '0;
-            group_q      <= '0;
-            low_found_q  <= '0;
-            past_found_q <= '0;
-            low_q        <= rule_low;
-            high_q       <= rule_high;
+            busy_q  <= 1'b1;
+            op_q    <= start_op;
+            field_q <= 1'b0;
+            index_q <= '0;
+            group_q <= '0;
             unique case (start_op)
               LOAD_BEGIN_FRESH, LOAD_BEGIN_EDIT, LOAD_ABORT: state_q <= STEP_GROUP;
               LOAD_ADD:                                      state_q <= STEP_SCAN_READ;
@@ -574,155 +552,15 @@ module vfw_policy_loader
           end
         end
 
-        // --------------------------------------------------------------------
-        // ADD and REMOVE: where the bounds fall, and for ADD the new column's
-        // bit on every interval row
-        // --------------------------------------------------------------------
-        STEP_RANGE_READ: state_q <= STEP_RANGE_LATCH;
-        STEP_RANGE_LATCH: begin
-          {high_q[1], low_q[1], high_q[0], low_q[0]} <= range_rdata;
-          state_q <= STEP_SCAN_READ;
-        end
-        STEP_SCAN_READ:  state_q <= STEP_SCAN_LATCH;
-        STEP_SCAN_LATCH, STEP_SCAN_BIT: begin
+        // ADD and REMOVE
+        default: begin
+          state_q <= edit_step;
+          field_q <= edit_field;
+          index_q <= edit_index;
           if (state_q == STEP_SCAN_LATCH) begin
             entry_start_q <= entry_start;
             entry_row_q   <= entry_row;
-            if ({1'b0, entry_start} <= {1'b0, low_q[field_q]}) begin
-              low_index_q[field_q] <= AclIntervalBits'(index_q);
-              low_row_q[field_q]   <= entry_row;
-              low_found_q[field_q] <= entry_start == low_q[field_q];
-            end
-            if ({1'b0, entry_start} <= past[field_q]) begin
-              past_index_q[field_q] <= AclIntervalBits'(index_q);
-              past_row_q[field_q]   <= entry_row;
-              past_found_q[field_q] <= {1'b0, entry_start} == past[field_q];
-            end
           end
-          if (state_q == STEP_SCAN_LATCH && op_q == LOAD_ADD) begin
-            state_q <= STEP_SCAN_BIT;
-          end else if (state_q == STEP_SCAN_LATCH || cmd_fire) begin
-            index_q <= index_q + 1'b1;
-            state_q <= STEP_SCAN_READ;
-            if (index_q == field_last) begin
-              index_q <= '0;
-              field_q <= !field_q;
-              if (field_q) begin
-                state_q <= STEP_CHECK;
-              end
-            end
-          end
-        end
-        STEP_CHECK, STEP_SETTLE: begin
-          phase_q <= '0;
-          state_q <= STEP_ALLOC;
-        end
-
-        // --------------------------------------------------------------------
-        // ADD: new intervals split off, and uses of existing boundaries.
-        // REMOVE: uses dropped, and boundaries no rule uses deleted.
-        // --------------------------------------------------------------------
-        STEP_ALLOC: begin
-          if (phase_q[1]) begin
-            if (op_q == LOAD_ADD) begin
-              index_q        <= field_last;
-              write_index_q  <= field_last + IndexBits'(need[field_q]);
-              low_pending_q  <= low_bound[field_q] && !low_found_q[field_q];
-              past_pending_q <= past_bound[field_q] && !past_found_q[field_q];
-              state_q        <= STEP_MERGE_STEP;
-            end else begin
-              field_q <= 1'b1;
-              state_q <= field_q ? STEP_REMOVE : STEP_SETTLE;
-            end
-          end else if (!phase_bound) begin
-            phase_q <= phase_q + 2'd1;
-          end else if (row_take) begin
-            new_row_q[upper] <= first_free;
-            state_q          <= STEP_SPLIT_COPY;
-          end else begin
-            state_q <= STEP_USE_READ;
-          end
-        end
-        STEP_SPLIT_COPY: begin
-          if (cmd_fire) begin
-            state_q <= STEP_SPLIT_BIT;
-          end
-        end
-        STEP_SPLIT_BIT: begin
-          if (cmd_fire) begin
-            phase_q <= phase_q + 2'd1;
-            state_q <= STEP_ALLOC;
-          end
-        end
-        STEP_USE_READ: state_q <= STEP_USE_WRITE;
-        // A deleted entry moves to the next phase when its shift ends
-        STEP_USE_WRITE: begin
-          if (entry_drop) begin
-            index_q <= IndexBits'(phase_index);
-            state_q <= STEP_SHIFT_READ;
-          end else begin
-            phase_q <= phase_q + 2'd1;
-            state_q <= STEP_ALLOC;
-          end
-        end
-
-        // Insertion from the top down, in place. Entries below the lower
-        // insertion keep their place, so the loop ends there.
-        STEP_MERGE_STEP: begin
-          if (entry_write) begin
-            write_index_q <= write_index_q - 1'b1;
-            if (insert_upper) begin
-              past_pending_q <= 1'b0;
-            end else begin
-              low_pending_q <= 1'b0;
-            end
-          end else if (entry_read) begin
-            state_q <= STEP_MERGE_MOVE;
-          end else begin
-            field_q <= 1'b1;
-            state_q <= field_q ? STEP_COLUMN : STEP_SETTLE;
-          end
-        end
-        STEP_MERGE_MOVE: begin
-          write_index_q <= write_index_q - 1'b1;
-          index_q       <= index_q - 1'b1;
-          state_q       <= STEP_MERGE_STEP;
-        end
-
-        // Deletion from the entry up, each entry moved down by one
-        STEP_SHIFT_READ: begin
-          if (entry_read) begin
-            state_q <= STEP_SHIFT_WRITE;
-          end else begin
-            phase_q <= phase_q + 2'd1;
-            state_q <= STEP_ALLOC;
-          end
-        end
-        STEP_SHIFT_WRITE: begin
-          index_q <= index_q + 1'b1;
-          state_q <= STEP_SHIFT_READ;
-        end
-
-        // --------------------------------------------------------------------
-        // ADD: column, action and membership
-        // --------------------------------------------------------------------
-        STEP_COLUMN: begin
-          if (cmd_fire) begin
-            state_q <= STEP_ACTION;
-          end
-        end
-        STEP_ACTION: begin
-          if (cmd_fire) begin
-            state_q <= STEP_MEMBER;
-          end
-        end
-        STEP_MEMBER: begin
-          if (cmd_fire) begin
-            state_q <= STEP_CLEAR;
-          end
-        end
-
-        default: begin
         end
       endcase
 
@@ -765,11 +603,6 @@ module vfw_policy_loader
   a_walk_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> !generation_busy[!generation])
   else $error("commit walk started before the old generation drained");
-
-  a_removed_bounds_found :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == STEP_USE_READ && op_q == LOAD_REMOVE |-> phase_found)
-  else $error("REMOVE found no interval starting at a bound of its rule");
 
   a_no_start_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state_q == STEP_IDLE)

@@ -170,18 +170,47 @@ module vfw_policy_loader_book
         : RowCountBits'(Rows) - used_count_q[0][f] - used_count_q[1][f] + both_rows_q[f];
   end
 
-  // Lowest row the current field may take, registered, so it is valid one
-  // cycle after a change of field or of row use
-  logic [      Rows-1:0] row_free;
-  logic [AclRowBits-1:0] lowest;
+  // Lowest row the current field may take. The search is split over two
+  // registers to meet the clock, so first_free follows a change of field or
+  // of row use two cycles later, and the sequencer waits for it.
+  localparam int unsigned SearchGroups = 8;
+  localparam int unsigned GroupRows = Rows / SearchGroups;
+  localparam int unsigned GroupRowBits = $clog2(GroupRows);
+  localparam int unsigned SearchGroupBits = $clog2(SearchGroups);
+
+  logic [        Rows-1:0]                   row_free;
+  logic [SearchGroups-1:0]                   group_free;
+  logic [SearchGroups-1:0][GroupRowBits-1:0] group_lowest;
+  logic [SearchGroups-1:0]                   group_free_q;
+  logic [SearchGroups-1:0][GroupRowBits-1:0] group_lowest_q;
+  logic [  AclRowBits-1:0]                   lowest;
 
   assign row_free = ~used_q[shadow][field] & (fresh ? '1 : ~used_q[live][field]);
 
+  // Lowest free row of each group
+  always_comb begin
+    for (int g = 0; g < SearchGroups; g++) begin
+      group_free[g]   = |row_free[g*GroupRows+:GroupRows];
+      group_lowest[g] = '0;
+      for (int r = GroupRows - 1; r >= 0; r--) begin
+        if (row_free[g*GroupRows+r]) begin
+          group_lowest[g] = GroupRowBits'(r);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    group_free_q   <= group_free;
+    group_lowest_q <= group_lowest;
+  end
+
+  // Lowest group with a free row
   always_comb begin
     lowest = '0;
-    for (int r = Rows - 1; r >= 0; r--) begin
-      if (row_free[r]) begin
-        lowest = AclRowBits'(r);
+    for (int g = SearchGroups - 1; g >= 0; g--) begin
+      if (group_free_q[g]) begin
+        lowest = {SearchGroupBits'(g), group_lowest_q[g]};
       end
     end
   end

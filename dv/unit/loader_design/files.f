@@ -15,6 +15,7 @@ rtl/vfw_policy_loader_regs.sv
 rtl/vfw_policy_loader_book.sv
 rtl/vfw_policy_loader_cmd.sv
 rtl/vfw_policy_loader_mem.sv
+rtl/vfw_policy_loader_edit.sv
 rtl/vfw_policy_loader.sv
 dv/unit/acl/acl_tb_pkg.sv
 dv/unit/loader_design/tb_loader_design.sv

@@ -728,7 +728,9 @@ module tb_loader_design
     expect_command(LOAD_BEGIN_FRESH, LOAD_OK, "build cut by a reset");
     stage(3, set[0]);
     reg_write(RegLoadCmd, 32'(LOAD_ADD));
-    repeat ($urandom_range(300, 20)) @(posedge clk);
+    // The first ADD of a fresh build takes about 80 cycles at the layout
+    // size, so the reset lands well inside it
+    repeat ($urandom_range(40, 10)) @(posedge clk);
     #0.4 rst_n = 1'b0;
     model.clear(0);
     model.clear(1);
