@@ -59,6 +59,10 @@ module vfw_egress
 
   index_t         copy_index;
   vfw_host_user_t copy_user;
+  logic           copy_push;
+  logic           copy_pop;
+  logic           copy_full;
+  logic           copy_empty;
 
   vfw_egress_window #(
       .DEPTH     (CFG.window_depth),
@@ -84,6 +88,7 @@ module vfw_egress
       .done_index    (lane_done_index),
       .fate_valid    (fate_valid),
       .fate          (fate),
+      .meta_valid    (!copy_empty),
       .meta_index    (copy_index),
       .meta_user     (copy_user)
   );
@@ -94,11 +99,6 @@ module vfw_egress
 
   // Indices of issued host copies, so each copy's first beat finds its
   // decision in the window.
-  logic copy_push;
-  logic copy_pop;
-  logic copy_full;
-  logic copy_empty;
-
   assign copy_push = lane_cmd_valid && lane_cmd_ready && lane_cmd.to_host && !lane_cmd.discard;
 
   vfw_egress_fifo #(
@@ -211,7 +211,7 @@ module vfw_egress
   // The truncated flag is already folded into the beat's last and error bits.
   logic unused_inputs;
 
-  assign unused_inputs = ^{lane_beat.truncated, copy_full, copy_empty};
+  assign unused_inputs = ^{lane_beat.truncated, copy_full};
 
   // ==========================================================================
   // Assertions
@@ -261,6 +261,14 @@ module vfw_egress
 
   a_copy_order_pop :
   assert property (@(posedge clk) disable iff (!rst_n) copy_pop |-> !copy_empty);
+
+  // The window's copy store answers one cycle after its read
+  a_copy_order_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_pop |-> $past(
+      !copy_empty
+  ) && $stable(
+      copy_index
+  ));
 
   a_lane_first :
   assert property (@(posedge clk) disable iff (!rst_n)

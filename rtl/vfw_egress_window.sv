@@ -36,6 +36,7 @@ module vfw_egress_window
     output logic  fate_valid,
     output fate_t fate,
 
+    input  logic                            meta_valid,
     input  logic           [WindowBits-1:0] meta_index,
     output vfw_host_user_t                  meta_user
 );
@@ -43,23 +44,29 @@ module vfw_egress_window
   typedef logic [IndexBits-1:0] index_t;
   typedef logic [IndexBits:0] pointer_t;
 
-  // Decision fields kept per entry
+  // Decision fields read only when an entry retires
   typedef struct packed {
-    vfw_action_e         action;
-    logic                mirror;
     vfw_reason_e         reason;
-    vfw_source_e         source;
-    logic [ZoneBits-1:0] zone;
     logic                rule_valid;
     logic [RuleBits-1:0] rule;
-    logic                generation;
-  } verdict_t;
+  } outcome_t;
 
-  // End-of-frame fields kept per entry
+  // Decision fields read only for a host copy
   typedef struct packed {
-    logic [FrameLenBits-1:0] length;
-    logic                    error;
-  } ending_t;
+    logic                generation;
+    logic                rule_valid;
+    logic [RuleBits-1:0] rule;
+    vfw_source_e         source;
+    logic [ZoneBits-1:0] zone;
+  } copy_t;
+
+  // The stores sit in register-file macros. The proofs keep them in the
+  // wrapper's flops.
+`ifdef FORMAL
+  localparam bit StoresInMacros = 1'b0;
+`else
+  localparam bit StoresInMacros = 1'b1;
+`endif
 
   // ==========================================================================
   // Pointers and entry state
@@ -68,24 +75,25 @@ module vfw_egress_window
   // Entries from retire_q to tail_q are allocated. Of these, head_q marks the
   // first one not yet released and done_q the first one the lane has not
   // finished.
-  pointer_t             tail_q;
-  pointer_t             head_q;
-  pointer_t             done_q;
-  pointer_t             retire_q;
-  logic     [DEPTH-1:0] decided_q;
-  logic     [DEPTH-1:0] ended_q;
-  logic     [DEPTH-1:0] discarded_q;
-  logic     [DEPTH-1:0] no_buffer_q;
-  verdict_t             verdict_q      [DEPTH];
-  ending_t              ending_q       [DEPTH];
+  pointer_t                tail_q;
+  pointer_t                head_q;
+  pointer_t                done_q;
+  pointer_t                retire_q;
+  logic        [DEPTH-1:0] decided_q;
+  logic        [DEPTH-1:0] ended_q;
+  logic        [DEPTH-1:0] discarded_q;
+  logic        [DEPTH-1:0] no_buffer_q;
+  logic        [DEPTH-1:0] mirror_q;
+  logic        [DEPTH-1:0] error_q;
+  vfw_action_e             action_q       [DEPTH];
 
-  pointer_t             used;
-  logic                 full;
+  pointer_t                used;
+  logic                    full;
 
-  index_t               decision_index;
-  index_t               eof_index;
-  index_t               head_index;
-  index_t               retire_index;
+  index_t                  decision_index;
+  index_t                  eof_index;
+  index_t                  head_index;
+  index_t                  retire_index;
 
   assign used           = tail_q - retire_q;
   assign full           = used[IndexBits];
@@ -120,9 +128,9 @@ module vfw_egress_window
   logic        head_discard;
   logic        release_fire;
 
-  assign head_action    = verdict_q[head_index].action;
-  assign head_mirror    = verdict_q[head_index].mirror;
-  assign head_error     = ending_q[head_index].error;
+  assign head_action    = action_q[head_index];
+  assign head_mirror    = mirror_q[head_index];
+  assign head_error     = error_q[head_index];
   assign head_no_buffer = no_buffer_q[head_index];
   assign head_open      = head_q != tail_q;
   assign head_decided   = decided_q[head_index];
@@ -162,31 +170,33 @@ module vfw_egress_window
 
   vfw_action_e                    retire_action;
   logic                           retire_mirror;
-  vfw_reason_e                    retire_reason;
-  logic                           retire_rule_valid;
-  logic        [    RuleBits-1:0] retire_rule;
-  logic        [FrameLenBits-1:0] retire_length;
   logic                           retire_no_buffer;
   logic                           retire_dropped;
   logic                           retire_lost;
   logic                           retire_fire;
+  outcome_t                       outcome_rdata;
+  logic        [FrameLenBits-1:0] length_rdata;
 
-  assign retire_action     = verdict_q[retire_index].action;
-  assign retire_mirror     = verdict_q[retire_index].mirror;
-  assign retire_reason     = verdict_q[retire_index].reason;
-  assign retire_rule_valid = verdict_q[retire_index].rule_valid;
-  assign retire_rule       = verdict_q[retire_index].rule;
-  assign retire_length     = ending_q[retire_index].length;
-  assign retire_no_buffer  = no_buffer_q[retire_index];
-  assign retire_dropped    = discarded_q[retire_index];
+  assign retire_action    = action_q[retire_index];
+  assign retire_mirror    = mirror_q[retire_index];
+  assign retire_no_buffer = no_buffer_q[retire_index];
+  assign retire_dropped   = discarded_q[retire_index];
 
   // A frame tail-dropped after its release was cut short on TX, and it
   // counts as no_buffer like one discarded whole.
-  assign retire_lost       = retire_dropped || retire_no_buffer;
+  assign retire_lost      = retire_dropped || retire_no_buffer;
 
   // The eof is awaited as well because a truncated frame can finish on the
   // lane before its eof comes in, and the entry must not be reused until then.
-  assign retire_fire       = (retire_q != done_q) && ended_q[retire_index];
+  assign retire_fire      = (retire_q != done_q) && ended_q[retire_index];
+
+  // The flags of the retiring entry are registered beside the store reads,
+  // and the report is put together from both in the next cycle.
+  logic fate_lost_q;
+  logic fate_no_buffer_q;
+  logic fate_denied_q;
+  logic fate_to_tx_q;
+  logic fate_to_host_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,24 +208,32 @@ module vfw_egress_window
 
   always_ff @(posedge clk) begin
     if (retire_fire) begin
-      fate.port <= PORT;
-      fate.dropped <= retire_lost;
-      fate.to_tx <= !retire_lost && (retire_action == ACT_FORWARD);
-      fate.to_host    <= !retire_lost
+      fate_lost_q <= retire_lost;
+      fate_no_buffer_q <= retire_no_buffer;
+      fate_denied_q <= (retire_action != ACT_FORWARD) && (retire_action != ACT_PUNT);
+      fate_to_tx_q <= !retire_lost && (retire_action == ACT_FORWARD);
+      fate_to_host_q   <= !retire_lost
           && ((retire_action == ACT_PUNT)
               || ((retire_action == ACT_FORWARD) && retire_mirror));
-      fate.rule_valid <= retire_rule_valid;
-      fate.rule <= retire_rule;
-      fate.length <= retire_length;
-      if (!retire_lost) begin
-        fate.reason <= DROP_NONE;
-      end else if (retire_no_buffer) begin
-        fate.reason <= DROP_NO_BUFFER;
-      end else if ((retire_action != ACT_FORWARD) && (retire_action != ACT_PUNT)) begin
-        fate.reason <= retire_reason;
-      end else begin
-        fate.reason <= DROP_RX_ERROR;
-      end
+    end
+  end
+
+  always_comb begin
+    fate.port       = PORT;
+    fate.dropped    = fate_lost_q;
+    fate.to_tx      = fate_to_tx_q;
+    fate.to_host    = fate_to_host_q;
+    fate.rule_valid = outcome_rdata.rule_valid;
+    fate.rule       = outcome_rdata.rule;
+    fate.length     = length_rdata;
+    if (!fate_lost_q) begin
+      fate.reason = DROP_NONE;
+    end else if (fate_no_buffer_q) begin
+      fate.reason = DROP_NO_BUFFER;
+    end else if (fate_denied_q) begin
+      fate.reason = outcome_rdata.reason;
+    end else begin
+      fate.reason = DROP_RX_ERROR;
     end
   end
 
@@ -263,39 +281,94 @@ module vfw_egress_window
 
   always_ff @(posedge clk) begin
     if (decision_valid) begin
-      verdict_q[decision_index] <= '{
-          action: decision.action,
-          mirror: decision.mirror,
-          reason: decision.reason,
-          source: decision.source,
-          zone: decision.zone,
-          rule_valid: decision.rule_valid,
-          rule: decision.rule,
-          generation: decision.generation
-      };
+      action_q[decision_index] <= decision.action;
+      mirror_q[decision_index] <= decision.mirror;
     end
     if (eof_valid) begin
-      ending_q[eof_index]    <= '{length: eof.length, error: eof.error};
+      error_q[eof_index]     <= eof.error;
       no_buffer_q[eof_index] <= eof.no_buffer;
     end
   end
+
+  outcome_t outcome_wdata;
+  copy_t    copy_wdata;
+
+  assign outcome_wdata = '{
+          reason: decision.reason,
+          rule_valid: decision.rule_valid,
+          rule: decision.rule
+      };
+  assign copy_wdata = '{
+          generation: decision.generation,
+          rule_valid: decision.rule_valid,
+          rule: decision.rule,
+          source: decision.source,
+          zone: decision.zone
+      };
+
+  vfw_ram_1r1w #(
+      .WIDTH      ($bits(outcome_t)),
+      .DEPTH      (DEPTH),
+      .FORCE_MACRO(StoresInMacros)
+  ) u_outcomes (
+      .clk  (clk),
+      .read (retire_fire),
+      .raddr(retire_index),
+      .rdata(outcome_rdata),
+      .write(decision_valid),
+      .waddr(decision_index),
+      .wdata(outcome_wdata)
+  );
+
+  vfw_ram_1r1w #(
+      .WIDTH      (FrameLenBits),
+      .DEPTH      (DEPTH),
+      .FORCE_MACRO(StoresInMacros)
+  ) u_lengths (
+      .clk  (clk),
+      .read (retire_fire),
+      .raddr(retire_index),
+      .rdata(length_rdata),
+      .write(eof_valid),
+      .waddr(eof_index),
+      .wdata(eof.length)
+  );
 
   // ==========================================================================
   // Host copy metadata
   // ==========================================================================
 
+  // The copy store is read at meta_index in every cycle that it is valid, so
+  // meta_user shows the entry that meta_index named in the cycle before. The
+  // index must be valid and steady for a cycle before its copy's first beat
+  // takes the metadata.
   index_t meta_entry;
+  copy_t  copy_rdata;
 
   assign meta_entry = meta_index[IndexBits-1:0];
 
+  vfw_ram_1r1w #(
+      .WIDTH      ($bits(copy_t)),
+      .DEPTH      (DEPTH),
+      .FORCE_MACRO(StoresInMacros)
+  ) u_copies (
+      .clk  (clk),
+      .read (meta_valid),
+      .raddr(meta_entry),
+      .rdata(copy_rdata),
+      .write(decision_valid),
+      .waddr(decision_index),
+      .wdata(copy_wdata)
+  );
+
   always_comb begin
     meta_user            = '0;
-    meta_user.generation = verdict_q[meta_entry].generation;
-    meta_user.rule_valid = verdict_q[meta_entry].rule_valid;
-    meta_user.rule       = verdict_q[meta_entry].rule;
-    meta_user.source     = verdict_q[meta_entry].source;
-    meta_user.zone       = verdict_q[meta_entry].zone;
-    meta_user.mirror     = verdict_q[meta_entry].action == ACT_FORWARD;
+    meta_user.generation = copy_rdata.generation;
+    meta_user.rule_valid = copy_rdata.rule_valid;
+    meta_user.rule       = copy_rdata.rule;
+    meta_user.source     = copy_rdata.source;
+    meta_user.zone       = copy_rdata.zone;
+    meta_user.mirror     = action_q[meta_entry] == ACT_FORWARD;
     meta_user.port       = PORT;
   end
 
