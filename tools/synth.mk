@@ -20,16 +20,28 @@ SYNTH_MACRO_LIBS := $(foreach f,$(shell cat $(MACRO_F)),\
 SYNTH_LIB_ARGS := $(foreach f,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(f))
 SYNTH_BOXES    := $(foreach f,$(shell cat $(MACRO_F)),--blackbox $(basename $(notdir $(f))))
 
-.PHONY: synth synth-acl synth-tcp
+SYNTH_MACROS  := $(foreach f,$(shell cat $(MACRO_F)),$(basename $(notdir $(f))))
+SYNTH_SOURCES := $(shell cat $(MACRO_F) $(RTL_F))
+
+# $(call synth_engine,FOLDER,MODE): the whole engine by the script, with the
+# worst endpoints in the log
+synth_engine = mkdir -p $(1) && \
+  $(GATESYN) tools/synth_engine.tcl $(TOP) $(1) syn/vfw.sdc "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
+    "$(SYNTH_MACROS)" "$(SYNTH_SOURCES)" $(JOBS) $(2) > $(1)/synth.log 2>&1 && \
+  $(GATESYN) counts $(SYNTH_LIB_ARGS) --top $(TOP) -o $(1)/counts.txt \
+    $(1)/$(TOP).v > $(1)/counts.log 2>&1 && \
+  grep "\[FLOW-04[06]\]" $(1)/synth.log
+
+.PHONY: synth synth-units synth-acl synth-tcp
 synth:
-	mkdir -p $(SYNTH_BUILD)
-	$(GATESYN) --top $(TOP) $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc \
-	  --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
-	  --dont-use 'SDF*' --dont-use 'ICG*' --threads $(JOBS) \
-	  -o $(SYNTH_BUILD)/$(TOP).v -f $(MACRO_F) -f $(RTL_F) > $(SYNTH_BUILD)/synth.log 2>&1
-	$(GATESYN) counts $(SYNTH_LIB_ARGS) --top $(TOP) -o $(SYNTH_BUILD)/counts.txt \
-	  $(SYNTH_BUILD)/$(TOP).v > $(SYNTH_BUILD)/counts.log 2>&1
-	python3 syn/area_report.py $(SYNTH_BUILD)/counts.txt
+	$(call synth_engine,$(SYNTH_BUILD),flat)
+	python3 syn/area_report.py $(SYNTH_BUILD)/counts.txt --netlist $(SYNTH_BUILD)/$(TOP).v
+
+# Cells of each unit, from a build that keeps the unit borders in the names
+synth-units:
+	$(call synth_engine,$(SYNTH_BUILD)/units,units)
+	python3 syn/area_report.py $(SYNTH_BUILD)/units/counts.txt \
+	  --netlist $(SYNTH_BUILD)/units/$(TOP).v --units --no-caps
 
 synth-acl:
 	mkdir -p $(SYNTH_BUILD)/acl
