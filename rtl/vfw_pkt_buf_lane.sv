@@ -49,6 +49,8 @@ module vfw_pkt_buf_lane
   // cycles to reach the next beat's bank and two cycles of read latency.
   localparam int unsigned OutDepth = 6;
   localparam int unsigned OutBits = 3;
+  localparam int unsigned OutIndexBits = 3;
+  localparam int unsigned OutStoreDepth = 8;
   localparam int unsigned PageCountBits = BeatCountBits;
 
   // ==========================================================================
@@ -321,58 +323,83 @@ module vfw_pkt_buf_lane
   // Output FIFO
   // ==========================================================================
 
-  out_entry_t               out_q       [OutDepth];
-  logic       [OutBits-1:0] out_read_q;
-  logic       [OutBits-1:0] out_write_q;
-  out_entry_t               out_push;
-  logic                     out_pop;
-  out_entry_t               out_head;
+  // The head is either a register loaded straight from the read stage or the
+  // read register of a register-file store that holds the entries behind
+  // it, so an entry shows at the output in the cycle after it arrives, as
+  // from flops. out_count_q counts every entry not yet popped, the head
+  // included.
+  logic       [OutIndexBits-1:0] out_read_q;
+  logic       [OutIndexBits-1:0] out_write_q;
+  logic       [     OutBits-1:0] out_stored_q;
+  logic                          head_valid_q;
+  logic                          head_stored_q;
+  logic                          head_free;
+  logic                          out_read;
+  logic                          out_bypass;
+  logic                          out_write;
+  out_entry_t                    out_push;
+  out_entry_t                    bypass_q;
+  out_entry_t                    stored_head;
+  logic                          out_pop;
+  out_entry_t                    out_head;
 
   always_comb begin
     out_push = stage_q;
     out_push.data = stage_zero_q ? '0 : bank_data;
   end
 
-  // The pointer never passes the last entry, but a plain index of six entries
-  // by three bits would leave two read values undefined in the netlist.
-  always_comb begin
-    out_head = out_q[0];
-    for (int unsigned i = 1; i < OutDepth; i++) begin
-      if (out_read_q == OutBits'(i)) begin
-        out_head = out_q[i];
-      end
-    end
-  end
+  assign out_pop    = lane_valid && lane_ready;
+  assign head_free  = !head_valid_q || out_pop;
+  assign out_read   = head_free && (out_stored_q != '0);
+  assign out_bypass = head_free && (out_stored_q == '0) && stage_valid_q;
+  assign out_write  = stage_valid_q && !out_bypass;
+  assign out_head   = head_stored_q ? stored_head : bypass_q;
 
-  assign out_pop = lane_valid && lane_ready;
-
-  function automatic logic [OutBits-1:0] out_next(logic [OutBits-1:0] pointer);
-    return (pointer == OutBits'(OutDepth - 1)) ? '0 : pointer + 1'b1;
-  endfunction
+  vfw_ram_1r1w #(
+      .WIDTH      ($bits(out_entry_t)),
+      .DEPTH      (OutStoreDepth),
+      .FORCE_MACRO(1'b1)
+  ) u_out (
+      .clk  (clk),
+      .read (out_read),
+      .raddr(out_read_q),
+      .rdata(stored_head),
+      .write(out_write),
+      .waddr(out_write_q),
+      .wdata(out_push)
+  );
 
   always_ff @(posedge clk) begin
-    if (stage_valid_q) begin
-      out_q[out_write_q] <= out_push;
+    if (out_bypass) begin
+      bypass_q <= out_push;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_read_q  <= '0;
-      out_write_q <= '0;
-      out_count_q <= '0;
+      out_read_q    <= '0;
+      out_write_q   <= '0;
+      out_stored_q  <= '0;
+      out_count_q   <= '0;
+      head_valid_q  <= 1'b0;
+      head_stored_q <= 1'b0;
     end else begin
-      if (out_pop) begin
-        out_read_q <= out_next(out_read_q);
+      if (out_read) begin
+        out_read_q <= out_read_q + 1'b1;
       end
-      if (stage_valid_q) begin
-        out_write_q <= out_next(out_write_q);
+      if (out_write) begin
+        out_write_q <= out_write_q + 1'b1;
       end
-      out_count_q <= out_count_q + OutBits'(stage_valid_q) - OutBits'(out_pop);
+      if (head_free) begin
+        head_valid_q  <= out_read || out_bypass;
+        head_stored_q <= out_read;
+      end
+      out_stored_q <= out_stored_q + OutBits'(out_write) - OutBits'(out_read);
+      out_count_q  <= out_count_q + OutBits'(stage_valid_q) - OutBits'(out_pop);
     end
   end
 
-  assign lane_valid = out_count_q != '0;
+  assign lane_valid = head_valid_q;
 
   always_comb begin
     lane_beat = '0;
@@ -412,6 +439,11 @@ module vfw_pkt_buf_lane
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid_q |-> ((32'(out_count_q) < OutDepth) || out_pop))
   else $error("lane output FIFO overflow");
+
+  a_out_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_count_q == out_stored_q + OutBits'(head_valid_q))
+  else $error("lane output FIFO count apart from its store and head");
 
   a_valid_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
