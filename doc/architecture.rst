@@ -29,11 +29,12 @@ frame on the other port's TX as soon as the decision is known.
     AXI4-Lite --> csr --> counters, zone map, modes             events --> EVENT
 
 The whole engine runs on ``clk`` at 575 MHz with one reset, released through
-``vfw_reset_sync``. All RAMs are reached through ``vfw_ram_1p`` and
-``vfw_ram_1r1w``, which keep arrays of 4,096 bits or fewer in flops and build
-larger ones from the ASAP7 SRAM macros. A caller can place a smaller array in
-macros as well, which is done for the arrays of the following section that
-hold data rather than ordering state.
+``vfw_reset_sync``. All RAMs are reached through ``vfw_ram_1p``,
+``vfw_ram_1r1w`` and ``vfw_ram_1r1w_mask``, which keep arrays of 4,096 bits
+or fewer in flops and build larger ones from the ASAP7 SRAM macros. The last
+writes under a bit mask, which only the register-file macros have. A caller
+can place a smaller array in macros as well, which is done for the arrays of
+the following section that hold data rather than ordering state.
 
 2. Units
 ========
@@ -172,6 +173,11 @@ Rule counters, 1,024 x 128                      131,072      Macros
 Everything else                                 500,000 max  Macros or flops
 =============================================== ============ ===============
 
+The ACL slices sit in register-file macros of 64 x 64, four per slice,
+because a column write then sets the rule's bit in one row of all 68 slices
+at once under the write mask. A column takes 16 idle slice cycles and needs
+no read of the old word.
+
 Some small arrays are placed in register-file macros although they would fit
 in flops, because the macros take fewer standard cells. They are listed in the
 following table with the macro bits they occupy, which count toward the line
@@ -182,12 +188,38 @@ Array                                           Macro bits   Macros
 =============================================== ============ ===============
 Free page list, 2 x 256 x 9                     32,768       4 of 128 x 64
 Packet buffer frame records, 2 x 64 x 37        5,888        4 of 32 x 46
+Packet buffer lane outputs, 2 x 8 x 274         17,664       12 of 32 x 46
+Egress window stores, 2 x 64 x (15, 14, 19)     17,664       12 of 32 x 46
 Event records, 2 x 5 x 337                      23,552       16 of 32 x 46
 Connection table insert data, 4 x 512           17,664       12 of 32 x 46
 Connection table held buckets, 2 x 4 x 1,024    67,712       46 of 32 x 46
 =============================================== ============ ===============
 
 The sum stays under the 7,000,000-bit cap of the requirements.
+
+The standard cells of each unit are given in the following table, from a
+build that keeps the unit names in the netlist (``make synth-units``). Its
+total of 487,561 cells is 1.3 % above the flat build of ``make synth``
+(481,374), against the cap of 400,000. Two units count both ports.
+
+=============================================== ============ ===============
+Unit                                            Cells        Flip-flops
+=============================================== ============ ===============
+Lookup path (``vfw_lookup``)                    247,439      47,825
+of which the miss tracker                       163,898      25,879
+Parsers                                         55,912       12,692
+ACL                                             31,435       4,187
+Policy loader                                   30,306       5,004
+Connection table                                28,008       2,674
+Rule counters                                   21,614       2,299
+Egress units                                    19,227       6,130
+Packet buffer                                   16,370       3,517
+Top level and logic across units                15,715       1
+Flow controller                                 8,073        2,351
+Registers                                       7,090        1,790
+Per-port counters                               3,119        759
+RX gates, host multiplexer, events, reset       3,253        1,050
+=============================================== ============ ===============
 
 5. Latency
 ==========

@@ -69,8 +69,8 @@ free page list, the reorder window and the miss tracker's merge) and
 `mutants` (the one-line fault table, `dv/mutants/mutants.tsv`), in about
 13 minutes on eight cores. Other targets: `coverage` (line and branch
 coverage under Verilator), `model` (flow-state protocol models, needs the
-Debian package `rumur`), `synth`, `synth-acl` and `synth-tcp` (synthesis and
-area reports), `test-top-known-failing` and `mutants-open` (the failing
+Debian package `rumur`), `synth`, `synth-units`, `synth-acl` and `synth-tcp`
+(synthesis and area reports), `test-top-known-failing` and `mutants-open` (the failing
 checks listed below).
 
 ## Measured results
@@ -87,17 +87,52 @@ full configuration unless stated.
 | ACL lookups under a random-tuple SYN flood, rule load waiting | one every 4 cycles (143.75 M/s) | 0.2511 per cycle (144.4 M/s), other port zero loss | `make top-syn-flood` |
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
-| Loader ADD, average over a fresh build of 255 rules | none stated | about 1,440 cycles | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 540,110 (98,678 flip-flops) | `make synth` |
-| SRAM bits, whole engine | 7,000,000 | 6,952,320 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 86 ps | `make synth` |
-| Standard cells, ACL engine alone | (part of the cap) | 59,383 (5,264 flip-flops) | `make synth-acl` |
+| Loader ADD, average over a fresh build of 255 rules | none stated | under 1,190 cycles (all 255 committed by cycle 303,205) | `make top-loader-rows` |
+| Standard cells, whole engine | 400,000 | 481,374 (90,303 flip-flops) | `make synth` |
+| SRAM bits, whole engine | 7,000,000 | 6,987,648 | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 34 ps | `make synth` |
+| Standard cells, ACL engine alone | (part of the cap) | 29,298 (4,228 flip-flops) | `make synth-acl` |
 | Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps | `make synth-tcp` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
 
 Synthesis figures are the synthesis tool's estimates before placement. No
-layout has been run (`make pnr` does not exist yet).
+layout has been run (`make pnr` does not exist yet). `make synth` also
+prints the largest flip-flop groups by register name, and `make synth-units`
+the cells of each unit, which are given in the architecture document.
+
+## Flip-flops and RAM
+
+Arrays that hold data rather than ordering state sit behind the RAM
+wrappers, which put arrays over 4,096 bits in macros. The smaller arrays of
+the following table are placed in register-file macros as well, because the
+macros take fewer standard cells than flops with their write and read
+selection.
+
+| Array | Data bits | Macros |
+| --- | --- | --- |
+| ACL action words and their write copy | 2 x 128 x 24 | 2 of 128 x 64 |
+| ACL search levels 3 to 7, row pointers and row store | 26,240 in all | 36 of 32 x 46, 1 of 128 x 64 |
+| Free page list halves | 2 x 256 x 9 | 4 of 128 x 64 |
+| Packet buffer frame records | 2 x 64 x 37 | 4 of 32 x 46 |
+| Packet buffer lane output entries behind the head | 2 x 8 x 274 | 12 of 32 x 46 |
+| Reorder window fields of the retire report and the host copy | 2 x 64 x (15, 14, 19) | 12 of 32 x 46 |
+| Event records, connection table insert data, per-port counters | see the architecture document | 16 and 12 of 32 x 46, 1 of 64 x 64 |
+
+The following stay in flops, because logic reads them in parallel or in
+every cycle, or because a macro would cost more than it saves:
+
+| Array | Reason |
+| --- | --- |
+| Parser header copies and pipeline stages | 848 bits wide and held for two cycles per frame, read at several offsets at once |
+| Packet buffer writer input FIFOs, egress TX queues, host output holds | a few entries, read at the head in the cycle they arrive |
+| Reorder window flags, action, mirror and error bits | read at the head, at the retiring entry and at the copy in one cycle |
+| ACL membership, loader membership and row use | read and copied as whole 256 and 1,024-bit words |
+| ACL search levels 0 to 2 | seven 16-bit entries per field and generation |
+| Lookup path queues and miss tracker keys | compared or selected in parallel (see the known issues) |
+
+The SRAM cap leaves room for few more macros (`make synth` reports the
+bits in use).
 
 ## Known issues
 
@@ -116,13 +151,16 @@ Features not yet built:
 
 Targets not met:
 
-- The whole engine takes 540,110 standard cells against the cap of
-  400,000 (`make synth`). The lookup core alone takes about 265,000, most of
-  it in the miss tracker's key compare, the wait queues and the merge-list
-  link selection, which are still in flip-flops.
-- The whole engine misses 575 MHz by the synthesis estimate (missed by 86 ps,
-  `make synth`); the worst paths are in the lookup state stage.
-- SRAM is close to its cap (6,952,320 of 7,000,000 bits, `make synth`), so
+- The whole engine takes 481,374 standard cells against the cap of
+  400,000 (`make synth`). The lookup core alone takes about 247,000 (`make
+  synth-units`), most of it in the miss tracker's key registers and their
+  64-entry key compare, the wait queues and the merge-list link selection,
+  which are still in flip-flops.
+- The whole engine misses 575 MHz by the synthesis estimate (missed by
+  34 ps, `make synth`). The four latest paths run inside the lookup state
+  stage and from it to the admission unit. The same logic met the clock by
+  10 and 43 ps in builds that differed only in other units.
+- SRAM is close to its cap (6,987,648 of 7,000,000 bits, `make synth`), so
   moving more flop arrays into RAM must be paid for elsewhere.
 
 Tests and checks that fail now and are kept out of `make ci`:
@@ -171,15 +209,27 @@ Weaknesses found by tests, probes or reasoning:
 - The ACL's 10-cycle search-to-lookup distance, and the rule that a tag's
   search result must not land in the cycle that tag's lookup is accepted,
   are the caller's duties and are checked only by simulation assertions.
-- An ACL column write needs 273 idle slice cycles, so loads are slow on an
-  idle ACL and wait indefinitely under a flood (specified).
+- An ACL column write needs 16 idle slice cycles, so loads wait
+  indefinitely under a flood that reads the slices in every cycle
+  (specified).
 - The loader's ADD scans and shifts its interval lists one entry at a time
-  (about 1,400 to 2,100 cycles per ADD at full size), so a 1,024-rule build
-  with about 255 intervals per field takes about 4 ms.
+  (about 400 to 1,100 cycles per ADD on average at full size, `make
+  test-loader`, growing with the lists), so a 1,024-rule build with about
+  255 intervals per field takes milliseconds.
+- The loader's free row search takes two cycles after a change of field,
+  and the sequencer waits for it in its check and settle steps. Only the
+  simulation assertion on a taken row checks that the wait is long enough.
 - The loader's drain assumes that `generation_busy` shows a lookup within 3
   cycles of the generation flip.
-- `vfw_policy_loader.sv` (about 690 lines of logic), `vfw_csr.sv` (about 620)
-  and `vfw_sweeper.sv` (about 670) exceed the 600-line guideline.
+- `vfw_csr.sv` (about 620 lines of logic) and `vfw_sweeper.sv` (about 670)
+  exceed the 600-line guideline.
+- The reorder window reads its host copy fields one cycle ahead of the
+  copy's first beat, so the copy index must be valid and steady for a cycle
+  before it. A simulation assertion in the egress unit checks this.
+- With eight lane output entries in place of six (tried while moving them
+  to a macro), `top-buffer-pressure` saw complete frames on TX1 that its
+  scoreboard did not expect. The lane keeps six entries, with which the test
+  passes, and the cause was not found.
 - The sweeper's aging and walk share one bucket register, so a walk stalled
   under a flood also holds aging back; the aging schedule holds only for
   `TICK_DIVIDER` of 8 or more. An IPv6 insert that evicts two IPv4
