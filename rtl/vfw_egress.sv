@@ -51,18 +51,12 @@ module vfw_egress
 
   localparam int unsigned TxDepth = 4;
 
-  typedef logic [WindowBits-1:0] index_t;
-
   // ==========================================================================
   // Reorder window
   // ==========================================================================
 
-  index_t         copy_index;
+  logic           copy_read;
   vfw_host_user_t copy_user;
-  logic           copy_push;
-  logic           copy_pop;
-  logic           copy_full;
-  logic           copy_empty;
 
   vfw_egress_window #(
       .DEPTH     (CFG.window_depth),
@@ -88,31 +82,9 @@ module vfw_egress
       .done_index    (lane_done_index),
       .fate_valid    (fate_valid),
       .fate          (fate),
-      .meta_valid    (!copy_empty),
-      .meta_index    (copy_index),
+      .meta_valid    (copy_read),
+      .meta_index    (lane_beat.index),
       .meta_user     (copy_user)
-  );
-
-  // ==========================================================================
-  // Host copy order
-  // ==========================================================================
-
-  // Indices of issued host copies, so each copy's first beat finds its
-  // decision in the window.
-  assign copy_push = lane_cmd_valid && lane_cmd_ready && lane_cmd.to_host && !lane_cmd.discard;
-
-  vfw_egress_fifo #(
-      .DEPTH (CFG.window_depth),
-      .item_t(index_t)
-  ) u_copy_order (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (copy_push),
-      .push_item(lane_cmd.index),
-      .full     (copy_full),
-      .pop      (copy_pop),
-      .pop_item (copy_index),
-      .empty    (copy_empty)
   );
 
   // ==========================================================================
@@ -178,7 +150,9 @@ module vfw_egress
     host_in_beat_q <= lane_beat.beat;
   end
 
-  assign copy_pop = host_in_valid_q && host_in_first_q;
+  // The window reads a copy's fields as its first beat is taken, and they are
+  // ready when that beat enters the host FIFO in the next cycle.
+  assign copy_read = lane_take && lane_beat.to_host && lane_beat.first;
 
   vfw_egress_host_fifo #(
       .DEPTH(CFG.host_fifo_beats)
@@ -211,7 +185,7 @@ module vfw_egress
   // The truncated flag is already folded into the beat's last and error bits.
   logic unused_inputs;
 
-  assign unused_inputs = ^{lane_beat.truncated, copy_full};
+  assign unused_inputs = lane_beat.truncated;
 
   // ==========================================================================
   // Assertions
@@ -254,20 +228,6 @@ module vfw_egress
       host_beat
   ) && $stable(
       host_user
-  ));
-
-  a_copy_order_push :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_push |-> !copy_full);
-
-  a_copy_order_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_pop |-> !copy_empty);
-
-  // The window's copy store answers one cycle after its read
-  a_copy_order_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_pop |-> $past(
-      !copy_empty
-  ) && $stable(
-      copy_index
   ));
 
   a_lane_first :

@@ -338,12 +338,10 @@ module vfw_egress_window
   // Host copy metadata
   // ==========================================================================
 
-  // The copy store is read at meta_index in every cycle that it is valid, so
-  // meta_user shows the entry that meta_index named in the cycle before. The
-  // index must be valid and steady for a cycle before its copy's first beat
-  // takes the metadata.
+  // meta_user shows the entry read by the last meta_valid
   index_t meta_entry;
   copy_t  copy_rdata;
+  logic   meta_mirror_q;
 
   assign meta_entry = meta_index[IndexBits-1:0];
 
@@ -361,6 +359,12 @@ module vfw_egress_window
       .wdata(copy_wdata)
   );
 
+  always_ff @(posedge clk) begin
+    if (meta_valid) begin
+      meta_mirror_q <= action_q[meta_entry] == ACT_FORWARD;
+    end
+  end
+
   always_comb begin
     meta_user            = '0;
     meta_user.generation = copy_rdata.generation;
@@ -368,7 +372,7 @@ module vfw_egress_window
     meta_user.rule       = copy_rdata.rule;
     meta_user.source     = copy_rdata.source;
     meta_user.zone       = copy_rdata.zone;
-    meta_user.mirror     = action_q[meta_entry] == ACT_FORWARD;
+    meta_user.mirror     = meta_mirror_q;
     meta_user.port       = PORT;
   end
 

@@ -264,11 +264,12 @@ package vfw_pkg;
   } vfw_lane_cmd_t;
 
   typedef struct packed {
-    vfw_beat_t beat;
-    logic      to_tx;
-    logic      to_host;
-    logic      first;
-    logic      truncated;
+    vfw_beat_t             beat;
+    logic                  to_tx;
+    logic                  to_host;
+    logic                  first;
+    logic                  truncated;
+    logic [WindowBits-1:0] index;
   } vfw_lane_beat_t;
 
   // ==========================================================================

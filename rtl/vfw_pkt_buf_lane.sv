@@ -412,6 +412,7 @@ module vfw_pkt_buf_lane
     lane_beat.to_host = out_head.to_host;
     lane_beat.first = out_head.first;
     lane_beat.truncated = out_head.truncated;
+    lane_beat.index = out_head.index;
   end
 
   // ==========================================================================

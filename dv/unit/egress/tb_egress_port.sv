@@ -461,6 +461,7 @@ module tb_egress_port
     lane_beat.to_host   <= lane_frame.to_host;
     lane_beat.first     <= lane_beat_index == 0;
     lane_beat.truncated <= lane_frame.no_buffer && lane_beat_index == lane_frame.cut_beat;
+    lane_beat.index     <= WindowBits'(lane_frame.index);
   endfunction
 
   function automatic void schedule_done(tb_frame frame, int at);

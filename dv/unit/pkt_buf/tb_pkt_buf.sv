@@ -416,6 +416,9 @@ module tb_pkt_buf;
             if (got.to_tx != f.to_tx || got.to_host != f.to_host) begin
               fail($sformatf("port %0d: destination flags wrong on frame %0d", p, f.index));
             end
+            if (32'(got.index) != f.index) begin
+              fail($sformatf("port %0d: beat of frame %0d names frame %0d", p, f.index, got.index));
+            end
             if (got.truncated) begin
               if (!got.beat.last || !got.beat.error || got.beat.data != '0
                   || got.beat.keep != '1) begin
