@@ -199,26 +199,26 @@ The sum stays under the 7,000,000-bit cap of the requirements.
 
 The standard cells of each unit are given in the following table, from a
 build that keeps the unit names in the netlist (``make synth-units``). Its
-total of 487,561 cells is 1.3 % above the flat build of ``make synth``
-(481,374), against the cap of 400,000. Two units count both ports.
+total of 482,940 cells is 2.3 % above the flat build of ``make synth``
+(472,103), against the cap of 400,000. Two units count both ports.
 
 =============================================== ============ ===============
 Unit                                            Cells        Flip-flops
 =============================================== ============ ===============
-Lookup path (``vfw_lookup``)                    247,439      47,825
-of which the miss tracker                       163,898      25,879
-Parsers                                         55,912       12,692
-ACL                                             31,435       4,187
-Policy loader                                   30,306       5,004
-Connection table                                28,008       2,674
-Rule counters                                   21,614       2,299
-Egress units                                    19,227       6,130
-Packet buffer                                   16,370       3,517
-Top level and logic across units                15,715       1
-Flow controller                                 8,073        2,351
-Registers                                       7,090        1,790
-Per-port counters                               3,119        759
-RX gates, host multiplexer, events, reset       3,253        1,050
+Lookup path (``vfw_lookup``)                    247,363      47,825
+of which the miss tracker                       164,511      25,879
+Parsers                                         55,866       12,692
+ACL                                             31,215       4,187
+Policy loader                                   29,318       5,004
+Connection table                                28,111       2,674
+Rule counters                                   20,542       2,299
+Egress units                                    16,821       5,326
+Packet buffer                                   16,661       3,529
+Top level and logic across units                15,113       1
+Flow controller                                 8,101        2,351
+Registers                                       7,368        1,790
+Per-port counters                               3,144        759
+RX gates, host multiplexer, events, reset       3,317        1,050
 =============================================== ============ ===============
 
 5. Latency

@@ -88,9 +88,9 @@ full configuration unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,190 cycles (all 255 committed by cycle 303,205) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 481,374 (90,303 flip-flops) | `make synth` |
+| Standard cells, whole engine | 400,000 | 472,103 (89,479 flip-flops) | `make synth` |
 | SRAM bits, whole engine | 7,000,000 | 6,987,648 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 34 ps | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 9 ps | `make synth` |
 | Standard cells, ACL engine alone | (part of the cap) | 29,298 (4,228 flip-flops) | `make synth-acl` |
 | Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps | `make synth-tcp` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
@@ -151,15 +151,17 @@ Features not yet built:
 
 Targets not met:
 
-- The whole engine takes 481,374 standard cells against the cap of
+- The whole engine takes 472,103 standard cells against the cap of
   400,000 (`make synth`). The lookup core alone takes about 247,000 (`make
   synth-units`), most of it in the miss tracker's key registers and their
   64-entry key compare, the wait queues and the merge-list link selection,
   which are still in flip-flops.
 - The whole engine misses 575 MHz by the synthesis estimate (missed by
-  34 ps, `make synth`). The four latest paths run inside the lookup state
-  stage and from it to the admission unit. The same logic met the clock by
-  10 and 43 ps in builds that differed only in other units.
+  9 ps, `make synth`). The four latest paths run from the rule counters'
+  slot register to a bank's byte sum. In earlier builds of the same
+  counters that differed only in other units, the latest paths ran inside
+  the lookup state stage and to the admission unit instead, missed by 34 ps
+  in one and met by 10 and 43 ps in others.
 - SRAM is close to its cap (6,987,648 of 7,000,000 bits, `make synth`), so
   moving more flop arrays into RAM must be paid for elsewhere.
 
@@ -223,9 +225,6 @@ Weaknesses found by tests, probes or reasoning:
   cycles of the generation flip.
 - `vfw_csr.sv` (about 620 lines of logic) and `vfw_sweeper.sv` (about 670)
   exceed the 600-line guideline.
-- The reorder window reads its host copy fields one cycle ahead of the
-  copy's first beat, so the copy index must be valid and steady for a cycle
-  before it. A simulation assertion in the egress unit checks this.
 - With eight lane output entries in place of six (tried while moving them
   to a macro), `top-buffer-pressure` saw complete frames on TX1 that its
   scoreboard did not expect. The lane keeps six entries, with which the test
