@@ -27,12 +27,6 @@ package vfw_acl_pkg;
   localparam int unsigned AclClusterSlices  = 68;
   localparam int unsigned AclClusters       = (AclSlices + AclClusterSlices - 1) / AclClusterSlices;
 
-  // A column write moves one block of slices per idle slice cycle. The
-  // block's read words are held in flops until their write.
-  localparam int unsigned AclBlockSlices    = 4;
-  localparam int unsigned AclBlocks         = AclSlices / AclBlockSlices;
-  localparam int unsigned AclBlockBits      = $clog2(AclBlocks);
-
   // Search result is stored per tag this many cycles after the search is
   // accepted, so a lookup of the same tag may start this many cycles later.
   localparam int unsigned AclSearchDistance = 10;

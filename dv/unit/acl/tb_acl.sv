@@ -505,9 +505,9 @@ module tb_acl
   // Load under a lookup every five cycles
   // ==========================================================================
 
-  // A column write needs 16 rows of AclBlocks idle slice cycles each, and a
-  // lookup every five cycles leaves one such cycle in five. Other commands
-  // need two idle cycles of one row bank, which every period leaves.
+  // A column write needs 16 idle slice cycles, and a lookup every five
+  // cycles leaves one such cycle in five. Other commands need two idle
+  // cycles of one row bank, which every period leaves.
   task automatic load_between_lookups();
     acl_rule       set     [$];
     int unsigned   slot_of [$];
@@ -535,7 +535,7 @@ module tb_acl
     columns       = 0;
     foreach (loader.commands[k]) if (loader.commands[k].op == ACL_CMD_COLUMN) columns++;
     others = loader.commands.size() - columns;
-    limit  = longint'(columns) * (16 * (AclBlocks + 1) * 5 + 20) + longint'(others) * 12;
+    limit  = longint'(columns) * (16 * 5 + 20) + longint'(others) * 12;
     start  = cycle;
     first  = lookups_started;
     send_commands();
