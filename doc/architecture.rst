@@ -29,11 +29,12 @@ frame on the other port's TX as soon as the decision is known.
     AXI4-Lite --> csr --> counters, zone map, modes             events --> EVENT
 
 The whole engine runs on ``clk`` at 575 MHz with one reset, released through
-``vfw_reset_sync``. All RAMs are reached through ``vfw_ram_1p`` and
-``vfw_ram_1r1w``, which keep arrays of 4,096 bits or fewer in flops and build
-larger ones from the ASAP7 SRAM macros. A caller can place a smaller array in
-macros as well, which is done for the arrays of the following section that
-hold data rather than ordering state.
+``vfw_reset_sync``. All RAMs are reached through ``vfw_ram_1p``,
+``vfw_ram_1r1w`` and ``vfw_ram_1r1w_mask``, which keep arrays of 4,096 bits
+or fewer in flops and build larger ones from the ASAP7 SRAM macros. The last
+writes under a bit mask, which only the register-file macros have. A caller
+can place a smaller array in macros as well, which is done for the arrays of
+the following section that hold data rather than ordering state.
 
 2. Units
 ========
@@ -53,6 +54,8 @@ Unit                  Count    Function
 ``vfw_host_mux``      1        Joins both host copy streams at frame boundaries
 ``vfw_counters``      1        Frame, byte and drop counters per port
 ``vfw_csr``           1        AXI4-Lite registers
+``vfw_rule_counters`` 1        Packet and byte counters of every rule slot
+``vfw_events``        1        Event record buffer and event stream
 ``vfw_acl``           1        Bit-vector classifier with 1,024 rule slots
 ``vfw_conn_table``    1        Eight banks of four-way buckets, inserts, walks
 ``vfw_tcp_prep``      1        Segment-only terms of the TCP check
@@ -172,6 +175,11 @@ Rule counters, 1,024 x 128                      131,072      Macros
 Everything else                                 500,000 max  Macros or flops
 =============================================== ============ ===============
 
+The ACL slices sit in register-file macros of 64 x 64, four per slice,
+because a column write then sets the rule's bit in one row of all 68 slices
+at once under the write mask. A column takes 16 idle slice cycles and needs
+no read of the old word.
+
 Some small arrays are placed in register-file macros although they would fit
 in flops, because the macros take fewer standard cells. They are listed in the
 following table with the macro bits they occupy, which count toward the line
@@ -182,12 +190,44 @@ Array                                           Macro bits   Macros
 =============================================== ============ ===============
 Free page list, 2 x 256 x 9                     32,768       4 of 128 x 64
 Packet buffer frame records, 2 x 64 x 37        5,888        4 of 32 x 46
-Event records, 2 x 5 x 337                      23,552       16 of 32 x 46
+Packet buffer lane outputs, 2 x 8 x 274         17,664       12 of 32 x 46
+Egress window stores, 2 x 64 x (15, 14, 19)     17,664       12 of 32 x 46
+Event records, 2 banks of 16 x 337              23,552       16 of 32 x 46
+Rule counter update queues, 2 x 64 x 24         5,888        4 of 32 x 46
 Connection table insert data, 4 x 512           17,664       12 of 32 x 46
 Connection table held buckets, 2 x 4 x 1,024    67,712       46 of 32 x 46
+Bucket read places, 64 x 24                     2,944        2 of 32 x 46
 =============================================== ============ ===============
 
+The bucket reads waiting in the lookup path are stored under their tracker
+entry, so that the miss tracker never refuses a lookup for want of a read
+place. Their keys take 5 register-file macros of 64 x 64 (20,480 bits).
+
 The sum stays under the 7,000,000-bit cap of the requirements.
+
+The standard cells of each unit are given in the following table, from a
+build that keeps the unit names in the netlist (``make synth-units``). Its
+total of 482,940 cells is 2.3 % above the flat build of ``make synth``
+(472,103), against the cap of 400,000. Two units count both ports.
+
+=============================================== ============ ===============
+Unit                                            Cells        Flip-flops
+=============================================== ============ ===============
+Lookup path (``vfw_lookup``)                    247,363      47,825
+of which the miss tracker                       164,511      25,879
+Parsers                                         55,866       12,692
+ACL                                             31,215       4,187
+Policy loader                                   29,318       5,004
+Connection table                                28,111       2,674
+Rule counters                                   20,542       2,299
+Egress units                                    16,821       5,326
+Packet buffer                                   16,661       3,529
+Top level and logic across units                15,113       1
+Flow controller                                 8,101        2,351
+Registers                                       7,368        1,790
+Per-port counters                               3,144        759
+RX gates, host multiplexer, events, reset       3,317        1,050
+=============================================== ============ ===============
 
 5. Latency
 ==========

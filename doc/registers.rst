@@ -56,7 +56,7 @@ Offset           Name                   Access Reset            Description
 ``0x0004``       ``CONFIG_RULES``       RO     ``CFG.rules``    ACL rule slots
 ``0x0008``       ``CONFIG_SLOTS``       RO     see text         Connection table ways, ``CFG.buckets`` x 4
 ``0x0010``       ``CTRL``               RW     ``0x0``          Modes and table flush (section 3.1)
-``0x0014``       ``STATUS``             RO     ``0x0``          Table state (section 3.2)
+``0x0014``       ``STATUS``             RO     ``0x2``          Table state (section 3.2)
 ``0x0018``       ``IRQ_STATUS``         W1C    ``0x0``          Interrupt causes (section 3.3)
 ``0x001C``       ``IRQ_ENABLE``         RW     ``0x0``          Interrupt enables (section 3.3)
 ``0x0020``       ``BUF_RESERVE0``       RW     64               Reserved pages of port 0 (section 3.4)
@@ -120,9 +120,12 @@ The fields of ``STATUS`` are given in the following table.
 Bits   Field               Access Reset   Description
 ====== =================== ====== ======= =============================================
 0      ``table_ready``     RO     0       The connection table is ready for lookups
-1      ``table_empty``     RO     0       The table holds no connection and the miss
+1      ``table_empty``     RO     1       The table holds no connection and the miss
                                           tracker no entry
 ====== =================== ====== ======= =============================================
+
+The table is empty from reset on, so ``table_empty`` reads 1 during the
+initialization walk and the hash keys may be written then.
 
 3.3 IRQ_STATUS and IRQ_ENABLE
 -----------------------------
@@ -307,8 +310,9 @@ Index Offset       Register               Reset (ticks)
 
 Bit ``t`` of ``EVENT_MASK`` (bits 3:0) enables event records of type ``t``
 (1 create, 2 delete, 3 deny). ``EVENT_DROPS`` shows the number of event
-records dropped because the event buffer was full, as the event unit counts
-them.
+records dropped because the event buffer was full, modulo 2^32, as the event
+unit counts them. Bit 0 of ``EVENT_MASK`` is stored and enables type 0,
+which no unit raises.
 
 3.12 Register windows
 ---------------------
@@ -387,38 +391,47 @@ and is answered like a register.
 -------------
 
 ``IRQ_STATUS.counter_half`` is set when bit 62 of any counter goes from 0 to
-1. The flag is set when the counter's new value is written to the counter
-memory, which can be up to one walk (section 4.5) after the increment.
+1, a per-rule counter (section 4.6) included. The flag is set when the
+counter's new value is written to the counter memory, which can be up to one
+walk (section 4.5) after the increment for a per-port counter.
 
 4.5 Implementation
 ------------------
 
-The 128 counter words sit in one 64 x 64-bit register-file macro, and every
-counter has a small register of pending increments (10 bits for frame
-counters, 24 bits for byte counters). Up to seven counters of each port can
-change in one cycle, and every change goes to its own pending register, so
-no increment waits for the memory. A walker visits one memory word per cycle
-and adds the word's pending count to it in a read, add and write-back pipeline
-of four cycles. The 64-bit add is split into two 32-bit halves. A counter
-read takes the place of one walker visit, so the value returned is exact.
-A waiting read goes ahead of the walker, and neither starts on a word that is
-still in the pipeline.
+The counter words, 32 per port of which 22 are mapped, sit in one 64 x
+64-bit register-file macro, and every counter has a small register of
+pending increments (9 bits for frame counters, 22 bits for byte counters). Up
+to seven counters of each port can change in one cycle, and every change
+goes to its own pending register, so no increment waits for the memory. A
+walker visits one memory word per cycle and adds the word's pending count to
+it in a read, add and write-back pipeline of three cycles. The 64-bit add is
+split into two 32-bit halves, the low half added to the read data and the
+carry taken into the high half in the write-back cycle. A counter read takes
+the place of one walker visit and is answered with the word being written
+back, so the value returned is exact. A waiting read goes ahead of the
+walker, and neither starts on a word that is still in the pipeline.
 
 A walk takes 64 cycles without reads. Only one read may be outstanding, so
-reads come at most once per six cycles, and each costs the walker at most four
-cycles (its slot and a wait for a word in the pipeline). A walk therefore takes
-at most 192 cycles, in which a pending register receives at most 384 frames
-or 3.2 million bytes, within its 10 or 24 bits. A simulation assertion flags
-any pending register that would overflow.
+reads come at most once per six cycles, and each costs the walker at most
+three cycles (its slot and a wait for a word in the pipeline). A walk
+therefore takes at most 128 cycles, in which a pending register receives at
+most 256 frames or 2.1 million bytes, within its 9 or 22 bits. A simulation
+assertion flags any pending register that would overflow.
 
 4.6 Per-rule counters
 ---------------------
 
 Each rule slot has a 64-bit packet counter and a 64-bit byte counter, and one
 further pair counts frames of connections whose rule was retired by a keep
-commit. A released frame counts against the rule slot named by its decision
-(on a connection hit, the rule stored with the connection), whether it was
-forwarded or dropped. The addresses are given in the following table.
+commit. A frame counts against the rule slot named by its decision (on a
+connection hit, the rule stored with the connection), whether it was
+forwarded or dropped. It is counted when its reorder window entry is retired,
+which is once its last beat has been received and the frame has been handed
+in full to TX and the host buffer, or discarded, and after every earlier
+frame of its port. A forwarded frame is therefore counted by the cycle its
+last beat leaves on TX, and a frame released while its last beat is still
+being received or sent is not yet counted. The addresses are given in the
+following table.
 
 =================== =============================================================
 Offset              Counter
@@ -432,20 +445,36 @@ Offset              Counter
 Slots at or above ``CONFIG_RULES`` and every write answer SLVERR. The window
 keeps its own snapshot word, so a low-word read here latches a high word that
 only a high-word read inside this window returns. A low-word read includes
-every increment of frames released before its request was taken and is
-answered within 8 cycles (``make test-rule_counters``). When the loader
-places a rule in a slot, both counters of the slot are cleared. Increments of
-frames released up to the cycle the clear is taken are lost, and later ones
-are counted.
+every frame retired before its read address was taken on the bus, and may
+include frames retired up to its answer. It is
+answered within 8 cycles when no update is queued (``make
+test-rule_counters``), and otherwise once the updates queued ahead of it have
+reached the banks, within 140 cycles (``make test-rule_counters-overload``).
+A read made during the clearing pass after reset is answered within
+``CONFIG_RULES`` / 4 + 8 cycles of its request.
+When the loader places a rule in a slot, both counters of the slot are
+cleared. Increments of frames retired before the cycle the clear is taken
+are lost, and those of frames retired in that cycle or later are counted. A
+clear is not taken while an update is queued.
 
 The counters sit in four banks selected by the two low bits of the slot, each
 a one-read-one-write memory with one read-modify-write per cycle and eight
 combining registers in front. Two frames of one rule in one cycle are merged
-before the banks. A bank sustains one update per cycle, which covers both
-ports at line rate. A burst of frames of distinct rules in one bank from both
-ports at once, longer than the combining registers absorb, loses increments
-(known issue in the README). After reset a clearing pass of ``CONFIG_RULES``
-/ 4 cycles zeroes the memory, and reads wait for it.
+before the banks. An update that finds no combining register in its bank
+waits in its port's queue of 64 updates, and the later updates of that port
+follow it through the queue. When both ports wait for one bank, its free
+combining registers go to the two ports in alternate cycles.
+
+No increment is lost while each RX port stays within the 100 Gb/s line rate,
+whatever the frame sizes and rules. A window releases at most one frame per
+cycle, and in any n cycles at most the 64 frames it holds plus those that
+arrive meanwhile (one per 3.86 cycles for 64-byte frames). Both ports
+bursting into one bank therefore queue at most about 50 updates each (43 in
+``make test-rule_counters-overload``), which the bank drains at one per
+cycle. Two rule-counted releases in every cycle
+cannot last, because a frame takes at least two beats, and a simulation
+assertion flags a queue that would overflow. After reset a clearing pass of
+``CONFIG_RULES`` / 4 cycles zeroes the memory, and reads wait for it.
 
 5. Reset
 ========
@@ -526,7 +555,9 @@ The unused bits of ``RULE_MISC`` and ``RULE_MISC_MASK`` read 0, and an
 action written with the reserved code 3 keeps its value. A write to a
 staging register while ``busy`` is 1 is held until the command ends, and
 only then performed and answered, because the running command reads the
-staged rule. A
+staged rule. After reset ``LOAD_ROWS`` reads 255 in each field
+(``0x00FF00FF``), because the single interval of each field in both
+generations takes one row. A
 ``LOAD_CMD`` write without ``wstrb[0]`` has no effect. ``LOAD_ROWS`` counts
 the rows an ``ADD`` may take: while a fresh build is open, the rows that no
 shadow interval uses, and otherwise the rows that no interval of either

@@ -144,23 +144,41 @@ module vfw_lookup_queues
   logic          [Ports-1:0]                    wait_pop;
   logic          [Ports-1:0][WaitCountBits-1:0] wait_count;
 
+  // A queued frame without its port, which the queue implies
+  typedef struct packed {
+    logic [WindowBits-1:0]  index;
+    logic                   has_entry;
+    logic                   existing;
+    logic [TrackerBits-1:0] entry;
+  } queued_t;
+
+  function automatic queued_t queued(input vfw_acl_wait_t wait_entry);
+    queued_t entry;
+    entry.index     = wait_entry.handle.index;
+    entry.has_entry = wait_entry.has_entry;
+    entry.existing  = wait_entry.existing;
+    entry.entry     = wait_entry.entry;
+    return entry;
+  endfunction
+
   // Every queued frame holds its own handle of its port, so a queue as deep
   // as the reorder window never overflows.
   for (genvar p = 0; p < Ports; p++) begin : g_queue
-    logic          [2:0] push;
-    vfw_acl_wait_t [2:0] push_data;
+    logic    [2:0] push;
+    queued_t [2:0] push_data;
+    queued_t       head;
 
     assign push[0] = delay_valid_q[Delay-1] && delay_wait_q[Delay-1].handle.port == 1'(p);
     assign push[1] = state_valid_q[StateDelay-1] && state_wait_q[StateDelay-1].handle.port == 1'(p);
-    assign push_data[0] = delay_wait_q[Delay-1];
-    assign push_data[1] = state_wait_q[StateDelay-1];
     assign push[2] = open_push && open_wait.handle.port == 1'(p);
-    assign push_data[2] = open_wait;
+    assign push_data[0] = queued(delay_wait_q[Delay-1]);
+    assign push_data[1] = queued(state_wait_q[StateDelay-1]);
+    assign push_data[2] = queued(open_wait);
 
     vfw_lookup_fifo #(
         .DEPTH (WaitDepth),
         .WRITES(3),
-        .data_t(vfw_acl_wait_t),
+        .data_t(queued_t),
         .BYPASS(1'b1)
     ) u_wait (
         .clk      (clk),
@@ -169,9 +187,16 @@ module vfw_lookup_queues
         .push_data(push_data),
         .pop      (wait_pop[p]),
         .out_valid(wait_valid[p]),
-        .out_data (wait_head[p]),
+        .out_data (head),
         .count    (wait_count[p])
     );
+
+    assign wait_head[p] = '{
+            handle: '{port: 1'(p), index: head.index},
+            has_entry: head.has_entry,
+            existing: head.existing,
+            entry: head.entry
+        };
   end
 
   // ==========================================================================
@@ -206,8 +231,6 @@ module vfw_lookup_queues
     end
   end
 
-  assign key_read  = pick;
-  assign key_raddr = HandleBits'(wait_head[pick_port].handle);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,20 +274,34 @@ module vfw_lookup_queues
   // Flights and answers
   // ==========================================================================
 
+  // A flight keeps its frame and direction only. The frame keys of the two
+  // oldest flights are read again from the key store, in flight order and
+  // between picks, long before their answers return, so that the other
+  // flights need no copy of their own.
+  localparam int unsigned KeyedFlights = 2;
+  localparam int unsigned KeyedBits = $clog2(KeyedFlights + 1);
+
   typedef struct packed {
     vfw_acl_wait_t wait_entry;
-    vfw_acl_key_t  acl_key;
     logic          upper;
   } flight_t;
 
-  logic    flight_valid;
-  flight_t flight_head;
-  logic [FlightBits-1:0] answer_count;
-  flight_t flight_push;
+  logic                          flight_valid;
+  flight_t                       flight_head;
+  logic         [FlightBits-1:0] answer_count;
+  flight_t                       flight_push;
+  logic                          rsp_valid;
+  acl_rsp_t                      rsp_head;
+  logic                          unkeyed_valid;
+  vfw_handle_t                   unkeyed_head;
+  logic         [FlightBits-1:0] unkeyed_count;
+  logic                          flight_key_read;
+  logic                          flight_key_read_q;
+  logic                          head_key_valid;
+  vfw_acl_key_t                  head_key;
+  logic         [ KeyedBits-1:0] keyed_count;
 
-  assign flight_push = '{wait_entry: req_wait_q, acl_key: req_q.key, upper: req_upper_q};
-  logic    rsp_valid;
-  acl_rsp_t rsp_head;
+  assign flight_push = '{wait_entry: req_wait_q, upper: req_upper_q};
 
   vfw_lookup_fifo #(
       .DEPTH (Flights),
@@ -280,6 +317,52 @@ module vfw_lookup_queues
       .out_data (flight_head),
       .count    (flight_count)
   );
+
+  // Frames of the flights whose key is not yet read
+  vfw_lookup_fifo #(
+      .DEPTH (Flights),
+      .WRITES(1),
+      .data_t(vfw_handle_t)
+  ) u_unkeyed (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (req_fire),
+      .push_data(req_wait_q.handle),
+      .pop      (flight_key_read),
+      .out_valid(unkeyed_valid),
+      .out_data (unkeyed_head),
+      .count    (unkeyed_count)
+  );
+
+  assign flight_key_read = unkeyed_valid && !pick
+      && 32'(keyed_count) + 32'(flight_key_read_q) < KeyedFlights;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_key_read_q <= 1'b0;
+    end else begin
+      flight_key_read_q <= flight_key_read;
+    end
+  end
+
+  vfw_lookup_fifo #(
+      .DEPTH (KeyedFlights),
+      .WRITES(1),
+      .data_t(vfw_acl_key_t)
+  ) u_flight_keys (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (flight_key_read_q),
+      .push_data(key_rdata.acl_key),
+      .pop      (result_take),
+      .out_valid(head_key_valid),
+      .out_data (head_key),
+      .count    (keyed_count)
+  );
+
+  // The key store's read port serves the pick first
+  assign key_read  = pick || flight_key_read;
+  assign key_raddr = pick ? HandleBits'(wait_head[pick_port].handle) : HandleBits'(unkeyed_head);
 
   vfw_lookup_fifo #(
       .DEPTH (Flights),
@@ -297,12 +380,12 @@ module vfw_lookup_queues
       .count    (answer_count)
   );
 
-  assign result_valid     = rsp_valid;
+  assign result_valid     = rsp_valid && head_key_valid;
   assign result.handle    = flight_head.wait_entry.handle;
   assign result.has_entry = flight_head.wait_entry.has_entry;
   assign result.existing  = flight_head.wait_entry.existing;
   assign result.entry     = flight_head.wait_entry.entry;
-  assign result.acl_key   = flight_head.acl_key;
+  assign result.acl_key   = head_key;
   assign result.upper     = flight_head.upper;
   assign result.rsp       = rsp_head;
 
@@ -320,32 +403,47 @@ module vfw_lookup_queues
     logic [WayBits-1:0]       way;
   } answer_t;
 
+  // The answer takes the new slot from the state copy, so an insert carries
+  // only its frame and entry besides the request
   typedef struct packed {
-    insert_req_t      req;
-    vfw_insert_info_t info;
+    vfw_handle_t            handle;
+    logic [TrackerBits-1:0] entry;
+    logic                   cancelled;
+  } ticket_t;
+
+  typedef struct packed {
+    insert_req_t req;
+    ticket_t     ticket;
   } insert_t;
 
-  logic             insert_head_valid;
-  insert_t          insert_head;
-  logic             insert_cancel;
-  vfw_insert_info_t insert_flight_new;
-  insert_t          insert_new;
+  logic    insert_head_valid;
+  insert_t insert_head;
+  logic    insert_cancel;
+  ticket_t insert_flight_new;
+  insert_t insert_new;
 
-  assign insert_new = '{req: insert_push_req, info: insert_push_info};
-  logic                              insert_fire;
-  logic             [FlightBits-1:0] insert_flight_count;
-  logic                              insert_flight_valid;
-  vfw_insert_info_t                  insert_flight_head;
-  logic                              insert_answer_valid;
-  logic             [FlightBits-1:0] insert_answer_count;
-  answer_t                           insert_answer;
-  answer_t                           insert_answer_new;
+  assign insert_new = '{
+          req: insert_push_req,
+          ticket: '{
+              handle: insert_push_info.handle,
+              entry: insert_push_info.entry,
+              cancelled: insert_push_info.cancelled
+          }
+      };
+  logic                     insert_fire;
+  logic    [FlightBits-1:0] insert_flight_count;
+  logic                     insert_flight_valid;
+  ticket_t                  insert_flight_head;
+  logic                     insert_answer_valid;
+  logic    [FlightBits-1:0] insert_answer_count;
+  answer_t                  insert_answer;
+  answer_t                  insert_answer_new;
 
   vfw_lookup_fifo #(
       .DEPTH  (InsertDepth),
       .WRITES (1),
       .data_t (insert_t),
-      .OUT_REG(1'b1),
+      .OUT_REG(1'b0),
       .BYPASS (1'b1)
   ) u_inserts (
       .clk      (clk),
@@ -365,14 +463,14 @@ module vfw_lookup_queues
   assign insert_cancel = insert_head_valid && 32'(insert_flight_count) < Flights && flushing;
 
   always_comb begin
-    insert_flight_new           = insert_head.info;
+    insert_flight_new           = insert_head.ticket;
     insert_flight_new.cancelled = insert_cancel;
   end
 
   vfw_lookup_fifo #(
       .DEPTH (Flights),
       .WRITES(1),
-      .data_t(vfw_insert_info_t)
+      .data_t(ticket_t)
   ) u_insert_flights (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -412,7 +510,7 @@ module vfw_lookup_queues
   assign inserted.cancelled = insert_flight_head.cancelled;
   assign inserted.handle = insert_flight_head.handle;
   assign inserted.entry = insert_flight_head.entry;
-  assign inserted.data = insert_flight_head.data;
+  assign inserted.data = '0;
   assign inserted.written = !insert_flight_head.cancelled && insert_answer.result == INSERT_WRITTEN;
   assign inserted.bank = insert_answer.bank;
   assign inserted.row = insert_answer.row;
@@ -425,8 +523,8 @@ module vfw_lookup_queues
   // The insert answer's bucket copy serves eviction, which is not built here
   logic unused_fields;
 
-  assign unused_fields = ^{wait_count, answer_count, insert_answer_count, insert_rsp.ways,
-                           insert_rsp.tag, insert_rsp.pair};
+  assign unused_fields = ^{wait_count, answer_count, unkeyed_count, insert_answer_count, insert_rsp.ways,
+                           insert_rsp.tag, insert_rsp.pair, insert_push_info.data};
 
   // ==========================================================================
   // Assertions

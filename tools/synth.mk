@@ -20,16 +20,29 @@ SYNTH_MACRO_LIBS := $(foreach f,$(shell cat $(MACRO_F)),\
 SYNTH_LIB_ARGS := $(foreach f,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(f))
 SYNTH_BOXES    := $(foreach f,$(shell cat $(MACRO_F)),--blackbox $(basename $(notdir $(f))))
 
-.PHONY: synth synth-acl synth-tcp
+SYNTH_MACROS  := $(foreach f,$(shell cat $(MACRO_F)),$(basename $(notdir $(f))))
+SYNTH_SOURCES := $(shell cat $(MACRO_F) $(RTL_F))
+
+# $(call synth_engine,FOLDER,MODE): the whole engine by the script, with the
+# worst endpoints in the log
+synth_engine = mkdir -p $(1) && \
+  $(GATESYN) tools/synth_engine.tcl $(TOP) $(1) syn/vfw.sdc "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
+    "$(SYNTH_MACROS)" "$(SYNTH_SOURCES)" $(JOBS) $(2) > $(1)/synth.log 2>&1 && \
+  $(GATESYN) counts $(SYNTH_LIB_ARGS) --top $(TOP) -o $(1)/counts.txt \
+    $(1)/$(TOP).v > $(1)/counts.log 2>&1 && \
+  grep "\[FLOW-04[06]\]" $(1)/synth.log
+
+.PHONY: synth synth-units synth-acl synth-lookup synth-tcp synth-events synth-rule_counters \
+        synth-csr synth-counters
 synth:
-	mkdir -p $(SYNTH_BUILD)
-	$(GATESYN) --top $(TOP) $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc \
-	  --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
-	  --dont-use 'SDF*' --dont-use 'ICG*' --threads $(JOBS) \
-	  -o $(SYNTH_BUILD)/$(TOP).v -f $(MACRO_F) -f $(RTL_F) > $(SYNTH_BUILD)/synth.log 2>&1
-	$(GATESYN) counts $(SYNTH_LIB_ARGS) --top $(TOP) -o $(SYNTH_BUILD)/counts.txt \
-	  $(SYNTH_BUILD)/$(TOP).v > $(SYNTH_BUILD)/counts.log 2>&1
-	python3 syn/area_report.py $(SYNTH_BUILD)/counts.txt
+	$(call synth_engine,$(SYNTH_BUILD),flat)
+	python3 syn/area_report.py $(SYNTH_BUILD)/counts.txt --netlist $(SYNTH_BUILD)/$(TOP).v
+
+# Cells of each unit, from a build that keeps the unit borders in the names
+synth-units:
+	$(call synth_engine,$(SYNTH_BUILD)/units,units)
+	python3 syn/area_report.py $(SYNTH_BUILD)/units/counts.txt \
+	  --netlist $(SYNTH_BUILD)/units/$(TOP).v --units --no-caps
 
 synth-acl:
 	mkdir -p $(SYNTH_BUILD)/acl
@@ -41,6 +54,44 @@ synth-acl:
 	$(GATESYN) counts $(SYNTH_LIB_ARGS) --top vfw_acl -o $(SYNTH_BUILD)/acl/counts.txt \
 	  $(SYNTH_BUILD)/acl/vfw_acl.v > $(SYNTH_BUILD)/acl/counts.log 2>&1
 	python3 syn/area_report.py $(SYNTH_BUILD)/acl/counts.txt
+
+# One unit alone at full size, from its own file list, with its area report:
+# $(call synth_alone,TOP,FILELIST)
+synth_alone = mkdir -p $(SYNTH_BUILD)/$(1) && \
+  $(GATESYN) --top $(1) $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc \
+    --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+    --dont-use 'SDF*' --dont-use 'ICG*' --threads $(JOBS) \
+    -o $(SYNTH_BUILD)/$(1)/$(1).v -f $(MACRO_F) -f $(2) > $(SYNTH_BUILD)/$(1)/synth.log 2>&1 && \
+  grep "\[FLOW-040\]" $(SYNTH_BUILD)/$(1)/synth.log && \
+  $(GATESYN) counts $(SYNTH_LIB_ARGS) --top $(1) -o $(SYNTH_BUILD)/$(1)/counts.txt \
+    $(SYNTH_BUILD)/$(1)/$(1).v > $(SYNTH_BUILD)/$(1)/counts.log 2>&1 && \
+  python3 syn/area_report.py $(SYNTH_BUILD)/$(1)/counts.txt
+
+synth-events:
+	$(call synth_alone,vfw_events,rtl/vfw_events.f)
+
+synth-rule_counters:
+	$(call synth_alone,vfw_rule_counters,rtl/vfw_rule_counters.f)
+
+synth-csr:
+	$(call synth_alone,vfw_csr,rtl/vfw_csr.f)
+
+synth-counters:
+	$(call synth_alone,vfw_counters,rtl/vfw_counters.f)
+
+# Lookup core alone, with every module kept, so that the cell table of the
+# statistics file gives each unit's share
+synth-lookup:
+	mkdir -p $(SYNTH_BUILD)/lookup
+	$(GATESYN) --top vfw_lookup $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc \
+	  --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+	  --dont-use 'SDF*' --dont-use 'ICG*' --threads $(JOBS) --hierarchical \
+	  --stat $(SYNTH_BUILD)/lookup/stat.txt \
+	  -o $(SYNTH_BUILD)/lookup/vfw_lookup.v -f $(MACRO_F) -f $(RTL_F) \
+	  > $(SYNTH_BUILD)/lookup/synth.log 2>&1
+	$(GATESYN) counts $(SYNTH_LIB_ARGS) --top vfw_lookup -o $(SYNTH_BUILD)/lookup/counts.txt \
+	  $(SYNTH_BUILD)/lookup/vfw_lookup.v > $(SYNTH_BUILD)/lookup/counts.log 2>&1
+	python3 syn/area_report.py $(SYNTH_BUILD)/lookup/counts.txt
 
 # TCP step between its registers, as the forwarded state stage holds it. Both
 # slacks must be met: the estimate of the layout (FLOW-040) and the worst

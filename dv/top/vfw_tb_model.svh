@@ -154,6 +154,7 @@ typedef struct {
 // A decided frame whose state update waits for its last beat
 typedef struct {
   longint       at;
+  int           port;
   string        key;
   bit           upper;
   vfw_tb_desc_t desc;
@@ -165,6 +166,8 @@ typedef struct {
 // ============================================================================
 // Model
 // ============================================================================
+
+typedef class vfw_stats_model;
 
 class vfw_model;
   vfw_zone_cfg_t    zone_cfg[Zones];
@@ -201,6 +204,9 @@ class vfw_model;
   // generation, because its lookup starts some cycles after its first beat.
   bit               commit_open;
   int               commits_made;
+  // The walk retags connections once LOAD_STATUS shows the commit drained.
+  // Tests of the walk set it whatever the release.
+  bit               walk_built = VfwTbWalkBuilt;
 
   // New connections whose existence depends on the generation their first
   // frame took, resolved from what the frame did at the ports
@@ -211,6 +217,15 @@ class vfw_model;
   // A flush is running: every frame of the lookup path may meet the table
   // not ready, and a connection may already be gone
   bit               flushing;
+  // Event records the statistics tests expect, when they set it
+  vfw_stats_model   stats;
+  // Last beat of the errored frame that deleted each provisional connection.
+  // The specification does not bound the delete, so frames of the key up to
+  // delete_window cycles later may still meet it and be dropped as not_ready.
+  longint           deleted_at[string];
+  int               delete_window = 64;
+  // Reopened connections whose create event may repeat a live key's
+  int               reopen_creates;
 
   function new();
     parser = new();
@@ -219,7 +234,7 @@ class vfw_model;
 
   // Register values after reset: every zone bypass, non-IP forward, no-match
   // drop, untagged and default zone 0, no VLAN entries, fail-closed.
-  function void reset();
+  virtual function void reset();
     foreach (zone_cfg[z]) zone_cfg[z] = '{mode: ZONE_BYPASS, non_ip_action: ACT_FORWARD,
                                          no_match_action: ACT_DROP, mirror: 1'b0};
     foreach (zone_map[p]) zone_map[p] = '0;
@@ -241,9 +256,12 @@ class vfw_model;
     conns.delete();
     open_held = 0;
     flushing  = 0;
+    deleted_at.delete();
+    reopen_creates = 0;
     commits.delete();
     open_create.delete();
     open_create_ipv6.delete();
+    if (stats != null) stats.reset();
   endfunction
 
   function void offer(vfw_tb_decision_t alt);
@@ -415,20 +433,32 @@ class vfw_model;
       d.dst_port = 0;
       r = acl(d, z);
       offer_busy(f, r);
+      if (stats != null && r.action == ACT_DROP) stats.denied(f, d, r, 1);
       return r;
     end
+    before_lookup(f, d);
 
     key = key_of(d, upper);
+    if (deleted_at.exists(key) && f.first_cycle <= deleted_at[key] + delete_window) begin
+      vfw_tb_decision_t gone = '{action: ACT_DROP, mirror: 0, reason: DROP_NOT_READY,
+                                 source: SRC_FAIL_MODE, zone: d.zone, rule_valid: 0, rule: 0,
+                                 generation: generation};
+      offer(gone);
+    end
     if (conns.exists(key)) begin
       c = conns[key];
       if (c.stateless) begin
         if (c.has_decision[upper]) begin
           r = c.decision[upper];
+          // A stateless hit applies no update, so it may not refresh the
+          // entry's last-seen tick
+          touched(key, c, f, 0);
           return r;
         end
         // Only an allowed direction keeps its decision
         r = acl(d, z);
         offer_busy(f, r);
+        if (stats != null && r.action == ACT_DROP) stats.denied(f, d, r, 0);
         if (r.action != ACT_DROP) begin
           c.has_decision[upper] = 1;
           c.decision[upper]     = r;
@@ -454,25 +484,15 @@ class vfw_model;
     end
 
     offer_busy(f, r);
+    if (stats != null && r.action == ACT_DROP) stats.denied(f, d, r, 0);
     if (r.action == ACT_DROP) return r;
-    // Full for certain only with the connections that surely exist
-    if (conns.num() - open_held >= conn_limit) begin
+    if (stats != null && stats.refuses(d)) begin
       r.action = ACT_DROP;
-      r.reason = DROP_TABLE_FULL;
+      r.reason = DROP_ADMISSION;
+      r.mirror = 0;
       return r;
     end
-
-    // Which insert finds both buckets full depends on the keyed hashes, which
-    // the model does not know. Past 3/4 occupancy any insert may be refused.
-    // An IPv6 insert needs a free aligned pair in one of its two buckets,
-    // which can be missing at any occupancy, so it may always be refused.
-    if (conns.num() >= full_threshold || d.ipv6) begin
-      vfw_tb_decision_t full = r;
-      full.action = ACT_DROP;
-      full.reason = (overflow == OVERFLOW_RANDOM) ? DROP_ADMISSION : DROP_TABLE_FULL;
-      full.mirror = 0;
-      offer(full);
-    end
+    if (insert_refused(f, d, r)) return r;
     c = new();
     c.stateless        = (z.mode == ZONE_STATELESS);
     c.originator_upper = upper;
@@ -508,7 +528,40 @@ class vfw_model;
       open_held++;
     end
     if (!c.stateless) schedule(f, key, upper, d, 1, 1);
+    touched(key, c, f, 1);
     return r;
+  endfunction
+
+  // Admission and overflow of an allowed miss: true with r changed when the
+  // insert is refused for certain, open refusals offered
+  virtual function bit insert_refused(vfw_frame f, vfw_tb_desc_t d, inout vfw_tb_decision_t r);
+    // Full for certain only with the connections that surely exist
+    if (conns.num() - open_held >= conn_limit) begin
+      r.action = ACT_DROP;
+      r.reason = DROP_TABLE_FULL;
+      return 1;
+    end
+
+    // Which insert finds both buckets full depends on the keyed hashes, which
+    // the model does not know. Past 3/4 occupancy any insert may be refused.
+    // An IPv6 insert needs a free aligned pair in one of its two buckets,
+    // which can be missing at any occupancy, so it may always be refused.
+    if (conns.num() >= full_threshold || d.ipv6) begin
+      vfw_tb_decision_t full = r;
+      full.action = ACT_DROP;
+      full.reason = (overflow == OVERFLOW_RANDOM) ? DROP_ADMISSION : DROP_TABLE_FULL;
+      full.mirror = 0;
+      offer(full);
+    end
+    return 0;
+  endfunction
+
+  // A frame reached a connection (accepted: its update is scheduled)
+  virtual function void touched(string key, vfw_conn c, vfw_frame f, bit accepted);
+  endfunction
+
+  // Before a frame's key is looked up, for outcomes the sweeper leaves open
+  virtual function void before_lookup(vfw_frame f, vfw_tb_desc_t d);
   endfunction
 
   // ==========================================================================
@@ -542,7 +595,7 @@ class vfw_model;
 
   // The flush walk has ended and the table is ready again: no connection
   // is left
-  function void flush_done();
+  virtual function void flush_done();
     string gone[$];
     foreach (conns[key]) gone.push_back(key);
     foreach (gone[i]) forget(gone[i]);
@@ -554,11 +607,11 @@ class vfw_model;
   // The walk has also retagged every connection with the generation in
   // force. In keep mode one whose rule left the set is retired: rule slot
   // 1,023 with the rule-valid bit clear, its action kept.
-  function void walk_done();
+  virtual function void walk_done();
     string gone[$];
     foreach (conns[key]) if (conns[key].doomed) gone.push_back(key);
     foreach (gone[i]) forget(gone[i]);
-    if (!VfwTbWalkBuilt) return;
+    if (!walk_built) return;
     foreach (conns[key]) begin
       vfw_conn c = conns[key];
       bit      member = 0;
@@ -593,6 +646,7 @@ class vfw_model;
     vfw_tb_commit_t cm;
     int             k = commits.size();
     cm.at         = f.first_cycle + f.beats() - 1;
+    cm.port       = f.port;
     cm.key        = key;
     cm.upper      = upper;
     cm.desc       = d;
@@ -611,9 +665,13 @@ class vfw_model;
       c = conns[cm.key];
       if (cm.originator && c.provisional) begin
         c.originators_in_flight--;
-        if (!cm.error) c.provisional = 0;
+        if (!cm.error) begin
+          c.provisional = 0;
+          if (stats != null) stats.created(cm.key, c, cm.port, cm.at);
+        end
         else if (c.originators_in_flight == 0) begin
           forget(cm.key);
+          deleted_at[cm.key] = cm.at;
           continue;
         end
       end
@@ -636,13 +694,19 @@ class vfw_model;
     if (c.epoch != commits_made) retag_open = 1;
 
     // Until the walk deletes a connection that a revalidating commit denied,
-    // its frames may take its decision or be dropped as revalidated
+    // its frames may take its decision or be dropped as revalidated. Once
+    // the delete is done, which can be before LOAD_STATUS shows the commit
+    // drained, a TCP segment of it finds no connection.
     if (c.doomed) begin
       vfw_tb_decision_t gone = r;
       gone.action = ACT_DROP;
       gone.reason = DROP_REVALIDATED;
       gone.mirror = 0;
       offer(gone);
+      if (d.protocol == ProtoTcp && !plain_syn(d)) begin
+        gone.reason = DROP_TCP_NO_CONN;
+        offer(gone);
+      end
     end
 
     // Until the walk reaches it, a revalidated connection keeps its decision
@@ -670,6 +734,7 @@ class vfw_model;
     // dropped and leaves the connection as it was.
     if (d.protocol == ProtoTcp && reopens(c, d, upper)) begin
       r = acl(d, zone_cfg[d.zone]);
+      if (stats != null && r.action == ACT_DROP) stats.denied(f, d, r, 1);
       if (r.action == ACT_DROP) return r;
       c.rule       = r.rule;
       c.rule_valid = r.rule_valid;
@@ -677,7 +742,9 @@ class vfw_model;
       c.action     = r.action;
       c.mirror     = r.mirror;
       c.epoch      = commits_made;
-      // A reopened connection is provisional again, as a new one is
+      // A reopened connection is provisional again, as a new one is, and
+      // its create event follows the old connection's without a delete
+      reopen_creates++;
       c.provisional           = 1;
       c.originators_in_flight = 0;
       c.orig_desc             = d;
@@ -695,10 +762,12 @@ class vfw_model;
       r.action = ACT_DROP;
       r.reason = DROP_TCP_INVALID;
       r.mirror = 0;
+      touched(key, c, f, 0);
       return r;
     end
     if (originator && c.provisional) c.originators_in_flight++;
     schedule(f, key, upper, d, 0, originator);
+    touched(key, c, f, 1);
     if (d.protocol == ProtoTcp && !f.error) reach_back(f, key);
     return r;
   endfunction
@@ -735,33 +804,57 @@ class vfw_model;
 
   // The check runs some cycles after the frame's first beat, so an update
   // whose last beat falls within check_window cycles after that first beat
-  // may or may not be seen. When seeing it changes the verdict, the other
-  // verdict is offered as an open outcome.
+  // may or may not be seen. The updates are seen in last-beat order, so any
+  // leading run of them may be, and a verdict that differs under one of
+  // those runs is offered as an open outcome. A pending errored frame that
+  // deletes a provisional connection may also have begun its delete.
   int check_window = 24;
 
   function void open_check(vfw_frame f, string key, vfw_conn c, vfw_tb_desc_t d, bit upper,
                            bit ok, vfw_tb_decision_t r);
     vfw_conn later = c.clone();
-    bit      seen = 0;
-    bit      ok_later;
+    int      in_flight = c.originators_in_flight;
+    bit      offered = 0;
     foreach (commits[i]) begin
-      if (commits[i].key != key || commits[i].at >= f.first_cycle + check_window) continue;
-      seen = 1;
-      if (!commits[i].error && !commits[i].creates && commits[i].desc.protocol == ProtoTcp)
-        void'(tcp_step(later, commits[i].desc, commits[i].upper));
-    end
-    if (!seen) return;
-    ok_later = tcp_step(later.clone(), d, upper);
-    if (ok_later == ok) return;
-    begin
-      vfw_tb_decision_t other = r;
-      if (!ok_later) begin
-        other.action = ACT_DROP;
-        other.reason = DROP_TCP_INVALID;
-        other.mirror = 0;
+      bit ok_later;
+      if (commits[i].at >= f.first_cycle + check_window) break;
+      if (commits[i].key != key) continue;
+      if (commits[i].originator && c.provisional) begin
+        in_flight--;
+        if (commits[i].error && in_flight == 0) begin
+          offer(deleted_decision(r));
+          return;
+        end
       end
-      offer(other);
+      if (commits[i].error || commits[i].creates || commits[i].desc.protocol != ProtoTcp)
+        continue;
+      void'(tcp_step(later, commits[i].desc, commits[i].upper));
+      ok_later = tcp_step(later.clone(), d, upper);
+      if (ok_later == ok || offered) continue;
+      begin
+        vfw_tb_decision_t other = r;
+        if (!ok_later) begin
+          other.action = ACT_DROP;
+          other.reason = DROP_TCP_INVALID;
+          other.mirror = 0;
+        end
+        offer(other);
+        offered = 1;
+      end
     end
+  endfunction
+
+  // A frame that reaches a provisional connection after its delete has begun
+  // is dropped as not_ready with source fail mode and no rule
+  function vfw_tb_decision_t deleted_decision(vfw_tb_decision_t r);
+    vfw_tb_decision_t gone = r;
+    gone.action     = ACT_DROP;
+    gone.reason     = DROP_NOT_READY;
+    gone.source     = SRC_FAIL_MODE;
+    gone.mirror     = 0;
+    gone.rule_valid = 0;
+    gone.rule       = 0;
+    return gone;
   endfunction
 
   // ==========================================================================

@@ -88,6 +88,7 @@ class vfw_scoreboard;
     // Reset empties the table, so no key is live any more
     live_keys.delete();
     event_log.delete();
+    event_frames.delete();
   endfunction
 
   // ==========================================================================
@@ -323,8 +324,9 @@ class vfw_scoreboard;
   endfunction
 
   // Event records: six 64-bit beats. A key is live from its create event to
-  // its delete event, and may never be created twice while live.
+  // its delete event, and may be created twice while live only by a reopen.
   bit [63:0] event_log[$];
+  vfw_frame  event_frames[$];
   bit        live_keys[string];
   int        creates;
   int        deletes;
@@ -348,6 +350,7 @@ class vfw_scoreboard;
       fail("event record while the connection table was never ready");
     head = event_word(seen, 0);
     event_log.push_back(head);
+    event_frames.push_back(seen);
     if (head[47:33] != 0) fail($sformatf("event reserved bits set: %016h", head));
     key = $sformatf("%0h/%0h/%0h/%0h%0h/%0h%0h/%0h", head[11:8], head[19:12], head[20],
                     event_word(seen, 1), event_word(seen, 2), event_word(seen, 3),
@@ -355,7 +358,8 @@ class vfw_scoreboard;
     case (head[3:0])
       EVENT_CREATE: begin
         creates++;
-        if (live_keys.exists(key)) fail({"second create of a live key ", key});
+        if (live_keys.exists(key) && model.reopen_creates > 0) model.reopen_creates--;
+        else if (live_keys.exists(key)) fail({"second create of a live key ", key});
         live_keys[key] = 1;
       end
       EVENT_DELETE: begin

@@ -72,9 +72,10 @@ coverage of the unit and top-level tests under Verilator,
 [dv/coverage/README.rst](dv/coverage/README.rst)), whose time on eight
 cores has not been measured. Other targets: `coverage-check` (the coverage
 figures against 90% and the test plan's cover points), `model` (flow-state
-protocol models, needs the Debian package `rumur`), `synth`, `synth-acl` and
-`synth-tcp` (synthesis and area reports), `test-top-known-failing` and
-`mutants-open` (the failing checks listed below).
+protocol models, needs the Debian package `rumur`), `synth`, `synth-units`,
+`synth-acl` and `synth-tcp` (synthesis and area reports),
+`test-top-known-failing` and `mutants-open` (the failing checks listed
+below).
 
 ## Measured results
 
@@ -90,12 +91,19 @@ full configuration unless stated.
 | ACL lookups under a random-tuple SYN flood, rule load waiting | one every 4 cycles (143.75 M/s) | 0.2511 per cycle (144.4 M/s), other port zero loss | `make top-syn-flood` |
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
-| Loader ADD, average over a fresh build of 255 rules | none stated | about 1,440 cycles | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 540,110 (98,678 flip-flops) | `make synth` |
-| SRAM bits, whole engine | 7,000,000 | 6,952,320 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 86 ps | `make synth` |
-| Standard cells, ACL engine alone | (part of the cap) | 59,383 (5,264 flip-flops) | `make synth-acl` |
+| Loader ADD, average over a fresh build of 255 rules | none stated | under 1,190 cycles (all 255 committed by cycle 303,205) | `make top-loader-rows` |
+| Standard cells, whole engine | 400,000 | 472,103 (89,479 flip-flops) | `make synth` |
+| SRAM bits, whole engine | 7,000,000 | 6,987,648 | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 9 ps | `make synth` |
+| Standard cells, ACL engine alone | (part of the cap) | 29,298 (4,228 flip-flops) | `make synth-acl` |
+| Standard cells, lookup core alone, every module kept | (part of the cap) | 240,713 (41,017 flip-flops), 168,703 of them in the miss tracker | `make synth-lookup` |
+| Clock, slow corner, synthesis estimate, lookup core alone | 575 MHz | missed by 17 ps | `make synth-lookup` |
 | Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps | `make synth-tcp` |
+| Standard cells, rule counters alone | (part of the cap) | 15,812 (2,407 flip-flops), clock met by 2 ps | `make synth-rule_counters` |
+| Standard cells, register block alone | (part of the cap) | 7,232 (1,674 flip-flops) | `make synth-csr` |
+| Standard cells, per-port counters alone | (part of the cap) | 2,517 (550 flip-flops) | `make synth-counters` |
+| Standard cells, events unit alone | (part of the cap) | 740 (88 flip-flops) | `make synth-events` |
+| Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 43 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
 | Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.5% (2,644 of 2,684 lines) | `make coverage` |
@@ -104,7 +112,42 @@ full configuration unless stated.
 | Parser covergroup bins, reachable combinations | every one reached | 401 of 401 | `make coverage` |
 
 Synthesis figures are the synthesis tool's estimates before placement. No
-layout has been run (`make pnr` does not exist yet).
+layout has been run (`make pnr` does not exist yet). `make synth` also
+prints the largest flip-flop groups by register name, and `make synth-units`
+the cells of each unit, which are given in the architecture document.
+
+## Flip-flops and RAM
+
+Arrays that hold data rather than ordering state sit behind the RAM
+wrappers, which put arrays over 4,096 bits in macros. The smaller arrays of
+the following table are placed in register-file macros as well, because the
+macros take fewer standard cells than flops with their write and read
+selection.
+
+| Array | Data bits | Macros |
+| --- | --- | --- |
+| ACL action words and their write copy | 2 x 128 x 24 | 2 of 128 x 64 |
+| ACL search levels 3 to 7, row pointers and row store | 26,240 in all | 36 of 32 x 46, 1 of 128 x 64 |
+| Free page list halves | 2 x 256 x 9 | 4 of 128 x 64 |
+| Packet buffer frame records | 2 x 64 x 37 | 4 of 32 x 46 |
+| Packet buffer lane output entries behind the head | 2 x 8 x 274 | 12 of 32 x 46 |
+| Reorder window fields of the retire report and the host copy | 2 x 64 x (15, 14, 19) | 12 of 32 x 46 |
+| Event records, connection table insert data, per-port counters | see the architecture document | 16 and 12 of 32 x 46, 1 of 64 x 64 |
+
+The following stay in flops, because logic reads them in parallel or in
+every cycle, or because a macro would cost more than it saves:
+
+| Array | Reason |
+| --- | --- |
+| Parser header copies and pipeline stages | 848 bits wide and held for two cycles per frame, read at several offsets at once |
+| Packet buffer writer input FIFOs, egress TX queues, host output holds | a few entries, read at the head in the cycle they arrive |
+| Reorder window flags, action, mirror and error bits | read at the head, at the retiring entry and at the copy in one cycle |
+| ACL membership, loader membership and row use | read and copied as whole 256 and 1,024-bit words |
+| ACL search levels 0 to 2 | seven 16-bit entries per field and generation |
+| Lookup path queues and miss tracker keys | compared or selected in parallel (see the known issues) |
+
+The SRAM cap leaves room for few more macros (`make synth` reports the
+bits in use).
 
 ## Known issues
 
@@ -122,13 +165,18 @@ Features not yet built:
 
 Targets not met:
 
-- The whole engine takes 540,110 standard cells against the cap of
-  400,000 (`make synth`). The lookup core alone takes about 265,000, most of
-  it in the miss tracker's key compare, the wait queues and the merge-list
-  link selection, which are still in flip-flops.
-- The whole engine misses 575 MHz by the synthesis estimate (missed by 86 ps,
-  `make synth`); the worst paths are in the lookup state stage.
-- SRAM is close to its cap (6,952,320 of 7,000,000 bits, `make synth`), so
+- The whole engine takes 472,103 standard cells against the cap of
+  400,000 (`make synth`). The lookup core alone takes about 247,000 (`make
+  synth-units`), most of it in the miss tracker's key registers and their
+  64-entry key compare, the wait queues and the merge-list link selection,
+  which are still in flip-flops.
+- The whole engine misses 575 MHz by the synthesis estimate (missed by
+  9 ps, `make synth`). The four latest paths run from the rule counters'
+  slot register to a bank's byte sum. In earlier builds of the same
+  counters that differed only in other units, the latest paths ran inside
+  the lookup state stage and to the admission unit instead, missed by 34 ps
+  in one and met by 10 and 43 ps in others.
+- SRAM is close to its cap (6,987,648 of 7,000,000 bits, `make synth`), so
   moving more flop arrays into RAM must be paid for elsewhere.
 
 Tests and checks that fail now and are kept out of `make ci`:
@@ -137,15 +185,11 @@ Tests and checks that fail now and are kept out of `make ci`:
   connection in place, because the commit walk is not connected.
 - `top-flow-case-4` and `-5`: the flow-model cases of aging and eviction are
   not written, because neither is connected.
-- `test-lookup_key-zone`: the bucket hashes do not see zone bits 3:2, so keys
-  of zones that differ only there share both buckets. Moving the zone into
-  the hashed bits passed this check but changed the bucket spread enough to
-  make the lookup test's random-start run refuse a hit as
-  `classifier_busy`, so that change was reverted.
-- `test-rule_counters-overload`: both ports on distinct rules of one counter
-  bank in every cycle exceed the bank's one update per cycle, and increments
-  are lost. Line-rate traffic cannot sustain it, but a burst of dropped
-  frames released from both windows at once can.
+- `top-rule-counter-retired`, `top-event-delete` and `top-drop-revalidated`:
+  the retired-rule pair, delete records and `revalidated` drops need the
+  sweeper, which is not connected.
+- `top-rule-counters-release`: a rule counter read misses a frame that began
+  on TX before the read but had not been sent out in full.
 - `make coverage-check`: lines (98.5%) and branches (97.2%) meet 90%, but 9
   of the 41 test plan cover points are never reached: the five delete
   events, the revalidated drop and the revalidating walk (the sweeper is not
@@ -192,30 +236,59 @@ Weaknesses found by tests, probes or reasoning:
 - The miss merge proof covers the tracker alone at 3 entries and 4 frame
   handles; its handle contract is weaker than the real one.
 - The lookup unit testbench fails at the layout size (seed 4, outside
-  `make test`): its model has no table capacity, and port-0 hits were
-  refused as `classifier_busy` because the read queue was full. Its flood
-  phase at full size also has little margin: small shifts of timing or of
-  the bucket spread make it refuse a port-0 hit as `classifier_busy`.
+  `make test`), because its model has no table capacity: its 15 failed
+  checks are frames refused as `table_full` that the model lets pass. It
+  accepts `classifier_busy` only for misses. The specification also allows
+  it for a frame of a connection that is not resident in the tracker while
+  its own port holds `MISS_CAP` entries or no entry is free, and no run of
+  `make test-lookup` meets that case.
+- The whole engine's clock estimate moves by tens of picoseconds with
+  changes outside the path that sets it. The policy loader's path went from
+  86 to 160 ps with the lookup core's area changes, and to 144 ps after one
+  further condition changed in the lookup outcome, although the loader was
+  not changed (`make synth`).
 - The round-robin hand-out of waiting frames is bounded in pops, not in
   cycles (at most 63 pops pass over a ready entry at full size), and the
   merge list proof checks 10 steps from reset besides its k-induction.
 - The ACL's 10-cycle search-to-lookup distance, and the rule that a tag's
   search result must not land in the cycle that tag's lookup is accepted,
   are the caller's duties and are checked only by simulation assertions.
-- An ACL column write needs 273 idle slice cycles, so loads are slow on an
-  idle ACL and wait indefinitely under a flood (specified).
+- An ACL column write needs 16 idle slice cycles, so loads wait
+  indefinitely under a flood that reads the slices in every cycle
+  (specified).
 - The loader's ADD scans and shifts its interval lists one entry at a time
-  (about 1,400 to 2,100 cycles per ADD at full size), so a 1,024-rule build
-  with about 255 intervals per field takes about 4 ms.
+  (about 400 to 1,100 cycles per ADD on average at full size, `make
+  test-loader`, growing with the lists), so a 1,024-rule build with about
+  255 intervals per field takes milliseconds.
+- The loader's free row search takes two cycles after a change of field,
+  and the sequencer waits for it in its check and settle steps. Only the
+  simulation assertion on a taken row checks that the wait is long enough.
 - The loader's drain assumes that `generation_busy` shows a lookup within 3
   cycles of the generation flip.
-- `vfw_policy_loader.sv` (about 690 lines of logic), `vfw_csr.sv` (about 620)
-  and `vfw_sweeper.sv` (about 670) exceed the 600-line guideline.
+- `vfw_sweeper.sv` (about 670 lines of logic) exceeds the 600-line guideline.
+- With eight lane output entries in place of six (tried while moving them
+  to a macro), `top-buffer-pressure` saw complete frames on TX1 that its
+  scoreboard did not expect. The lane keeps six entries, with which the test
+  passes, and the cause was not found.
 - The sweeper's aging and walk share one bucket register, so a walk stalled
   under a flood also holds aging back; the aging schedule holds only for
   `TICK_DIVIDER` of 8 or more. An IPv6 insert that evicts two IPv4
   occupants and cannot take the second leaves the first deleted. A
   revalidating walk looks directions up with the fragment flags clear.
+- The rule counters are exact only while each RX port stays within the
+  100 Gb/s line rate. Frames sent faster than that, all counted against
+  distinct rules of one counter bank, can overflow a port's update queue,
+  which only a simulation assertion reports. Under a burst into one bank a
+  rule counter read waits for the queued updates (85 cycles at most in
+  `make test-rule_counters-overload`).
+- Until the commit walk is connected, a rule slot that the loader reuses
+  also counts the frames of connections that still hold the slot's old rule.
+- The rule counters meet the clock by 2 ps alone (`make
+  synth-rule_counters`); the path runs from a port queue's head through the
+  bank's combining registers.
+- The event buffer takes 16 register-file macros (23,552 bits) for 10
+  records of 337 bits, because each source writes whole records into a bank
+  of its own.
 - The rule counters assume no rule-counted frame during their clearing pass
   after reset (`CFG.rules/4` cycles), which the table's longer walk
   guarantees in the engine.
@@ -234,8 +307,8 @@ Weaknesses found by tests, probes or reasoning:
   connections older than the last commit while the walk is missing, tells
   forward decisions apart by rule only through host copies, accepts
   `table_full` for IPv6 inserts and for IPv4 inserts past 3/4 occupancy
-  because it cannot know the keyed hashes, checks events only for a second
-  create of a live key and a delete of an unknown key, and takes the table
+  because it cannot know the keyed hashes, compares event records field by
+  field only in the tests of `dv/top/stats.mk`, and takes the table
   as possibly ready anywhere between the walk and 20,000 cycles after reset.
 - The loader testbench skips the R11 sets at the layout size (no free
   slots), does not check `LOAD_ROWS` and `LOAD_FREE` during a drain (the
