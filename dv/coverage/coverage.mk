@@ -8,10 +8,13 @@ COVERAGE_TIMEOUT ?= 900
 coverage_run = python3 dv/coverage/coverage.py --out $(COVERAGE_BUILD) \
   --top-tests "$(TOP_TESTS)"
 
+# Files that top-level tests read and make writes first
+COVERAGE_INPUTS := $(STATS_REGS_H)
+
 # Builds, runs and reports. Fails on a build or run that fails, a data file
 # that is missing or not understood, or an exclusion that leaves out nothing
 # or something reached, never on the figures themselves.
-coverage:
+coverage: $(COVERAGE_INPUTS)
 	@echo "coverage: $(words $(TOP_TESTS)) top-level targets, unit runs of dv/coverage/runs.tsv"
 	@$(coverage_run) --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT)
 

@@ -37,6 +37,8 @@ COVER_TYPES = ("user", "covergroup")
 # reports them.
 PROOF_DIR = "dv/formal/"
 
+TOP_FILES = "dv/top/files.f"
+
 
 class CheckError(Exception):
     pass
@@ -68,7 +70,7 @@ def read_table(path, columns):
     return rows
 
 
-def top_runs(targets, build):
+def top_runs(targets, builds):
     """Runs of the top-level test targets, read from their make recipes.
 
     Every top-level test calls top_sim or top_sim_random of top.mk. Both are
@@ -79,7 +81,7 @@ def top_runs(targets, build):
     for target in skips:
         if target not in targets:
             raise CheckError(f"skipped.tsv: {target} is not a top-level test")
-    fields = "$@;$(1);$(2);$(3);$(4);$(5)"
+    fields = "$@;$(1);$(2);$(3);$(4);$(5) $(TOP_ARGS)"
     command = ["make", "-n", "--no-print-directory",
                f"top_sim=echo 'COVERAGE_RUN;{fields};plain'",
                f"top_sim_random=echo 'COVERAGE_RUN;{fields};random'", *targets]
@@ -96,10 +98,16 @@ def top_runs(targets, build):
         if not match:
             raise CheckError(f"top-level test recipe not understood: {line.strip()}")
         target, name, seed, test, passed, extra, start = match.groups()
+        # Defines choose the build, the other arguments go to the run
+        defines = {word[len("+define+"):] for word in extra.split() if word.startswith("+define+")}
+        plusargs = [word for word in extra.split() if not word.startswith("+define+")]
+        build = builds.get(frozenset(defines))
+        if build is None:
+            raise CheckError(f"{target}: no top build with defines {sorted(defines)}")
         found[target] = {
             "build": build, "run": name, "seed": seed,
             "random_start": "vfw_top" if start == "random" else "-",
-            "plusargs": " ".join([f"+TEST={test}", *extra.split()]),
+            "plusargs": " ".join([f"+TEST={test}", *plusargs]),
             "checks": f"^PASS: {re.escape(passed)}$", "number": f"{target} recipe",
         }
     runs = []
@@ -109,9 +117,6 @@ def top_runs(targets, build):
             skipped.append((target, skips[target]["reason"]))
         elif target not in found:
             raise CheckError(f"{target}: not a top_sim test and not in skipped.tsv")
-        elif "+define+" in found[target]["plusargs"]:
-            raise CheckError(f"{target}: needs a build with other defines, "
-                             f"and is not in skipped.tsv")
         else:
             runs.append(found[target])
     return runs, skipped
@@ -123,18 +128,25 @@ def plan(targets):
                       ["build", "run", "seed", "random_start", "plusargs", "checks"])
     if not targets:
         raise CheckError("no top-level test given (--top-tests)")
-    if "top" not in [build["build"] for build in builds]:
-        raise CheckError("builds.tsv: no build named top")
-    if any(run["build"] == "top" for run in runs):
-        raise CheckError("runs.tsv: runs of the top build come from the top-level tests")
-    derived, skipped = top_runs(targets, "top")
+    # Builds of the top-level testbench, by their defines
+    top_builds = {}
+    for build in builds:
+        if build["files"] == TOP_FILES:
+            defines = frozenset() if build["defines"] == "-" else frozenset(
+                build["defines"].split(","))
+            top_builds[defines] = build["build"]
+    if frozenset() not in top_builds:
+        raise CheckError(f"builds.tsv: no build of {TOP_FILES} without defines")
+    if any(run["build"] in top_builds.values() for run in runs):
+        raise CheckError("runs.tsv: runs of the top builds come from the top-level tests")
+    derived, skipped = top_runs(targets, top_builds)
     runs = derived + runs
     names = [build["build"] for build in builds]
     if len(set(names)) != len(names):
         raise CheckError("builds.tsv: a build is named twice")
     for build in builds:
         for path in [build["files"]] + extra_files(build):
-            if not Path(path).is_file():
+            if not (Path(path).is_dir() if path.endswith("/") else Path(path).is_file()):
                 raise CheckError(f"builds.tsv:{build['number']}: {path} missing")
     for run in runs:
         if run["build"] not in names:
@@ -190,8 +202,18 @@ def build_one(build, out, jobs, log):
     directory.mkdir(parents=True, exist_ok=True)
     for stale in list(directory.glob("*.dat")) + list(directory.glob("*.log")):
         stale.unlink()
+    # Extra files are sources, C++ files of DPI functions included, and a
+    # name that ends in / is an include folder of those files
+    extra = []
+    for path in extra_files(build):
+        if path.endswith("/"):
+            extra += ["-CFLAGS", f"-I{Path(path).resolve()}"]
+        elif path.endswith((".c", ".cpp")):
+            extra.append(str(Path(path).resolve()))
+        else:
+            extra.append(path)
     command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
-               "--Mdir", str(directory / "obj"), "-f", build["files"], *extra_files(build),
+               "--Mdir", str(directory / "obj"), "-f", build["files"], *extra,
                "--top-module", build["top"], "-o", "sim"]
     if build["defines"] != "-":
         command += [f"+define+{define}" for define in build["defines"].split(",")]
@@ -252,9 +274,10 @@ def run_one(run, out, timeout, log):
 
 
 def build_and_run(builds, runs, out, jobs, timeout, log):
-    # Builds are listed longest first. The first build gets half of the jobs,
-    # the others two each, and each build's runs are queued as soon as it is
-    # done, so the runs of small builds fill the cores while the top compiles.
+    # Builds are listed longest first. The top builds get half of the jobs
+    # each, the others two each, and each build's runs are queued as soon as
+    # it is done, so the runs of small builds fill the cores while the top
+    # compiles.
     run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=jobs)
     run_futures = []
     futures_lock = threading.Lock()
@@ -269,8 +292,8 @@ def build_and_run(builds, runs, out, jobs, timeout, log):
     workers = max(2, jobs // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as build_pool:
         futures = [build_pool.submit(build_then_queue, build,
-                                     max(2, jobs // 2) if index == 0 else 2)
-                   for index, build in enumerate(builds)]
+                                     max(2, jobs // 2) if build["files"] == TOP_FILES else 2)
+                   for build in builds]
         for future in futures:
             future.result()
     while True:
