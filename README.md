@@ -106,9 +106,9 @@ full configuration unless stated.
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 43 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
-| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.5% (2,644 of 2,684 lines) | `make coverage` |
-| Branch coverage of `rtl/`, same runs | 90% | 97.2% (1,495 of 1,538 branches) | `make coverage` |
-| Test plan cover points at the top | every one reached | 32 of 41 reached | `make coverage`, `make coverage-check` |
+| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.1% (2,664 of 2,716 lines) | `make coverage` |
+| Branch coverage of `rtl/`, same runs | 90% | 97.1% (1,568 of 1,614 branches) | `make coverage` |
+| Test plan cover points at the top | every one reached | 34 of 41 reached | `make coverage`, `make coverage-check` |
 | Parser covergroup bins, reachable combinations | every one reached | 401 of 401 | `make coverage` |
 
 Synthesis figures are the synthesis tool's estimates before placement. No
@@ -190,19 +190,17 @@ Tests and checks that fail now and are kept out of `make ci`:
   sweeper, which is not connected.
 - `top-rule-counters-release`: a rule counter read misses a frame that began
   on TX before the read but had not been sent out in full.
-- `make coverage-check`: lines (98.5%) and branches (97.2%) meet 90%, but 9
+- `make coverage-check`: lines (98.1%) and branches (97.1%) meet 90%, but 7
   of the 41 test plan cover points are never reached: the five delete
-  events, the revalidated drop and the revalidating walk (the sweeper is not
-  connected), a commit with lookups of the old generation in flight (the
-  only tests that commit under traffic, `top-acl-random-N`, fail under
-  Verilator and are not run), and a token bucket refusal (no top-level test
-  sets a token rate). The files below 90% are `vfw_csr_lookup.sv` (lines
-  73%, branches 64%, arms that return at once, which Verilator does not
-  count), `vfw_lookup_outcome.sv` (branches 81%: flush at resolve or ACL
-  answer, provisional decision entries, denied reopening SYNs, admission
-  refusals without a rule hit, cancelled inserts) and
-  `vfw_policy_loader_mem.sv` (branches 83%: no added rule shares a port
-  boundary already in the list).
+  events and the revalidated drop (the sweeper is not connected), and a
+  commit with lookups of the old generation in flight (the only passing
+  tests that commit under traffic, `top-acl-random-N`, fail under Verilator
+  and are not run). The files below 90% are `vfw_csr_lookup.sv` (lines 69%,
+  branches 71%) and `vfw_csr_control.sv` (lines 77%, branches 75%), whose
+  register decode arms return at once, which Verilator does not count, and
+  `vfw_lookup_outcome.sv` (branches 89%: flush at resolve or ACL answer,
+  provisional decision entries, admission refusals without a rule hit,
+  cancelled inserts).
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
@@ -220,10 +218,9 @@ Weaknesses found by tests, probes or reasoning:
   model starts random under Verilator and fails at time 0), and runs
   `test-acl` at the layout size on seed 1 only, since seeds 2 and 3 stop on
   the testbench's own stimulus precondition under Verilator's random stream.
-- Coverage is measured at the full size at the top, and at the layout size
-  only in the ACL unit testbench. The loader unit testbench is not part of
-  the coverage runs (13 minutes under Verilator), and Verilator draws other
-  random streams than the simulator at the same seeds.
+- The loader unit testbench is not part of the coverage runs (13 minutes
+  under Verilator), and Verilator draws other random streams than the
+  simulator at the same seeds.
 - Write-back of an IPv6 connection writes only the first way of its pair
   (the second holds only address bits, which do not change).
 - The connection table's time input is held while inserts are in flight, so
