@@ -92,7 +92,8 @@ package vfw_lookup_pkg;
     OP_INSERTED  = 3'd3,  // insert answer
     OP_APPLY     = 3'd4,  // end of frame of a checked frame
     OP_POP       = 3'd5,  // next waiting frame of a resolved entry
-    OP_WRITEBACK = 3'd6   // entry idle and changed
+    OP_WRITEBACK = 3'd6,  // entry idle and changed
+    OP_ATTACH    = 3'd7   // sweeper order to an attached entry
   } vfw_state_op_e;
 
   // Entry life
@@ -102,7 +103,8 @@ package vfw_lookup_pkg;
     PHASE_ACL      = 3'd2,  // waiting for the ACL or the insert
     PHASE_RESIDENT = 3'd3,  // holds the connection state
     PHASE_DROPPED  = 3'd4,  // first frame dropped, waiting frames handed out
-    PHASE_DOOMED   = 3'd5   // slot being deleted, waiting frames dropped
+    PHASE_DOOMED   = 3'd5,  // slot being deleted, waiting frames dropped
+    PHASE_SWEEP    = 3'd6   // key locked by the sweeper, frames wait
   } vfw_entry_phase_e;
 
   // Bucket compare result

@@ -5,12 +5,15 @@
 module vfw_miss_tracker
   import vfw_pkg::*;
   import vfw_lookup_pkg::*;
+  import vfw_sweep_pkg::*;
 #(
     parameter  vfw_cfg_t    CFG        = VfwCfgDefault,
     parameter  type         req_t      = vfw_lookup_req_t,
     parameter  type         cmd_t      = vfw_entry_cmd_t,
     parameter  type         key_t      = vfw_key_t,
     parameter  type         handle_t   = vfw_handle_t,
+    parameter  type         lock_req_t = vfw_lock_req_t,
+    parameter  type         lock_rsp_t = vfw_lock_rsp_t,
     parameter  int unsigned SPARE      = 16,
     localparam int unsigned Entries    = CFG.tracker_entries,
     localparam int unsigned EntryBits  = TrackerBits,
@@ -74,6 +77,27 @@ module vfw_miss_tracker
     input  logic                     writeback_ack,
     input  logic [    EntryBits-1:0] writeback_ack_entry,
 
+    // Sweeper locks, matched against the entries as lookups are
+    input  logic      lock_valid,
+    output logic      lock_ready,
+    input  lock_req_t lock_req,
+    output logic      lock_rsp_valid,
+    output lock_rsp_t lock_rsp,
+
+    // Release of the sweeper's entry. Frames that waited on it read the
+    // buckets again, or drop as revalidated after a revalidation delete.
+    input  logic                    unlock_valid,
+    output logic                    unlock_ready,
+    input  logic    [EntryBits-1:0] unlock_entry,
+    input  logic                    unlock_revalidated,
+    output logic                    reread_valid,
+    output handle_t                 reread_handle,
+    output logic                    waiter_first,
+
+    // Order taken for an entry answered as attached
+    input logic                 attach_taken,
+    input logic [EntryBits-1:0] attach_taken_entry,
+
     output logic empty,
     output logic [Ports-1:0][EntryBits:0] miss_held_count
 );
@@ -135,19 +159,29 @@ module vfw_miss_tracker
   logic                 alloc_now;
   entry_t               alloc_entry;
   logic                 m1_valid_q;
+  logic                 m1_lock_q;
+  logic                 m1_lock_walk_q;
   req_t                 m1_req_q;
   logic   [Entries-1:0] m1_match_q;
   logic                 m1_forward_q;
   entry_t               m1_forward_entry_q;
   logic                 cacheable;
+  logic                 lock_fire;
+  key_t                 compare_key;
 
-  assign cacheable = !req.rec.fragment;
+  // A lock request takes the compare in a cycle with no lookup
+  assign lock_ready  = !req_valid;
+  assign lock_fire   = lock_valid && lock_ready;
+  assign compare_key = req_valid ? req.key : lock_req.key;
+  assign cacheable   = !req_valid || !req.rec.fragment;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m1_valid_q <= 1'b0;
+      m1_lock_q  <= 1'b0;
     end else begin
       m1_valid_q <= req_valid;
+      m1_lock_q  <= lock_fire;
     end
   end
 
@@ -156,10 +190,15 @@ module vfw_miss_tracker
   always_ff @(posedge clk) begin
     if (req_valid) begin
       m1_req_q <= req;
+    end else if (lock_fire) begin
+      m1_req_q.key   <= lock_req.key;
+      m1_lock_walk_q <= lock_req.walk;
+    end
+    if (req_valid || lock_fire) begin
       for (int e = 0; e < Entries; e++) begin
-        m1_match_q[e] <= cacheable && live[e] && (key_q[e] == req.key);
+        m1_match_q[e] <= cacheable && live[e] && (key_q[e] == compare_key);
       end
-      m1_forward_q       <= cacheable && alloc_now && (m1_req_q.key == req.key);
+      m1_forward_q       <= cacheable && alloc_now && (m1_req_q.key == compare_key);
       m1_forward_entry_q <= alloc_entry;
     end
   end
@@ -223,8 +262,44 @@ module vfw_miss_tracker
     end
   end
 
-  assign alloc_now   = match_alloc;
+  // Lock answers. Only the walk attaches, and only to an entry that holds
+  // the connection.
+  logic lock_grant;
+
+  assign lock_grant     = m1_lock_q && !hit && free_found && !flushing;
+  assign lock_rsp_valid = m1_lock_q;
+
+  always_comb begin
+    lock_rsp = '0;
+    if (hit) begin
+      lock_rsp.entry = hit_entry;
+      lock_rsp.result = (m1_lock_walk_q && phase_q[hit_entry] == PHASE_RESIDENT) ? LOCK_ATTACH
+          : LOCK_HELD;
+    end else begin
+      lock_rsp.entry  = free_entry;
+      lock_rsp.result = lock_grant ? LOCK_GRANTED : LOCK_FULL;
+    end
+  end
+
+  assign alloc_now   = match_alloc || lock_grant;
   assign alloc_entry = free_entry;
+
+  // An entry answered as attached stays until its order has been taken,
+  // because the order names it
+  logic   attach_hold_q;
+  entry_t attach_hold_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attach_hold_q       <= 1'b0;
+      attach_hold_entry_q <= '0;
+    end else if (lock_rsp_valid && lock_rsp.result == LOCK_ATTACH) begin
+      attach_hold_q       <= 1'b1;
+      attach_hold_entry_q <= lock_rsp.entry;
+    end else if (attach_taken) begin
+      attach_hold_q <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Waiting frames and write-backs to hand out
@@ -270,6 +345,7 @@ module vfw_miss_tracker
           && dirty_q[e]
           && !writeback_q[e] && !busy[e];
       release_ready[e] = inflight_q[e] == '0 && !busy[e] && !writeback_q[e]
+          && !(attach_hold_q && attach_hold_entry_q == entry_t'(e))
           && !(match_valid && (match_check || match_append) && match_entry == entry_t'(e))
           && (phase_q[e] == PHASE_DROPPED || phase_q[e] == PHASE_DOOMED
               || (phase_q[e] == PHASE_RESIDENT && ((!dirty_q[e] && short_of_entries) || flushing)));
@@ -371,16 +447,38 @@ module vfw_miss_tracker
   end
 
   // ==========================================================================
-  // Entry updates
+  // Sweeper release
   // ==========================================================================
 
   logic         join_now;
   logic         append_now;
   handle_bits_t join_handle;
 
-  assign join_now    = match_valid && (match_check || match_append);
-  assign append_now  = match_valid && match_append;
+  assign join_now = match_valid && (match_check || match_append);
+  assign append_now = match_valid && match_append;
   assign join_handle = handle_bits_t'(m1_req_q.handle);
+
+  // First frame to wait on the sweeper's entry, whose bucket places the
+  // caller keeps for the read after the release
+  assign waiter_first = append_now && phase_q[match_entry] == PHASE_SWEEP
+      && waiting_q[match_entry] == '0;
+
+  // The release waits for a cycle with no allocation, which would take the
+  // read queue, and no frame joining the entry
+  logic unlock_fire;
+  logic unlock_waiting;
+
+  assign unlock_ready   = !alloc_now && read_room
+      && !(join_now && match_entry == unlock_entry);
+  assign unlock_fire    = unlock_valid && unlock_ready;
+  assign unlock_waiting = waiting_q[unlock_entry] != '0;
+  assign reread_valid   = unlock_fire && unlock_waiting && !unlock_revalidated;
+
+  assign reread_handle  = handle_t'(head_q[unlock_entry]);
+
+  // ==========================================================================
+  // Entry updates
+  // ==========================================================================
 
   // Link behind the tail only while a frame stays listed
   logic link_behind;
@@ -406,16 +504,17 @@ module vfw_miss_tracker
         logic   appended;
         logic   finished;
         count_t waiting;
-        popped   = cmd.valid && cmd.pop && cmd.entry == entry_t'(e);
+        popped   = (cmd.valid && cmd.pop && cmd.entry == entry_t'(e))
+            || (reread_valid && unlock_entry == entry_t'(e));
         appended = append_now && match_entry == entry_t'(e);
         finished = cmd.valid && cmd.done && cmd.entry == entry_t'(e);
-        waiting  = waiting_q[e];
+        waiting = waiting_q[e];
 
-        if (match_alloc && free_entry == entry_t'(e)) begin
-          phase_q[e]      <= PHASE_READ;
+        if (alloc_now && free_entry == entry_t'(e)) begin
+          phase_q[e]      <= lock_grant ? PHASE_SWEEP : PHASE_READ;
           drop_valid_q[e] <= 1'b0;
-          miss_held_q[e]  <= 1'b1;
-          inflight_q[e]   <= count_t'(1);
+          miss_held_q[e]  <= !lock_grant;
+          inflight_q[e]   <= count_t'(!lock_grant);
           waiting_q[e]    <= '0;
           pop_busy_q[e]   <= 1'b0;
           dirty_q[e]      <= 1'b0;
@@ -450,6 +549,15 @@ module vfw_miss_tracker
             phase_q[e]     <= PHASE_FREE;
             miss_held_q[e] <= 1'b0;
           end
+          if (unlock_fire && unlock_entry == entry_t'(e)) begin
+            if (!unlock_waiting) begin
+              phase_q[e] <= PHASE_FREE;
+            end else if (unlock_revalidated) begin
+              phase_q[e] <= PHASE_DOOMED;
+            end else begin
+              phase_q[e] <= PHASE_READ;
+            end
+          end
         end
       end
     end
@@ -460,10 +568,11 @@ module vfw_miss_tracker
     for (int e = 0; e < Entries; e++) begin
       logic popped;
       logic appended;
-      popped   = cmd.valid && cmd.pop && cmd.entry == entry_t'(e);
+      popped   = (cmd.valid && cmd.pop && cmd.entry == entry_t'(e))
+          || (reread_valid && unlock_entry == entry_t'(e));
       appended = append_now && match_entry == entry_t'(e);
 
-      if (match_alloc && free_entry == entry_t'(e)) begin
+      if (alloc_now && free_entry == entry_t'(e)) begin
         key_q[e]              <= m1_req_q.key;
         port_q[e]             <= m1_req_q.handle.port;
         first_upper_q[e]      <= m1_req_q.upper;
@@ -475,8 +584,10 @@ module vfw_miss_tracker
             first_upper_q[e]      <= cmd.first_upper;
             first_generation_q[e] <= cmd.first_generation;
           end
+          if (cmd.set_phase && (cmd.phase == PHASE_DROPPED || cmd.phase == PHASE_DOOMED)) begin
+            reason_q[e] <= cmd.drop_reason;
+          end
           if (cmd.set_phase && cmd.phase == PHASE_DROPPED) begin
-            reason_q[e]          <= cmd.drop_reason;
             drop_upper_q[e]      <= first_upper_q[e];
             drop_generation_q[e] <= first_generation_q[e];
             drop_rule_valid_q[e] <= cmd.drop_rule_valid;
@@ -486,6 +597,16 @@ module vfw_miss_tracker
             bank_q[e] <= cmd.bank;
             row_q[e]  <= cmd.row;
             way_q[e]  <= cmd.way;
+          end
+        end
+
+        // The first waiting frame reads the buckets in place of the sweeper
+        if (unlock_fire && unlock_entry == entry_t'(e)) begin
+          if (unlock_revalidated) begin
+            reason_q[e] <= DROP_REVALIDATED;
+          end else begin
+            first_upper_q[e]      <= frame_upper_q[head_q[e]];
+            first_generation_q[e] <= frame_generation_q[head_q[e]];
           end
         end
       end
@@ -558,14 +679,24 @@ module vfw_miss_tracker
 
   assign empty = live == '0;
 
+  // Entries the sweeper holds, for the checks
+  logic [Entries-1:0] phase_sweep;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      phase_sweep[e] = phase_q[e] == PHASE_SWEEP;
+    end
+  end
+
   // ==========================================================================
   // Unused fields
   // ==========================================================================
 
-  // The state stage keeps the first frame's handle itself
   logic unused_fields;
 
-  assign unused_fields = ^{cmd.first};
+  // The state stage keeps the first frame's handle itself, and a sweeper
+  // entry needs no slot place, since the sweeper writes its own slot
+  assign unused_fields = ^{cmd.first, lock_req.bank, lock_req.row, lock_req.way, phase_sweep};
 
   // ==========================================================================
   // Assertions
@@ -583,8 +714,37 @@ module vfw_miss_tracker
   end
 
   a_one_entry_per_key :
-  assert property (@(posedge clk) disable iff (!rst_n) match_alloc |-> !alloc_key_taken)
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_now |-> !alloc_key_taken)
   else $error("tracker: second entry allocated for one key");
+
+  a_one_sweeper_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(phase_sweep) <= 1)
+  else $error("tracker: the sweeper holds two entries");
+
+  a_lock_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(m1_valid_q && m1_lock_q))
+  else $error("tracker: lock request and lookup compared in one cycle");
+
+  a_unlock_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unlock_valid |-> phase_q[unlock_entry] == PHASE_SWEEP)
+  else $error("tracker: release of an entry the sweeper does not hold");
+
+  a_sweeper_entry_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cmd.valid && phase_q[cmd.entry] == PHASE_SWEEP))
+  else $error("tracker: state stage changed an entry the sweeper holds");
+
+  a_attach_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attach_taken |-> attach_hold_q && attach_taken_entry == attach_hold_entry_q
+      && live[attach_taken_entry])
+  else $error("tracker: attach order for an entry not answered as attached");
+
+  a_attach_answer_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_rsp_valid && lock_rsp.result == LOCK_ATTACH |-> !attach_hold_q)
+  else $error("tracker: second attach answer before the first order");
 
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) match_valid |-> $onehot(

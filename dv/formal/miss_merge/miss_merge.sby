@@ -30,7 +30,7 @@ lists_bmc: read_slang -DFORMAL -DSYNTHESIS -DMERGE_PROOF_NO_INVARIANTS -G ENTRIE
 lists_bmc:   --top vfw_miss_tracker_harness \
 cover: read_slang -DFORMAL -DSYNTHESIS -G ENTRIES=3 -G INDEX_BITS=2 \
 cover:   --top vfw_miss_tracker_harness \
-  vfw_pkg.sv vfw_tcp_pkg.sv vfw_lookup_pkg.sv vfw_miss_tracker.sv \
+  vfw_pkg.sv vfw_tcp_pkg.sv vfw_lookup_pkg.sv vfw_sweep_pkg.sv vfw_miss_tracker.sv \
   vfw_miss_tracker_check.sv vfw_miss_tracker_bind.sv vfw_miss_tracker_harness.sv
 prep -top vfw_miss_tracker_harness
 async2sync
@@ -39,6 +39,7 @@ async2sync
 rtl/vfw_pkg.sv
 rtl/vfw_tcp_pkg.sv
 rtl/vfw_lookup_pkg.sv
+rtl/vfw_sweep_pkg.sv
 rtl/vfw_miss_tracker.sv
 dv/formal/miss_merge/vfw_miss_tracker_check.sv
 dv/formal/miss_merge/vfw_miss_tracker_bind.sv

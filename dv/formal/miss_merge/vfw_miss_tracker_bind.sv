@@ -10,6 +10,7 @@ bind vfw_miss_tracker vfw_miss_tracker_check #(
     .clk                (clk),
     .rst_n              (rst_n),
     .flushing           (flushing),
+    .sweep_quiet        (!m1_lock_q && !attach_hold_q && !(|phase_sweep)),
     .req_valid          (req_valid),
     .req_handle         (req.handle),
     .match_valid        (match_valid),

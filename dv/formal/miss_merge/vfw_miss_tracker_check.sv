@@ -18,6 +18,9 @@ module vfw_miss_tracker_check
 
     input logic flushing,
 
+    // No sweeper lock in these proofs, so none is compared or held
+    input logic sweep_quiet,
+
     // Lookups and their match result
     input logic                  req_valid,
     input logic [FRAME_BITS-1:0] req_handle,
@@ -435,6 +438,9 @@ module vfw_miss_tracker_check
 
   // One entry per key, and a frame one cycle behind the allocation of its
   // key joins that entry
+  p_sweep_quiet :
+  assert property (@(posedge clk) !rst_n || sweep_quiet);
+
   p_key_unique :
   assert property (@(posedge clk) !rst_n || !key_shared(live, key_q));
 

@@ -48,6 +48,20 @@ module vfw_miss_tracker_harness
 
   typedef logic [KEY_BITS-1:0] key_t;
 
+  // Sweeper locks are not driven in these proofs
+  typedef struct packed {
+    key_t                     key;
+    logic                     walk;
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [WayBits-1:0]       way;
+  } lock_req_t;
+
+  typedef struct packed {
+    logic [1:0]           result;
+    logic [EntryBits-1:0] entry;
+  } lock_rsp_t;
+
   typedef struct packed {
     logic generation;
     logic fragment;
@@ -113,6 +127,8 @@ module vfw_miss_tracker_harness
       .cmd_t   (vfw_entry_cmd_t),
       .key_t   (key_t),
       .handle_t(handle_t),
+      .lock_req_t(lock_req_t),
+      .lock_rsp_t(lock_rsp_t),
       .SPARE   (SPARE)
   ) u_tracker (
       .clk                 (clk),
@@ -154,6 +170,20 @@ module vfw_miss_tracker_harness
       .writeback_take      (writeback_take),
       .writeback_ack       (writeback_ack),
       .writeback_ack_entry (writeback_ack_entry),
+      .lock_valid          (1'b0),
+      .lock_ready          (),
+      .lock_req            ('0),
+      .lock_rsp_valid      (),
+      .lock_rsp            (),
+      .unlock_valid        (1'b0),
+      .unlock_ready        (),
+      .unlock_entry        ('0),
+      .unlock_revalidated  (1'b0),
+      .reread_valid        (),
+      .reread_handle       (),
+      .waiter_first        (),
+      .attach_taken        (1'b0),
+      .attach_taken_entry  ('0),
       .empty               (empty),
       .miss_held_count     (miss_held_count)
   );
