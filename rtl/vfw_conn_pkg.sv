@@ -28,6 +28,18 @@ package vfw_conn_pkg;
     logic [BankTagBits-1:0]   tag;
   } vfw_insert_req_t;
 
+  // Both buckets of an insert, as it gave them
+  typedef struct packed {
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [BankBits-1:0]      other_bank;
+    logic [BucketRowBits-1:0] other_row;
+    logic                     pair;
+  } vfw_insert_places_t;
+
+  // Ring slots that hold the data of open inserts
+  localparam int unsigned InsertSlotBits = 3;
+
   // After a write, bank, row, way and pair name the slot taken. After an
   // eviction they name the ways to free, and ways holds that bucket as read.
   // When both buckets are full, ways holds the preferred bucket.

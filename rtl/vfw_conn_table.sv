@@ -38,11 +38,26 @@ module vfw_conn_table
     output logic        insert_rsp_valid,
     output insert_rsp_t insert_rsp,
 
+    // An insert run again after an eviction takes its data from the ring
+    // slot it left, and its answer names that slot and both buckets
+    input  logic                                    insert_retry,
+    input  logic               [InsertSlotBits-1:0] insert_slot,
+    output logic               [InsertSlotBits-1:0] insert_rsp_slot,
+    output logic                                    insert_rsp_retry,
+    output vfw_insert_places_t                      insert_rsp_places,
+
     input  logic op_valid,
     output logic op_ready,
     input  req_t op_req,
     output logic op_rsp_valid,
-    output rsp_t op_rsp
+    output rsp_t op_rsp,
+
+    // Banks that no lookup read or insert wants in this cycle
+    output logic [Banks-1:0] spare,
+
+    // Connection removed by a flush, its first way and the way after it
+    output logic                     flush_valid,
+    output logic [1:0][SlotBits-1:0] flush_ways
 );
 
   // ==========================================================================
@@ -64,36 +79,112 @@ module vfw_conn_table
   // Initialization and flush walk
   // ==========================================================================
 
-  // The walk clears one row of every bank per cycle. A flush waits for the
-  // insert pipeline to drain so that no insert writes behind the walk.
-  logic walking_q;
-  row_t walk_row_q;
-  logic flush_pending_q;
-  logic open;
-  logic walk_start;
-  logic insert_busy;
-  logic insert_fire;
+  // After reset the walk clears one row of every bank per cycle. A flush
+  // waits for the insert pipeline to drain so that no insert writes behind
+  // its walk, which reads each bucket, hands out one connection per cycle
+  // for its delete event, and then clears the bucket.
+  localparam int unsigned IndexBits = BankBits + RowBits;
 
-  assign open       = !walking_q && !flush_pending_q;
-  assign ready      = open;
-  assign walk_start = (flush || flush_pending_q) && !walking_q && !insert_busy && !insert_fire;
+  typedef logic [IndexBits-1:0] index_t;
+
+  logic   [  Banks-1:0][Ways-1:0][SlotBits-1:0] bank_rdata;
+
+  logic                                         walking_q;
+  row_t                                         walk_row_q;
+  logic                                         flush_pending_q;
+  logic                                         open;
+  logic                                         walk_start;
+  logic                                         insert_busy;
+  logic                                         insert_fire;
+  logic                                         flush_walk_q;
+  logic                                         flush_primed_q;
+  logic                                         flush_fresh_q;
+  index_t                                       flush_index_q;
+  logic   [   Ways-1:0]                         flush_mask_q;
+  logic   [   Ways-1:0]                         flush_left;
+  logic   [   Ways-1:0]                         flush_rest;
+  logic   [WayBits-1:0]                         flush_way;
+  logic                                         flush_bucket_done;
+  logic                                         flush_read;
+  index_t                                       flush_read_index;
+  bank_t                                        flush_bank;
+  row_t                                         flush_row;
+
+  assign open = !walking_q && !flush_pending_q && !flush_walk_q;
+  assign ready = open;
+  assign walk_start = (flush || flush_pending_q) && !walking_q && !flush_walk_q && !insert_busy
+      && !insert_fire;
+
+  assign flush_bank = flush_index_q[BankBits-1:0];
+  assign flush_row = row_t'(flush_index_q >> BankBits);
+
+  // First ways of the bucket in hand, lowest first
+  always_comb begin
+    logic [Ways-1:0] first;
+    for (int w = 0; w < Ways; w++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      vfw_slot_t way_slot;
+      /* verilator lint_on UNUSEDSIGNAL */
+      way_slot = vfw_slot_t'(bank_rdata[flush_bank][w]);
+      first[w] = way_slot.valid && !way_slot.second_half;
+    end
+    flush_left = flush_fresh_q ? first : flush_mask_q;
+    flush_way  = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (flush_left[w]) flush_way = WayBits'(w);
+    end
+    flush_rest            = flush_left;
+    flush_rest[flush_way] = 1'b0;
+  end
+
+  assign flush_bucket_done = flush_walk_q && flush_primed_q && flush_rest == '0;
+  assign flush_read        = flush_walk_q && (!flush_primed_q || flush_bucket_done)
+      && !(flush_primed_q && flush_index_q == index_t'(CFG.buckets - 1));
+  assign flush_read_index = flush_primed_q ? flush_index_q + 1'b1 : flush_index_q;
+  assign flush_valid = flush_walk_q && flush_primed_q && flush_left != '0;
+  assign flush_ways[0] = bank_rdata[flush_bank][flush_way];
+  assign flush_ways[1] = bank_rdata[flush_bank][flush_way|WayBits'(1)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walking_q       <= 1'b1;
       walk_row_q      <= '0;
       flush_pending_q <= 1'b0;
+      flush_walk_q    <= 1'b0;
+      flush_primed_q  <= 1'b0;
+      flush_fresh_q   <= 1'b0;
+      flush_index_q   <= '0;
     end else begin
       if (walking_q) begin
         walk_row_q <= walk_row_q + 1'b1;
         if (walk_row_q == row_t'(Rows - 1)) begin
           walking_q <= 1'b0;
         end
-      end else if (walk_start) begin
-        walking_q  <= 1'b1;
-        walk_row_q <= '0;
       end
       flush_pending_q <= (flush || flush_pending_q) && !walk_start;
+
+      if (walk_start) begin
+        flush_walk_q   <= 1'b1;
+        flush_primed_q <= 1'b0;
+        flush_index_q  <= '0;
+      end else if (flush_walk_q) begin
+        flush_fresh_q <= flush_read;
+        if (!flush_primed_q) begin
+          flush_primed_q <= 1'b1;
+        end else if (flush_bucket_done) begin
+          if (flush_index_q == index_t'(CFG.buckets - 1)) begin
+            flush_walk_q <= 1'b0;
+          end else begin
+            flush_index_q <= flush_index_q + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_walk_q && flush_primed_q) begin
+      flush_mask_q <= flush_rest;
     end
   end
 
@@ -101,16 +192,15 @@ module vfw_conn_table
   // Insert pipeline
   // ==========================================================================
 
-  logic    [     Banks-1:0][Ways-1:0][SlotBits-1:0] bank_rdata;
-  logic    [LockStages-1:0]                         lock_valid;
-  logic    [LockStages-1:0][     1:0][BankBits-1:0] lock_bank;
-  logic    [LockStages-1:0][     1:0][ RowBits-1:0] lock_row;
-  logic                                             write_valid;
-  bank_t                                            write_bank;
-  row_t                                             write_row;
-  logic    [      Ways-1:0]                         write_enable;
-  logic                                             write_pair;
-  bucket_t                                          write_data;
+  logic    [LockStages-1:0]                    lock_valid;
+  logic    [LockStages-1:0][1:0][BankBits-1:0] lock_bank;
+  logic    [LockStages-1:0][1:0][ RowBits-1:0] lock_row;
+  logic                                        write_valid;
+  bank_t                                       write_bank;
+  row_t                                        write_row;
+  logic    [      Ways-1:0]                    write_enable;
+  logic                                        write_pair;
+  bucket_t                                     write_data;
 
   vfw_conn_table_insert #(
       .ROWS (Rows),
@@ -121,6 +211,8 @@ module vfw_conn_table
       .rst_n       (rst_n),
       .accept      (insert_fire),
       .req         (insert_req),
+      .retry       (insert_retry),
+      .retry_slot  (insert_slot),
       .bank_rdata  (bank_rdata),
       .now         (now),
       .evict_idle  (evict_idle),
@@ -136,7 +228,10 @@ module vfw_conn_table
       .write_data  (write_data),
       .busy        (insert_busy),
       .rsp_valid   (insert_rsp_valid),
-      .rsp         (insert_rsp)
+      .rsp         (insert_rsp),
+      .rsp_slot    (insert_rsp_slot),
+      .rsp_retry   (insert_rsp_retry),
+      .rsp_places  (insert_rsp_places)
   );
 
   // ==========================================================================
@@ -298,6 +393,8 @@ module vfw_conn_table
   // when that one is held itself, which keeps op_ready free of the other
   // readies. The hold lasts at most the three cycles of an insert in flight,
   // and promotion bounds the wait in any case.
+  assign spare = ~(insert_wants | lookup_wants);
+
   assign op_ready = open && !write_busy[op_bank] && !op_locked
       && (op_promoted || (!insert_wants[op_bank] && !lookup_wants[op_bank]));
   assign op_fire = op_valid && op_ready;
@@ -319,7 +416,7 @@ module vfw_conn_table
     for (int w = 0; w < Ways; w++) begin
       op_ways[w]  = (WayBits'(w) == op_req.way)
           || (op_req.pair && (WayBits'(w) == (op_req.way | WayBits'(1))));
-      op_wdata[w] = (walking_q || (op_req.op == BANK_DELETE)) ? '0
+      op_wdata[w] = (walking_q || flush_walk_q || (op_req.op == BANK_DELETE)) ? '0
           : ((op_req.pair && w[0]) ? op_req.data[1] : op_req.data[0]);
     end
   end
@@ -329,11 +426,18 @@ module vfw_conn_table
       bank_enable[b] = '0;
       bank_write[b]  = 1'b0;
       bank_row[b]    = '0;
-      bank_wdata[b]  = write_busy[b] ? write_data : op_wdata;
+      bank_wdata[b]  = (write_busy[b] && !flush_walk_q) ? write_data : op_wdata;
       if (walking_q) begin
         bank_enable[b] = '1;
         bank_write[b]  = 1'b1;
         bank_row[b]    = walk_row_q;
+      end else if (flush_bucket_done && flush_bank == bank_t'(b)) begin
+        bank_enable[b] = '1;
+        bank_write[b]  = 1'b1;
+        bank_row[b]    = flush_row;
+      end else if (flush_read && flush_read_index[BankBits-1:0] == bank_t'(b)) begin
+        bank_enable[b] = '1;
+        bank_row[b]    = row_t'(flush_read_index >> BankBits);
       end else if (write_busy[b]) begin
         bank_enable[b] = write_enable;
         bank_write[b]  = 1'b1;
@@ -460,7 +564,7 @@ module vfw_conn_table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occupancy_q <= '0;
-    end else if (walking_q) begin
+    end else if (walking_q || flush_walk_q) begin
       occupancy_q <= '0;
     end else begin
       occupancy_q <= occupancy_q + OccupancyBits'(slots_added) - OccupancyBits'(slots_removed);

@@ -9,14 +9,18 @@ module vfw_conn_table_insert
     parameter  int unsigned ROWS       = 512,
     parameter  type         req_t      = vfw_insert_req_t,
     parameter  type         rsp_t      = vfw_insert_rsp_t,
+    parameter  type         places_t   = vfw_insert_places_t,
     localparam int unsigned RowBits    = (ROWS > 1) ? $clog2(ROWS) : 1,
     localparam int unsigned LockStages = 2
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic accept,
-    input req_t req,
+    // A retry runs an insert again from the slot data it left in the ring
+    input logic                      accept,
+    input req_t                      req,
+    input logic                      retry,
+    input logic [InsertSlotBits-1:0] retry_slot,
 
     input logic [Banks-1:0][Ways-1:0][SlotBits-1:0] bank_rdata,
 
@@ -38,7 +42,12 @@ module vfw_conn_table_insert
     output logic busy,
 
     output logic rsp_valid,
-    output rsp_t rsp
+    output rsp_t rsp,
+
+    // Ring slot and buckets of the answered insert, for a retry
+    output logic    [InsertSlotBits-1:0] rsp_slot,
+    output logic                         rsp_retry,
+    output places_t                      rsp_places
 );
 
   // ==========================================================================
@@ -207,12 +216,13 @@ module vfw_conn_table_insert
   // ==========================================================================
 
   // Slot data and buckets wait in small RAMs rather than in the stage
-  // registers. Each insert takes the ring slot of its accept cycle. The data
-  // is written in that cycle and read in stage 2, the buckets are written in
-  // stage 1 and read in stage 4. A slot is written again four cycles later,
-  // after its last read, and no read meets a write of its own slot.
-  localparam int unsigned RingDepth = 4;
-  localparam int unsigned RingBits = 2;
+  // registers. Each new insert takes the next ring slot, and its data stays
+  // there until the slot comes round again, so an insert that waits for an
+  // eviction can run again from it. The caller keeps fewer inserts open than
+  // the ring holds. The data is read in stage 2, the buckets are written in
+  // stage 1 and read in stage 4.
+  localparam int unsigned RingDepth = 2 ** InsertSlotBits;
+  localparam int unsigned RingBits = InsertSlotBits;
   localparam int unsigned DataBits = 2 * SlotBits;
 
   logic    [RingBits-1:0] ring_q;
@@ -225,19 +235,31 @@ module vfw_conn_table_insert
   logic    [DataBits-1:0] s3_data;
   bucket_t [ Buckets-1:0] held_bucket;
 
+  logic    [RingBits-1:0] accept_ring;
+  logic                   s1_retry_q;
+  logic                   s2_retry_q;
+  logic                   s3_retry_q;
+  logic                   s4_retry_q;
+
+  assign accept_ring = retry ? retry_slot : ring_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_q <= '0;
-    end else begin
+    end else if (accept && !retry) begin
       ring_q <= ring_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_ring_q <= ring_q;
-    s2_ring_q <= s1_ring_q;
-    s3_ring_q <= s2_ring_q;
-    s4_ring_q <= s3_ring_q;
+    s1_ring_q  <= accept_ring;
+    s2_ring_q  <= s1_ring_q;
+    s3_ring_q  <= s2_ring_q;
+    s4_ring_q  <= s3_ring_q;
+    s1_retry_q <= retry;
+    s2_retry_q <= s1_retry_q;
+    s3_retry_q <= s2_retry_q;
+    s4_retry_q <= s3_retry_q;
   end
 
   vfw_ram_1r1w #(
@@ -249,7 +271,7 @@ module vfw_conn_table_insert
       .read (s2_valid_q),
       .raddr(s2_ring_q),
       .rdata(s3_data),
-      .write(1'b1),
+      .write(accept && !retry),
       .waddr(ring_q),
       .wdata(DataBits'(req.data))
   );
@@ -484,10 +506,22 @@ module vfw_conn_table_insert
   logic                                   rsp_pair_q;
   logic               [  BankTagBits-1:0] rsp_tag_q;
   logic                                   rsp_half_q;
+  logic               [     RingBits-1:0] rsp_slot_q;
+  logic                                   rsp_retry_q;
+  places_t                                rsp_places_q;
 
   always_ff @(posedge clk) begin
     if (s4_valid_q) begin
       rsp_tag_q <= s4_tag_q;
+      rsp_slot_q <= s4_ring_q;
+      rsp_retry_q <= s4_retry_q;
+      rsp_places_q <= '{
+          bank: s4_place_q[0].bank,
+          row: BucketRowBits'(s4_place_q[0].row),
+          other_bank: s4_place_q[1].bank,
+          other_row: BucketRowBits'(s4_place_q[1].row),
+          pair: s4_pair_q
+      };
       if (s4_written_q) begin
         rsp_result_q <= INSERT_WRITTEN;
         rsp_bank_q   <= s4_place_q[s4_target_q].bank;
@@ -523,6 +557,10 @@ module vfw_conn_table_insert
     rsp.ways   = held_bucket[rsp_half_q];
     rsp.tag    = rsp_tag_q;
   end
+
+  assign rsp_slot        = rsp_slot_q;
+  assign rsp_retry       = rsp_retry_q;
+  assign rsp_places      = rsp_places_q;
 
   // ==========================================================================
   // Locks and status
@@ -610,7 +648,7 @@ module vfw_conn_table_insert
   a_held_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(s1_valid_q && s4_valid_q && (s1_ring_q == s4_ring_q))
-      && !(s2_valid_q && (s2_ring_q == ring_q)))
+      && !(s2_valid_q && accept && !retry && (s2_ring_q == ring_q)))
   else $error("holding RAM read meets a write of its own slot");
 
   a_write_free_way :

@@ -10,6 +10,11 @@ module tb_conn_table;
 
   localparam vfw_cfg_t CFG = VfwCfgDefault;
   localparam int unsigned Rows = CFG.buckets / Banks;
+
+  // A flush walk takes a cycle per bucket, or one per connection in a
+  // bucket that holds more than one, after a cycle to read the first
+  localparam int unsigned FlushMin = CFG.buckets + 1;
+  localparam int unsigned FlushMax = Ways * CFG.buckets + 5;
   localparam int unsigned Capacity = CFG.buckets * Ways;
   localparam int unsigned Promote = 16;
   localparam int unsigned LookupBound = Promote + 4;
@@ -34,6 +39,9 @@ module tb_conn_table;
   // ==========================================================================
 
   logic                                flush;
+  logic                                flush_valid;
+  logic [1:0][SlotBits-1:0]            flush_ways;
+  int unsigned                         flush_events;
   logic                                ready;
   vfw_overflow_e                       overflow;
   logic            [TimestampBits-1:0] now;
@@ -85,7 +93,15 @@ module tb_conn_table;
       .op_ready        (op_ready),
       .op_req          (op_req),
       .op_rsp_valid    (op_rsp_valid),
-      .op_rsp          (op_rsp)
+      .op_rsp          (op_rsp),
+      .spare           (),
+      .insert_retry    (1'b0),
+      .insert_slot     ('0),
+      .insert_rsp_slot (),
+      .insert_rsp_retry(),
+      .insert_rsp_places(),
+      .flush_valid     (flush_valid),
+      .flush_ways      (flush_ways)
   );
 
   // ==========================================================================
@@ -627,7 +643,7 @@ module tb_conn_table;
       @(posedge clk);
       if (ready) break;
       low++;
-      if (low > 4 * Rows + 100) $fatal(1, "%s: walk never ended", name);
+      if (low > FlushMax + Rows + 100) $fatal(1, "%s: walk never ended", name);
     end
     $display("%s: ready low for %0d cycles", name, low);
     if (low < low_min || low > low_max) begin
@@ -656,14 +672,52 @@ module tb_conn_table;
     lookup_waiting = '{default: 0};
   endtask
 
+  // Connections the model holds, and the walk cycles a flush of them takes
+  function automatic void flush_expect(output int unsigned connections,
+                                       output int unsigned cycles);
+    connections = 0;
+    cycles = 1;
+    for (int r = 0; r < Rows; r++) begin
+      for (int b = 0; b < Banks; b++) begin
+        int unsigned n;
+        n = 0;
+        for (int w = 0; w < Ways; w++) begin
+          if (slot_valid(model.get(b, r, w)) && !slot_second(model.get(b, r, w))) n++;
+        end
+        connections += n;
+        cycles += (n > 1) ? n : 1;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (flush_valid) flush_events++;
+  end
+
+  // A flush of a quiet table sends one delete event per connection, and
+  // each names a first way
   task automatic do_flush(string name, int unsigned low_max);
+    int unsigned connections;
+    int unsigned cycles;
+    flush_expect(connections, cycles);
     @(negedge clk);
+    flush_events = 0;
     flush = 1'b1;
     model.clear();
     @(negedge clk);
     flush = 1'b0;
-    measure_walk(name, Rows, low_max);
+    measure_walk(name, cycles, cycles + 4);
+    if (flush_events != connections) begin
+      fail($sformatf("%s: %0d flush events for %0d connections", name, flush_events,
+                     connections));
+    end
   endtask
+
+  always @(posedge clk) begin
+    if (flush_valid && (!slot_valid(flush_ways[0]) || slot_second(flush_ways[0]))) begin
+      fail("flush event for a way that holds no connection");
+    end
+  end
 
   // ==========================================================================
   // Tests
@@ -926,7 +980,7 @@ module tb_conn_table;
       #0.1;
       flush = 1'b0;
       model.clear();
-      measure_walk("flush", Rows, Rows + 4);
+      measure_walk("flush", FlushMin, FlushMax);
       wait_idle("flush");
       sweep("flush");
     end
@@ -940,7 +994,7 @@ module tb_conn_table;
     flush = 1'b1;
     @(negedge clk);
     flush = 1'b0;
-    measure_walk("flush", 2 * Rows - 9, 2 * Rows - 9);
+    measure_walk("flush", FlushMin, FlushMax + FlushMax);
     sweep("flush");
     finish_phase("flush");
 
