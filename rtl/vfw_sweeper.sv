@@ -64,10 +64,13 @@ module vfw_sweeper
     input  logic                        lock_rsp_valid,
     input  lock_rsp_t                   lock_rsp,
     output logic                        release_valid,
+    input  logic                        release_ready,
     output logic      [TrackerBits-1:0] release_entry,
+    output logic                        release_revalidated,
     output logic                        attach_valid,
     input  logic                        attach_ready,
     output attach_t                     attach,
+    input  logic                        attach_doomed,
 
     // ACL lookups of the revalidating walk
     output logic     acl_valid,
@@ -76,9 +79,11 @@ module vfw_sweeper
     input  logic     acl_rsp_valid,
     input  acl_rsp_t acl_rsp,
 
-    // Delete events
-    output logic   event_valid,
-    output event_t event_out
+    // Delete events, with those of the connections a flush removes
+    input  logic                       flush_valid,
+    input  logic   [1:0][SlotBits-1:0] flush_ways,
+    output logic                       event_valid,
+    output event_t                     event_out
 );
 
   // ==========================================================================
@@ -121,7 +126,9 @@ module vfw_sweeper
     ACT_WRITE      = 4'd9,
     ACT_WRITE_WAIT = 4'd10,
     ACT_ATTACH     = 4'd11,
-    ACT_RELEASE    = 4'd12
+    ACT_RELEASE    = 4'd12,
+    ACT_EVICT_READ = 4'd13,
+    ACT_EVICT_WAIT = 4'd14
   } act_state_e;
 
   act_state_e                            act_q;
@@ -129,6 +136,8 @@ module vfw_sweeper
   logic                                  act_evict_q;
   logic                                  evict_failed_q;
   logic              [  TrackerBits-1:0] evict_tag_q;
+  logic              [      WayBits-1:0] evict_way_q;
+  logic                                  evict_pair_q;
   logic                                  act_last_q;
   logic              [         Ways-1:0] mask_q;
   logic              [     BankBits-1:0] act_bank_q;
@@ -207,7 +216,7 @@ module vfw_sweeper
   assign scan_row = BucketRowBits'(scan_index[IndexBits-1:BankBits]);
   assign scan_forced = wait_q == ForceBits'(FORCE_CYCLES) || (!scan_walk && behind);
   assign scan_want = table_ready && act_q == ACT_IDLE && scan_count_q < DepthBits'(ScanDepth);
-  assign action_op_want = act_q == ACT_READ || act_q == ACT_WRITE;
+  assign action_op_want = act_q == ACT_READ || act_q == ACT_WRITE || act_q == ACT_EVICT_READ;
 
   // Request register: one request held stable until the table takes it
   logic op_fire;
@@ -227,11 +236,11 @@ module vfw_sweeper
   always_ff @(posedge clk) begin
     if (op_load) begin
       if (action_op_want) begin
-        op_req.op   <= (act_q == ACT_READ) ? BANK_READ : (delete_q ? BANK_DELETE : BANK_WRITE);
+        op_req.op   <= (act_q == ACT_WRITE) ? (delete_q ? BANK_DELETE : BANK_WRITE) : BANK_READ;
         op_req.bank <= act_bank_q;
         op_req.row  <= act_row_q;
-        op_req.way  <= way_q;
-        op_req.pair <= slot.ipv6;
+        op_req.way  <= (act_q == ACT_EVICT_READ) ? '0 : way_q;
+        op_req.pair <= (act_q != ACT_EVICT_READ) && slot.ipv6;
         op_req.data <= {bucket_q[way_q|WayBits'(1)], bucket_q[way_q]};
         op_req.tag  <= BankTagBits'(1 << TagAction);
       end else begin
@@ -295,21 +304,23 @@ module vfw_sweeper
   assign walk_last   = scan_rsp_walk && rsp_index == index_t'(Buckets - 1);
   assign walk_behind = act_q != ACT_IDLE && act_walk_q;
 
-  // An eviction goes ahead of scan work, and takes the first ways among the
-  // ways named
+  // An eviction goes ahead of scan work. Its bucket is read again first,
+  // and the first ways among the ways named are taken.
   logic [Ways-1:0] evict_named;
   logic [Ways-1:0] evict_candidates;
   logic            evict_take;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      evict_named[w] = (WayBits'(w) == evict_req.way)
-          || (evict_req.pair && (WayBits'(w) == (evict_req.way | WayBits'(1))));
-      evict_candidates[w] = evict_named[w] && first_way(vfw_slot_t'(evict_req.ways[w]));
+      evict_named[w] = (WayBits'(w) == evict_way_q)
+          || (evict_pair_q && (WayBits'(w) == (evict_way_q | WayBits'(1))));
+      evict_candidates[w] = evict_named[w] && first_way(vfw_slot_t'(op_rsp.ways[w]));
     end
   end
 
-  assign evict_ready = act_q == ACT_IDLE && !flushing;
+  // An eviction is taken during a flush too, and fails at its lock, because
+  // the insert that waits for it holds the flush back
+  assign evict_ready = act_q == ACT_IDLE;
   assign evict_take = evict_valid && evict_ready;
   assign capture = scan_rsp_current && candidates != '0 && act_q == ACT_IDLE && !flushing
       && !evict_take;
@@ -460,6 +471,7 @@ module vfw_sweeper
   assign lock_valid    = act_q == ACT_LOCK && !flushing;
   assign release_valid = act_q == ACT_RELEASE;
   assign release_entry = entry_q;
+  assign release_revalidated = delete_q && reason_q == DELETE_REVALIDATE;
   assign attach_valid  = act_q == ACT_ATTACH;
 
   always_comb begin
@@ -491,8 +503,7 @@ module vfw_sweeper
       unique case (act_q)
         ACT_IDLE: begin
           if (evict_take) begin
-            act_q  <= ACT_PICK;
-            mask_q <= evict_candidates;
+            act_q <= ACT_EVICT_READ;
           end else if (capture) begin
             act_q  <= ACT_PICK;
             mask_q <= candidates;
@@ -605,7 +616,20 @@ module vfw_sweeper
           if (attach_ready) act_q <= ACT_PICK;
         end
 
-        ACT_RELEASE: act_q <= ACT_PICK;
+        ACT_RELEASE: begin
+          if (release_ready) act_q <= ACT_PICK;
+        end
+
+        ACT_EVICT_READ: begin
+          if (op_load) act_q <= ACT_EVICT_WAIT;
+        end
+
+        ACT_EVICT_WAIT: begin
+          if (action_rsp) begin
+            act_q  <= ACT_PICK;
+            mask_q <= evict_candidates;
+          end
+        end
 
         default: act_q <= ACT_IDLE;
       endcase
@@ -614,13 +638,17 @@ module vfw_sweeper
 
   // Data of the action stage
   always_ff @(posedge clk) begin
+    if (act_q == ACT_EVICT_WAIT && action_rsp) begin
+      bucket_q <= op_rsp.ways;
+    end
     if (evict_take) begin
-      bucket_q    <= evict_req.ways;
-      act_bank_q  <= evict_req.bank;
-      act_row_q   <= evict_req.row;
-      act_walk_q  <= 1'b0;
+      evict_way_q <= evict_req.way;
+      evict_pair_q <= evict_req.pair;
+      act_bank_q <= evict_req.bank;
+      act_row_q <= evict_req.row;
+      act_walk_q <= 1'b0;
       act_evict_q <= 1'b1;
-      act_last_q  <= 1'b0;
+      act_last_q <= 1'b0;
       evict_tag_q <= evict_req.tag;
     end else if (act_q == ACT_IDLE && capture) begin
       bucket_q    <= op_rsp.ways;
@@ -642,9 +670,13 @@ module vfw_sweeper
     end
 
     // The confirmed copy replaces the first read, and becomes what is
-    // written back
+    // written back. An unconfirmed read leaves the first read, whose key
+    // the release still names.
     if (act_q == ACT_READ_WAIT && action_rsp) begin
       acl_need_q <= acl_dirs;
+      delete_q   <= 1'b0;
+    end
+    if (act_q == ACT_READ_WAIT && action_rsp && confirmed) begin
       if (!act_walk_q) begin
         delete_q <= 1'b1;
         reason_q <= act_evict_q ? DELETE_EVICT : idle_reason(again);
@@ -725,19 +757,51 @@ module vfw_sweeper
   // Delete events
   // ==========================================================================
 
+  // An attached entry deletes its slot itself. Its event is sent here, with
+  // the key as the walk read it, once the order has doomed the entry.
+  logic attach_doom;
+
+  assign attach_doom = attach_valid && attach_ready && attach_doomed;
+
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_valid <= 1'b0;
     end else begin
-      event_valid <= act_q == ACT_WRITE_WAIT && action_rsp && delete_q;
+      event_valid <= (act_q == ACT_WRITE_WAIT && action_rsp && delete_q) || attach_doom
+          || flush_valid;
     end
   end
 
+  // The flush walk runs while the sweeper is quiet, so it borrows the event
+  // register
+  vfw_slot_t      flush_slot;
+  vfw_slot_high_t flush_high;
+  vfw_key_t       flush_key;
+
+  assign flush_slot = vfw_slot_t'(flush_ways[0]);
+  assign flush_high = vfw_slot_high_t'(flush_ways[1]);
+  assign flush_key  = slot_key(flush_slot, flush_high);
+
   always_ff @(posedge clk) begin
-    if (act_q == ACT_WRITE_WAIT && action_rsp) begin
+    if (flush_valid) begin
       event_out            <= '0;
       event_out.kind       <= EVENT_DELETE;
-      event_out.detail     <= 4'(reason_q);
+      event_out.detail     <= 4'(DELETE_FLUSH);
+      event_out.zone       <= flush_slot.zone;
+      event_out.protocol   <= flush_slot.protocol;
+      event_out.ipv6       <= flush_slot.ipv6;
+      event_out.port       <= 1'b0;
+      event_out.rule       <= flush_slot.rule;
+      event_out.generation <= flush_slot.generation;
+      event_out.lower_addr <= flush_key.lower_addr;
+      event_out.upper_addr <= flush_key.upper_addr;
+      event_out.lower_port <= flush_key.lower_port;
+      event_out.upper_port <= flush_key.upper_port;
+    end else if ((act_q == ACT_WRITE_WAIT && action_rsp) || attach_doom) begin
+      event_out            <= '0;
+      event_out.kind       <= EVENT_DELETE;
+      event_out.detail     <= 4'(attach_doom ? DELETE_REVALIDATE : reason_q);
       event_out.zone       <= slot.zone;
       event_out.protocol   <= slot.protocol;
       event_out.ipv6       <= slot.ipv6;
@@ -754,7 +818,8 @@ module vfw_sweeper
   // Answer fields the sweeper has no use for
   logic unused_fields;
 
-  assign unused_fields = ^{op_rsp.op, op_rsp.ok, op_rsp.way, op_rsp.row, acl_rsp.generation};
+  assign unused_fields = ^{op_rsp.op, op_rsp.ok, op_rsp.way, op_rsp.row, acl_rsp.generation,
+                           evict_req.ways, flush_key.zone, flush_key.protocol, flush_key.ipv6};
 
   // ==========================================================================
   // Assertions
@@ -819,8 +884,15 @@ module vfw_sweeper
   ))
   else $error("eviction request changed while waiting");
 
+  a_flush_event_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_valid |-> act_q == ACT_IDLE && !attach_valid)
+  else $error("flush event while the sweeper works");
+
   a_walk_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> walk_finished_q)
+  assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> $past(
+      walk_active_q
+  ) && !walk_active_q)
   else $error("walk done without a walk");
 
 `endif
