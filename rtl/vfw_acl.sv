@@ -120,7 +120,7 @@ module vfw_acl
       .search_valid     (search_valid && running_q),
       .search           (search),
       .lookup_read      (start),
-      .lookup_tag       (req.tag[AclStoreTagBits-1:0]),
+      .lookup_tag       (req.tag[AclStoreTagBits:0]),
       .lookup_row       (store_row),
       .lookup_generation(store_generation),
       .boundary_write   (boundary_write),
@@ -303,25 +303,25 @@ module vfw_acl
 
   // Search to lookup distance per tag
   longint unsigned cycle_count;
-  longint unsigned searched_at [2**AclStoreTagBits];
+  longint unsigned searched_at [2**(AclStoreTagBits+1)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_count <= 64'(AclSearchDistance);
-      for (int t = 0; t < 2 ** AclStoreTagBits; t++) begin
+      for (int t = 0; t < 2 ** (AclStoreTagBits + 1); t++) begin
         searched_at[t] <= 0;
       end
     end else begin
       cycle_count <= cycle_count + 1;
       if (search_valid && running_q) begin
-        searched_at[search.tag[AclStoreTagBits-1:0]] <= cycle_count;
+        searched_at[search.tag[AclStoreTagBits:0]] <= cycle_count;
       end
     end
   end
 
   a_search_distance :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start |-> cycle_count >= searched_at[req.tag[AclStoreTagBits-1:0]] + 64'(AclSearchDistance));
+      start |-> cycle_count >= searched_at[req.tag[AclStoreTagBits:0]] + 64'(AclSearchDistance));
 
   a_search_generation :
   assert property (@(posedge clk) disable iff (!rst_n)

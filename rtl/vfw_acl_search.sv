@@ -23,10 +23,10 @@ module vfw_acl_search
     input logic    search_valid,
     input search_t search,
 
-    input  logic                                       lookup_read,
-    input  logic [AclStoreTagBits-1:0]                 lookup_tag,
-    output logic [                1:0][AclRowBits-1:0] lookup_row,
-    output logic                                       lookup_generation,
+    input  logic                                     lookup_read,
+    input  logic [AclStoreTagBits:0]                 lookup_tag,
+    output logic [              1:0][AclRowBits-1:0] lookup_row,
+    output logic                                     lookup_generation,
 
     input  logic                       boundary_write,
     input  logic                       pointer_write,
@@ -41,7 +41,7 @@ module vfw_acl_search
   typedef struct packed {
     logic [1:0][L4PortBits-1:0]      port;
     logic                            generation;
-    logic [AclStoreTagBits-1:0]      tag;
+    logic [AclStoreTagBits:0]        tag;
     logic [1:0][AclIntervalBits-1:0] interval;
   } stage_t;
 
@@ -190,7 +190,7 @@ module vfw_acl_search
     stage_next[0].port[0]    = search.src_port;
     stage_next[0].port[1]    = search.dst_port;
     stage_next[0].generation = search.generation;
-    stage_next[0].tag        = search.tag[AclStoreTagBits-1:0];
+    stage_next[0].tag        = search.tag[AclStoreTagBits:0];
     valid_next[0]            = search_valid;
   end
 
@@ -424,7 +424,15 @@ module vfw_acl_search
   // Row store, one entry per tag
   // ==========================================================================
 
+  // Tags with the top bit set are the sweeper's. Its lookups go one at a
+  // time, so one register beside the macro holds its entry.
   logic [StoreWidth-1:0] store_rdata;
+  logic [StoreWidth-1:0] store_wdata;
+  logic [StoreWidth-1:0] sweep_entry_q;
+  logic                  sweep_read_q;
+  logic [StoreWidth-1:0] entry_rdata;
+
+  assign store_wdata = {stage_q[Levels].generation, pointer_rdata[1], pointer_rdata[0]};
 
   vfw_ram_1r1w #(
       .WIDTH      (StoreWidth),
@@ -432,17 +440,27 @@ module vfw_acl_search
       .FORCE_MACRO(1'b1)
   ) u_store (
       .clk  (clk),
-      .read (lookup_read),
-      .raddr(lookup_tag),
+      .read (lookup_read && !lookup_tag[AclStoreTagBits]),
+      .raddr(lookup_tag[AclStoreTagBits-1:0]),
       .rdata(store_rdata),
-      .write(stage_valid[Levels]),
-      .waddr(stage_q[Levels].tag),
-      .wdata({stage_q[Levels].generation, pointer_rdata[1], pointer_rdata[0]})
+      .write(stage_valid[Levels] && !stage_q[Levels].tag[AclStoreTagBits]),
+      .waddr(stage_q[Levels].tag[AclStoreTagBits-1:0]),
+      .wdata(store_wdata)
   );
 
-  assign lookup_row[0]     = store_rdata[AclRowBits-1:0];
-  assign lookup_row[1]     = store_rdata[2*AclRowBits-1:AclRowBits];
-  assign lookup_generation = store_rdata[StoreWidth-1];
+  always_ff @(posedge clk) begin
+    if (stage_valid[Levels] && stage_q[Levels].tag[AclStoreTagBits]) begin
+      sweep_entry_q <= store_wdata;
+    end
+    if (lookup_read) begin
+      sweep_read_q <= lookup_tag[AclStoreTagBits];
+    end
+  end
+
+  assign entry_rdata       = sweep_read_q ? sweep_entry_q : store_rdata;
+  assign lookup_row[0]     = entry_rdata[AclRowBits-1:0];
+  assign lookup_row[1]     = entry_rdata[2*AclRowBits-1:AclRowBits];
+  assign lookup_generation = entry_rdata[StoreWidth-1];
 
   // ==========================================================================
   // Assertions
