@@ -56,6 +56,10 @@ module vfw_lookup_arbiter
     input  logic                     op_room,
     input  logic                     flushing,
 
+    // Sweeper order to an attached entry
+    input logic                 attach_valid,
+    input logic [EntryBits-1:0] attach_entry,
+
     // Room in each port's decision queue for a decision that can wait
     input logic [Ports-1:0] decision_room,
 
@@ -107,7 +111,7 @@ module vfw_lookup_arbiter
   logic            low_open;
   logic            pop_ready;
 
-  assign low_open = !check_valid && !apply_valid && !pop_ready;
+  assign low_open = !check_valid && !apply_valid && !pop_ready && !attach_valid;
   assign pop_ready = pop_valid && decision_room[pop_handle.port];
   assign low_request = {
     writeback_valid && op_room,
@@ -175,6 +179,10 @@ module vfw_lookup_arbiter
       pick.pop_first_generation = pop_first_generation;
       pick.pop_rule_valid       = pop_rule_valid;
       pick.pop_rule             = pop_rule;
+    end else if (attach_valid) begin
+      pick.kind      = OP_ATTACH;
+      pick.entry     = attach_entry;
+      pick.has_entry = 1'b1;
     end else if (low_grant[LowResolve]) begin
       pick.kind      = OP_RESOLVE;
       pick.entry     = resolve.entry;

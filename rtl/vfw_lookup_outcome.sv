@@ -6,6 +6,7 @@ module vfw_lookup_outcome
   import vfw_pkg::*;
   import vfw_tcp_pkg::*;
   import vfw_lookup_pkg::*;
+  import vfw_sweep_pkg::*;
 #(
     parameter type op_t       = vfw_state_req_t,
     parameter type copy_t     = vfw_entry_copy_t,
@@ -14,20 +15,21 @@ module vfw_lookup_outcome
 ) (
     // Operation in the step stage, its record, its entry's state copy and
     // the state the step started from
-    input logic                               valid,
-    input op_t                                op,
-    input vfw_frame_rec_t                     rec,
-    input copy_t                              current,
-    input vfw_slot_t                          base,
-    input logic                               fresh,
-    input logic                               step_accept,
-    input logic                               step_reopen,
-    input vfw_tcp_state_t                     step_next,
-    input logic                               eof_in,
-    input logic                               eof_error,
-    input logic                               flushing,
-    input logic           [TimestampBits-1:0] now,
-    input logic                               admitted,
+    input logic                                valid,
+    input op_t                                 op,
+    input vfw_frame_rec_t                      rec,
+    input copy_t                               current,
+    input vfw_slot_t                           base,
+    input logic                                fresh,
+    input logic                                step_accept,
+    input logic                                step_reopen,
+    input vfw_tcp_state_t                      step_next,
+    input logic                                eof_in,
+    input logic                                eof_error,
+    input logic                                flushing,
+    input logic            [TimestampBits-1:0] now,
+    input logic                                admitted,
+    input vfw_attach_cmd_t                     attach,
 
     output logic      verdict_valid,
     output decision_t verdict,
@@ -43,6 +45,7 @@ module vfw_lookup_outcome
     output logic      writeback_now,
     output logic      deny_event,
     output logic      create_event,
+    output logic      delete_event,
     output logic      doom,
 
     // New slot and its second way, for the insert and the events the stage
@@ -50,6 +53,19 @@ module vfw_lookup_outcome
     output vfw_slot_t      new_slot,
     output vfw_slot_high_t new_high
 );
+
+  // Sweeper order applied to the copy
+  logic      attach_doom;
+  logic      attach_write;
+  vfw_slot_t attach_slot;
+
+  vfw_sweeper_attach u_attach (
+      .slot  (current.slot),
+      .attach(attach),
+      .doom  (attach_doom),
+      .write (attach_write),
+      .next  (attach_slot)
+  );
 
   logic           originator;
   logic           acl_allow;
@@ -155,6 +171,7 @@ module vfw_lookup_outcome
     writeback_now     = 1'b0;
     deny_event        = 1'b0;
     create_event      = 1'b0;
+    delete_event      = 1'b0;
     doom              = 1'b0;
     originator        = rec.seg.upper == base.orig_upper;
     checked           = with_state(base, step_next);
@@ -183,10 +200,13 @@ module vfw_lookup_outcome
           if ((op.kind == OP_POP && (op.pop_doomed || flushing))
               || (op.kind == OP_RESOLVE && flushing)) begin
             // The entry is doomed by a delete or a flush, and the frame
-            // is not looked up
+            // is not looked up. A revalidation delete gives its own reason.
             verdict_valid = 1'b1;
             verdict       = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
-            change.done   = 1'b1;
+            if (op.kind == OP_POP && op.pop_doomed && op.pop_reason == DROP_REVALIDATED) begin
+              verdict = drop_decision(op.handle, rec, DROP_REVALIDATED, SRC_CONN);
+            end
+            change.done = 1'b1;
             if (op.kind == OP_RESOLVE) begin
               change.set_phase   = 1'b1;
               change.phase       = PHASE_DROPPED;
@@ -521,6 +541,18 @@ module vfw_lookup_outcome
           change.writeback = 1'b1;
         end
 
+        OP_ATTACH: begin
+          if (!current.doomed) begin
+            doom         = attach_doom;
+            delete_event = attach_doom;
+            if (attach_write) begin
+              write_copy     = 1'b1;
+              copy_next.slot = attach_slot;
+              change.changed = 1'b1;
+            end
+          end
+        end
+
         default: begin
         end
       endcase
@@ -532,7 +564,7 @@ module vfw_lookup_outcome
         copy_next.doomed   = 1'b1;
         change.set_phase   = 1'b1;
         change.phase       = PHASE_DOOMED;
-        change.drop_reason = DROP_NOT_READY;
+        change.drop_reason = (op.kind == OP_ATTACH) ? DROP_REVALIDATED : DROP_NOT_READY;
         change.writeback   = 1'b1;
         change.clean       = 1'b1;
         change.changed     = 1'b0;

@@ -7,6 +7,7 @@ module vfw_lookup_state
   import vfw_conn_pkg::*;
   import vfw_tcp_pkg::*;
   import vfw_lookup_pkg::*;
+  import vfw_sweep_pkg::*;
 #(
     parameter  vfw_cfg_t    CFG          = VfwCfgDefault,
     parameter  type         req_t        = vfw_lookup_req_t,
@@ -106,7 +107,14 @@ module vfw_lookup_state
     output decision_t decision,
 
     output logic   event_valid,
-    output event_t event_out
+    output event_t event_out,
+
+    // Sweeper order to an attached entry, taken in its step cycle, and
+    // whether it doomed the entry
+    input  logic            attach_valid,
+    output logic            attach_ready,
+    input  vfw_attach_cmd_t attach,
+    output logic            attach_doomed
 );
 
   typedef logic [EntryBits-1:0] entry_t;
@@ -210,6 +218,8 @@ module vfw_lookup_state
       .writeback_take (writeback_take),
       .op_room        (op_room),
       .flushing       (flushing),
+      .attach_valid   (attach_valid && !attach_ready),
+      .attach_entry   (attach.entry),
       .decision_room  (decision_room),
       .open_valid     (open_valid),
       .open_entry     (open_entry),
@@ -242,7 +252,7 @@ module vfw_lookup_state
   logic           record_read;
   vfw_frame_rec_t rec_rdata;
 
-  assign record_read = pick_valid && pick.kind != OP_CHECK && pick.kind != OP_WRITEBACK;
+  assign record_read = pick_valid && !(pick.kind inside {OP_CHECK, OP_WRITEBACK, OP_ATTACH});
 
   typedef vfw_entry_copy_t copy_t;
 
@@ -375,6 +385,7 @@ module vfw_lookup_state
   logic           writeback_now;
   logic           deny_event;
   logic           create_event;
+  logic           delete_event;
   vfw_slot_t      new_slot;
   vfw_slot_high_t new_high;
 
@@ -398,6 +409,7 @@ module vfw_lookup_state
       .flushing     (flushing),
       .now          (now),
       .admitted     (admit_ok),
+      .attach       (attach),
       .verdict_valid(verdict_valid),
       .verdict      (verdict),
       .change       (change),
@@ -412,6 +424,7 @@ module vfw_lookup_state
       .writeback_now(writeback_now),
       .deny_event   (deny_event),
       .create_event (create_event),
+      .delete_event (delete_event),
       .doom         (doom),
       .new_slot     (new_slot),
       .new_high     (new_high)
@@ -419,6 +432,8 @@ module vfw_lookup_state
 
   // The ACL key holds the frame's zone, so the admission reads it from the
   // operation's registers rather than from the record RAM
+  assign attach_ready       = read_valid_q && op.kind == OP_ATTACH;
+  assign attach_doomed      = delete_event;
   assign admit_valid        = admission_ask;
   assign admit_zone         = op.acl.acl_key.ternary.zone;
   assign copy_write         = forward_valid_q;
