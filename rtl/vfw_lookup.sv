@@ -22,6 +22,8 @@ module vfw_lookup
     parameter  type         bank_rsp_t      = vfw_bank_rsp_t,
     parameter  type         insert_req_t    = vfw_insert_req_t,
     parameter  type         insert_rsp_t    = vfw_insert_rsp_t,
+    parameter  type         lock_req_t      = vfw_lock_req_t,
+    parameter  type         lock_rsp_t      = vfw_lock_rsp_t,
     localparam int unsigned Halves          = 2,
     localparam int unsigned OccupancyBits   = $clog2(CFG.buckets * Ways) + 1
 ) (
@@ -55,6 +57,7 @@ module vfw_lookup
     output logic table_flush,
     input  logic table_ready,
     output logic open,
+    output logic flushing,
 
     // ACL
     output logic     search_valid,
@@ -83,6 +86,34 @@ module vfw_lookup
     output bank_req_t op_req,
     input  logic      op_rsp_valid,
     input  bank_rsp_t op_rsp,
+
+    // Sweeper: key locks in the tracker, and table operations that go
+    // behind the write-backs. Its answers share op_rsp.
+    input  logic                        sweep_lock_valid,
+    output logic                        sweep_lock_ready,
+    input  lock_req_t                   sweep_lock_req,
+    output logic                        sweep_lock_rsp_valid,
+    output lock_rsp_t                   sweep_lock_rsp,
+    input  logic                        sweep_release_valid,
+    output logic                        sweep_release_ready,
+    input  logic      [TrackerBits-1:0] sweep_release_entry,
+    input  logic                        sweep_release_revalidated,
+
+    input  logic      sweep_op_valid,
+    output logic      sweep_op_ready,
+    input  bank_req_t sweep_op_req,
+    output logic      sweep_op_rsp_valid,
+
+    // Sweeper orders to attached entries, and its revalidating lookups
+    input  logic            sweep_attach_valid,
+    output logic            sweep_attach_ready,
+    input  vfw_attach_cmd_t sweep_attach,
+    output logic            sweep_attach_doomed,
+    input  logic            sweep_acl_valid,
+    output logic            sweep_acl_ready,
+    input  acl_req_t        sweep_acl_req,
+    output logic            sweep_acl_rsp_valid,
+    output acl_rsp_t        sweep_acl_rsp,
 
     output logic [TimestampBits-1:0] now,
     output logic [TimestampBits-1:0] table_now,
@@ -167,7 +198,6 @@ module vfw_lookup
   } flush_state_e;
 
   flush_state_e flush_state_q;
-  logic         flushing;
   logic         tracker_empty_now;
 
   assign flushing    = flush_state_q != FLUSH_IDLE;
@@ -196,6 +226,13 @@ module vfw_lookup
 
   logic            key_valid;
   vfw_lookup_req_t key_req;
+  logic            key_search_valid;
+  search_t         key_search;
+  logic            path_acl_valid;
+  logic            path_acl_ready;
+  acl_req_t        path_acl_req;
+  logic            path_acl_rsp_valid;
+  acl_rsp_t        path_acl_rsp;
 
   vfw_lookup_key #(
       .CFG     (CFG),
@@ -210,8 +247,8 @@ module vfw_lookup
       .in_generation(in_generation),
       .in_zone      (in_zone),
       .hash_key     (hash_key_q),
-      .search_valid (search_valid),
-      .search       (search),
+      .search_valid (key_search_valid),
+      .search       (key_search),
       .out_valid    (key_valid),
       .out_req      (key_req)
   );
@@ -252,11 +289,21 @@ module vfw_lookup
   logic            [      WayBits-1:0]                writeback_way;
   logic                                               writeback_take;
   logic            [        Ports-1:0][  EntryBits:0] miss_held_count;
+  logic                                               writeback_ack;
+  logic                                               reread_valid;
+  vfw_handle_t                                        reread_handle;
+  logic                                               waiter_first;
+  vfw_read_t                                          reread;
+  logic                                               writeback_valid_op;
+  logic                                               writeback_ready_op;
+  bank_req_t                                          writeback_req_op;
 
   vfw_miss_tracker #(
-      .CFG  (CFG),
+      .CFG(CFG),
       .req_t(vfw_lookup_req_t),
-      .cmd_t(vfw_entry_cmd_t)
+      .cmd_t(vfw_entry_cmd_t),
+      .lock_req_t(lock_req_t),
+      .lock_rsp_t(lock_rsp_t)
   ) u_tracker (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -295,8 +342,22 @@ module vfw_lookup
       .writeback_row       (writeback_row),
       .writeback_way       (writeback_way),
       .writeback_take      (writeback_take),
-      .writeback_ack       (op_rsp_valid),
+      .writeback_ack       (writeback_ack),
       .writeback_ack_entry (EntryBits'(op_rsp.tag)),
+      .lock_valid          (sweep_lock_valid),
+      .lock_ready          (sweep_lock_ready),
+      .lock_req            (sweep_lock_req),
+      .lock_rsp_valid      (sweep_lock_rsp_valid),
+      .lock_rsp            (sweep_lock_rsp),
+      .unlock_valid        (sweep_release_valid),
+      .unlock_ready        (sweep_release_ready),
+      .unlock_entry        (sweep_release_entry),
+      .unlock_revalidated  (sweep_release_revalidated),
+      .reread_valid        (reread_valid),
+      .reread_handle       (reread_handle),
+      .waiter_first        (waiter_first),
+      .attach_taken        (sweep_attach_ready),
+      .attach_taken_entry  (sweep_attach.entry),
       .empty               (tracker_empty_now),
       .miss_held_count     (miss_held_count)
   );
@@ -350,6 +411,24 @@ module vfw_lookup
           row2: match_req.rec.row2
       };
 
+  // The first frame that waits on the sweeper's entry reads the buckets of
+  // the key the sweeper locked once it is released. The sweeper holds one
+  // entry at a time, so one register keeps that frame's bucket places.
+  vfw_read_t waiter_q;
+
+  always_ff @(posedge clk) begin
+    if (waiter_first) begin
+      waiter_q <= read_new;
+    end
+  end
+
+  always_comb begin
+    reread        = waiter_q;
+    reread.entry  = sweep_release_entry;
+    reread.handle = reread_handle;
+    reread.key    = sweep_lock_req.key;
+  end
+
   vfw_lookup_read #(
       .read_t    (vfw_read_t),
       .resolve_t (vfw_resolve_t),
@@ -358,8 +437,8 @@ module vfw_lookup
   ) u_read (
       .clk             (clk),
       .rst_n           (rst_n),
-      .push            (match_valid && match_alloc),
-      .push_read       (read_new),
+      .push            ((match_valid && match_alloc) || reread_valid),
+      .push_read       (reread_valid ? reread : read_new),
       .room            (read_room),
       .lookup_valid    (lookup_valid),
       .lookup_ready    (lookup_ready),
@@ -418,11 +497,11 @@ module vfw_lookup
       .state_wait      (state_acl_wait),
       .open_push       (open_valid),
       .open_wait       (open_wait),
-      .acl_req_valid   (acl_req_valid),
-      .acl_req_ready   (acl_req_ready),
-      .acl_req         (acl_req),
-      .acl_rsp_valid   (acl_rsp_valid),
-      .acl_rsp         (acl_rsp),
+      .acl_req_valid   (path_acl_valid),
+      .acl_req_ready   (path_acl_ready),
+      .acl_req         (path_acl_req),
+      .acl_rsp_valid   (path_acl_rsp_valid),
+      .acl_rsp         (path_acl_rsp),
       .result_valid    (acl_result_valid),
       .result          (acl_result),
       .result_take     (acl_result_take),
@@ -439,6 +518,35 @@ module vfw_lookup
       .inserted_valid  (inserted_valid),
       .inserted        (inserted),
       .inserted_take   (inserted_take)
+  );
+
+  // The sweeper's revalidating lookups share the ACL with the lookup path
+  vfw_sweeper_acl #(
+      .acl_req_t(acl_req_t),
+      .acl_rsp_t(acl_rsp_t),
+      .search_t (search_t)
+  ) u_sweep_acl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sweep_valid     (sweep_acl_valid),
+      .sweep_ready     (sweep_acl_ready),
+      .sweep_req       (sweep_acl_req),
+      .sweep_rsp_valid (sweep_acl_rsp_valid),
+      .sweep_rsp       (sweep_acl_rsp),
+      .path_valid      (path_acl_valid),
+      .path_ready      (path_acl_ready),
+      .path_req        (path_acl_req),
+      .path_rsp_valid  (path_acl_rsp_valid),
+      .path_rsp        (path_acl_rsp),
+      .key_search_valid(key_search_valid),
+      .key_search      (key_search),
+      .search_valid    (search_valid),
+      .search          (search),
+      .acl_valid       (acl_req_valid),
+      .acl_ready       (acl_req_ready),
+      .acl_req         (acl_req),
+      .acl_rsp_valid   (acl_rsp_valid),
+      .acl_rsp         (acl_rsp)
   );
 
   // ==========================================================================
@@ -542,24 +650,67 @@ module vfw_lookup
       .admit_valid         (admit_valid),
       .admit_zone          (admit_zone),
       .admit_ok            (admit_ok),
-      .op_valid            (op_valid),
-      .op_ready            (op_ready),
-      .op_req              (op_req),
+      .op_valid            (writeback_valid_op),
+      .op_ready            (writeback_ready_op),
+      .op_req              (writeback_req_op),
       .decision_valid      (state_valid),
       .decision            (state_result),
       .event_valid         (event_valid),
-      .event_out           (event_out)
+      .event_out           (event_out),
+      .attach_valid        (sweep_attach_valid),
+      .attach_ready        (sweep_attach_ready),
+      .attach              (sweep_attach),
+      .attach_doomed       (sweep_attach_doomed)
   );
+
+  // ==========================================================================
+  // Table operations
+  // ==========================================================================
+
+  // Write-backs and deletes of the state stage go first. A request that the
+  // table has not taken keeps the port, so that the request stays stable.
+  // Tag bit 7 marks the sweeper's operations and routes their answers.
+  localparam int unsigned SweepTagBit = BankTagBits - 1;
+
+  logic op_waiting_q;
+  logic op_sweep_q;
+  logic op_sweep;
+
+  assign op_sweep = op_waiting_q ? op_sweep_q : !writeback_valid_op;
+  assign op_valid = op_sweep ? sweep_op_valid : writeback_valid_op;
+  assign writeback_ready_op = op_ready && !op_sweep;
+  assign sweep_op_ready = op_ready && op_sweep;
+
+  always_comb begin
+    op_req = writeback_req_op;
+    if (op_sweep) begin
+      op_req                  = sweep_op_req;
+      op_req.tag[SweepTagBit] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_waiting_q <= 1'b0;
+      op_sweep_q   <= 1'b0;
+    end else begin
+      op_waiting_q <= op_valid && !op_ready;
+      op_sweep_q   <= op_sweep;
+    end
+  end
+
+  assign writeback_ack      = op_rsp_valid && !op_rsp.tag[SweepTagBit];
+  assign sweep_op_rsp_valid = op_rsp_valid && op_rsp.tag[SweepTagBit];
 
   // ==========================================================================
   // Unused fields
   // ==========================================================================
 
-  // Write-back answers carry no data, and the sweeper's reads are not built
+  // Write-back answers carry no data
   logic unused_fields;
 
   assign unused_fields = ^{miss_held_count, op_rsp.ways, op_rsp.ok, op_rsp.way, op_rsp.bank, op_rsp.row,
-                           op_rsp.tag[BankTagBits-1:EntryBits]};
+                           op_rsp.tag[SweepTagBit-1:EntryBits]};
 
   // ==========================================================================
   // Assertions
@@ -573,8 +724,38 @@ module vfw_lookup
 
   a_op_answer_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_rsp_valid |-> op_rsp.op == BANK_WRITE || op_rsp.op == BANK_DELETE)
+      writeback_ack |-> op_rsp.op == BANK_WRITE || op_rsp.op == BANK_DELETE)
   else $error("lookup: table answered an operation that was not a write-back or delete");
+
+  a_writeback_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writeback_valid_op |-> !writeback_req_op.tag[SweepTagBit])
+  else $error("lookup: write-back tag overlaps the sweeper's mark");
+
+  // The sweeper writes or deletes only under its own lock, so no write-back
+  // of the same slot can wait beside it
+  a_sweep_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_op_valid && sweep_op_req.op != BANK_READ && writeback_valid_op
+      |-> !(sweep_op_req.bank == writeback_req_op.bank && sweep_op_req.row == writeback_req_op.row
+            && (sweep_op_req.way | WayBits'(sweep_op_req.pair))
+               == (writeback_req_op.way | WayBits'(sweep_op_req.pair))))
+  else $error("lookup: sweeper write beside a write-back of the same slot");
+
+  a_sweep_op_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_op_valid && !sweep_op_ready |=> sweep_op_valid && $stable(
+      sweep_op_req
+  ))
+  else $error("lookup: sweeper operation changed while waiting");
+
+  a_reread_first_waiter :
+  assert property (@(posedge clk) disable iff (!rst_n) reread_valid |-> reread_handle == waiter_q.handle)
+  else $error("lookup: re-read for a frame other than the first to wait");
+
+  a_reread_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(reread_valid && match_valid && match_alloc))
+  else $error("lookup: bucket read of a new entry and a re-read in one cycle");
 
   a_one_decision_stream :
   assert property (@(posedge clk) disable iff (!rst_n)

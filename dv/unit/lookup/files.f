@@ -26,9 +26,11 @@ rtl/vfw_lookup_read.sv
 rtl/vfw_lookup_queues.sv
 rtl/vfw_lookup_frames.sv
 rtl/vfw_lookup_arbiter.sv
+rtl/vfw_sweeper_attach.sv
 rtl/vfw_lookup_outcome.sv
 rtl/vfw_admission.sv
 rtl/vfw_lookup_state.sv
+rtl/vfw_sweeper_acl.sv
 rtl/vfw_lookup.sv
 rtl/vfw_flow_ctrl.sv
 dv/unit/acl/acl_tb_pkg.sv
