@@ -44,6 +44,9 @@ module vfw_policy_loader
     output logic walk_revalidate,
     input  logic walk_done,
 
+    // Rule slots of the generation in force, for the walk's retag
+    output logic [CFG.rules-1:0] live_members,
+
     // Rule counters of a slot taken by a new rule
     output logic                clear_valid,
     input  logic                clear_ready,
@@ -185,7 +188,8 @@ module vfw_policy_loader
       .last               (last),
       .free_slots         (free_slots),
       .free_rows          (free_rows),
-      .first_free         (first_free)
+      .first_free         (first_free),
+      .live_members       (live_members)
   );
 
   // ==========================================================================

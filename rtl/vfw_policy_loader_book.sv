@@ -42,7 +42,8 @@ module vfw_policy_loader_book
     output logic [              1:0][             1:0][AclIntervalBits-1:0] last,
     output logic [SlotCountBits-1:0]                                        free_slots,
     output logic [              1:0][RowCountBits-1:0]                      free_rows,
-    output logic [   AclRowBits-1:0]                                        first_free
+    output logic [   AclRowBits-1:0]                                        first_free,
+    output logic [    CFG.rules-1:0]                                        live_members
 );
 
   localparam int unsigned Rows = AclPortRows;
@@ -59,7 +60,9 @@ module vfw_policy_loader_book
   logic [              1:0][ RowCountBits-1:0]                      both_rows_q;
 
   assign shadow = !generation;
-  assign live   = generation;
+  assign live = generation;
+
+  assign live_members = member_q[live];
 
   // ==========================================================================
   // Updates
