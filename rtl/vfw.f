@@ -34,6 +34,7 @@ rtl/vfw_acl.sv
 rtl/vfw_conn_table_bank.sv
 rtl/vfw_conn_table_insert.sv
 rtl/vfw_conn_table.sv
+rtl/vfw_conn_table_evict.sv
 rtl/vfw_tcp_prep.sv
 rtl/vfw_tcp_step.sv
 rtl/vfw_lookup_fifo.sv
@@ -43,10 +44,14 @@ rtl/vfw_lookup_read.sv
 rtl/vfw_lookup_queues.sv
 rtl/vfw_lookup_frames.sv
 rtl/vfw_lookup_arbiter.sv
+rtl/vfw_sweeper_attach.sv
 rtl/vfw_lookup_outcome.sv
 rtl/vfw_admission.sv
 rtl/vfw_lookup_state.sv
+rtl/vfw_sweeper_acl.sv
 rtl/vfw_lookup.sv
+rtl/vfw_sweeper_slot.sv
+rtl/vfw_sweeper.sv
 rtl/vfw_flow_ctrl.sv
 rtl/vfw_counters.sv
 rtl/vfw_events.sv

@@ -7,6 +7,7 @@ module vfw_top
   import vfw_acl_pkg::*;
   import vfw_conn_pkg::*;
   import vfw_lookup_pkg::*;
+  import vfw_sweep_pkg::*;
 #(
     parameter vfw_cfg_t CFG = VfwCfgDefault
 ) (
@@ -98,149 +99,196 @@ module vfw_top
   // Nets between units
   // ==========================================================================
 
-  logic                 [        Ports-1:0]                 rx_tvalid;
-  logic                 [        Ports-1:0][  BeatBits-1:0] rx_tdata;
-  logic                 [        Ports-1:0][  KeepBits-1:0] rx_tkeep;
-  logic                 [        Ports-1:0]                 rx_tlast;
-  logic                 [        Ports-1:0]                 rx_tuser;
+  logic                 [         Ports-1:0]                 rx_tvalid;
+  logic                 [         Ports-1:0][  BeatBits-1:0] rx_tdata;
+  logic                 [         Ports-1:0][  KeepBits-1:0] rx_tkeep;
+  logic                 [         Ports-1:0]                 rx_tlast;
+  logic                 [         Ports-1:0]                 rx_tuser;
 
-  logic                 [        Ports-1:0]                 alloc_req;
-  logic                 [        Ports-1:0]                 alloc_grant;
-  logic                 [        Ports-1:0][WindowBits-1:0] alloc_index;
-  logic                 [        Ports-1:0]                 gate_valid;
-  logic                 [        Ports-1:0]                 gate_sof;
-  vfw_beat_t            [        Ports-1:0]                 gate_beat;
-  logic                 [        Ports-1:0][WindowBits-1:0] gate_index;
-  vfw_handle_t          [        Ports-1:0]                 gate_handle;
-  logic                 [        Ports-1:0]                 window_full;
+  logic                 [         Ports-1:0]                 alloc_req;
+  logic                 [         Ports-1:0]                 alloc_grant;
+  logic                 [         Ports-1:0][WindowBits-1:0] alloc_index;
+  logic                 [         Ports-1:0]                 gate_valid;
+  logic                 [         Ports-1:0]                 gate_sof;
+  vfw_beat_t            [         Ports-1:0]                 gate_beat;
+  logic                 [         Ports-1:0][WindowBits-1:0] gate_index;
+  vfw_handle_t          [         Ports-1:0]                 gate_handle;
+  logic                 [         Ports-1:0]                 window_full;
 
-  logic                 [        Ports-1:0]                 desc_valid;
-  vfw_desc_t            [        Ports-1:0]                 desc;
-  logic                 [        Ports-1:0]                 decision_valid;
-  vfw_decision_t        [        Ports-1:0]                 decision;
+  logic                 [         Ports-1:0]                 desc_valid;
+  vfw_desc_t            [         Ports-1:0]                 desc;
+  logic                 [         Ports-1:0]                 decision_valid;
+  vfw_decision_t        [         Ports-1:0]                 decision;
 
-  logic                 [        Ports-1:0]                 eof_valid;
-  vfw_eof_t             [        Ports-1:0]                 eof;
-  logic                 [        Ports-1:0]                 lane_cmd_valid;
-  logic                 [        Ports-1:0]                 lane_cmd_ready;
-  vfw_lane_cmd_t        [        Ports-1:0]                 lane_cmd;
-  logic                 [        Ports-1:0]                 lane_valid;
-  logic                 [        Ports-1:0]                 lane_ready;
-  vfw_lane_beat_t       [        Ports-1:0]                 lane_beat;
-  logic                 [        Ports-1:0]                 lane_done_valid;
-  logic                 [        Ports-1:0][WindowBits-1:0] lane_done_index;
+  logic                 [         Ports-1:0]                 eof_valid;
+  vfw_eof_t             [         Ports-1:0]                 eof;
+  logic                 [         Ports-1:0]                 lane_cmd_valid;
+  logic                 [         Ports-1:0]                 lane_cmd_ready;
+  vfw_lane_cmd_t        [         Ports-1:0]                 lane_cmd;
+  logic                 [         Ports-1:0]                 lane_valid;
+  logic                 [         Ports-1:0]                 lane_ready;
+  vfw_lane_beat_t       [         Ports-1:0]                 lane_beat;
+  logic                 [         Ports-1:0]                 lane_done_valid;
+  logic                 [         Ports-1:0][WindowBits-1:0] lane_done_index;
 
-  logic                 [        Ports-1:0]                 tx_valid;
-  logic                 [        Ports-1:0]                 tx_ready;
-  vfw_beat_t            [        Ports-1:0]                 tx_beat;
-  logic                 [        Ports-1:0]                 host_valid;
-  logic                 [        Ports-1:0]                 host_ready;
-  vfw_beat_t            [        Ports-1:0]                 host_beat;
-  vfw_host_user_t       [        Ports-1:0]                 host_user;
-  logic                 [        Ports-1:0]                 fate_valid;
-  vfw_fate_t            [        Ports-1:0]                 fate;
-  logic                 [        Ports-1:0]                 host_cut;
+  logic                 [         Ports-1:0]                 tx_valid;
+  logic                 [         Ports-1:0]                 tx_ready;
+  vfw_beat_t            [         Ports-1:0]                 tx_beat;
+  logic                 [         Ports-1:0]                 host_valid;
+  logic                 [         Ports-1:0]                 host_ready;
+  vfw_beat_t            [         Ports-1:0]                 host_beat;
+  vfw_host_user_t       [         Ports-1:0]                 host_user;
+  logic                 [         Ports-1:0]                 fate_valid;
+  vfw_fate_t            [         Ports-1:0]                 fate;
+  logic                 [         Ports-1:0]                 host_cut;
 
-  vfw_zone_cfg_t        [        Zones-1:0]                 zone_cfg;
-  vfw_zone_map_t        [        Ports-1:0]                 zone_map;
-  logic                                                     fail_open;
-  logic                                                     revalidate;
-  vfw_overflow_e                                            overflow_policy;
-  logic                 [             15:0]                 tick_divider;
-  logic                 [        Ports-1:0][ CountBits-1:0] reserve_pages;
-  logic                 [    CountBits-1:0]                 free_pages;
-  logic                 [        Ports-1:0][ CountBits-1:0] used_pages;
+  vfw_zone_cfg_t        [         Zones-1:0]                 zone_cfg;
+  vfw_zone_map_t        [         Ports-1:0]                 zone_map;
+  logic                                                      fail_open;
+  logic                                                      revalidate;
+  vfw_overflow_e                                             overflow_policy;
+  logic                 [              15:0]                 tick_divider;
+  logic                 [         Ports-1:0][ CountBits-1:0] reserve_pages;
+  logic                 [     CountBits-1:0]                 free_pages;
+  logic                 [         Ports-1:0][ CountBits-1:0] used_pages;
 
-  logic                                                     cnt_rd_req;
-  logic                                                     cnt_rd_port;
-  logic                 [              4:0]                 cnt_rd_index;
-  logic                                                     cnt_rd_valid;
-  logic                 [             63:0]                 cnt_rd_data;
-  logic                                                     counter_half;
+  logic                                                      cnt_rd_req;
+  logic                                                      cnt_rd_port;
+  logic                 [               4:0]                 cnt_rd_index;
+  logic                                                      cnt_rd_valid;
+  logic                 [              63:0]                 cnt_rd_data;
+  logic                                                      counter_half;
 
   // Lookup path
-  logic                                                     table_ready;
-  logic                                                     generation;
-  logic                 [              1:0]                 generation_busy;
-  logic                                                     lookup_valid;
-  vfw_desc_t                                                lookup_desc;
-  logic                                                     lookup_generation;
-  vfw_zone_cfg_t                                            lookup_zone;
-  logic                                                     busy_valid;
-  vfw_lookup_decision_t                                     busy_result;
-  logic                                                     state_valid;
-  vfw_lookup_decision_t                                     state_result;
-  vfw_handle_t          [        Ports-1:0]                 released_handle;
-  logic                                                     event_valid;
-  vfw_event_t                                               event_out;
-  logic                                                     tracker_empty;
-  logic                 [TimestampBits-1:0]                 now;
-  logic                 [TimestampBits-1:0]                 table_now;
-  logic                 [OccupancyBits-1:0]                 occupancy;
+  logic                                                      table_ready;
+  logic                                                      generation;
+  logic                 [               1:0]                 generation_busy;
+  logic                                                      lookup_valid;
+  vfw_desc_t                                                 lookup_desc;
+  logic                                                      lookup_generation;
+  vfw_zone_cfg_t                                             lookup_zone;
+  logic                                                      busy_valid;
+  vfw_lookup_decision_t                                      busy_result;
+  logic                                                      state_valid;
+  vfw_lookup_decision_t                                      state_result;
+  vfw_handle_t          [         Ports-1:0]                 released_handle;
+  logic                                                      event_valid;
+  vfw_event_t                                                event_out;
+  logic                                                      tracker_empty;
+  logic                 [ TimestampBits-1:0]                 now;
+  logic                 [ TimestampBits-1:0]                 table_now;
+  logic                 [ OccupancyBits-1:0]                 occupancy;
 
-  logic                                                     search_valid;
-  vfw_acl_search_t                                          search;
-  logic                                                     acl_req_valid;
-  logic                                                     acl_req_ready;
-  vfw_acl_req_t                                             acl_req;
-  logic                                                     acl_rsp_valid;
-  vfw_acl_rsp_t                                             acl_rsp;
-  logic                                                     acl_cmd_valid;
-  logic                                                     acl_cmd_ready;
-  vfw_acl_cmd_t                                             acl_cmd;
-  logic                                                     acl_cmd_done;
+  logic                                                      search_valid;
+  vfw_acl_search_t                                           search;
+  logic                                                      acl_req_valid;
+  logic                                                      acl_req_ready;
+  vfw_acl_req_t                                              acl_req;
+  logic                                                      acl_rsp_valid;
+  vfw_acl_rsp_t                                              acl_rsp;
+  logic                                                      acl_cmd_valid;
+  logic                                                      acl_cmd_ready;
+  vfw_acl_cmd_t                                              acl_cmd;
+  logic                                                      acl_cmd_done;
 
-  logic                 [              1:0]                 bank_lookup_valid;
-  logic                 [              1:0]                 bank_lookup_ready;
-  vfw_bank_req_t        [              1:0]                 bank_lookup_req;
-  logic                 [              1:0]                 bank_lookup_rsp_valid;
-  vfw_bank_rsp_t        [              1:0]                 bank_lookup_rsp;
-  logic                                                     insert_valid;
-  logic                                                     insert_ready;
-  vfw_insert_req_t                                          insert_req;
-  logic                                                     insert_rsp_valid;
-  vfw_insert_rsp_t                                          insert_rsp;
-  logic                                                     op_valid;
-  logic                                                     op_ready;
-  vfw_bank_req_t                                            op_req;
-  logic                                                     op_rsp_valid;
-  vfw_bank_rsp_t                                            op_rsp;
+  logic                 [               1:0]                 bank_lookup_valid;
+  logic                 [               1:0]                 bank_lookup_ready;
+  vfw_bank_req_t        [               1:0]                 bank_lookup_req;
+  logic                 [               1:0]                 bank_lookup_rsp_valid;
+  vfw_bank_rsp_t        [               1:0]                 bank_lookup_rsp;
+  logic                                                      insert_valid;
+  logic                                                      insert_ready;
+  vfw_insert_req_t                                           insert_req;
+  logic                                                      insert_rsp_valid;
+  vfw_insert_rsp_t                                           insert_rsp;
+  logic                                                      op_valid;
+  logic                                                      op_ready;
+  vfw_bank_req_t                                             op_req;
+  logic                                                      op_rsp_valid;
+  vfw_bank_rsp_t                                             op_rsp;
+  logic                 [         Banks-1:0]                 bank_spare;
+  logic                                                      flush_valid;
+  logic                 [               1:0][  SlotBits-1:0] flush_ways;
+
+  // Sweeper
+  logic                                                      lookup_flushing;
+  logic                                                      sweep_op_valid;
+  logic                                                      sweep_op_ready;
+  vfw_bank_req_t                                             sweep_op_req;
+  logic                                                      sweep_op_rsp_valid;
+  logic                                                      sweep_lock_valid;
+  logic                                                      sweep_lock_ready;
+  vfw_lock_req_t                                             sweep_lock_req;
+  logic                                                      sweep_lock_rsp_valid;
+  vfw_lock_rsp_t                                             sweep_lock_rsp;
+  logic                                                      sweep_release_valid;
+  logic                                                      sweep_release_ready;
+  logic                 [   TrackerBits-1:0]                 sweep_release_entry;
+  logic                                                      sweep_release_revalidated;
+  logic                                                      sweep_event_valid;
+  vfw_event_t                                                sweep_event;
+  vfw_action_e          [         Zones-1:0]                 no_match;
+  logic                                                      evict_valid;
+  logic                                                      evict_ready;
+  vfw_evict_req_t                                            evict_req;
+  logic                                                      evict_rsp_valid;
+  vfw_evict_rsp_t                                            evict_rsp;
+  logic                                                      table_insert_valid;
+  logic                                                      table_insert_ready;
+  vfw_insert_req_t                                           table_insert_req;
+  logic                                                      table_insert_retry;
+  logic                 [InsertSlotBits-1:0]                 table_insert_slot;
+  logic                                                      table_insert_rsp_valid;
+  vfw_insert_rsp_t                                           table_insert_rsp;
+  logic                 [InsertSlotBits-1:0]                 table_insert_rsp_slot;
+  logic                                                      table_insert_rsp_retry;
+  vfw_insert_places_t                                        table_insert_rsp_places;
+  logic                                                      sweep_attach_valid;
+  vfw_attach_cmd_t                                           sweep_attach;
+  logic                                                      sweep_attach_ready;
+  logic                                                      sweep_attach_doomed;
+  logic                                                      sweep_acl_valid;
+  logic                                                      sweep_acl_ready;
+  logic                                                      sweep_acl_rsp_valid;
+  vfw_acl_rsp_t                                              sweep_acl_rsp;
+  vfw_acl_req_t                                              sweep_acl_req;
 
   // Lookup path settings and the register windows of the rule loader and
   // the per-rule counters
-  logic                 [              3:0][          31:0] hash_key;
-  logic                 [              7:0][          15:0] timeout;
-  logic                 [             15:0]                 evict_idle;
-  logic                 [             15:0]                 random_limit;
-  logic                 [              5:0]                 miss_cap;
-  logic                 [        Zones-1:0][          15:0] token_rate;
-  logic                 [        Zones-1:0][          15:0] token_burst;
-  logic                                                     flush_request;
-  logic                                                     loader_reg_valid;
-  logic                                                     loader_reg_ready;
-  vfw_reg_req_t                                             loader_reg_req;
-  logic                                                     loader_reg_rsp_valid;
-  vfw_reg_rsp_t                                             loader_reg_rsp;
-  logic                                                     rule_cnt_reg_valid;
-  vfw_reg_req_t                                             rule_cnt_reg_req;
-  logic                 [              3:0]                 event_enable;
-  logic                                                     clear_valid;
-  logic                 [     RuleBits-1:0]                 clear_slot;
-  logic                                                     walk_start;
-  logic                                                     walk_revalidate;
-  logic                                                     walk_done_q;
+  logic                 [               3:0][          31:0] hash_key;
+  logic                 [               7:0][          15:0] timeout;
+  logic                 [              15:0]                 evict_idle;
+  logic                 [              15:0]                 random_limit;
+  logic                 [               5:0]                 miss_cap;
+  logic                 [         Zones-1:0][          15:0] token_rate;
+  logic                 [         Zones-1:0][          15:0] token_burst;
+  logic                                                      flush_request;
+  logic                                                      loader_reg_valid;
+  logic                                                      loader_reg_ready;
+  vfw_reg_req_t                                              loader_reg_req;
+  logic                                                      loader_reg_rsp_valid;
+  vfw_reg_rsp_t                                              loader_reg_rsp;
+  logic                                                      rule_cnt_reg_valid;
+  vfw_reg_req_t                                              rule_cnt_reg_req;
+  logic                 [               3:0]                 event_enable;
+  logic                                                      clear_valid;
+  logic                 [      RuleBits-1:0]                 clear_slot;
+  logic                                                      walk_start;
+  logic                                                      walk_revalidate;
+  logic                                                      walk_done;
+  logic                 [     CFG.rules-1:0]                 live_members;
 
   // Lookups are open once the table has been walked, the rule loader has
   // filled the ACL tables after reset, and no flush is under way
-  logic                                                     policy_ready;
-  logic                                                     lookup_open;
-  logic                                                     lookup_path_open;
-  logic                 [        Ports-1:0]                 decision_room;
-  logic                                                     table_flush;
-  logic                                                     rule_cnt_clear_ready;
-  logic                                                     rule_cnt_reg_ready;
-  logic                                                     rule_cnt_reg_rsp_valid;
-  vfw_reg_rsp_t                                             rule_cnt_reg_rsp;
+  logic                                                      policy_ready;
+  logic                                                      lookup_open;
+  logic                                                      lookup_path_open;
+  logic                 [         Ports-1:0]                 decision_room;
+  logic                                                      table_flush;
+  logic                                                      rule_cnt_clear_ready;
+  logic                                                      rule_cnt_reg_ready;
+  logic                                                      rule_cnt_reg_rsp_valid;
+  vfw_reg_rsp_t                                              rule_cnt_reg_rsp;
 
   assign lookup_open         = table_ready && policy_ready && lookup_path_open;
 
@@ -442,35 +490,26 @@ module vfw_top
       .revalidate     (revalidate),
       .walk_start     (walk_start),
       .walk_revalidate(walk_revalidate),
-      .walk_done      (walk_done_q),
+      .walk_done      (walk_done),
+      .live_members   (live_members),
       .clear_valid    (clear_valid),
       .clear_ready    (rule_cnt_clear_ready),
       .clear_slot     (clear_slot)
   );
 
-  // The sweeper that walks the table after a commit is not built, so the
-  // walk is answered as done in the next cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_done_q <= 1'b0;
-    end else begin
-      walk_done_q <= walk_start;
-    end
-  end
 
   // ==========================================================================
   // Events and per-rule counters
   // ==========================================================================
 
-  // The lookup path is event source 0. The sweeper is source 1 and is not
-  // built.
+  // The lookup path is event source 0 and the sweeper source 1
   logic       [EventSources-1:0] event_valid_in;
   vfw_event_t [EventSources-1:0] event_in;
   logic                          event_drop;
   logic       [            31:0] event_drops;
 
-  assign event_valid_in = {1'b0, event_valid};
-  assign event_in       = {vfw_event_t'('0), event_out};
+  assign event_valid_in = {sweep_event_valid, event_valid};
+  assign event_in       = {sweep_event, event_out};
 
   vfw_events #(
       .CFG    (CFG),
@@ -492,8 +531,7 @@ module vfw_top
 
   // A frame of a connection whose rule left the generation carries the
   // retired marker in place of a rule, and counts against the retired-rule
-  // counter. Only the commit walk sets the marker, and it is not yet in this
-  // build.
+  // counter. Only the commit walk sets the marker.
   logic [Ports-1:0] fate_retired;
 
   always_comb begin
@@ -534,61 +572,84 @@ module vfw_top
       .lookup_result_t(vfw_lookup_decision_t),
       .event_t        (vfw_event_t)
   ) u_lookup (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .in_valid        (lookup_valid),
-      .in_desc         (lookup_desc),
-      .in_generation   (lookup_generation),
-      .in_zone         (lookup_zone),
-      .hash_key        (hash_key),
-      .miss_cap        (miss_cap),
-      .fail_open       (fail_open),
-      .flush           (flush_request),
-      .table_flush     (table_flush),
-      .table_ready     (table_ready),
-      .open            (lookup_path_open),
-      .decision_room   (decision_room),
-      .tick_divider    (tick_divider),
-      .overflow        (overflow_policy),
-      .random_threshold(random_limit),
-      .occupancy       (occupancy),
-      .token_rate      (token_rate),
-      .token_burst     (token_burst),
-      .search_valid    (search_valid),
-      .search          (search),
-      .acl_req_valid   (acl_req_valid),
-      .acl_req_ready   (acl_req_ready),
-      .acl_req         (acl_req),
-      .acl_rsp_valid   (acl_rsp_valid),
-      .acl_rsp         (acl_rsp),
-      .lookup_valid    (bank_lookup_valid),
-      .lookup_ready    (bank_lookup_ready),
-      .lookup_req      (bank_lookup_req),
-      .lookup_rsp_valid(bank_lookup_rsp_valid),
-      .lookup_rsp      (bank_lookup_rsp),
-      .insert_valid    (insert_valid),
-      .insert_ready    (insert_ready),
-      .insert_req      (insert_req),
-      .insert_rsp_valid(insert_rsp_valid),
-      .insert_rsp      (insert_rsp),
-      .op_valid        (op_valid),
-      .op_ready        (op_ready),
-      .op_req          (op_req),
-      .op_rsp_valid    (op_rsp_valid),
-      .op_rsp          (op_rsp),
-      .now             (now),
-      .table_now       (table_now),
-      .eof_valid       (eof_valid),
-      .eof             (eof),
-      .released_valid  (decision_valid),
-      .released_handle (released_handle),
-      .busy_valid      (busy_valid),
-      .busy_result     (busy_result),
-      .state_valid     (state_valid),
-      .state_result    (state_result),
-      .event_valid     (event_valid),
-      .event_out       (event_out),
-      .tracker_empty   (tracker_empty)
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .in_valid                 (lookup_valid),
+      .in_desc                  (lookup_desc),
+      .in_generation            (lookup_generation),
+      .in_zone                  (lookup_zone),
+      .hash_key                 (hash_key),
+      .miss_cap                 (miss_cap),
+      .fail_open                (fail_open),
+      .flush                    (flush_request),
+      .table_flush              (table_flush),
+      .table_ready              (table_ready),
+      .open                     (lookup_path_open),
+      .flushing                 (lookup_flushing),
+      .decision_room            (decision_room),
+      .tick_divider             (tick_divider),
+      .overflow                 (overflow_policy),
+      .random_threshold         (random_limit),
+      .occupancy                (occupancy),
+      .token_rate               (token_rate),
+      .token_burst              (token_burst),
+      .search_valid             (search_valid),
+      .search                   (search),
+      .acl_req_valid            (acl_req_valid),
+      .acl_req_ready            (acl_req_ready),
+      .acl_req                  (acl_req),
+      .acl_rsp_valid            (acl_rsp_valid),
+      .acl_rsp                  (acl_rsp),
+      .lookup_valid             (bank_lookup_valid),
+      .lookup_ready             (bank_lookup_ready),
+      .lookup_req               (bank_lookup_req),
+      .lookup_rsp_valid         (bank_lookup_rsp_valid),
+      .lookup_rsp               (bank_lookup_rsp),
+      .insert_valid             (insert_valid),
+      .insert_ready             (insert_ready),
+      .insert_req               (insert_req),
+      .insert_rsp_valid         (insert_rsp_valid),
+      .insert_rsp               (insert_rsp),
+      .op_valid                 (op_valid),
+      .op_ready                 (op_ready),
+      .op_req                   (op_req),
+      .op_rsp_valid             (op_rsp_valid),
+      .op_rsp                   (op_rsp),
+      .sweep_lock_valid         (sweep_lock_valid),
+      .sweep_lock_ready         (sweep_lock_ready),
+      .sweep_lock_req           (sweep_lock_req),
+      .sweep_lock_rsp_valid     (sweep_lock_rsp_valid),
+      .sweep_lock_rsp           (sweep_lock_rsp),
+      .sweep_release_valid      (sweep_release_valid),
+      .sweep_release_ready      (sweep_release_ready),
+      .sweep_release_entry      (sweep_release_entry),
+      .sweep_release_revalidated(sweep_release_revalidated),
+      .sweep_op_valid           (sweep_op_valid),
+      .sweep_op_ready           (sweep_op_ready),
+      .sweep_op_req             (sweep_op_req),
+      .sweep_op_rsp_valid       (sweep_op_rsp_valid),
+      .sweep_attach_valid       (sweep_attach_valid),
+      .sweep_attach_ready       (sweep_attach_ready),
+      .sweep_attach             (sweep_attach),
+      .sweep_attach_doomed      (sweep_attach_doomed),
+      .sweep_acl_valid          (sweep_acl_valid),
+      .sweep_acl_ready          (sweep_acl_ready),
+      .sweep_acl_req            (sweep_acl_req),
+      .sweep_acl_rsp_valid      (sweep_acl_rsp_valid),
+      .sweep_acl_rsp            (sweep_acl_rsp),
+      .now                      (now),
+      .table_now                (table_now),
+      .eof_valid                (eof_valid),
+      .eof                      (eof),
+      .released_valid           (decision_valid),
+      .released_handle          (released_handle),
+      .busy_valid               (busy_valid),
+      .busy_result              (busy_result),
+      .state_valid              (state_valid),
+      .state_result             (state_result),
+      .event_valid              (event_valid),
+      .event_out                (event_out),
+      .tracker_empty            (tracker_empty)
   );
 
   vfw_acl #(
@@ -612,29 +673,123 @@ module vfw_top
   vfw_conn_table #(
       .CFG(CFG)
   ) u_conn_table (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .flush            (table_flush),
+      .ready            (table_ready),
+      .overflow         (overflow_policy),
+      .now              (table_now),
+      .evict_idle       (evict_idle),
+      .occupancy        (occupancy),
+      .lookup_valid     (bank_lookup_valid),
+      .lookup_ready     (bank_lookup_ready),
+      .lookup_req       (bank_lookup_req),
+      .lookup_rsp_valid (bank_lookup_rsp_valid),
+      .lookup_rsp       (bank_lookup_rsp),
+      .insert_valid     (table_insert_valid),
+      .insert_ready     (table_insert_ready),
+      .insert_req       (table_insert_req),
+      .insert_rsp_valid (table_insert_rsp_valid),
+      .insert_rsp       (table_insert_rsp),
+      .insert_retry     (table_insert_retry),
+      .insert_slot      (table_insert_slot),
+      .insert_rsp_slot  (table_insert_rsp_slot),
+      .insert_rsp_retry (table_insert_rsp_retry),
+      .insert_rsp_places(table_insert_rsp_places),
+      .op_valid         (op_valid),
+      .op_ready         (op_ready),
+      .op_req           (op_req),
+      .op_rsp_valid     (op_rsp_valid),
+      .op_rsp           (op_rsp),
+      .spare            (bank_spare),
+      .flush_valid      (flush_valid),
+      .flush_ways       (flush_ways)
+  );
+
+  // Inserts that found both buckets full under the evict policy wait here
+  // for the sweeper, and later answers wait behind them
+  vfw_conn_table_evict u_evict (
       .clk             (clk),
       .rst_n           (rst_sync_n),
-      .flush           (table_flush),
-      .ready           (table_ready),
-      .overflow        (overflow_policy),
-      .now             (table_now),
-      .evict_idle      (evict_idle),
-      .occupancy       (occupancy),
-      .lookup_valid    (bank_lookup_valid),
-      .lookup_ready    (bank_lookup_ready),
-      .lookup_req      (bank_lookup_req),
-      .lookup_rsp_valid(bank_lookup_rsp_valid),
-      .lookup_rsp      (bank_lookup_rsp),
-      .insert_valid    (insert_valid),
-      .insert_ready    (insert_ready),
-      .insert_req      (insert_req),
-      .insert_rsp_valid(insert_rsp_valid),
-      .insert_rsp      (insert_rsp),
-      .op_valid        (op_valid),
-      .op_ready        (op_ready),
-      .op_req          (op_req),
-      .op_rsp_valid    (op_rsp_valid),
-      .op_rsp          (op_rsp)
+      .in_valid        (insert_valid),
+      .in_ready        (insert_ready),
+      .in_req          (insert_req),
+      .out_valid       (insert_rsp_valid),
+      .out_rsp         (insert_rsp),
+      .table_valid     (table_insert_valid),
+      .table_ready     (table_insert_ready),
+      .table_req       (table_insert_req),
+      .table_retry     (table_insert_retry),
+      .table_slot      (table_insert_slot),
+      .table_rsp_valid (table_insert_rsp_valid),
+      .table_rsp       (table_insert_rsp),
+      .table_rsp_slot  (table_insert_rsp_slot),
+      .table_rsp_retry (table_insert_rsp_retry),
+      .table_rsp_places(table_insert_rsp_places),
+      .evict_valid     (evict_valid),
+      .evict_ready     (evict_ready),
+      .evict_req       (evict_req),
+      .evict_rsp_valid (evict_rsp_valid),
+      .evict_rsp       (evict_rsp)
+  );
+
+  // ==========================================================================
+  // Sweeper
+  // ==========================================================================
+
+  for (genvar z = 0; z < Zones; z++) begin : g_no_match
+    assign no_match[z] = zone_cfg[z].no_match_action;
+  end
+
+  vfw_sweeper #(
+      .CFG(CFG)
+  ) u_sweeper (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .now                (now),
+      .timeouts           (timeout),
+      .evict_idle         (evict_idle),
+      .no_match           (no_match),
+      .generation         (generation),
+      .members            (live_members),
+      .table_ready        (table_ready),
+      .flushing           (lookup_flushing),
+      .walk_start         (walk_start),
+      .walk_revalidate    (walk_revalidate),
+      .walk_done          (walk_done),
+      .evict_valid        (evict_valid),
+      .evict_ready        (evict_ready),
+      .evict_req          (evict_req),
+      .evict_rsp_valid    (evict_rsp_valid),
+      .evict_rsp          (evict_rsp),
+      .bank_spare         (bank_spare),
+      .op_valid           (sweep_op_valid),
+      .op_ready           (sweep_op_ready),
+      .op_req             (sweep_op_req),
+      .op_rsp_valid       (sweep_op_rsp_valid),
+      .op_rsp             (op_rsp),
+      .lock_valid         (sweep_lock_valid),
+      .lock_ready         (sweep_lock_ready),
+      .lock_req           (sweep_lock_req),
+      .lock_rsp_valid     (sweep_lock_rsp_valid),
+      .lock_rsp           (sweep_lock_rsp),
+      .release_valid      (sweep_release_valid),
+      .release_ready      (sweep_release_ready),
+      .release_entry      (sweep_release_entry),
+      .release_revalidated(sweep_release_revalidated),
+      .attach_valid       (sweep_attach_valid),
+      .attach_ready       (sweep_attach_ready),
+      .attach             (sweep_attach),
+      .attach_doomed      (sweep_attach_doomed),
+      .acl_valid          (sweep_acl_valid),
+      .acl_ready          (sweep_acl_ready),
+      .acl_req            (sweep_acl_req),
+      .acl_rsp_valid      (sweep_acl_rsp_valid),
+      .acl_rsp            (sweep_acl_rsp),
+      .flush_valid        (flush_valid),
+      .flush_ways         (flush_ways),
+      .event_valid        (sweep_event_valid),
+      .event_out          (sweep_event)
   );
 
   vfw_host_mux u_host_mux (
@@ -747,6 +902,6 @@ module vfw_top
   // for status not yet mapped to a register
   logic unused_controls;
 
-  assign unused_controls = ^{used_pages, timeout, walk_revalidate};
+  assign unused_controls = ^{used_pages};
 
 endmodule
