@@ -61,10 +61,7 @@ Unit                  Count    Function
 ``vfw_admission``     1        Zone token buckets and random refusal
 ===================== ======== =====================================================
 
-The miss tracker, the lookup part of the flow controller, the policy loader,
-aging and the event unit are not built in this release. The ACL engine, the
-connection table and the TCP tracker are built and tested on their own and
-are not yet connected.
+Every unit in the table is connected in the engine top.
 
 The TCP tracker is split so that the miss tracker can forward state. The
 preparation stages compute every term that depends on the segment alone
@@ -93,16 +90,31 @@ or delete and the release. Scan answers that arrive while the bucket
 register is busy send their cursor back to that bucket, so no bucket is
 skipped.
 
-The sweeper also evicts for an insert that found both buckets full. The
-insert's answer (the ways to free and the bucket as read) is handed to the
-bucket register ahead of scan work, each occupant is handled as an idle
-delete with ``EVICT_IDLE`` in place of the state timeout, and the answer
-says whether every occupant went.
+The sweeper's table operations share the table's fourth port behind the
+write-backs of the state stage. Its revalidating lookups pass a small
+arbiter in the lookup core, which runs each one's port search in a cycle
+the key stage leaves free and gives it an idle ACL slot, or every 64th slot
+while it waits. Its search result is kept in one register beside the ACL's
+per-tag row store. Attach orders enter the state stage as an operation of
+their own and change the entry's copy there.
+
+The sweeper also evicts for an insert that found both buckets full. Insert
+answers pass a sequencer between the lookup core and the table, which keeps
+them in order, hands an eviction candidate to the sweeper, and runs the
+insert again from the data the table keeps in its ring of insert slots. The
+sweeper takes the ways to free ahead of scan work and reads their bucket
+again into the bucket register. Each occupant is handled as an idle delete
+with ``EVICT_IDLE`` in place of the state timeout, and the answer says
+whether every occupant went.
 
 The tracker answers a sweeper lock request in one of four ways: granted (a
 new entry, held by the sweeper), held (the key has an entry that is still
 reading its buckets), attach (the key has an entry that holds the
-connection, given only to the walk) or full. Aging skips a held, attached or
+connection, given only to the walk) or full. A lock request uses the
+tracker's key compare in a cycle that no lookup uses. Frames of a key the
+sweeper holds join its entry's waiting list. At the release the first of
+them reads the buckets again through the lookup path's read queue, or, after
+a revalidation delete, all of them are dropped as revalidated. Aging skips a held, attached or
 full key. The walk tries again after 8 cycles. An attached entry receives an
 order (retag or doom, with the revalidated decisions) and writes itself back
 as usual. The tracker must keep an entry that it answered as attached until

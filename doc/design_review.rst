@@ -64,8 +64,8 @@ kept out of the suite, with its reason in the README.
      - The walk starts after the old generation drains, attaches to live
        entries, visits every slot and gets one ACL lookup in 64
      - ``make model``; ``test-sweeper`` (walks with held and attached
-       entries, whatever the generation bit); ``top-commit-in-flight``
-       (known failing). The ACL share of one lookup in 64 is not yet covered
+       entries, whatever the generation bit); ``top-commit-in-flight``. The
+       ACL share of one lookup in 64 is built but not yet covered by a test
    * - R6
      - Both directions' first UDP frames merged into one lookup and shared
        its deny
@@ -106,8 +106,9 @@ kept out of the suite, with its reason in the README.
      - Wrong counters
      - Every commit retags connections, retired rules count apart, and slots
        free after the walk
-     - ``test-sweeper`` (retag and retired-rule marker, at the unit only);
-       the retired-rule counter is not yet fed
+     - ``test-sweeper`` (retag and retired-rule marker, at the unit only).
+       The walk now feeds the retired-rule counter, but no top-level test
+       reads it
    * - R11
      - A new set sharing columns with the live set needed 257 interval rows
      - Atomic commit missed

@@ -357,10 +357,9 @@ Bits   Field          Meaning
 7. Lookup path
 ==============
 
-This section specifies the stateless and stateful zones. The sweeper
-(aging, eviction and the commit walk) and admission by token bucket and
-random refusal are not built in this release; the README lists what is
-missing.
+This section specifies the stateless and stateful zones, and the sweeper
+that ages connections out, evicts for inserts and walks the table after a
+commit.
 
 7.1 Connection key
 ------------------
@@ -601,15 +600,22 @@ looked up again each time. Stateless entries age out by
 ----------------------------------
 
 After reset, and after a flush requested with ``CTRL.flush``, the table is
-invalid until a walk over every row has ended. The walk clears one row of
-every bank per cycle and takes 512 cycles at full size (64 at the layout
-size) after the last in-flight lookup has finished. Meanwhile frames of
+invalid until a walk over every row has ended. Meanwhile frames of
 stateless and stateful zones are dropped as ``not_ready``, or forwarded in
-fail-open mode, and ``STATUS.table_ready`` is low.
+fail-open mode, and ``STATUS.table_ready`` is low. After reset the walk
+clears one row of every bank per cycle and takes 512 cycles at full size
+(64 at the layout size).
 
-A flush stops new lookups, removes every connection with a delete event of
-reason flush, and cancels inserts that have not chosen their way. Frames of
-cancelled inserts are dropped as ``not_ready``.
+A flush stops new lookups, cancels inserts that have not chosen their way,
+and waits for the last in-flight lookup and sweeper operation to finish.
+Frames of cancelled inserts are dropped as ``not_ready``. Its walk then
+reads the buckets one at a time, raises a delete event of reason flush for
+each connection in the bucket, one per cycle, and clears the bucket. A
+bucket takes one cycle, or one per connection when it holds more than one,
+so the walk takes 4,096 to 16,384 cycles at full size (512 to 2,048 at the
+layout size). These events carry port 0. The event buffer takes at most one
+record every 6 cycles, so most of them are dropped and counted in
+``EVENT_DROPS`` when the table is well filled (section 9).
 
 7.10 Aging and overflow
 -----------------------
@@ -619,9 +625,11 @@ event. Timeouts count ticks of ``TICK_DIVIDER`` cycles, and a connection is
 idle past its timeout when the current tick minus its last-seen tick, modulo
 2^16, is greater than the timeout. The timeout of each state is given in the
 table of section 7.6. A UDP connection in new or established takes
-``TIMEOUT_UDP_NEW`` or ``TIMEOUT_UDP_EST``, an ICMP connection takes
+``TIMEOUT_UDP_NEW`` or ``TIMEOUT_UDP_EST``, and so does a connection of any
+protocol other than TCP and ICMP. An ICMP connection takes
 ``TIMEOUT_ICMP`` in either, and a stateless entry takes
-``TIMEOUT_STATELESS``. The delete event of a TCP connection in time_wait or
+``TIMEOUT_STATELESS``. The last-seen tick is set by each frame whose update
+is applied (section 7.7, rule 4), so a dropped frame does not refresh it. The delete event of a TCP connection in time_wait or
 closed carries reason TCP close, and every other idle delete carries reason
 idle.
 
@@ -636,7 +644,10 @@ holds while ``TICK_DIVIDER`` is at least 8.
 A connection is re-read after the sweeper has locked it, and is deleted only
 if it is still idle then. A frame that arrives while the sweeper holds the
 lock waits for the delete or the release, which takes at most a lock answer,
-one bucket read and one delete.
+one bucket read and one delete. The first frame that waited then reads the
+buckets again as a new lookup does, and the others wait behind it (section
+7.5). The lock is requested in a cycle in which no lookup enters the
+tracker's key compare.
 
 Sweeper events carry port 0, and the connection's rule and generation.
 
@@ -645,10 +656,16 @@ have no free way (no free aligned pair for IPv6). Refuse and random refuse
 the insert. Evict deletes the oldest connection of the two buckets (the oldest
 pair for IPv6) whose occupants have all been idle for at least
 ``EVICT_IDLE`` ticks and are not being looked up, with a delete event of
-reason evict, and then inserts. With no such candidate it refuses. Each
-occupant is locked, re-read and confirmed in turn. When the second IPv4
-occupant of a pair cannot be locked or is no longer idle, the first stays
-deleted and the insert is refused as ``table_full``.
+reason evict, and then inserts. An occupant whose key has an entry in the
+lookup tracker counts as being looked up, including an idle entry that
+stays there (section 12), and the insert is then refused. With no such candidate it refuses. The
+sweeper reads the candidate's bucket again, and each occupant is locked,
+re-read and confirmed in turn. When the second IPv4 occupant of a pair
+cannot be locked or is no longer idle, the first stays deleted and the
+insert is refused as ``table_full``. After the eviction the insert reads
+both buckets again and is refused as ``table_full`` if it finds no free way
+then. Insert answers are given in insert order, so the inserts behind an
+evicting insert wait for it.
 
 7.11 Admission
 --------------
@@ -741,7 +758,20 @@ each direction that held one. A walk that meets a flush waits for it and
 then ends over the emptied table.
 
 Frames keep flowing during loads and commits. Loader writes use only ACL
-cycles that no lookup needs.
+cycles that no lookup needs. The walk's lookups take one direction at a
+time. Each first runs its port search in a cycle that no frame's search
+uses, and is offered to the ACL 10 cycles later. It then takes a lookup
+slot that no frame needs, and while it waits, every 64th slot goes to it
+whatever the frames need. Under a flood that fills every slot, the frames
+therefore keep 63 of every 64 lookups during a walk, 0.2461 lookups per
+cycle (141.5 million per second at 575 MHz) against 0.25 outside one.
+
+A connection that a frame holds in the lookup tracker when the walk reaches
+it is changed in the tracker's copy: keep mode retags the copy, and
+revalidate mode dooms it or gives it the new decisions. The copy is then
+written back or deleted as usual. The order is skipped when the copy's rule
+is no longer the one the walk read, which happens only when a reopening SYN
+looked the connection up again in the new generation.
 
 9. Event records
 ================
@@ -761,7 +791,7 @@ Bits   Field          Meaning
 19:12  protocol       Protocol
 20     ipv6           IPv6 key
 21     port           Ingress port of the frame that caused it, 0 for
-                      a delete made by the sweeper
+                      a delete made by the sweeper or a flush
 31:22  rule           Rule slot
 32     generation     Generation of the rule
 47:33  reserved       Zero
@@ -824,6 +854,8 @@ Commit and lookups in flight         Lookups begun before the commit use the old
                                      generation (section 8.2).
 Loader write and lookup on the ACL   The lookup wins. The write waits for an idle
                                      cycle, indefinitely under a flood.
+Walk lookup and frame lookups on     The frames win, except that every 64th slot
+the ACL                              goes to a waiting walk lookup (section 8.2).
 Loader command while a command      The new command is refused with result
 runs                                 ``busy``. A staging register write is held
                                      until the running command ends.

@@ -103,13 +103,6 @@ layout has been run (`make pnr` does not exist yet).
 
 Features not yet built:
 
-- The sweeper and admission units are built and tested on their own, and
-  admission (token buckets, random refusal) is in the lookup path, but the
-  sweeper is not connected: nothing ages out, the evict policy refuses as
-  refuse does, the commit walk is answered at once so keep and revalidate
-  commits leave connections as they were, the retired-rule counter is never
-  used, and no delete event is sent (flush and provisional deletes
-  included). The tracker has no lock, attach or release port for it.
 - `make pnr`, the equivalence check of a routed netlist and the gate-level
   test do not exist. `make coverage` is not part of CI and has not been run
   since the lookup path was connected.
@@ -127,10 +120,8 @@ Targets not met:
 
 Tests and checks that fail now and are kept out of `make ci`:
 
-- `top-commit-in-flight`: a revalidating commit leaves a now-denied
-  connection in place, because the commit walk is not connected.
 - `top-flow-case-4` and `-5`: the flow-model cases of aging and eviction are
-  not written, because neither is connected.
+  not written, although both are now connected.
 - `test-lookup_key-zone`: the bucket hashes do not see zone bits 3:2, so keys
   of zones that differ only there share both buckets. Moving the zone into
   the hashed bits passed this check but changed the bucket spread enough to
@@ -180,6 +171,31 @@ Weaknesses found by tests, probes or reasoning:
   cycles of the generation flip.
 - `vfw_policy_loader.sv` (about 690 lines of logic), `vfw_csr.sv` (about 620)
   and `vfw_sweeper.sv` (about 670) exceed the 600-line guideline.
+- No top-level test drives aging, eviction, the commit walk's retag or the
+  delete events of a flush yet, and the top testbench model still has its
+  walk switch (`VfwTbWalkBuilt`) clear. The sweeper's hook-up was checked by
+  the unit tests, `top-commit-in-flight`, and a run of `top-tcp-bidir` and
+  `top-syn-flood` with 8-cycle ticks and 20-tick timeouts made on a copy
+  outside the repository (no assertion fired; aged flows then differ from
+  the model, as expected).
+- The miss merge proof ties the tracker's lock, release and attach ports
+  off. Those paths are checked only by simulation assertions.
+- The flood rate during a revalidating walk (0.2461 lookups per cycle, one
+  slot in 64 to the walk) is specified but not measured.
+- Insert answers are given in order, so under the evict policy every insert
+  behind an evicting one waits for the eviction (a bucket read, a lock, a
+  re-read and a delete per occupant). The insert rate of a full table under
+  that policy is not measured.
+- A flush now walks the buckets one at a time and sends a delete event per
+  connection, so it takes 4,096 to 16,384 cycles at full size instead of
+  512. Most of its events are dropped and counted when the table is full.
+- A sweeper lock request waits for a cycle in which no lookup enters the
+  tracker's key compare. Nothing forces it, so back-to-back lookups could
+  hold it off; line-rate traffic leaves such cycles.
+- Frames that waited on a connection that the walk deleted are dropped as
+  `revalidated` with source 4 and no rule. The attach order's delete event
+  comes from the sweeper and is not checked by `test-sweeper`, whose model
+  never reports a doomed entry back.
 - The sweeper's aging and walk share one bucket register, so a walk stalled
   under a flood also holds aging back; the aging schedule holds only for
   `TICK_DIVIDER` of 8 or more. An IPv6 insert that evicts two IPv4
