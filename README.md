@@ -196,6 +196,10 @@ Weaknesses found by tests, probes or reasoning:
   `revalidated` with source 4 and no rule. The attach order's delete event
   comes from the sweeper and is not checked by `test-sweeper`, whose model
   never reports a doomed entry back.
+- A hit on a stateless decision entry applies no update in the lookup
+  path, so its last-seen tick is not refreshed and the entry ages out
+  `TIMEOUT_STATELESS` ticks after it was made or last gained a direction,
+  however busy it is. Section 7.10 asks for idle time.
 - The sweeper's aging and walk share one bucket register, so a walk stalled
   under a flood also holds aging back; the aging schedule holds only for
   `TICK_DIVIDER` of 8 or more. An IPv6 insert that evicts two IPv4
