@@ -263,18 +263,28 @@ module vfw_miss_tracker
   end
 
   // Lock answers. Only the walk attaches, and only to an entry that holds
-  // the connection.
-  logic lock_grant;
+  // the connection. Aging and eviction take over an idle clean entry that
+  // stays only to save the next frame a bucket read, because such entries
+  // stay until the tracker runs short and would otherwise hold aging off.
+  logic               lock_grant;
+  logic               lock_take;
+  logic [Entries-1:0] lingering;
 
   assign lock_grant     = m1_lock_q && !hit && free_found && !flushing;
+  assign lock_take      = m1_lock_q && hit && !m1_lock_walk_q && lingering[hit_entry] && !flushing;
   assign lock_rsp_valid = m1_lock_q;
 
   always_comb begin
     lock_rsp = '0;
     if (hit) begin
       lock_rsp.entry = hit_entry;
-      lock_rsp.result = (m1_lock_walk_q && phase_q[hit_entry] == PHASE_RESIDENT) ? LOCK_ATTACH
-          : LOCK_HELD;
+      if (lock_take) begin
+        lock_rsp.result = LOCK_GRANTED;
+      end else if (m1_lock_walk_q && phase_q[hit_entry] == PHASE_RESIDENT) begin
+        lock_rsp.result = LOCK_ATTACH;
+      end else begin
+        lock_rsp.result = LOCK_HELD;
+      end
     end else begin
       lock_rsp.entry  = free_entry;
       lock_rsp.result = lock_grant ? LOCK_GRANTED : LOCK_FULL;
@@ -349,6 +359,9 @@ module vfw_miss_tracker
           && !(match_valid && (match_check || match_append) && match_entry == entry_t'(e))
           && (phase_q[e] == PHASE_DROPPED || phase_q[e] == PHASE_DOOMED
               || (phase_q[e] == PHASE_RESIDENT && ((!dirty_q[e] && short_of_entries) || flushing)));
+      lingering[e] = phase_q[e] == PHASE_RESIDENT && inflight_q[e] == '0 && waiting_q[e] == '0
+          && !dirty_q[e] && !writeback_q[e] && !busy[e] && !release_ready[e]
+          && !(attach_hold_q && attach_hold_entry_q == entry_t'(e));
     end
   end
 
@@ -548,6 +561,9 @@ module vfw_miss_tracker
           if (release_ready[e]) begin
             phase_q[e]     <= PHASE_FREE;
             miss_held_q[e] <= 1'b0;
+          end
+          if (lock_take && hit_entry == entry_t'(e)) begin
+            phase_q[e] <= PHASE_SWEEP;
           end
           if (unlock_fire && unlock_entry == entry_t'(e)) begin
             if (!unlock_waiting) begin
