@@ -112,9 +112,27 @@ module vfw_sweeper_acl
   // ==========================================================================
 
   // The sweeper takes slots the lookup path leaves idle, and every SHARE-th
-  // slot while it waits, so that a walk ends under a flood
-  assign share_due   = passed_q == ShareBits'(SHARE - 1);
-  assign sweep_turn  = state_q == SWEEP_LOOKUP && (!path_valid || share_due);
+  // slot while it waits, so that a walk ends under a flood. An idle slot is
+  // one whose ready cycle finds no lookup waiting, because the lookup path
+  // refills its request in the cycles after a start. A request that the ACL
+  // has not taken keeps the port.
+  logic held_q;
+  logic held_sweep_q;
+
+  assign share_due = passed_q == ShareBits'(SHARE - 1);
+  assign sweep_turn = held_q ? held_sweep_q
+      : (state_q == SWEEP_LOOKUP && ((acl_ready && !path_valid) || share_due));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q       <= 1'b0;
+      held_sweep_q <= 1'b0;
+    end else begin
+      held_q       <= acl_valid && !acl_ready;
+      held_sweep_q <= sweep_turn;
+    end
+  end
+
   assign sweep_start = sweep_turn && acl_ready;
   assign sweep_ready = sweep_start;
   assign path_ready  = acl_ready && !sweep_turn;
@@ -167,8 +185,15 @@ module vfw_sweeper_acl
   // A waiting sweeper lookup is not passed over once its share is due
   a_share_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      share_due && state_q == SWEEP_LOOKUP |-> !(path_valid && path_ready))
+      share_due && state_q == SWEEP_LOOKUP && !held_q |-> !(path_valid && path_ready))
   else $error("sweeper ACL: lookup path took the sweeper's slot");
+
+  a_acl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acl_valid && !acl_ready |=> acl_valid && $stable(
+      acl_req
+  ))
+  else $error("sweeper ACL: request to the ACL changed while waiting");
 `endif
 
 endmodule
