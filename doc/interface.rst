@@ -657,8 +657,10 @@ the insert. Evict deletes the oldest connection of the two buckets (the oldest
 pair for IPv6) whose occupants have all been idle for at least
 ``EVICT_IDLE`` ticks and are not being looked up, with a delete event of
 reason evict, and then inserts. An occupant whose key has an entry in the
-lookup tracker counts as being looked up, including an idle entry that
-stays there (section 12), and the insert is then refused. With no such candidate it refuses. The
+lookup tracker with frames in flight or a change not yet written back
+counts as being looked up, and the insert is then refused. An idle entry
+that only stays in the tracker (section 12) is taken over by the sweeper's
+lock, for aging as for eviction. With no such candidate it refuses. The
 sweeper reads the candidate's bucket again, and each occupant is locked,
 re-read and confirmed in turn. When the second IPv4 occupant of a pair
 cannot be locked or is no longer idle, the first stays deleted and the

@@ -181,7 +181,16 @@ Weaknesses found by tests, probes or reasoning:
 - The miss merge proof ties the tracker's lock, release and attach ports
   off. Those paths are checked only by simulation assertions.
 - The flood rate during a revalidating walk (0.2461 lookups per cycle, one
-  slot in 64 to the walk) is specified but not measured.
+  slot in 64 to the walk) is specified but not measured by a test of this
+  repository. A trial run of a revalidating walk over about 500 connections
+  under a random-tuple SYN flood, with testbench code not in the repository,
+  measured 0.2472 lookups per cycle over a walk of 47,112 cycles, but the
+  hits sent on the other port during it went out of step with that
+  testbench's model from about its 380th frame (frames forwarded that the
+  model expected dropped, or the reverse). The cause was not found. An
+  earlier version that gave the walk every slot in which no lookup was
+  already waiting ended the same walk in 15,600 cycles without that error,
+  at 0.2414 lookups per cycle.
 - Insert answers are given in order, so under the evict policy every insert
   behind an evicting one waits for the eviction (a bucket read, a lock, a
   re-read and a delete per occupant). The insert rate of a full table under
