@@ -678,7 +678,7 @@ module vfw_top
       .flush            (table_flush),
       .ready            (table_ready),
       .overflow         (overflow_policy),
-      .now              (table_now),
+      .now              (now),
       .evict_idle       (evict_idle),
       .occupancy        (occupancy),
       .lookup_valid     (bank_lookup_valid),
@@ -898,10 +898,12 @@ module vfw_top
   // Unused controls
   // ==========================================================================
 
-  // Sinks for the controls of the sweeper, which is not in this build, and
-  // for status not yet mapped to a register
+  // Sinks for status not yet mapped to a register, and for the held time
+  // that only the lookup unit testbench gives its table. The engine's table
+  // takes the current tick, because a held tick behind a slot's last-seen
+  // tick made fresh connections look idle to the eviction search.
   logic unused_controls;
 
-  assign unused_controls = ^{used_pages};
+  assign unused_controls = ^{used_pages, table_now};
 
 endmodule

@@ -142,8 +142,11 @@ Weaknesses found by tests, probes or reasoning:
   without a proof.
 - Write-back of an IPv6 connection writes only the first way of its pair
   (the second holds only address bits, which do not change).
-- The connection table's time input is held while inserts are in flight, so
-  it can lag under a continuous insert stream.
+- The lookup unit holds a copy of the tick while inserts are in flight
+  (`table_now`), which only its unit testbench still gives the table. In the
+  engine that held tick ran behind the last-seen tick of new connections,
+  so under the evict policy they looked 65,535 ticks idle to the insert's
+  eviction search. The engine's table now takes the current tick.
 - A second flush request during a flush is ignored.
 - A waiting frame of the first frame's direction that sits behind an
   other-direction frame whose own lookup installed a connection is checked
