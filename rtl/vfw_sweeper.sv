@@ -128,7 +128,8 @@ module vfw_sweeper
     ACT_ATTACH     = 4'd11,
     ACT_RELEASE    = 4'd12,
     ACT_EVICT_READ = 4'd13,
-    ACT_EVICT_WAIT = 4'd14
+    ACT_EVICT_WAIT = 4'd14,
+    ACT_REVALIDATE = 4'd15
   } act_state_e;
 
   act_state_e                            act_q;
@@ -146,6 +147,7 @@ module vfw_sweeper
   logic              [      WayBits-1:0] way_q;
   logic              [  TrackerBits-1:0] entry_q;
   logic                                  attached_q;
+  logic                                  locked_q;
   logic                                  delete_q;
   vfw_delete_e                           reason_q;
   logic              [    RetryBits-1:0] retry_q;
@@ -510,13 +512,21 @@ module vfw_sweeper
           end
         end
 
+        // A revalidating walk looks a connection up before it locks the key,
+        // so that frames of the key never wait for the ACL share
         ACT_PICK: begin
           if (mask_q == '0) begin
             act_q <= ACT_IDLE;
           end else begin
-            act_q            <= ACT_LOCK;
+            act_q            <= (act_walk_q && revalidate_q) ? ACT_REVALIDATE : ACT_LOCK;
             mask_q[next_way] <= 1'b0;
           end
+        end
+
+        ACT_REVALIDATE: begin
+          act_q      <= ACT_ACL;
+          acl_sent_q <= '0;
+          acl_got_q  <= '0;
         end
 
         // A flush cancels an operation that holds no lock yet
@@ -537,10 +547,6 @@ module vfw_sweeper
                 if (!act_walk_q) begin
                   act_q <= ACT_PICK;
                   if (act_evict_q) mask_q <= '0;
-                end else if (revalidate_q) begin
-                  act_q      <= ACT_ACL;
-                  acl_sent_q <= '0;
-                  acl_got_q  <= '0;
                 end else begin
                   act_q <= ACT_ATTACH;
                 end
@@ -577,9 +583,7 @@ module vfw_sweeper
             end else if (!act_walk_q) begin
               act_q <= ACT_WRITE;
             end else if (revalidate_q) begin
-              act_q      <= ACT_ACL;
-              acl_sent_q <= '0;
-              acl_got_q  <= '0;
+              act_q <= ACT_ACL_WAIT;
             end else begin
               act_q <= ACT_WRITE;
             end
@@ -600,7 +604,7 @@ module vfw_sweeper
         ACT_ACL_WAIT: begin
           if (acl_rsp_valid) acl_got_q[acl_answer_upper] <= 1'b1;
           if (acl_got_q == acl_need_q) begin
-            act_q <= attached_q ? ACT_ATTACH : ACT_WRITE;
+            act_q <= locked_q ? ACT_WRITE : ACT_LOCK;
           end
         end
 
@@ -661,10 +665,15 @@ module vfw_sweeper
     if (act_q == ACT_PICK) begin
       way_q      <= next_way;
       attached_q <= 1'b0;
+      locked_q   <= 1'b0;
+    end
+    if (act_q == ACT_REVALIDATE) begin
+      acl_need_q <= acl_dirs;
     end
     if (act_q == ACT_LOCK_WAIT && lock_rsp_valid) begin
       entry_q    <= lock_rsp.entry;
       attached_q <= lock_rsp.result == LOCK_ATTACH;
+      locked_q   <= lock_rsp.result == LOCK_GRANTED;
       acl_need_q <= acl_dirs;
       delete_q   <= 1'b0;
     end
@@ -702,7 +711,7 @@ module vfw_sweeper
       verdict_q[acl_answer_upper].spare      <= '0;
     end
 
-    if (act_q == ACT_ACL_WAIT && acl_got_q == acl_need_q && !attached_q) begin
+    if (act_q == ACT_ACL_WAIT && acl_got_q == acl_need_q && locked_q) begin
       delete_q <= denied;
       reason_q <= DELETE_REVALIDATE;
       if (!denied) bucket_q[way_q] <= SlotBits'(revalidated);
