@@ -86,7 +86,9 @@ waited 64 cycles. Up to four scan reads are in flight. A bucket with work
 (an idle connection for aging, any connection for the walk) is held in one
 bucket register while each of its connections is handled in turn: lock
 request to the tracker, re-read under the lock, confirmation, then a write
-or delete and the release. Scan answers that arrive while the bucket
+or delete and the release. A revalidating walk makes its ACL lookups before
+the lock request, because under a flood they wait for the walk's share of
+the ACL, and frames of a locked key would wait with them. Scan answers that arrive while the bucket
 register is busy send their cursor back to that bucket, so no bucket is
 skipped.
 

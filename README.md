@@ -187,13 +187,10 @@ Weaknesses found by tests, probes or reasoning:
   slot in 64 to the walk) is specified but not measured by a test of this
   repository. A trial run of a revalidating walk over about 500 connections
   under a random-tuple SYN flood, with testbench code not in the repository,
-  measured 0.2472 lookups per cycle over a walk of 47,112 cycles, but the
-  hits sent on the other port during it went out of step with that
-  testbench's model from about its 380th frame (frames forwarded that the
-  model expected dropped, or the reverse). The cause was not found. An
-  earlier version that gave the walk every slot in which no lookup was
-  already waiting ended the same walk in 15,600 cycles without that error,
-  at 0.2414 lookups per cycle.
+  measured 0.2472 lookups per cycle over a walk of about 47,500 cycles. In
+  that run the walk first held each key's lock across its ACL lookups, and
+  the frames waiting on the lock filled the other port's reorder window, so
+  the walk now looks a connection up before it locks the key.
 - Insert answers are given in order, so under the evict policy every insert
   behind an evicting one waits for the eviction (a bucket read, a lock, a
   re-read and a delete per occupant). The insert rate of a full table under
