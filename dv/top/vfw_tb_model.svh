@@ -12,7 +12,7 @@ localparam bit VfwTbLookupRegisters = 1;
 // The release has the sweeper's commit walk. Without it a keep commit leaves
 // every connection's rule and generation as they were, and the model leaves
 // them unchecked after a commit instead of expecting the retag.
-localparam bit VfwTbWalkBuilt = 0;
+localparam bit VfwTbWalkBuilt = 1;
 
 // Walk over every table row after reset, one row of each bank per cycle.
 // The loader's tables take longer, about 10,000 cycles at full size, which

@@ -145,13 +145,6 @@ bits in use).
 
 Features not yet built:
 
-- The sweeper and admission units are built and tested on their own, and
-  admission (token buckets, random refusal) is in the lookup path, but the
-  sweeper is not connected: nothing ages out, the evict policy refuses as
-  refuse does, the commit walk is answered at once so keep and revalidate
-  commits leave connections as they were, the retired-rule counter is never
-  used, and no delete event is sent (flush and provisional deletes
-  included). The tracker has no lock, attach or release port for it.
 - `make pnr`, the equivalence check of a routed netlist and the gate-level
   test do not exist. `make coverage` is not part of CI and has not been run
   since the lookup path was connected.
@@ -174,8 +167,6 @@ Targets not met:
 
 Tests and checks that fail now and are kept out of `make ci`:
 
-- `top-commit-in-flight`: a revalidating commit leaves a now-denied
-  connection in place, because the commit walk is not connected.
 - `top-flow-case-4` and `-5`: the flow-model cases of aging and eviction are
   not written, because neither is connected.
 - `top-rule-counter-retired`, `top-event-delete` and `top-drop-revalidated`:
@@ -194,8 +185,11 @@ Weaknesses found by tests, probes or reasoning:
   without a proof.
 - Write-back of an IPv6 connection writes only the first way of its pair
   (the second holds only address bits, which do not change).
-- The connection table's time input is held while inserts are in flight, so
-  it can lag under a continuous insert stream.
+- The lookup unit holds a copy of the tick while inserts are in flight
+  (`table_now`), which only its unit testbench still gives the table. In the
+  engine that held tick ran behind the last-seen tick of new connections,
+  so under the evict policy they looked 65,535 ticks idle to the insert's
+  eviction search. The engine's table now takes the current tick.
 - A second flush request during a flush is ignored.
 - A waiting frame of the first frame's direction that sits behind an
   other-direction frame whose own lookup installed a connection is checked
@@ -238,6 +232,26 @@ Weaknesses found by tests, probes or reasoning:
   to a macro), `top-buffer-pressure` saw complete frames on TX1 that its
   scoreboard did not expect. The lane keeps six entries, with which the test
   passes, and the cause was not found.
+- The miss merge proof ties the tracker's lock, release and attach ports
+  off. Those paths are checked only by simulation assertions.
+- Insert answers are given in order, so under the evict policy every insert
+  behind an evicting one waits for the eviction (a bucket read, a lock, a
+  re-read and a delete per occupant). The insert rate of a full table under
+  that policy is not measured.
+- A flush now walks the buckets one at a time and sends a delete event per
+  connection, so it takes 4,096 to 16,384 cycles at full size instead of
+  512. Most of its events are dropped and counted when the table is full.
+- A sweeper lock request waits for a cycle in which no lookup enters the
+  tracker's key compare. Nothing forces it, so back-to-back lookups could
+  hold it off; line-rate traffic leaves such cycles.
+- Frames that waited on a connection that the walk deleted are dropped as
+  `revalidated` with source 4 and no rule. The attach order's delete event
+  comes from the sweeper and is not checked by `test-sweeper`, whose model
+  never reports a doomed entry back.
+- A hit on a stateless decision entry applies no update in the lookup
+  path, so its last-seen tick is not refreshed and the entry ages out
+  `TIMEOUT_STATELESS` ticks after it was made or last gained a direction,
+  however busy it is. Section 7.10 asks for idle time.
 - The sweeper's aging and walk share one bucket register, so a walk stalled
   under a flood also holds aging back; the aging schedule holds only for
   `TICK_DIVIDER` of 8 or more. An IPv6 insert that evicts two IPv4
