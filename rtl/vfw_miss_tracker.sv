@@ -579,14 +579,23 @@ module vfw_miss_tracker
     end
   end
 
+  // Next heads of the two lists that can pop in one cycle. Only these two
+  // links are ever followed, so each is read once rather than per entry.
+  handle_bits_t cmd_next_head;
+  handle_bits_t reread_next_head;
+
+  assign cmd_next_head    = link_q[head_q[cmd.entry]];
+  assign reread_next_head = link_q[head_q[unlock_entry]];
+
   // Data fields need no reset
   always_ff @(posedge clk) begin
     for (int e = 0; e < Entries; e++) begin
+      logic cmd_popped;
       logic popped;
       logic appended;
-      popped   = (cmd.valid && cmd.pop && cmd.entry == entry_t'(e))
-          || (reread_valid && unlock_entry == entry_t'(e));
-      appended = append_now && match_entry == entry_t'(e);
+      cmd_popped = cmd.valid && cmd.pop && cmd.entry == entry_t'(e);
+      popped     = cmd_popped || (reread_valid && unlock_entry == entry_t'(e));
+      appended   = append_now && match_entry == entry_t'(e);
 
       if (alloc_now && free_entry == entry_t'(e)) begin
         key_q[e]              <= m1_req_q.key;
@@ -632,7 +641,7 @@ module vfw_miss_tracker
         if (waiting_q[e] == count_t'(1)) begin
           head_q[e] <= join_handle;
         end else begin
-          head_q[e] <= link_q[head_q[e]];
+          head_q[e] <= cmd_popped ? cmd_next_head : reread_next_head;
         end
       end else if (appended && waiting_q[e] == '0) begin
         head_q[e] <= join_handle;
