@@ -41,7 +41,7 @@ kept out of the suite, with its reason in the README.
        walks only when the tracker is empty
      - ``make model``; ``top-flush-traffic``; ``test-lookup`` (flush phase);
        ``top-flush-events`` (a flush delete event per connection under
-       traffic, known failing until the sweeper is connected)
+       traffic)
    * - R3
      - The random policy acted only on full buckets, so an admitted flow
        found no way
@@ -52,7 +52,7 @@ kept out of the suite, with its reason in the README.
        ``test-admission`` (refusal rate against occupancy);
        ``top-table-full``; ``top-overflow-refuse``, ``top-overflow-random``
        and ``top-overflow-evict`` (the layout table filled under each
-       policy, the last known failing); ``top-token-bucket``
+       policy); ``top-token-bucket``
    * - R4
      - IPv6 inserts and evictions handled one way at a time wrote half an
        entry over a live neighbour
@@ -111,7 +111,7 @@ kept out of the suite, with its reason in the README.
        decision makes no ACL lookup); ``top-tcp-stateless`` (each direction
        forwarded by its own rule with no TCP checks, a denied direction
        looked up for every frame); ``top-aging-states`` ages a stateless
-       entry by its own timeout (known failing). Stateless revalidation is
+       entry by its own timeout. Stateless revalidation is
        not covered at the top
    * - R10
      - A rule slot reused after a keep commit took the counts of old
@@ -121,7 +121,7 @@ kept out of the suite, with its reason in the README.
        free after the walk
      - ``test-sweeper`` (retag and retired-rule marker, at the unit only);
        ``top-commit-retired`` (retired-rule counter, removed slot and host
-       metadata after a keep commit, known failing)
+       metadata after a keep commit); ``top-rule-counter-retired``
    * - R11
      - A new set sharing columns with the live set needed 257 interval rows
      - Atomic commit missed
@@ -166,14 +166,16 @@ listed in the following table.
        is checked, and after ``tcp_no_conn`` each merged frame is a fresh
        lookup (specification section 7.5)
      - ``make model``; ``top-flow-case-1`` to ``-3`` and ``-6`` to ``-9``;
-       ``top-flow-case-4`` and ``-5`` (aging and eviction, known failing)
+       ``top-flow-case-5`` (eviction); ``top-flow-case-4`` (aging, known
+       failing: the test cannot place the sweeper's visit)
    * - S2
      - The sweeper wrote back a copy read before it locked the key, undoing
        a newer state
      - Data corruption
      - The sweeper re-reads the slot under its lock and confirms key, state
        and idle time (section 7.10)
-     - ``make model``; ``top-flow-case-4`` and ``-5`` (known failing)
+     - ``make model``; ``top-flow-case-5``; ``top-aging-states``;
+       ``top-flow-case-4`` (known failing)
    * - S3
      - A first frame ending in error had already inserted its connection
      - Wrong state

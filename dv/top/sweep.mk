@@ -37,8 +37,7 @@ top-reset-walk:
 	@$(call top_sim,reset-walk,68,reset_walk,reset_walk,)
 
 # Known failing, each with its reason in dv/top/README.rst
-TOP_SWEEP_KNOWN_FAILING := top-overflow-evict top-aging-states top-commit-revalidate \
-                           top-commit-retired top-commit-flood top-flush-events
+TOP_SWEEP_KNOWN_FAILING :=
 
 test-top-known-failing: $(TOP_SWEEP_KNOWN_FAILING)
 

@@ -167,13 +167,19 @@ Targets not met:
 
 Tests and checks that fail now and are kept out of `make ci`:
 
-- `top-flow-case-4` and `-5`: the flow-model cases of aging and eviction are
-  not written, because neither is connected.
-- `top-rule-counter-retired`, `top-event-delete` and `top-drop-revalidated`:
-  the retired-rule pair, delete records and `revalidated` drops need the
-  sweeper, which is not connected.
+- `top-flow-case-4`: key 0 ages at the sweeper's visit, which the test
+  cannot place, so an ACK that the case expects to meet a deleted connection
+  meets one that the model still holds, and the test stops on the
+  disagreement between its model and the case.
+- `top-drop-revalidated`: the revalidating walk now looks a connection up
+  before it locks the key and deletes it at once, so the frames the model
+  expects as `revalidated` arrive after the delete and are decided as
+  misses (`acl_deny`). The model's window for `revalidated` drops does not
+  follow that order.
 - `top-rule-counters-release`: a rule counter read misses a frame that began
-  on TX before the read but had not been sent out in full.
+  on TX before the read but had not been sent out in full. The register
+  chapter (section 4.6) now counts a frame when its window entry retires,
+  which the passing `top-rule-counters` follows.
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
