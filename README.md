@@ -92,9 +92,9 @@ full configuration unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,190 cycles (all 255 committed by cycle 303,205) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 472,103 (89,479 flip-flops) | `make synth` |
-| SRAM bits, whole engine | 7,000,000 | 6,987,648 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 9 ps | `make synth` |
+| Standard cells, whole engine | 400,000 | 457,260 (89,889 flip-flops) | `make synth` |
+| SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 60 ps | `make synth` |
 | Standard cells, ACL engine alone | (part of the cap) | 29,298 (4,228 flip-flops) | `make synth-acl` |
 | Standard cells, lookup core alone, every module kept | (part of the cap) | 240,713 (41,017 flip-flops), 168,703 of them in the miss tracker | `make synth-lookup` |
 | Clock, slow corner, synthesis estimate, lookup core alone | 575 MHz | missed by 17 ps | `make synth-lookup` |
@@ -132,7 +132,7 @@ selection.
 | Packet buffer frame records | 2 x 64 x 37 | 4 of 32 x 46 |
 | Packet buffer lane output entries behind the head | 2 x 8 x 274 | 12 of 32 x 46 |
 | Reorder window fields of the retire report and the host copy | 2 x 64 x (15, 14, 19) | 12 of 32 x 46 |
-| Event records, connection table insert data, per-port counters | see the architecture document | 16 and 12 of 32 x 46, 1 of 64 x 64 |
+| Event records, per-port counters | see the architecture document | 16 of 32 x 46, 1 of 64 x 64 |
 
 The following stay in flops, because logic reads them in parallel or in
 every cycle, or because a macro would cost more than it saves:
@@ -145,6 +145,7 @@ every cycle, or because a macro would cost more than it saves:
 | ACL membership, loader membership and row use | read and copied as whole 256 and 1,024-bit words |
 | ACL search levels 0 to 2 | seven 16-bit entries per field and generation |
 | Lookup path queues and miss tracker keys | compared or selected in parallel (see the known issues) |
+| Connection table insert data, 4 x 512 | four entries, which as macros took 12 register files for 2,048 bits |
 
 The SRAM cap leaves room for few more macros (`make synth` reports the
 bits in use).
@@ -153,43 +154,38 @@ bits in use).
 
 Features not yet built:
 
-- The sweeper and admission units are built and tested on their own, and
-  admission (token buckets, random refusal) is in the lookup path, but the
-  sweeper is not connected: nothing ages out, the evict policy refuses as
-  refuse does, the commit walk is answered at once so keep and revalidate
-  commits leave connections as they were, the retired-rule counter is never
-  used, and no delete event is sent (flush and provisional deletes
-  included). The tracker has no lock, attach or release port for it.
 - `make pnr`, the equivalence check of a routed netlist and the gate-level
   test do not exist.
 
 Targets not met:
 
-- The whole engine takes 472,103 standard cells against the cap of
-  400,000 (`make synth`). The lookup core alone takes about 247,000 (`make
-  synth-units`), most of it in the miss tracker's key registers and their
-  64-entry key compare, the wait queues and the merge-list link selection,
-  which are still in flip-flops.
-- The whole engine misses 575 MHz by the synthesis estimate (missed by
-  9 ps, `make synth`). The four latest paths run from the rule counters'
-  slot register to a bank's byte sum. In earlier builds of the same
-  counters that differed only in other units, the latest paths ran inside
-  the lookup state stage and to the admission unit instead, missed by 34 ps
-  in one and met by 10 and 43 ps in others.
-- SRAM is close to its cap (6,987,648 of 7,000,000 bits, `make synth`), so
-  moving more flop arrays into RAM must be paid for elsewhere.
+- The whole engine takes 457,260 standard cells against the cap of
+  400,000 (`make synth`). Most of the excess is in the miss tracker's key
+  registers and their 64-entry key compare, the wait queues and the
+  per-entry reads of the frame records, which are still in flip-flops.
+- SRAM is at its cap (6,999,296 of 7,000,000 bits, `make synth`), so
+  moving more flop arrays into RAM must be paid for elsewhere. Several
+  shallow, wide arrays (held buckets, lane outputs, event records) use
+  less than a fifth of their register files.
+- The whole engine meets 575 MHz by the synthesis estimate with 60 ps to
+  spare (`make synth`), but the estimate has moved by tens of picoseconds
+  with changes outside the path that sets it.
 
 Tests and checks that fail now and are kept out of `make ci`:
 
-- `top-commit-in-flight`: a revalidating commit leaves a now-denied
-  connection in place, because the commit walk is not connected.
-- `top-flow-case-4` and `-5`: the flow-model cases of aging and eviction are
-  not written, because neither is connected.
-- `top-rule-counter-retired`, `top-event-delete` and `top-drop-revalidated`:
-  the retired-rule pair, delete records and `revalidated` drops need the
-  sweeper, which is not connected.
+- `top-flow-case-4`: key 0 ages at the sweeper's visit, which the test
+  cannot place, so an ACK that the case expects to meet a deleted connection
+  meets one that the model still holds, and the test stops on the
+  disagreement between its model and the case.
+- `top-drop-revalidated`: the revalidating walk now looks a connection up
+  before it locks the key and deletes it at once, so the frames the model
+  expects as `revalidated` arrive after the delete and are decided as
+  misses (`acl_deny`). The model's window for `revalidated` drops does not
+  follow that order.
 - `top-rule-counters-release`: a rule counter read misses a frame that began
-  on TX before the read but had not been sent out in full.
+  on TX before the read but had not been sent out in full. The register
+  chapter (section 4.6) now counts a frame when its window entry retires,
+  which the passing `top-rule-counters` follows.
 - `make coverage-check`: lines (98.1%) and branches (97.1%) meet 90%, but 7
   of the 41 test plan cover points are never reached: the five delete
   events and the revalidated drop (the sweeper is not connected), and a
@@ -223,8 +219,11 @@ Weaknesses found by tests, probes or reasoning:
   simulator at the same seeds.
 - Write-back of an IPv6 connection writes only the first way of its pair
   (the second holds only address bits, which do not change).
-- The connection table's time input is held while inserts are in flight, so
-  it can lag under a continuous insert stream.
+- The lookup unit holds a copy of the tick while inserts are in flight
+  (`table_now`), which only its unit testbench still gives the table. In the
+  engine that held tick ran behind the last-seen tick of new connections,
+  so under the evict policy they looked 65,535 ticks idle to the insert's
+  eviction search. The engine's table now takes the current tick.
 - A second flush request during a flush is ignored.
 - A waiting frame of the first frame's direction that sits behind an
   other-direction frame whose own lookup installed a connection is checked
@@ -267,6 +266,26 @@ Weaknesses found by tests, probes or reasoning:
   to a macro), `top-buffer-pressure` saw complete frames on TX1 that its
   scoreboard did not expect. The lane keeps six entries, with which the test
   passes, and the cause was not found.
+- The miss merge proof ties the tracker's lock, release and attach ports
+  off. Those paths are checked only by simulation assertions.
+- Insert answers are given in order, so under the evict policy every insert
+  behind an evicting one waits for the eviction (a bucket read, a lock, a
+  re-read and a delete per occupant). The insert rate of a full table under
+  that policy is not measured.
+- A flush now walks the buckets one at a time and sends a delete event per
+  connection, so it takes 4,096 to 16,384 cycles at full size instead of
+  512. Most of its events are dropped and counted when the table is full.
+- A sweeper lock request waits for a cycle in which no lookup enters the
+  tracker's key compare. Nothing forces it, so back-to-back lookups could
+  hold it off; line-rate traffic leaves such cycles.
+- Frames that waited on a connection that the walk deleted are dropped as
+  `revalidated` with source 4 and no rule. The attach order's delete event
+  comes from the sweeper and is not checked by `test-sweeper`, whose model
+  never reports a doomed entry back.
+- A hit on a stateless decision entry applies no update in the lookup
+  path, so its last-seen tick is not refreshed and the entry ages out
+  `TIMEOUT_STATELESS` ticks after it was made or last gained a direction,
+  however busy it is. Section 7.10 asks for idle time.
 - The sweeper's aging and walk share one bucket register, so a walk stalled
   under a flood also holds aging back; the aging schedule holds only for
   `TICK_DIVIDER` of 8 or more. An IPv6 insert that evicts two IPv4
