@@ -106,10 +106,10 @@ full configuration unless stated.
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 43 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
-| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.1% (2,664 of 2,716 lines) | `make coverage` |
-| Branch coverage of `rtl/`, same runs | 90% | 97.1% (1,568 of 1,614 branches) | `make coverage` |
-| Test plan cover points at the top | every one reached | 34 of 41 reached | `make coverage`, `make coverage-check` |
-| Parser covergroup bins, reachable combinations | every one reached | 401 of 401 | `make coverage` |
+| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.3% (2,815 of 2,865 lines) | `make coverage-report` |
+| Branch coverage of `rtl/`, same runs | 90% | 96.5% (1,692 of 1,754 branches) | `make coverage-report` |
+| Test plan cover points at the top | every one reached | 40 of 41 reached | `make coverage-report`, `make coverage-check` |
+| Parser covergroup bins, reachable combinations | every one reached | 401 of 401 | `make coverage-report` |
 
 Synthesis figures are the synthesis tool's estimates before placement. No
 layout has been run (`make pnr` does not exist yet). `make synth` also
@@ -186,17 +186,16 @@ Tests and checks that fail now and are kept out of `make ci`:
   on TX before the read but had not been sent out in full. The register
   chapter (section 4.6) now counts a frame when its window entry retires,
   which the passing `top-rule-counters` follows.
-- `make coverage-check`: lines (98.1%) and branches (97.1%) meet 90%, but 7
-  of the 41 test plan cover points are never reached: the five delete
-  events and the revalidated drop (the sweeper is not connected), and a
-  commit with lookups of the old generation in flight (the only passing
-  tests that commit under traffic, `top-acl-random-N`, fail under Verilator
-  and are not run). The files below 90% are `vfw_csr_lookup.sv` (lines 69%,
-  branches 71%) and `vfw_csr_control.sv` (lines 77%, branches 75%), whose
-  register decode arms return at once, which Verilator does not count, and
-  `vfw_lookup_outcome.sv` (branches 89%: flush at resolve or ACL answer,
-  provisional decision entries, admission refusals without a rule hit,
-  cancelled inserts).
+- `make coverage-check`: lines (98.3%) and branches (96.5%) meet 90%, but
+  the test plan's cover point of a `revalidated` drop is never reached,
+  because `top-drop-revalidated` is known failing. The files below 90% are
+  `vfw_sweeper_attach.sv` (branches 50%), `vfw_csr_lookup.sv` and
+  `vfw_csr_control.sv` (lines 69% and 77%, branches 71% and 75%, register
+  decode arms that return at once, which Verilator does not count),
+  `vfw_sweeper_acl.sv` (branches 80%) and `vfw_lookup_outcome.sv`
+  (branches 88%). The figures are from `make coverage-report` on the data of
+  a full `make coverage` run that failed on the five runs it now leaves out
+  (`dv/coverage/README.rst`, section 7).
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
@@ -206,14 +205,16 @@ Weaknesses found by tests, probes or reasoning:
 
 - Mutants M12 and M30 survive and are waived as equivalent by argument,
   without a proof.
-- `top-acl-random-41` to `-43` fail under Verilator, which `make coverage`
-  uses: after the first commit a frame other than the expected one reaches
-  TX or the host. They pass under the simulator (also at seeds 44 and 45).
-  The cause was not traced, so the testbench, the design and Verilator are
-  all open. `make coverage` skips them, with `top-random-init` (the whole
-  model starts random under Verilator and fails at time 0), and runs
-  `test-acl` at the layout size on seed 1 only, since seeds 2 and 3 stop on
-  the testbench's own stimulus precondition under Verilator's random stream.
+- `top-acl-random-41` to `-43`, `top-commit-flood` (its watchdog expires),
+  `top-tcp-stateless` and `top-aging-states` (the Verilator model aborts on
+  a double free) fail under Verilator, which `make coverage` uses, and pass
+  under the simulator; so does `test-sweeper` at the full size at seeds 1
+  and 2 (`write outside a walk`). Verilator draws other random streams at
+  the same seeds, and none of these was traced, so the testbench, the design
+  and Verilator are all open. `make coverage` skips them, with
+  `top-random-init` (the whole model starts random under Verilator and fails
+  at time 0), and runs `test-acl` at the layout size on seed 1 only, since
+  seeds 2 and 3 stop on the testbench's own stimulus precondition.
 - The loader unit testbench is not part of the coverage runs (13 minutes
   under Verilator), and Verilator draws other random streams than the
   simulator at the same seeds.
