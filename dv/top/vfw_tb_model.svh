@@ -198,7 +198,9 @@ class vfw_model;
   vfw_tb_check_t    recent[$];
   bit               busy_possible;
   bit               busy_port[Ports];
-  int               full_threshold = VfwCfgDefault.buckets * Ways * 3 / 4;
+  // Connections held from which any insert may find both buckets full: two
+  // full buckets hold at least four connections (two IPv6 pairs each)
+  int               full_threshold = 4;
 
   // Commit window. While it is open a frame may be tagged with either
   // generation, because its lookup starts some cycles after its first beat.
@@ -543,9 +545,9 @@ class vfw_model;
     end
 
     // Which insert finds both buckets full depends on the keyed hashes, which
-    // the model does not know. Past 3/4 occupancy any insert may be refused.
-    // An IPv6 insert needs a free aligned pair in one of its two buckets,
-    // which can be missing at any occupancy, so it may always be refused.
+    // the specification leaves free (section 7.2), so once two buckets can be
+    // full any insert may be refused. Two IPv6 pairs fill a bucket, which was
+    // seen at 59% occupancy with the random tuples of the ACL tests.
     if (conns.num() >= full_threshold || d.ipv6) begin
       vfw_tb_decision_t full = r;
       full.action = ACT_DROP;

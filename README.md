@@ -292,8 +292,8 @@ Weaknesses found by tests, probes or reasoning:
 - The top-level testbench does not compare rule and generation of hits on
   connections older than the last commit while the walk is missing, tells
   forward decisions apart by rule only through host copies, accepts
-  `table_full` for IPv6 inserts and for IPv4 inserts past 3/4 occupancy
-  because it cannot know the keyed hashes, compares event records field by
+  `table_full` for any insert once four connections are held (two IPv6
+  pairs fill a bucket) because it cannot know the keyed hashes, compares event records field by
   field only in the tests of `dv/top/stats.mk`, and takes the table
   as possibly ready anywhere between the walk and 20,000 cycles after reset.
 - The loader testbench skips the R11 sets at the layout size (no free
