@@ -295,7 +295,8 @@ module vfw_miss_tracker
   assign alloc_entry = free_entry;
 
   // An entry answered as attached stays until its order has been taken,
-  // because the order names it
+  // because the order names it. The walk's lock also keeps the entry it hits
+  // in the cycle of the answer, when the hold is not yet set.
   logic   attach_hold_q;
   entry_t attach_hold_entry_q;
 
@@ -357,6 +358,7 @@ module vfw_miss_tracker
       release_ready[e] = inflight_q[e] == '0 && !busy[e] && !writeback_q[e]
           && !(attach_hold_q && attach_hold_entry_q == entry_t'(e))
           && !(match_valid && (match_check || match_append) && match_entry == entry_t'(e))
+          && !(m1_lock_q && m1_lock_walk_q && hit && hit_entry == entry_t'(e))
           && (phase_q[e] == PHASE_DROPPED || phase_q[e] == PHASE_DOOMED
               || (phase_q[e] == PHASE_RESIDENT && ((!dirty_q[e] && short_of_entries) || flushing)));
       lingering[e] = phase_q[e] == PHASE_RESIDENT && inflight_q[e] == '0 && waiting_q[e] == '0
