@@ -240,10 +240,12 @@ module vfw_conn_table_insert
     s4_ring_q <= s3_ring_q;
   end
 
+  // The ring is four entries deep, so its data sits in flops: as macros it
+  // took 12 register files for 2,048 bits, which the SRAM budget cannot spare.
   vfw_ram_1r1w #(
       .WIDTH      (DataBits),
       .DEPTH      (RingDepth),
-      .FORCE_MACRO(1'b1)
+      .FORCE_MACRO(1'b0)
   ) u_data (
       .clk  (clk),
       .read (s2_valid_q),
