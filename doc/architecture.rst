@@ -194,7 +194,6 @@ Packet buffer lane outputs, 2 x 8 x 274         17,664       12 of 32 x 46
 Egress window stores, 2 x 64 x (15, 14, 19)     17,664       12 of 32 x 46
 Event records, 2 banks of 16 x 337              23,552       16 of 32 x 46
 Rule counter update queues, 2 x 64 x 24         5,888        4 of 32 x 46
-Connection table insert data, 4 x 512           17,664       12 of 32 x 46
 Connection table held buckets, 2 x 4 x 1,024    67,712       46 of 32 x 46
 Bucket read places, 64 x 24                     2,944        2 of 32 x 46
 =============================================== ============ ===============
@@ -203,11 +202,15 @@ The bucket reads waiting in the lookup path are stored under their tracker
 entry, so that the miss tracker never refuses a lookup for want of a read
 place. Their keys take 5 register-file macros of 64 x 64 (20,480 bits).
 
-The sum stays under the 7,000,000-bit cap of the requirements.
+The connection table's insert data (4 x 512 bits) is kept in flops,
+because as macros it took 12 register files of 32 x 46 for 2,048 bits. The
+sum stays under the 7,000,000-bit cap of the requirements (6,987,520 bits,
+``make synth``).
 
 The standard cells of each unit are given in the following table, from a
-build that keeps the unit names in the netlist (``make synth-units``). Its
-total of 482,940 cells is 2.3 % above the flat build of ``make synth``
+build that keeps the unit names in the netlist (``make synth-units``), run
+before the connection table's insert data moved to flops. Its total of
+482,940 cells was 2.3 % above the flat build of ``make synth`` at that time
 (472,103), against the cap of 400,000. Two units count both ports.
 
 =============================================== ============ ===============

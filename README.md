@@ -88,9 +88,9 @@ full configuration unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,190 cycles (all 255 committed by cycle 303,205) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 472,103 (89,479 flip-flops) | `make synth` |
-| SRAM bits, whole engine | 7,000,000 | 6,987,648 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | missed by 9 ps | `make synth` |
+| Standard cells, whole engine | 400,000 | 459,072 (84,437 flip-flops) | `make synth` |
+| SRAM bits, whole engine | 7,000,000 | 6,987,520 | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 9 ps | `make synth` |
 | Standard cells, ACL engine alone | (part of the cap) | 29,298 (4,228 flip-flops) | `make synth-acl` |
 | Standard cells, lookup core alone, every module kept | (part of the cap) | 240,713 (41,017 flip-flops), 168,703 of them in the miss tracker | `make synth-lookup` |
 | Clock, slow corner, synthesis estimate, lookup core alone | 575 MHz | missed by 17 ps | `make synth-lookup` |
@@ -124,7 +124,7 @@ selection.
 | Packet buffer frame records | 2 x 64 x 37 | 4 of 32 x 46 |
 | Packet buffer lane output entries behind the head | 2 x 8 x 274 | 12 of 32 x 46 |
 | Reorder window fields of the retire report and the host copy | 2 x 64 x (15, 14, 19) | 12 of 32 x 46 |
-| Event records, connection table insert data, per-port counters | see the architecture document | 16 and 12 of 32 x 46, 1 of 64 x 64 |
+| Event records, per-port counters | see the architecture document | 16 of 32 x 46, 1 of 64 x 64 |
 
 The following stay in flops, because logic reads them in parallel or in
 every cycle, or because a macro would cost more than it saves:
@@ -137,6 +137,7 @@ every cycle, or because a macro would cost more than it saves:
 | ACL membership, loader membership and row use | read and copied as whole 256 and 1,024-bit words |
 | ACL search levels 0 to 2 | seven 16-bit entries per field and generation |
 | Lookup path queues and miss tracker keys | compared or selected in parallel (see the known issues) |
+| Connection table insert data, 4 x 512 | four entries, which as macros took 12 register files for 2,048 bits |
 
 The SRAM cap leaves room for few more macros (`make synth` reports the
 bits in use).
@@ -151,26 +152,32 @@ Features not yet built:
   refuse does, the commit walk is answered at once so keep and revalidate
   commits leave connections as they were, the retired-rule counter is never
   used, and no delete event is sent (flush and provisional deletes
-  included). The tracker has no lock, attach or release port for it.
+  included). The tracker has no lock, attach or release port for it. A
+  hook-up of the sweeper (tracker locks, eviction at insert, the commit
+  walk with its ACL share, flush and sweeper delete events) passed the
+  sweeper's top-level tests, but with it `top-acl-random-41` to `-43`
+  failed. With the walk the commits take longer and more traffic is offered.
+  Two bursts of four and five consecutive frames of one port that the model
+  forwards were missing, 170 inserts were refused as `table_full` at about
+  59% occupancy, and the table held 37 ways more than the model. The cause
+  was not found, so the sweeper stays unconnected.
 - `make pnr`, the equivalence check of a routed netlist and the gate-level
   test do not exist. `make coverage` is not part of CI and has not been run
   since the lookup path was connected.
 
 Targets not met:
 
-- The whole engine takes 472,103 standard cells against the cap of
-  400,000 (`make synth`). The lookup core alone takes about 247,000 (`make
-  synth-units`), most of it in the miss tracker's key registers and their
-  64-entry key compare, the wait queues and the merge-list link selection,
-  which are still in flip-flops.
-- The whole engine misses 575 MHz by the synthesis estimate (missed by
-  9 ps, `make synth`). The four latest paths run from the rule counters'
-  slot register to a bank's byte sum. In earlier builds of the same
-  counters that differed only in other units, the latest paths ran inside
-  the lookup state stage and to the admission unit instead, missed by 34 ps
-  in one and met by 10 and 43 ps in others.
-- SRAM is close to its cap (6,987,648 of 7,000,000 bits, `make synth`), so
-  moving more flop arrays into RAM must be paid for elsewhere.
+- The whole engine takes 459,072 standard cells against the cap of
+  400,000 (`make synth`). Most of the excess is in the miss tracker's key
+  registers and their 64-entry key compare, the wait queues and the
+  merge-list link selection, which are still in flip-flops.
+- SRAM is close to its cap (6,987,520 of 7,000,000 bits, `make synth`), so
+  moving more flop arrays into RAM must be paid for elsewhere. Several
+  shallow, wide arrays (held buckets, lane outputs, event records) use less
+  than a fifth of their register files.
+- The whole engine meets 575 MHz by the synthesis estimate with only 9 ps
+  to spare (`make synth`), and the estimate has moved by tens of
+  picoseconds with changes outside the path that sets it.
 
 Tests and checks that fail now and are kept out of `make ci`:
 
@@ -181,6 +188,10 @@ Tests and checks that fail now and are kept out of `make ci`:
 - `top-rule-counter-retired`, `top-event-delete` and `top-drop-revalidated`:
   the retired-rule pair, delete records and `revalidated` drops need the
   sweeper, which is not connected.
+- `top-overflow-evict`, `top-aging-states`, `top-commit-revalidate`,
+  `top-commit-retired`, `top-commit-flood` and `top-flush-events`: eviction,
+  aging, the commit walk and flush delete events need the sweeper, which is
+  not connected.
 - `top-rule-counters-release`: a rule counter read misses a frame that began
   on TX before the read but had not been sent out in full.
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
