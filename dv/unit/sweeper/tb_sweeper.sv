@@ -1205,9 +1205,11 @@ module tb_sweeper;
     generation         = !generation;
     walk_start         = 1'b1;
     for (int i = 0; i < Buckets; i++) @(posedge clk);
-    walk_start   = 1'b0;
-    walk_running = 1'b0;
+    // The walk goes on until the reset lands one or two edges later, and its
+    // writes in those edges are legal
+    walk_start = 1'b0;
     do_reset();
+    walk_running = 1'b0;
     if (walk_done) fail("walk done after reset");
     phase_walk(1'b0, 1'b0);
     phase_aging(1);
