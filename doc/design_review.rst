@@ -70,8 +70,8 @@ kept out of the suite, with its reason in the README.
      - ``make model``; ``test-sweeper`` (walks with held and attached
        entries, whatever the generation bit); ``top-commit-in-flight``,
        ``top-commit-revalidate`` and ``top-commit-flood`` (the flood's rate
-       during the walk against the share of one lookup in 64), all known
-       failing; ``top-reset-walk``
+       during the walk against the share of one lookup in 64);
+       ``top-reset-walk``
    * - R6
      - Both directions' first UDP frames merged into one lookup and shared
        its deny

@@ -267,8 +267,6 @@ Weaknesses found by tests, probes or reasoning:
   which only a simulation assertion reports. Under a burst into one bank a
   rule counter read waits for the queued updates (85 cycles at most in
   `make test-rule_counters-overload`).
-- Until the commit walk is connected, a rule slot that the loader reuses
-  also counts the frames of connections that still hold the slot's old rule.
 - The rule counters meet the clock by 2 ps alone (`make
   synth-rule_counters`); the path runs from a port queue's head through the
   bank's combining registers.
@@ -290,12 +288,14 @@ Weaknesses found by tests, probes or reasoning:
   after another counter's low word returns that other counter's high word.
   The per-rule counter window keeps a snapshot of its own.
 - The top-level testbench does not compare rule and generation of hits on
-  connections older than the last commit while the walk is missing, tells
-  forward decisions apart by rule only through host copies, accepts
-  `table_full` for any insert once four connections are held (two IPv6
-  pairs fill a bucket) because it cannot know the keyed hashes, compares event records field by
-  field only in the tests of `dv/top/stats.mk`, and takes the table
-  as possibly ready anywhere between the walk and 20,000 cycles after reset.
+  connections older than the last commit except in `top-commit-retired`
+  (the base model does not place the walk's retag). It tells forward
+  decisions apart by rule only through host copies, accepts `table_full`
+  for any insert once four connections are held (two IPv6 pairs fill a
+  bucket) because it cannot know the keyed hashes, compares event records
+  field by field only in the tests of `dv/top/stats.mk`, and takes the
+  table as possibly ready anywhere between the walk and 20,000 cycles after
+  reset.
 - The loader testbench skips the R11 sets at the layout size (no free
   slots), does not check `LOAD_ROWS` and `LOAD_FREE` during a drain (the
   specification leaves them timing dependent), and does not model the walk.
