@@ -749,8 +749,11 @@ is no longer a member counts against the retired-rule counter. In revalidate
 mode each direction holding a decision is looked up again in the new
 generation, and a connection whose originator direction is now denied is
 deleted with a delete event of reason revalidate. Frames of that connection
-decided after its deletion is scheduled are dropped as ``revalidated``. The
-next commit is accepted only when the walk has ended.
+decided after its deletion is scheduled and before it is done are dropped as
+``revalidated`` (section 7.7, rule 6). A frame that waited for the walk's
+lock, and every later frame, finds no connection and is decided as a miss in
+the new generation (section 7.4). The next commit is accepted only when the
+walk has ended.
 
 The walk visits every valid connection whatever its generation. A retired
 connection keeps its action and carries rule slot 1,023 with the rule-valid
@@ -876,8 +879,11 @@ Two frames of one key on both ports  Section 7.5. The first to reach the lookup
 at once                              becomes the originator, which one is free.
 Update and check of one connection   Section 7.7, rule 10. Within 2 cycles of the
 at nearly the same time              other port's last beat, visibility is free.
-Sweeper and a frame on one           The frame wins. The sweeper re-reads the slot
-connection                           under the connection's lock (section 7.10).
+Sweeper and a frame on one           The frame wins when its lookup reaches the
+connection                           tracker before the sweeper's lock is granted,
+                                     and the sweeper then leaves the connection.
+                                     A frame after the grant waits for the delete
+                                     or the release (section 7.10).
 Commit and lookups in flight         Lookups begun before the commit use the old
                                      generation (section 8.2).
 Loader write and lookup on the ACL   The lookup wins. The write waits for an idle

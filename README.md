@@ -248,8 +248,8 @@ Weaknesses found by tests, probes or reasoning:
 - A sweeper lock request waits for a cycle in which no lookup enters the
   tracker's key compare. Nothing forces it, so back-to-back lookups could
   hold it off; line-rate traffic leaves such cycles.
-- Frames that waited on a connection that the walk deleted are dropped as
-  `revalidated` with source 4 and no rule. The attach order's delete event
+- Frames waiting on a tracker entry that the walk attached to and then
+  deleted are dropped as `revalidated` with source 4 and no rule. The attach order's delete event
   comes from the sweeper and is not checked by `test-sweeper`, whose model
   never reports a doomed entry back.
 - A hit on a stateless decision entry applies no update in the lookup
