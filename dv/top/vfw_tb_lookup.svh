@@ -569,6 +569,10 @@ class vfw_lookup_tests extends vfw_tests;
     if (ok) loader.commit(ok);
   endtask
 
+  // A class member, since Verilator gives a join_none process its own copy
+  // of a task's local variable, so that the traffic would never stop
+  bit loading;
+
   task acl_random();
     vfw_rule rules[$];
     bit      ok;
@@ -594,7 +598,7 @@ class vfw_lookup_tests extends vfw_tests;
     // Traffic with a fresh and an edit commit inside it, then traffic alone
     // Traffic keeps coming while a load runs, so that frames meet the commit
     for (int round = 0; ok && round < 3; round++) begin
-      bit loading = 1;
+      loading = 1;
       queue_traffic(chunk);
       if (round < 2)
         fork

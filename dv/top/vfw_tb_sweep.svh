@@ -627,13 +627,17 @@ class vfw_sweep_tests extends vfw_lookup_tests;
       bit              found;
       vfw_tb_delete_t  record;
       vfw_tb_timeout_e s;
+      string           key;
       if (!sweep.conns.exists(keys[index])) begin
         foreach (sweep.deleted[i]) if (sweep.deleted[i].key == keys[index]) found = 1;
         if (!found) env.fail($sformatf("connection %0d gone from the model with no event", index));
         continue;
       end
       s = sweep.timeout_of(sweep.conns[keys[index]]);
-      wait_deleted(keys[index], 0, aging_limit(ticks[s]) - (env.cif.cycle - last[index]), found,
+      // Copied first, since Verilator frees an array element passed to a
+      // timed task twice
+      key = keys[index];
+      wait_deleted(key, 0, aging_limit(ticks[s]) - (env.cif.cycle - last[index]), found,
                    record);
       if (!found) begin
         env.fail($sformatf("connection %0d (%s) not aged within %0d ticks of its timeout",
@@ -983,6 +987,10 @@ class vfw_sweep_tests extends vfw_lookup_tests;
     resolve_since(0, from);
   endtask
 
+  // A class member, since Verilator gives a join_none process its own copy
+  // of a task's local variable, so that the flood would never stop
+  bit flooding;
+
   // A revalidating commit, then a random-tuple SYN flood on port 1 with hits
   // on port 0 while the walk runs. The shadow is built and committed before
   // the flood, because loader commands wait for idle ACL cycles (register
@@ -997,7 +1005,6 @@ class vfw_sweep_tests extends vfw_lookup_tests;
     vfw_load_status_t st;
     longint           busy[2], denied[2];
     longint           window_lo, window_hi;
-    bit               flooding = 1;
     real              rate;
     hit_setup(ok);
     if (!ok) return;
@@ -1031,6 +1038,7 @@ class vfw_sweep_tests extends vfw_lookup_tests;
     env.model.commit_open = 0;
     if (!st.draining) $display("FLOOD: the walk ended before the flood began");
     env.model.busy_port[1] = 1;
+    flooding = 1;
     env.read_counter(1, DROP_CLASSIFIER_BUSY, busy[0]);
     env.read_counter(1, DROP_ACL_DENY, denied[0]);
     fork
