@@ -174,6 +174,11 @@ class Log:
     def __init__(self):
         self.lock = threading.Lock()
         self.failures = []
+        self.times = []
+
+    def time(self, kind, build, run, seconds, cpu):
+        with self.lock:
+            self.times.append((kind, build, run, seconds, cpu))
 
     def say(self, text):
         with self.lock:
@@ -195,6 +200,27 @@ def list_files(path, seen=None):
         elif word.endswith(".sv"):
             seen.add(os.path.normpath(word))
     return seen
+
+
+def run_child(command, handle, timeout=None):
+    """Exit code and processor seconds of one command and its children.
+
+    The child is reaped with wait4, which gives its own resource use, so
+    that each build and run can be timed while others share the machine.
+    """
+    process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
+    deadline = None if timeout is None else time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if deadline is not None and time.monotonic() > deadline:
+            process.kill()
+            os.wait4(process.pid, 0)
+            process.returncode = -9
+            raise subprocess.TimeoutExpired(command, timeout)
+        time.sleep(0.2)
 
 
 def build_one(build, out, jobs, log):
@@ -221,14 +247,14 @@ def build_one(build, out, jobs, log):
     with open(directory / "build.log", "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
-        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+        code, cpu = run_child(command, handle)
     seconds = time.monotonic() - start
     binary = directory / "obj" / "sim"
-    if result.returncode != 0 or not binary.is_file():
-        log.fail(f"build {build['build']}: exit {result.returncode}, "
-                 f"see {directory / 'build.log'}")
+    if code != 0 or not binary.is_file():
+        log.fail(f"build {build['build']}: exit {code}, see {directory / 'build.log'}")
         return False
-    log.say(f"built  {build['build']:<40} {seconds:6.0f} s")
+    log.time("build", build["build"], "-", seconds, cpu)
+    log.say(f"built  {build['build']:<40} {seconds:6.0f} s {cpu:7.0f} s processor")
     return True
 
 
@@ -254,9 +280,7 @@ def run_one(run, out, timeout, log):
         handle.write(" ".join(command) + "\n")
         handle.flush()
         try:
-            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-            code = result.returncode
+            code, cpu = run_child(command, handle, timeout)
         except subprocess.TimeoutExpired:
             log.fail(f"run {name}: no result after {timeout} s, see {text_log}")
             return
@@ -270,7 +294,8 @@ def run_one(run, out, timeout, log):
         log.fail(f"run {name}: passed but wrote no coverage data")
     else:
         passed.write_text(f"{seconds:.0f} s\n")
-        log.say(f"passed {name:<40} {seconds:6.0f} s")
+        log.time("run", run["build"], run["run"], seconds, cpu)
+        log.say(f"passed {name:<40} {seconds:6.0f} s {cpu:7.0f} s processor")
 
 
 def build_and_run(builds, runs, out, jobs, timeout, log):
@@ -727,8 +752,14 @@ def summarize(out, builds, runs, skipped, root, failures, seconds, cpu):
 # Check
 # ============================================================================
 
-def check(out):
-    """Fails below the required share or on a cover point never reached."""
+def check(out, strict):
+    """Fails below the required share or on a cover point never reached.
+
+    A cover point listed in unreached.tsv may stay at zero unless strict is
+    set, the way a known-failing test is kept out of make ci. Its row must
+    name a cover point of the data, and a listed point that is reached is
+    reported so that its row can go.
+    """
     path = out / FIGURES
     if not path.is_file():
         print(f"FAIL: {path} missing, run make coverage first")
@@ -743,6 +774,12 @@ def check(out):
         print(f"FAIL: {path} not understood: {error}")
         return 1
     problems = []
+    try:
+        known = {row["point"]: row["reason"] for row in
+                 read_table(HERE / "unreached.tsv", ["point", "reason"])}
+    except CheckError as error:
+        problems.append(str(error))
+        known = {}
     if not complete:
         problems.append("the collecting run had failures, so its figures are incomplete")
     if not lines or not branches or not covers:
@@ -752,12 +789,22 @@ def check(out):
     for kind, share in (("lines", line_percent), ("branches", branch_percent)):
         if share < REQUIRED:
             problems.append(f"{kind} {share:.1f}% below {REQUIRED:.0f}%")
-    missed = [f"{source} {name}" for source, name, count in covers if count == 0]
-    for name in missed:
-        problems.append(f"cover point never reached: {name}")
+    names = {name for _source, name, _count in covers}
+    for name in sorted(set(known) - names):
+        problems.append(f"unreached.tsv: {name} is not a cover point of the data")
+    missed = [(source, name) for source, name, count in covers if count == 0]
+    listed = [(source, name) for source, name in missed if name in known]
+    for source, name in missed:
+        if strict or name not in known:
+            problems.append(f"cover point never reached: {source} {name}")
     print(f"lines {lines_hit} / {lines} ({line_percent:.1f}%), "
           f"branches {branches_hit} / {branches} ({branch_percent:.1f}%), "
           f"cover points {len(covers) - len(missed)} of {len(covers)}")
+    if not strict:
+        for source, name in listed:
+            print(f"known unreached (unreached.tsv): {source} {name}: {known[name]}")
+        for name in sorted(set(known) & names - {name for _source, name in missed}):
+            print(f"reached, so its row in unreached.tsv can go: {name}")
     for problem in problems:
         print(f"FAIL: {problem}")
     passed = 0 if problems else 1
@@ -780,11 +827,13 @@ def main():
                         help="top-level test targets, each run on the top build")
     parser.add_argument("--check", action="store_true",
                         help="check the figures of the last run against the requirement")
+    parser.add_argument("--strict", action="store_true",
+                        help="with --check, fail on every unreached cover point, listed or not")
     arguments = parser.parse_args()
 
     out = Path(arguments.out)
     if arguments.check:
-        return check(out)
+        return check(out, arguments.strict)
 
     root = Path.cwd()
     out.mkdir(parents=True, exist_ok=True)
@@ -797,6 +846,10 @@ def main():
                 if path.exists():
                     path.unlink()
             build_and_run(builds, runs, out, arguments.jobs, arguments.timeout, log)
+            with open(out / "times.tsv", "w") as handle:
+                handle.write("kind\tbuild\trun\twall_s\tprocessor_s\n")
+                for kind, build, run, seconds, cpu in sorted(log.times):
+                    handle.write(f"{kind}\t{build}\t{run}\t{seconds:.1f}\t{cpu:.1f}\n")
         usage = resource.getrusage(resource.RUSAGE_CHILDREN)
         summarize(out, builds, runs, skipped, root, log.failures,
                   None if arguments.report_only else time.monotonic() - start,
