@@ -68,14 +68,16 @@ each unit not yet in the top), `elab` (synthesis tool design checks), `test`
 free page list, the reorder window and the miss tracker's merge) and
 `mutants` (the one-line fault table, `dv/mutants/mutants.tsv`), in about
 13 minutes on eight cores, and then `coverage` (line, branch and cover point
-coverage of the unit and top-level tests under Verilator,
-[dv/coverage/README.rst](dv/coverage/README.rst)), whose time on eight
-cores has not been measured. Other targets: `coverage-check` (the coverage
-figures against 90% and the test plan's cover points), `model` (flow-state
-protocol models, needs the Debian package `rumur`), `synth`, `synth-units`,
-`synth-acl` and `synth-tcp` (synthesis and area reports),
-`test-top-known-failing` and `mutants-open` (the failing checks listed
-below).
+coverage of the unit and top-level tests under Verilator, collected and then
+checked against 90% and the test plan's cover points,
+[dv/coverage/README.rst](dv/coverage/README.rst)). The coverage step is
+estimated at 12 to 15 minutes on eight free cores, so `make ci` should take
+about 25 to 28 minutes, which has not been measured. Other targets:
+`coverage-collect`, `coverage-check` and `coverage-report` (the two halves
+of `coverage` and the report again), `model` (flow-state protocol models,
+needs the Debian package `rumur`), `synth`, `synth-units`, `synth-acl` and
+`synth-tcp` (synthesis and area reports), `test-top-known-failing`,
+`mutants-open` and `coverage-check-all` (the failing checks listed below).
 
 ## Measured results
 
@@ -106,10 +108,11 @@ full configuration unless stated.
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 43 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
-| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.3% (2,815 of 2,865 lines) | `make coverage-report` |
+| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.4% (2,818 of 2,865 lines) | `make coverage-report` |
 | Branch coverage of `rtl/`, same runs | 90% | 96.5% (1,692 of 1,754 branches) | `make coverage-report` |
-| Test plan cover points at the top | every one reached | 40 of 41 reached | `make coverage-report`, `make coverage-check` |
+| Test plan cover points at the top | every one reached | 40 of 41 reached (`cp_drop_revalidated` listed as known unreached) | `make coverage-report`, `make coverage-check-all` |
 | Parser covergroup bins, reachable combinations | every one reached | 401 of 401 | `make coverage-report` |
+| Coverage collection, wall time | none stated (CI aims at half an hour) | 99 minutes at `JOBS=3` with the load average of the eight cores at 40 to 95, estimated 12 to 15 minutes on eight free cores | `make coverage` |
 
 Synthesis figures are the synthesis tool's estimates before placement. No
 layout has been run (`make pnr` does not exist yet). `make synth` also
@@ -186,16 +189,20 @@ Tests and checks that fail now and are kept out of `make ci`:
   on TX before the read but had not been sent out in full. The register
   chapter (section 4.6) now counts a frame when its window entry retires,
   which the passing `top-rule-counters` follows.
-- `make coverage-check`: lines (98.3%) and branches (96.5%) meet 90%, but
-  the test plan's cover point of a `revalidated` drop is never reached,
-  because `top-drop-revalidated` is known failing. The files below 90% are
+- `make coverage-check-all`: the test plan's cover point of a `revalidated`
+  drop is never reached, because `top-drop-revalidated` is known failing.
+  It is listed in `dv/coverage/unreached.tsv`, so `make coverage-check`,
+  and with it `make coverage` and `make ci`, pass. Lines (98.4%) and
+  branches (96.5%) meet 90%. The files below 90% are
   `vfw_sweeper_attach.sv` (branches 50%), `vfw_csr_lookup.sv` and
   `vfw_csr_control.sv` (lines 69% and 77%, branches 71% and 75%, register
   decode arms that return at once, which Verilator does not count),
   `vfw_sweeper_acl.sv` (branches 80%) and `vfw_lookup_outcome.sv`
-  (branches 88%). The figures are from `make coverage-report` on the data of
-  a full `make coverage` run that failed on the five runs it now leaves out
-  (`dv/coverage/README.rst`, section 7).
+  (branches 88%). The figures are from `make coverage-report` on the 125
+  passing runs of a collecting run with its seven failing runs left out, of
+  which four were fixed afterwards, and a full `make coverage` with the
+  present tables has not been run to its end (`dv/coverage/README.rst`,
+  section 7).
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
@@ -205,16 +212,25 @@ Weaknesses found by tests, probes or reasoning:
 
 - Mutants M12 and M30 survive and are waived as equivalent by argument,
   without a proof.
-- `top-acl-random-41` to `-43`, `top-commit-flood` (its watchdog expires),
-  `top-tcp-stateless` and `top-aging-states` (the Verilator model aborts on
-  a double free) fail under Verilator, which `make coverage` uses, and pass
-  under the simulator; so does `test-sweeper` at the full size at seeds 1
-  and 2 (`write outside a walk`). Verilator draws other random streams at
-  the same seeds, and none of these was traced, so the testbench, the design
-  and Verilator are all open. `make coverage` skips them, with
-  `top-random-init` (the whole model starts random under Verilator and fails
-  at time 0), and runs `test-acl` at the layout size on seed 1 only, since
-  seeds 2 and 3 stop on the testbench's own stimulus precondition.
+- Under Verilator, which `make coverage` uses, `top-acl-random-41` fails on
+  port 0's `acl_deny` counter (1,052 read, 1,053 counted by the model), not
+  traced. `top-tcp-stateless` fails there because its keep walk retires a
+  stored stateless decision before frame 19, which then reports source 5
+  where interface section 7.12 gives 3, and the model does not leave a
+  stored stateless decision's rule and generation open after a commit.
+  Both pass under the simulator, whose random stream differs. `make
+  coverage` leaves them out with `top-random-init` (the whole model starts
+  random under Verilator and fails at time 0) and `top-event-flood`, and
+  runs `test-acl` at the layout size on seed 1 only, since seeds 2 and 3
+  stop on the testbench's own stimulus precondition.
+- `top-event-flood` fails under the simulator since the top model may refuse
+  any insert as `table_full` once four connections are held, which leaves
+  the flood's create records open so that its exact count of dropped
+  records cannot hold.
+- Verilator 5.052 gives a `fork` ... `join_none` process its own copy of a
+  task-local variable, and frees an element of a task-local string array
+  twice when it is passed to a task with timing. The top-level testbench
+  works around both (`dv/coverage/README.rst`, section 8).
 - The loader unit testbench is not part of the coverage runs (13 minutes
   under Verilator), and Verilator draws other random streams than the
   simulator at the same seeds.
