@@ -218,11 +218,11 @@ Weaknesses found by tests, probes or reasoning:
   stored stateless decision before frame 19, which then reports source 5
   where interface section 7.12 gives 3, and the model does not leave a
   stored stateless decision's rule and generation open after a commit.
-  Both pass under the simulator, whose random stream differs. `make
-  coverage` leaves them out with `top-random-init` (the whole model starts
-  random under Verilator and fails at time 0) and `top-event-flood`, and
-  runs `test-acl` at the layout size on seed 1 only, since seeds 2 and 3
-  stop on the testbench's own stimulus precondition.
+  Both pass under the simulator, whose random stream differs.
+  `make coverage` leaves them out with `top-random-init` (the whole model
+  starts random under Verilator and fails at time 0) and `top-event-flood`,
+  and runs `test-acl` at the layout size on seed 1 only, since seeds 2 and
+  3 stop on the testbench's own stimulus precondition.
 - `top-event-flood` fails under the simulator since the top model may refuse
   any insert as `table_full` once four connections are held, which leaves
   the flood's create records open so that its exact count of dropped
