@@ -71,8 +71,8 @@ free page list, the reorder window and the miss tracker's merge) and
 coverage of the unit and top-level tests under Verilator, collected and then
 checked against 90% and the test plan's cover points,
 [dv/coverage/README.rst](dv/coverage/README.rst)). The coverage step is
-estimated at 12 to 15 minutes on eight free cores, so `make ci` should take
-about 25 to 28 minutes, which has not been measured. Other targets:
+estimated at 10 to 13 minutes on eight free cores, so `make ci` should take
+about 23 to 26 minutes, which has not been measured. Other targets:
 `coverage-collect`, `coverage-check` and `coverage-report` (the two halves
 of `coverage` and the report again), `model` (flow-state protocol models,
 needs the Debian package `rumur`), `synth`, `synth-units`, `synth-acl` and
@@ -108,11 +108,11 @@ full configuration unless stated.
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 43 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
-| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.4% (2,818 of 2,865 lines) | `make coverage-report` |
-| Branch coverage of `rtl/`, same runs | 90% | 96.5% (1,692 of 1,754 branches) | `make coverage-report` |
-| Test plan cover points at the top | every one reached | 40 of 41 reached (`cp_drop_revalidated` listed as known unreached) | `make coverage-report`, `make coverage-check-all` |
-| Parser covergroup bins, reachable combinations | every one reached | 401 of 401 | `make coverage-report` |
-| Coverage collection, wall time | none stated (CI aims at half an hour) | 99 minutes at `JOBS=3` with the load average of the eight cores at 40 to 95, estimated 12 to 15 minutes on eight free cores | `make coverage` |
+| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.4% (2,818 of 2,865 lines) | `make coverage` |
+| Branch coverage of `rtl/`, same runs | 90% | 96.8% (1,698 of 1,754 branches) | `make coverage` |
+| Test plan cover points at the top | every one reached | 40 of 41 reached (`cp_drop_revalidated` listed as known unreached) | `make coverage`, `make coverage-check-all` |
+| Parser covergroup bins, reachable combinations | every one reached | 401 of 401 | `make coverage` |
+| Coverage collection, wall time | none stated (CI aims at half an hour) | 30 minutes at `JOBS=3` with the load average of the eight cores at 4 to 53, estimated 10 to 13 minutes on eight free cores | `make coverage` |
 
 Synthesis figures are the synthesis tool's estimates before placement. No
 layout has been run (`make pnr` does not exist yet). `make synth` also
@@ -193,16 +193,12 @@ Tests and checks that fail now and are kept out of `make ci`:
   drop is never reached, because `top-drop-revalidated` is known failing.
   It is listed in `dv/coverage/unreached.tsv`, so `make coverage-check`,
   and with it `make coverage` and `make ci`, pass. Lines (98.4%) and
-  branches (96.5%) meet 90%. The files below 90% are
+  branches (96.8%) meet 90%. The files below 90% are
   `vfw_sweeper_attach.sv` (branches 50%), `vfw_csr_lookup.sv` and
   `vfw_csr_control.sv` (lines 69% and 77%, branches 71% and 75%, register
-  decode arms that return at once, which Verilator does not count),
-  `vfw_sweeper_acl.sv` (branches 80%) and `vfw_lookup_outcome.sv`
-  (branches 88%). The figures are from `make coverage-report` on the 125
-  passing runs of a collecting run with its seven failing runs left out, of
-  which four were fixed afterwards, and a full `make coverage` with the
-  present tables has not been run to its end (`dv/coverage/README.rst`,
-  section 7).
+  decode arms that return at once, which Verilator does not count) and
+  `vfw_lookup_outcome.sv` (branches 89.8%), from a full `make coverage`
+  (`dv/coverage/README.rst`, section 7).
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
