@@ -456,6 +456,11 @@ class vfw_sweep_tests extends vfw_lookup_tests;
              ways, sweep.conn_limit, admitted_total, evicted);
     // A test that evicted nothing has not exercised the policy
     if (evicted == 0) env.fail("no connection was evicted past the table size");
+    // Every flow here is IPv4 and nothing else deletes, so each eviction
+    // frees one way of its insert's buckets, which the insert's retry or a
+    // later insert must take (interface section 7.10)
+    if (admitted_total < evicted)
+      env.fail($sformatf("%0d new flows admitted against %0d evictions", admitted_total, evicted));
     foreach (hot[i]) if (!sweep.conns.exists(frame_key(hot[i])))
       env.fail($sformatf("hot connection %s was deleted", hot[i].describe()));
   endtask
