@@ -22,11 +22,15 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
 COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test"]
 
-# Unit test that must catch a fault in each file
+# Test that must catch a fault in each file. Units whose sweeper ports only
+# the top drives take the top test that drives them.
 TESTS = [
     (r"rtl/vfw_policy_loader", "test-loader"),
     (r"rtl/vfw_rule_counters", "test-rule_counters"),
     (r"rtl/vfw_events", "test-events"),
+    (r"rtl/vfw_sweeper_acl", "top-commit-flood"),
+    (r"rtl/vfw_sweeper_attach", "top-commit-revalidate"),
+    (r"rtl/vfw_conn_table_evict", "top-overflow-evict"),
     (r"rtl/vfw_sweep", "test-sweeper"),
     (r"rtl/vfw_admission", "test-admission"),
     (r"rtl/vfw_lookup", "test-lookup"),
