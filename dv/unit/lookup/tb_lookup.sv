@@ -893,6 +893,15 @@ module tb_lookup
       expect_in_order(group);
       send_group(group, '{0, 0, 1}, '{1, 1, 0});
 
+      // The same with the TCP drop rule, whose slot is not 0, so that the
+      // shared deny must carry the first frame's rule number
+      group = '{
+          directed(a, 16'd3000 + 16'(round), b, 16'd23, ProtoTcp, 8'h02, 32'd1, 32'd0),
+          directed(a, 16'd3000 + 16'(round), b, 16'd23, ProtoTcp, 8'h02, 32'd1, 32'd0)
+      };
+      expect_in_order(group);
+      send_group(group, '{0, 0}, '{1, 0});
+
       // A long SYN that ends in error while its SYN+ACK waits behind it: the
       // SYN+ACK is checked against the provisional connection, which is
       // deleted at the SYN's last beat, so a later ACK finds none
