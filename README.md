@@ -101,7 +101,7 @@ full configuration unless stated.
 | Standard cells, events unit alone | (part of the cap) | 740 (88 flip-flops) | `make synth-events` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 43 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
-| Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
+| Mutants | killed, at most 2 waived | 45 of 52 killed, 2 waived (M12, M30), 5 open (M29, M63, M65, M71, M73) | `make mutants`, `make mutants-open` |
 
 Synthesis figures are the synthesis tool's estimates before placement. No
 layout has been run (`make pnr` does not exist yet). `make synth` also
@@ -182,11 +182,43 @@ Tests and checks that fail now and are kept out of `make ci`:
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
   equivalence run did not finish in 25 minutes, so it is not proved.
+- `make mutants-open`: mutant M73 (the insert answer sequencer's result
+  registers loaded in every cycle of an open eviction) survives
+  `top-overflow-evict`. The registers take the same values they take at the
+  eviction answer, and are loaded again before every answer, so it is
+  equivalent by argument, not proved.
+- `make mutants-open`: mutant M63 (a keep-mode attach order that clears a
+  stateless entry's lower decision) survives `top-commit-retired`, because
+  no test runs a keep commit over stateless connections that frames hold in
+  the tracker, and the top model does not retag stateless decisions at the
+  walk.
+- `make mutants-open`: mutant M65 (an eviction's retry counted as sent
+  while the insert port is not ready) survives `top-overflow-evict` and
+  `top-flow-case-5`, because neither keeps the insert port busy when a retry
+  is due.
+- `make mutants-open`: mutant M71 (the first generation of a frame that
+  reads the buckets again after the sweeper's release, forced to 0) survives
+  `top-commit-revalidate`. No test drops such a frame without an ACL lookup
+  while generation 1 is in force, and it may be equivalent, which is not
+  proved.
 
 Weaknesses found by tests, probes or reasoning:
 
 - Mutants M12 and M30 survive and are waived as equivalent by argument,
   without a proof.
+- The top model skips stateless entries at the end of a commit walk, so it
+  neither retags nor retires their stored decisions, although the
+  specification (section 8.2) gives a stateless entry the new decision of
+  each direction that held one. No top test runs a walk over stateless
+  entries.
+- Faults applied to copies by hand before the mutant rows were drawn showed
+  three more gaps. A tracker entry released between its attach answer and
+  its order passed `top-commit-flood` and `top-acl-random-42`. A sweeper
+  lock compared in the same cycle as a lookup was caught only by the
+  tracker's own assertion, in `top-commit-flood`, and passed
+  `top-commit-revalidate`. An insert refused after its own successful
+  eviction passed `top-overflow-evict` until that test compared admitted
+  flows with evictions.
 - Write-back of an IPv6 connection writes only the first way of its pair
   (the second holds only address bits, which do not change).
 - The lookup unit holds a copy of the tick while inserts are in flight
