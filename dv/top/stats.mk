@@ -12,10 +12,11 @@ $(STATS_REGS_H): dv/top/vfw_tb_regs_h.c sw/vfw_regs.h
 
 STATS_TESTS := top-rule-counters top-rule-counter-burst top-rule-counter-reuse \
                top-event-fields top-event-mask top-event-flood top-control top-reset-stats \
-               top-drop-reasons top-rule-counter-retired top-event-delete
+               top-drop-reasons top-rule-counter-retired top-event-delete \
+               top-drop-revalidated
 
 # Each with its reason in dv/top/README.rst
-STATS_KNOWN_FAILING := top-rule-counters-release top-drop-revalidated
+STATS_KNOWN_FAILING := top-rule-counters-release
 
 # Reads during traffic take a frame as counted once its last TX beat is out
 top-rule-counters:

@@ -108,7 +108,10 @@ class vfw_conn;
   // Originator's first frame, looked up again by a revalidating commit
   vfw_tb_desc_t       orig_desc;
   bit                 doomed;
-  // Decision a revalidating walk gives the connection when it reaches it
+  // The revalidate delete record of a doomed connection has been seen
+  bit                 deleted_seen;
+  // Decision a revalidating walk gives the connection when it reaches it,
+  // and for a doomed one the denial of its originator direction
   bit                 reval_pending;
   vfw_tb_decision_t   reval;
 
@@ -133,6 +136,7 @@ class vfw_conn;
     other.ipv6             = ipv6;
     other.orig_desc        = orig_desc;
     other.doomed           = doomed;
+    other.deleted_seen     = deleted_seen;
     other.reval_pending    = reval_pending;
     other.reval            = reval;
     return other;
@@ -580,12 +584,25 @@ class vfw_model;
       if (c.stateless) continue;
       d.frag = FRAG_NONE;
       r = acl_in(d, zone_cfg[d.zone], gen);
+      c.reval = r;
       if (r.action == ACT_DROP) c.doomed = 1;
-      else begin
-        c.reval_pending = 1;
-        c.reval         = r;
-      end
+      else c.reval_pending = 1;
     end
+  endfunction
+
+  // Key of an event record in the form of key_of
+  function string record_key(bit [63:0] word[6]);
+    bit [143:0] lower = {word[1], word[2], word[5][63:48]};
+    bit [143:0] upper = {word[3], word[4], word[5][47:32]};
+    return $sformatf("%0h/%0h/%0h/%0h", word[0][11:8], word[0][19:12], lower, upper);
+  endfunction
+
+  // A delete record from the event port. A revalidate delete (reason 3)
+  // shows that the walk has removed a doomed connection.
+  virtual function void delete_record(bit [63:0] word[6]);
+    string key = record_key(word);
+    if (word[0][7:4] == 4'd3 && conns.exists(key) && conns[key].doomed)
+      conns[key].deleted_seen = 1;
   endfunction
 
   function void forget(string key);
@@ -693,20 +710,25 @@ class vfw_model;
     // The commit walk retags the connection at a time the ports do not show
     if (c.epoch != commits_made) retag_open = 1;
 
-    // Until the walk deletes a connection that a revalidating commit denied,
-    // its frames may take its decision or be dropped as revalidated. Once
-    // the delete is done, which can be before LOAD_STATUS shows the commit
-    // drained, a TCP segment of it finds no connection.
+    // A connection that a revalidating commit denies is decided as it stands
+    // until the walk reaches it, its frames are dropped as revalidated from
+    // the scheduled delete until the delete is done, and later frames are
+    // misses in the new generation. The ports show none of these times
+    // before the delete record, so all three outcomes stay open until then
+    // and only the miss after it. The tests check their order per key.
     if (c.doomed) begin
       vfw_tb_decision_t gone = r;
+      vfw_tb_decision_t miss = doomed_miss(d, c);
+      if (c.deleted_seen) begin
+        if (stats != null && miss.reason == DROP_ACL_DENY) stats.denied(f, d, miss, 0);
+        return miss;
+      end
       gone.action = ACT_DROP;
       gone.reason = DROP_REVALIDATED;
       gone.mirror = 0;
       offer(gone);
-      if (d.protocol == ProtoTcp && !plain_syn(d)) begin
-        gone.reason = DROP_TCP_NO_CONN;
-        offer(gone);
-      end
+      offer(miss);
+      if (stats != null && miss.reason == DROP_ACL_DENY) stats.denied(f, d, miss, 1);
     end
 
     // Until the walk reaches it, a revalidated connection keeps its decision
@@ -770,6 +792,16 @@ class vfw_model;
     touched(key, c, f, 1);
     if (d.protocol == ProtoTcp && !f.error) reach_back(f, key);
     return r;
+  endfunction
+
+  // The decision of a doomed connection's frame once the walk has deleted
+  // it: a TCP segment other than a plain SYN finds no connection, and any
+  // other frame is looked up in the generation that doomed it
+  function vfw_tb_decision_t doomed_miss(vfw_tb_desc_t d, vfw_conn c);
+    if (d.protocol == ProtoTcp && !plain_syn(d))
+      return '{action: ACT_DROP, mirror: 0, reason: DROP_TCP_NO_CONN, source: SRC_CONN,
+               zone: d.zone, rule_valid: 0, rule: 0, generation: c.reval.generation};
+    return acl_in(d, zone_cfg[d.zone], c.reval.generation);
   endfunction
 
   // A frame of the other port decided before this one, whose check may come

@@ -253,9 +253,11 @@ class vfw_sweep_model extends vfw_model;
   // ==========================================================================
 
   function string event_key(vfw_tb_event_t e);
-    bit [143:0] lower = {e.word[1], e.word[2], e.word[5][63:48]};
-    bit [143:0] upper = {e.word[3], e.word[4], e.word[5][47:32]};
-    return $sformatf("%0h/%0h/%0h/%0h", e.word[0][11:8], e.word[0][19:12], lower, upper);
+    return record_key(e.word);
+  endfunction
+
+  // The event monitor of the sweeper tests takes every delete record
+  virtual function void delete_record(bit [63:0] word[6]);
   endfunction
 
   // A delete event must name a connection the model holds, or one it

@@ -363,6 +363,9 @@ class vfw_scoreboard;
         live_keys[key] = 1;
       end
       EVENT_DELETE: begin
+        bit [63:0] word[6];
+        for (int k = 0; k < 6; k++) word[k] = event_word(seen, k);
+        model.delete_record(word);
         deletes++;
         if (!live_keys.exists(key)) fail({"delete of a key with no entry ", key});
         else live_keys.delete(key);

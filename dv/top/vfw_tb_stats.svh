@@ -1756,9 +1756,16 @@ class vfw_stats_tests extends vfw_lookup_tests;
   // Frames of connections that a revalidating commit denies
   // ==========================================================================
 
+  // The new set denies every UDP flow. Each frame of a doomed flow is
+  // decided by its connection, dropped as revalidated, or dropped as a miss
+  // of the new set, and the model leaves all three open from the commit to
+  // the flow's delete record (interface sections 7.7 and 8.2). The order
+  // is checked here: once a frame of a flow was dropped, no later frame of
+  // it may leave.
   task drop_revalidated();
     bit      ok;
     vfw_rule rules[$];
+    string   doomed[$];
     hit_setup(ok);
     if (!ok) return;
     env.set_ctrl(0, 1);
@@ -1771,9 +1778,66 @@ class vfw_stats_tests extends vfw_lookup_tests;
       end
     join_none
     env.cycles(500);
+    foreach (env.model.conns[key])
+      if (env.model.conns[key].orig_desc.protocol == ProtoUdp) doomed.push_back(key);
     load_rules(rules, ok);
     env.drain();
     print_outcomes("REVALIDATED");
     reasons_counted("walk", '{DROP_REVALIDATED});
+    check_doomed_order(doomed);
+  endtask
+
+  // Frames of one key on the two ports may reach the lookup in either order
+  // when their first beats lie this close
+  localparam int PortsOrderSlack = 24;
+
+  task check_doomed_order(string keys[$]);
+    bit [31:0] drops;
+    int        records = 0;
+    int        left_total = 0;
+    int        dropped_total = 0;
+    env.read(StatsEventDrops, drops);
+    foreach (keys[k]) begin
+      vfw_sb_item first_drop[Ports];
+      int         count = 0;
+      for (int p = 0; p < Ports; p++)
+        foreach (env.sb.items[p][i]) begin
+          vfw_sb_item e = env.sb.items[p][i];
+          bit         upper;
+          if (env.model.key_of(e.desc, upper) != keys[k]) continue;
+          if (!(e.tx_seen || e.host_seen)) begin
+            if (first_drop[p] == null) first_drop[p] = e;
+            dropped_total++;
+          end else left_total++;
+        end
+      for (int p = 0; p < Ports; p++)
+        foreach (env.sb.items[p][i]) begin
+          vfw_sb_item e = env.sb.items[p][i];
+          bit         upper;
+          if (!(e.tx_seen || e.host_seen) || env.model.key_of(e.desc, upper) != keys[k]) continue;
+          if (first_drop[p] != null && e.seq > first_drop[p].seq)
+            env.fail($sformatf("%s left after the drop of %s, same port", e.frame.describe(),
+                               first_drop[p].frame.describe()));
+          if (first_drop[1 - p] != null &&
+              e.frame.first_cycle > first_drop[1 - p].frame.first_cycle + PortsOrderSlack)
+            env.fail($sformatf("%s left after the drop of %s, other port", e.frame.describe(),
+                               first_drop[1 - p].frame.describe()));
+        end
+      foreach (env.sb.event_log[i]) begin
+        bit [63:0] word[6];
+        for (int w = 0; w < 6; w++) word[w] = env.sb.event_word(env.sb.event_frames[i], w);
+        if (word[0][3:0] == StatsEventDelete && word[0][7:4] == StatsDeleteRevalidate &&
+            env.model.record_key(word) == keys[k])
+          count++;
+      end
+      records += count;
+      if (count > 1) env.fail($sformatf("%0d revalidate delete records of %s", count, keys[k]));
+    end
+    $display("REVALIDATED: %0d doomed flows, %0d of their frames left and %0d dropped, %0d revalidate delete records, EVENT_DROPS %0d",
+             keys.size(), left_total, dropped_total, records, drops);
+    if (keys.size() == 0) env.fail("the commit doomed no flow");
+    if (records + int'(drops) < keys.size())
+      env.fail($sformatf("%0d revalidate delete records and %0d dropped for %0d doomed flows",
+                         records, drops, keys.size()));
   endtask
 endclass
