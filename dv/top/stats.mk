@@ -13,18 +13,18 @@ $(STATS_REGS_H): dv/top/vfw_tb_regs_h.c sw/vfw_regs.h
 STATS_TESTS := top-rule-counters top-rule-counter-burst top-rule-counter-reuse \
                top-event-fields top-event-mask top-event-flood top-control top-reset-stats \
                top-drop-reasons top-rule-counter-retired top-event-delete \
-               top-drop-revalidated
+               top-rule-counters-retire top-drop-revalidated
 
 # Each with its reason in dv/top/README.rst
-STATS_KNOWN_FAILING := top-rule-counters-release
+STATS_KNOWN_FAILING :=
 
 # Reads during traffic take a frame as counted once its last TX beat is out
 top-rule-counters:
 	@$(call top_sim,rule-counters,61,rule_counters,rule_counters,+WATCHDOG=400000 +SENT_ONLY=1)
 
-# The same, with a frame taken as counted once released and its last RX beat in
-top-rule-counters-release:
-	@$(call top_sim,rule-counters-release,61,rule_counters,rule_counters,+WATCHDOG=400000)
+# The same, and no frame counted before it can have retired
+top-rule-counters-retire:
+	@$(call top_sim,rule-counters-retire,61,rule_counters,rule_counters,+WATCHDOG=400000 +SENT_ONLY=1 +RETIRE=1)
 
 top-rule-counter-burst:
 	@$(call top_sim,rule-counter-burst,62,rule_counter_burst,rule_counter_burst,)

@@ -350,6 +350,25 @@ class vfw_stats_model;
     end
   endfunction
 
+  // Earliest cycle each frame of a port can retire (register chapter,
+  // section 4.6): not before its last RX beat, its last TX beat when it
+  // left on TX, or any earlier frame of the port. With retire_bounds set a
+  // read may include a frame only once it can have retired.
+  bit retire_bounds;
+
+  function void retired_from(vfw_scoreboard sb, int p, ref longint cycle[$]);
+    longint latest = 0;
+    cycle.delete();
+    foreach (sb.items[p][i]) begin
+      vfw_sb_item e = sb.items[p][i];
+      longint     at = last_beat(e);
+      if (e.tx_seen && !e.tx_truncated && e.tx_cycle + e.frame.beats() - 1 > at)
+        at = e.tx_cycle + e.frame.beats() - 1;
+      if (at > latest) latest = at;
+      cycle.push_back(latest);
+    end
+  endfunction
+
   // Whether a frame counts in a pair cleared by an ADD: not when it was
   // released before the ADD began, for certain when it arrived after the
   // ADD ended, and either way in between
@@ -436,10 +455,12 @@ class vfw_stats_model;
                             longint answered, output longint low, output longint high);
     int     pairs[$];
     longint released[$];
+    longint retired[$];
     low  = 0;
     high = 0;
     foreach (sb.items[p]) begin
       released_by(sb, p, released, sent_only);
+      retired_from(sb, p, retired);
       foreach (sb.items[p][i]) begin
         vfw_sb_item e = sb.items[p][i];
         longint     amount = bytes ? e.frame.length() : 1;
@@ -450,7 +471,8 @@ class vfw_stats_model;
         if (!counted) continue;
         counts = after_clear(e, released[i], index);
         if (counts == 0) continue;
-        if (e.frame.first_cycle <= answered) high += amount;
+        if (retire_bounds ? retired[i] <= answered : e.frame.first_cycle <= answered)
+          high += amount;
         if (released[i] < asked && last_beat(e) + last_beat_margin < asked && pairs.size() == 1 &&
             counts == 1)
           low += amount;

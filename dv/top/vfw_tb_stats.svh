@@ -251,10 +251,26 @@ class vfw_stats_tests extends vfw_lookup_tests;
 
   task check_traffic_reads();
     int wrong = 0;
+    int tightened = 0;
+    int at_bound = 0;
     foreach (traffic_reads[r]) begin
       longint low, high;
       stats.read_bounds(env.sb, traffic_reads[r].index, traffic_reads[r].bytes,
                         traffic_reads[r].asked, traffic_reads[r].answered, low, high);
+      // Reads whose upper bound the retirement rule lowered, and of those
+      // the ones that returned it
+      if (stats.retire_bounds) begin
+        longint loose_low, loose_high;
+        stats.retire_bounds = 0;
+        stats.read_bounds(env.sb, traffic_reads[r].index, traffic_reads[r].bytes,
+                          traffic_reads[r].asked, traffic_reads[r].answered, loose_low,
+                          loose_high);
+        stats.retire_bounds = 1;
+        if (high < loose_high) begin
+          tightened++;
+          if (traffic_reads[r].value == high) at_bound++;
+        end
+      end
       if (traffic_reads[r].value < low || traffic_reads[r].value > high) begin
         wrong++;
         if (wrong <= 10)
@@ -266,9 +282,14 @@ class vfw_stats_tests extends vfw_lookup_tests;
                    stats.latest_counted(env.sb, traffic_reads[r].index, traffic_reads[r].asked));
       end
     end
-    $display("RULE_COUNTERS: %0d reads during traffic, %0d outside the model's bounds (%s)",
+    $display("RULE_COUNTERS: %0d reads during traffic, %0d outside the model's bounds (%s, %s)",
              traffic_reads.size(), wrong,
-             stats.sent_only ? "frames sent before the read" : "frames released before the read");
+             stats.sent_only ? "frames sent before the read" : "frames released before the read",
+             stats.retire_bounds ? "none that retired after the answer" :
+                                   "any begun before the answer");
+    if (stats.retire_bounds)
+      $display("RULE_COUNTERS: %0d reads with an upper bound lowered by the retirement rule, %0d of them at that bound",
+               tightened, at_bound);
     if (traffic_reads.size() < 20) env.fail("fewer than 20 counter reads during traffic");
   endtask
 
@@ -331,11 +352,14 @@ class vfw_stats_tests extends vfw_lookup_tests;
     int      candidates[$];
     int      frames = plusarg_int("FRAMES", 1500);
     vfw_flow one;
-    // A read includes the frames released before it, which for a frame that
-    // leaves before its last beat is in cannot hold for its bytes. With
-    // +SENT_ONLY=1 only frames whose last TX beat came before the read, and
-    // dropped frames ahead of them, are taken as surely counted.
-    stats.sent_only = plusarg_int("SENT_ONLY", 0) != 0;
+    // A frame counts once its window entry retires (register chapter,
+    // section 4.6), so with +SENT_ONLY=1 only frames whose last TX beat came
+    // before the read, and dropped frames ahead of them, are taken as surely
+    // counted. Without it every frame released before the read is, which
+    // the section does not promise. With +RETIRE=1 a read may not include a
+    // frame that cannot have retired by its answer either.
+    stats.sent_only     = plusarg_int("SENT_ONLY", 0) != 0;
+    stats.retire_bounds = plusarg_int("RETIRE", 0) != 0;
     counter_setup(ok);
     if (!ok) return;
     foreach (flow_slot[i]) candidates.push_back(flow_slot[i]);
