@@ -220,7 +220,7 @@ top-verilator:
 	grep -q '^PASS: classify$$' $(TOP_VERILATOR)/classify.log
 
 # Known failing, each with its reason in dv/top/README.rst
-TOP_KNOWN_FAILING := top-flow-case-4
+TOP_KNOWN_FAILING :=
 
 TOP_LOOKUP_PASSING := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_LOOKUP) $(TOP_LOOKUP_NEW))
 

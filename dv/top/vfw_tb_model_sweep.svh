@@ -221,13 +221,15 @@ class vfw_sweep_model extends vfw_model;
 
   // A TCP segment of a connection that aging or eviction may already have
   // deleted may find no connection. Other frames of such a connection are
-  // not modelled, and the tests send none.
+  // not modelled, and the tests send none. The delete may come as late as
+  // the segment's check, taken as check_window cycles after its first beat.
   virtual function void before_lookup(vfw_frame f, vfw_tb_desc_t d);
     vfw_tb_decision_t gone;
     bit               upper;
     string            key = key_of(d, upper);
+    longint           checked = f.first_cycle + check_window;
     if (!conns.exists(key) || d.protocol != ProtoTcp || plain_syn(d)) return;
-    if (!may_have_aged(key, f.first_cycle) && !may_be_evicted(key, f.first_cycle)) return;
+    if (!may_have_aged(key, checked) && !may_be_evicted(key, checked)) return;
     if (last_accept.exists(key)) refresh_open[key] = last_accept[key];
     gone = '{action: ACT_DROP, mirror: 0, reason: DROP_TCP_NO_CONN, source: SRC_CONN,
              zone: d.zone, rule_valid: 0, rule: 0, generation: generation};

@@ -660,72 +660,129 @@ class vfw_sweep_tests extends vfw_lookup_tests;
   // Flow-state model cases 2.4 and 2.5
   // ==========================================================================
 
-  // 2.4 An in-window ACK swept across the sweeper's visit of an idle
-  // established connection. A first round measures the visit after the
-  // last frame; the later rounds send the ACK at offsets around it. The
-  // connection either survives and keeps forwarding, or was deleted before
-  // the ACK, which then finds no connection.
-  task flow_case_aging();
-    int unsigned    timeout_ticks = 40;
-    longint         visit;
-    int             survived = 0;
-    int             deleted = 0;
-    string          key;
+  // 2.4 An in-window ACK of an idle established connection, sent at idle
+  // times that run across its timeout, each on a key of its own. The
+  // sweeper's visit is not placed. Interface section 7.10 gives what holds
+  // whatever its cycle: an ACK sent within the timeout leaves, one sent
+  // later either leaves or finds no connection, a connection whose ACK left
+  // survives and its next ACK leaves too, one that found none was deleted
+  // as idle, and every connection left idle is deleted within one pass
+  // plus its timeout. A connection refreshed within its timeout survives
+  // while a companion left idle is deleted twice, because the sweeper reads
+  // every bucket in turn and so visits the refreshed one in between.
+  localparam int unsigned CaseAgingTimeout = 40;
+  localparam int          CaseAgingRounds  = 18;
+
+  int case_survived;
+  int case_deleted;
+  int case_running;
+
+  task case_open(bit [15:0] a_port, output vfw_frame last);
+    send_spaced(key0(1, 8'h02, 1000, 0, 0, a_port));
+    send_spaced(key0(0, 8'h12, 9000, 1001, 0, a_port));
+    last = key0(1, 8'h10, 1001, 9001, 0, a_port);
+    send_spaced(last);
+  endtask
+
+  // One key: opened, left idle for the given cycles, then an ACK
+  task case_probe(int round, longint idle);
+    bit [15:0]      a_port = 16'(1100 + round);
+    string          key = frame_key(key0(1, 8'h10, 1001, 9001, 0, a_port));
+    vfw_frame       last, probe, second;
     bit             found;
     vfw_tb_delete_t record;
-    vfw_frame       probe;
+    case_open(a_port, last);
+    while (env.cif.cycle < last.first_cycle + idle) env.cycles(1);
+    probe = key0(1, 8'h10, 1001, 9001, 0, a_port);
+    env.send(0, probe);
+    env.cycles(150);
+    if (left(probe)) begin
+      case_survived++;
+      sweep.refresh_open.delete(key);
+      second = key0(1, 8'h10, 1001, 9001, 0, a_port);
+      env.send(0, second);
+      env.cycles(150);
+      if (!left(second))
+        env.fail($sformatf("idle %0d: second ACK after a forwarded one did not leave", idle));
+      if (deletes_of(key, last.first_cycle, second.first_cycle + 150) != 0)
+        env.fail($sformatf("idle %0d: delete record although the ACK was forwarded", idle));
+      wait_deleted(key, second.first_cycle, aging_limit(CaseAgingTimeout), found, record);
+    end else begin
+      case_deleted++;
+      wait_deleted(key, last.first_cycle, aging_limit(CaseAgingTimeout), found, record);
+    end
+    if (!found) env.fail($sformatf("idle %0d: key not aged within one pass of its timeout", idle));
+    else if (record.reason != DELETE_IDLE)
+      env.fail($sformatf("idle %0d: delete reason %s", idle, record.reason.name()));
+    else
+      $display("FLOW_CASE: ACK after %0d idle cycles %s, idle delete %0d cycles after the last accepted frame",
+               idle, left(probe) ? "forwarded" : "found no connection",
+               record.cycle - (left(probe) ? second.first_cycle : last.first_cycle));
+    case_running--;
+  endtask
+
+  task flow_case_aging();
+    longint         timeout_cycles;
+    bit [15:0]      kept_port = 16'd1200;
+    bit [15:0]      companion_port = 16'd1201;
+    string          kept, companion;
+    vfw_frame       last;
+    vfw_frame       refreshes[$];
+    bit             found;
+    bit             refreshing = 1;
+    vfw_tb_delete_t first_delete, second_delete;
     start_monitor();
     set_tick(8);
     set_all_timeouts(TimeoutMax);
-    set_timeout(TIMEOUT_EST, timeout_ticks);
-    probe = key0(1, 8'h10, 1001, 9001);
-    key   = frame_key(probe);
+    set_timeout(TIMEOUT_EST, CaseAgingTimeout);
+    timeout_cycles = longint'(CaseAgingTimeout) * sweep.tick_divider;
+    kept      = frame_key(key0(1, 8'h10, 1001, 9001, 0, kept_port));
+    companion = frame_key(key0(1, 8'h10, 1001, 9001, 0, companion_port));
 
-    key0_established(1000, 9000);
-    resolve_all();
-    visit = env.cif.cycle;
-    wait_deleted(key, visit, aging_limit(timeout_ticks), found, record);
-    if (!found) begin
-      env.fail("key 0 did not age");
-      return;
-    end
-    visit = record.cycle - last_item(0).frame.first_cycle;
-    $display("FLOW_CASE: key 0 aged %0d cycles after its last frame", visit);
-
-    for (int offset = -24; offset <= 24; offset += 3) begin
-      vfw_frame first, second;
-      longint   established_at;
-      key0_established(1000, 9000);
-      resolve_all();
-      established_at = last_item(0).frame.first_cycle;
-      while (env.cif.cycle < established_at + visit + offset - 1) env.cycles(1);
-      first = key0(1, 8'h10, 1001, 9001);
-      env.send(0, first);
-      env.cycles(150);
-      if (left(first)) begin
-        survived++;
-        sweep.refresh_open.delete(key);
-        second = key0(1, 8'h10, 1001, 9001);
-        env.send(0, second);
-        env.cycles(150);
-        if (!left(second))
-          env.fail($sformatf("offset %0d: second ACK after a forwarded one did not leave",
-                             offset));
-        if (deletes_of(key, established_at, second.first_cycle + 150) != 0)
-          env.fail($sformatf("offset %0d: delete event after the first ACK was forwarded",
-                             offset));
-      end else begin
-        deleted++;
-        expect_last(0, ACT_DROP, DROP_TCP_NO_CONN, $sformatf("ACK at offset %0d", offset));
+    // Refreshed connection against a companion deleted twice
+    case_open(kept_port, last);
+    fork
+      while (refreshing) begin
+        vfw_frame f;
+        env.cycles(int'(timeout_cycles / 2));
+        f = key0(1, 8'h10, 1001, 9001, 0, kept_port);
+        refreshes.push_back(f);
+        env.send(0, f);
       end
-      wait_deleted(key, established_at, aging_limit(timeout_ticks), found, record);
-      if (!found) env.fail($sformatf("offset %0d: key 0 never aged", offset));
-      if (found && record.reason != DELETE_IDLE)
-        env.fail($sformatf("offset %0d: delete reason %s", offset, record.reason.name()));
-      env.cycles(40);
+    join_none
+    case_open(companion_port, last);
+    wait_deleted(companion, last.first_cycle, aging_limit(CaseAgingTimeout), found, first_delete);
+    if (found) begin
+      case_open(companion_port, last);
+      wait_deleted(companion, last.first_cycle, aging_limit(CaseAgingTimeout), found,
+                   second_delete);
     end
-    $display("FLOW_CASE: 2.4 over 17 offsets, connection survived %0d, deleted first %0d",
-             survived, deleted);
+    refreshing = 0;
+    env.cycles(200);
+    if (!found) env.fail("the idle companion was not deleted twice within one pass of its timeout");
+    foreach (refreshes[i]) if (!left(refreshes[i]))
+      env.fail($sformatf("refreshing ACK %0d of the kept key did not leave", i));
+    if (deletes_of(kept, 0, env.cif.cycle) != 0)
+      env.fail("the refreshed key was deleted");
+    if (found)
+      $display("FLOW_CASE: refreshed key kept over %0d ACKs while the companion was deleted at %0d and %0d",
+               refreshes.size(), first_delete.cycle, second_delete.cycle);
+
+    // ACKs at idle times across the timeout, keys started 400 cycles apart
+    for (int round = 0; round < CaseAgingRounds; round++) begin
+      longint idle = (round < 4) ? timeout_cycles - 192 + 32 * round :
+                                   timeout_cycles + 311 * (round - 3);
+      case_running++;
+      fork
+        automatic int     r = round;
+        automatic longint i = idle;
+        case_probe(r, i);
+      join_none
+      env.cycles(400);
+    end
+    wait (case_running == 0);
+    $display("FLOW_CASE: 2.4 over %0d idle times, connection survived %0d, deleted first %0d",
+             CaseAgingRounds, case_survived, case_deleted);
     collect_failures();
   endtask
 
