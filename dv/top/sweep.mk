@@ -8,8 +8,9 @@ TOP_SWEEP_FIGURES_NEW := |TABLE|TOKEN|AGING|FLOW_CASE)
 TOP_FIGURES := $(subst $(TOP_SWEEP_FIGURES_OLD),$(TOP_SWEEP_FIGURES_NEW),$(TOP_FIGURES))
 
 TOP_SWEEP_OVERFLOW := $(addprefix top-overflow-,refuse evict random)
-TOP_SWEEP := top-token-bucket $(TOP_SWEEP_OVERFLOW) top-aging-states top-commit-revalidate \
-             top-commit-retired top-commit-flood top-flush-events top-reset-walk
+TOP_SWEEP := top-token-bucket $(TOP_SWEEP_OVERFLOW) top-aging-states top-aging-refresh \
+             top-commit-revalidate top-commit-retired top-commit-flood top-flush-events \
+             top-reset-walk
 
 top-token-bucket:
 	@$(call top_sim,token-bucket,61,token_bucket,token_bucket,)
@@ -20,6 +21,9 @@ $(TOP_SWEEP_OVERFLOW): top-overflow-%:
 
 top-aging-states:
 	@$(call top_sim,aging-states,63,aging_states,aging_states,+WATCHDOG=400000)
+
+top-aging-refresh:
+	@$(call top_sim,aging-refresh,69,aging_refresh,aging_refresh,+WATCHDOG=400000)
 
 top-commit-revalidate:
 	@$(call top_sim,commit-revalidate,64,commit_revalidate,commit_revalidate,)

@@ -32,7 +32,8 @@ class vfw_sweep_tests extends vfw_lookup_tests;
   bit             monitor_on;
 
   static function bit owns(string name);
-    return name inside {"token_bucket", "overflow", "aging_states", "commit_revalidate",
+    return name inside {"token_bucket", "overflow", "aging_states", "aging_refresh",
+                        "commit_revalidate",
                         "commit_retired", "commit_flood", "flush_events", "reset_walk",
                         "flow_cases"};
   endfunction
@@ -57,6 +58,7 @@ class vfw_sweep_tests extends vfw_lookup_tests;
       "token_bucket":      token_bucket();
       "overflow":          overflow();
       "aging_states":      aging_states();
+      "aging_refresh":     aging_refresh();
       "commit_revalidate": commit_revalidate();
       "commit_retired":    commit_retired();
       "commit_flood":      commit_flood();
@@ -855,6 +857,158 @@ class vfw_sweep_tests extends vfw_lookup_tests;
     if (sweep.deletes_by_reason[DELETE_EVICT] == 0)
       env.fail("no connection was evicted in the 17 rounds");
     collect_failures();
+  endtask
+
+  // ==========================================================================
+  // A flow refreshed as the sweeper reads it (interface section 7.10)
+  // ==========================================================================
+
+  // Each key is opened and left idle so that it has just passed its timeout
+  // when the sweeper next reads its bucket, and an ACK of it is sent at an
+  // offset from that read. The read's cycle is predicted from the key's own
+  // earlier delete records, one pass apart. The specification re-reads the
+  // connection under the sweeper's lock and deletes it only if still idle,
+  // but gives no port-visible cycle that separates a refreshing ACK from one
+  // that waits for the delete. Both outcomes are therefore accepted and
+  // counted by offset: an ACK that left must leave the connection alive,
+  // so that its next ACK leaves as well and no delete record comes before
+  // that, and an ACK that found no connection must follow an idle delete.
+  localparam int RefreshKeys    = 12;
+  localparam int RefreshRounds  = 6;
+  localparam int RefreshEarliest = -48;
+  localparam int RefreshSpan    = 64;
+  // Cycles from the sweeper's read to its delete record at the port, taken
+  // as at most this when a key is made idle before the read
+  localparam int RefreshRecordLag = 48;
+
+  int refresh_kept[int];
+  int refresh_lost[int];
+  int refresh_running;
+  int refresh_late;
+  // ACKs that found no connection although their first beat came before
+  // the delete record, so that they met the sweeper's operation
+  int refresh_waited;
+
+  task refresh_key(int index);
+    bit [15:0]      a_port = 16'(1300 + index);
+    string          key = frame_key(key0(1, 8'h10, 1001, 9001, 0, a_port));
+    longint         timeout_cycles = longint'(sweep.timeout[TIMEOUT_EST]) * sweep.tick_divider;
+    longint         first_record, last_record, pass;
+    int             passes;
+    vfw_frame       last;
+    bit             found;
+    vfw_tb_delete_t record;
+
+    // Two idle deletes one pass apart
+    case_open(a_port, last);
+    wait_deleted(key, last.first_cycle, aging_limit(sweep.timeout[TIMEOUT_EST]), found, record);
+    if (found) begin
+      first_record = record.cycle;
+      case_open(a_port, last);
+      wait_deleted(key, last.first_cycle, aging_limit(sweep.timeout[TIMEOUT_EST]), found, record);
+    end
+    if (!found) begin
+      env.fail($sformatf("key %0d not aged within one pass of its timeout", index));
+      refresh_running--;
+      return;
+    end
+    last_record = record.cycle;
+    passes = 1;
+    pass = last_record - first_record;
+
+    for (int round = 0; round < RefreshRounds; round++) begin
+      int       offset = RefreshEarliest + (index * 7 + round * RefreshKeys * 7) % RefreshSpan;
+      longint   visit = last_record + pass;
+      longint   open_at = visit - RefreshRecordLag - timeout_cycles - 3 * sweep.tick_divider;
+      vfw_frame syn, reply, probe, second;
+      bit       kept;
+
+      // The handshake ends at open_at
+      while (env.cif.cycle < open_at - 160) env.cycles(1);
+      syn = key0(1, 8'h02, 1000, 0, 0, a_port);
+      send_spaced(syn);
+      send_spaced(key0(0, 8'h12, 9000, 1001, 0, a_port));
+      while (env.cif.cycle < open_at) env.cycles(1);
+      last = key0(1, 8'h10, 1001, 9001, 0, a_port);
+      env.send(0, last);
+      while (env.cif.cycle < visit + offset) env.cycles(1);
+      probe = key0(1, 8'h10, 1001, 9001, 0, a_port);
+      env.send(0, probe);
+      env.cycles(150);
+      kept = left(probe);
+      if (kept) begin
+        refresh_kept[offset]++;
+        sweep.refresh_open.delete(key);
+        second = key0(1, 8'h10, 1001, 9001, 0, a_port);
+        env.send(0, second);
+        env.cycles(150);
+        if (!left(second))
+          env.fail($sformatf("key %0d offset %0d: ACK after a forwarded one did not leave", index,
+                             offset));
+        if (deletes_of(key, last.first_cycle, second.first_cycle + 150) != 0)
+          env.fail($sformatf("key %0d offset %0d: delete record although its ACK was forwarded",
+                             index, offset));
+        wait_deleted(key, second.first_cycle, aging_limit(sweep.timeout[TIMEOUT_EST]), found,
+                     record);
+        passes += 2;
+      end else begin
+        refresh_lost[offset]++;
+        wait_deleted(key, last.first_cycle, aging_limit(sweep.timeout[TIMEOUT_EST]), found,
+                     record);
+        passes += 1;
+      end
+      if (!found) begin
+        env.fail($sformatf("key %0d offset %0d: no idle delete within one pass of its timeout",
+                           index, offset));
+        break;
+      end
+      if (record.reason != DELETE_IDLE)
+        env.fail($sformatf("key %0d: delete reason %s", index, record.reason.name()));
+      if (!kept && record.cycle > probe.first_cycle) refresh_waited++;
+      if (record.cycle < visit - pass / 2 || record.cycle > visit + pass / 2 + (kept ? pass : 0))
+        refresh_late++;
+      last_record = record.cycle;
+      pass = (last_record - first_record) / passes;
+    end
+    refresh_running--;
+  endtask
+
+  task aging_refresh();
+    bit ok;
+    int kept = 0;
+    int lost = 0;
+    int both = 0;
+    stateful_setup(ok);
+    if (!ok) return;
+    set_tick(8);
+    set_all_timeouts(TimeoutMax);
+    set_timeout(TIMEOUT_EST, 40);
+    for (int k = 0; k < RefreshKeys; k++) begin
+      refresh_running++;
+      fork
+        automatic int index = k;
+        refresh_key(index);
+      join_none
+      env.cycles(300);
+    end
+    wait (refresh_running == 0);
+    for (int offset = RefreshEarliest; offset < RefreshEarliest + RefreshSpan; offset++) begin
+      int k = refresh_kept.exists(offset) ? refresh_kept[offset] : 0;
+      int l = refresh_lost.exists(offset) ? refresh_lost[offset] : 0;
+      if (k + l == 0) continue;
+      kept += k;
+      lost += l;
+      if (k > 0 && l > 0) both++;
+      $display("AGING: offset %0d from the predicted record, ACK forwarded %0d, found no connection %0d",
+               offset, k, l);
+    end
+    $display("AGING: %0d ACKs around the sweeper's read forwarded with the connection kept, %0d found it deleted (%0d of them begun before its delete record), %0d offsets saw both, %0d records over half a pass from the prediction",
+             kept, lost, refresh_waited, both, refresh_late);
+    if (kept == 0 || lost == 0)
+      env.fail("the ACKs did not fall on both sides of the sweeper's read");
+    resolve_all();
+    finish_traffic();
+    check_occupancy("after the refresh race");
   endtask
 
   // ==========================================================================
