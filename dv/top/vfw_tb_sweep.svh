@@ -747,6 +747,7 @@ class vfw_sweep_tests extends vfw_lookup_tests;
       while (refreshing) begin
         vfw_frame f;
         env.cycles(int'(timeout_cycles / 2));
+        if (!refreshing) break;
         f = key0(1, 8'h10, 1001, 9001, 0, kept_port);
         refreshes.push_back(f);
         env.send(0, f);
