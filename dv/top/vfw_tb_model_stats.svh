@@ -231,6 +231,19 @@ class vfw_stats_model;
     end
   endfunction
 
+  // A create left open because its insert may be refused was made when its
+  // frame left, and never when the frame was dropped
+  function void resolve_creates(vfw_scoreboard sb);
+    for (int i = expected.size() - 1; i >= 0; i--) begin
+      vfw_sb_item item;
+      if (expected[i].kind != StatsEventCreate || !expected[i].optional) continue;
+      item = item_of(sb, expected[i].frame);
+      if (item == null) continue;
+      if (item.tx_seen || item.host_seen) expected[i].optional = 0;
+      else expected.delete(i);
+    end
+  endfunction
+
   // Match every record with an expectation of the same type and key, the
   // oldest first, then compare the other fields. Returns the error count.
   function int check_events(vfw_scoreboard sb, string tag, bit report = 1);

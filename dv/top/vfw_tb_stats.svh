@@ -859,6 +859,7 @@ class vfw_stats_tests extends vfw_lookup_tests;
     // buffer and every later one is lost
     env.events.stall_percent = 100;
     flood_syns(floods, order);
+    stats.resolve_creates(env.sb);
     stats.count_expected(required, open);
     env.read(StatsEventDrops, drops);
     env.read(StatsIrqStatus, status);
@@ -888,7 +889,11 @@ class vfw_stats_tests extends vfw_lookup_tests;
       if (!first_keys.exists(got.key()))
         env.fail($sformatf("held record %0d is %s, not of the first 20 SYNs", r, got.describe()));
     end
-    foreach (stats.expected[i]) stats.expected[i].optional = 1;
+    // Every record past the held ones was lost, so none is required here
+    foreach (stats.expected[i]) begin
+      stats.expected[i].optional = 1;
+      stats.expected[i].frame    = null;
+    end
     env.errors += stats.check_events(env.sb, "held flood");
     events_checked();
 
@@ -906,6 +911,7 @@ class vfw_stats_tests extends vfw_lookup_tests;
     flood_syns(floods, order);
     env.events.stall_percent = 0;
     env.cycles(300);
+    stats.resolve_creates(env.sb);
     begin
       bit [31:0] total;
       stats.count_expected(required, open);
@@ -919,7 +925,10 @@ class vfw_stats_tests extends vfw_lookup_tests;
     end
     env.read(StatsIrqStatus, status);
     if (!status[StatsIrqEventDrop]) env.fail("IRQ_STATUS.event_drop not set again");
-    foreach (stats.expected[i]) stats.expected[i].optional = 1;
+    foreach (stats.expected[i]) begin
+      stats.expected[i].optional = 1;
+      stats.expected[i].frame    = null;
+    end
     env.errors += stats.check_events(env.sb, "half-ready flood");
     events_checked();
     env.check_counters();
