@@ -874,10 +874,10 @@ class vfw_sweep_tests extends vfw_lookup_tests;
   // counted by offset: an ACK that left must leave the connection alive,
   // so that its next ACK leaves as well and no delete record comes before
   // that, and an ACK that found no connection must follow an idle delete.
-  localparam int RefreshKeys    = 12;
-  localparam int RefreshRounds  = 6;
+  localparam int RefreshKeys     = 16;
+  localparam int RefreshRounds   = 4;
   localparam int RefreshEarliest = -48;
-  localparam int RefreshSpan    = 64;
+  localparam int RefreshSpan     = 64;
   // Cycles from the sweeper's read to its delete record at the port, taken
   // as at most this when a key is made idle before the read
   localparam int RefreshRecordLag = 48;
