@@ -166,8 +166,7 @@ listed in the following table.
        is checked, and after ``tcp_no_conn`` each merged frame is a fresh
        lookup (specification section 7.5)
      - ``make model``; ``top-flow-case-1`` to ``-3`` and ``-6`` to ``-9``;
-       ``top-flow-case-5`` (eviction); ``top-flow-case-4`` (aging, known
-       failing: the test cannot place the sweeper's visit)
+       ``top-flow-case-5`` (eviction); ``top-flow-case-4`` (aging)
    * - S2
      - The sweeper wrote back a copy read before it locked the key, undoing
        a newer state
@@ -175,7 +174,7 @@ listed in the following table.
      - The sweeper re-reads the slot under its lock and confirms key, state
        and idle time (section 7.10)
      - ``make model``; ``top-flow-case-5``; ``top-aging-states``;
-       ``top-flow-case-4`` (known failing)
+       ``top-flow-case-4``; ``top-aging-refresh``
    * - S3
      - A first frame ending in error had already inserted its connection
      - Wrong state

@@ -165,19 +165,6 @@ Targets not met:
 
 Tests and checks that fail now and are kept out of `make ci`:
 
-- `top-flow-case-4`: key 0 ages at the sweeper's visit, which the test
-  cannot place, so an ACK that the case expects to meet a deleted connection
-  meets one that the model still holds, and the test stops on the
-  disagreement between its model and the case.
-- `top-drop-revalidated`: the revalidating walk now looks a connection up
-  before it locks the key and deletes it at once, so the frames the model
-  expects as `revalidated` arrive after the delete and are decided as
-  misses (`acl_deny`). The model's window for `revalidated` drops does not
-  follow that order.
-- `top-rule-counters-release`: a rule counter read misses a frame that began
-  on TX before the read but had not been sent out in full. The register
-  chapter (section 4.6) now counts a frame when its window entry retires,
-  which the passing `top-rule-counters` follows.
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
@@ -185,6 +172,20 @@ Tests and checks that fail now and are kept out of `make ci`:
 
 Weaknesses found by tests, probes or reasoning:
 
+- The specification gives no cycle at the ports that tells whether a frame
+  arriving as the sweeper reads its idle connection refreshes it or waits
+  for its delete (section 11 lets the frame win, section 7.10 makes a frame
+  behind the sweeper's lock wait). `top-aging-refresh` accepts both and
+  counts them: 39 ACKs kept their connection and 25 found it deleted, 16 of
+  those begun before the delete record.
+- Section 8.2 drops every frame of a doomed connection decided after its
+  delete is scheduled as `revalidated`, while sections 7.7 and 7.10 make
+  frames decided after the delete misses. The tests accept the reading of
+  7.7, under which `top-drop-revalidated` counted one `revalidated` frame
+  against about 3,000 misses (`acl_deny`).
+- The testbench model accepts the new generation's decision for a frame of
+  a doomed connection after the walk's delete, but does not follow a
+  connection that such a frame creates when that decision allows it.
 - Mutants M12 and M30 survive and are waived as equivalent by argument,
   without a proof.
 - Write-back of an IPv6 connection writes only the first way of its pair
