@@ -172,17 +172,16 @@ Tests and checks that fail now and are kept out of `make ci`:
 
 Weaknesses found by tests, probes or reasoning:
 
-- The specification gives no cycle at the ports that tells whether a frame
-  arriving as the sweeper reads its idle connection refreshes it or waits
-  for its delete (section 11 lets the frame win, section 7.10 makes a frame
-  behind the sweeper's lock wait). `top-aging-refresh` accepts both and
-  counts them: 39 ACKs kept their connection and 25 found it deleted, 16 of
-  those begun before the delete record.
-- Section 8.2 drops every frame of a doomed connection decided after its
-  delete is scheduled as `revalidated`, while sections 7.7 and 7.10 make
-  frames decided after the delete misses. The tests accept the reading of
-  7.7, under which `top-drop-revalidated` counted one `revalidated` frame
-  against about 3,000 misses (`acl_deny`).
+- A frame near the sweeper's read of its idle connection keeps it only
+  when its lookup reaches the tracker before the sweeper's lock is granted
+  (interface section 11), and the ports show no cycle of that grant.
+  `top-aging-refresh` accepts both outcomes and counts them: 39 ACKs kept
+  their connection and 25 found it deleted, 16 of those begun before the
+  delete record.
+- Only frames decided between the walk's scheduled delete and the delete
+  itself are dropped as `revalidated` (interface section 8.2), so
+  `top-drop-revalidated` counted one such frame against about 3,000 misses
+  (`acl_deny`), and a change of timing can leave reason 14 uncounted.
 - The testbench model accepts the new generation's decision for a frame of
   a doomed connection after the walk's delete, but does not follow a
   connection that such a frame creates when that decision allows it.
