@@ -292,7 +292,9 @@ Weaknesses found by tests, probes or reasoning:
   (the base model does not place the walk's retag). It tells forward
   decisions apart by rule only through host copies, accepts `table_full`
   for any insert once four connections are held (two IPv6 pairs fill a
-  bucket) because it cannot know the keyed hashes, compares event records
+  bucket) because it cannot know the keyed hashes, so an insert refused
+  with a free way would pass there unnoticed (`test-conn_table` checks
+  placements against its own model), compares event records
   field by field only in the tests of `dv/top/stats.mk`, and takes the
   table as possibly ready anywhere between the walk and 20,000 cycles after
   reset.
