@@ -23,20 +23,30 @@ SYNTH_BOXES    := $(foreach f,$(shell cat $(MACRO_F)),--blackbox $(basename $(no
 SYNTH_MACROS  := $(foreach f,$(shell cat $(MACRO_F)),$(basename $(notdir $(f))))
 SYNTH_SOURCES := $(shell cat $(MACRO_F) $(RTL_F))
 
-# $(call synth_engine,FOLDER,MODE): the whole engine by the script, with the
-# worst endpoints in the log
+# $(call synth_engine,FOLDER,MODE,DEFINES): the whole engine by the script,
+# with the worst endpoints in the log
 synth_engine = mkdir -p $(1) && \
   $(GATESYN) tools/synth_engine.tcl $(TOP) $(1) syn/vfw.sdc "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
-    "$(SYNTH_MACROS)" "$(SYNTH_SOURCES)" $(JOBS) $(2) > $(1)/synth.log 2>&1 && \
+    "$(SYNTH_MACROS)" "$(SYNTH_SOURCES)" $(JOBS) $(2) "$(3)" > $(1)/synth.log 2>&1 && \
   $(GATESYN) counts $(SYNTH_LIB_ARGS) --top $(TOP) -o $(1)/counts.txt \
     $(1)/$(TOP).v > $(1)/counts.log 2>&1 && \
   grep "\[FLOW-04[06]\]" $(1)/synth.log
 
-.PHONY: synth synth-units synth-acl synth-lookup synth-tcp synth-events synth-rule_counters \
+.PHONY: synth synth-layout synth-units synth-acl synth-lookup synth-tcp synth-events synth-rule_counters \
         synth-csr synth-counters
 synth:
 	$(call synth_engine,$(SYNTH_BUILD),flat)
 	python3 syn/area_report.py $(SYNTH_BUILD)/counts.txt --netlist $(SYNTH_BUILD)/$(TOP).v
+
+# The layout size (256 rules, 2,048 slots), whose netlist the gate-level runs
+# take. The caps of the requirements hold for the full size and are not
+# checked here.
+SYNTH_LAYOUT_BUILD := $(SYNTH_BUILD)/layout
+
+synth-layout:
+	$(call synth_engine,$(SYNTH_LAYOUT_BUILD),flat,VFW_LAYOUT)
+	python3 syn/area_report.py $(SYNTH_LAYOUT_BUILD)/counts.txt \
+	  --netlist $(SYNTH_LAYOUT_BUILD)/$(TOP).v --no-caps
 
 # Cells of each unit, from a build that keeps the unit borders in the names
 synth-units:

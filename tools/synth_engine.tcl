@@ -3,8 +3,8 @@
 # ============================================================================
 
 # Arguments: top, output folder, constraints, Liberty files, macro names,
-# sources, threads, and the mode (flat unless units is given)
-lassign $argv top out_dir sdc libs macros sources threads mode
+# sources, threads, the mode (flat unless units is given) and the defines
+lassign $argv top out_dir sdc libs macros sources threads mode defines
 
 # ============================================================================
 # Read
@@ -23,7 +23,11 @@ if {$mode eq "units"} {
 foreach macro $macros {
   read_rtl -blackbox $macro
 }
-read_rtl -top $top $sources
+set define_args {}
+foreach define $defines {
+  lappend define_args -define $define
+}
+read_rtl {*}$define_args -top $top $sources
 link_design $top
 read_sdc $sdc
 
