@@ -1,0 +1,8 @@
+rtl/vfw_pkg.sv
+-f dv/macros/macros.f
++incdir+dv/top
+dv/top/vfw_tb_if.sv
+dv/top/vfw_tb_pkg.sv
+dv/top/vfw_tb_assert.sv
+dv/top/vfw_tb_xstart.sv
+dv/top/vfw_tb.sv
