@@ -49,7 +49,7 @@ $(GATE_NETLIST): $(SYNTH_SOURCES) $(RTL_F) $(MACRO_F) syn/vfw.sdc tools/synth_en
 
 .PHONY: gate-level gate-level-test gate-level-xstart gate-level-xstart-fault
 
-gate-level: gate-level-test gate-level-xstart
+gate-level: gate-level-test gate-level-xstart gate-level-xstart-fault
 
 # Forwarding, stateful lookups and register writes, as top-layout-classify
 gate-level-test: $(GATE_NETLIST)
