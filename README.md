@@ -69,9 +69,10 @@ free page list, the reorder window and the miss tracker's merge) and
 `mutants` (the one-line fault table, `dv/mutants/mutants.tsv`), in about
 13 minutes on eight cores. Other targets: `coverage` (line and branch
 coverage under Verilator), `model` (flow-state protocol models, needs the
-Debian package `rumur`), `synth`, `synth-units`, `synth-acl` and `synth-tcp`
-(synthesis and area reports), `test-top-known-failing` and `mutants-open` (the failing
-checks listed below).
+Debian package `rumur`), `synth`, `synth-layout`, `synth-units`, `synth-acl`
+and `synth-tcp` (synthesis and area reports), `gate-level` (the layout-size
+netlist under the top-level testbench), `test-top-known-failing` and
+`mutants-open` (the failing checks listed below).
 
 ## Measured results
 
@@ -99,12 +100,17 @@ full configuration unless stated.
 | Standard cells, register block alone | (part of the cap) | 7,232 (1,674 flip-flops) | `make synth-csr` |
 | Standard cells, per-port counters alone | (part of the cap) | 2,517 (550 flip-flops) | `make synth-counters` |
 | Standard cells, events unit alone | (part of the cap) | 740 (88 flip-flops) | `make synth-events` |
+| Standard cells, whole engine at the layout size (256 rules, 2,048 slots) | none stated (the cap is the full size's) | 425,353 (86,189 flip-flops), clock estimate met by 6 ps, 8 min 46 s with `JOBS=2` | `make synth-layout` |
+| Synthesized netlist at the layout size, one top-level test (`classify`, seed 3) | passes | PASS, exit 0, with the figures and cycle count (93,465) of the RTL run `make top-layout-classify`, 1,032 s with 2 threads | `make gate-level-test` |
+| Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known in each of 2,158 cycles after the test's two resets (the first from X) and in the 15 cycles of reset, 67 s; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 43 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
 
 Synthesis figures are the synthesis tool's estimates before placement. No
-layout has been run (`make pnr` does not exist yet). `make synth` also
+layout has been run (`make pnr` does not exist yet). The gate-level runs use
+the layout size, at which the layout is also to be run, and take the
+synthesized netlist without delays (`tools/README.rst`, section 7). `make synth` also
 prints the largest flip-flop groups by register name, and `make synth-units`
 the cells of each unit, which are given in the architecture document.
 
@@ -146,8 +152,9 @@ bits in use).
 
 Features not yet built:
 
-- `make pnr`, the equivalence check of a routed netlist and the gate-level
-  test do not exist.
+- `make pnr` and the equivalence check of a routed netlist do not exist.
+- No full-size netlist is simulated. The gate-level runs take the
+  layout-size netlist, without delays and before layout.
 
 Targets not met:
 
@@ -238,6 +245,26 @@ Weaknesses found by tests, probes or reasoning:
   passes, and the cause was not found.
 - The miss merge proof ties the tracker's lock, release and attach ports
   off. Those paths are checked only by simulation assertions.
+- The gate-level runs cover one test (`classify`) and one X-start stimulus
+  (`first_cycle`, one round). The X-start check samples the outputs at each
+  falling clock edge of a zero-delay run, so it sees no glitch and no
+  timing, and the RTL units' own assertions are not part of the netlist.
+- The layout build takes 425,353 standard cells against 457,260 at the full size
+  (`make synth-layout`, `make synth`). Only the rule and bucket counts
+  differ between the two sizes, and the miss tracker, the reorder windows
+  and the packet buffer keep their full size. It is above the full size's
+  cap of 400,000 as well.
+- Synthesis warns that the register read views of `vfw_csr_control` and
+  `vfw_csr_lookup` read registers inside functions that a continuous
+  assignment calls, not through arguments. The simulator here re-evaluates
+  such an assignment when those registers change, as the netlist does (seen
+  on a small case), but a simulator that follows only the arguments would
+  return stale read data.
+- Synthesis at the layout size also warns that two reads can pass the end
+  of their arrays (`bank_rdata` in `vfw_acl_rows`, `member_q` in
+  `vfw_acl_match`). RTL simulation gives X there and the netlist some
+  value. No gate-level run showed a difference, but only two tests run on
+  the netlist.
 - Insert answers are given in order, so under the evict policy every insert
   behind an evicting one waits for the eviction (a bucket read, a lock, a
   re-read and a delete per occupant). The insert rate of a full table under
