@@ -105,7 +105,8 @@ module vfw_acl_match
   logic [       Chunks-1:0]                chunk_any_q;
   logic [       Chunks-1:0][ChunkBits-1:0] chunk_index_q;
 
-  assign member_bits = member_q[token_2_q.generation][token_2_q.group*AclGroupRules+:AclGroupRules];
+  assign member_bits =
+      member_q[token_2_q.generation][32'(token_2_q.group)%Groups*AclGroupRules+:AclGroupRules];
 
   always_comb begin
     match = member_bits & row_word[0] & row_word[1];

@@ -141,7 +141,7 @@ module vfw_acl_rows
   end
 
   for (genvar f = 0; f < 2; f++) begin : g_out
-    assign row_word[f] = bank_rdata[f][bank_q];
+    assign row_word[f] = bank_rdata[f][32'(bank_q)%Groups];
   end
 
   // ==========================================================================

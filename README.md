@@ -260,11 +260,6 @@ Weaknesses found by tests, probes or reasoning:
   such an assignment when those registers change, as the netlist does (seen
   on a small case), but a simulator that follows only the arguments would
   return stale read data.
-- Synthesis at the layout size also warns that two reads can pass the end
-  of their arrays (`bank_rdata` in `vfw_acl_rows`, `member_q` in
-  `vfw_acl_match`). RTL simulation gives X there and the netlist some
-  value. No gate-level run showed a difference, but only two tests run on
-  the netlist.
 - Insert answers are given in order, so under the evict policy every insert
   behind an evicting one waits for the eviction (a bucket read, a lock, a
   re-read and a delete per occupant). The insert rate of a full table under
