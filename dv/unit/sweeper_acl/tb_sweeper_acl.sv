@@ -105,8 +105,7 @@ module tb_sweeper_acl;
   int unsigned     stall_percent;
 
   // ==========================================================================
-  // ACL model: one start per AclLookupPeriod cycles, random stalls, answers
-  // after a fixed delay in start order with random results
+  // ACL model
   // ==========================================================================
 
   int unsigned     since_start;
@@ -208,10 +207,9 @@ module tb_sweeper_acl;
   // Sweeper requests and the share rules (interface section 8.2)
   // ==========================================================================
 
-  // One lookup at a time: its port search runs in a cycle with no key
-  // search, it is offered to the ACL AclSearchDistance cycles later, takes
-  // the first slot no frame needs, and is passed over by at most Share - 1
-  // frame lookups while it waits
+  // The sweeper's search runs in a cycle with no key search. Its lookup is
+  // offered AclSearchDistance cycles later, takes the first slot no frame
+  // needs, and is passed over by at most Share - 1 frame lookups.
   typedef enum int {
     SWEEP_NONE,
     SWEEP_SEARCHING,
