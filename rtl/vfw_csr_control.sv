@@ -206,7 +206,7 @@ module vfw_csr_control
   assign write_entry = write_addr[2+:ZoneBits];
   assign write_hit   = write_kind != REG_NONE;
   assign read_hit    = read_kind != REG_NONE;
-  assign read_value  = view(read_kind, read_addr[2+:ZoneBits]);
+  always_comb read_value = view(read_kind, read_addr[2+:ZoneBits]);
 
   // Each byte lane with its strobe set is written on its own, so no
   // register is read back for the write

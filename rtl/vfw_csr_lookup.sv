@@ -129,7 +129,7 @@ module vfw_csr_lookup
   assign write_entry = write_addr[5:2];
   assign write_hit   = write_kind != REG_NONE;
   assign read_hit    = read_kind != REG_NONE;
-  assign read_value  = view(read_kind, read_addr[5:2]);
+  always_comb read_value = view(read_kind, read_addr[5:2]);
 
   // The hash keys may change only while no entry was placed with them
   assign write_refused = (write_kind == REG_HASH_KEY) && !table_empty;

@@ -254,12 +254,6 @@ Weaknesses found by tests, probes or reasoning:
   differ between the two sizes, and the miss tracker, the reorder windows
   and the packet buffer keep their full size. It is above the full size's
   cap of 400,000 as well.
-- Synthesis warns that the register read views of `vfw_csr_control` and
-  `vfw_csr_lookup` read registers inside functions that a continuous
-  assignment calls, not through arguments. The simulator here re-evaluates
-  such an assignment when those registers change, as the netlist does (seen
-  on a small case), but a simulator that follows only the arguments would
-  return stale read data.
 - Insert answers are given in order, so under the evict policy every insert
   behind an evicting one waits for the eviction (a bucket read, a lock, a
   re-read and a delete per occupant). The insert rate of a full table under
