@@ -708,7 +708,9 @@ rule, and a waiting frame that shares a first frame's deny carries the first
 frame's rule. A frame of a stateless zone that takes its direction's stored
 decision also reports source 3, with the rule of that decision, because a
 stateless entry caches rule decisions and holds no connection state. A frame
-that no rule matches reports source 5 with no rule. A
+that no rule matches reports source 5 with no rule, and so does a stored
+decision without a rule, one of the zone's no-match action or one that a
+keep commit retired (section 8.2). A
 frame dropped as ``not_ready`` (table not ready, flush, or a deleted
 provisional connection) or ``classifier_busy`` reports source 2. A reopened
 connection (section 7.6, rule 10) is provisional again, as a new one is.

@@ -456,6 +456,11 @@ class vfw_model;
       if (c.stateless) begin
         if (c.has_decision[upper]) begin
           r = c.decision[upper];
+          // The keep walk retags the entry at a time the ports do not show
+          if (c.epoch != commits_made && !revalidate) begin
+            retag_open = 1;
+            offer(walked_decision(r));
+          end
           // A stateless hit applies no update, so it may not refresh the
           // entry's last-seen tick
           touched(key, c, f, 0);
@@ -622,6 +627,23 @@ class vfw_model;
     flushing = 0;
   endfunction
 
+  // A stateless direction's stored decision as a keep walk leaves it: the
+  // generation in force, and a rule that left the set retired, which has no
+  // rule and so reports source 5 (sections 7.12 and 8.2)
+  function vfw_tb_decision_t walked_decision(vfw_tb_decision_t r);
+    bit member = 0;
+    r.generation = generation;
+    if (r.rule_valid) begin
+      foreach (rule_slot[generation][i]) if (rule_slot[generation][i] == r.rule) member = 1;
+      if (!member) begin
+        r.rule       = 1023;
+        r.rule_valid = 0;
+        r.source     = SRC_DEFAULT;
+      end
+    end
+    return r;
+  endfunction
+
   // The walk has ended: doomed connections are gone
   // The walk has also retagged every connection with the generation in
   // force. In keep mode one whose rule left the set is retired: rule slot
@@ -634,7 +656,12 @@ class vfw_model;
     foreach (conns[key]) begin
       vfw_conn c = conns[key];
       bit      member = 0;
-      if (c.stateless) continue;
+      if (c.stateless) begin
+        for (int u = 0; u < 2; u++)
+          if (c.has_decision[u] && !revalidate) c.decision[u] = walked_decision(c.decision[u]);
+        c.epoch = commits_made;
+        continue;
+      end
       if (c.reval_pending) begin
         c.rule          = c.reval.rule;
         c.rule_valid    = c.reval.rule_valid;

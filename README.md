@@ -213,11 +213,12 @@ Weaknesses found by tests, probes or reasoning:
   connection that such a frame creates when that decision allows it.
 - Mutants M12 and M30 survive and are waived as equivalent by argument,
   without a proof.
-- The top model skips stateless entries at the end of a commit walk, so it
-  neither retags nor retires their stored decisions, although the
-  specification (section 8.2) gives a stateless entry the new decision of
-  each direction that held one. No top test runs a walk over stateless
-  entries.
+- The top model retags and retires a stateless entry's stored decisions
+  at the end of a keep walk and takes either form until then
+  (`top-tcp-stateless` runs one keep walk over stateless entries). It does
+  not model a revalidating walk over stateless entries, although the
+  specification (section 8.2) gives such an entry the new decision of each
+  direction that held one, and no top test runs one.
 - Faults applied to copies by hand before the mutant rows were drawn showed
   three more gaps. A tracker entry released between its attach answer and
   its order passed `top-commit-flood` and `top-acl-random-42`. A sweeper
