@@ -95,6 +95,13 @@ the ACL, and frames of a locked key would wait with them. Scan answers that arri
 register is busy send their cursor back to that bucket, so no bucket is
 skipped.
 
+The sweeper is split into three modules. ``vfw_sweeper_scan`` holds both
+cursors, the aging schedule and the scan answers. ``vfw_sweeper_action``
+holds the bucket register, the action sequence with the slot decisions of
+``vfw_sweeper_slot``, and the table request register, which a scan read
+takes whenever the action stage leaves it free. ``vfw_sweeper_events``
+sends the delete events.
+
 The sweeper's table operations share the table's fourth port behind the
 write-backs of the state stage. Its revalidating lookups pass a small
 arbiter in the lookup core, which runs each one's port search in a cycle

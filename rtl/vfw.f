@@ -52,6 +52,9 @@ rtl/vfw_lookup_state.sv
 rtl/vfw_sweeper_acl.sv
 rtl/vfw_lookup.sv
 rtl/vfw_sweeper_slot.sv
+rtl/vfw_sweeper_scan.sv
+rtl/vfw_sweeper_action.sv
+rtl/vfw_sweeper_events.sv
 rtl/vfw_sweeper.sv
 rtl/vfw_flow_ctrl.sv
 rtl/vfw_counters.sv

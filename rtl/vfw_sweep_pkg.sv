@@ -85,6 +85,13 @@ package vfw_sweep_pkg;
     logic [TrackerBits-1:0] entry;
   } vfw_lock_rsp_t;
 
+  // Tag bits of the sweeper's table operations
+  // verilog_format: off
+  localparam int unsigned SweepTagAction = 0;  // read, write or delete under a lock
+  localparam int unsigned SweepTagWalk   = 1;  // scan read of the walk cursor
+  localparam int unsigned SweepTagEpoch  = 2;  // scan epoch of its cursor
+  // verilog_format: on
+
   // Eviction of an insert's candidate: the ways to free, as the insert read
   // its bucket
   typedef struct packed {

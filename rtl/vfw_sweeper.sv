@@ -87,748 +87,151 @@ module vfw_sweeper
 );
 
   // ==========================================================================
-  // Sizes and tags
-  // ==========================================================================
-
-  localparam int unsigned Buckets = CFG.buckets;
-  localparam int unsigned IndexBits = $clog2(Buckets);
-  localparam int unsigned RowBits = IndexBits - BankBits;
-  localparam int unsigned ScanDepth = 4;
-  localparam int unsigned DepthBits = $clog2(ScanDepth + 1);
-  localparam int unsigned ForceBits = $clog2(FORCE_CYCLES + 1);
-  localparam int unsigned RetryBits = $clog2(RETRY_CYCLES + 1);
-  localparam int unsigned PassTickBits = TimestampBits - 2;
-  localparam int unsigned ScheduleBits = TimestampBits + IndexBits - PassTickBits;
-
-  // verilog_format: off
-  localparam int unsigned TagAction = 0;  // read, write or delete under a lock
-  localparam int unsigned TagWalk   = 1;  // scan read of the walk cursor
-  localparam int unsigned TagEpoch  = 2;  // scan epoch of its cursor
-  // verilog_format: on
-
-  typedef logic [IndexBits-1:0] index_t;
-  typedef logic [Ways-1:0][SlotBits-1:0] bucket_t;
-
-  // ==========================================================================
-  // Action stage state
-  // ==========================================================================
-
-  typedef enum logic [3:0] {
-    ACT_IDLE       = 4'd0,
-    ACT_PICK       = 4'd1,
-    ACT_LOCK       = 4'd2,
-    ACT_LOCK_WAIT  = 4'd3,
-    ACT_RETRY      = 4'd4,
-    ACT_READ       = 4'd5,
-    ACT_READ_WAIT  = 4'd6,
-    ACT_ACL        = 4'd7,
-    ACT_ACL_WAIT   = 4'd8,
-    ACT_WRITE      = 4'd9,
-    ACT_WRITE_WAIT = 4'd10,
-    ACT_ATTACH     = 4'd11,
-    ACT_RELEASE    = 4'd12,
-    ACT_EVICT_READ = 4'd13,
-    ACT_EVICT_WAIT = 4'd14,
-    ACT_REVALIDATE = 4'd15
-  } act_state_e;
-
-  act_state_e                            act_q;
-  logic                                  act_walk_q;
-  logic                                  act_evict_q;
-  logic                                  evict_failed_q;
-  logic              [  TrackerBits-1:0] evict_tag_q;
-  logic              [      WayBits-1:0] evict_way_q;
-  logic                                  evict_pair_q;
-  logic                                  act_last_q;
-  logic              [         Ways-1:0] mask_q;
-  logic              [     BankBits-1:0] act_bank_q;
-  logic              [BucketRowBits-1:0] act_row_q;
-  bucket_t                               bucket_q;
-  logic              [      WayBits-1:0] way_q;
-  logic              [  TrackerBits-1:0] entry_q;
-  logic                                  attached_q;
-  logic                                  locked_q;
-  logic                                  delete_q;
-  vfw_delete_e                           reason_q;
-  logic              [    RetryBits-1:0] retry_q;
-  logic              [              1:0] acl_need_q;
-  logic              [              1:0] acl_sent_q;
-  logic              [              1:0] acl_got_q;
-  vfw_dir_decision_t [              1:0] verdict_q;
-
-  vfw_slot_t                             slot;
-  vfw_slot_high_t                        high;
-  vfw_key_t                              key;
-
-  assign slot = vfw_slot_t'(bucket_q[way_q]);
-  assign high = vfw_slot_high_t'(bucket_q[way_q|WayBits'(1)]);
-  assign key  = slot_key(slot, high);
-
-  // ==========================================================================
   // Scan cursors
   // ==========================================================================
 
-  // Aging reads every bucket in turn for ever. The walk reads every bucket
-  // once per commit. The two share the read port a read at a time.
-  index_t                     age_cursor_q;
-  logic                       age_epoch_q;
-  index_t                     walk_cursor_q;
-  logic                       walk_issued_q;
-  logic                       walk_epoch_q;
-  logic                       walk_active_q;
-  logic                       walk_finished_q;
-  logic                       revalidate_q;
-  logic                       turn_walk_q;
-  logic   [    DepthBits-1:0] scan_count_q;
-  logic   [    ForceBits-1:0] wait_q;
+  logic                 revalidate;
+  logic                 scan_valid;
+  bank_req_t            scan_req;
+  logic                 scan_load;
+  logic                 action_idle;
+  logic                 walk_behind;
+  logic                 walk_bucket_done;
+  logic                 evict_take;
+  logic                 capture;
+  logic      [Ways-1:0] candidates;
+  logic                 capture_walk;
+  logic                 capture_last;
 
-  logic                       scan_walk;
-  index_t                     scan_index;
-  logic   [     BankBits-1:0] scan_bank;
-  logic   [BucketRowBits-1:0] scan_row;
-  logic                       scan_want;
-  logic                       scan_forced;
-  logic                       scan_load;
-  logic                       action_op_want;
-  logic                       op_load;
-
-  // Aging schedule: a pass must end within a quarter of the timestamp wrap,
-  // so the cursor is due at bucket elapsed * Buckets / 2^14. Behind that, its
-  // reads are forced. Buckets is a power of two, so the scale is a shift.
-  logic   [TimestampBits-1:0] pass_start_q;
-  logic   [TimestampBits-1:0] elapsed;
-  logic   [ ScheduleBits-1:0] due_index;
-  logic                       behind;
-
-  assign elapsed   = now - pass_start_q;
-  assign due_index = ScheduleBits'(({elapsed, {IndexBits{1'b0}}}) >> PassTickBits);
-  assign behind    = due_index > ScheduleBits'(age_cursor_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass_start_q <= '0;
-    end else if (scan_load && !scan_walk && age_cursor_q == index_t'(Buckets - 1)) begin
-      pass_start_q <= now;
-    end
-  end
-
-  assign scan_walk = walk_active_q && !walk_issued_q && turn_walk_q;
-  assign scan_index = scan_walk ? walk_cursor_q : age_cursor_q;
-  assign scan_bank = scan_index[BankBits-1:0];
-  assign scan_row = BucketRowBits'(scan_index[IndexBits-1:BankBits]);
-  assign scan_forced = wait_q == ForceBits'(FORCE_CYCLES) || (!scan_walk && behind);
-  assign scan_want = table_ready && act_q == ACT_IDLE && scan_count_q < DepthBits'(ScanDepth);
-  assign action_op_want = act_q == ACT_READ || act_q == ACT_WRITE || act_q == ACT_EVICT_READ;
-
-  // Request register: one request held stable until the table takes it
-  logic op_fire;
-
-  assign op_fire = op_valid && op_ready;
-  assign op_load = !op_valid || op_fire;
-  assign scan_load = op_load && !action_op_want && scan_want && (bank_spare[scan_bank] || scan_forced);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_valid <= 1'b0;
-    end else if (op_load) begin
-      op_valid <= action_op_want || scan_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (op_load) begin
-      if (action_op_want) begin
-        op_req.op   <= (act_q == ACT_WRITE) ? (delete_q ? BANK_DELETE : BANK_WRITE) : BANK_READ;
-        op_req.bank <= act_bank_q;
-        op_req.row  <= act_row_q;
-        op_req.way  <= (act_q == ACT_EVICT_READ) ? '0 : way_q;
-        op_req.pair <= (act_q != ACT_EVICT_READ) && slot.ipv6;
-        op_req.data <= {bucket_q[way_q|WayBits'(1)], bucket_q[way_q]};
-        op_req.tag  <= BankTagBits'(1 << TagAction);
-      end else begin
-        op_req.op   <= BANK_READ;
-        op_req.bank <= scan_bank;
-        op_req.row  <= scan_row;
-        op_req.way  <= '0;
-        op_req.pair <= 1'b0;
-        op_req.data <= '0;
-        op_req.tag  <= BankTagBits'({scan_walk ? walk_epoch_q : age_epoch_q, scan_walk, 1'b0});
-      end
-    end
-  end
-
-  // Forcing: a scan that has waited FORCE_CYCLES for a spare bank asks anyway
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_q <= '0;
-    end else if (scan_load || !scan_want) begin
-      wait_q <= '0;
-    end else if (!scan_forced) begin
-      wait_q <= wait_q + 1'b1;
-    end
-  end
-
-  // ==========================================================================
-  // Scan answers
-  // ==========================================================================
-
-  logic              scan_rsp;
-  logic              scan_rsp_walk;
-  logic              scan_rsp_current;
-  index_t            rsp_index;
-  logic   [Ways-1:0] candidates;
-  logic              capture;
-  logic              rewind;
-  logic              walk_last_seen;
-
-  assign scan_rsp = op_rsp_valid && !op_rsp.tag[TagAction];
-  assign scan_rsp_walk = op_rsp.tag[TagWalk];
-  assign scan_rsp_current = scan_rsp
-      && (op_rsp.tag[TagEpoch] == (scan_rsp_walk ? walk_epoch_q : age_epoch_q));
-  assign rsp_index = index_t'({op_rsp.row[RowBits-1:0], op_rsp.bank});
-
-  // Aging takes first ways idle past their state's timeout. The walk takes
-  // every first way.
-  always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      vfw_slot_t way_slot;
-      way_slot = vfw_slot_t'(op_rsp.ways[w]);
-      candidates[w] = way_slot.valid && !way_slot.second_half &&
-          (scan_rsp_walk || idle_past(way_slot, now, timeouts[timeout_index(way_slot)]));
-    end
-  end
-
-  // The walk ends at its last bucket only once no earlier bucket of it is
-  // still in the action stage, so that last bucket is read again otherwise.
-  logic walk_last;
-  logic walk_behind;
-
-  assign walk_last   = scan_rsp_walk && rsp_index == index_t'(Buckets - 1);
-  assign walk_behind = act_q != ACT_IDLE && act_walk_q;
-
-  // An eviction goes ahead of scan work. Its bucket is read again first,
-  // and the first ways among the ways named are taken.
-  logic [Ways-1:0] evict_named;
-  logic [Ways-1:0] evict_candidates;
-  logic            evict_take;
-
-  always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      evict_named[w] = (WayBits'(w) == evict_way_q)
-          || (evict_pair_q && (WayBits'(w) == (evict_way_q | WayBits'(1))));
-      evict_candidates[w] = evict_named[w] && first_way(vfw_slot_t'(op_rsp.ways[w]));
-    end
-  end
-
-  // An eviction is taken during a flush too, and fails at its lock, because
-  // the insert that waits for it holds the flush back
-  assign evict_ready = act_q == ACT_IDLE;
-  assign evict_take = evict_valid && evict_ready;
-  assign capture = scan_rsp_current && candidates != '0 && act_q == ACT_IDLE && !flushing
-      && !evict_take;
-  assign rewind = scan_rsp_current && !capture && (candidates != '0 || (walk_last && walk_behind));
-  assign walk_last_seen = scan_rsp_current && walk_last && candidates == '0 && !walk_behind;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_count_q <= '0;
-    end else begin
-      scan_count_q <= scan_count_q + DepthBits'(scan_load) - DepthBits'(scan_rsp);
-    end
-  end
-
-  // Cursors step at each scan read. An answer with candidates that the
-  // action stage cannot take sends its cursor back to that bucket, and later
-  // answers of the same cursor are dropped by the epoch flip.
-  logic walk_end;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_cursor_q    <= '0;
-      age_epoch_q     <= 1'b0;
-      walk_cursor_q   <= '0;
-      walk_issued_q   <= 1'b0;
-      walk_epoch_q    <= 1'b0;
-      walk_active_q   <= 1'b0;
-      walk_finished_q <= 1'b0;
-      revalidate_q    <= 1'b0;
-      turn_walk_q     <= 1'b0;
-    end else begin
-      if (scan_load) begin
-        turn_walk_q <= !scan_walk;
-        if (scan_walk) begin
-          walk_cursor_q <= walk_cursor_q + 1'b1;
-          walk_issued_q <= walk_cursor_q == index_t'(Buckets - 1);
-        end else begin
-          age_cursor_q <= age_cursor_q + 1'b1;
-        end
-      end
-      if (rewind) begin
-        if (scan_rsp_walk) begin
-          walk_cursor_q <= rsp_index;
-          walk_issued_q <= 1'b0;
-          walk_epoch_q  <= !walk_epoch_q;
-        end else begin
-          age_cursor_q <= rsp_index;
-          age_epoch_q  <= !age_epoch_q;
-        end
-      end
-
-      if (walk_start && !walk_active_q && !walk_finished_q) begin
-        walk_active_q <= 1'b1;
-        walk_cursor_q <= '0;
-        walk_issued_q <= 1'b0;
-        walk_epoch_q  <= !walk_epoch_q;
-        revalidate_q  <= walk_revalidate;
-      end else if (walk_end) begin
-        walk_active_q   <= 1'b0;
-        walk_finished_q <= 1'b1;
-      end
-      if (!walk_start) begin
-        walk_finished_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_done <= 1'b0;
-    end else begin
-      walk_done <= walk_end;
-    end
-  end
+  vfw_sweeper_scan #(
+      .CFG         (CFG),
+      .FORCE_CYCLES(FORCE_CYCLES),
+      .bank_req_t  (bank_req_t),
+      .bank_rsp_t  (bank_rsp_t)
+  ) u_scan (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now             (now),
+      .timeouts        (timeouts),
+      .table_ready     (table_ready),
+      .flushing        (flushing),
+      .walk_start      (walk_start),
+      .walk_revalidate (walk_revalidate),
+      .walk_done       (walk_done),
+      .revalidate      (revalidate),
+      .bank_spare      (bank_spare),
+      .scan_valid      (scan_valid),
+      .scan_req        (scan_req),
+      .scan_load       (scan_load),
+      .op_rsp_valid    (op_rsp_valid),
+      .op_rsp          (op_rsp),
+      .action_idle     (action_idle),
+      .walk_behind     (walk_behind),
+      .walk_bucket_done(walk_bucket_done),
+      .evict_take      (evict_take),
+      .capture         (capture),
+      .candidates      (candidates),
+      .capture_walk    (capture_walk),
+      .capture_last    (capture_last)
+  );
 
   // ==========================================================================
   // Action stage
   // ==========================================================================
 
-  // First set way of the remaining candidates
-  logic [WayBits-1:0] next_way;
+  logic        [1:0][SlotBits-1:0] slot_ways;
+  logic                            write_done;
+  logic                            write_delete;
+  vfw_delete_e                     write_reason;
 
-  always_comb begin
-    next_way = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (mask_q[w]) next_way = WayBits'(w);
-    end
-  end
-
-  // Re-read under the lock
-  logic           action_rsp;
-  vfw_slot_t      again;
-  vfw_slot_high_t again_high;
-  logic           confirmed;
-
-  assign action_rsp = op_rsp_valid && op_rsp.tag[TagAction];
-  assign again = vfw_slot_t'(op_rsp.ways[way_q]);
-  assign again_high = vfw_slot_high_t'(op_rsp.ways[way_q|WayBits'(1)]);
-  // Decisions on the slot under way
-  vfw_slot_t       retagged;
-  vfw_slot_t       revalidated;
-  logic            denied;
-  logic      [1:0] acl_dirs;
-  logic      [1:0] first_retire;
-
-  vfw_sweeper_slot #(
-      .CFG(CFG)
-  ) u_slot (
-      .first       (slot),
-      .first_high  (high),
-      .again       (again),
-      .again_high  (again_high),
-      .now         (now),
-      .timeouts    (timeouts),
-      .evict_idle  (evict_idle),
-      .walk        (act_walk_q),
-      .evict       (act_evict_q),
-      .generation  (generation),
-      .members     (members),
-      .verdicts    (verdict_q),
-      .acl_need    (acl_need_q),
-      .confirmed   (confirmed),
-      .retagged    (retagged),
-      .first_retire(first_retire),
-      .acl_dirs    (acl_dirs),
-      .denied      (denied),
-      .revalidated (revalidated)
+  vfw_sweeper_action #(
+      .CFG         (CFG),
+      .RETRY_CYCLES(RETRY_CYCLES),
+      .bank_req_t  (bank_req_t),
+      .bank_rsp_t  (bank_rsp_t),
+      .lock_req_t  (lock_req_t),
+      .lock_rsp_t  (lock_rsp_t),
+      .attach_t    (attach_t),
+      .acl_req_t   (acl_req_t),
+      .acl_rsp_t   (acl_rsp_t),
+      .evict_req_t (evict_req_t),
+      .evict_rsp_t (evict_rsp_t)
+  ) u_action (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .now                (now),
+      .timeouts           (timeouts),
+      .evict_idle         (evict_idle),
+      .no_match           (no_match),
+      .generation         (generation),
+      .members            (members),
+      .flushing           (flushing),
+      .revalidate         (revalidate),
+      .capture            (capture),
+      .candidates         (candidates),
+      .capture_walk       (capture_walk),
+      .capture_last       (capture_last),
+      .idle               (action_idle),
+      .walk_behind        (walk_behind),
+      .walk_bucket_done   (walk_bucket_done),
+      .evict_valid        (evict_valid),
+      .evict_ready        (evict_ready),
+      .evict_take         (evict_take),
+      .evict_req          (evict_req),
+      .evict_rsp_valid    (evict_rsp_valid),
+      .evict_rsp          (evict_rsp),
+      .scan_valid         (scan_valid),
+      .scan_req           (scan_req),
+      .scan_load          (scan_load),
+      .op_valid           (op_valid),
+      .op_ready           (op_ready),
+      .op_req             (op_req),
+      .op_rsp_valid       (op_rsp_valid),
+      .op_rsp             (op_rsp),
+      .lock_valid         (lock_valid),
+      .lock_ready         (lock_ready),
+      .lock_req           (lock_req),
+      .lock_rsp_valid     (lock_rsp_valid),
+      .lock_rsp           (lock_rsp),
+      .release_valid      (release_valid),
+      .release_ready      (release_ready),
+      .release_entry      (release_entry),
+      .release_revalidated(release_revalidated),
+      .attach_valid       (attach_valid),
+      .attach_ready       (attach_ready),
+      .attach             (attach),
+      .acl_valid          (acl_valid),
+      .acl_ready          (acl_ready),
+      .acl_req            (acl_req),
+      .acl_rsp_valid      (acl_rsp_valid),
+      .acl_rsp            (acl_rsp),
+      .slot_ways          (slot_ways),
+      .write_done         (write_done),
+      .write_delete       (write_delete),
+      .write_reason       (write_reason)
   );
-
-  // Revalidation lookups, one direction at a time
-  logic acl_upper;
-  logic acl_fire;
-  logic acl_answer_upper;
-
-  assign acl_upper        = (acl_need_q & ~acl_sent_q) == 2'b10;
-  assign acl_fire         = acl_valid && acl_ready;
-  assign acl_answer_upper = acl_rsp.tag[0];
-
-  always_comb begin
-    acl_valid          = act_q == ACT_ACL && (acl_need_q & ~acl_sent_q) != '0;
-    acl_req            = '0;
-    acl_req.key        = direction_key(key, acl_upper);
-    acl_req.generation = generation;
-    acl_req.tag        = AclTagBits'(acl_upper);
-  end
-
-  // Orders and releases
-  assign lock_valid    = act_q == ACT_LOCK && !flushing;
-  assign release_valid = act_q == ACT_RELEASE;
-  assign release_entry = entry_q;
-  assign release_revalidated = delete_q && reason_q == DELETE_REVALIDATE;
-  assign attach_valid  = act_q == ACT_ATTACH;
-
-  always_comb begin
-    lock_req      = '0;
-    lock_req.key  = key;
-    lock_req.walk = act_walk_q;
-    lock_req.bank = act_bank_q;
-    lock_req.row  = act_row_q;
-    lock_req.way  = way_q;
-  end
-
-  // ==========================================================================
-  // Action sequence
-  // ==========================================================================
-
-  logic bucket_done;
-
-  assign bucket_done = act_q == ACT_PICK && mask_q == '0;
-  assign walk_end = walk_active_q && ((bucket_done && act_walk_q && act_last_q) || walk_last_seen);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      act_q      <= ACT_IDLE;
-      mask_q     <= '0;
-      acl_sent_q <= '0;
-      acl_got_q  <= '0;
-      retry_q    <= '0;
-    end else begin
-      unique case (act_q)
-        ACT_IDLE: begin
-          if (evict_take) begin
-            act_q <= ACT_EVICT_READ;
-          end else if (capture) begin
-            act_q  <= ACT_PICK;
-            mask_q <= candidates;
-          end
-        end
-
-        // A revalidating walk looks a connection up before it locks the key,
-        // so that frames of the key never wait for the ACL share
-        ACT_PICK: begin
-          if (mask_q == '0) begin
-            act_q <= ACT_IDLE;
-          end else begin
-            act_q            <= (act_walk_q && revalidate_q) ? ACT_REVALIDATE : ACT_LOCK;
-            mask_q[next_way] <= 1'b0;
-          end
-        end
-
-        ACT_REVALIDATE: begin
-          act_q      <= ACT_ACL;
-          acl_sent_q <= '0;
-          acl_got_q  <= '0;
-        end
-
-        // A flush cancels an operation that holds no lock yet
-        ACT_LOCK: begin
-          if (flushing) begin
-            act_q  <= ACT_PICK;
-            mask_q <= '0;
-          end else if (lock_ready) begin
-            act_q <= ACT_LOCK_WAIT;
-          end
-        end
-
-        ACT_LOCK_WAIT: begin
-          if (lock_rsp_valid) begin
-            unique case (lock_rsp.result)
-              LOCK_GRANTED: act_q <= ACT_READ;
-              LOCK_ATTACH: begin
-                if (!act_walk_q) begin
-                  act_q <= ACT_PICK;
-                  if (act_evict_q) mask_q <= '0;
-                end else begin
-                  act_q <= ACT_ATTACH;
-                end
-              end
-              default: begin
-                act_q   <= act_walk_q ? ACT_RETRY : ACT_PICK;
-                retry_q <= '0;
-                if (act_evict_q) mask_q <= '0;
-              end
-            endcase
-          end
-        end
-
-        ACT_RETRY: begin
-          if (flushing) begin
-            act_q  <= ACT_PICK;
-            mask_q <= '0;
-          end else if (retry_q == RetryBits'(RETRY_CYCLES)) begin
-            act_q <= ACT_LOCK;
-          end else begin
-            retry_q <= retry_q + 1'b1;
-          end
-        end
-
-        ACT_READ: begin
-          if (op_load) act_q <= ACT_READ_WAIT;
-        end
-
-        ACT_READ_WAIT: begin
-          if (action_rsp) begin
-            if (!confirmed) begin
-              act_q <= ACT_RELEASE;
-              if (act_evict_q) mask_q <= '0;
-            end else if (!act_walk_q) begin
-              act_q <= ACT_WRITE;
-            end else if (revalidate_q) begin
-              act_q <= ACT_ACL_WAIT;
-            end else begin
-              act_q <= ACT_WRITE;
-            end
-          end
-        end
-
-        ACT_ACL: begin
-          if (acl_fire) begin
-            acl_sent_q[acl_upper] <= 1'b1;
-          end
-          if ((acl_need_q & ~acl_sent_q) == '0 || (acl_fire
-              && (acl_need_q & ~acl_sent_q) == (acl_upper ? 2'b10 : 2'b01))) begin
-            act_q <= ACT_ACL_WAIT;
-          end
-          if (acl_rsp_valid) acl_got_q[acl_answer_upper] <= 1'b1;
-        end
-
-        ACT_ACL_WAIT: begin
-          if (acl_rsp_valid) acl_got_q[acl_answer_upper] <= 1'b1;
-          if (acl_got_q == acl_need_q) begin
-            act_q <= locked_q ? ACT_WRITE : ACT_LOCK;
-          end
-        end
-
-        ACT_WRITE: begin
-          if (op_load) act_q <= ACT_WRITE_WAIT;
-        end
-
-        ACT_WRITE_WAIT: begin
-          if (action_rsp) act_q <= ACT_RELEASE;
-        end
-
-        ACT_ATTACH: begin
-          if (attach_ready) act_q <= ACT_PICK;
-        end
-
-        ACT_RELEASE: begin
-          if (release_ready) act_q <= ACT_PICK;
-        end
-
-        ACT_EVICT_READ: begin
-          if (op_load) act_q <= ACT_EVICT_WAIT;
-        end
-
-        ACT_EVICT_WAIT: begin
-          if (action_rsp) begin
-            act_q  <= ACT_PICK;
-            mask_q <= evict_candidates;
-          end
-        end
-
-        default: act_q <= ACT_IDLE;
-      endcase
-    end
-  end
-
-  // Data of the action stage
-  always_ff @(posedge clk) begin
-    if (act_q == ACT_EVICT_WAIT && action_rsp) begin
-      bucket_q <= op_rsp.ways;
-    end
-    if (evict_take) begin
-      evict_way_q <= evict_req.way;
-      evict_pair_q <= evict_req.pair;
-      act_bank_q <= evict_req.bank;
-      act_row_q <= evict_req.row;
-      act_walk_q <= 1'b0;
-      act_evict_q <= 1'b1;
-      act_last_q <= 1'b0;
-      evict_tag_q <= evict_req.tag;
-    end else if (act_q == ACT_IDLE && capture) begin
-      bucket_q    <= op_rsp.ways;
-      act_bank_q  <= op_rsp.bank;
-      act_row_q   <= op_rsp.row;
-      act_walk_q  <= scan_rsp_walk;
-      act_evict_q <= 1'b0;
-      act_last_q  <= rsp_index == index_t'(Buckets - 1);
-    end
-    if (act_q == ACT_PICK) begin
-      way_q      <= next_way;
-      attached_q <= 1'b0;
-      locked_q   <= 1'b0;
-    end
-    if (act_q == ACT_REVALIDATE) begin
-      acl_need_q <= acl_dirs;
-    end
-    if (act_q == ACT_LOCK_WAIT && lock_rsp_valid) begin
-      entry_q    <= lock_rsp.entry;
-      attached_q <= lock_rsp.result == LOCK_ATTACH;
-      locked_q   <= lock_rsp.result == LOCK_GRANTED;
-      acl_need_q <= acl_dirs;
-      delete_q   <= 1'b0;
-    end
-
-    // The confirmed copy replaces the first read, and becomes what is
-    // written back. An unconfirmed read leaves the first read, whose key
-    // the release still names.
-    if (act_q == ACT_READ_WAIT && action_rsp) begin
-      acl_need_q <= acl_dirs;
-      delete_q   <= 1'b0;
-    end
-    if (act_q == ACT_READ_WAIT && action_rsp && confirmed) begin
-      if (!act_walk_q) begin
-        delete_q <= 1'b1;
-        reason_q <= act_evict_q ? DELETE_EVICT : idle_reason(again);
-      end else if (!revalidate_q) begin
-        delete_q        <= 1'b0;
-        bucket_q[way_q] <= SlotBits'(retagged);
-      end
-      if (act_walk_q && revalidate_q) begin
-        bucket_q[way_q] <= SlotBits'(again);
-      end
-      if (again.ipv6) begin
-        bucket_q[way_q|WayBits'(1)] <= SlotBits'(again_high);
-      end
-    end
-
-    if (acl_rsp_valid && (act_q == ACT_ACL || act_q == ACT_ACL_WAIT)) begin
-      verdict_q[acl_answer_upper].valid      <= 1'b1;
-      verdict_q[acl_answer_upper].action     <= acl_rsp.hit ? acl_rsp.action : no_match[slot.zone];
-      verdict_q[acl_answer_upper].mirror     <= acl_rsp.hit && acl_rsp.mirror;
-      verdict_q[acl_answer_upper].rule_valid <= acl_rsp.hit;
-      verdict_q[acl_answer_upper].rule       <= acl_rsp.hit ? acl_rsp.rule : '0;
-      verdict_q[acl_answer_upper].generation <= generation;
-      verdict_q[acl_answer_upper].spare      <= '0;
-    end
-
-    if (act_q == ACT_ACL_WAIT && acl_got_q == acl_need_q && locked_q) begin
-      delete_q <= denied;
-      reason_q <= DELETE_REVALIDATE;
-      if (!denied) bucket_q[way_q] <= SlotBits'(revalidated);
-    end
-  end
-
-  // Eviction answer, once every occupant has been handled. Any occupant that
-  // could not be locked or confirmed fails the eviction, and the occupants
-  // deleted before it stay deleted.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evict_failed_q  <= 1'b0;
-      evict_rsp_valid <= 1'b0;
-    end else begin
-      evict_rsp_valid <= bucket_done && act_evict_q;
-      if (evict_take) begin
-        evict_failed_q <= 1'b0;
-      end else if (act_evict_q && ((act_q == ACT_LOCK_WAIT && lock_rsp_valid
-                                    && lock_rsp.result != LOCK_GRANTED)
-                                   || (act_q == ACT_READ_WAIT && action_rsp && !confirmed)
-                                   || ((act_q == ACT_LOCK || act_q == ACT_RETRY) && flushing))) begin
-        evict_failed_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (bucket_done && act_evict_q) begin
-      evict_rsp.evicted <= !evict_failed_q;
-      evict_rsp.tag     <= evict_tag_q;
-    end
-  end
-
-  // Order to an attached entry
-  always_comb begin
-    attach                 = '0;
-    attach.entry           = entry_q;
-    attach.generation      = generation;
-    attach.seen_rule_valid = slot.rule_valid;
-    attach.seen_rule       = slot.rule;
-    if (revalidate_q) begin
-      attach.doom            = denied;
-      attach.decisions_valid = 1'b1;
-      attach.decisions[0]    = acl_need_q[0] ? verdict_q[0] : '0;
-      attach.decisions[1]    = acl_need_q[1] ? verdict_q[1] : '0;
-    end else begin
-      attach.retire = first_retire;
-    end
-  end
 
   // ==========================================================================
   // Delete events
   // ==========================================================================
 
-  // An attached entry deletes its slot itself. Its event is sent here, with
-  // the key as the walk read it, once the order has doomed the entry.
-  logic attach_doom;
-
-  assign attach_doom = attach_valid && attach_ready && attach_doomed;
-
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_valid <= 1'b0;
-    end else begin
-      event_valid <= (act_q == ACT_WRITE_WAIT && action_rsp && delete_q) || attach_doom
-          || flush_valid;
-    end
-  end
-
-  // The flush walk runs while the sweeper is quiet, so it borrows the event
-  // register
-  vfw_slot_t      flush_slot;
-  vfw_slot_high_t flush_high;
-  vfw_key_t       flush_key;
-
-  assign flush_slot = vfw_slot_t'(flush_ways[0]);
-  assign flush_high = vfw_slot_high_t'(flush_ways[1]);
-  assign flush_key  = slot_key(flush_slot, flush_high);
-
-  always_ff @(posedge clk) begin
-    if (flush_valid) begin
-      event_out            <= '0;
-      event_out.kind       <= EVENT_DELETE;
-      event_out.detail     <= 4'(DELETE_FLUSH);
-      event_out.zone       <= flush_slot.zone;
-      event_out.protocol   <= flush_slot.protocol;
-      event_out.ipv6       <= flush_slot.ipv6;
-      event_out.port       <= 1'b0;
-      event_out.rule       <= flush_slot.rule;
-      event_out.generation <= flush_slot.generation;
-      event_out.lower_addr <= flush_key.lower_addr;
-      event_out.upper_addr <= flush_key.upper_addr;
-      event_out.lower_port <= flush_key.lower_port;
-      event_out.upper_port <= flush_key.upper_port;
-    end else if ((act_q == ACT_WRITE_WAIT && action_rsp) || attach_doom) begin
-      event_out            <= '0;
-      event_out.kind       <= EVENT_DELETE;
-      event_out.detail     <= 4'(attach_doom ? DELETE_REVALIDATE : reason_q);
-      event_out.zone       <= slot.zone;
-      event_out.protocol   <= slot.protocol;
-      event_out.ipv6       <= slot.ipv6;
-      event_out.port       <= 1'b0;
-      event_out.rule       <= slot.rule;
-      event_out.generation <= slot.generation;
-      event_out.lower_addr <= key.lower_addr;
-      event_out.upper_addr <= key.upper_addr;
-      event_out.lower_port <= key.lower_port;
-      event_out.upper_port <= key.upper_port;
-    end
-  end
-
-  // Answer fields the sweeper has no use for
-  logic unused_fields;
-
-  assign unused_fields = ^{op_rsp.op, op_rsp.ok, op_rsp.way, op_rsp.row, acl_rsp.generation,
-                           evict_req.ways, flush_key.zone, flush_key.protocol, flush_key.ipv6};
+  vfw_sweeper_events #(
+      .event_t(event_t)
+  ) u_events (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot_ways    (slot_ways),
+      .write_done   (write_done),
+      .write_delete (write_delete),
+      .write_reason (write_reason),
+      .attach_valid (attach_valid),
+      .attach_ready (attach_ready),
+      .attach_doomed(attach_doomed),
+      .flush_ways   (flush_ways),
+      .flush_valid  (flush_valid),
+      .event_valid  (event_valid),
+      .event_out    (event_out)
+  );
 
   // ==========================================================================
   // Assertions
@@ -836,73 +239,9 @@ module vfw_sweeper
 
 `ifndef SYNTHESIS
 
-  a_op_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid && !op_ready |=> op_valid && $stable(
-      op_req
-  ))
-  else $error("table operation changed while waiting");
-
-  // A flush withdraws a lock request that has not been taken
-  a_lock_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lock_valid && !lock_ready |=> flushing || (lock_valid && $stable(
-      lock_req
-  )))
-  else $error("lock request changed while waiting");
-
-  a_acl_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acl_valid && !acl_ready |=> acl_valid && $stable(
-      acl_req
-  ))
-  else $error("ACL request changed while waiting");
-
-  a_attach_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      attach_valid && !attach_ready |=> attach_valid && $stable(
-      attach
-  ))
-  else $error("attach order changed while waiting");
-
-  a_scan_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) scan_count_q <= DepthBits'(ScanDepth))
-  else $error("more scan reads in flight than the depth");
-
-  a_write_holds_lock :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      op_fire && op_req.op != BANK_READ |-> act_q == ACT_WRITE_WAIT && !attached_q)
-  else $error("slot written without a lock");
-
-  a_lock_answer_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) lock_rsp_valid |-> act_q == ACT_LOCK_WAIT)
-  else $error("lock answer with no request");
-
-  a_attach_walk_only :
-  assert property (@(posedge clk) disable iff (!rst_n) attach_valid |-> act_walk_q)
-  else $error("attach order outside the walk");
-
-  a_evict_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) evict_take |-> ##[1:$] evict_rsp_valid)
-  else $error("eviction not answered");
-
-  a_evict_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      evict_valid && !evict_ready |=> evict_valid && $stable(
-      evict_req
-  ))
-  else $error("eviction request changed while waiting");
-
   a_flush_event_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flush_valid |-> act_q == ACT_IDLE && !attach_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> action_idle && !attach_valid)
   else $error("flush event while the sweeper works");
-
-  a_walk_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> $past(
-      walk_active_q
-  ) && !walk_active_q)
-  else $error("walk done without a walk");
 
 `endif
 

@@ -734,7 +734,7 @@ module tb_sweeper;
         // During a walk, frames gather just ahead of its cursor so that it
         // meets held keys
         if (walk_running && $urandom_range(0, 1) == 0) begin
-          index = (int'(u_dut.walk_cursor_q) + $urandom_range(0, 3)) % Buckets;
+          index = (int'(u_dut.u_scan.walk_cursor_q) + $urandom_range(0, 3)) % Buckets;
         end
         if (slot_at(
                 index, way

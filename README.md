@@ -271,7 +271,6 @@ Weaknesses found by tests, probes or reasoning:
   simulation assertion on a taken row checks that the wait is long enough.
 - The loader's drain assumes that `generation_busy` shows a lookup within 3
   cycles of the generation flip.
-- `vfw_sweeper.sv` (about 670 lines of logic) exceeds the 600-line guideline.
 - With eight lane output entries in place of six (tried while moving them
   to a macro), `top-buffer-pressure` saw complete frames on TX1 that its
   scoreboard did not expect. The lane keeps six entries, with which the test
