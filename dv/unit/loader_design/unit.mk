@@ -11,6 +11,6 @@ test-loader-design:
 	@mkdir -p $(LOADER_DESIGN_BUILD)
 	set -o pipefail; for size in full layout; do \
 	  $(call sim_run,$(LOADER_DESIGN_FILES),tb_loader_design_$$size,$(SEED),) 2>&1 \
-	    | tee $(LOADER_DESIGN_BUILD)/sim_$$size.log; \
+	    | tee $(LOADER_DESIGN_BUILD)/sim_$$size.log || exit 1; \
 	  grep -q "^PASS: loader_design_$$size$$" $(LOADER_DESIGN_BUILD)/sim_$$size.log || exit 1; \
 	done

@@ -198,6 +198,16 @@ Tests and checks that fail now and are kept out of `make ci`:
 
 Weaknesses found by tests, probes or reasoning:
 
+- Four levels of the ACL search (root, inner and deep levels, and the row
+  pointers) can read a word in the cycle it is written, during the table
+  builds of `test-acl`, and neither forward nor carry an assertion that
+  they never do. An assertion written for each fired 16 to 41 times per
+  run of `test-acl`, and no top-level or loader test. Whether a lookup
+  result can depend on such a read was not traced.
+- `rtl/vfw_ram_1r1w_mask.sv` repeats `rtl/vfw_ram_1r1w.sv` except for the
+  write mask. Making the second a wrapper of the first passed the whole
+  regression but synthesized to 3,080 more cells (`make synth`), so the
+  two stay apart.
 - A frame near the sweeper's read of its idle connection keeps it only
   when its lookup reaches the tracker before the sweeper's lock is granted
   (interface section 11), and the ports show no cycle of that grant.
