@@ -294,6 +294,10 @@ module vfw_lookup
   vfw_handle_t                                        reread_handle;
   logic                                               waiter_first;
   vfw_read_t                                          reread;
+  logic                                               key_read;
+  logic            [    EntryBits-1:0]                key_read_entry;
+  logic                                               key_read_ready;
+  vfw_key_t                                           key_read_data;
   logic                                               writeback_valid_op;
   logic                                               writeback_ready_op;
   bank_req_t                                          writeback_req_op;
@@ -358,6 +362,10 @@ module vfw_lookup
       .waiter_first        (waiter_first),
       .attach_taken        (sweep_attach_ready),
       .attach_taken_entry  (sweep_attach.entry),
+      .key_read            (key_read),
+      .key_read_entry      (key_read_entry),
+      .key_read_ready      (key_read_ready),
+      .key_read_data       (key_read_data),
       .empty               (tracker_empty_now),
       .miss_held_count     (miss_held_count)
   );
@@ -404,7 +412,6 @@ module vfw_lookup
           match_req.rec.seg.kind
           ==
           SEG_SYN,
-          key: match_req.key,
           bank1: match_req.rec.bank1,
           row1: match_req.rec.row1,
           bank2: match_req.rec.bank2,
@@ -426,7 +433,6 @@ module vfw_lookup
     reread        = waiter_q;
     reread.entry  = sweep_release_entry;
     reread.handle = reread_handle;
-    reread.key    = sweep_lock_req.key;
   end
 
   vfw_lookup_read #(
@@ -440,6 +446,10 @@ module vfw_lookup
       .push            ((match_valid && match_alloc) || reread_valid),
       .push_read       (reread_valid ? reread : read_new),
       .room            (read_room),
+      .key_read        (key_read),
+      .key_read_entry  (key_read_entry),
+      .key_read_ready  (key_read_ready),
+      .key_read_data   (key_read_data),
       .lookup_valid    (lookup_valid),
       .lookup_ready    (lookup_ready),
       .lookup_req      (lookup_req),

@@ -22,6 +22,12 @@ module vfw_lookup_read
     input  read_t push_read,
     output logic  room,
 
+    // Key of the read's tracker entry, asked for at the issue
+    output logic                 key_read,
+    output logic [EntryBits-1:0] key_read_entry,
+    input  logic                 key_read_ready,
+    input  vfw_key_t             key_read_data,
+
     // Connection table lookup ports
     output logic      [Halves-1:0] lookup_valid,
     input  logic      [Halves-1:0] lookup_ready,
@@ -49,9 +55,8 @@ module vfw_lookup_read
     logic [BucketRowBits-1:0] row2;
   } place_t;
 
-  // Key, frame and outcome class of a read, needed at its answer
+  // Frame and outcome class of a read, needed at its answer
   typedef struct packed {
-    vfw_key_t    key;
     vfw_handle_t handle;
     logic        may_open;
   } lookup_t;
@@ -62,8 +67,8 @@ module vfw_lookup_read
 
   // Every read is stored under its tracker entry, and only the entry index
   // waits in order. An entry has at most one read, so the index queue never
-  // fills and a lookup is never refused here. Both arrays sit in macros,
-  // which cost far fewer cells than a queue of whole reads.
+  // fills and a lookup is never refused here. The keys stay in the
+  // tracker's key store, which is read at the issue.
   place_t  push_place;
   place_t  stored_place;
   logic    place_read;
@@ -78,7 +83,6 @@ module vfw_lookup_read
       };
 
   assign push_lookup = '{
-          key: push_read.key,
           handle: push_read.handle,
           may_open: push_read.may_open
       };
@@ -185,9 +189,12 @@ module vfw_lookup_read
 
   // Both buckets are read in one cycle so their answers return together.
   // Valid is raised only with both readies, so a request never waits at the
-  // table.
-  assign queue_room = 32'(queue_count) + 32'($countones(flight_q)) < QUEUE_DEPTH;
-  assign issue = head_valid_q && (&lookup_ready) && queue_room;
+  // table. The issue also waits for a cycle in which the tracker's key store
+  // is free, since the key is read with it.
+  assign queue_room     = 32'(queue_count) + 32'($countones(flight_q)) < QUEUE_DEPTH;
+  assign issue          = head_valid_q && (&lookup_ready) && queue_room && key_read_ready;
+  assign key_read       = issue;
+  assign key_read_entry = head_entry_q;
 
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
@@ -202,10 +209,13 @@ module vfw_lookup_read
     lookup_req[1].row  = head_place_q.row2;
   end
 
-  // The entry follows the read through the table latency, and the key is
-  // read in the cycle after the issue so that it lands with the answer
-  entry_t  sent_q        [2];
-  lookup_t stored_lookup;
+  // The entry follows the read through the table latency. The key comes
+  // from the tracker a cycle after the issue and is held one more, and the
+  // frame fields are read in the cycle after the issue, so that both land
+  // with the answer.
+  entry_t   sent_q        [2];
+  lookup_t  stored_lookup;
+  vfw_key_t sent_key_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,8 +226,9 @@ module vfw_lookup_read
   end
 
   always_ff @(posedge clk) begin
-    sent_q[0] <= head_entry_q;
-    sent_q[1] <= sent_q[0];
+    sent_q[0]  <= head_entry_q;
+    sent_q[1]  <= sent_q[0];
+    sent_key_q <= key_read_data;
   end
 
   vfw_ram_1r1w #(
@@ -243,7 +254,7 @@ module vfw_lookup_read
   logic      [WayBits-1:0] hit_way;
   vfw_slot_t               hit_slot;
 
-  assign key = stored_lookup.key;
+  assign key = sent_key_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin

@@ -1,5 +1,5 @@
 // ============================================================================
-// vfw_miss_tracker.sv : in-flight flow entries, key match and merge lists
+// vfw_miss_tracker.sv : in-flight flow entries, lookup outcomes and releases
 // ============================================================================
 
 module vfw_miss_tracker
@@ -15,11 +15,12 @@ module vfw_miss_tracker
     parameter  type         lock_req_t = vfw_lock_req_t,
     parameter  type         lock_rsp_t = vfw_lock_rsp_t,
     parameter  int unsigned SPARE      = 16,
+    parameter  int unsigned TAG_BITS   = 32,
+    parameter  int unsigned SPILLS     = 2,
     localparam int unsigned Entries    = CFG.tracker_entries,
     localparam int unsigned EntryBits  = TrackerBits,
     localparam int unsigned BusyPoints = 2,
-    localparam int unsigned FrameBits  = $bits(handle_t),
-    localparam int unsigned Frames     = 2 ** FrameBits
+    localparam int unsigned FrameBits  = $bits(handle_t)
 ) (
     input logic clk,
     input logic rst_n,
@@ -98,6 +99,12 @@ module vfw_miss_tracker
     input logic                 attach_taken,
     input logic [EntryBits-1:0] attach_taken_entry,
 
+    // Entry keys for the bucket reads, read in cycles the compare leaves free
+    input  logic                 key_read,
+    input  logic [EntryBits-1:0] key_read_entry,
+    output logic                 key_read_ready,
+    output key_t                 key_read_data,
+
     output logic empty,
     output logic [Ports-1:0][EntryBits:0] miss_held_count
 );
@@ -110,39 +117,29 @@ module vfw_miss_tracker
   typedef logic [FrameBits-1:0] handle_bits_t;
   typedef logic [FrameBits:0] count_t;
 
-  key_t                                 key_q              [Entries];
-  vfw_entry_phase_e                     phase_q            [Entries];
-  logic                                 port_q             [Entries];
-  logic                                 miss_held_q        [Entries];
-  logic                                 first_upper_q      [Entries];
-  logic                                 first_generation_q [Entries];
-  vfw_reason_e                          reason_q           [Entries];
-  count_t                               inflight_q         [Entries];
-  count_t                               waiting_q          [Entries];
-  handle_bits_t                         head_q             [Entries];
-  handle_bits_t                         tail_q             [Entries];
-  logic                                 pop_busy_q         [Entries];
-  logic                                 dirty_q            [Entries];
-  logic                                 writeback_q        [Entries];
-  logic             [     BankBits-1:0] bank_q             [Entries];
-  logic             [BucketRowBits-1:0] row_q              [Entries];
-  logic             [      WayBits-1:0] way_q              [Entries];
-
-  // Waiting-list links, one per frame handle
-  handle_bits_t                         link_q             [ Frames];
+  vfw_entry_phase_e                     phase_q           [Entries];
+  logic                                 port_q            [Entries];
+  logic                                 miss_held_q       [Entries];
+  logic                                 first_upper_q     [Entries];
+  logic                                 first_generation_q[Entries];
+  vfw_reason_e                          reason_q          [Entries];
+  count_t                               inflight_q        [Entries];
+  count_t                               waiting_q         [Entries];
+  logic                                 pop_busy_q        [Entries];
+  logic                                 dirty_q           [Entries];
+  logic                                 writeback_q       [Entries];
+  logic             [     BankBits-1:0] bank_q            [Entries];
+  logic             [BucketRowBits-1:0] row_q             [Entries];
+  logic             [      WayBits-1:0] way_q             [Entries];
 
   // Outcome of a dropped first frame, kept for the waiting frames that share
   // it even after a waiting frame of the other direction has started its own
   // lookup through the entry
-  logic                                 drop_valid_q       [Entries];
-  logic                                 drop_upper_q       [Entries];
-  logic                                 drop_generation_q  [Entries];
-  logic                                 drop_rule_valid_q  [Entries];
-  logic             [     RuleBits-1:0] drop_rule_q        [Entries];
-
-  // Direction and generation of every waiting frame
-  logic             [       Frames-1:0] frame_upper_q;
-  logic             [       Frames-1:0] frame_generation_q;
+  logic                                 drop_valid_q      [Entries];
+  logic                                 drop_upper_q      [Entries];
+  logic                                 drop_generation_q [Entries];
+  logic                                 drop_rule_valid_q [Entries];
+  logic             [     RuleBits-1:0] drop_rule_q       [Entries];
 
   logic             [      Entries-1:0] live;
 
@@ -153,25 +150,24 @@ module vfw_miss_tracker
   end
 
   // ==========================================================================
-  // Stage 1: full-key compare
+  // Stage 1: tag compare
   // ==========================================================================
 
-  logic                 alloc_now;
-  entry_t               alloc_entry;
-  logic                 m1_valid_q;
-  logic                 m1_lock_q;
-  logic                 m1_lock_walk_q;
-  req_t                 m1_req_q;
-  logic   [Entries-1:0] m1_match_q;
-  logic                 m1_forward_q;
-  entry_t               m1_forward_entry_q;
-  logic                 cacheable;
-  logic                 lock_fire;
-  key_t                 compare_key;
+  logic   alloc_now;
+  entry_t alloc_entry;
+  logic   m1_valid_q;
+  logic   m1_lock_q;
+  logic   m1_lock_walk_q;
+  req_t   m1_req_q;
+  logic   cacheable;
+  logic   lock_fire;
+  logic   compare;
+  key_t   compare_key;
 
   // A lock request takes the compare in a cycle with no lookup
   assign lock_ready  = !req_valid;
   assign lock_fire   = lock_valid && lock_ready;
+  assign compare     = req_valid || lock_fire;
   assign compare_key = req_valid ? req.key : lock_req.key;
   assign cacheable   = !req_valid || !req.rec.fragment;
 
@@ -185,8 +181,6 @@ module vfw_miss_tracker
     end
   end
 
-  // The allocation made in this cycle is not in the key array yet, so the
-  // compare also looks at the key being allocated.
   always_ff @(posedge clk) begin
     if (req_valid) begin
       m1_req_q <= req;
@@ -194,33 +188,50 @@ module vfw_miss_tracker
       m1_req_q.key   <= lock_req.key;
       m1_lock_walk_q <= lock_req.walk;
     end
-    if (req_valid || lock_fire) begin
-      for (int e = 0; e < Entries; e++) begin
-        m1_match_q[e] <= cacheable && live[e] && (key_q[e] == compare_key);
-      end
-      m1_forward_q       <= cacheable && alloc_now && (m1_req_q.key == compare_key);
-      m1_forward_entry_q <= alloc_entry;
-    end
   end
+
+  logic                 hit;
+  entry_t               hit_entry;
+  logic                 collide;
+  logic                 spill_room;
+  logic   [Entries-1:0] spilled;
+
+  vfw_miss_tracker_match #(
+      .ENTRIES (Entries),
+      .TAG_BITS(TAG_BITS),
+      .SPILLS  (SPILLS),
+      .key_t   (key_t)
+  ) u_match (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .compare       (compare),
+      .cacheable     (cacheable),
+      .compare_key   (compare_key),
+      .live          (live),
+      .stage_key     (m1_req_q.key),
+      .hit           (hit),
+      .hit_entry     (hit_entry),
+      .collide       (collide),
+      .spill_room    (spill_room),
+      .spilled       (spilled),
+      .alloc         (alloc_now),
+      .alloc_entry   (alloc_entry),
+      .key_read      (key_read),
+      .key_read_entry(key_read_entry),
+      .key_read_ready(key_read_ready),
+      .key_read_data (key_read_data)
+  );
 
   // ==========================================================================
   // Stage 2: hit, join or allocate
   // ==========================================================================
 
-  logic   [Entries-1:0] hit_vector;
-  logic                 hit;
-  entry_t               hit_entry;
-  logic                 free_found;
-  entry_t               free_entry;
-  logic                 cap_ok;
+  logic   free_found;
+  entry_t free_entry;
+  logic   cap_ok;
+  logic   alloc_room;
 
   always_comb begin
-    hit_vector = m1_match_q & live;
-    hit        = m1_forward_q || (|hit_vector);
-    hit_entry  = m1_forward_entry_q;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (hit_vector[e]) hit_entry = entry_t'(e);
-    end
     free_found = 1'b0;
     free_entry = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
@@ -231,7 +242,9 @@ module vfw_miss_tracker
     end
   end
 
-  assign cap_ok = 32'(miss_held_count[m1_req_q.handle.port]) < 32'(miss_cap);
+  // A key whose tag another live entry holds needs a spill slot as well
+  assign cap_ok     = 32'(miss_held_count[m1_req_q.handle.port]) < 32'(miss_cap);
+  assign alloc_room = free_found && (!collide || spill_room);
 
   always_comb begin
     match_valid    = m1_valid_q;
@@ -253,7 +266,7 @@ module vfw_miss_tracker
         end else begin
           match_append = 1'b1;
         end
-      end else if (free_found && cap_ok && read_room) begin
+      end else if (alloc_room && cap_ok && read_room) begin
         match_alloc = 1'b1;
         match_entry = free_entry;
       end else begin
@@ -270,7 +283,7 @@ module vfw_miss_tracker
   logic               lock_take;
   logic [Entries-1:0] lingering;
 
-  assign lock_grant     = m1_lock_q && !hit && free_found && !flushing;
+  assign lock_grant     = m1_lock_q && !hit && alloc_room && !flushing;
   assign lock_take      = m1_lock_q && hit && !m1_lock_walk_q && lingering[hit_entry] && !flushing;
   assign lock_rsp_valid = m1_lock_q;
 
@@ -293,6 +306,44 @@ module vfw_miss_tracker
 
   assign alloc_now   = match_alloc || lock_grant;
   assign alloc_entry = free_entry;
+
+  // ==========================================================================
+  // Waiting lists
+  // ==========================================================================
+
+  logic         join_now;
+  logic         append_now;
+  handle_bits_t join_handle;
+  handle_bits_t list_head      [Entries];
+  logic         head_upper     [Entries];
+  logic         head_generation[Entries];
+
+  // A joining frame's entry is the hit entry, which is known before the
+  // key read decides the hit
+  assign join_now    = match_valid && (match_check || match_append);
+  assign append_now  = match_valid && match_append;
+  assign join_handle = handle_bits_t'(m1_req_q.handle);
+
+  vfw_miss_tracker_lists #(
+      .ENTRIES   (Entries),
+      .FRAME_BITS(FrameBits)
+  ) u_lists (
+      .clk            (clk),
+      .waiting        (waiting_q),
+      .join_now       (join_now),
+      .append_now     (append_now),
+      .join_entry     (hit_entry),
+      .join_handle    (join_handle),
+      .join_upper     (m1_req_q.upper),
+      .join_generation(m1_req_q.rec.generation),
+      .cmd_pop        (cmd.valid && cmd.pop),
+      .cmd_entry      (cmd.entry),
+      .reread_pop     (reread_valid),
+      .reread_entry   (unlock_entry),
+      .head           (list_head),
+      .head_upper     (head_upper),
+      .head_generation(head_generation)
+  );
 
   // An entry answered as attached stays until its order has been taken,
   // because the order names it. The walk's lock also keeps the entry it hits
@@ -327,7 +378,8 @@ module vfw_miss_tracker
   end
 
   // A clean idle connection stays resident, so that its next frame needs no
-  // bucket read, until fewer than SPARE entries are free.
+  // bucket read, until fewer than SPARE entries are free. One that holds a
+  // spill slot goes at once, to leave the slot to the next shared tag.
   logic short_of_entries;
 
   assign short_of_entries = 32'($countones(~live)) < SPARE;
@@ -338,8 +390,7 @@ module vfw_miss_tracker
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       head_shares[e] = drop_valid_q[e] && reason_q[e] != DROP_TCP_NO_CONN
-          && frame_upper_q[head_q[e]] == drop_upper_q[e]
-          && frame_generation_q[head_q[e]] == drop_generation_q[e];
+          && head_upper[e] == drop_upper_q[e] && head_generation[e] == drop_generation_q[e];
     end
   end
 
@@ -357,87 +408,27 @@ module vfw_miss_tracker
           && !writeback_q[e] && !busy[e];
       release_ready[e] = inflight_q[e] == '0 && !busy[e] && !writeback_q[e]
           && !(attach_hold_q && attach_hold_entry_q == entry_t'(e))
-          && !(match_valid && (match_check || match_append) && match_entry == entry_t'(e))
+          && !(join_now && hit_entry == entry_t'(e))
           && !(m1_lock_q && m1_lock_walk_q && hit && hit_entry == entry_t'(e))
           && (phase_q[e] == PHASE_DROPPED || phase_q[e] == PHASE_DOOMED
-              || (phase_q[e] == PHASE_RESIDENT && ((!dirty_q[e] && short_of_entries) || flushing)));
+              || (phase_q[e] == PHASE_RESIDENT
+                  && ((!dirty_q[e] && (short_of_entries || spilled[e])) || flushing)));
       lingering[e] = phase_q[e] == PHASE_RESIDENT && inflight_q[e] == '0 && waiting_q[e] == '0
           && !dirty_q[e] && !writeback_q[e] && !busy[e] && !release_ready[e]
           && !(attach_hold_q && attach_hold_entry_q == entry_t'(e));
     end
   end
 
-  // Pops are offered round robin from the entry after the last one taken.
-  // While an entry stays ready, at most Entries - 1 pops of other entries are
-  // taken ahead of its own, because each of them moves the pointer closer.
-  // The offer is chosen a cycle ahead, to keep the list heads off the state
-  // stage's RAM addresses. Both choices, with and without a take of the
-  // current offer, are made from flops, and the take only selects one.
-  // Lowest set bit by a tree of pairs, so the depth grows with the log of
-  // the entry count
-  localparam int unsigned TreeSize = 2 ** $clog2(Entries);
-
-  function automatic logic [EntryBits:0] first_set(input logic [Entries-1:0] bits);
-    logic   [TreeSize-1:0] found;
-    entry_t                index [TreeSize];
-    found = TreeSize'(bits);
-    for (int e = 0; e < TreeSize; e++) begin
-      index[e] = entry_t'(e);
-    end
-    for (int span = 1; span < TreeSize; span = span * 2) begin
-      for (int e = 0; e < TreeSize; e += 2 * span) begin
-        if (!found[e]) index[e] = index[e+span];
-        found[e] = found[e] || found[e+span];
-      end
-    end
-    return {found[0], index[0]};
-  endfunction
-
-  // First ready entry at or after the pointer, else the first ready one
-  function automatic logic [EntryBits:0] choose(input logic [Entries-1:0] ready,
-                                                input entry_t pointer);
-    logic [Entries-1:0] after;
-    logic [EntryBits:0] wrapped;
-    logic [EntryBits:0] ahead;
-    for (int e = 0; e < Entries; e++) begin
-      after[e] = ready[e] && entry_t'(e) >= pointer;
-    end
-    ahead   = first_set(after);
-    wrapped = first_set(ready);
-    return ahead[EntryBits] ? ahead : wrapped;
-  endfunction
-
-  entry_t               pop_next_q;
-  entry_t               pop_entry_q;
-  logic                 pop_valid_q;
-  entry_t               pop_after_take;
-  logic   [Entries-1:0] pop_ready_rest;
-  logic   [EntryBits:0] pop_hold;
-  logic   [EntryBits:0] pop_moved;
-
-  always_comb begin
-    pop_after_take = (32'(pop_entry_q) == Entries - 1) ? '0 : pop_entry_q + 1'b1;
-    pop_ready_rest = pop_ready;
-    pop_ready_rest[pop_entry_q] = 1'b0;
-    pop_hold = choose(pop_ready, pop_next_q);
-    pop_moved = choose(pop_ready_rest, pop_after_take);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pop_next_q  <= '0;
-      pop_valid_q <= 1'b0;
-      pop_entry_q <= '0;
-    end else if (pop_take) begin
-      pop_next_q                 <= pop_after_take;
-      {pop_valid_q, pop_entry_q} <= pop_moved;
-    end else begin
-      {pop_valid_q, pop_entry_q} <= pop_hold;
-    end
-  end
-
-  assign pop_valid = pop_valid_q;
-  assign pop_entry = pop_entry_q;
+  vfw_miss_tracker_offer #(
+      .ENTRIES(Entries)
+  ) u_offer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ready      (pop_ready),
+      .offer_valid(pop_valid),
+      .offer_entry(pop_entry),
+      .take       (pop_take)
+  );
 
   always_comb begin
     writeback_valid = 1'b0;
@@ -448,7 +439,7 @@ module vfw_miss_tracker
         writeback_entry = entry_t'(e);
       end
     end
-    pop_handle           = handle_t'(head_q[pop_entry]);
+    pop_handle           = handle_t'(list_head[pop_entry]);
     pop_dropped          = phase_q[pop_entry] != PHASE_RESIDENT;
     pop_doomed           = phase_q[pop_entry] == PHASE_DOOMED;
     pop_reason           = reason_q[pop_entry];
@@ -465,41 +456,26 @@ module vfw_miss_tracker
   // Sweeper release
   // ==========================================================================
 
-  logic         join_now;
-  logic         append_now;
-  handle_bits_t join_handle;
-
-  assign join_now = match_valid && (match_check || match_append);
-  assign append_now = match_valid && match_append;
-  assign join_handle = handle_bits_t'(m1_req_q.handle);
-
   // First frame to wait on the sweeper's entry, whose bucket places the
   // caller keeps for the read after the release
-  assign waiter_first = append_now && phase_q[match_entry] == PHASE_SWEEP
-      && waiting_q[match_entry] == '0;
+  assign waiter_first = append_now && phase_q[hit_entry] == PHASE_SWEEP
+      && waiting_q[hit_entry] == '0;
 
   // The release waits for a cycle with no allocation, which would take the
   // read queue, and no frame joining the entry
   logic unlock_fire;
   logic unlock_waiting;
 
-  assign unlock_ready   = !alloc_now && read_room
-      && !(join_now && match_entry == unlock_entry);
+  assign unlock_ready   = !alloc_now && read_room && !(join_now && hit_entry == unlock_entry);
   assign unlock_fire    = unlock_valid && unlock_ready;
   assign unlock_waiting = waiting_q[unlock_entry] != '0;
   assign reread_valid   = unlock_fire && unlock_waiting && !unlock_revalidated;
 
-  assign reread_handle  = handle_t'(head_q[unlock_entry]);
+  assign reread_handle  = handle_t'(list_head[unlock_entry]);
 
   // ==========================================================================
   // Entry updates
   // ==========================================================================
-
-  // Link behind the tail only while a frame stays listed
-  logic link_behind;
-
-  assign link_behind = waiting_q[match_entry] > count_t'(
-      cmd.valid && cmd.pop && cmd.entry == match_entry);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -521,7 +497,7 @@ module vfw_miss_tracker
         count_t waiting;
         popped   = (cmd.valid && cmd.pop && cmd.entry == entry_t'(e))
             || (reread_valid && unlock_entry == entry_t'(e));
-        appended = append_now && match_entry == entry_t'(e);
+        appended = append_now && hit_entry == entry_t'(e);
         finished = cmd.valid && cmd.done && cmd.entry == entry_t'(e);
         waiting = waiting_q[e];
 
@@ -535,7 +511,7 @@ module vfw_miss_tracker
           dirty_q[e]      <= 1'b0;
           writeback_q[e]  <= 1'b0;
         end else if (live[e]) begin
-          inflight_q[e] <= inflight_q[e] + count_t'(join_now && match_entry == entry_t'(e))
+          inflight_q[e] <= inflight_q[e] + count_t'(join_now && hit_entry == entry_t'(e))
               - count_t'(finished);
           waiting_q[e] <= waiting + count_t'(appended) - count_t'(popped);
           if (pop_take && pop_entry == entry_t'(e)) begin
@@ -581,26 +557,10 @@ module vfw_miss_tracker
     end
   end
 
-  // Next heads of the two lists that can pop in one cycle. Only these two
-  // links are ever followed, so each is read once rather than per entry.
-  handle_bits_t cmd_next_head;
-  handle_bits_t reread_next_head;
-
-  assign cmd_next_head    = link_q[head_q[cmd.entry]];
-  assign reread_next_head = link_q[head_q[unlock_entry]];
-
   // Data fields need no reset
   always_ff @(posedge clk) begin
     for (int e = 0; e < Entries; e++) begin
-      logic cmd_popped;
-      logic popped;
-      logic appended;
-      cmd_popped = cmd.valid && cmd.pop && cmd.entry == entry_t'(e);
-      popped     = cmd_popped || (reread_valid && unlock_entry == entry_t'(e));
-      appended   = append_now && match_entry == entry_t'(e);
-
       if (alloc_now && free_entry == entry_t'(e)) begin
-        key_q[e]              <= m1_req_q.key;
         port_q[e]             <= m1_req_q.handle.port;
         first_upper_q[e]      <= m1_req_q.upper;
         first_generation_q[e] <= m1_req_q.rec.generation;
@@ -632,35 +592,11 @@ module vfw_miss_tracker
           if (unlock_revalidated) begin
             reason_q[e] <= DROP_REVALIDATED;
           end else begin
-            first_upper_q[e]      <= frame_upper_q[head_q[e]];
-            first_generation_q[e] <= frame_generation_q[head_q[e]];
+            first_upper_q[e]      <= head_upper[e];
+            first_generation_q[e] <= head_generation[e];
           end
         end
       end
-
-      // A pop that empties the list leaves the head to the next append
-      if (popped) begin
-        if (waiting_q[e] == count_t'(1)) begin
-          head_q[e] <= join_handle;
-        end else begin
-          head_q[e] <= cmd_popped ? cmd_next_head : reread_next_head;
-        end
-      end else if (appended && waiting_q[e] == '0) begin
-        head_q[e] <= join_handle;
-      end
-      if (appended) begin
-        tail_q[e] <= join_handle;
-      end
-    end
-
-    // The tail of an empty list is stale and may name a frame that now waits
-    // in another list, so an append links only behind a frame still listed.
-    if (append_now && link_behind) begin
-      link_q[tail_q[match_entry]] <= join_handle;
-    end
-    if (join_now) begin
-      frame_upper_q[join_handle]      <= m1_req_q.upper;
-      frame_generation_q[join_handle] <= m1_req_q.rec.generation;
     end
   end
 
@@ -730,20 +666,6 @@ module vfw_miss_tracker
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // No two live entries with one key, checked on every allocation
-  logic alloc_key_taken;
-
-  always_comb begin
-    alloc_key_taken = 1'b0;
-    for (int e = 0; e < Entries; e++) begin
-      alloc_key_taken |= live[e] && key_q[e] == m1_req_q.key;
-    end
-  end
-
-  a_one_entry_per_key :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_now |-> !alloc_key_taken)
-  else $error("tracker: second entry allocated for one key");
-
   a_one_sweeper_entry :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(phase_sweep) <= 1)
   else $error("tracker: the sweeper holds two entries");

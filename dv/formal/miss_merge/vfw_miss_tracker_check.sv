@@ -9,6 +9,8 @@ module vfw_miss_tracker_check
     parameter  int unsigned ENTRIES    = 64,
     parameter  int unsigned FRAME_BITS = 7,
     parameter  int unsigned KEY_BITS   = 1,
+    parameter  int unsigned TAG_BITS   = 1,
+    parameter  int unsigned SPILLS     = 1,
     localparam int unsigned Frames     = 2 ** FRAME_BITS,
     localparam int unsigned EntryBits  = TrackerBits,
     localparam int unsigned BusyPoints = 2
@@ -67,9 +69,19 @@ module vfw_miss_tracker_check
     input logic                              writeback_q       [ENTRIES],
     input logic             [FRAME_BITS-1:0] link_q            [ Frames],
     input logic                              m1_valid_q,
-    input logic             [   ENTRIES-1:0] m1_match_q,
+    input logic             [  TAG_BITS-1:0] tag_q             [ENTRIES],
+    input logic                              tagged_q          [ENTRIES],
+    input logic             [    SPILLS-1:0] spill_valid_q,
+    input logic             [ EntryBits-1:0] spill_entry_q     [ SPILLS],
+    input logic             [  KEY_BITS-1:0] spill_key_q       [ SPILLS],
+    input logic                              cand_valid_q,
+    input logic             [ EntryBits-1:0] cand_q,
+    input logic             [  TAG_BITS-1:0] stage_tag_q,
+    input logic             [    SPILLS-1:0] spill_match_q,
     input logic                              m1_forward_q,
+    input logic                              m1_forward_tag_q,
     input logic             [ EntryBits-1:0] m1_forward_entry_q,
+    input logic             [  KEY_BITS-1:0] stored_key,
     input logic             [   ENTRIES-1:0] pop_ready,
     input logic             [ EntryBits-1:0] pop_next_q,
     input logic                              pop_valid_q
@@ -297,6 +309,45 @@ module vfw_miss_tracker_check
     return 32'(entry) < ENTRIES;
   endfunction
 
+  // Tag of a key, bit by bit: key bit j lands on tag bit (j + 7 * chunk)
+  // modulo the tag width, where chunk is j over the tag width
+  typedef logic [TAG_BITS-1:0] tag_t;
+
+  function automatic tag_t tag_of(input logic [KEY_BITS-1:0] key);
+    tag_t tag;
+    tag = '0;
+    for (int j = 0; j < KEY_BITS; j++) begin
+      tag[(j%TAG_BITS+7*(j/TAG_BITS))%TAG_BITS] ^= key[j];
+    end
+    return tag;
+  endfunction
+
+  typedef tag_t tag_array_t[ENTRIES];
+  typedef logic flag_array_t[ENTRIES];
+
+  function automatic logic tag_shared(input logic [ENTRIES-1:0] valid, input flag_array_t has_tag,
+                                      input tag_array_t tags);
+    logic shared;
+    shared = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int f = e + 1; f < ENTRIES; f++) begin
+        shared |= valid[e] && has_tag[e] && valid[f] && has_tag[f] && tags[e] == tags[f];
+      end
+    end
+    return shared;
+  endfunction
+
+  // Spill slot in use for an entry
+  function automatic logic spilled(input logic [SPILLS-1:0] valid, input entry_t slot_entry[SPILLS],
+                                   input logic [ENTRIES-1:0] entry_live, input entry_t entry);
+    logic found;
+    found = 1'b0;
+    for (int s = 0; s < SPILLS; s++) begin
+      found |= valid[s] && slot_entry[s] == entry && entry_live[entry];
+    end
+    return found;
+  endfunction
+
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -449,6 +500,11 @@ module vfw_miss_tracker_check
       live, key_q, match_key
   ));
 
+  // A frame joins only the entry that holds its own key
+  p_join_own_key :
+  assert property (@(posedge clk) !rst_n || !match_valid || !(match_check || match_append)
+      || (in_range(match_entry) && live[match_entry] && key_q[match_entry] == match_key));
+
   p_next_cycle_joins :
   assert property (@(posedge clk) !rst_n
       || !(alloc_last_q && match_valid && !match_fragment && !flushing
@@ -597,24 +653,76 @@ module vfw_miss_tracker_check
 
   // A run from reset may leave them out, so that it stops at a property
 `ifndef MERGE_PROOF_NO_INVARIANTS
-  // Compare stage results against the entries as they are now
+  // Tags of the live entries, spill slots, and the compare stage results
+  // against the entries as they are now
+  i_tag_unique :
+  assert property (@(posedge clk) !rst_n || !tag_shared(live, tagged_q, tag_q));
+
   for (genvar e = 0; e < ENTRIES; e++) begin : g_compare
 
-    i_compare :
-    assert property (@(posedge clk) !rst_n || !m1_valid_q || match_fragment || !live[e]
-        || key_q[e] != match_key || m1_match_q[e]
-        || (m1_forward_q && m1_forward_entry_q == entry_t'(e)));
+    i_tag :
+    assert property (@(posedge clk) !rst_n || !live[e] || !tagged_q[e]
+        || tag_q[e] == tag_of(key_q[e]));
 
-    i_compare_stale :
-    assert property (@(posedge clk) !rst_n || !m1_valid_q || !live[e] || !m1_match_q[e]
-        || key_q[e] == match_key);
+    i_untagged_spilled :
+    assert property (@(posedge clk) !rst_n || !live[e] || tagged_q[e]
+        || spilled(spill_valid_q, spill_entry_q, live, entry_t'(e)));
+
+    i_candidate :
+    assert property (@(posedge clk) !rst_n || !m1_valid_q || match_fragment || !live[e]
+        || !tagged_q[e] || tag_q[e] != stage_tag_q
+        || (cand_valid_q && cand_q == entry_t'(e))
+        || ((m1_forward_q || m1_forward_tag_q) && m1_forward_entry_q == entry_t'(e)));
 
   end
+
+  for (genvar s = 0; s < SPILLS; s++) begin : g_spill
+
+    i_spill :
+    assert property (@(posedge clk) !rst_n || !spill_valid_q[s] || !in_range(
+        spill_entry_q[s]
+    ) || !live[spill_entry_q[s]] || (!tagged_q[spill_entry_q[s]]
+        && spill_key_q[s] == key_q[spill_entry_q[s]]));
+
+    i_spill_range :
+    assert property (@(posedge clk) !rst_n || !spill_valid_q[s] || in_range(spill_entry_q[s]));
+
+    for (genvar t = s + 1; t < SPILLS; t++) begin : g_pair
+      i_spill_apart :
+      assert property (@(posedge clk) !rst_n || !spill_valid_q[s] || !spill_valid_q[t]
+          || spill_entry_q[s] != spill_entry_q[t] || !live[spill_entry_q[s]]);
+    end
+
+    i_spill_match :
+    assert property (@(posedge clk) !rst_n || !m1_valid_q || match_fragment
+        || !spill_valid_q[s] || !live[spill_entry_q[s]] || spill_key_q[s] != match_key
+        || spill_match_q[s] || (m1_forward_q && m1_forward_entry_q == spill_entry_q[s]));
+
+    i_spill_match_stale :
+    assert property (@(posedge clk) !rst_n || !m1_valid_q || !spill_match_q[s]
+        || !live[spill_entry_q[s]] || (spill_valid_q[s] && spill_key_q[s] == match_key));
+
+  end
+
+  i_stage_tag :
+  assert property (@(posedge clk) !rst_n || !m1_valid_q || stage_tag_q == tag_of(match_key));
+
+  i_candidate_range :
+  assert property (@(posedge clk) !rst_n || !m1_valid_q || !cand_valid_q || in_range(cand_q));
+
+  i_key_read :
+  assert property (@(posedge clk) !rst_n || !m1_valid_q || match_fragment || !cand_valid_q
+      || !live[cand_q] || stored_key == key_q[cand_q]);
 
   i_forward :
   assert property (@(posedge clk) !rst_n || !m1_valid_q || !m1_forward_q || (in_range(
       m1_forward_entry_q
   ) && live[m1_forward_entry_q] && key_q[m1_forward_entry_q] == match_key && !match_fragment));
+
+  i_forward_tag :
+  assert property (@(posedge clk) !rst_n || !m1_valid_q || !m1_forward_tag_q || (in_range(
+      m1_forward_entry_q
+  ) && !match_fragment));
 
   // Shadow lists against the design's
 `ifndef MERGE_PROOF_KEYS
@@ -768,6 +876,12 @@ module vfw_miss_tracker_check
       live, key_q, match_key
   ))
   else $error("merge check: entry allocated for a key that has one");
+
+  s_join_own_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_valid && (match_check || match_append)
+      |-> live[match_entry] && key_q[match_entry] == match_key)
+  else $error("merge check: frame joined entry %0d, which holds another key", match_entry);
 
   s_next_cycle_joins :
   assert property (@(posedge clk) disable iff (!rst_n)

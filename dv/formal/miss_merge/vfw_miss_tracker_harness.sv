@@ -9,6 +9,8 @@ module vfw_miss_tracker_harness
     parameter  int unsigned ENTRIES    = 3,
     parameter  int unsigned INDEX_BITS = 2,
     parameter  int unsigned KEY_BITS   = 2,
+    parameter  int unsigned TAG_BITS   = 1,
+    parameter  int unsigned SPILLS     = 1,
     parameter  int unsigned SPARE      = 1,
     localparam int unsigned EntryBits  = TrackerBits,
     localparam int unsigned BusyPoints = 2,
@@ -129,7 +131,9 @@ module vfw_miss_tracker_harness
       .handle_t(handle_t),
       .lock_req_t(lock_req_t),
       .lock_rsp_t(lock_rsp_t),
-      .SPARE   (SPARE)
+      .SPARE   (SPARE),
+      .TAG_BITS(TAG_BITS),
+      .SPILLS  (SPILLS)
   ) u_tracker (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -184,6 +188,10 @@ module vfw_miss_tracker_harness
       .waiter_first        (),
       .attach_taken        (1'b0),
       .attach_taken_entry  ('0),
+      .key_read            (1'b0),
+      .key_read_entry      ('0),
+      .key_read_ready      (),
+      .key_read_data       (),
       .empty               (empty),
       .miss_held_count     (miss_held_count)
   );

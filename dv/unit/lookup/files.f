@@ -22,6 +22,9 @@ rtl/vfw_tcp_prep.sv
 rtl/vfw_tcp_step.sv
 rtl/vfw_lookup_fifo.sv
 rtl/vfw_lookup_key.sv
+rtl/vfw_miss_tracker_match.sv
+rtl/vfw_miss_tracker_lists.sv
+rtl/vfw_miss_tracker_offer.sv
 rtl/vfw_miss_tracker.sv
 rtl/vfw_lookup_read.sv
 rtl/vfw_lookup_queues.sv

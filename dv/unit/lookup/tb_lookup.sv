@@ -296,6 +296,7 @@ module tb_lookup
   int unsigned    reopened_by_read;
   int unsigned    deletes;
   int unsigned    flushed_count;
+  int unsigned    spilled_count;
   bit             hold_sends;
 
   function automatic void check(bit condition, string what);
@@ -392,6 +393,7 @@ module tb_lookup
         end
       end
       if (u_lookup.match_valid && u_lookup.match_append) appended++;
+      if (u_lookup.u_tracker.alloc_now && u_lookup.u_tracker.collide) spilled_count++;
       if (u_lookup.pop_take) popped++;
       if (op_valid && op_ready && op_req.op == BANK_DELETE) deletes++;
       if (u_lookup.pop_take && u_lookup.u_tracker.phase_q[u_lookup.pop_entry] == PHASE_ACL)
@@ -969,6 +971,69 @@ module tb_lookup
   endtask
 
   // ==========================================================================
+  // Keys that share a tracker tag
+  // ==========================================================================
+
+  // The tracker's tag of a frame's key: key bit j is folded onto tag bit
+  // (j mod 32 + 7 * (j div 32)) mod 32
+  function automatic bit [31:0] tracker_tag(vfw_desc_t d);
+    vfw_key_t  key;
+    bit [31:0] tag;
+    bit        upper;
+    upper          = {d.src_addr, d.src_port} > {d.dst_addr, d.dst_port};
+    key            = '0;
+    key.zone       = d.zone;
+    key.protocol   = d.protocol;
+    key.ipv6       = d.ipv6;
+    key.lower_addr = upper ? d.dst_addr : d.src_addr;
+    key.upper_addr = upper ? d.src_addr : d.dst_addr;
+    key.lower_port = upper ? d.dst_port : d.src_port;
+    key.upper_port = upper ? d.src_port : d.dst_port;
+    tag            = '0;
+    for (int j = 0; j < $bits(vfw_key_t); j++) begin
+      tag[(j%32+7*(j/32))%32] ^= key[j];
+    end
+    return tag;
+  endfunction
+
+  // Three flows whose keys share a tag, so that one entry holds the tag and
+  // two take the spill slots. Flipping bit m of the upper address and bit
+  // m + 4 of the lower one moves the same tag bit twice. Each flow's reply
+  // follows at once, and a third frame comes after the entries went idle.
+  task automatic tag_collision_cases();
+    for (int round = 0; round < 4; round++) begin
+      tb_frame   group[$];
+      bit [31:0] a;
+      bit [31:0] b;
+      bit [ 7:0] protocol;
+      protocol = (round % 2) ? ProtoTcp : ProtoUdp;
+      group.delete();
+      for (int k = 0; k < 3; k++) begin
+        a = 32'h0A0D_0000 + 32'(round * 256) ^ (k == 0 ? 32'h0 : 32'h8 << k);
+        b = 32'h0A0E_0000 + 32'(round * 256) ^ (k == 0 ? 32'h0 : 32'h1 << (k - 1));
+        group.push_back(directed(a, 16'd1010, b, 16'd1020, protocol, 8'h02, 32'd100, 32'd0));
+      end
+      check(tracker_tag(group[0].desc) == tracker_tag(group[1].desc)
+            && tracker_tag(group[0].desc) == tracker_tag(group[2].desc),
+            "tag collision flows do not share a tag");
+      for (int k = 0; k < 3; k++) begin
+        group.push_back(directed(group[k].desc.dst_addr[31:0], 16'd1020,
+                                 group[k].desc.src_addr[31:0], 16'd1010, protocol, 8'h12,
+                                 32'd900, 32'd101));
+      end
+      expect_in_order(group);
+      send_group(group, '{0, 1, 0, 1, 0, 1}, '{0, 1, 0, 0, 1, 0});
+      group = group[0:2];
+      foreach (group[k]) begin
+        group[k] = directed(group[k].desc.src_addr[31:0], 16'd1010, group[k].desc.dst_addr[31:0],
+                            16'd1020, protocol, 8'h10, 32'd101, 32'd901);
+      end
+      expect_in_order(group);
+      send_group(group, '{1, 0, 1}, '{0, 1, 0});
+    end
+  endtask
+
+  // ==========================================================================
   // Stateless entries
   // ==========================================================================
 
@@ -1204,6 +1269,10 @@ module tb_lookup
     idle_syn();
     $display("%s: phase merge", NAME);
     merge_cases();
+    $display("%s: phase tag collisions", NAME);
+    tag_collision_cases();
+    $display("%s: %0d entries allocated with a tag another live entry held", NAME, spilled_count);
+    check(spilled_count >= 8, "keys of a shared tag did not reach the spill slots");
     $display("%s: phase stateless", NAME);
     stateless_cases();
     $display("%s: phase random", NAME);
