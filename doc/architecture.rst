@@ -73,6 +73,20 @@ against the current state and the next-state select, so it fits one cycle
 and an update can be forwarded to the next segment of the same connection in
 the following cycle.
 
+The miss tracker keeps one entry per key in flight, 64 at full size. Each
+entry holds a 32-bit tag folded from its key, and a lookup or sweeper lock
+request compares its own tag with those of all live entries in one cycle.
+Live entries never share a tag in this compare, so it finds at most one
+candidate, whose key is read in the same cycle from a key store of five
+register-file macros of 64 x 64. The next cycle confirms the full key and
+decides the outcome. An entry allocated while another live entry of a
+different key holds its tag keeps its whole key in one of two spill slots,
+which are compared in full, and it is released as soon as it is idle so that
+the slot is free for the next shared tag. The entry allocated in the cycle of
+a compare is found by a full compare against the key being allocated. The
+bucket reads of new entries take their keys from the same store, in the
+cycles in which no compare reads a candidate.
+
 The connection table takes lookup reads on two ports, one per bank half,
 inserts on a third and other operations on a fourth. Each bank serves one
 operation per cycle, with inserts first, then lookup reads, then other
@@ -214,7 +228,8 @@ Bucket read places, 64 x 24                     2,944        2 of 32 x 46
 
 The bucket reads waiting in the lookup path are stored under their tracker
 entry, so that the miss tracker never refuses a lookup for want of a read
-place. Their keys take 5 register-file macros of 64 x 64 (20,480 bits).
+place. They read their keys from the tracker's key store, which takes 5
+register-file macros of 64 x 64 (20,480 bits).
 
 The connection table's insert data (4 x 512 bits) is kept in flops,
 because as macros it took 12 register files of 32 x 46 for 2,048 bits. The
@@ -223,8 +238,8 @@ spare (``make synth``).
 
 The standard cells of each unit are given in the following table, from a
 build that keeps the unit names in the netlist (``make synth-units``), run
-before the sweeper was connected and before the miss tracker's link reads
-were shared. Its total of 482,940 cells was 2.3 % above the flat build of
+before the sweeper was connected, before the miss tracker's link reads were
+shared and before its keys moved to the key store. Its total of 482,940 cells was 2.3 % above the flat build of
 ``make synth`` at that time (472,103), against the cap of 400,000. Two
 units count both ports.
 

@@ -88,12 +88,12 @@ full configuration unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,190 cycles (all 255 committed by cycle 303,205) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 457,260 (89,889 flip-flops) | `make synth` |
+| Standard cells, whole engine | 400,000 | 372,573 (74,279 flip-flops) | `make synth` |
 | SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 60 ps | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 45 ps | `make synth` |
 | Standard cells, ACL engine alone | (part of the cap) | 29,298 (4,228 flip-flops) | `make synth-acl` |
-| Standard cells, lookup core alone, every module kept | (part of the cap) | 240,713 (41,017 flip-flops), 168,703 of them in the miss tracker | `make synth-lookup` |
-| Clock, slow corner, synthesis estimate, lookup core alone | 575 MHz | missed by 17 ps | `make synth-lookup` |
+| Standard cells, lookup core alone, every module kept | (part of the cap) | 125,597 (25,457 flip-flops), 51,936 of them in the miss tracker | `make synth-lookup` |
+| Clock, slow corner, synthesis estimate, lookup core alone | 575 MHz | missed by 298 ps, on the path to its own `lookup_valid` port (see the known issues) | `make synth-lookup` |
 | Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps | `make synth-tcp` |
 | Standard cells, rule counters alone | (part of the cap) | 15,812 (2,407 flip-flops), clock met by 2 ps | `make synth-rule_counters` |
 | Standard cells, register block alone | (part of the cap) | 7,232 (1,674 flip-flops) | `make synth-csr` |
@@ -125,6 +125,7 @@ selection.
 | Packet buffer lane output entries behind the head | 2 x 8 x 274 | 12 of 32 x 46 |
 | Reorder window fields of the retire report and the host copy | 2 x 64 x (15, 14, 19) | 12 of 32 x 46 |
 | Event records, per-port counters | see the architecture document | 16 of 32 x 46, 1 of 64 x 64 |
+| Miss tracker entry keys | 64 x 301 | 5 of 64 x 64 |
 
 The following stay in flops, because logic reads them in parallel or in
 every cycle, or because a macro would cost more than it saves:
@@ -136,7 +137,7 @@ every cycle, or because a macro would cost more than it saves:
 | Reorder window flags, action, mirror and error bits | read at the head, at the retiring entry and at the copy in one cycle |
 | ACL membership, loader membership and row use | read and copied as whole 256 and 1,024-bit words |
 | ACL search levels 0 to 2 | seven 16-bit entries per field and generation |
-| Lookup path queues and miss tracker keys | compared or selected in parallel (see the known issues) |
+| Lookup path queues, miss tracker key tags and spill slots | compared or selected in parallel |
 | Connection table insert data, 4 x 512 | four entries, which as macros took 12 register files for 2,048 bits |
 
 The SRAM cap leaves room for few more macros (`make synth` reports the
@@ -151,15 +152,11 @@ Features not yet built:
 
 Targets not met:
 
-- The whole engine takes 457,260 standard cells against the cap of
-  400,000 (`make synth`). Most of the excess is in the miss tracker's key
-  registers and their 64-entry key compare, the wait queues and the
-  per-entry reads of the frame records, which are still in flip-flops.
 - SRAM is at its cap (6,999,296 of 7,000,000 bits, `make synth`), so
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
   less than a fifth of their register files.
-- The whole engine meets 575 MHz by the synthesis estimate with 60 ps to
+- The whole engine meets 575 MHz by the synthesis estimate with 45 ps to
   spare (`make synth`), but the estimate has moved by tens of picoseconds
   with changes outside the path that sets it.
 
@@ -184,6 +181,28 @@ Tests and checks that fail now and are kept out of `make ci`:
   equivalence run did not finish in 25 minutes, so it is not proved.
 
 Weaknesses found by tests, probes or reasoning:
+
+- A key whose 32-bit tag another live tracker entry holds takes one of two
+  spill slots. With both slots in use, a further such miss is refused as
+  `classifier_busy`, and a sweeper lock is answered as full, although
+  entries are free. The interface lists `classifier_busy` for a missing
+  tracker entry only. The tag is an unkeyed fold of the key, so such keys
+  can be made on purpose. A random key meets a tag held by one of 63 live
+  entries about once in 68 million allocations.
+- An idle clean tracker entry that holds a spill slot is released at once,
+  so that the slot is free for the next shared tag, instead of staying until
+  fewer than 16 entries are free. The next frame of its connection reads the
+  buckets again.
+- A bucket read is issued only in a cycle in which no lookup or lock request
+  reads a candidate's key from the tracker's key store, which both use.
+  Nothing forces such a cycle, as for the sweeper's lock requests. Under the
+  floods of `make test-lookup` and `top-syn-flood` the ACL rate stays at
+  0.249 and 0.2511 lookups per cycle.
+- The latest path of `make synth-lookup` runs from the key stage's valid
+  through the tag compare and the key store's port to the bucket read
+  request (`lookup_valid`), and misses 575 MHz by 298 ps there against the
+  SDC's port delay of a third of the cycle. In the whole engine that request
+  ends in the connection table, and the estimate is met (`make synth`).
 
 - Mutants M12 and M30 survive and are waived as equivalent by argument,
   without a proof.
@@ -237,7 +256,8 @@ Weaknesses found by tests, probes or reasoning:
   scoreboard did not expect. The lane keeps six entries, with which the test
   passes, and the cause was not found.
 - The miss merge proof ties the tracker's lock, release and attach ports
-  off. Those paths are checked only by simulation assertions.
+  off, and the bucket reads' port of the key store. Those paths are checked
+  only by simulation assertions.
 - Insert answers are given in order, so under the evict policy every insert
   behind an evicting one waits for the eviction (a bucket read, a lock, a
   re-read and a delete per occupant). The insert rate of a full table under
