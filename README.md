@@ -69,9 +69,10 @@ free page list, the reorder window and the miss tracker's merge) and
 `mutants` (the one-line fault table, `dv/mutants/mutants.tsv`), in about
 13 minutes on eight cores. Other targets: `coverage` (line and branch
 coverage under Verilator), `model` (flow-state protocol models, needs the
-Debian package `rumur`), `synth`, `synth-units`, `synth-acl` and `synth-tcp`
-(synthesis and area reports), `test-top-known-failing` and `mutants-open` (the failing
-checks listed below).
+Debian package `rumur`), `synth`, `synth-layout`, `synth-units`, `synth-acl`
+and `synth-tcp` (synthesis and area reports), `gate-level` (the layout-size
+netlist under the top-level testbench), `test-top-known-failing` and
+`mutants-open` (the failing checks listed below).
 
 ## Measured results
 
@@ -99,12 +100,17 @@ full configuration unless stated.
 | Standard cells, register block alone | (part of the cap) | 7,232 (1,674 flip-flops) | `make synth-csr` |
 | Standard cells, per-port counters alone | (part of the cap) | 2,517 (550 flip-flops) | `make synth-counters` |
 | Standard cells, events unit alone | (part of the cap) | 740 (88 flip-flops) | `make synth-events` |
+| Standard cells, whole engine at the layout size (256 rules, 2,048 slots) | none stated (the cap is the full size's) | 425,353 (86,189 flip-flops), clock estimate met by 6 ps, 8 min 46 s with `JOBS=2` | `make synth-layout` |
+| Synthesized netlist at the layout size, one top-level test (`classify`, seed 3) | passes | PASS, exit 0, with the figures and cycle count (93,465) of the RTL run `make top-layout-classify`, 1,032 s with 2 threads | `make gate-level-test` |
+| Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known in each of 2,158 cycles after the test's two resets (the first from X) and in the 15 cycles of reset, 67 s; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 43 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
 
 Synthesis figures are the synthesis tool's estimates before placement. No
-layout has been run (`make pnr` does not exist yet). `make synth` also
+layout has been run (`make pnr` does not exist yet). The gate-level runs use
+the layout size, at which the layout is also to be run, and take the
+synthesized netlist without delays (`tools/README.rst`, section 7). `make synth` also
 prints the largest flip-flop groups by register name, and `make synth-units`
 the cells of each unit, which are given in the architecture document.
 
@@ -147,8 +153,9 @@ bits in use).
 
 Features not yet built:
 
-- `make pnr`, the equivalence check of a routed netlist and the gate-level
-  test do not exist.
+- `make pnr` and the equivalence check of a routed netlist do not exist.
+- No full-size netlist is simulated. The gate-level runs take the
+  layout-size netlist, without delays and before layout.
 
 Targets not met:
 
@@ -162,19 +169,6 @@ Targets not met:
 
 Tests and checks that fail now and are kept out of `make ci`:
 
-- `top-flow-case-4`: key 0 ages at the sweeper's visit, which the test
-  cannot place, so an ACK that the case expects to meet a deleted connection
-  meets one that the model still holds, and the test stops on the
-  disagreement between its model and the case.
-- `top-drop-revalidated`: the revalidating walk now looks a connection up
-  before it locks the key and deletes it at once, so the frames the model
-  expects as `revalidated` arrive after the delete and are decided as
-  misses (`acl_deny`). The model's window for `revalidated` drops does not
-  follow that order.
-- `top-rule-counters-release`: a rule counter read misses a frame that began
-  on TX before the read but had not been sent out in full. The register
-  chapter (section 4.6) now counts a frame when its window entry retires,
-  which the passing `top-rule-counters` follows.
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
@@ -203,7 +197,19 @@ Weaknesses found by tests, probes or reasoning:
   request (`lookup_valid`), and misses 575 MHz by 298 ps there against the
   SDC's port delay of a third of the cycle. In the whole engine that request
   ends in the connection table, and the estimate is met (`make synth`).
-
+- A frame near the sweeper's read of its idle connection keeps it only
+  when its lookup reaches the tracker before the sweeper's lock is granted
+  (interface section 11), and the ports show no cycle of that grant.
+  `top-aging-refresh` accepts both outcomes and counts them: 39 ACKs kept
+  their connection and 25 found it deleted, 16 of those begun before the
+  delete record.
+- Only frames decided between the walk's scheduled delete and the delete
+  itself are dropped as `revalidated` (interface section 8.2), so
+  `top-drop-revalidated` counted one such frame against about 3,000 misses
+  (`acl_deny`), and a change of timing can leave reason 14 uncounted.
+- The testbench model accepts the new generation's decision for a frame of
+  a doomed connection after the walk's delete, but does not follow a
+  connection that such a frame creates when that decision allows it.
 - Mutants M12 and M30 survive and are waived as equivalent by argument,
   without a proof.
 - Write-back of an IPv6 connection writes only the first way of its pair
@@ -258,6 +264,15 @@ Weaknesses found by tests, probes or reasoning:
 - The miss merge proof ties the tracker's lock, release and attach ports
   off, and the bucket reads' port of the key store. Those paths are checked
   only by simulation assertions.
+- The gate-level runs cover one test (`classify`) and one X-start stimulus
+  (`first_cycle`, one round). The X-start check samples the outputs at each
+  falling clock edge of a zero-delay run, so it sees no glitch and no
+  timing, and the RTL units' own assertions are not part of the netlist.
+- The layout build took 425,353 standard cells against 457,260 at the full
+  size (`make synth-layout`, `make synth`) before the miss tracker's keys
+  moved to its key store, and has not been measured since. Only the rule
+  and bucket counts differ between the two sizes, and the miss tracker, the
+  reorder windows and the packet buffer keep their full size.
 - Insert answers are given in order, so under the evict policy every insert
   behind an evicting one waits for the eviction (a bucket read, a lock, a
   re-read and a delete per occupant). The insert rate of a full table under
@@ -268,8 +283,8 @@ Weaknesses found by tests, probes or reasoning:
 - A sweeper lock request waits for a cycle in which no lookup enters the
   tracker's key compare. Nothing forces it, so back-to-back lookups could
   hold it off; line-rate traffic leaves such cycles.
-- Frames that waited on a connection that the walk deleted are dropped as
-  `revalidated` with source 4 and no rule. The attach order's delete event
+- Frames waiting on a tracker entry that the walk attached to and then
+  deleted are dropped as `revalidated` with source 4 and no rule. The attach order's delete event
   comes from the sweeper and is not checked by `test-sweeper`, whose model
   never reports a doomed entry back.
 - A hit on a stateless decision entry applies no update in the lookup
@@ -312,7 +327,9 @@ Weaknesses found by tests, probes or reasoning:
   (the base model does not place the walk's retag). It tells forward
   decisions apart by rule only through host copies, accepts `table_full`
   for any insert once four connections are held (two IPv6 pairs fill a
-  bucket) because it cannot know the keyed hashes, compares event records
+  bucket) because it cannot know the keyed hashes, so an insert refused
+  with a free way would pass there unnoticed (`test-conn_table` checks
+  placements against its own model), compares event records
   field by field only in the tests of `dv/top/stats.mk`, and takes the
   table as possibly ready anywhere between the walk and 20,000 cycles after
   reset.
