@@ -237,29 +237,29 @@ sum stays under the 7,000,000-bit cap of the requirements, with 704 bits to
 spare (``make synth``).
 
 The standard cells of each unit are given in the following table, from a
-build that keeps the unit names in the netlist (``make synth-units``), run
-before the sweeper was connected, before the miss tracker's link reads were
-shared and before its keys moved to the key store. Its total of 482,940 cells was 2.3 % above the flat build of
-``make synth`` at that time (472,103), against the cap of 400,000. Two
-units count both ports.
+build that keeps the unit names in the netlist (``make synth-units``). Its
+total of 375,742 cells is 0.9 % above the flat build of ``make synth``
+(372,573), against the cap of 400,000. Two units count both ports.
 
 =============================================== ============ ===============
 Unit                                            Cells        Flip-flops
 =============================================== ============ ===============
-Lookup path (``vfw_lookup``)                    247,363      47,825
-of which the miss tracker                       164,511      25,879
-Parsers                                         55,866       12,692
-ACL                                             31,215       4,187
-Policy loader                                   29,318       5,004
-Connection table                                28,111       2,674
-Rule counters                                   20,542       2,299
-Egress units                                    16,821       5,326
-Packet buffer                                   16,661       3,529
-Top level and logic across units                15,113       1
-Flow controller                                 8,101        2,351
-Registers                                       7,368        1,790
-Per-port counters                               3,144        759
-RX gates, host multiplexer, events, reset       3,317        1,050
+Lookup path (``vfw_lookup``)                    103,283      25,357
+of which the miss tracker                       38,510       9,471
+Parsers                                         55,850       12,692
+Connection table                                39,447       7,884
+ACL                                             31,273       4,223
+Top level and logic across units                30,557       0
+Policy loader                                   28,840       5,004
+Egress units                                    17,117       5,326
+Sweeper                                         16,615       2,014
+Packet buffer                                   16,516       3,530
+Rule counters                                   16,394       2,406
+Flow controller                                 8,008        2,351
+Registers                                       5,703        1,673
+Per-port counters                               2,471        550
+RX gates, host multiplexer, events, reset       3,143        1,016
+Eviction sequencer                              525          238
 =============================================== ============ ===============
 
 5. Latency
