@@ -44,12 +44,7 @@ top-tcp-bidir-sweep:
 
 .PHONY: $(TOP_TCP)
 
-# Known failing, each with its reason in dv/top/README.rst
-TOP_TCP_KNOWN_FAILING := top-tcp-stateless
-
-test-top-known-failing: $(TOP_TCP_KNOWN_FAILING)
-
-TOP_TESTS += $(filter-out $(TOP_TCP_KNOWN_FAILING),$(TOP_TCP))
+TOP_TESTS += $(TOP_TCP)
 
 # Deliberate faults in a copy of the model, each to be told apart from the
 # engine by the scoreboard; about ten minutes, not part of TOP_TESTS

@@ -169,11 +169,6 @@ Targets not met:
 
 Tests and checks that fail now and are kept out of `make ci`:
 
-- `top-tcp-stateless`: the host copies of three frames after a policy
-  commit in the stateless zone carry another source, rule and generation
-  than the model expects. The cause has not been traced (see the top
-  testbench README).
-
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
