@@ -100,7 +100,7 @@ full configuration unless stated.
 | Standard cells, register block alone | (part of the cap) | 7,232 (1,674 flip-flops) | `make synth-csr` |
 | Standard cells, per-port counters alone | (part of the cap) | 2,517 (550 flip-flops) | `make synth-counters` |
 | Standard cells, events unit alone | (part of the cap) | 740 (88 flip-flops) | `make synth-events` |
-| Standard cells, whole engine at the layout size (256 rules, 2,048 slots) | none stated (the cap is the full size's) | 425,353 (86,189 flip-flops), clock estimate met by 6 ps, 8 min 46 s with `JOBS=2`, measured before the miss tracker's keys moved to its key store | `make synth-layout` |
+| Standard cells, whole engine at the layout size (256 rules, 2,048 slots) | none stated (the cap is the full size's) | 351,029 (70,580 flip-flops), clock estimate met by 17 ps, 11 min 15 s with `JOBS=2` on a shared machine | `make synth-layout` |
 | Synthesized netlist at the layout size, one top-level test (`classify`, seed 3) | passes | PASS, exit 0, with the figures and cycle count (93,465) of the RTL run `make top-layout-classify`, 1,032 s with 2 threads | `make gate-level-test` |
 | Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known in each of 2,158 cycles after the test's two resets (the first from X) and in the 15 cycles of reset, 67 s; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 43 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
@@ -301,11 +301,10 @@ Weaknesses found by tests, probes or reasoning:
   (`first_cycle`, one round). The X-start check samples the outputs at each
   falling clock edge of a zero-delay run, so it sees no glitch and no
   timing, and the RTL units' own assertions are not part of the netlist.
-- The layout build took 425,353 standard cells against 457,260 at the full
-  size (`make synth-layout`, `make synth`) before the miss tracker's keys
-  moved to its key store, and has not been measured since. Only the rule
-  and bucket counts differ between the two sizes, and the miss tracker, the
-  reorder windows and the packet buffer keep their full size.
+- The layout build takes 351,029 standard cells against 372,573 at the full
+  size (`make synth-layout`, `make synth`). Only the rule and bucket counts
+  differ between the two sizes, and the miss tracker, the reorder windows
+  and the packet buffer keep their full size.
 - Insert answers are given in order, so under the evict policy every insert
   behind an evicting one waits for the eviction (a bucket read, a lock, a
   re-read and a delete per occupant). The insert rate of a full table under
