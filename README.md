@@ -44,9 +44,14 @@ on one 575 MHz clock with 256-bit streams.
 - ACL engine with 68 4-bit slices, port-range interval rows and two policy
   generations; a policy loader that stages rules over AXI4-Lite, builds
   fresh or edited sets in idle ACL cycles, and commits between two lookups.
-- Per-zone token buckets and random refusal at admission.
+- Per-zone token buckets and random refusal at admission, and the refuse,
+  evict and random-refusal overflow policies.
+- A sweeper on spare bank cycles: aging of every state at its own timeout,
+  eviction of the oldest idle connection, the commit walk (keep with the
+  retired-rule counter, or revalidate with one ACL lookup in 64), and the
+  flush walk, each under the tracker's lock.
 - Per-port frame, byte and drop-reason counters, per-rule packet and byte
-  counters, create and deny event records.
+  counters, create, delete and deny event records.
 
 The specification is [doc/interface.rst](doc/interface.rst), the registers
 are in [doc/registers.rst](doc/registers.rst) and the C header in
