@@ -32,7 +32,8 @@ class vfw_sweep_tests extends vfw_lookup_tests;
   bit             monitor_on;
 
   static function bit owns(string name);
-    return name inside {"token_bucket", "overflow", "aging_states", "commit_revalidate",
+    return name inside {"token_bucket", "overflow", "aging_states", "aging_refresh",
+                        "commit_revalidate",
                         "commit_retired", "commit_flood", "flush_events", "reset_walk",
                         "flow_cases"};
   endfunction
@@ -57,6 +58,7 @@ class vfw_sweep_tests extends vfw_lookup_tests;
       "token_bucket":      token_bucket();
       "overflow":          overflow();
       "aging_states":      aging_states();
+      "aging_refresh":     aging_refresh();
       "commit_revalidate": commit_revalidate();
       "commit_retired":    commit_retired();
       "commit_flood":      commit_flood();
@@ -456,6 +458,11 @@ class vfw_sweep_tests extends vfw_lookup_tests;
              ways, sweep.conn_limit, admitted_total, evicted);
     // A test that evicted nothing has not exercised the policy
     if (evicted == 0) env.fail("no connection was evicted past the table size");
+    // Every flow here is IPv4 and nothing else deletes, so each eviction
+    // frees one way of its insert's buckets, which the insert's retry or a
+    // later insert must take (interface section 7.10)
+    if (admitted_total < evicted)
+      env.fail($sformatf("%0d new flows admitted against %0d evictions", admitted_total, evicted));
     foreach (hot[i]) if (!sweep.conns.exists(frame_key(hot[i])))
       env.fail($sformatf("hot connection %s was deleted", hot[i].describe()));
   endtask
@@ -664,72 +671,130 @@ class vfw_sweep_tests extends vfw_lookup_tests;
   // Flow-state model cases 2.4 and 2.5
   // ==========================================================================
 
-  // 2.4 An in-window ACK swept across the sweeper's visit of an idle
-  // established connection. A first round measures the visit after the
-  // last frame; the later rounds send the ACK at offsets around it. The
-  // connection either survives and keeps forwarding, or was deleted before
-  // the ACK, which then finds no connection.
-  task flow_case_aging();
-    int unsigned    timeout_ticks = 40;
-    longint         visit;
-    int             survived = 0;
-    int             deleted = 0;
-    string          key;
+  // 2.4 An in-window ACK of an idle established connection, sent at idle
+  // times that run across its timeout, each on a key of its own. The
+  // sweeper's visit is not placed. Interface section 7.10 gives what holds
+  // whatever its cycle: an ACK sent within the timeout leaves, one sent
+  // later either leaves or finds no connection, a connection whose ACK left
+  // survives and its next ACK leaves too, one that found none was deleted
+  // as idle, and every connection left idle is deleted within one pass
+  // plus its timeout. A connection refreshed within its timeout survives
+  // while a companion left idle is deleted twice, because the sweeper reads
+  // every bucket in turn and so visits the refreshed one in between.
+  localparam int unsigned CaseAgingTimeout = 40;
+  localparam int          CaseAgingRounds  = 18;
+
+  int case_survived;
+  int case_deleted;
+  int case_running;
+
+  task case_open(bit [15:0] a_port, output vfw_frame last);
+    send_spaced(key0(1, 8'h02, 1000, 0, 0, a_port));
+    send_spaced(key0(0, 8'h12, 9000, 1001, 0, a_port));
+    last = key0(1, 8'h10, 1001, 9001, 0, a_port);
+    send_spaced(last);
+  endtask
+
+  // One key: opened, left idle for the given cycles, then an ACK
+  task case_probe(int round, longint idle);
+    bit [15:0]      a_port = 16'(1100 + round);
+    string          key = frame_key(key0(1, 8'h10, 1001, 9001, 0, a_port));
+    vfw_frame       last, probe, second;
     bit             found;
     vfw_tb_delete_t record;
-    vfw_frame       probe;
+    case_open(a_port, last);
+    while (env.cif.cycle < last.first_cycle + idle) env.cycles(1);
+    probe = key0(1, 8'h10, 1001, 9001, 0, a_port);
+    env.send(0, probe);
+    env.cycles(150);
+    if (left(probe)) begin
+      case_survived++;
+      sweep.refresh_open.delete(key);
+      second = key0(1, 8'h10, 1001, 9001, 0, a_port);
+      env.send(0, second);
+      env.cycles(150);
+      if (!left(second))
+        env.fail($sformatf("idle %0d: second ACK after a forwarded one did not leave", idle));
+      if (deletes_of(key, last.first_cycle, second.first_cycle + 150) != 0)
+        env.fail($sformatf("idle %0d: delete record although the ACK was forwarded", idle));
+      wait_deleted(key, second.first_cycle, aging_limit(CaseAgingTimeout), found, record);
+    end else begin
+      case_deleted++;
+      wait_deleted(key, last.first_cycle, aging_limit(CaseAgingTimeout), found, record);
+    end
+    if (!found) env.fail($sformatf("idle %0d: key not aged within one pass of its timeout", idle));
+    else if (record.reason != DELETE_IDLE)
+      env.fail($sformatf("idle %0d: delete reason %s", idle, record.reason.name()));
+    else
+      $display("FLOW_CASE: ACK after %0d idle cycles %s, idle delete %0d cycles after the last accepted frame",
+               idle, left(probe) ? "forwarded" : "found no connection",
+               record.cycle - (left(probe) ? second.first_cycle : last.first_cycle));
+    case_running--;
+  endtask
+
+  task flow_case_aging();
+    longint         timeout_cycles;
+    bit [15:0]      kept_port = 16'd1200;
+    bit [15:0]      companion_port = 16'd1201;
+    string          kept, companion;
+    vfw_frame       last;
+    vfw_frame       refreshes[$];
+    bit             found;
+    bit             refreshing = 1;
+    vfw_tb_delete_t first_delete, second_delete;
     start_monitor();
     set_tick(8);
     set_all_timeouts(TimeoutMax);
-    set_timeout(TIMEOUT_EST, timeout_ticks);
-    probe = key0(1, 8'h10, 1001, 9001);
-    key   = frame_key(probe);
+    set_timeout(TIMEOUT_EST, CaseAgingTimeout);
+    timeout_cycles = longint'(CaseAgingTimeout) * sweep.tick_divider;
+    kept      = frame_key(key0(1, 8'h10, 1001, 9001, 0, kept_port));
+    companion = frame_key(key0(1, 8'h10, 1001, 9001, 0, companion_port));
 
-    key0_established(1000, 9000);
-    resolve_all();
-    visit = env.cif.cycle;
-    wait_deleted(key, visit, aging_limit(timeout_ticks), found, record);
-    if (!found) begin
-      env.fail("key 0 did not age");
-      return;
-    end
-    visit = record.cycle - last_item(0).frame.first_cycle;
-    $display("FLOW_CASE: key 0 aged %0d cycles after its last frame", visit);
-
-    for (int offset = -24; offset <= 24; offset += 3) begin
-      vfw_frame first, second;
-      longint   established_at;
-      key0_established(1000, 9000);
-      resolve_all();
-      established_at = last_item(0).frame.first_cycle;
-      while (env.cif.cycle < established_at + visit + offset - 1) env.cycles(1);
-      first = key0(1, 8'h10, 1001, 9001);
-      env.send(0, first);
-      env.cycles(150);
-      if (left(first)) begin
-        survived++;
-        sweep.refresh_open.delete(key);
-        second = key0(1, 8'h10, 1001, 9001);
-        env.send(0, second);
-        env.cycles(150);
-        if (!left(second))
-          env.fail($sformatf("offset %0d: second ACK after a forwarded one did not leave",
-                             offset));
-        if (deletes_of(key, established_at, second.first_cycle + 150) != 0)
-          env.fail($sformatf("offset %0d: delete event after the first ACK was forwarded",
-                             offset));
-      end else begin
-        deleted++;
-        expect_last(0, ACT_DROP, DROP_TCP_NO_CONN, $sformatf("ACK at offset %0d", offset));
+    // Refreshed connection against a companion deleted twice
+    case_open(kept_port, last);
+    fork
+      while (refreshing) begin
+        vfw_frame f;
+        env.cycles(int'(timeout_cycles / 2));
+        if (!refreshing) break;
+        f = key0(1, 8'h10, 1001, 9001, 0, kept_port);
+        refreshes.push_back(f);
+        env.send(0, f);
       end
-      wait_deleted(key, established_at, aging_limit(timeout_ticks), found, record);
-      if (!found) env.fail($sformatf("offset %0d: key 0 never aged", offset));
-      if (found && record.reason != DELETE_IDLE)
-        env.fail($sformatf("offset %0d: delete reason %s", offset, record.reason.name()));
-      env.cycles(40);
+    join_none
+    case_open(companion_port, last);
+    wait_deleted(companion, last.first_cycle, aging_limit(CaseAgingTimeout), found, first_delete);
+    if (found) begin
+      case_open(companion_port, last);
+      wait_deleted(companion, last.first_cycle, aging_limit(CaseAgingTimeout), found,
+                   second_delete);
     end
-    $display("FLOW_CASE: 2.4 over 17 offsets, connection survived %0d, deleted first %0d",
-             survived, deleted);
+    refreshing = 0;
+    env.cycles(200);
+    if (!found) env.fail("the idle companion was not deleted twice within one pass of its timeout");
+    foreach (refreshes[i]) if (!left(refreshes[i]))
+      env.fail($sformatf("refreshing ACK %0d of the kept key did not leave", i));
+    if (deletes_of(kept, 0, env.cif.cycle) != 0)
+      env.fail("the refreshed key was deleted");
+    if (found)
+      $display("FLOW_CASE: refreshed key kept over %0d ACKs while the companion was deleted at %0d and %0d",
+               refreshes.size(), first_delete.cycle, second_delete.cycle);
+
+    // ACKs at idle times across the timeout, keys started 400 cycles apart
+    for (int round = 0; round < CaseAgingRounds; round++) begin
+      longint idle = (round < 4) ? timeout_cycles - 192 + 32 * round :
+                                   timeout_cycles + 311 * (round - 3);
+      case_running++;
+      fork
+        automatic int     r = round;
+        automatic longint i = idle;
+        case_probe(r, i);
+      join_none
+      env.cycles(400);
+    end
+    wait (case_running == 0);
+    $display("FLOW_CASE: 2.4 over %0d idle times, connection survived %0d, deleted first %0d",
+             CaseAgingRounds, case_survived, case_deleted);
     collect_failures();
   endtask
 
@@ -802,6 +867,158 @@ class vfw_sweep_tests extends vfw_lookup_tests;
     if (sweep.deletes_by_reason[DELETE_EVICT] == 0)
       env.fail("no connection was evicted in the 17 rounds");
     collect_failures();
+  endtask
+
+  // ==========================================================================
+  // A flow refreshed as the sweeper reads it (interface section 7.10)
+  // ==========================================================================
+
+  // Each key is opened and left idle so that it has just passed its timeout
+  // when the sweeper next reads its bucket, and an ACK of it is sent at an
+  // offset from that read. The read's cycle is predicted from the key's own
+  // earlier delete records, one pass apart. The specification re-reads the
+  // connection under the sweeper's lock and deletes it only if still idle,
+  // but gives no port-visible cycle that separates a refreshing ACK from one
+  // that waits for the delete. Both outcomes are therefore accepted and
+  // counted by offset: an ACK that left must leave the connection alive,
+  // so that its next ACK leaves as well and no delete record comes before
+  // that, and an ACK that found no connection must follow an idle delete.
+  localparam int RefreshKeys     = 16;
+  localparam int RefreshRounds   = 4;
+  localparam int RefreshEarliest = -48;
+  localparam int RefreshSpan     = 64;
+  // Cycles from the sweeper's read to its delete record at the port, taken
+  // as at most this when a key is made idle before the read
+  localparam int RefreshRecordLag = 48;
+
+  int refresh_kept[int];
+  int refresh_lost[int];
+  int refresh_running;
+  int refresh_late;
+  // ACKs that found no connection although their first beat came before
+  // the delete record, so that they met the sweeper's operation
+  int refresh_waited;
+
+  task refresh_key(int index);
+    bit [15:0]      a_port = 16'(1300 + index);
+    string          key = frame_key(key0(1, 8'h10, 1001, 9001, 0, a_port));
+    longint         timeout_cycles = longint'(sweep.timeout[TIMEOUT_EST]) * sweep.tick_divider;
+    longint         first_record, last_record, pass;
+    int             passes;
+    vfw_frame       last;
+    bit             found;
+    vfw_tb_delete_t record;
+
+    // Two idle deletes one pass apart
+    case_open(a_port, last);
+    wait_deleted(key, last.first_cycle, aging_limit(sweep.timeout[TIMEOUT_EST]), found, record);
+    if (found) begin
+      first_record = record.cycle;
+      case_open(a_port, last);
+      wait_deleted(key, last.first_cycle, aging_limit(sweep.timeout[TIMEOUT_EST]), found, record);
+    end
+    if (!found) begin
+      env.fail($sformatf("key %0d not aged within one pass of its timeout", index));
+      refresh_running--;
+      return;
+    end
+    last_record = record.cycle;
+    passes = 1;
+    pass = last_record - first_record;
+
+    for (int round = 0; round < RefreshRounds; round++) begin
+      int       offset = RefreshEarliest + (index * 7 + round * RefreshKeys * 7) % RefreshSpan;
+      longint   visit = last_record + pass;
+      longint   open_at = visit - RefreshRecordLag - timeout_cycles - 3 * sweep.tick_divider;
+      vfw_frame syn, reply, probe, second;
+      bit       kept;
+
+      // The handshake ends at open_at
+      while (env.cif.cycle < open_at - 160) env.cycles(1);
+      syn = key0(1, 8'h02, 1000, 0, 0, a_port);
+      send_spaced(syn);
+      send_spaced(key0(0, 8'h12, 9000, 1001, 0, a_port));
+      while (env.cif.cycle < open_at) env.cycles(1);
+      last = key0(1, 8'h10, 1001, 9001, 0, a_port);
+      env.send(0, last);
+      while (env.cif.cycle < visit + offset) env.cycles(1);
+      probe = key0(1, 8'h10, 1001, 9001, 0, a_port);
+      env.send(0, probe);
+      env.cycles(150);
+      kept = left(probe);
+      if (kept) begin
+        refresh_kept[offset]++;
+        sweep.refresh_open.delete(key);
+        second = key0(1, 8'h10, 1001, 9001, 0, a_port);
+        env.send(0, second);
+        env.cycles(150);
+        if (!left(second))
+          env.fail($sformatf("key %0d offset %0d: ACK after a forwarded one did not leave", index,
+                             offset));
+        if (deletes_of(key, last.first_cycle, second.first_cycle + 150) != 0)
+          env.fail($sformatf("key %0d offset %0d: delete record although its ACK was forwarded",
+                             index, offset));
+        wait_deleted(key, second.first_cycle, aging_limit(sweep.timeout[TIMEOUT_EST]), found,
+                     record);
+        passes += 2;
+      end else begin
+        refresh_lost[offset]++;
+        wait_deleted(key, last.first_cycle, aging_limit(sweep.timeout[TIMEOUT_EST]), found,
+                     record);
+        passes += 1;
+      end
+      if (!found) begin
+        env.fail($sformatf("key %0d offset %0d: no idle delete within one pass of its timeout",
+                           index, offset));
+        break;
+      end
+      if (record.reason != DELETE_IDLE)
+        env.fail($sformatf("key %0d: delete reason %s", index, record.reason.name()));
+      if (!kept && record.cycle > probe.first_cycle) refresh_waited++;
+      if (record.cycle < visit - pass / 2 || record.cycle > visit + pass / 2 + (kept ? pass : 0))
+        refresh_late++;
+      last_record = record.cycle;
+      pass = (last_record - first_record) / passes;
+    end
+    refresh_running--;
+  endtask
+
+  task aging_refresh();
+    bit ok;
+    int kept = 0;
+    int lost = 0;
+    int both = 0;
+    stateful_setup(ok);
+    if (!ok) return;
+    set_tick(8);
+    set_all_timeouts(TimeoutMax);
+    set_timeout(TIMEOUT_EST, 40);
+    for (int k = 0; k < RefreshKeys; k++) begin
+      refresh_running++;
+      fork
+        automatic int index = k;
+        refresh_key(index);
+      join_none
+      env.cycles(300);
+    end
+    wait (refresh_running == 0);
+    for (int offset = RefreshEarliest; offset < RefreshEarliest + RefreshSpan; offset++) begin
+      int k = refresh_kept.exists(offset) ? refresh_kept[offset] : 0;
+      int l = refresh_lost.exists(offset) ? refresh_lost[offset] : 0;
+      if (k + l == 0) continue;
+      kept += k;
+      lost += l;
+      if (k > 0 && l > 0) both++;
+      $display("AGING: offset %0d from the predicted record, ACK forwarded %0d, found no connection %0d",
+               offset, k, l);
+    end
+    $display("AGING: %0d ACKs around the sweeper's read forwarded with the connection kept, %0d found it deleted (%0d of them begun before its delete record), %0d offsets saw both, %0d records over half a pass from the prediction",
+             kept, lost, refresh_waited, both, refresh_late);
+    if (kept == 0 || lost == 0)
+      env.fail("the ACKs did not fall on both sides of the sweeper's read");
+    resolve_all();
+    finish_traffic();
+    check_occupancy("after the refresh race");
   endtask
 
   // ==========================================================================
