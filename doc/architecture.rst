@@ -245,8 +245,10 @@ spare (``make synth``).
 
 The standard cells of each unit are given in the following table, from a
 build that keeps the unit names in the netlist (``make synth-units``). Its
-total of 375,742 cells is 0.9 % above the flat build of ``make synth``
-(372,573), against the cap of 400,000. Two units count both ports.
+total of 375,742 cells is 0.9 % above the flat build of ``make synth`` on
+the same tree (372,573), against the cap of 400,000. The table was not
+rebuilt after the sweeper was split into four modules, after which the flat
+build gives 373,196 cells. Two units count both ports.
 
 =============================================== ============ ===============
 Unit                                            Cells        Flip-flops

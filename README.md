@@ -100,9 +100,9 @@ full configuration unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,190 cycles (all 255 committed by cycle 303,205) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 372,573 (74,279 flip-flops) | `make synth` |
+| Standard cells, whole engine | 400,000 | 373,196 (74,279 flip-flops) | `make synth` |
 | SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 45 ps | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 52 ps | `make synth` |
 | Standard cells, ACL engine alone | (part of the cap) | 29,298 (4,228 flip-flops) | `make synth-acl` |
 | Standard cells, lookup core alone, every module kept | (part of the cap) | 125,597 (25,457 flip-flops), 51,936 of them in the miss tracker | `make synth-lookup` |
 | Clock, slow corner, synthesis estimate, lookup core alone | 575 MHz | missed by 298 ps, on the path to its own `lookup_valid` port (see the known issues) | `make synth-lookup` |
@@ -179,7 +179,7 @@ Targets not met:
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
   less than a fifth of their register files.
-- The whole engine meets 575 MHz by the synthesis estimate with 45 ps to
+- The whole engine meets 575 MHz by the synthesis estimate with 52 ps to
   spare (`make synth`), but the estimate has moved by tens of picoseconds
   with changes outside the path that sets it.
 
@@ -355,7 +355,7 @@ Weaknesses found by tests, probes or reasoning:
   (`first_cycle`, one round). The X-start check samples the outputs at each
   falling clock edge of a zero-delay run, so it sees no glitch and no
   timing, and the RTL units' own assertions are not part of the netlist.
-- The layout build takes 351,029 standard cells against 372,573 at the full
+- The layout build takes 351,029 standard cells against 373,196 at the full
   size (`make synth-layout`, `make synth`). Only the rule and bucket counts
   differ between the two sizes, and the miss tracker, the reorder windows
   and the packet buffer keep their full size.
