@@ -127,6 +127,22 @@ package vfw_sweep_pkg;
   // the retired-rule counter. A no-match decision carries rule 0.
   localparam logic [RuleBits-1:0] RetiredRule = '1;
 
+  // A direction's decision under a new generation, with its rule retired
+  // when it left that generation
+  function automatic vfw_dir_decision_t retag_decision(input vfw_dir_decision_t decision,
+                                                       input logic generation, input logic retired);
+    vfw_dir_decision_t result;
+    result = decision;
+    if (decision.valid) begin
+      result.generation = generation;
+      if (retired) begin
+        result.rule_valid = 1'b0;
+        result.rule       = RetiredRule;
+      end
+    end
+    return result;
+  endfunction
+
   // ==========================================================================
   // Helpers
   // ==========================================================================

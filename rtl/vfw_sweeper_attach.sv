@@ -29,20 +29,6 @@ module vfw_sweeper_attach
   assign doom = same_rule && attach.doom;
   assign write = same_rule && !attach.doom;
 
-  function automatic vfw_dir_decision_t retag(input vfw_dir_decision_t decision,
-                                              input logic generation, input logic retired);
-    vfw_dir_decision_t result;
-    result = decision;
-    if (decision.valid) begin
-      result.generation = generation;
-      if (retired) begin
-        result.rule_valid = 1'b0;
-        result.rule       = RetiredRule;
-      end
-    end
-    return result;
-  endfunction
-
   always_comb begin
     vfw_dir_decision_t lower;
     vfw_dir_decision_t upper;
@@ -65,8 +51,8 @@ module vfw_sweeper_attach
 
       // Retag, with rules that left the generation retired
     end else if (slot.decision_entry) begin
-      next.lower_dir = vfw_dir_state_t'(retag(lower, attach.generation, attach.retire[0]));
-      next.upper_dir = vfw_dir_state_t'(retag(upper, attach.generation, attach.retire[1]));
+      next.lower_dir = vfw_dir_state_t'(retag_decision(lower, attach.generation, attach.retire[0]));
+      next.upper_dir = vfw_dir_state_t'(retag_decision(upper, attach.generation, attach.retire[1]));
     end else if (attach.retire[0]) begin
       next.rule_valid = 1'b0;
       next.rule       = RetiredRule;

@@ -43,20 +43,6 @@ module vfw_sweeper_slot
     return (32'(rule) < CFG.rules) && members[rule[RuleIndexBits-1:0]];
   endfunction
 
-  function automatic vfw_dir_decision_t retag_direction(
-      input vfw_dir_decision_t decision, input logic new_generation, input logic retired);
-    vfw_dir_decision_t next;
-    next = decision;
-    if (decision.valid) begin
-      next.generation = new_generation;
-      if (retired) begin
-        next.rule_valid = 1'b0;
-        next.rule       = RetiredRule;
-      end
-    end
-    return next;
-  endfunction
-
   // ==========================================================================
   // Confirmation under the lock
   // ==========================================================================
@@ -89,8 +75,8 @@ module vfw_sweeper_slot
     retagged = again;
     retagged.generation = generation;
     if (again.decision_entry) begin
-      retagged.lower_dir = vfw_dir_state_t'(retag_direction(lower_decision, generation, retire[0]));
-      retagged.upper_dir = vfw_dir_state_t'(retag_direction(upper_decision, generation, retire[1]));
+      retagged.lower_dir = vfw_dir_state_t'(retag_decision(lower_decision, generation, retire[0]));
+      retagged.upper_dir = vfw_dir_state_t'(retag_decision(upper_decision, generation, retire[1]));
     end else if (again.rule_valid && !member(again.rule)) begin
       retagged.rule_valid = 1'b0;
       retagged.rule       = RetiredRule;
