@@ -1,0 +1,76 @@
+# ============================================================================
+# pnr.mk : unit layouts by gatesyn, laypnr and eqcheck
+# ============================================================================
+
+# Each unit is synthesized at the layout size by gatesyn, placed and routed
+# by laypnr under the stock OpenROAD-flow-scripts, and its routed netlist is
+# proved equal to its RTL by eqcheck. The layout config and the unit list
+# stay in pnr/. These targets run outside CI.
+
+include pnr/units.mk
+
+PNR_BUILD  := $(BUILD)/pnr
+PNR_CORES  ?= 3
+PNR_CONFIG := $(abspath pnr/config.mk)
+LAYPNR_EXE ?= $(shell command -v $(LAYPNR))
+
+# The equivalence proof takes the slow corner's cells, which hold the same
+# functions as the fast corner's
+PNR_EQ_LIBS := $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+
+# Flags of a unit's top parameters
+pnr_params = $(foreach p,$(PNR_PARAMS_$(1)),-G $(p))
+
+# ============================================================================
+# One unit
+# ============================================================================
+
+# $(call pnr_unit,UNIT): synthesis, layout, equivalence and the figures. The
+# equivalence checker runs in the unit's eq folder, with its inputs in eq/in.
+define pnr_unit
+rm -rf $(PNR_BUILD)/$(1)
+mkdir -p $(PNR_BUILD)/$(1)/eq/in
+date +%s > $(PNR_BUILD)/$(1)/start.txt
+VFW_SDC_UNIT=1 $(GATESYN) --top vfw_$(1) -D VFW_LAYOUT $(call pnr_params,$(1)) \
+  $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc \
+  --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+  --dont-use 'SDF*' --dont-use 'ICG*' --threads $(PNR_CORES) \
+  --stages $(PNR_BUILD)/$(1)/eq/in/stages \
+  -o $(PNR_BUILD)/$(1)/eq/in/synth.v -f $(MACRO_F) -f $(RTL_F) \
+  > $(PNR_BUILD)/$(1)/synth.log 2>&1
+$(GATESYN) ref --top vfw_$(1) -D VFW_LAYOUT $(call pnr_params,$(1)) \
+  $(foreach f,$(PNR_EQ_LIBS),--lib $(f)) $(SYNTH_BOXES) \
+  -o $(PNR_BUILD)/$(1)/eq/in/ref.v --findings $(PNR_BUILD)/$(1)/eq/ref.findings \
+  -f $(MACRO_F) -f $(RTL_F) > $(PNR_BUILD)/$(1)/ref.log 2>&1
+date +%s > $(PNR_BUILD)/$(1)/synth_end.txt
+-env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PNR_CONFIG) UNIT=$(1) \
+  PNR_NETLIST=$(abspath $(PNR_BUILD)/$(1)/eq/in/synth.v) \
+  WORK_HOME=$(abspath $(PNR_BUILD)/$(1)/flow) \
+  OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) \
+  PRE_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl) finish \
+  > $(PNR_BUILD)/$(1)/flow.log 2>&1; echo $$? > $(PNR_BUILD)/$(1)/flow_rc.txt
+date +%s > $(PNR_BUILD)/$(1)/flow_end.txt
+-cp $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base/6_final.v $(PNR_BUILD)/$(1)/eq/in/routed.v
+python3 tools/pnr_job.py --top vfw_$(1) --libs "$(PNR_EQ_LIBS)" \
+  --threads $(PNR_CORES) -o $(PNR_BUILD)/$(1)/eq/job.yaml
+-cd $(abspath $(PNR_BUILD)/$(1)/eq) && $(EQCHECK) --config job.yaml \
+  > ../eq.log 2>&1; echo $$? > ../eq_rc.txt
+date +%s > $(PNR_BUILD)/$(1)/eq_end.txt
+python3 tools/pnr_figures.py $(PNR_BUILD)/$(1) $(1)
+endef
+
+PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))
+
+.PHONY: pnr pnr-table $(PNR_TARGETS)
+$(PNR_TARGETS): pnr-%:
+	$(call pnr_unit,$*)
+
+# Every unit in turn, one flow at a time; the table lists each unit's
+# figures and fails if any unit did
+pnr:
+	$(foreach unit,$(PNR_UNITS),$(MAKE) pnr-$(unit) || true;)
+	python3 tools/pnr_figures.py --table $(PNR_BUILD) $(PNR_UNITS)
+
+pnr-table:
+	python3 tools/pnr_figures.py --table $(PNR_BUILD) $(PNR_UNITS)
