@@ -13,6 +13,7 @@ TOP     := vfw_top
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 UNIT_TESTS :=
 TOP_TESTS  :=
