@@ -147,7 +147,7 @@ def table(build_dir, units):
     for unit in units:
         figures = read_figures(os.path.join(build_dir, unit))
         if figures is None:
-            print("| %s | not run |%s" % (unit, " |" * 12 + " FAIL |"))
+            print("| %s | not run |%s" % (unit, " |" * 11 + " FAIL |"))
             failed = True
             continue
         if figures.get("verdict") != "pass":
@@ -163,10 +163,13 @@ def table(build_dir, units):
         seconds = "-"
         if "synth_s" in figures:
             seconds = "%d" % sum(int(figures[k]) for k in ("synth_s", "flow_s", "eq_s"))
-        print("| %s | %s | %s | %s | %s%% | %s | %s | %s | %s | %s | %s | %s | %s |" % (
+        utilization = cell(figures, "utilization_pct", "%.0f")
+        if utilization != "-":
+            utilization += "%"
+        print("| %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s |" % (
             unit, cell(figures, "cells", "%.0f"), cell(figures, "macros", "%.0f"), area,
-            cell(figures, "utilization_pct", "%.0f"), slack[0], slack[1], slack[2], slack[3],
-            cell(figures, "unrouted_nets", "%.0f"), cell(figures, "drc"), figures.get("eq"),
+            utilization, slack[0], slack[1], slack[2], slack[3],
+            cell(figures, "unrouted_nets", "%.0f"), cell(figures, "drc", "%.0f"), figures.get("eq"),
             seconds, figures.get("verdict")))
     return 1 if failed else 0
 
