@@ -37,7 +37,14 @@ PNR_MACROS := $(sort $(shell grep -o -w 'fake\(ram\|regfile\)[0-9a-z_]*' $(PNR_N
 export ADDITIONAL_LEFS  = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Units whose register files face each other across a narrow channel get a
+# wider halo, because their edge pins could not all be reached there
+PNR_HALO_DEFAULT       := 2 2
+PNR_HALO_lookup_queues := 6 6
+PNR_HALO_pkt_buf       := 6 6
+
+export MACRO_PLACE_HALO = $(or $(PNR_HALO_$(UNIT)),$(PNR_HALO_DEFAULT))
 
 # ============================================================================
 # Floorplan and placement
@@ -49,7 +56,7 @@ export MACRO_PLACE_HALO = 2 2
 PNR_UTILIZATION_DEFAULT := 45
 PNR_UTILIZATION_pkt_buf       := 30
 PNR_UTILIZATION_acl           := 30
-PNR_UTILIZATION_events        := 25
+PNR_UTILIZATION_events        := 18
 PNR_UTILIZATION_counters      := 30
 PNR_UTILIZATION_rule_counters := 30
 PNR_UTILIZATION_conn_table_bank := 30
@@ -80,3 +87,11 @@ export HOLD_SLACK_MARGIN    = 10
 export SETUP_SLACK_MARGIN   = 0
 export TNS_END_PERCENT      = 100
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_DIR)/unit_report.tcl)
+
+# Units whose ports write RAM macros directly get a second hold repair after
+# the clock tree
+PNR_HOLD_UNITS := conn_table_bank
+
+ifneq ($(filter $(UNIT),$(PNR_HOLD_UNITS)),)
+export POST_CTS_TCL = $(abspath $(PNR_DIR)/hold_repair.tcl)
+endif
