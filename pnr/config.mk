@@ -37,14 +37,7 @@ PNR_MACROS := $(sort $(shell grep -o -w 'fake\(ram\|regfile\)[0-9a-z_]*' $(PNR_N
 export ADDITIONAL_LEFS  = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-
-# Units whose register files face each other across a narrow channel get a
-# wider halo, because their edge pins could not all be reached there
-PNR_HALO_DEFAULT       := 2 2
-PNR_HALO_lookup_queues := 6 6
-PNR_HALO_pkt_buf       := 6 6
-
-export MACRO_PLACE_HALO = $(or $(PNR_HALO_$(UNIT)),$(PNR_HALO_DEFAULT))
+export MACRO_PLACE_HALO = 2 2
 
 # ============================================================================
 # Floorplan and placement
