@@ -73,6 +73,20 @@ against the current state and the next-state select, so it fits one cycle
 and an update can be forwarded to the next segment of the same connection in
 the following cycle.
 
+The miss tracker keeps one entry per key in flight, 64 at full size. Each
+entry holds a 32-bit tag folded from its key, and a lookup or sweeper lock
+request compares its own tag with those of all live entries in one cycle.
+Live entries never share a tag in this compare, so it finds at most one
+candidate, whose key is read in the same cycle from a key store of five
+register-file macros of 64 x 64. The next cycle confirms the full key and
+decides the outcome. An entry allocated while another live entry of a
+different key holds its tag keeps its whole key in one of two spill slots,
+which are compared in full, and it is released as soon as it is idle so that
+the slot is free for the next shared tag. The entry allocated in the cycle of
+a compare is found by a full compare against the key being allocated. The
+bucket reads of new entries take their keys from the same store, in the
+cycles in which no compare reads a candidate.
+
 The connection table takes lookup reads on two ports, one per bank half,
 inserts on a third and other operations on a fourth. Each bank serves one
 operation per cycle, with inserts first, then lookup reads, then other
@@ -94,6 +108,13 @@ the lock request, because under a flood they wait for the walk's share of
 the ACL, and frames of a locked key would wait with them. Scan answers that arrive while the bucket
 register is busy send their cursor back to that bucket, so no bucket is
 skipped.
+
+The sweeper is split into three modules. ``vfw_sweeper_scan`` holds both
+cursors, the aging schedule and the scan answers. ``vfw_sweeper_action``
+holds the bucket register, the action sequence with the slot decisions of
+``vfw_sweeper_slot``, and the table request register, which a scan read
+takes whenever the action stage leaves it free. ``vfw_sweeper_events``
+sends the delete events.
 
 The sweeper's table operations share the table's fourth port behind the
 write-backs of the state stage. Its revalidating lookups pass a small
@@ -214,7 +235,8 @@ Bucket read places, 64 x 24                     2,944        2 of 32 x 46
 
 The bucket reads waiting in the lookup path are stored under their tracker
 entry, so that the miss tracker never refuses a lookup for want of a read
-place. Their keys take 5 register-file macros of 64 x 64 (20,480 bits).
+place. They read their keys from the tracker's key store, which takes 5
+register-file macros of 64 x 64 (20,480 bits).
 
 The connection table's insert data (4 x 512 bits) is kept in flops,
 because as macros it took 12 register files of 32 x 46 for 2,048 bits. The
@@ -222,29 +244,29 @@ sum stays under the 7,000,000-bit cap of the requirements, with 704 bits to
 spare (``make synth``).
 
 The standard cells of each unit are given in the following table, from a
-build that keeps the unit names in the netlist (``make synth-units``), run
-before the sweeper was connected and before the miss tracker's link reads
-were shared. Its total of 482,940 cells was 2.3 % above the flat build of
-``make synth`` at that time (472,103), against the cap of 400,000. Two
-units count both ports.
+build that keeps the unit names in the netlist (``make synth-units``). Its
+total of 375,742 cells is 0.9 % above the flat build of ``make synth``
+(372,573), against the cap of 400,000. Two units count both ports.
 
 =============================================== ============ ===============
 Unit                                            Cells        Flip-flops
 =============================================== ============ ===============
-Lookup path (``vfw_lookup``)                    247,363      47,825
-of which the miss tracker                       164,511      25,879
-Parsers                                         55,866       12,692
-ACL                                             31,215       4,187
-Policy loader                                   29,318       5,004
-Connection table                                28,111       2,674
-Rule counters                                   20,542       2,299
-Egress units                                    16,821       5,326
-Packet buffer                                   16,661       3,529
-Top level and logic across units                15,113       1
-Flow controller                                 8,101        2,351
-Registers                                       7,368        1,790
-Per-port counters                               3,144        759
-RX gates, host multiplexer, events, reset       3,317        1,050
+Lookup path (``vfw_lookup``)                    103,283      25,357
+of which the miss tracker                       38,510       9,471
+Parsers                                         55,850       12,692
+Connection table                                39,447       7,884
+ACL                                             31,273       4,223
+Top level and logic across units                30,557       0
+Policy loader                                   28,840       5,004
+Egress units                                    17,117       5,326
+Sweeper                                         16,615       2,014
+Packet buffer                                   16,516       3,530
+Rule counters                                   16,394       2,406
+Flow controller                                 8,008        2,351
+Registers                                       5,703        1,673
+Per-port counters                               2,471        550
+RX gates, host multiplexer, events, reset       3,143        1,016
+Eviction sequencer                              525          238
 =============================================== ============ ===============
 
 5. Latency

@@ -251,10 +251,26 @@ class vfw_stats_tests extends vfw_lookup_tests;
 
   task check_traffic_reads();
     int wrong = 0;
+    int tightened = 0;
+    int at_bound = 0;
     foreach (traffic_reads[r]) begin
       longint low, high;
       stats.read_bounds(env.sb, traffic_reads[r].index, traffic_reads[r].bytes,
                         traffic_reads[r].asked, traffic_reads[r].answered, low, high);
+      // Reads whose upper bound the retirement rule lowered, and of those
+      // the ones that returned it
+      if (stats.retire_bounds) begin
+        longint loose_low, loose_high;
+        stats.retire_bounds = 0;
+        stats.read_bounds(env.sb, traffic_reads[r].index, traffic_reads[r].bytes,
+                          traffic_reads[r].asked, traffic_reads[r].answered, loose_low,
+                          loose_high);
+        stats.retire_bounds = 1;
+        if (high < loose_high) begin
+          tightened++;
+          if (traffic_reads[r].value == high) at_bound++;
+        end
+      end
       if (traffic_reads[r].value < low || traffic_reads[r].value > high) begin
         wrong++;
         if (wrong <= 10)
@@ -266,9 +282,14 @@ class vfw_stats_tests extends vfw_lookup_tests;
                    stats.latest_counted(env.sb, traffic_reads[r].index, traffic_reads[r].asked));
       end
     end
-    $display("RULE_COUNTERS: %0d reads during traffic, %0d outside the model's bounds (%s)",
+    $display("RULE_COUNTERS: %0d reads during traffic, %0d outside the model's bounds (%s, %s)",
              traffic_reads.size(), wrong,
-             stats.sent_only ? "frames sent before the read" : "frames released before the read");
+             stats.sent_only ? "frames sent before the read" : "frames released before the read",
+             stats.retire_bounds ? "none that retired after the answer" :
+                                   "any begun before the answer");
+    if (stats.retire_bounds)
+      $display("RULE_COUNTERS: %0d reads with an upper bound lowered by the retirement rule, %0d of them at that bound",
+               tightened, at_bound);
     if (traffic_reads.size() < 20) env.fail("fewer than 20 counter reads during traffic");
   endtask
 
@@ -331,11 +352,14 @@ class vfw_stats_tests extends vfw_lookup_tests;
     int      candidates[$];
     int      frames = plusarg_int("FRAMES", 1500);
     vfw_flow one;
-    // A read includes the frames released before it, which for a frame that
-    // leaves before its last beat is in cannot hold for its bytes. With
-    // +SENT_ONLY=1 only frames whose last TX beat came before the read, and
-    // dropped frames ahead of them, are taken as surely counted.
-    stats.sent_only = plusarg_int("SENT_ONLY", 0) != 0;
+    // A frame counts once its window entry retires (register chapter,
+    // section 4.6), so with +SENT_ONLY=1 only frames whose last TX beat came
+    // before the read, and dropped frames ahead of them, are taken as surely
+    // counted. Without it every frame released before the read is, which
+    // the section does not promise. With +RETIRE=1 a read may not include a
+    // frame that cannot have retired by its answer either.
+    stats.sent_only     = plusarg_int("SENT_ONLY", 0) != 0;
+    stats.retire_bounds = plusarg_int("RETIRE", 0) != 0;
     counter_setup(ok);
     if (!ok) return;
     foreach (flow_slot[i]) candidates.push_back(flow_slot[i]);
@@ -835,6 +859,7 @@ class vfw_stats_tests extends vfw_lookup_tests;
     // buffer and every later one is lost
     env.events.stall_percent = 100;
     flood_syns(floods, order);
+    stats.resolve_creates(env.sb);
     stats.count_expected(required, open);
     env.read(StatsEventDrops, drops);
     env.read(StatsIrqStatus, status);
@@ -864,7 +889,11 @@ class vfw_stats_tests extends vfw_lookup_tests;
       if (!first_keys.exists(got.key()))
         env.fail($sformatf("held record %0d is %s, not of the first 20 SYNs", r, got.describe()));
     end
-    foreach (stats.expected[i]) stats.expected[i].optional = 1;
+    // Every record past the held ones was lost, so none is required here
+    foreach (stats.expected[i]) begin
+      stats.expected[i].optional = 1;
+      stats.expected[i].frame    = null;
+    end
     env.errors += stats.check_events(env.sb, "held flood");
     events_checked();
 
@@ -882,6 +911,7 @@ class vfw_stats_tests extends vfw_lookup_tests;
     flood_syns(floods, order);
     env.events.stall_percent = 0;
     env.cycles(300);
+    stats.resolve_creates(env.sb);
     begin
       bit [31:0] total;
       stats.count_expected(required, open);
@@ -895,7 +925,10 @@ class vfw_stats_tests extends vfw_lookup_tests;
     end
     env.read(StatsIrqStatus, status);
     if (!status[StatsIrqEventDrop]) env.fail("IRQ_STATUS.event_drop not set again");
-    foreach (stats.expected[i]) stats.expected[i].optional = 1;
+    foreach (stats.expected[i]) begin
+      stats.expected[i].optional = 1;
+      stats.expected[i].frame    = null;
+    end
     env.errors += stats.check_events(env.sb, "half-ready flood");
     events_checked();
     env.check_counters();
@@ -1756,9 +1789,16 @@ class vfw_stats_tests extends vfw_lookup_tests;
   // Frames of connections that a revalidating commit denies
   // ==========================================================================
 
+  // The new set denies every UDP flow. Each frame of a doomed flow is
+  // decided by its connection, dropped as revalidated, or dropped as a miss
+  // of the new set, and the model leaves all three open from the commit to
+  // the flow's delete record (interface sections 7.7 and 8.2). The order
+  // is checked here: once a frame of a flow was dropped, no later frame of
+  // it may leave.
   task drop_revalidated();
     bit      ok;
     vfw_rule rules[$];
+    string   doomed[$];
     hit_setup(ok);
     if (!ok) return;
     env.set_ctrl(0, 1);
@@ -1771,9 +1811,66 @@ class vfw_stats_tests extends vfw_lookup_tests;
       end
     join_none
     env.cycles(500);
+    foreach (env.model.conns[key])
+      if (env.model.conns[key].orig_desc.protocol == ProtoUdp) doomed.push_back(key);
     load_rules(rules, ok);
     env.drain();
     print_outcomes("REVALIDATED");
     reasons_counted("walk", '{DROP_REVALIDATED});
+    check_doomed_order(doomed);
+  endtask
+
+  // Frames of one key on the two ports may reach the lookup in either order
+  // when their first beats lie this close
+  localparam int PortsOrderSlack = 24;
+
+  task check_doomed_order(string keys[$]);
+    bit [31:0] drops;
+    int        records = 0;
+    int        left_total = 0;
+    int        dropped_total = 0;
+    env.read(StatsEventDrops, drops);
+    foreach (keys[k]) begin
+      vfw_sb_item first_drop[Ports];
+      int         count = 0;
+      for (int p = 0; p < Ports; p++)
+        foreach (env.sb.items[p][i]) begin
+          vfw_sb_item e = env.sb.items[p][i];
+          bit         upper;
+          if (env.model.key_of(e.desc, upper) != keys[k]) continue;
+          if (!(e.tx_seen || e.host_seen)) begin
+            if (first_drop[p] == null) first_drop[p] = e;
+            dropped_total++;
+          end else left_total++;
+        end
+      for (int p = 0; p < Ports; p++)
+        foreach (env.sb.items[p][i]) begin
+          vfw_sb_item e = env.sb.items[p][i];
+          bit         upper;
+          if (!(e.tx_seen || e.host_seen) || env.model.key_of(e.desc, upper) != keys[k]) continue;
+          if (first_drop[p] != null && e.seq > first_drop[p].seq)
+            env.fail($sformatf("%s left after the drop of %s, same port", e.frame.describe(),
+                               first_drop[p].frame.describe()));
+          if (first_drop[1 - p] != null &&
+              e.frame.first_cycle > first_drop[1 - p].frame.first_cycle + PortsOrderSlack)
+            env.fail($sformatf("%s left after the drop of %s, other port", e.frame.describe(),
+                               first_drop[1 - p].frame.describe()));
+        end
+      foreach (env.sb.event_log[i]) begin
+        bit [63:0] word[6];
+        for (int w = 0; w < 6; w++) word[w] = env.sb.event_word(env.sb.event_frames[i], w);
+        if (word[0][3:0] == StatsEventDelete && word[0][7:4] == StatsDeleteRevalidate &&
+            env.model.record_key(word) == keys[k])
+          count++;
+      end
+      records += count;
+      if (count > 1) env.fail($sformatf("%0d revalidate delete records of %s", count, keys[k]));
+    end
+    $display("REVALIDATED: %0d doomed flows, %0d of their frames left and %0d dropped, %0d revalidate delete records, EVENT_DROPS %0d",
+             keys.size(), left_total, dropped_total, records, drops);
+    if (keys.size() == 0) env.fail("the commit doomed no flow");
+    if (records + int'(drops) < keys.size())
+      env.fail($sformatf("%0d revalidate delete records and %0d dropped for %0d doomed flows",
+                         records, drops, keys.size()));
   endtask
 endclass

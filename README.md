@@ -44,9 +44,14 @@ on one 575 MHz clock with 256-bit streams.
 - ACL engine with 68 4-bit slices, port-range interval rows and two policy
   generations; a policy loader that stages rules over AXI4-Lite, builds
   fresh or edited sets in idle ACL cycles, and commits between two lookups.
-- Per-zone token buckets and random refusal at admission.
+- Per-zone token buckets and random refusal at admission, and the refuse,
+  evict and random-refusal overflow policies.
+- A sweeper on spare bank cycles: aging of every state at its own timeout,
+  eviction of the oldest idle connection, the commit walk (keep with the
+  retired-rule counter, or revalidate with one ACL lookup in 64), and the
+  flush walk, each under the tracker's lock.
 - Per-port frame, byte and drop-reason counters, per-rule packet and byte
-  counters, create and deny event records.
+  counters, create, delete and deny event records.
 
 The specification is [doc/interface.rst](doc/interface.rst), the registers
 are in [doc/registers.rst](doc/registers.rst) and the C header in
@@ -69,9 +74,10 @@ free page list, the reorder window and the miss tracker's merge) and
 `mutants` (the one-line fault table, `dv/mutants/mutants.tsv`), in about
 13 minutes on eight cores. Other targets: `coverage` (line and branch
 coverage under Verilator), `model` (flow-state protocol models, needs the
-Debian package `rumur`), `synth`, `synth-units`, `synth-acl` and `synth-tcp`
-(synthesis and area reports), `test-top-known-failing` and `mutants-open` (the failing
-checks listed below).
+Debian package `rumur`), `synth`, `synth-layout`, `synth-units`, `synth-acl`
+and `synth-tcp` (synthesis and area reports), `gate-level` (the layout-size
+netlist under the top-level testbench), `test-top-known-failing` and
+`mutants-open` (the failing checks listed below).
 
 ## Measured results
 
@@ -88,23 +94,28 @@ full configuration unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,190 cycles (all 255 committed by cycle 303,205) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 457,260 (89,889 flip-flops) | `make synth` |
+| Standard cells, whole engine | 400,000 | 372,573 (74,279 flip-flops) | `make synth` |
 | SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 60 ps | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 45 ps | `make synth` |
 | Standard cells, ACL engine alone | (part of the cap) | 29,298 (4,228 flip-flops) | `make synth-acl` |
-| Standard cells, lookup core alone, every module kept | (part of the cap) | 240,713 (41,017 flip-flops), 168,703 of them in the miss tracker | `make synth-lookup` |
-| Clock, slow corner, synthesis estimate, lookup core alone | 575 MHz | missed by 17 ps | `make synth-lookup` |
+| Standard cells, lookup core alone, every module kept | (part of the cap) | 125,597 (25,457 flip-flops), 51,936 of them in the miss tracker | `make synth-lookup` |
+| Clock, slow corner, synthesis estimate, lookup core alone | 575 MHz | missed by 298 ps, on the path to its own `lookup_valid` port (see the known issues) | `make synth-lookup` |
 | Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps | `make synth-tcp` |
 | Standard cells, rule counters alone | (part of the cap) | 15,812 (2,407 flip-flops), clock met by 2 ps | `make synth-rule_counters` |
 | Standard cells, register block alone | (part of the cap) | 7,232 (1,674 flip-flops) | `make synth-csr` |
 | Standard cells, per-port counters alone | (part of the cap) | 2,517 (550 flip-flops) | `make synth-counters` |
 | Standard cells, events unit alone | (part of the cap) | 740 (88 flip-flops) | `make synth-events` |
+| Standard cells, whole engine at the layout size (256 rules, 2,048 slots) | none stated (the cap is the full size's) | 351,029 (70,580 flip-flops), clock estimate met by 17 ps, 11 min 15 s with `JOBS=2` on a shared machine | `make synth-layout` |
+| Synthesized netlist at the layout size, one top-level test (`classify`, seed 3) | passes | PASS, exit 0, with the figures and cycle count (93,465) of the RTL run `make top-layout-classify`, 1,032 s with 2 threads | `make gate-level-test` |
+| Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known in each of 2,158 cycles after the test's two resets (the first from X) and in the 15 cycles of reset, 67 s; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 43 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
-| Mutants | killed, at most 2 waived | 39 of 42 killed, 2 waived (M12, M30), 1 open (M29) | `make mutants`, `make mutants-open` |
+| Mutants | killed, at most 2 waived | 45 of 52 killed, 2 waived (M12, M30), 5 open (M29, M63, M65, M71, M73) | `make mutants`, `make mutants-open` |
 
 Synthesis figures are the synthesis tool's estimates before placement. No
-layout has been run (`make pnr` does not exist yet). `make synth` also
+layout has been run (`make pnr` does not exist yet). The gate-level runs use
+the layout size, at which the layout is also to be run, and take the
+synthesized netlist without delays (`tools/README.rst`, section 7). `make synth` also
 prints the largest flip-flop groups by register name, and `make synth-units`
 the cells of each unit, which are given in the architecture document.
 
@@ -125,6 +136,7 @@ selection.
 | Packet buffer lane output entries behind the head | 2 x 8 x 274 | 12 of 32 x 46 |
 | Reorder window fields of the retire report and the host copy | 2 x 64 x (15, 14, 19) | 12 of 32 x 46 |
 | Event records, per-port counters | see the architecture document | 16 of 32 x 46, 1 of 64 x 64 |
+| Miss tracker entry keys | 64 x 301 | 5 of 64 x 64 |
 
 The following stay in flops, because logic reads them in parallel or in
 every cycle, or because a macro would cost more than it saves:
@@ -136,7 +148,7 @@ every cycle, or because a macro would cost more than it saves:
 | Reorder window flags, action, mirror and error bits | read at the head, at the retiring entry and at the copy in one cycle |
 | ACL membership, loader membership and row use | read and copied as whole 256 and 1,024-bit words |
 | ACL search levels 0 to 2 | seven 16-bit entries per field and generation |
-| Lookup path queues and miss tracker keys | compared or selected in parallel (see the known issues) |
+| Lookup path queues, miss tracker key tags and spill slots | compared or selected in parallel |
 | Connection table insert data, 4 x 512 | four entries, which as macros took 12 register files for 2,048 bits |
 
 The SRAM cap leaves room for few more macros (`make synth` reports the
@@ -146,47 +158,108 @@ bits in use).
 
 Features not yet built:
 
-- `make pnr`, the equivalence check of a routed netlist and the gate-level
-  test do not exist.
+- `make pnr` and the equivalence check of a routed netlist do not exist.
+- No full-size netlist is simulated. The gate-level runs take the
+  layout-size netlist, without delays and before layout.
 
 Targets not met:
 
-- The whole engine takes 457,260 standard cells against the cap of
-  400,000 (`make synth`). Most of the excess is in the miss tracker's key
-  registers and their 64-entry key compare, the wait queues and the
-  per-entry reads of the frame records, which are still in flip-flops.
 - SRAM is at its cap (6,999,296 of 7,000,000 bits, `make synth`), so
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
   less than a fifth of their register files.
-- The whole engine meets 575 MHz by the synthesis estimate with 60 ps to
+- The whole engine meets 575 MHz by the synthesis estimate with 45 ps to
   spare (`make synth`), but the estimate has moved by tens of picoseconds
   with changes outside the path that sets it.
 
 Tests and checks that fail now and are kept out of `make ci`:
 
-- `top-flow-case-4`: key 0 ages at the sweeper's visit, which the test
-  cannot place, so an ACK that the case expects to meet a deleted connection
-  meets one that the model still holds, and the test stops on the
-  disagreement between its model and the case.
-- `top-drop-revalidated`: the revalidating walk now looks a connection up
-  before it locks the key and deletes it at once, so the frames the model
-  expects as `revalidated` arrive after the delete and are decided as
-  misses (`acl_deny`). The model's window for `revalidated` drops does not
-  follow that order.
-- `top-rule-counters-release`: a rule counter read misses a frame that began
-  on TX before the read but had not been sent out in full. The register
-  chapter (section 4.6) now counts a frame when its window entry retires,
-  which the passing `top-rule-counters` follows.
 - `make mutants-open`: mutant M29 (the ACL slice cluster bound) survives.
   Since the slice products form one cluster of all 68 slices, the changed
   bound still ends at the last slice, so it is equivalent by argument; an
   equivalence run did not finish in 25 minutes, so it is not proved.
+- `make mutants-open`: mutant M73 (the insert answer sequencer's result
+  registers loaded in every cycle of an open eviction) survives
+  `top-overflow-evict`. The registers take the same values they take at the
+  eviction answer, and are loaded again before every answer, so it is
+  equivalent by argument, not proved.
+- `make mutants-open`: mutant M63 (a keep-mode attach order that clears a
+  stateless entry's lower decision) survives `top-commit-retired`, because
+  no test runs a keep commit over stateless connections that frames hold in
+  the tracker, and the top model does not retag stateless decisions at the
+  walk.
+- `make mutants-open`: mutant M65 (an eviction's retry counted as sent
+  while the insert port is not ready) survives `top-overflow-evict` and
+  `top-flow-case-5`, because neither keeps the insert port busy when a retry
+  is due.
+- `make mutants-open`: mutant M71 (the first generation of a frame that
+  reads the buckets again after the sweeper's release, forced to 0) survives
+  `top-commit-revalidate`. No test drops such a frame without an ACL lookup
+  while generation 1 is in force, and it may be equivalent, which is not
+  proved.
 
 Weaknesses found by tests, probes or reasoning:
 
+- Four levels of the ACL search (root, inner and deep levels, and the row
+  pointers) can read a word in the cycle it is written, during the table
+  builds of `test-acl`, and neither forward nor carry an assertion that
+  they never do. An assertion written for each fired 16 to 41 times per
+  run of `test-acl`, and no top-level or loader test. Whether a lookup
+  result can depend on such a read was not traced.
+- `rtl/vfw_ram_1r1w_mask.sv` repeats `rtl/vfw_ram_1r1w.sv` except for the
+  write mask. Making the second a wrapper of the first passed the whole
+  regression but synthesized to 3,080 more cells (`make synth`), so the
+  two stay apart.
+- A key whose 32-bit tag another live tracker entry holds takes one of two
+  spill slots. With both slots in use, a further such miss is refused as
+  `classifier_busy`, and a sweeper lock is answered as full, although
+  entries are free. The interface lists `classifier_busy` for a missing
+  tracker entry only. The tag is an unkeyed fold of the key, so such keys
+  can be made on purpose. A random key meets a tag held by one of 63 live
+  entries about once in 68 million allocations.
+- An idle clean tracker entry that holds a spill slot is released at once,
+  so that the slot is free for the next shared tag, instead of staying until
+  fewer than 16 entries are free. The next frame of its connection reads the
+  buckets again.
+- A bucket read is issued only in a cycle in which no lookup or lock request
+  reads a candidate's key from the tracker's key store, which both use.
+  Nothing forces such a cycle, as for the sweeper's lock requests. Under the
+  floods of `make test-lookup` and `top-syn-flood` the ACL rate stays at
+  0.249 and 0.2511 lookups per cycle.
+- The latest path of `make synth-lookup` runs from the key stage's valid
+  through the tag compare and the key store's port to the bucket read
+  request (`lookup_valid`), and misses 575 MHz by 298 ps there against the
+  SDC's port delay of a third of the cycle. In the whole engine that request
+  ends in the connection table, and the estimate is met (`make synth`).
+- A frame near the sweeper's read of its idle connection keeps it only
+  when its lookup reaches the tracker before the sweeper's lock is granted
+  (interface section 11), and the ports show no cycle of that grant.
+  `top-aging-refresh` accepts both outcomes and counts them: 39 ACKs kept
+  their connection and 25 found it deleted, 16 of those begun before the
+  delete record.
+- Only frames decided between the walk's scheduled delete and the delete
+  itself are dropped as `revalidated` (interface section 8.2), so
+  `top-drop-revalidated` counted one such frame against about 3,000 misses
+  (`acl_deny`), and a change of timing can leave reason 14 uncounted.
+- The testbench model accepts the new generation's decision for a frame of
+  a doomed connection after the walk's delete, but does not follow a
+  connection that such a frame creates when that decision allows it.
 - Mutants M12 and M30 survive and are waived as equivalent by argument,
   without a proof.
+- The top model retags and retires a stateless entry's stored decisions
+  at the end of a keep walk and takes either form until then
+  (`top-tcp-stateless` runs one keep walk over stateless entries). It does
+  not model a revalidating walk over stateless entries, although the
+  specification (section 8.2) gives such an entry the new decision of each
+  direction that held one, and no top test runs one.
+- Faults applied to copies by hand before the mutant rows were drawn showed
+  three more gaps. A tracker entry released between its attach answer and
+  its order passed `top-commit-flood` and `top-acl-random-42`. A sweeper
+  lock compared in the same cycle as a lookup was caught only by the
+  tracker's own assertion, in `top-commit-flood`, and passed
+  `top-commit-revalidate`. An insert refused after its own successful
+  eviction passed `top-overflow-evict` until that test compared admitted
+  flows with evictions.
 - Write-back of an IPv6 connection writes only the first way of its pair
   (the second holds only address bits, which do not change).
 - The lookup unit holds a copy of the tick while inserts are in flight
@@ -231,13 +304,21 @@ Weaknesses found by tests, probes or reasoning:
   simulation assertion on a taken row checks that the wait is long enough.
 - The loader's drain assumes that `generation_busy` shows a lookup within 3
   cycles of the generation flip.
-- `vfw_sweeper.sv` (about 670 lines of logic) exceeds the 600-line guideline.
 - With eight lane output entries in place of six (tried while moving them
   to a macro), `top-buffer-pressure` saw complete frames on TX1 that its
   scoreboard did not expect. The lane keeps six entries, with which the test
   passes, and the cause was not found.
 - The miss merge proof ties the tracker's lock, release and attach ports
-  off. Those paths are checked only by simulation assertions.
+  off, and the bucket reads' port of the key store. Those paths are checked
+  only by simulation assertions.
+- The gate-level runs cover one test (`classify`) and one X-start stimulus
+  (`first_cycle`, one round). The X-start check samples the outputs at each
+  falling clock edge of a zero-delay run, so it sees no glitch and no
+  timing, and the RTL units' own assertions are not part of the netlist.
+- The layout build takes 351,029 standard cells against 372,573 at the full
+  size (`make synth-layout`, `make synth`). Only the rule and bucket counts
+  differ between the two sizes, and the miss tracker, the reorder windows
+  and the packet buffer keep their full size.
 - Insert answers are given in order, so under the evict policy every insert
   behind an evicting one waits for the eviction (a bucket read, a lock, a
   re-read and a delete per occupant). The insert rate of a full table under
@@ -248,8 +329,8 @@ Weaknesses found by tests, probes or reasoning:
 - A sweeper lock request waits for a cycle in which no lookup enters the
   tracker's key compare. Nothing forces it, so back-to-back lookups could
   hold it off; line-rate traffic leaves such cycles.
-- Frames that waited on a connection that the walk deleted are dropped as
-  `revalidated` with source 4 and no rule. The attach order's delete event
+- Frames waiting on a tracker entry that the walk attached to and then
+  deleted are dropped as `revalidated` with source 4 and no rule. The attach order's delete event
   comes from the sweeper and is not checked by `test-sweeper`, whose model
   never reports a doomed entry back.
 - A hit on a stateless decision entry applies no update in the lookup
@@ -267,8 +348,6 @@ Weaknesses found by tests, probes or reasoning:
   which only a simulation assertion reports. Under a burst into one bank a
   rule counter read waits for the queued updates (85 cycles at most in
   `make test-rule_counters-overload`).
-- Until the commit walk is connected, a rule slot that the loader reuses
-  also counts the frames of connections that still hold the slot's old rule.
 - The rule counters meet the clock by 2 ps alone (`make
   synth-rule_counters`); the path runs from a port queue's head through the
   bank's combining registers.
@@ -290,12 +369,16 @@ Weaknesses found by tests, probes or reasoning:
   after another counter's low word returns that other counter's high word.
   The per-rule counter window keeps a snapshot of its own.
 - The top-level testbench does not compare rule and generation of hits on
-  connections older than the last commit while the walk is missing, tells
-  forward decisions apart by rule only through host copies, accepts
-  `table_full` for IPv6 inserts and for IPv4 inserts past 3/4 occupancy
-  because it cannot know the keyed hashes, compares event records field by
-  field only in the tests of `dv/top/stats.mk`, and takes the table
-  as possibly ready anywhere between the walk and 20,000 cycles after reset.
+  connections older than the last commit except in `top-commit-retired`
+  (the base model does not place the walk's retag). It tells forward
+  decisions apart by rule only through host copies, accepts `table_full`
+  for any insert once four connections are held (two IPv6 pairs fill a
+  bucket) because it cannot know the keyed hashes, so an insert refused
+  with a free way would pass there unnoticed (`test-conn_table` checks
+  placements against its own model), compares event records
+  field by field only in the tests of `dv/top/stats.mk`, and takes the
+  table as possibly ready anywhere between the walk and 20,000 cycles after
+  reset.
 - The loader testbench skips the R11 sets at the layout size (no free
   slots), does not check `LOAD_ROWS` and `LOAD_FREE` during a drain (the
   specification leaves them timing dependent), and does not model the walk.
