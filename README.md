@@ -76,7 +76,8 @@ free page list, the reorder window and the miss tracker's merge) and
 coverage under Verilator), `model` (flow-state protocol models, needs the
 Debian package `rumur`), `synth`, `synth-layout`, `synth-units`, `synth-acl`
 and `synth-tcp` (synthesis and area reports), `gate-level` (the layout-size
-netlist under the top-level testbench), `test-top-known-failing` and
+netlist under the top-level testbench), `pnr` and `pnr-<unit>` (unit layouts
+and the equivalence of their routed netlists), `test-top-known-failing` and
 `mutants-open` (the failing checks listed below).
 
 ## Measured results
@@ -112,12 +113,92 @@ full configuration unless stated.
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 45 of 52 killed, 2 waived (M12, M30), 5 open (M29, M63, M65, M71, M73) | `make mutants`, `make mutants-open` |
 
-Synthesis figures are the synthesis tool's estimates before placement. No
-layout has been run (`make pnr` does not exist yet). The gate-level runs use
-the layout size, at which the layout is also to be run, and take the
+Synthesis figures are the synthesis tool's estimates before placement. The
+whole engine has not been laid out, but its units have, at the layout size
+(see below). The gate-level runs use the layout size too, and take the
 synthesized netlist without delays (`tools/README.rst`, section 7). `make synth` also
 prints the largest flip-flop groups by register name, and `make synth-units`
 the cells of each unit, which are given in the architecture document.
+
+### Unit layouts
+
+`make pnr` lays the engine out unit by unit at the layout size (256 rules
+and 2,048 connection slots, the define `VFW_LAYOUT`), because the whole
+engine is far past 40,000 cells at that size too. Each unit of
+`pnr/units.mk` is synthesized, placed and routed under the stock
+OpenROAD-flow-scripts from one config (`pnr/config.mk`) and the synthesis
+constraints (`syn/vfw.sdc`), and its routed netlist is then proved equal to
+its RTL. `make pnr-<unit>` runs one unit, and `make pnr-table` prints the
+table below again from the build folder. These targets run outside
+`make ci`, one flow at a time on three cores.
+
+Every unit is timed at 575 MHz at the slow (WC) and fast (BC) ASAP7
+corners, on wires extracted from the routed layout. Every port has a
+maximum delay of 580 ps and a minimum delay of 50 ps. At a unit's ports
+these count from a virtual clock that follows the unit's own clock tree,
+because in the engine the ports meet registers of neighbouring units on
+the same clock. The reset port is timed like the other inputs, since a
+unit's reset comes from the engine's synchronizer. The die is square, and
+its side is set by the cell and macro area at the unit's utilization or by
+the port bits along its edges, whichever needs more (`pnr/floorplan.py`).
+
+A unit passes if every net is routed, the router reports no DRC violation,
+no setup or hold slack is negative at either corner and the equivalence
+proof succeeds. The following table gives the figures of the last
+`make pnr` run, each unit measured by `make pnr-<unit>`. Cells leave out
+fill, decap and tap cells. Area is that of the cells and macros, and
+utilization is that area over the core. Slacks are in picoseconds, and
+time is the wall time of synthesis, layout and proof on a shared machine.
+
+| Unit | Cells | Macros | Area (um2) | Util. | Setup WNS/TNS WC | Hold WNS/TNS WC | Setup WNS/TNS BC | Hold WNS/TNS BC | Unrouted | DRC | Equivalence | Time (s) | Verdict |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| reset_sync | 10 | 0 | 1 | 0% | 1019 / 0 | 25 / 0 | 1100 / 0 | 32 / 0 | 0 | 0 | equivalent | 165 | pass |
+| sweeper_acl | 1487 | 0 | 130 | 33% | 236 / 0 | 33 / 0 | 400 / 0 | 44 / 0 | 0 | 0 | equivalent | 168 | pass |
+| events | 3979 | 16 | 1981 | 20% | 244 / 0 | 24 / 0 | 672 / 0 | 18 / 0 | 0 | 0 | equivalent | 101 | pass |
+| rx_gate | 1547 | 0 | 186 | 48% | 432 / 0 | 24 / 0 | 487 / 0 | 37 / 0 | 0 | 0 | equivalent | 169 | pass |
+| host_mux | 1997 | 0 | 237 | 60% | 327 / 0 | 17 / 0 | 433 / 0 | 42 / 0 | 0 | 0 | equivalent | 185 | pass |
+| conn_table_bank | 6612 | 4 | 6766 | 32% | 761 / 0 | 24 / 0 | 861 / 0 | 43 / 0 | 0 | 0 | equivalent | 150 | pass |
+| counters | 2878 | 1 | 666 | 30% | 69 / 0 | 39 / 0 | 637 / 0 | 19 / 0 | 0 | 0 | equivalent | 191 | pass |
+| conn_table_evict | 4802 | 0 | 367 | 13% | 197 / 0 | 39 / 0 | 373 / 0 | 41 / 0 | 0 | 0 | equivalent | 194 | pass |
+| admission | 4397 | 0 | 558 | 49% | 114 / 0 | 32 / 0 | 407 / 0 | 26 / 0 | 0 | 0 | equivalent | 208 | pass |
+| csr | 9707 | 0 | 1320 | 51% | 661 / 0 | 26 / 0 | 861 / 0 | 41 / 0 | 0 | 0 | equivalent | 243 | pass |
+| lookup_key | 9672 | 0 | 1327 | 51% | 140 / 0 | 25 / 0 | 599 / 0 | 23 / 0 | 0 | 0 | equivalent | 206 | pass |
+| flow_ctrl | 12857 | 0 | 1705 | 53% | 204 / 0 | 12 / 0 | 636 / 0 | 34 / 0 | 0 | 0 | equivalent | 223 | pass |
+| egress | 12804 | 11 | 3453 | 48% | 383 / 0 | 35 / 0 | 442 / 0 | 13 / 0 | 0 | 0 | equivalent | 176 | pass |
+| lookup_read | 17343 | 7 | 3402 | 50% | 315 / 0 | 28 / 0 | 448 / 0 | 20 / 0 | 0 | 0 | equivalent | 220 | pass |
+| sweeper | 18876 | 0 | 2236 | 53% | 64 / 0 | 27 / 0 | 297 / 0 | 36 / 0 | 0 | 0 | equivalent | 254 | pass |
+| rule_counters | 17573 | 12 | 4607 | 31% | 142 / 0 | 50 / 0 | 781 / 0 | 15 / 0 | 0 | 0 | equivalent | 210 | pass |
+| lookup_queues | - | - | - | - | - / - | - / - | - / - | - / - | - | 410 | equivalent | 173 | FAIL: flow exit 2; no layout figures; 410 router DRC violations |
+| pkt_buf | - | - | - | - | - / - | - / - | - / - | - / - | - | 418 | equivalent | 482 | FAIL: flow exit 2; no layout figures; 418 router DRC violations |
+| acl | 55678 | 449 | 56894 | 32% | 185 / 0 | 29 / 0 | 472 / 0 | 14 / 0 | 0 | 0 | equivalent | 656 | pass |
+| policy_loader | - | - | - | - | - / - | - / - | - / - | - / - | - | 1233 | candidate refused | 188 | FAIL: flow exit 2; no layout figures; 1233 router DRC violations; eqcheck candidate refused |
+| lookup_state | - | - | - | - | - / - | - / - | - / - | - / - | - | 328 | equivalent | 203 | FAIL: flow exit 2; no layout figures; 328 router DRC violations |
+| conn_table_insert | 44651 | 46 | 9688 | 52% | 212 / 0 | 34 / 0 | 684 / 0 | 11 / 0 | 0 | 0 | equivalent | 644 | pass |
+| parser | 32027 | 0 | 4376 | 48% | 286 / 0 | 46 / 0 | 433 / 0 | 18 / 0 | 0 | 0 | equivalent | 173 | pass |
+
+All rows but `events` and `lookup_queues` were measured before the
+latest merge into this branch, which split the sweeper and the
+miss tracker into parts and changed the ACL's match and row logic, the
+register block's read views and the lookup read unit. The `sweeper`, `acl`,
+`csr` and `lookup_read` rows therefore come from the RTL before those
+changes, and these units were not laid out again.
+The table bank gets a second hold repair after the clock tree without the
+flow's cap on hold buffers (`pnr/hold_repair.tcl`), because its ports write
+four RAM macros directly and the first repair stopped at that cap.
+
+The following parts are not laid out alone:
+
+- The miss tracker, at 130,913 cells at the layout size before it was
+  split into parts, because its 64 entries do not shrink with the layout
+  size. Its synthesis estimate alone then missed 575 MHz by 230 ps with the
+  unit port delays. Its new parts are not in the unit list yet.
+- The logic of the lookup core between its parts, the connection table's
+  logic around its banks and insert unit (about 27,600 cells, which with
+  them makes the table 59,829 cells), and the top level's logic between
+  units.
+- The second parser and egress unit (port 1). The parser's port number is
+  read only by an assertion, and the egress unit's sets two constant fields.
+  Seven of the eight connection table banks are copies of the one laid out.
 
 ## Flip-flops and RAM
 
@@ -158,12 +239,24 @@ bits in use).
 
 Features not yet built:
 
-- `make pnr` and the equivalence check of a routed netlist do not exist.
+- The whole engine is not laid out. The miss tracker, the logic of the
+  lookup core and the connection table between their parts, and the top
+  level's logic between units are not laid out at all (see Unit layouts).
 - No full-size netlist is simulated. The gate-level runs take the
   layout-size netlist, without delays and before layout.
 
 Targets not met:
 
+- Four units fail their layout (`make pnr-pkt_buf`, `make pnr-lookup_queues`,
+  `make pnr-policy_loader`, `make pnr-lookup_state`): the router leaves DRC
+  violations (328 to 1,233) along the pin edges of their 128 x 64 register
+  files, which it reports as pins hemmed in by obstructions or supply
+  wires, and extraction then refuses the layout, so these units have no
+  timing figures. Each has three to ten such register files. The ACL unit,
+  with one at a utilization of 30 %, passes. A macro halo of 6 um in place
+  of 2 um was tried once on the lookup queues and left 678 violations, but
+  a second run of the same unit overlapped it in the same folder, so that
+  try does not settle whether a wider halo helps.
 - SRAM is at its cap (6,999,296 of 7,000,000 bits, `make synth`), so
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
@@ -326,6 +419,17 @@ Weaknesses found by tests, probes or reasoning:
 - A flush now walks the buckets one at a time and sends a delete event per
   connection, so it takes 4,096 to 16,384 cycles at full size instead of
   512. Most of its events are dropped and counted when the table is full.
+- Unit layouts time their ports against a budget (580 ps maximum, 50 ps
+  minimum, on a virtual clock that follows the unit's own tree), not
+  against the neighbouring units' real paths. Paths across unit borders are
+  timed only by the synthesis estimate of the whole engine (`make synth`).
+- The virtual port clock has one latency for both corners, so the router
+  warns that port paths read worse than they are at one of them.
+- The platform's RAM and register file macros have one timing view, which
+  serves both corners of the unit layouts.
+- Router DRC is the router's own check. No separate DRC or LVS deck was
+  run on the unit layouts.
+- Routed units are proved equal to their RTL at the layout size only.
 - A sweeper lock request waits for a cycle in which no lookup enters the
   tracker's key compare. Nothing forces it, so back-to-back lookups could
   hold it off; line-rate traffic leaves such cycles.
