@@ -161,12 +161,12 @@ time is the wall time of synthesis, layout and proof on a shared machine.
 | counters | 2878 | 1 | 666 | 30% | 69 / 0 | 39 / 0 | 637 / 0 | 19 / 0 | 0 | 0 | equivalent | 191 | pass |
 | conn_table_evict | 4802 | 0 | 367 | 13% | 197 / 0 | 39 / 0 | 373 / 0 | 41 / 0 | 0 | 0 | equivalent | 194 | pass |
 | admission | 4397 | 0 | 558 | 49% | 114 / 0 | 32 / 0 | 407 / 0 | 26 / 0 | 0 | 0 | equivalent | 208 | pass |
-| csr | 9707 | 0 | 1320 | 51% | 661 / 0 | 26 / 0 | 861 / 0 | 41 / 0 | 0 | 0 | equivalent | 243 | pass |
+| csr | 9707 | 0 | 1320 | 51% | 661 / 0 | 26 / 0 | 861 / 0 | 41 / 0 | 0 | 0 | equivalent | 120 | pass |
 | lookup_key | 9672 | 0 | 1327 | 51% | 140 / 0 | 25 / 0 | 599 / 0 | 23 / 0 | 0 | 0 | equivalent | 206 | pass |
 | flow_ctrl | 12857 | 0 | 1705 | 53% | 204 / 0 | 12 / 0 | 636 / 0 | 34 / 0 | 0 | 0 | equivalent | 223 | pass |
 | egress | 12804 | 11 | 3453 | 48% | 383 / 0 | 35 / 0 | 442 / 0 | 13 / 0 | 0 | 0 | equivalent | 176 | pass |
-| lookup_read | 17343 | 7 | 3402 | 50% | 315 / 0 | 28 / 0 | 448 / 0 | 20 / 0 | 0 | 0 | equivalent | 220 | pass |
-| sweeper | 18876 | 0 | 2236 | 53% | 64 / 0 | 27 / 0 | 297 / 0 | 36 / 0 | 0 | 0 | equivalent | 254 | pass |
+| lookup_read | 18776 | 2 | 2510 | 52% | 301 / 0 | 29 / 0 | 456 / 0 | 25 / 0 | 0 | 0 | equivalent | 134 | pass |
+| sweeper | 18751 | 0 | 2231 | 53% | 78 / 0 | 23 / 0 | 302 / 0 | 36 / 0 | 0 | 0 | equivalent | 138 | pass |
 | rule_counters | 17573 | 12 | 4607 | 31% | 142 / 0 | 50 / 0 | 781 / 0 | 15 / 0 | 0 | 0 | equivalent | 210 | pass |
 | lookup_queues | - | - | - | - | - / - | - / - | - / - | - / - | - | 410 | equivalent | 173 | FAIL: flow exit 2; no layout figures; 410 router DRC violations |
 | pkt_buf | - | - | - | - | - / - | - / - | - / - | - / - | - | 418 | equivalent | 482 | FAIL: flow exit 2; no layout figures; 418 router DRC violations |
@@ -176,12 +176,12 @@ time is the wall time of synthesis, layout and proof on a shared machine.
 | conn_table_insert | 44651 | 46 | 9688 | 52% | 212 / 0 | 34 / 0 | 684 / 0 | 11 / 0 | 0 | 0 | equivalent | 644 | pass |
 | parser | 32027 | 0 | 4376 | 48% | 286 / 0 | 46 / 0 | 433 / 0 | 18 / 0 | 0 | 0 | equivalent | 173 | pass |
 
-All rows but `events` and `lookup_queues` were measured before the
-latest merge into this branch, which split the sweeper and the
-miss tracker into parts and changed the ACL's match and row logic, the
-register block's read views and the lookup read unit. The `sweeper`, `acl`,
-`csr` and `lookup_read` rows therefore come from the RTL before those
-changes, and these units were not laid out again.
+The latest merge into this branch split the sweeper and the miss tracker
+into parts and changed the ACL's match and row logic, the register block's
+read views and the lookup read unit. The `sweeper`, `csr`, `lookup_read`,
+`events` and `lookup_queues` rows were measured after it. The `acl` row
+comes from the RTL before that merge and was not measured again. The other
+units' sources did not change in it.
 The table bank gets a second hold repair after the clock tree without the
 flow's cap on hold buffers (`pnr/hold_repair.tcl`), because its ports write
 four RAM macros directly and the first repair stopped at that cap.
