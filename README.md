@@ -170,7 +170,7 @@ time is the wall time of synthesis, layout and proof on a shared machine.
 | rule_counters | 17573 | 12 | 4607 | 31% | 142 / 0 | 50 / 0 | 781 / 0 | 15 / 0 | 0 | 0 | equivalent | 210 | pass |
 | lookup_queues | - | - | - | - | - / - | - / - | - / - | - / - | - | 410 | equivalent | 173 | FAIL: flow exit 2; no layout figures; 410 router DRC violations |
 | pkt_buf | - | - | - | - | - / - | - / - | - / - | - / - | - | 418 | equivalent | 482 | FAIL: flow exit 2; no layout figures; 418 router DRC violations |
-| acl | 55678 | 449 | 56894 | 32% | 185 / 0 | 29 / 0 | 472 / 0 | 14 / 0 | 0 | 0 | equivalent | 656 | pass |
+| acl | - | - | - | - | - / - | - / - | - / - | - / - | - | 217 | equivalent | 422 | FAIL: flow exit 2; no layout figures; 217 router DRC violations |
 | policy_loader | - | - | - | - | - / - | - / - | - / - | - / - | - | 1233 | candidate refused | 188 | FAIL: flow exit 2; no layout figures; 1233 router DRC violations; eqcheck candidate refused |
 | lookup_state | - | - | - | - | - / - | - / - | - / - | - / - | - | 328 | equivalent | 203 | FAIL: flow exit 2; no layout figures; 328 router DRC violations |
 | conn_table_insert | 44651 | 46 | 9688 | 52% | 212 / 0 | 34 / 0 | 684 / 0 | 11 / 0 | 0 | 0 | equivalent | 644 | pass |
@@ -179,9 +179,10 @@ time is the wall time of synthesis, layout and proof on a shared machine.
 The latest merge into this branch split the sweeper and the miss tracker
 into parts and changed the ACL's match and row logic, the register block's
 read views and the lookup read unit. The `sweeper`, `csr`, `lookup_read`,
-`events` and `lookup_queues` rows were measured after it. The `acl` row
-comes from the RTL before that merge and was not measured again. The other
-units' sources did not change in it.
+`acl`, `events` and `lookup_queues` rows were measured after it. The other
+units' sources did not change in it. Before the merge the ACL unit passed
+(55,678 cells, 32 % utilization, setup slack 185 ps at WC and 472 ps at BC,
+hold 29 ps and 14 ps, no router violation, equivalent).
 The table bank gets a second hold repair after the clock tree without the
 flow's cap on hold buffers (`pnr/hold_repair.tcl`), because its ports write
 four RAM macros directly and the first repair stopped at that cap.
@@ -252,11 +253,13 @@ Targets not met:
   violations (328 to 1,233) along the pin edges of their 128 x 64 register
   files, which it reports as pins hemmed in by obstructions or supply
   wires, and extraction then refuses the layout, so these units have no
-  timing figures. Each has three to ten such register files. The ACL unit,
-  with one at a utilization of 30 %, passes. A macro halo of 6 um in place
+  timing figures. Each has three to ten such register files. A macro halo of 6 um in place
   of 2 um was tried once on the lookup queues and left 678 violations, but
   a second run of the same unit overlapped it in the same folder, so that
   try does not settle whether a wider halo helps.
+- The ACL unit fails its layout after the latest merge (`make pnr-acl`,
+  217 router DRC violations, no timing figures), where it passed before.
+  The cause was not looked into.
 - SRAM is at its cap (6,999,296 of 7,000,000 bits, `make synth`), so
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
