@@ -14,6 +14,7 @@ TOP     := vfw_top
 include tools/flow.mk
 include tools/synth.mk
 include tools/gate_level.mk
+include tools/pnr.mk
 
 UNIT_TESTS :=
 TOP_TESTS  :=
