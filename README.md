@@ -265,20 +265,13 @@ Targets not met:
   violations (328 to 1,233) along the pin edges of their 128 x 64 register
   files, which it reports as pins hemmed in by obstructions or supply
   wires, and extraction then refuses the layout, so these units have no
-  timing figures. Each has three to ten such register files. A macro halo of 6 um in place
-  of 2 um was tried once on the lookup queues and left 678 violations, but
+  timing figures. Each has three to ten such register files. A macro halo
+  of 6 um in place of 2 um was tried once on the lookup queues and left 678 violations, but
   a second run of the same unit overlapped it in the same folder, so that
   try does not settle whether a wider halo helps.
 - The ACL unit fails its layout after the latest merge (`make pnr-acl`,
   217 router DRC violations, no timing figures), where it passed before.
   The cause was not looked into.
-- SRAM is at its cap (6,999,296 of 7,000,000 bits, `make synth`), so
-  moving more flop arrays into RAM must be paid for elsewhere. Several
-  shallow, wide arrays (held buckets, lane outputs, event records) use
-  less than a fifth of their register files.
-- The whole engine meets 575 MHz by the synthesis estimate with 52 ps to
-  spare (`make synth`), but the estimate has moved by tens of picoseconds
-  with changes outside the path that sets it.
 
 Tests and checks that fail now and are kept out of `make ci`:
 
@@ -319,6 +312,13 @@ Tests and checks that fail now and are kept out of `make ci`:
 
 Weaknesses found by tests, probes or reasoning:
 
+- SRAM is close to its cap (6,999,296 of 7,000,000 bits, `make synth`), so
+  moving more flop arrays into RAM must be paid for elsewhere. Several
+  shallow, wide arrays (held buckets, lane outputs, event records) use
+  less than a fifth of their register files.
+- The whole engine meets 575 MHz by the synthesis estimate with 52 ps to
+  spare (`make synth`), but the estimate has moved by tens of picoseconds
+  with changes outside the path that sets it.
 - Four levels of the ACL search (root, inner and deep levels, and the row
   pointers) can read a word in the cycle it is written, during the table
   builds of `test-acl`, and neither forward nor carry an assertion that
