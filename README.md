@@ -76,8 +76,9 @@ free page list, the reorder window and the miss tracker's merge) and
 coverage of the unit and top-level tests under Verilator, collected and then
 checked against 90% and the test plan's cover points,
 [dv/coverage/README.rst](dv/coverage/README.rst)). The coverage step is
-estimated at 10 to 13 minutes on eight free cores, so `make ci` should take
-about 23 to 26 minutes, which has not been measured. Other targets:
+estimated at 10 to 13 minutes on eight free cores. A whole `.ci/run` in a
+fresh clone took 51 minutes on eight cores while a second run of it shared
+them, 18 of them in the coverage step. Other targets:
 `coverage-collect`, `coverage-check` and `coverage-report` (the two halves
 of `coverage` and the report again), `model` (flow-state protocol models,
 needs the Debian package `rumur`), `synth`, `synth-layout`, `synth-units`,
@@ -119,11 +120,11 @@ full configuration unless stated.
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 43 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
 | Mutants | killed, at most 2 waived | 45 of 52 killed, 2 waived (M12, M30), 5 open (M29, M63, M65, M71, M73) | `make mutants`, `make mutants-open` |
-| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.4% (2,818 of 2,865 lines) | `make coverage` |
-| Branch coverage of `rtl/`, same runs | 90% | 96.8% (1,698 of 1,754 branches) | `make coverage` |
+| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.3% (2,876 of 2,925 lines) | `make coverage` |
+| Branch coverage of `rtl/`, same runs | 90% | 97.0% (1,715 of 1,768 branches) | `make coverage` |
 | Test plan cover points at the top | every one reached | 40 of 41 reached (`cp_drop_revalidated` listed as known unreached) | `make coverage`, `make coverage-check-all` |
 | Parser covergroup bins, reachable combinations | every one reached | 401 of 401 | `make coverage` |
-| Coverage collection, wall time | none stated (CI aims at half an hour) | 30 minutes at `JOBS=3` with the load average of the eight cores at 4 to 53, estimated 10 to 13 minutes on eight free cores | `make coverage` |
+| Coverage collection, wall time | none stated (CI aims at half an hour) | 1,107 s inside `make ci` on eight cores shared with a second `make ci`; 30 minutes at `JOBS=3` in an earlier run at a load average of 4 to 53 | `make coverage` |
 
 Synthesis figures are the synthesis tool's estimates before placement. The
 whole engine has not been laid out, but its units have, at the layout size
@@ -276,12 +277,12 @@ Targets not met:
 Tests and checks that fail now and are kept out of `make ci`:
 
 - `make coverage-check-all`: the test plan's cover point of a `revalidated`
-  drop was never reached in the last coverage run, made before
-  `top-drop-revalidated` passed, and it has not been measured since.
-  It is listed in `dv/coverage/unreached.tsv`, so `make coverage-check`,
-  and with it `make coverage` and `make ci`, pass. Lines (98.4%) and
-  branches (96.8%) meet 90%. The files below 90% are
-  `vfw_sweeper_attach.sv` (branches 50%), `vfw_csr_lookup.sv` and
+  drop is not reached in the coverage runs, which leave out
+  `top-drop-revalidated` (it fails under Verilator, see below). It is
+  listed in `dv/coverage/unreached.tsv`, so `make coverage-check`,
+  and with it `make coverage` and `make ci`, pass. Lines (98.3%) and
+  branches (97.0%) meet 90%. The files below 90% are
+  `vfw_sweeper_attach.sv` (branches 58.3%), `vfw_csr_lookup.sv` and
   `vfw_csr_control.sv` (lines 69% and 77%, branches 71% and 75%, register
   decode arms that return at once, which Verilator does not count) and
   `vfw_lookup_outcome.sv` (branches 89.8%), from a full `make coverage`
