@@ -184,7 +184,7 @@ time is the wall time of synthesis, layout and proof on a shared machine.
 | lookup_queues | - | - | - | - | - / - | - / - | - / - | - / - | - | 410 | equivalent | 173 | FAIL: flow exit 2; no layout figures; 410 router DRC violations |
 | pkt_buf | - | - | - | - | - / - | - / - | - / - | - / - | - | 418 | equivalent | 482 | FAIL: flow exit 2; no layout figures; 418 router DRC violations |
 | acl | - | - | - | - | - / - | - / - | - / - | - / - | - | 217 | equivalent | 422 | FAIL: flow exit 2; no layout figures; 217 router DRC violations |
-| policy_loader | - | - | - | - | - / - | - / - | - / - | - / - | - | 1233 | candidate refused | 188 | FAIL: flow exit 2; no layout figures; 1233 router DRC violations; eqcheck candidate refused |
+| policy_loader | - | - | - | - | - / - | - / - | - / - | - / - | - | 1233 | candidate refused | 188 | FAIL: flow exit 2; no layout figures; 1233 router DRC violations; equivalence candidate refused |
 | lookup_state | - | - | - | - | - / - | - / - | - / - | - / - | - | 328 | equivalent | 203 | FAIL: flow exit 2; no layout figures; 328 router DRC violations |
 | conn_table_insert | 44651 | 46 | 9688 | 52% | 212 / 0 | 34 / 0 | 684 / 0 | 11 / 0 | 0 | 0 | equivalent | 644 | pass |
 | parser | 32027 | 0 | 4376 | 48% | 286 / 0 | 46 / 0 | 433 / 0 | 18 / 0 | 0 | 0 | equivalent | 173 | pass |
