@@ -231,6 +231,9 @@ Event records, 2 banks of 16 x 337              23,552       16 of 32 x 46
 Rule counter update queues, 2 x 64 x 24         5,888        4 of 32 x 46
 Connection table held buckets, 2 x 4 x 1,024    67,712       46 of 32 x 46
 Bucket read places, 64 x 24                     2,944        2 of 32 x 46
+ACL action words and their write copy           16,384       2 of 128 x 64
+ACL search levels 3 to 7, row pointers, rows    61,184       36 of 32 x 46,
+                                                             1 of 128 x 64
 =============================================== ============ ===============
 
 The bucket reads waiting in the lookup path are stored under their tracker
@@ -270,6 +273,27 @@ Per-port counters                               2,471        550
 RX gates, host multiplexer, events, reset       3,143        1,016
 Eviction sequencer                              525          238
 =============================================== ============ ===============
+
+The arrays that stay in flops are given in the following table with the
+reason, because logic reads them in parallel or in every cycle, or because a
+macro would cost more than it saves.
+
+=========================================================== ==============================================
+Array                                                       Reason
+=========================================================== ==============================================
+Parser header copies and pipeline stages                    848 bits wide, held for two cycles per frame
+                                                            and read at several offsets at once
+Packet buffer writer FIFOs, egress TX queues, host holds    A few entries, read at the head in the cycle
+                                                            they arrive
+Reorder window flags, action, mirror and error bits         Read at the head, at the retiring entry and
+                                                            at the copy in one cycle
+ACL membership, loader membership and row use               Read and copied as whole 256 and 1,024-bit
+                                                            words
+ACL search levels 0 to 2                                    Seven 16-bit entries per field and generation
+Lookup path queues, tracker key tags and spill slots        Compared or selected in parallel
+Connection table insert data, 4 x 512                       Four entries, which as macros took 12
+                                                            register files for 2,048 bits
+=========================================================== ==============================================
 
 5. Latency
 ==========

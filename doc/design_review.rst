@@ -14,7 +14,8 @@ operations that meet on one piece of state, full queues, errors and resets in
 mid-operation, and budgets that do not add up. The following table keeps each
 fault that could be shown with a failing case, its severity, the fix, and the
 test or run that covers it. A test named as known failing is written and
-kept out of the suite, with its reason in the README.
+kept out of the suite, with its reason in the known-issues list
+(``doc/known_issues.rst``).
 
 .. list-table::
    :header-rows: 1

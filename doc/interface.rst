@@ -21,7 +21,7 @@ domain. All figures in cycles refer to ``clk``.
 
 This document is the reference for verification. Where a behaviour depends on
 a part of the engine that is not yet built, the section says so, and the
-README lists the part as a known issue.
+known-issues list (``doc/known_issues.rst``) names the part.
 
 2. Ports
 ========

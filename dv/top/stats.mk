@@ -15,7 +15,7 @@ STATS_TESTS := top-rule-counters top-rule-counter-burst top-rule-counter-reuse \
                top-drop-reasons top-rule-counter-retired top-event-delete \
                top-rule-counters-retire top-drop-revalidated
 
-# Each with its reason in dv/top/README.rst
+# Each with its reason in doc/known_issues.rst
 STATS_KNOWN_FAILING :=
 
 # Reads during traffic take a frame as counted once its last TX beat is out

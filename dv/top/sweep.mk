@@ -40,7 +40,7 @@ top-flush-events:
 top-reset-walk:
 	@$(call top_sim,reset-walk,68,reset_walk,reset_walk,)
 
-# Known failing, each with its reason in dv/top/README.rst
+# Known failing, each with its reason in doc/known_issues.rst
 TOP_SWEEP_KNOWN_FAILING :=
 
 test-top-known-failing: $(TOP_SWEEP_KNOWN_FAILING)

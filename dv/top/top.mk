@@ -219,7 +219,7 @@ top-verilator:
 	  +verilator+coverage+file+$(TOP_VERILATOR)/classify.dat > $(TOP_VERILATOR)/classify.log 2>&1
 	grep -q '^PASS: classify$$' $(TOP_VERILATOR)/classify.log
 
-# Known failing, each with its reason in dv/top/README.rst
+# Known failing, each with its reason in doc/known_issues.rst
 TOP_KNOWN_FAILING :=
 
 TOP_LOOKUP_PASSING := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_LOOKUP) $(TOP_LOOKUP_NEW))
