@@ -53,6 +53,11 @@ package vfw_pkg;
   // Configuration
   // ==========================================================================
 
+  // The lane depth can be given on the command line to test another size
+`ifndef VFW_LANE_OUT_ENTRIES
+  `define VFW_LANE_OUT_ENTRIES 6
+`endif
+
   typedef struct packed {
     int unsigned rules;             // ACL rule slots, multiple of 256
     int unsigned buckets;           // connection table buckets over all banks
@@ -63,6 +68,7 @@ package vfw_pkg;
     int unsigned window_depth;      // reorder window entries per port
     int unsigned intervals;         // port intervals per field and generation
     int unsigned host_fifo_beats;   // host copy FIFO per lane
+    int unsigned lane_out_entries;  // packet buffer read lane output entries
     int unsigned event_fifo_beats;  // event record FIFO
   } vfw_cfg_t;
 
@@ -77,6 +83,7 @@ package vfw_pkg;
     window_depth:     64,
     intervals:        256,
     host_fifo_beats:  64,
+    lane_out_entries: `VFW_LANE_OUT_ENTRIES,
     event_fifo_beats: 64
   };
   // verilog_format: on
@@ -92,6 +99,7 @@ package vfw_pkg;
     window_depth:     64,
     intervals:        256,
     host_fifo_beats:  64,
+    lane_out_entries: `VFW_LANE_OUT_ENTRIES,
     event_fifo_beats: 64
   };
   // verilog_format: on

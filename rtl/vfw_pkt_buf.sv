@@ -513,6 +513,11 @@ module vfw_pkt_buf
         writer_write[p] |-> (owned_q[writer_addr[p]] || (page_grant[p] && writer_addr[p] == page_new[p])))
     else $error("beat written to a page the writer does not own");
 
+    a_link_read_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_link[p] |-> (owned_q[lane_link_addr[p]] && (owner_port_q[lane_link_addr[p]] == 1'(p))))
+    else $error("lane read the link of a page it does not hold");
+
     a_read_written :
     assert property (@(posedge clk) disable iff (!rst_n)
         lane_read[p] |-> beat_written_q[lane_bank[p]][lane_addr[p]])

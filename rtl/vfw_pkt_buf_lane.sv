@@ -47,11 +47,18 @@ module vfw_pkt_buf_lane
 
   // Six entries cover a restart after a full stop, which needs up to three
   // cycles to reach the next beat's bank and two cycles of read latency.
-  localparam int unsigned OutDepth = 6;
-  localparam int unsigned OutBits = 3;
-  localparam int unsigned OutIndexBits = 3;
-  localparam int unsigned OutStoreDepth = 8;
+  // The count must hold OutDepth itself, and the store, which holds every
+  // entry but the head, is kept larger than that so that its read and write
+  // never meet on one word.
+  localparam int unsigned OutDepth = CFG.lane_out_entries;
+  localparam int unsigned OutBits = $clog2(OutDepth + 1);
+  localparam int unsigned OutIndexBits = $clog2(OutDepth);
+  localparam int unsigned OutStoreDepth = 2 ** OutIndexBits;
   localparam int unsigned PageCountBits = BeatCountBits;
+
+  if (OutDepth < 6) begin : g_config_check
+    $error("vfw_pkt_buf_lane: %0d output entries, fewer than a restart needs", OutDepth);
+  end
 
   // ==========================================================================
   // Commands
@@ -123,6 +130,7 @@ module vfw_pkt_buf_lane
   logic [PageIndexBits-1:0] page_q;
   logic                     first_page_q;
   logic [PageIndexBits-1:0] link_q;
+  logic                     link_read_q;
 
   assign lane_bank  = cycle + 2'(PHASE);
   assign room       = (32'(out_count_q) + 32'(stage_valid_q)) < OutDepth;
@@ -195,12 +203,16 @@ module vfw_pkt_buf_lane
       page_q       <= '0;
       first_page_q <= 1'b1;
       link_q       <= '0;
+      link_read_q  <= 1'b0;
       link_armed_q <= 1'b0;
       walk_q       <= 1'b0;
       closing_q    <= 1'b0;
       pages_left_q <= '0;
     end else begin
-      if (lane_bank == 2'd3) begin
+      // The link store's output is shared with the other lane, so only an
+      // answer to this lane's own read is taken.
+      link_read_q <= link_read;
+      if (lane_bank == 2'd3 && link_read_q) begin
         link_q <= link_data;
       end
 
@@ -238,7 +250,13 @@ module vfw_pkt_buf_lane
     end
   end
 
-  assign link_read = (lane_bank == 2'd2) && ((forward && !first_page_q) || walk_q);
+  // A page is returned as soon as its last slot has been read, and may be
+  // taken and linked again by a writer while the lane waits for room. Its
+  // link is therefore read only while the lane still holds it. The read in
+  // the cycle before the last slot's read always sees the link, because the
+  // writer links a page one cycle after writing its last slot.
+  assign link_read = (lane_bank == 2'd2)
+      && ((forward && !first_page_q && (slot_q != 2'd0)) || (discard && walk_q));
   assign link_addr = page_q;
 
   // ==========================================================================
@@ -445,6 +463,10 @@ module vfw_pkt_buf_lane
   assert property (@(posedge clk) disable iff (!rst_n)
       out_count_q == out_stored_q + OutBits'(head_valid_q))
   else $error("lane output FIFO count apart from its store and head");
+
+  a_out_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(out_count_q) <= OutDepth)
+  else $error("lane output FIFO holds more than its entries");
 
   a_valid_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -86,6 +86,7 @@ module vfw_miss_tracker_harness
       window_depth: 64,
       intervals: 256,
       host_fifo_beats: 64,
+      lane_out_entries: 6,
       event_fifo_beats: 64
   };
 
