@@ -102,6 +102,8 @@ def top_runs(targets, builds):
         defines = {word[len("+define+"):] for word in extra.split() if word.startswith("+define+")}
         plusargs = [word for word in extra.split() if not word.startswith("+define+")]
         build = builds.get(frozenset(defines))
+        if build is None and target in skips:
+            continue
         if build is None:
             raise CheckError(f"{target}: no top build with defines {sorted(defines)}")
         found[target] = {

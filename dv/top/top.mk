@@ -85,6 +85,10 @@ top-first-cycle-access:
 top-buffer-pressure:
 	@$(call top_sim,buffer-pressure,12,buffer_pressure,buffer_pressure,)
 
+# The same with eight lane output entries in place of six
+top-buffer-pressure-lane8:
+	@$(call top_sim,buffer-pressure-lane8,12,buffer_pressure,buffer_pressure,+define+VFW_LANE_OUT_ENTRIES=8)
+
 top-parse-cases:
 	@$(call top_sim,parse-cases,13,parse_cases,parse_cases,)
 
@@ -228,8 +232,8 @@ test-top-known-failing: $(TOP_KNOWN_FAILING)
 
 .PHONY: top-selftest top-line-rate-mixed top-tx-pause top-classify top-vlan-zone \
         top-parse-cases top-rx-error top-error-storm top-host-backpressure \
-        top-buffer-pressure top-buffer-reserve top-buffer-pages top-overload \
-        top-reset-traffic top-reset-mid-frame top-reset-boundary top-first-cycle \
+        top-buffer-pressure top-buffer-pressure-lane8 top-buffer-reserve top-buffer-pages \
+        top-overload top-reset-traffic top-reset-mid-frame top-reset-boundary top-first-cycle \
         top-first-cycle-short top-first-cycle-access top-registers top-random-init \
         top-layout-registers top-layout-classify top-reset-access \
         top-verilator test-top-known-failing $(TOP_LOOKUP) $(TOP_LINE_RATE) $(TOP_RANDOM) \
@@ -237,8 +241,8 @@ test-top-known-failing: $(TOP_KNOWN_FAILING)
 
 TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-classify \
              top-vlan-zone top-parse-cases top-rx-error top-error-storm top-host-backpressure \
-             top-buffer-pressure top-buffer-reserve top-buffer-pages top-overload \
-             top-reset-traffic top-reset-mid-frame top-reset-boundary top-first-cycle \
+             top-buffer-pressure top-buffer-pressure-lane8 top-buffer-reserve top-buffer-pages \
+             top-overload top-reset-traffic top-reset-mid-frame top-reset-boundary top-first-cycle \
              top-first-cycle-short top-first-cycle-access top-registers \
              top-reset-access top-layout-registers top-layout-classify top-random-init \
              $(TOP_RANDOM) $(TOP_LOOKUP_PASSING)
