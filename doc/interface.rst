@@ -595,8 +595,16 @@ rule slot and generation, and no TCP state. A frame whose direction has a
 decision takes it. A frame whose direction has none goes to the ACL, and
 later frames of that direction wait for that lookup. A direction's decision
 is stored only when the ACL allows it, so frames of a denied direction are
-looked up again each time. Stateless entries age out by
-``TIMEOUT_STATELESS``.
+looked up again each time.
+
+A stateless entry is deleted once it has been idle for longer than
+``TIMEOUT_STATELESS`` (section 7.10). A frame that takes its direction's
+stored decision refreshes the entry at its check: when the entry's last-seen
+tick differs from the current tick, it is set to the current tick. The error
+flag of the frame's last beat does not undo this. A frame whose allowed ACL
+decision is stored in the entry sets the tick in the same way, and a denied
+frame leaves it. A refreshed entry is written back to the table as a state
+update is, so a busy entry writes at most once per tick.
 
 7.9 Table initialization and flush
 ----------------------------------
@@ -631,9 +639,10 @@ table of section 7.6. A UDP connection in new or established takes
 protocol other than TCP and ICMP. An ICMP connection takes
 ``TIMEOUT_ICMP`` in either, and a stateless entry takes
 ``TIMEOUT_STATELESS``. The last-seen tick is set by each frame whose update
-is applied (section 7.7, rule 4), so a dropped frame does not refresh it. The delete event of a TCP connection in time_wait or
-closed carries reason TCP close, and every other idle delete carries reason
-idle.
+is applied (section 7.7, rule 4), so a dropped frame does not refresh it.
+A stateless entry is refreshed as section 7.8 states. The delete event of a
+TCP connection in time_wait or closed carries reason TCP close, and every
+other idle delete carries reason idle.
 
 The sweeper reads every bucket in turn on bank cycles that no lookup and no
 insert wants. A pass over the table ends within 16,384 ticks, because a read

@@ -243,6 +243,15 @@ module vfw_lookup_outcome
               verdict_valid = 1'b1;
               verdict = entry_decision(op.handle, rec, direction);
               change.done = 1'b1;
+              // Refresh once per tick, so a busy entry writes back at most
+              // once a tick
+              if (base.last_seen != now) begin
+                write_copy               = 1'b1;
+                copy_next.slot           = base;
+                copy_next.slot.last_seen = now;
+                change.changed           = 1'b1;
+                change.clean             = 1'b0;
+              end
             end else begin
               change.set_phase        = 1'b1;
               change.phase            = PHASE_ACL;
