@@ -99,22 +99,28 @@ The sweeper has two cursors over the buckets, one for aging that never
 stops and one for the commit walk, which take turns on the table's other
 port. Its scan reads go out only for banks that no lookup read or insert
 wants in that cycle, unless the aging schedule is behind or the read has
-waited 64 cycles. Up to four scan reads are in flight. A bucket with work
-(an idle connection for aging, any connection for the walk) is held in one
-bucket register while each of its connections is handled in turn: lock
-request to the tracker, re-read under the lock, confirmation, then a write
-or delete and the release. A revalidating walk makes its ACL lookups before
+waited 64 cycles. Up to four scan reads are in flight. Each cursor has an
+action stage of its own, and a cursor reads only while its stage is idle.
+A bucket with work (an idle connection for aging, any connection for the
+walk) is held in its stage's bucket register while each of its connections
+is handled in turn: lock request to the tracker, re-read under the lock,
+confirmation, then a write or delete and the release. The aging stage also
+takes the evictions. The two stages take turns on the table port, the lock
+request and the release, with one lock request open at a time, so that a
+revalidating walk that waits for the ACL never stops aging. A revalidating walk makes its ACL lookups before
 the lock request, because under a flood they wait for the walk's share of
 the ACL, and frames of a locked key would wait with them. Scan answers that arrive while the bucket
 register is busy send their cursor back to that bucket, so no bucket is
 skipped.
 
 The sweeper is split into three modules. ``vfw_sweeper_scan`` holds both
-cursors, the aging schedule and the scan answers. ``vfw_sweeper_action``
-holds the bucket register, the action sequence with the slot decisions of
-``vfw_sweeper_slot``, and the table request register, which a scan read
-takes whenever the action stage leaves it free. ``vfw_sweeper_events``
-sends the delete events.
+cursors, the aging schedule and the scan answers. ``vfw_sweeper_action`` is
+placed twice, once for aging and evictions and once for the walk. Each
+holds a bucket register, the action sequence with the slot decisions of
+``vfw_sweeper_slot``, and a table request register, which in the aging
+stage a scan read takes whenever the stage leaves it free.
+``vfw_sweeper_events`` sends the delete events, and holds back for one cycle
+a walk delete that comes in the cycle of an aging delete.
 
 The sweeper's table operations share the table's fourth port behind the
 write-backs of the state stage. Its revalidating lookups pass a small

@@ -650,7 +650,13 @@ that is behind that schedule, or that has waited 64 cycles for a free bank
 cycle, is made anyway. A connection is therefore deleted at most 16,384
 ticks after its timeout has passed, plus the time of the deletes ahead of it
 in the pass, and the timeouts must not exceed 49,151 ticks. The schedule
-holds while ``TICK_DIVIDER`` is at least 8.
+holds while ``TICK_DIVIDER`` is at least 8, and it holds while a commit walk
+runs (section 8.2), because aging and the walk have their own cursors and
+act on their buckets independently. The two share only the bank cycles of
+their reads, writes and deletes and the tracker's lock, one request at a
+time in turn. Each holds its lock on its own key, and when one of them asks
+for a key that the other holds, the tracker answers held, as it does for a
+key that frames hold (aging then skips the key and the walk tries again).
 
 A connection is re-read after the sweeper has locked it, and is deleted only
 if it is still idle then. A frame that arrives while the sweeper holds the

@@ -94,13 +94,13 @@ module vfw_sweeper
   logic                 scan_valid;
   bank_req_t            scan_req;
   logic                 scan_load;
-  logic                 action_idle;
-  logic                 walk_behind;
+  logic                 age_idle;
+  logic                 walk_idle;
   logic                 walk_bucket_done;
   logic                 evict_take;
-  logic                 capture;
-  logic      [Ways-1:0] candidates;
+  logic                 capture_age;
   logic                 capture_walk;
+  logic      [Ways-1:0] candidates;
   logic                 capture_last;
 
   vfw_sweeper_scan #(
@@ -125,91 +125,224 @@ module vfw_sweeper
       .scan_load       (scan_load),
       .op_rsp_valid    (op_rsp_valid),
       .op_rsp          (op_rsp),
-      .action_idle     (action_idle),
-      .walk_behind     (walk_behind),
+      .age_idle        (age_idle),
+      .walk_idle       (walk_idle),
       .walk_bucket_done(walk_bucket_done),
       .evict_take      (evict_take),
-      .capture         (capture),
-      .candidates      (candidates),
+      .capture_age     (capture_age),
       .capture_walk    (capture_walk),
+      .candidates      (candidates),
       .capture_last    (capture_last)
   );
 
   // ==========================================================================
-  // Action stage
+  // Action stages
   // ==========================================================================
 
-  logic        [1:0][SlotBits-1:0] slot_ways;
-  logic                            write_done;
-  logic                            write_delete;
-  vfw_delete_e                     write_reason;
+  // Aging and evictions share one stage and the walk has the other, so a
+  // slow revalidating walk never holds aging back. Each holds its own lock
+  // on a different key, so the two never act on one slot.
+  localparam int unsigned Age = 0;
+  localparam int unsigned Walk = 1;
 
-  vfw_sweeper_action #(
-      .CFG         (CFG),
-      .RETRY_CYCLES(RETRY_CYCLES),
-      .bank_req_t  (bank_req_t),
-      .bank_rsp_t  (bank_rsp_t),
-      .lock_req_t  (lock_req_t),
-      .lock_rsp_t  (lock_rsp_t),
-      .attach_t    (attach_t),
-      .acl_req_t   (acl_req_t),
-      .acl_rsp_t   (acl_rsp_t),
-      .evict_req_t (evict_req_t),
-      .evict_rsp_t (evict_rsp_t)
-  ) u_action (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .now                (now),
-      .timeouts           (timeouts),
-      .evict_idle         (evict_idle),
-      .no_match           (no_match),
-      .generation         (generation),
-      .members            (members),
-      .flushing           (flushing),
-      .revalidate         (revalidate),
-      .capture            (capture),
-      .candidates         (candidates),
-      .capture_walk       (capture_walk),
-      .capture_last       (capture_last),
-      .idle               (action_idle),
-      .walk_behind        (walk_behind),
-      .walk_bucket_done   (walk_bucket_done),
-      .evict_valid        (evict_valid),
-      .evict_ready        (evict_ready),
-      .evict_take         (evict_take),
-      .evict_req          (evict_req),
-      .evict_rsp_valid    (evict_rsp_valid),
-      .evict_rsp          (evict_rsp),
-      .scan_valid         (scan_valid),
-      .scan_req           (scan_req),
-      .scan_load          (scan_load),
-      .op_valid           (op_valid),
-      .op_ready           (op_ready),
-      .op_req             (op_req),
-      .op_rsp_valid       (op_rsp_valid),
-      .op_rsp             (op_rsp),
-      .lock_valid         (lock_valid),
-      .lock_ready         (lock_ready),
-      .lock_req           (lock_req),
-      .lock_rsp_valid     (lock_rsp_valid),
-      .lock_rsp           (lock_rsp),
-      .release_valid      (release_valid),
-      .release_ready      (release_ready),
-      .release_entry      (release_entry),
-      .release_revalidated(release_revalidated),
-      .attach_valid       (attach_valid),
-      .attach_ready       (attach_ready),
-      .attach             (attach),
-      .acl_valid          (acl_valid),
-      .acl_ready          (acl_ready),
-      .acl_req            (acl_req),
-      .acl_rsp_valid      (acl_rsp_valid),
-      .acl_rsp            (acl_rsp),
-      .slot_ways          (slot_ways),
-      .write_done         (write_done),
-      .write_delete       (write_delete),
-      .write_reason       (write_reason)
-  );
+  logic        [1:0]                     stage_idle;
+  logic        [1:0]                     stage_capture;
+  logic        [1:0]                     stage_op_valid;
+  logic        [1:0]                     stage_op_ready;
+  bank_req_t   [1:0]                     stage_op_req;
+  logic        [1:0]                     stage_lock_valid;
+  logic        [1:0]                     stage_lock_ready;
+  lock_req_t   [1:0]                     stage_lock_req;
+  logic        [1:0]                     stage_lock_rsp_valid;
+  logic        [1:0]                     stage_release_valid;
+  logic        [1:0]                     stage_release_ready;
+  logic        [1:0][  TrackerBits-1:0]  stage_release_entry;
+  logic        [1:0]                     stage_release_revalidated;
+  logic        [1:0]                     stage_attach_valid;
+  attach_t     [1:0]                     stage_attach;
+  logic        [1:0]                     stage_acl_valid;
+  acl_req_t    [1:0]                     stage_acl_req;
+  logic        [1:0][1:0][SlotBits-1:0] stage_slot_ways;
+  logic        [1:0]                     stage_write_done;
+  logic        [1:0]                     stage_write_delete;
+  vfw_delete_e [1:0]                     stage_write_reason;
+  logic        [1:0]                     stage_walk_bucket_done;
+  logic        [1:0]                     stage_evict_take;
+  logic        [1:0]                     stage_evict_ready;
+  logic        [1:0]                     stage_evict_rsp_valid;
+  evict_rsp_t  [1:0]                     stage_evict_rsp;
+  logic        [1:0]                     stage_scan_load;
+
+  assign stage_capture[Age]  = capture_age;
+  assign stage_capture[Walk] = capture_walk;
+
+  for (genvar g = 0; g < 2; g++) begin : g_stage
+    logic unused_stage;
+
+    vfw_sweeper_action #(
+        .CFG         (CFG),
+        .WALK        (g == Walk),
+        .RETRY_CYCLES(RETRY_CYCLES),
+        .bank_req_t  (bank_req_t),
+        .bank_rsp_t  (bank_rsp_t),
+        .lock_req_t  (lock_req_t),
+        .lock_rsp_t  (lock_rsp_t),
+        .attach_t    (attach_t),
+        .acl_req_t   (acl_req_t),
+        .acl_rsp_t   (acl_rsp_t),
+        .evict_req_t (evict_req_t),
+        .evict_rsp_t (evict_rsp_t)
+    ) u_action (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .now                (now),
+        .timeouts           (timeouts),
+        .evict_idle         (evict_idle),
+        .no_match           (no_match),
+        .generation         (generation),
+        .members            (members),
+        .flushing           (flushing),
+        .revalidate         (revalidate),
+        .capture            (stage_capture[g]),
+        .candidates         (candidates),
+        .capture_last       (capture_last),
+        .idle               (stage_idle[g]),
+        .walk_behind        (unused_stage),
+        .walk_bucket_done   (stage_walk_bucket_done[g]),
+        .evict_valid        (g == Age && evict_valid),
+        .evict_ready        (stage_evict_ready[g]),
+        .evict_take         (stage_evict_take[g]),
+        .evict_req          (evict_req),
+        .evict_rsp_valid    (stage_evict_rsp_valid[g]),
+        .evict_rsp          (stage_evict_rsp[g]),
+        .scan_valid         (g == Age && scan_valid),
+        .scan_req           (scan_req),
+        .scan_load          (stage_scan_load[g]),
+        .op_valid           (stage_op_valid[g]),
+        .op_ready           (stage_op_ready[g]),
+        .op_req             (stage_op_req[g]),
+        .op_rsp_valid       (op_rsp_valid),
+        .op_rsp             (op_rsp),
+        .lock_valid         (stage_lock_valid[g]),
+        .lock_ready         (stage_lock_ready[g]),
+        .lock_req           (stage_lock_req[g]),
+        .lock_rsp_valid     (stage_lock_rsp_valid[g]),
+        .lock_rsp           (lock_rsp),
+        .release_valid      (stage_release_valid[g]),
+        .release_ready      (stage_release_ready[g]),
+        .release_entry      (stage_release_entry[g]),
+        .release_revalidated(stage_release_revalidated[g]),
+        .attach_valid       (stage_attach_valid[g]),
+        .attach_ready       (g == Walk && attach_ready),
+        .attach             (stage_attach[g]),
+        .acl_valid          (stage_acl_valid[g]),
+        .acl_ready          (g == Walk && acl_ready),
+        .acl_req            (stage_acl_req[g]),
+        .acl_rsp_valid      (g == Walk && acl_rsp_valid),
+        .acl_rsp            (acl_rsp),
+        .slot_ways          (stage_slot_ways[g]),
+        .write_done         (stage_write_done[g]),
+        .write_delete       (stage_write_delete[g]),
+        .write_reason       (stage_write_reason[g])
+    );
+  end
+
+  assign age_idle         = stage_idle[Age];
+  assign walk_idle        = stage_idle[Walk];
+  assign walk_bucket_done = stage_walk_bucket_done[Walk];
+  assign scan_load        = stage_scan_load[Age];
+  assign evict_take       = stage_evict_take[Age];
+  assign evict_ready      = stage_evict_ready[Age];
+  assign evict_rsp_valid  = stage_evict_rsp_valid[Age];
+  assign evict_rsp        = stage_evict_rsp[Age];
+
+  // Only the walk attaches and looks up
+  assign attach_valid     = stage_attach_valid[Walk];
+  assign attach           = stage_attach[Walk];
+  assign acl_valid        = stage_acl_valid[Walk];
+  assign acl_req          = stage_acl_req[Walk];
+
+  // ==========================================================================
+  // Shared ports
+  // ==========================================================================
+
+  // Table port: a request that the table has not taken keeps the port, and
+  // the stages take turns otherwise
+  logic op_waiting_q;
+  logic op_walk_q;
+  logic op_turn_q;
+  logic op_walk;
+
+  assign op_walk = op_waiting_q ? op_walk_q
+      : stage_op_valid[Walk] && (!stage_op_valid[Age] || op_turn_q);
+  assign op_valid = op_walk ? stage_op_valid[Walk] : stage_op_valid[Age];
+  assign op_req = op_walk ? stage_op_req[Walk] : stage_op_req[Age];
+  assign stage_op_ready[Age] = op_ready && !op_walk;
+  assign stage_op_ready[Walk] = op_ready && op_walk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_waiting_q <= 1'b0;
+      op_walk_q    <= 1'b0;
+      op_turn_q    <= 1'b0;
+    end else begin
+      op_waiting_q <= op_valid && !op_ready;
+      op_walk_q    <= op_walk;
+      if (op_valid && op_ready) op_turn_q <= !op_walk;
+    end
+  end
+
+  // Tracker locks: one at a time, so that the answer goes to the stage that
+  // asked. The tracker answers in the next cycle, and the single stage never
+  // asked in that cycle either.
+  logic lock_walk;
+  logic lock_turn_q;
+  logic lock_walk_q;
+  logic lock_open_q;
+
+  assign lock_walk = stage_lock_valid[Walk] && (!stage_lock_valid[Age] || lock_turn_q);
+  assign lock_valid = (stage_lock_valid[Age] || stage_lock_valid[Walk]) && !lock_open_q;
+  assign lock_req = lock_walk ? stage_lock_req[Walk] : stage_lock_req[Age];
+  assign stage_lock_ready[Age] = lock_ready && !lock_open_q && !lock_walk;
+  assign stage_lock_ready[Walk] = lock_ready && !lock_open_q && lock_walk;
+  assign stage_lock_rsp_valid[Age] = lock_rsp_valid && !lock_walk_q;
+  assign stage_lock_rsp_valid[Walk] = lock_rsp_valid && lock_walk_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_turn_q <= 1'b0;
+      lock_walk_q <= 1'b0;
+      lock_open_q <= 1'b0;
+    end else begin
+      if (lock_valid && lock_ready) begin
+        lock_open_q <= 1'b1;
+        lock_turn_q <= !lock_walk;
+        lock_walk_q <= lock_walk;
+      end else if (lock_rsp_valid) begin
+        lock_open_q <= 1'b0;
+      end
+    end
+  end
+
+  // Releases
+  logic release_walk;
+  logic release_turn_q;
+
+  assign release_walk = stage_release_valid[Walk] && (!stage_release_valid[Age] || release_turn_q);
+  assign release_valid = stage_release_valid[Age] || stage_release_valid[Walk];
+  assign release_entry = release_walk ? stage_release_entry[Walk] : stage_release_entry[Age];
+  assign release_revalidated = release_walk ? stage_release_revalidated[Walk]
+      : stage_release_revalidated[Age];
+  assign stage_release_ready[Age] = release_ready && !release_walk;
+  assign stage_release_ready[Walk] = release_ready && release_walk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_turn_q <= 1'b0;
+    end else if (release_valid && release_ready) begin
+      release_turn_q <= !release_walk;
+    end
+  end
 
   // ==========================================================================
   // Delete events
@@ -218,20 +351,32 @@ module vfw_sweeper
   vfw_sweeper_events #(
       .event_t(event_t)
   ) u_events (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .slot_ways    (slot_ways),
-      .write_done   (write_done),
-      .write_delete (write_delete),
-      .write_reason (write_reason),
-      .attach_valid (attach_valid),
-      .attach_ready (attach_ready),
-      .attach_doomed(attach_doomed),
-      .flush_ways   (flush_ways),
-      .flush_valid  (flush_valid),
-      .event_valid  (event_valid),
-      .event_out    (event_out)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .age_slot_ways    (stage_slot_ways[Age]),
+      .age_write_done   (stage_write_done[Age]),
+      .age_write_delete (stage_write_delete[Age]),
+      .age_write_reason (stage_write_reason[Age]),
+      .walk_slot_ways   (stage_slot_ways[Walk]),
+      .walk_write_done  (stage_write_done[Walk]),
+      .walk_write_delete(stage_write_delete[Walk]),
+      .walk_write_reason(stage_write_reason[Walk]),
+      .attach_valid     (attach_valid),
+      .attach_ready     (attach_ready),
+      .attach_doomed    (attach_doomed),
+      .flush_ways       (flush_ways),
+      .flush_valid      (flush_valid),
+      .event_valid      (event_valid),
+      .event_out        (event_out)
   );
+
+  // Outputs of the stages that have no use on the other side
+  logic unused_outputs;
+
+  assign unused_outputs = ^{stage_walk_bucket_done[Age], stage_evict_take[Walk],
+                            stage_evict_ready[Walk], stage_evict_rsp_valid[Walk],
+                            stage_evict_rsp[Walk], stage_scan_load[Walk], stage_attach_valid[Age],
+                            stage_attach[Age], stage_acl_valid[Age], stage_acl_req[Age]};
 
   // ==========================================================================
   // Assertions
@@ -240,8 +385,23 @@ module vfw_sweeper
 `ifndef SYNTHESIS
 
   a_flush_event_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> action_idle && !attach_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_valid |-> age_idle && walk_idle && !attach_valid)
   else $error("flush event while the sweeper works");
+
+  a_lock_answer_open :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_rsp_valid |-> lock_open_q)
+  else $error("lock answer with no request open");
+
+  a_walk_stage_no_evict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stage_evict_rsp_valid[Walk] && !stage_scan_load[Walk])
+  else $error("walk stage took an eviction or a scan read");
+
+  a_age_stage_no_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stage_attach_valid[Age] && !stage_acl_valid[Age])
+  else $error("aging stage sent an order or an ACL lookup");
 
 `endif
 

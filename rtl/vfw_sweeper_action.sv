@@ -9,6 +9,7 @@ module vfw_sweeper_action
   import vfw_sweep_pkg::*;
 #(
     parameter vfw_cfg_t    CFG          = VfwCfgDefault,
+    parameter bit          WALK         = 1'b0,
     parameter int unsigned RETRY_CYCLES = 8,
     parameter type         bank_req_t   = vfw_bank_req_t,
     parameter type         bank_rsp_t   = vfw_bank_rsp_t,
@@ -36,7 +37,6 @@ module vfw_sweeper_action
     // Buckets with work from the scan
     input  logic            capture,
     input  logic [Ways-1:0] candidates,
-    input  logic            capture_walk,
     input  logic            capture_last,
     output logic            idle,
     output logic            walk_behind,
@@ -120,7 +120,8 @@ module vfw_sweeper_action
   } act_state_e;
 
   act_state_e                            act_q;
-  logic                                  act_walk_q;
+  logic                                  act_walk;
+  logic                                  act_evict;
   logic                                  act_evict_q;
   logic                                  evict_failed_q;
   logic              [  TrackerBits-1:0] evict_tag_q;
@@ -146,6 +147,11 @@ module vfw_sweeper_action
   vfw_slot_t                             slot;
   vfw_slot_high_t                        high;
   vfw_key_t                              key;
+
+  // The walk has a stage of its own, and aging shares the other with
+  // evictions
+  assign act_walk  = WALK;
+  assign act_evict = !WALK && act_evict_q;
 
   assign slot = vfw_slot_t'(bucket_q[way_q]);
   assign high = vfw_slot_high_t'(bucket_q[way_q|WayBits'(1)]);
@@ -183,7 +189,7 @@ module vfw_sweeper_action
         op_req.way  <= (act_q == ACT_EVICT_READ) ? '0 : way_q;
         op_req.pair <= (act_q != ACT_EVICT_READ) && slot.ipv6;
         op_req.data <= {bucket_q[way_q|WayBits'(1)], bucket_q[way_q]};
-        op_req.tag  <= BankTagBits'(1 << SweepTagAction);
+        op_req.tag  <= BankTagBits'((1 << SweepTagAction) | (int'(WALK) << SweepTagWalk));
       end else begin
         op_req <= scan_req;
       end
@@ -195,7 +201,7 @@ module vfw_sweeper_action
   // ==========================================================================
 
   assign idle        = act_q == ACT_IDLE;
-  assign walk_behind = act_q != ACT_IDLE && act_walk_q;
+  assign walk_behind = act_q != ACT_IDLE && act_walk;
 
   // An eviction goes ahead of scan work. Its bucket is read again first,
   // and the first ways among the ways named are taken.
@@ -212,7 +218,7 @@ module vfw_sweeper_action
 
   // An eviction is taken during a flush too, and fails at its lock, because
   // the insert that waits for it holds the flush back
-  assign evict_ready = act_q == ACT_IDLE;
+  assign evict_ready = !WALK && act_q == ACT_IDLE;
   assign evict_take  = evict_valid && evict_ready;
 
   // ==========================================================================
@@ -235,7 +241,7 @@ module vfw_sweeper_action
   vfw_slot_high_t again_high;
   logic           confirmed;
 
-  assign action_rsp = op_rsp_valid && op_rsp.tag[SweepTagAction];
+  assign action_rsp = op_rsp_valid && op_rsp.tag[SweepTagAction] && op_rsp.tag[SweepTagWalk] == WALK;
   assign again = vfw_slot_t'(op_rsp.ways[way_q]);
   assign again_high = vfw_slot_high_t'(op_rsp.ways[way_q|WayBits'(1)]);
   // Decisions on the slot under way
@@ -255,8 +261,8 @@ module vfw_sweeper_action
       .now         (now),
       .timeouts    (timeouts),
       .evict_idle  (evict_idle),
-      .walk        (act_walk_q),
-      .evict       (act_evict_q),
+      .walk        (act_walk),
+      .evict       (act_evict),
       .generation  (generation),
       .members     (members),
       .verdicts    (verdict_q),
@@ -279,7 +285,7 @@ module vfw_sweeper_action
   assign acl_answer_upper = acl_rsp.tag[0];
 
   always_comb begin
-    acl_valid          = act_q == ACT_ACL && (acl_need_q & ~acl_sent_q) != '0;
+    acl_valid          = WALK && act_q == ACT_ACL && (acl_need_q & ~acl_sent_q) != '0;
     acl_req            = '0;
     acl_req.key        = direction_key(key, acl_upper);
     acl_req.generation = generation;
@@ -291,12 +297,12 @@ module vfw_sweeper_action
   assign release_valid = act_q == ACT_RELEASE;
   assign release_entry = entry_q;
   assign release_revalidated = delete_q && reason_q == DELETE_REVALIDATE;
-  assign attach_valid  = act_q == ACT_ATTACH;
+  assign attach_valid  = WALK && act_q == ACT_ATTACH;
 
   always_comb begin
     lock_req      = '0;
     lock_req.key  = key;
-    lock_req.walk = act_walk_q;
+    lock_req.walk = act_walk;
     lock_req.bank = act_bank_q;
     lock_req.row  = act_row_q;
     lock_req.way  = way_q;
@@ -309,7 +315,7 @@ module vfw_sweeper_action
   logic bucket_done;
 
   assign bucket_done = act_q == ACT_PICK && mask_q == '0;
-  assign walk_bucket_done = bucket_done && act_walk_q && act_last_q;
+  assign walk_bucket_done = bucket_done && act_walk && act_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,7 +341,7 @@ module vfw_sweeper_action
           if (mask_q == '0) begin
             act_q <= ACT_IDLE;
           end else begin
-            act_q            <= (act_walk_q && revalidate) ? ACT_REVALIDATE : ACT_LOCK;
+            act_q            <= (act_walk && revalidate) ? ACT_REVALIDATE : ACT_LOCK;
             mask_q[next_way] <= 1'b0;
           end
         end
@@ -361,17 +367,17 @@ module vfw_sweeper_action
             unique case (lock_rsp.result)
               LOCK_GRANTED: act_q <= ACT_READ;
               LOCK_ATTACH: begin
-                if (!act_walk_q) begin
+                if (!act_walk) begin
                   act_q <= ACT_PICK;
-                  if (act_evict_q) mask_q <= '0;
+                  if (act_evict) mask_q <= '0;
                 end else begin
                   act_q <= ACT_ATTACH;
                 end
               end
               default: begin
-                act_q   <= act_walk_q ? ACT_RETRY : ACT_PICK;
+                act_q   <= act_walk ? ACT_RETRY : ACT_PICK;
                 retry_q <= '0;
-                if (act_evict_q) mask_q <= '0;
+                if (act_evict) mask_q <= '0;
               end
             endcase
           end
@@ -396,8 +402,8 @@ module vfw_sweeper_action
           if (action_rsp) begin
             if (!confirmed) begin
               act_q <= ACT_RELEASE;
-              if (act_evict_q) mask_q <= '0;
-            end else if (!act_walk_q) begin
+              if (act_evict) mask_q <= '0;
+            end else if (!act_walk) begin
               act_q <= ACT_WRITE;
             end else if (revalidate) begin
               act_q <= ACT_ACL_WAIT;
@@ -467,7 +473,6 @@ module vfw_sweeper_action
       evict_pair_q <= evict_req.pair;
       act_bank_q <= evict_req.bank;
       act_row_q <= evict_req.row;
-      act_walk_q <= 1'b0;
       act_evict_q <= 1'b1;
       act_last_q <= 1'b0;
       evict_tag_q <= evict_req.tag;
@@ -475,7 +480,6 @@ module vfw_sweeper_action
       bucket_q    <= op_rsp.ways;
       act_bank_q  <= op_rsp.bank;
       act_row_q   <= op_rsp.row;
-      act_walk_q  <= capture_walk;
       act_evict_q <= 1'b0;
       act_last_q  <= capture_last;
     end
@@ -503,14 +507,14 @@ module vfw_sweeper_action
       delete_q   <= 1'b0;
     end
     if (act_q == ACT_READ_WAIT && action_rsp && confirmed) begin
-      if (!act_walk_q) begin
+      if (!act_walk) begin
         delete_q <= 1'b1;
-        reason_q <= act_evict_q ? DELETE_EVICT : idle_reason(again);
+        reason_q <= act_evict ? DELETE_EVICT : idle_reason(again);
       end else if (!revalidate) begin
         delete_q        <= 1'b0;
         bucket_q[way_q] <= SlotBits'(retagged);
       end
-      if (act_walk_q && revalidate) begin
+      if (act_walk && revalidate) begin
         bucket_q[way_q] <= SlotBits'(again);
       end
       if (again.ipv6) begin
@@ -543,10 +547,10 @@ module vfw_sweeper_action
       evict_failed_q  <= 1'b0;
       evict_rsp_valid <= 1'b0;
     end else begin
-      evict_rsp_valid <= bucket_done && act_evict_q;
+      evict_rsp_valid <= bucket_done && act_evict;
       if (evict_take) begin
         evict_failed_q <= 1'b0;
-      end else if (act_evict_q && ((act_q == ACT_LOCK_WAIT && lock_rsp_valid
+      end else if (act_evict && ((act_q == ACT_LOCK_WAIT && lock_rsp_valid
                                     && lock_rsp.result != LOCK_GRANTED)
                                    || (act_q == ACT_READ_WAIT && action_rsp && !confirmed)
                                    || ((act_q == ACT_LOCK || act_q == ACT_RETRY) && flushing))) begin
@@ -556,7 +560,7 @@ module vfw_sweeper_action
   end
 
   always_ff @(posedge clk) begin
-    if (bucket_done && act_evict_q) begin
+    if (bucket_done && act_evict) begin
       evict_rsp.evicted <= !evict_failed_q;
       evict_rsp.tag     <= evict_tag_q;
     end
@@ -635,7 +639,7 @@ module vfw_sweeper_action
   else $error("lock answer with no request");
 
   a_attach_walk_only :
-  assert property (@(posedge clk) disable iff (!rst_n) attach_valid |-> act_walk_q)
+  assert property (@(posedge clk) disable iff (!rst_n) attach_valid |-> act_walk)
   else $error("attach order outside the walk");
 
   a_evict_answered :

@@ -13,11 +13,16 @@ module vfw_sweeper_events
     input logic clk,
     input logic rst_n,
 
-    // Slot under way and its answered write or delete
-    input logic        [1:0][SlotBits-1:0] slot_ways,
-    input logic                            write_done,
-    input logic                            write_delete,
-    input vfw_delete_e                     write_reason,
+    // Slots under way in the aging and walk stages, and their answered
+    // writes or deletes
+    input logic        [1:0][SlotBits-1:0] age_slot_ways,
+    input logic                            age_write_done,
+    input logic                            age_write_delete,
+    input vfw_delete_e                     age_write_reason,
+    input logic        [1:0][SlotBits-1:0] walk_slot_ways,
+    input logic                            walk_write_done,
+    input logic                            walk_write_delete,
+    input vfw_delete_e                     walk_write_reason,
 
     // Order to an attached entry
     input logic attach_valid,
@@ -32,75 +37,119 @@ module vfw_sweeper_events
     output event_t event_out
 );
 
-  // Slot under way
-  vfw_slot_t      slot;
-  vfw_slot_high_t high;
-  vfw_key_t       key;
+  // ==========================================================================
+  // Event records
+  // ==========================================================================
 
-  assign slot = vfw_slot_t'(slot_ways[0]);
-  assign high = vfw_slot_high_t'(slot_ways[1]);
-  assign key  = slot_key(slot, high);
+  // The zone, protocol and family of the key come from the slot itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic event_t delete_event(input logic [1:0][SlotBits-1:0] ways,
+                                          input vfw_delete_e reason);
+    vfw_slot_t      slot;
+    vfw_slot_high_t high;
+    vfw_key_t       key;
+    event_t         record;
+    slot              = vfw_slot_t'(ways[0]);
+    high              = vfw_slot_high_t'(ways[1]);
+    key               = slot_key(slot, high);
+    record            = '0;
+    record.kind       = EVENT_DELETE;
+    record.detail     = 4'(reason);
+    record.zone       = slot.zone;
+    record.protocol   = slot.protocol;
+    record.ipv6       = slot.ipv6;
+    record.port       = 1'b0;
+    record.rule       = slot.rule;
+    record.generation = slot.generation;
+    record.lower_addr = key.lower_addr;
+    record.upper_addr = key.upper_addr;
+    record.lower_port = key.lower_port;
+    record.upper_port = key.upper_port;
+    return record;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Sources
+  // ==========================================================================
 
   // An attached entry deletes its slot itself. Its event is sent here, with
   // the key as the walk read it, once the order has doomed the entry.
-  logic attach_doom;
+  logic        age_delete;
+  logic        walk_delete;
+  vfw_delete_e walk_reason;
 
-  assign attach_doom = attach_valid && attach_ready && attach_doomed;
+  assign age_delete  = age_write_done && age_write_delete;
+  assign walk_delete = (walk_write_done && walk_write_delete)
+      || (attach_valid && attach_ready && attach_doomed);
+  assign walk_reason = walk_write_done ? walk_write_reason : DELETE_REVALIDATE;
+
+  // A walk delete in the cycle of an aging delete is sent one cycle later.
+  // Neither stage deletes in two cycles running, and the flush walk starts
+  // only with both stages idle, so one held record suffices.
+  logic   held_q;
+  event_t held_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= age_delete && walk_delete && !flush_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (age_delete && walk_delete) begin
+      held_event_q <= delete_event(walk_slot_ways, walk_reason);
+    end
+  end
+
+  // ==========================================================================
+  // Event register
+  // ==========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_valid <= 1'b0;
     end else begin
-      event_valid <= (write_done && write_delete) || attach_doom || flush_valid;
+      event_valid <= flush_valid || age_delete || held_q || walk_delete;
     end
   end
 
   // The flush walk runs while the sweeper is quiet, so it borrows the event
   // register
-  vfw_slot_t      flush_slot;
-  vfw_slot_high_t flush_high;
-  vfw_key_t       flush_key;
-
-  assign flush_slot = vfw_slot_t'(flush_ways[0]);
-  assign flush_high = vfw_slot_high_t'(flush_ways[1]);
-  assign flush_key  = slot_key(flush_slot, flush_high);
-
   always_ff @(posedge clk) begin
     if (flush_valid) begin
-      event_out            <= '0;
-      event_out.kind       <= EVENT_DELETE;
-      event_out.detail     <= 4'(DELETE_FLUSH);
-      event_out.zone       <= flush_slot.zone;
-      event_out.protocol   <= flush_slot.protocol;
-      event_out.ipv6       <= flush_slot.ipv6;
-      event_out.port       <= 1'b0;
-      event_out.rule       <= flush_slot.rule;
-      event_out.generation <= flush_slot.generation;
-      event_out.lower_addr <= flush_key.lower_addr;
-      event_out.upper_addr <= flush_key.upper_addr;
-      event_out.lower_port <= flush_key.lower_port;
-      event_out.upper_port <= flush_key.upper_port;
-    end else if (write_done || attach_doom) begin
-      event_out            <= '0;
-      event_out.kind       <= EVENT_DELETE;
-      event_out.detail     <= 4'(attach_doom ? DELETE_REVALIDATE : write_reason);
-      event_out.zone       <= slot.zone;
-      event_out.protocol   <= slot.protocol;
-      event_out.ipv6       <= slot.ipv6;
-      event_out.port       <= 1'b0;
-      event_out.rule       <= slot.rule;
-      event_out.generation <= slot.generation;
-      event_out.lower_addr <= key.lower_addr;
-      event_out.upper_addr <= key.upper_addr;
-      event_out.lower_port <= key.lower_port;
-      event_out.upper_port <= key.upper_port;
+      event_out <= delete_event(flush_ways, DELETE_FLUSH);
+    end else if (age_delete) begin
+      event_out <= delete_event(age_slot_ways, age_write_reason);
+    end else if (held_q) begin
+      event_out <= held_event_q;
+    end else if (walk_delete) begin
+      event_out <= delete_event(walk_slot_ways, walk_reason);
     end
   end
 
-  // Key fields that the slot already gives
-  logic unused_fields;
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
 
-  assign unused_fields = ^{key.zone, key.protocol, key.ipv6, flush_key.zone, flush_key.protocol,
-                           flush_key.ipv6};
+`ifndef SYNTHESIS
+
+  a_held_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_q |-> !flush_valid && !age_delete && !walk_delete)
+  else $error("sweeper event held behind a second one");
+
+  a_flush_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_valid |-> !age_delete && !walk_delete)
+  else $error("flush event beside a sweeper delete");
+
+  a_one_table_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(age_write_done && walk_write_done))
+  else $error("two sweeper table answers in one cycle");
+
+`endif
 
 endmodule

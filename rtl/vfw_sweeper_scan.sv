@@ -36,14 +36,14 @@ module vfw_sweeper_scan
     input  logic                  op_rsp_valid,
     input  bank_rsp_t             op_rsp,
 
-    // Action stage
-    input  logic            action_idle,
-    input  logic            walk_behind,
+    // Action stages of aging and of the walk
+    input  logic            age_idle,
+    input  logic            walk_idle,
     input  logic            walk_bucket_done,
     input  logic            evict_take,
-    output logic            capture,
-    output logic [Ways-1:0] candidates,
+    output logic            capture_age,
     output logic            capture_walk,
+    output logic [Ways-1:0] candidates,
     output logic            capture_last
 );
 
@@ -67,7 +67,8 @@ module vfw_sweeper_scan
   // ==========================================================================
 
   // Aging reads every bucket in turn for ever. The walk reads every bucket
-  // once per commit. The two share the read port a read at a time.
+  // once per commit. The two share the read port a read at a time, and each
+  // cursor reads only while its own action stage is idle.
   index_t                     age_cursor_q;
   logic                       age_epoch_q;
   index_t                     walk_cursor_q;
@@ -107,12 +108,15 @@ module vfw_sweeper_scan
     end
   end
 
-  assign scan_walk = walk_active_q && !walk_issued_q && turn_walk_q;
+  logic walk_can_scan;
+
+  assign walk_can_scan = walk_active_q && !walk_issued_q && walk_idle;
+  assign scan_walk = walk_can_scan && (turn_walk_q || !age_idle);
   assign scan_index = scan_walk ? walk_cursor_q : age_cursor_q;
   assign scan_bank = scan_index[BankBits-1:0];
   assign scan_row = BucketRowBits'(scan_index[IndexBits-1:BankBits]);
   assign scan_forced = wait_q == ForceBits'(FORCE_CYCLES) || (!scan_walk && behind);
-  assign scan_want = table_ready && action_idle && scan_count_q < DepthBits'(ScanDepth);
+  assign scan_want = table_ready && (scan_walk || age_idle) && scan_count_q < DepthBits'(ScanDepth);
   assign scan_valid = scan_want && (bank_spare[scan_bank] || scan_forced);
 
   // Scan read request
@@ -172,9 +176,16 @@ module vfw_sweeper_scan
 
   assign walk_last = scan_rsp_walk && last_bucket;
 
-  // An eviction is taken ahead of a scan answer
-  assign capture = scan_rsp_current && candidates != '0 && action_idle && !flushing && !evict_take;
-  assign capture_walk = scan_rsp_walk;
+  // An eviction is taken ahead of an aging answer
+  logic capture;
+  logic walk_behind;
+
+  assign walk_behind = !walk_idle;
+  assign capture_age = scan_rsp_current && !scan_rsp_walk && candidates != '0 && age_idle
+      && !flushing && !evict_take;
+  assign capture_walk = scan_rsp_current && scan_rsp_walk && candidates != '0 && walk_idle
+      && !flushing;
+  assign capture = capture_age || capture_walk;
   assign capture_last = last_bucket;
   assign rewind = scan_rsp_current && !capture && (candidates != '0 || (walk_last && walk_behind));
   assign walk_last_seen = scan_rsp_current && walk_last && candidates == '0 && !walk_behind;

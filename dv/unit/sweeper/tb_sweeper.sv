@@ -22,6 +22,9 @@ module tb_sweeper;
   localparam int unsigned WatchdogCycles = 6000000;
   localparam int unsigned FrameLocks     = 8;
   localparam int unsigned HalfWrap       = 32768;
+  localparam int unsigned PassTicks      = 16384;
+  localparam int unsigned DeleteCycles   = 32;
+  localparam int unsigned SlowAclShare   = (Buckets < 4096) ? 512 : 64;
   // verilog_format: on
 
   // Eviction in progress and whether a refusal has a cause
@@ -312,8 +315,11 @@ module tb_sweeper;
   int unsigned walk_done_count;
   int unsigned attach_count;
   int unsigned held_answers;
+  int unsigned own_held_answers;
   longint unsigned last_read[Buckets];
   longint unsigned max_read_gap;
+  longint unsigned age_read_zero;
+  bit              acl_slow;
   longint unsigned tick_cycles;
 
   task automatic fail(input string text);
@@ -477,6 +483,9 @@ module tb_sweeper;
         max_read_gap = cycle - last_read[index];
       end
       last_read[index] = cycle;
+      if (!op_req.tag[SweepTagAction] && !op_req.tag[SweepTagWalk] && index == 0) begin
+        age_read_zero = cycle;
+      end
       return;
     end
     slot = slot_at(index, way);
@@ -548,7 +557,9 @@ module tb_sweeper;
         lock_rsp <= '{result: LOCK_HELD, entry: '0};
       end
     end else if (sweeper_lock_entry.exists(key)) begin
-      fail("lock request for a key the sweeper holds");
+      // The other action stage holds the key, which the tracker answers as
+      // held
+      own_held_answers++;
       lock_rsp <= '{result: LOCK_HELD, entry: '0};
     end else if ($urandom_range(0, 19) == 0) begin
       lock_rsp <= '{result: LOCK_FULL, entry: '0};
@@ -786,7 +797,11 @@ module tb_sweeper;
       op_ready     <= table_ready && ($urandom_range(0, 99) < ready_percent);
       lock_ready   <= $urandom_range(0, 3) != 0;
       attach_ready <= $urandom_range(0, 2) != 0;
-      acl_ready    <= $urandom_range(0, 3) != 0;
+      // A slow walk gets one ACL slot in 64, as under a SYN flood. The layout
+      // size has an eighth of the connections, so its share is cut as much
+      // to keep the walk running through the measured passes.
+      acl_ready    <= acl_slow ? $urandom_range(0, SlowAclShare - 1) == 0
+                               : $urandom_range(0, 3) != 0;
     end
   end
 
@@ -929,6 +944,32 @@ module tb_sweeper;
              Buckets, second - first, spare, ready);
     if (spare == 0 && second - first > Buckets * (ForceCycles + 24)) begin
       fail("forced aging pass slower than its bound");
+    end
+  endtask
+
+  // Cycles between two aging reads of bucket 0, walk reads left out. The
+  // pass may overrun its ticks by the deletes made in it.
+  task automatic measure_age_pass(input string name, input int spare, input int ready);
+    longint unsigned first;
+    longint unsigned second;
+    longint unsigned bound;
+    int              deletes;
+    spare_percent = spare;
+    ready_percent = ready;
+    for (int i = 0; i < 8; i++) @(posedge clk);
+    first = age_read_zero;
+    while (age_read_zero == first) @(posedge clk);
+    first   = age_read_zero;
+    deletes = deletes_idle;
+    while (age_read_zero == first) @(posedge clk);
+    second  = age_read_zero;
+    deletes = deletes_idle - deletes;
+    bound   = longint'(PassTicks) * tick_cycles + longint'(DeleteCycles) * deletes;
+    $display("pass: %s, %0d buckets in %0d cycles with %0d deletes, bound %0d (banks spare %0d%%, table ready %0d%%)",
+             name, Buckets, second - first, deletes, bound, spare, ready);
+    if (second - first > bound) begin
+      fail($sformatf("aging pass of %0d cycles during a walk, over its bound of %0d",
+                     second - first, bound));
     end
   endtask
 
@@ -1076,6 +1117,42 @@ module tb_sweeper;
     end
   endtask
 
+  // Aging pass time while a revalidating walk waits for a scarce ACL. UDP
+  // and ICMP connections time out after 20 ticks, so aging also deletes
+  // during the walk.
+  task automatic phase_walk_pass();
+    int done_before;
+    int idle_before;
+    timeouts                  = {TimeoutCount{16'h7FFF}};
+    timeouts[TIMEOUT_UDP_NEW] = 16'd20;
+    timeouts[TIMEOUT_UDP_EST] = 16'd20;
+    timeouts[TIMEOUT_ICMP]    = 16'd20;
+    fill(55, 1'b1);
+    for (int r = 0; r < Rules; r++) members[r] = $urandom_range(0, 1);
+    generation         = !generation;
+    frames_enabled     = 1'b0;
+    acl_slow           = 1'b1;
+    walk_running       = 1'b1;
+    walk_is_revalidate = 1'b1;
+    walk_revalidate    = 1'b1;
+    walk_start         = 1'b1;
+    done_before        = walk_done_count;
+    idle_before        = deletes_idle;
+    measure_age_pass("slow revalidating walk, load", 50, 75);
+    measure_age_pass("slow revalidating walk, no spare bank", 0, 75);
+    if (walk_done_count != done_before) fail("walk ended before the aging passes were measured");
+    if (deletes_idle == idle_before) fail("no idle delete during the walk");
+    $display("walk pass: %0d idle deletes during the walk, %0d answered held by the other stage",
+             deletes_idle - idle_before, own_held_answers);
+    acl_slow = 1'b0;
+    while (walk_done_count == done_before) @(posedge clk);
+    walk_start = 1'b0;
+    drain_frames();
+    walk_running  = 1'b0;
+    spare_percent = 60;
+    ready_percent = 80;
+  endtask
+
   // Evictions of random ways with frames holding and refreshing connections
   task automatic phase_evict(input int requests);
     timeouts   = {TimeoutCount{16'hFFFF}};
@@ -1165,6 +1242,9 @@ module tb_sweeper;
     walk_running    = 1'b0;
     frames_enabled  = 1'b0;
     frame_rate      = 0;
+    acl_slow        = 1'b0;
+    age_read_zero   = 0;
+    own_held_answers = 0;
     evict_valid     = 1'b0;
     evict_req       = '0;
     evict_idle      = 16'd10;
@@ -1193,6 +1273,9 @@ module tb_sweeper;
 
     $display("phase walk revalidate");
     phase_walk(1'b1, 1'b0);
+
+    $display("phase aging during a slow walk");
+    phase_walk_pass();
 
     $display("phase walk with flush");
     phase_walk(1'b1, 1'b1);
