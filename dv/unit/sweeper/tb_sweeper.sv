@@ -1274,7 +1274,7 @@ module tb_sweeper;
     $display("phase walk revalidate");
     phase_walk(1'b1, 1'b0);
 
-    $display("phase aging during a slow walk");
+    $display("phase slow walk");
     phase_walk_pass();
 
     $display("phase walk with flush");
