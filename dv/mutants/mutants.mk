@@ -21,3 +21,9 @@ mutants-open:
 mutant-top: top-classify top-vlan-zone top-parse-cases top-reset-boundary top-first-cycle-access \
             top-line-rate-64 top-rx-error
 .PHONY: mutant-top
+
+# Surviving mutants proved equal to the design, each beside a control copy
+# with a deliberate difference that the same proof must refute
+.PHONY: mutants-equiv
+mutants-equiv:
+	python3 dv/mutants/equiv.py

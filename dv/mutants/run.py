@@ -11,7 +11,9 @@ simulation time, or the test's watchdog), as its make output or a log it left
 under the copy's build folder shows. A build error is not a kill. Rows
 listed in waivers.tsv are reported but do not fail the run. Rows listed in
 open.tsv survived and wait for a test or a proof; they are run only with
---open and are listed as known issues.
+--open and are listed as known issues. Rows listed in equivalent.tsv have
+been proved equal to the design by equiv.py (make mutants-equiv) and are
+not run.
 """
 
 import concurrent.futures
@@ -100,6 +102,13 @@ def main():
     # They run only on request, like the known-failing tests.
     open_rows = {row["id"]: row["reason"]
                  for row in read_tsv(os.path.join(HERE, "open.tsv"), ["id", "reason"])}
+    equivalent = {row["id"]: row["reason"]
+                  for row in read_tsv(os.path.join(HERE, "equivalent.tsv"), ["id", "reason"])}
+    for row in rows:
+        if row["id"] in equivalent:
+            print(f"{row['id']} {row['file']}:{row['line']}: equivalent, not run "
+                  f"({equivalent[row['id']]})")
+    rows = [row for row in rows if row["id"] not in equivalent]
     arguments = sys.argv[1:]
     only_open = "--open" in arguments
     selected = set(argument for argument in arguments if argument != "--open")
