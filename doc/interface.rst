@@ -595,8 +595,16 @@ rule slot and generation, and no TCP state. A frame whose direction has a
 decision takes it. A frame whose direction has none goes to the ACL, and
 later frames of that direction wait for that lookup. A direction's decision
 is stored only when the ACL allows it, so frames of a denied direction are
-looked up again each time. Stateless entries age out by
-``TIMEOUT_STATELESS``.
+looked up again each time.
+
+A stateless entry is deleted once it has been idle for longer than
+``TIMEOUT_STATELESS`` (section 7.10). A frame that takes its direction's
+stored decision refreshes the entry at its check: when the entry's last-seen
+tick differs from the current tick, it is set to the current tick. The error
+flag of the frame's last beat does not undo this. A frame whose allowed ACL
+decision is stored in the entry sets the tick in the same way, and a denied
+frame leaves it. A refreshed entry is written back to the table as a state
+update is, so a busy entry writes at most once per tick.
 
 7.9 Table initialization and flush
 ----------------------------------
@@ -631,9 +639,10 @@ table of section 7.6. A UDP connection in new or established takes
 protocol other than TCP and ICMP. An ICMP connection takes
 ``TIMEOUT_ICMP`` in either, and a stateless entry takes
 ``TIMEOUT_STATELESS``. The last-seen tick is set by each frame whose update
-is applied (section 7.7, rule 4), so a dropped frame does not refresh it. The delete event of a TCP connection in time_wait or
-closed carries reason TCP close, and every other idle delete carries reason
-idle.
+is applied (section 7.7, rule 4), so a dropped frame does not refresh it.
+A stateless entry is refreshed as section 7.8 states. The delete event of a
+TCP connection in time_wait or closed carries reason TCP close, and every
+other idle delete carries reason idle.
 
 The sweeper reads every bucket in turn on bank cycles that no lookup and no
 insert wants. A pass over the table ends within 16,384 ticks, because a read
@@ -641,7 +650,13 @@ that is behind that schedule, or that has waited 64 cycles for a free bank
 cycle, is made anyway. A connection is therefore deleted at most 16,384
 ticks after its timeout has passed, plus the time of the deletes ahead of it
 in the pass, and the timeouts must not exceed 49,151 ticks. The schedule
-holds while ``TICK_DIVIDER`` is at least 8.
+holds while ``TICK_DIVIDER`` is at least 8, and it holds while a commit walk
+runs (section 8.2), because aging and the walk have their own cursors and
+act on their buckets independently. The two share only the bank cycles of
+their reads, writes and deletes and the tracker's lock, one request at a
+time in turn. Each holds its lock on its own key, and when one of them asks
+for a key that the other holds, the tracker answers held, as it does for a
+key that frames hold (aging then skips the key and the walk tries again).
 
 A connection is re-read after the sweeper has locked it, and is deleted only
 if it is still idle then. A frame that arrives while the sweeper holds the
