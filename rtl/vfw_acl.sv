@@ -28,6 +28,9 @@ module vfw_acl
     output logic rsp_valid,
     output rsp_t rsp,
 
+    // Searches and lookups in flight per generation
+    output logic [1:0] lookup_busy,
+
     input  logic cmd_valid,
     output logic cmd_ready,
     input  cmd_t cmd,
@@ -110,6 +113,7 @@ module vfw_acl
   logic                       boundary_write;
   logic                       pointer_write;
   logic                       table_done;
+  logic [                1:0] search_busy;
 
   vfw_acl_search #(
       .CFG     (CFG),
@@ -123,6 +127,7 @@ module vfw_acl
       .lookup_tag       (req.tag[AclStoreTagBits:0]),
       .lookup_row       (store_row),
       .lookup_generation(store_generation),
+      .search_busy      (search_busy),
       .boundary_write   (boundary_write),
       .pointer_write    (pointer_write),
       .table_done       (table_done),
@@ -138,6 +143,37 @@ module vfw_acl
       row_q <= store_row;
     end
   end
+
+  // ==========================================================================
+  // Lookups in flight
+  // ==========================================================================
+
+  // Each lookup's generation rides beside it from the accept to the
+  // response, so the loader's drain sees every lookup of a generation.
+  logic [Latency-1:0] flight_q;
+  logic [Latency-1:0] flight_generation_q;
+  logic [        1:0] flight_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q            <= '0;
+      flight_generation_q <= '0;
+    end else begin
+      flight_q            <= {flight_q[Latency-2:0], start};
+      flight_generation_q <= {flight_generation_q[Latency-2:0], req.generation};
+    end
+  end
+
+  always_comb begin
+    flight_busy = '0;
+    for (int k = 0; k < Latency; k++) begin
+      if (flight_q[k]) begin
+        flight_busy[flight_generation_q[k]] = 1'b1;
+      end
+    end
+  end
+
+  assign lookup_busy = search_busy | flight_busy;
 
   // ==========================================================================
   // Programming
@@ -317,6 +353,15 @@ module vfw_acl
 
   a_slice_free_for_writes :
   assert property (@(posedge clk) disable iff (!rst_n) slice_lookup |-> !prog_slice_write);
+
+  // Memberships of a generation change only once its lookups have left
+  a_member_write_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_write |-> !flight_busy[cmd.generation]);
+
+  a_response_ends_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> flight_q[Latency-1] && flight_generation_q[Latency-1] == rsp.generation);
 
   a_bank_free_for_writes :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -27,6 +27,7 @@ module vfw_acl_search
     input  logic [AclStoreTagBits:0]                 lookup_tag,
     output logic [              1:0][AclRowBits-1:0] lookup_row,
     output logic                                     lookup_generation,
+    output logic [                              1:0] search_busy,
 
     input  logic                       boundary_write,
     input  logic                       pointer_write,
@@ -128,10 +129,11 @@ module vfw_acl_search
 
   // Levels 6 and 7 and the row pointers are packed four, four and eight to a
   // 64-bit word, one RAM per field and generation, to fit one-read one-write
-  // macros with no write mask. An entry write reads its word while no search
-  // of that generation reads the RAM and writes it back on the next cycle,
-  // so searches never wait. The generation being rebuilt is not searched,
-  // and its writes go through at once.
+  // macros with no write mask. An entry write reads its word and writes it
+  // back on the next cycle, and starts only where no search of that
+  // generation reads the RAM in either cycle, so searches never wait and a
+  // RAM is never read in the cycle it is written. The generation being
+  // rebuilt is not searched, and its writes go through at once.
   logic                     deep_request;
   logic                     deep_busy;
   logic                     deep_read;
@@ -143,14 +145,26 @@ module vfw_acl_search
 
   assign deep_request = deep_boundary || pointer_write;
 
-  // Level n is busy while stage n - 1 holds a search of that generation
+  // A search of the generation reads level n now or in the next cycle. The
+  // row pointers count as level 8.
+  logic [Levels:DeepLevel] level_searched;
+
+  for (genvar level = DeepLevel; level <= Levels; level++) begin : g_level_searched
+    assign level_searched[level] =
+        (stage_valid[level-1] && (stage_q[level-1].generation == table_generation))
+        || (stage_valid[level-2] && (stage_q[level-2].generation == table_generation));
+  end
+
+  // Level n is busy while stage n - 1 or n - 2 holds a search of that
+  // generation. The second stage reads the level in the cycle of the write
+  // back, which the macro would answer with an unknown word.
   always_comb begin
-    deep_busy = stage_valid[Levels-1] && (stage_q[Levels-1].generation == table_generation);
+    deep_busy = level_searched[Levels];
     if (!pointer_write) begin
       deep_busy = 1'b0;
       for (int level = DeepLevel; level < Levels; level++) begin
         if (32'(entry_zeros) == Levels - 1 - level) begin
-          deep_busy = stage_valid[level-1] && (stage_q[level-1].generation == table_generation);
+          deep_busy = level_searched[level];
         end
       end
     end
@@ -193,6 +207,10 @@ module vfw_acl_search
     stage_next[0].tag        = search.tag[AclStoreTagBits:0];
     valid_next[0]            = search_valid;
   end
+
+  // Deep and pointer RAMs read in the cycle they are written
+  logic [Levels-1:DeepLevel][1:0][1:0] deep_meet;
+  logic [                1:0][1:0]     pointer_meet;
 
   for (genvar level = 0; level < Levels; level++) begin : g_level
     localparam int unsigned Width = (level == 0) ? 1 : level;
@@ -341,6 +359,9 @@ module vfw_acl_search
               .waddr(Bits'(deep_addr)),
               .wdata(wdata)
           );
+
+          assign deep_meet[level][f][g] = (search_read || table_read)
+                                        && deep_write_field[f][g] && mine;
         end
 
         assign boundary = rdata[generation][entry*L4PortBits+:L4PortBits];
@@ -369,6 +390,16 @@ module vfw_acl_search
   // Stage data is loaded every cycle and read only where its valid is set
   always_ff @(posedge clk) begin
     stage_q <= stage_next;
+  end
+
+  // Searches in flight per generation
+  always_comb begin
+    search_busy = '0;
+    for (int n = 0; n <= Levels; n++) begin
+      if (stage_valid[n]) begin
+        search_busy[stage_q[n].generation] = 1'b1;
+      end
+    end
   end
 
   // ==========================================================================
@@ -415,6 +446,9 @@ module vfw_acl_search
           .waddr(deep_addr),
           .wdata(wdata)
       );
+
+      assign pointer_meet[f][g] = (search_read || table_read)
+                                && deep_write_field[f][g] && pointer_write;
     end
 
     assign pointer_rdata[f] = rdata[generation][entry*AclRowBits+:AclRowBits];
@@ -493,6 +527,49 @@ module vfw_acl_search
   a_store_read_write_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_read && stage_valid[Levels] |-> lookup_tag != stage_q[Levels].tag);
+
+  // Deep and pointer macros answer a read of the word being written with an
+  // unknown word, and the write back waits for a cycle that no search of
+  // its generation reads.
+  a_deep_read_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) deep_meet == '0);
+
+  a_pointer_read_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) pointer_meet == '0);
+
+  // Levels 0 to 2 give the old word in the cycle they are written, and a
+  // search that spans a table write mixes two tables. Such a search may land
+  // only in an entry that no lookup reads before the tag is searched again.
+  logic [1:0]      table_written;
+  logic [Levels:0] search_met_q;
+  logic            entry_met_q   [2**(AclStoreTagBits+1)];
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      table_written[g] = ((level_write_q || level_late_q) && (level_generation_q == 1'(g)))
+          || (deep_write && (table_generation == 1'(g)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_met_q <= '0;
+      for (int t = 0; t < 2 ** (AclStoreTagBits + 1); t++) begin
+        entry_met_q[t] <= 1'b0;
+      end
+    end else begin
+      search_met_q[0] <= table_written[stage_next[0].generation];
+      for (int n = 0; n < Levels; n++) begin
+        search_met_q[n+1] <= search_met_q[n] || table_written[stage_q[n].generation];
+      end
+      if (stage_valid[Levels]) begin
+        entry_met_q[stage_q[Levels].tag] <= search_met_q[Levels];
+      end
+    end
+  end
+
+  a_lookup_reads_settled_search :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_read |-> !entry_met_q[lookup_tag]);
 
   a_store_writes_searches :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -33,9 +33,11 @@ module vfw_policy_loader
     // Tables written after reset, so a search reads defined rows
     output logic tables_ready,
 
-    // Generation in force, and lookups still in flight per generation
+    // Generation in force, frames of the lookup path and searches and
+    // lookups of the ACL still in flight per generation
     output logic       generation,
     input  logic [1:0] generation_busy,
+    input  logic [1:0] acl_busy,
 
     // Commit walk by the sweeper, after the old generation has drained, in
     // the mode of CTRL.revalidate
@@ -199,7 +201,6 @@ module vfw_policy_loader
   logic [ IndexBits-1:0] index_q;
   logic [L4PortBits-1:0] entry_start_q;
   logic [AclRowBits-1:0] entry_row_q;
-  logic [           1:0] settle_q;
 
   assign tables_ready = !init_q;
 
@@ -411,7 +412,6 @@ module vfw_policy_loader
       index_q       <= '0;
       entry_start_q <= '0;
       entry_row_q   <= '0;
-      settle_q      <= '0;
     end else begin
       if (refused) begin
         result_q <= refusal;
@@ -494,15 +494,13 @@ module vfw_policy_loader
           commits_q    <= commits_q + 1'b1;
           busy_q       <= 1'b0;
           result_q     <= LOAD_OK;
-          settle_q     <= '0;
           state_q      <= STEP_DRAIN;
         end
-        // Lookups that began in the cycles before the flip are given time
-        // to show in generation_busy
+        // A frame picked in the cycle before the flip shows in
+        // generation_busy in the first drain cycle, and the ACL reports its
+        // own searches and lookups beside it.
         STEP_DRAIN: begin
-          if (settle_q != 2'd3) begin
-            settle_q <= settle_q + 2'd1;
-          end else if (!generation_busy[shadow]) begin
+          if (!generation_busy[shadow] && !acl_busy[shadow]) begin
             state_q <= STEP_WALK;
           end
         end
@@ -605,8 +603,30 @@ module vfw_policy_loader
   else $error("counter clear dropped before ready");
 
   a_walk_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> !generation_busy[!generation])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_start |-> !generation_busy[!generation] && !acl_busy[!generation])
   else $error("commit walk started before the old generation drained");
+
+  // From the end of the drain to the next flip the shadow generation's
+  // slots and tables are rewritten, and nothing may search or look it up.
+  // After reset the tables of both are written while the lookup path waits
+  // for tables_ready, and generation 0 is in force.
+  logic rewrite_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewrite_q <= 1'b1;
+    end else if (state_q == STEP_FLIP) begin
+      rewrite_q <= 1'b0;
+    end else if (walk_start) begin
+      rewrite_q <= 1'b1;
+    end
+  end
+
+  a_shadow_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rewrite_q |-> !generation_busy[shadow] && !acl_busy[shadow])
+  else $error("frame, search or lookup of the generation under rewrite");
 
   a_no_start_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state_q == STEP_IDLE)

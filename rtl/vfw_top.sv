@@ -164,6 +164,7 @@ module vfw_top
   logic                                                      table_ready;
   logic                                                      generation;
   logic                 [               1:0]                 generation_busy;
+  logic                 [               1:0]                 acl_busy;
   logic                                                      lookup_valid;
   vfw_desc_t                                                 lookup_desc;
   logic                                                      lookup_generation;
@@ -488,6 +489,7 @@ module vfw_top
       .tables_ready   (policy_ready),
       .generation     (generation),
       .generation_busy(generation_busy),
+      .acl_busy       (acl_busy),
       .revalidate     (revalidate),
       .walk_start     (walk_start),
       .walk_revalidate(walk_revalidate),
@@ -666,6 +668,7 @@ module vfw_top
       .req         (acl_req),
       .rsp_valid   (acl_rsp_valid),
       .rsp         (acl_rsp),
+      .lookup_busy (acl_busy),
       .cmd_valid   (acl_cmd_valid),
       .cmd_ready   (acl_cmd_ready),
       .cmd         (acl_cmd),

@@ -33,6 +33,7 @@ module tb_acl
   vfw_acl_req_t    req;
   logic            rsp_valid;
   vfw_acl_rsp_t    rsp;
+  logic [1:0]      lookup_busy;
   logic            cmd_valid;
   logic            cmd_ready;
   vfw_acl_cmd_t    cmd;
@@ -52,6 +53,7 @@ module tb_acl
       .req         (req),
       .rsp_valid   (rsp_valid),
       .rsp         (rsp),
+      .lookup_busy (lookup_busy),
       .cmd_valid   (cmd_valid),
       .cmd_ready   (cmd_ready),
       .cmd         (cmd),
@@ -139,6 +141,8 @@ module tb_acl
   int unsigned in_flight         [  2];
 
   int          search_generation;
+  int unsigned search_quiet;
+  longint      quiet_checks;
 
   function automatic bit pick_generation();
     if (search_generation >= 0) return search_generation[0];
@@ -190,6 +194,27 @@ module tb_acl
         tag_in_request = int'(offer_tag);
       end
     end else begin
+      // Every lookup between its accept and its response shows in
+      // lookup_busy for its generation, and a search until it has landed.
+      // With neither, lookup_busy is clear.
+      for (int g = 0; g < 2; g++) begin
+        if (in_flight[g] != 0 && !lookup_busy[g]) begin
+          check(1'b0, $sformatf("generation %0d not busy with %0d lookups in flight", g,
+                                in_flight[g]));
+        end
+      end
+      if (search_valid) begin
+        search_quiet = 0;
+      end else if (search_quiet <= AclSearchDistance) begin
+        search_quiet++;
+      end
+      if (search_quiet > AclSearchDistance && in_flight[0] == 0 && in_flight[1] == 0) begin
+        quiet_checks++;
+        if (lookup_busy != 2'b00) begin
+          check(1'b0, $sformatf("lookup_busy %b with nothing in flight", lookup_busy));
+        end
+      end
+
       // Lookup accepted in the cycle that ends here
       if (req_valid && req_ready) begin
         expect_t e;
@@ -579,15 +604,22 @@ module tb_acl
     fresh(1'b0, set, status);
     check(status == BUILD_OK, "fresh build before the shared row copy refused");
     commit(1'b0);
-    rule_gen.random_set(3, set);
-    retire(1'b1);
-    fresh(1'b1, set, status);
-    check(status == BUILD_OK, "small fresh build before the shared row copy refused");
-    commit(1'b1);
+    // A small set drawn again until it has a destination boundary and
+    // leaves generation 0's last row to itself
+    for (int tries = 0; tries < 20; tries++) begin
+      rule_gen.random_set(3, set);
+      retire(1'b1);
+      fresh(1'b1, set, status);
+      check(status == BUILD_OK, "small fresh build before the shared row copy refused");
+      commit(1'b1);
 
-    foreach (gen1_row[r]) gen1_row[r] = 1'b0;
-    for (int i = 0; i <= loader.bounds[1][1].size(); i++) gen1_row[loader.pointer[1][1][i]] = 1'b1;
-    shared = loader.pointer[0][1][loader.bounds[0][1].size()];
+      foreach (gen1_row[r]) gen1_row[r] = 1'b0;
+      for (int i = 0; i <= loader.bounds[1][1].size(); i++) begin
+        gen1_row[loader.pointer[1][1][i]] = 1'b1;
+      end
+      shared = loader.pointer[0][1][loader.bounds[0][1].size()];
+      if (!gen1_row[shared] && loader.bounds[1][1].size() >= 1) break;
+    end
     check(!gen1_row[shared] && loader.bounds[1][1].size() >= 1,
           "no generation 0 row outside generation 1 for the shared row copy");
     source = loader.pointer[1][1][1];
@@ -921,6 +953,7 @@ module tb_acl
           "latency differs from the design figure");
     check(lookups_done == lookups_started, "responses and lookups differ in number");
     $display("%s: %0d lookups, %0d commands", NAME, lookups_done, cmds_accepted);
+    check(quiet_checks != 0, "lookup_busy never checked in an idle cycle");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "FAIL: %s", NAME);

@@ -47,6 +47,7 @@ module tb_loader
 
   logic            generation;
   logic [1:0]      generation_busy;
+  logic [1:0]      acl_busy;
   logic            revalidate;
   logic            walk_start;
   logic            walk_revalidate;
@@ -87,6 +88,7 @@ module tb_loader
       .tables_ready   (tables_ready),
       .generation     (generation),
       .generation_busy(generation_busy),
+      .acl_busy       (acl_busy),
       .revalidate     (revalidate),
       .walk_start     (walk_start),
       .walk_revalidate(walk_revalidate),
@@ -108,6 +110,7 @@ module tb_loader
       .req         (req),
       .rsp_valid   (rsp_valid),
       .rsp         (rsp),
+      .lookup_busy (acl_busy),
       .cmd_valid   (cmd_valid),
       .cmd_ready   (cmd_ready),
       .cmd         (cmd),

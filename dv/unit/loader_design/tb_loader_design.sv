@@ -36,6 +36,8 @@ module tb_loader_design
   logic                           cmd_done;
   logic                           generation;
   logic            [         1:0] generation_busy;
+  logic            [         1:0] acl_busy;
+  logic                           tables_ready;
   logic                           revalidate;
   logic                           walk_start;
   logic                           walk_revalidate;
@@ -68,8 +70,10 @@ module tb_loader_design
       .cmd_ready      (cmd_ready),
       .cmd            (cmd),
       .cmd_done       (cmd_done),
+      .tables_ready   (tables_ready),
       .generation     (generation),
       .generation_busy(generation_busy),
+      .acl_busy       (acl_busy),
       .revalidate     (revalidate),
       .walk_start     (walk_start),
       .walk_revalidate(walk_revalidate),
@@ -91,6 +95,7 @@ module tb_loader_design
       .req         (req),
       .rsp_valid   (rsp_valid),
       .rsp         (rsp),
+      .lookup_busy (acl_busy),
       .cmd_valid   (cmd_valid),
       .cmd_ready   (cmd_ready),
       .cmd         (cmd),
@@ -151,12 +156,17 @@ module tb_loader_design
   search_t     searched     [$];
   expect_t     expected     [$];
   int unsigned in_flight    [2];
+  int unsigned in_path      [2];
+  bit          path_to_accept;
   int unsigned next_tag;
   longint      lookups_done;
   longint      hits_seen;
   acl_rule     live_set     [$];
 
-  assign generation_busy = {in_flight[1] != 0, in_flight[0] != 0};
+  // With +path_to_accept the lookup path lets a frame go at its ACL
+  // accept, so the drain must wait for the ACL's own report of the rest.
+  assign generation_busy = path_to_accept ? {in_path[1] != 0, in_path[0] != 0}
+                                          : {in_flight[1] != 0, in_flight[0] != 0};
 
   function automatic vfw_acl_key_t pick_key();
     if (live_set.size() != 0 && $urandom_range(3) != 0) begin
@@ -174,6 +184,7 @@ module tb_loader_design
       searched.delete();
       expected.delete();
       in_flight = '{0, 0};
+      in_path   = '{0, 0};
     end else begin
       if (req_valid && req_ready) begin
         expect_t e;
@@ -181,6 +192,7 @@ module tb_loader_design
         e.tag        = req.tag;
         e.result     = model.lookup(req.key, req.generation);
         expected.push_back(e);
+        in_path[req.generation]--;
       end
 
       if (rsp_valid) begin
@@ -226,7 +238,9 @@ module tb_loader_design
       end
 
       search_valid <= 1'b0;
-      if (traffic_on && searched.size() + expected.size() < PendingCap) begin
+      // As in the engine, frames are searched only once the loader has
+      // written the tables after reset
+      if (traffic_on && tables_ready && searched.size() + expected.size() < PendingCap) begin
         search_t         s;
         vfw_acl_search_t next;
         s.key           = pick_key();
@@ -243,6 +257,7 @@ module tb_loader_design
         search       <= next;
         searched.push_back(s);
         in_flight[s.generation]++;
+        in_path[s.generation]++;
       end
     end
   end
@@ -534,6 +549,8 @@ module tb_loader_design
 
     model      = new();
     rule_gen   = new();
+    path_to_accept = $test$plusargs("path_to_accept");
+    if (path_to_accept) $display("%s: lookup path counts frames up to the ACL accept", NAME);
     passed     = 0;
     failed     = 0;
     cycle      = 0;

@@ -33,6 +33,7 @@ module vfw_policy_loader
 
     output logic       generation,
     input  logic [1:0] generation_busy,
+    input  logic [1:0] acl_busy,
 
     input  logic revalidate,
     output logic walk_start,
@@ -496,7 +497,7 @@ module vfw_policy_loader
   task automatic drain(bit old);
     @(posedge clk);
     if (fault != "walk_early") begin
-      while (generation_busy[old]) @(posedge clk);
+      while (generation_busy[old] || acl_busy[old]) @(posedge clk);
     end
     walk_start      <= 1'b1;
     walk_revalidate <= revalidate;
