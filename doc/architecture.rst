@@ -146,6 +146,26 @@ order (retag or doom, with the revalidated decisions) and writes itself back
 as usual. The tracker must keep an entry that it answered as attached until
 that order has arrived, because the order names the entry.
 
+The ACL's port search has eight boundary levels and a row pointer table, one
+set per field and generation. Levels 0 to 2 are flops and return the old
+word when they are read in the cycle they are written. Levels 3 to 5 are
+macros and take a word read in the cycle of its write from the write
+registers. Levels 6 and 7 and the pointers are macros written by a read and
+a write back on the next cycle. The read starts only when no search of that
+generation reads the RAM in either cycle, so these macros are never read and
+written in the same cycle. The loader rewrites only a generation that no
+frame uses, and an assertion checks that no lookup reads a row store entry
+whose search met a table write of its own generation.
+
+The loader's drain after a commit waits until the old generation is idle in
+two counts. The flow controller counts frames from the tag to the decision,
+and the ACL reports its searches and lookups per generation, with the
+generation carried beside each search through the levels and beside each
+lookup from the accept to the response. A frame tagged in the cycle before
+the flip is counted in the first cycle of the drain. From the end of the
+drain to the next flip, the loader asserts that neither count shows the
+generation it rewrites.
+
 3. Frame path
 =============
 

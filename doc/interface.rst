@@ -744,18 +744,20 @@ when no remaining rule of the build uses them, and their rows become free. A
 new boundary of an edit build takes a row that neither generation uses.
 
 A commit makes the new generation the one in force between two lookups.
-Lookups begun before the commit finish in the old generation. After the old
-generation has drained, the sweeper walks every connection. In keep mode it
-retags each connection with the new generation, and a connection whose rule
-is no longer a member counts against the retired-rule counter. In revalidate
-mode each direction holding a decision is looked up again in the new
-generation, and a connection whose originator direction is now denied is
-deleted with a delete event of reason revalidate. Frames of that connection
-decided after its deletion is scheduled and before it is done are dropped as
-``revalidated`` (section 7.7, rule 6). A frame that waited for the walk's
-lock, and every later frame, finds no connection and is decided as a miss in
-the new generation (section 7.4). The next commit is accepted only when the
-walk has ended.
+Lookups begun before the commit finish in the old generation. The old
+generation has drained when no frame tagged with it is on the lookup path
+and the ACL holds none of its port searches or lookups. Its slots and tables
+are changed only after that. After the old generation has drained, the
+sweeper walks every connection. In keep mode it retags each connection with
+the new generation, and a connection whose rule is no longer a member counts
+against the retired-rule counter. In revalidate mode each direction holding
+a decision is looked up again in the new generation, and a connection whose
+originator direction is now denied is deleted with a delete event of reason
+revalidate. Frames of that connection decided after its deletion is
+scheduled and before it is done are dropped as ``revalidated`` (section 7.7,
+rule 6). A frame that waited for the walk's lock, and every later frame,
+finds no connection and is decided as a miss in the new generation (section
+7.4). The next commit is accepted only when the walk has ended.
 
 The walk visits every valid connection whatever its generation. A retired
 connection keeps its action and carries rule slot 1,023 with the rule-valid
