@@ -189,3 +189,49 @@ listed in the following table.
      - Writer FIFO and consecutive banks across frames, so lanes read runs
        of frames without waiting
      - ``test-pkt_buf`` (pause recovery), ``top-tx-pause``
+
+3. Later findings
+=================
+
+Three more cases were found against the timing rules of section 7.10 of the
+specification and the flood target of its section 12. They are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 12 30 23
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or status
+     - Covered by
+   * - L1
+     - A hit on a stateless decision entry left its last-seen tick, so a busy
+       entry was deleted ``TIMEOUT_STATELESS`` after it was made, and its
+       next frame went to the ACL again
+     - Needless ACL lookups and delete events
+     - A hit refreshes the entry when its stored tick differs from the
+       current tick, and the entry is written back as a state update is
+       (section 7.8)
+     - No test in this tree checks the refresh. ``top-tcp-stateless``,
+       ``top-aging-states`` and ``top-hit-line-rate-64`` and ``-1518`` pass
+       with it
+   * - L2
+     - The walk and aging shared one bucket register, so a revalidating walk
+       waiting for its ACL share under a flood held aging back for the whole
+       walk
+     - Aging pass time missed
+     - Aging and the walk have action stages of their own (section 7.10)
+     - ``test-sweeper`` (slow-walk phase). The same phase on the single-stage
+       sweeper left buckets unread for 262,155 cycles, over half the
+       timestamp wrap
+   * - L3
+     - Under the evict policy with the table full, every insert waits for
+       the eviction ahead of it, and evictions are made one at a time
+     - Flood target missed
+     - Open. An insert with no candidate idle for ``EVICT_IDLE`` ticks is
+       refused at once. Evictions are not pipelined
+     - No test in this tree. A local run of the flood test at the layout
+       size with 7,000 SYNs gave 0.193 ACL lookups per cycle under evict
+       and 0.251 under refuse, with no loss on the other port

@@ -677,14 +677,20 @@ reason evict, and then inserts. An occupant whose key has an entry in the
 lookup tracker with frames in flight or a change not yet written back
 counts as being looked up, and the insert is then refused. An idle entry
 that only stays in the tracker (section 12) is taken over by the sweeper's
-lock, for aging as for eviction. With no such candidate it refuses. The
-sweeper reads the candidate's bucket again, and each occupant is locked,
-re-read and confirmed in turn. When the second IPv4 occupant of a pair
-cannot be locked or is no longer idle, the first stays deleted and the
+lock, for aging as for eviction.
+
+The insert judges the candidates from its own read of the two buckets.
+When no connection (no aligned pair for IPv6) in them has been idle for at
+least ``EVICT_IDLE`` ticks, the insert is refused as
+``table_full`` without an eviction, and no sweeper operation is made for it.
+Otherwise the sweeper reads the candidate's bucket again, and each occupant
+is locked, re-read and confirmed in turn. When the second IPv4 occupant of a
+pair cannot be locked or is no longer idle, the first stays deleted and the
 insert is refused as ``table_full``. After the eviction the insert reads
 both buckets again and is refused as ``table_full`` if it finds no free way
-then. Insert answers are given in insert order, so the inserts behind an
-evicting insert wait for it.
+then. Evictions are made one at a time, and insert answers are given in
+insert order, so the inserts behind an evicting insert wait for it, a
+refused one included.
 
 7.11 Admission
 --------------
