@@ -212,7 +212,7 @@ module vfw_sweeper_action
     for (int w = 0; w < Ways; w++) begin
       evict_named[w] = (WayBits'(w) == evict_way_q)
           || (evict_pair_q && (WayBits'(w) == (evict_way_q | WayBits'(1))));
-      evict_candidates[w] = evict_named[w] && first_way(vfw_slot_t'(op_rsp.ways[w]));
+      evict_candidates[w] = !WALK && evict_named[w] && first_way(vfw_slot_t'(op_rsp.ways[w]));
     end
   end
 
@@ -522,7 +522,7 @@ module vfw_sweeper_action
       end
     end
 
-    if (acl_rsp_valid && (act_q == ACT_ACL || act_q == ACT_ACL_WAIT)) begin
+    if (WALK && acl_rsp_valid && (act_q == ACT_ACL || act_q == ACT_ACL_WAIT)) begin
       verdict_q[acl_answer_upper].valid      <= 1'b1;
       verdict_q[acl_answer_upper].action     <= acl_rsp.hit ? acl_rsp.action : no_match[slot.zone];
       verdict_q[acl_answer_upper].mirror     <= acl_rsp.hit && acl_rsp.mirror;
@@ -532,7 +532,7 @@ module vfw_sweeper_action
       verdict_q[acl_answer_upper].spare      <= '0;
     end
 
-    if (act_q == ACT_ACL_WAIT && acl_got_q == acl_need_q && locked_q) begin
+    if (WALK && act_q == ACT_ACL_WAIT && acl_got_q == acl_need_q && locked_q) begin
       delete_q <= denied;
       reason_q <= DELETE_REVALIDATE;
       if (!denied) bucket_q[way_q] <= SlotBits'(revalidated);
