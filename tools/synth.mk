@@ -33,7 +33,7 @@ synth_engine = mkdir -p $(1) && \
   grep "\[FLOW-04[06]\]" $(1)/synth.log
 
 .PHONY: synth synth-layout synth-units synth-acl synth-lookup synth-tcp synth-events synth-rule_counters \
-        synth-csr synth-counters
+        synth-csr synth-counters synth-sweeper
 synth:
 	$(call synth_engine,$(SYNTH_BUILD),flat)
 	python3 syn/area_report.py $(SYNTH_BUILD)/counts.txt --netlist $(SYNTH_BUILD)/$(TOP).v
@@ -88,6 +88,9 @@ synth-csr:
 
 synth-counters:
 	$(call synth_alone,vfw_counters,rtl/vfw_counters.f)
+
+synth-sweeper:
+	$(call synth_alone,vfw_sweeper,rtl/vfw_sweeper.f)
 
 # Lookup core alone, with every module kept, so that the cell table of the
 # statistics file gives each unit's share
