@@ -114,6 +114,9 @@ class vfw_conn;
   // and for a doomed one the denial of its originator direction
   bit                 reval_pending;
   vfw_tb_decision_t   reval;
+  // Stateless entries: the new decision of each direction that held one
+  bit                 reval_dir_valid[2];
+  vfw_tb_decision_t   reval_dir[2];
 
   function vfw_conn clone();
     vfw_conn other = new();
@@ -139,6 +142,8 @@ class vfw_conn;
     other.deleted_seen     = deleted_seen;
     other.reval_pending    = reval_pending;
     other.reval            = reval;
+    other.reval_dir_valid  = reval_dir_valid;
+    other.reval_dir        = reval_dir;
     return other;
   endfunction
 endclass
@@ -202,6 +207,9 @@ class vfw_model;
   vfw_tb_check_t    recent[$];
   bit               busy_possible;
   bit               busy_port[Ports];
+  // A hit may also find no tracker entry free, when both ports' misses
+  // hold theirs (interface sections 4.3 and 12)
+  bit               busy_hits;
   // Connections held from which any insert may find both buckets full: two
   // full buckets hold at least four connections (two IPv6 pairs each)
   int               full_threshold = 4;
@@ -232,6 +240,9 @@ class vfw_model;
   int               delete_window = 64;
   // Reopened connections whose create event may repeat a live key's
   int               reopen_creates;
+  // A hit on a stateless decision refreshes the entry's last-seen tick,
+  // because aging counts idle time (interface section 7.10)
+  bit               stateless_refresh = 1;
 
   function new();
     parser = new();
@@ -254,6 +265,7 @@ class vfw_model;
     commit_open = 0;
     commits_made = 0;
     busy_possible = 0;
+    busy_hits     = 0;
     busy_port     = '{0, 0};
     foreach (rules[g]) begin
       rules[g].delete();
@@ -453,6 +465,10 @@ class vfw_model;
     end
     if (conns.exists(key)) begin
       c = conns[key];
+      if (c.stateless && c.doomed && c.deleted_seen) begin
+        forget(key);
+        return lookup(f, d, z);
+      end
       if (c.stateless) begin
         if (c.has_decision[upper]) begin
           r = c.decision[upper];
@@ -461,11 +477,17 @@ class vfw_model;
             retag_open = 1;
             offer(walked_decision(r));
           end
-          // A stateless hit applies no update, so it may not refresh the
-          // entry's last-seen tick
-          touched(key, c, f, 0);
+          if (c.doomed) stateless_doomed(f, d, z, c);
+          else if (c.reval_pending && c.reval_dir_valid[upper]) begin
+            offer(c.reval_dir[upper]);
+            if (stats != null && c.reval_dir[upper].action == ACT_DROP)
+              stats.denied(f, d, c.reval_dir[upper], 1);
+          end
+          if (busy_hits) offer_busy(f, r);
+          touched(key, c, f, stateless_refresh);
           return r;
         end
+        if (c.doomed) stateless_doomed(f, d, z, c);
         // Only an allowed direction keeps its decision
         r = acl(d, z);
         offer_busy(f, r);
@@ -588,13 +610,56 @@ class vfw_model;
       vfw_conn          c = conns[key];
       vfw_tb_desc_t     d = c.orig_desc;
       vfw_tb_decision_t r;
-      if (c.stateless) continue;
+      if (c.stateless) begin
+        revalidate_stateless(c, gen);
+        continue;
+      end
       d.frag = FRAG_NONE;
       r = acl_in(d, zone_cfg[d.zone], gen);
       c.reval = r;
       if (r.action == ACT_DROP) c.doomed = 1;
       else c.reval_pending = 1;
     end
+  endfunction
+
+  // The key's descriptor as the frames of one direction carry it
+  function vfw_tb_desc_t direction_desc(vfw_conn c, bit upper);
+    vfw_tb_desc_t d = c.orig_desc;
+    if (upper != c.originator_upper) begin
+      d.src_addr = c.orig_desc.dst_addr;
+      d.dst_addr = c.orig_desc.src_addr;
+      d.src_port = c.orig_desc.dst_port;
+      d.dst_port = c.orig_desc.src_port;
+    end
+    d.frag = FRAG_NONE;
+    return d;
+  endfunction
+
+  // Each direction that holds a decision takes the new generation's, and an
+  // entry whose originator direction is now denied is doomed (section 8.2)
+  function void revalidate_stateless(vfw_conn c, bit gen);
+    for (int u = 0; u < 2; u++) begin
+      vfw_tb_desc_t d;
+      c.reval_dir_valid[u] = c.has_decision[u];
+      if (!c.has_decision[u]) continue;
+      d = direction_desc(c, u);
+      c.reval_dir[u] = acl_in(d, zone_cfg[d.zone], gen);
+    end
+    c.reval = acl_in(direction_desc(c, c.originator_upper), zone_cfg[c.orig_desc.zone], gen);
+    if (c.reval.action == ACT_DROP) c.doomed = 1;
+    else c.reval_pending = 1;
+  endfunction
+
+  // A frame of a doomed stateless entry before its delete record: the
+  // stored decision, revalidated, or a miss in the new generation
+  function void stateless_doomed(vfw_frame f, vfw_tb_desc_t d, vfw_zone_cfg_t z, vfw_conn c);
+    vfw_tb_decision_t gone = '{action: ACT_DROP, mirror: 0, reason: DROP_REVALIDATED,
+                               source: SRC_CONN, zone: d.zone, rule_valid: 0, rule: 0,
+                               generation: c.reval.generation};
+    vfw_tb_decision_t miss = acl_in(d, z, c.reval.generation);
+    offer(gone);
+    offer(miss);
+    if (stats != null && miss.action == ACT_DROP) stats.denied(f, d, miss, 1);
   endfunction
 
   // Key of an event record in the form of key_of
@@ -657,8 +722,25 @@ class vfw_model;
       vfw_conn c = conns[key];
       bit      member = 0;
       if (c.stateless) begin
-        for (int u = 0; u < 2; u++)
-          if (c.has_decision[u] && !revalidate) c.decision[u] = walked_decision(c.decision[u]);
+        for (int u = 0; u < 2; u++) begin
+          if (!c.has_decision[u]) continue;
+          if (!revalidate) c.decision[u] = walked_decision(c.decision[u]);
+          // A direction that the new generation denies keeps no decision,
+          // since only allowed decisions are stored (section 7.8)
+          else if (c.reval_pending && c.reval_dir_valid[u]) begin
+            if (c.reval_dir[u].action == ACT_DROP) c.has_decision[u] = 0;
+            else c.decision[u] = c.reval_dir[u];
+          end
+        end
+        if (c.reval_pending) begin
+          c.rule       = c.reval.rule;
+          c.rule_valid = c.reval.rule_valid;
+          c.generation = c.reval.generation;
+          c.action     = c.reval.action;
+          c.mirror     = c.reval.mirror;
+        end
+        c.reval_pending   = 0;
+        c.reval_dir_valid = '{0, 0};
         c.epoch = commits_made;
         continue;
       end
@@ -738,6 +820,7 @@ class vfw_model;
           rule_valid: c.rule_valid, rule: c.rule, generation: c.generation};
     // The commit walk retags the connection at a time the ports do not show
     if (c.epoch != commits_made) retag_open = 1;
+    if (busy_hits) offer_busy(f, r);
 
     // A connection that a revalidating commit denies is decided as it stands
     // until the walk reaches it, its frames are dropped as revalidated from

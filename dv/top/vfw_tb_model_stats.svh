@@ -327,6 +327,8 @@ class vfw_stats_model;
     if (d.rule_valid) return d.rule;
     if (d.source == SRC_CONN && d.rule == 1023 && d.reason != DROP_TCP_NO_CONN)
       return StatsRetired;
+    // A stateless direction whose stored decision a keep commit retired
+    if (d.source == SRC_DEFAULT && d.rule == 1023) return StatsRetired;
     return StatsNoRule;
   endfunction
 
