@@ -1,0 +1,33 @@
+# ============================================================================
+# walk.mk : stateless refresh and walks, busy eviction, re-read generation
+# ============================================================================
+
+TOP_WALK := top-stateless-busy top-stateless-revalidate-reply \
+            top-stateless-revalidate-forward top-stateless-keep top-evict-busy \
+            top-walk-reread
+
+# The layout build (512 buckets) keeps the sweeper's passes short
+top-stateless-busy:
+	@$(call top_sim,stateless-busy,81,stateless_busy,stateless_busy,+define+VFW_LAYOUT +WATCHDOG=600000)
+
+top-stateless-revalidate-reply top-stateless-revalidate-forward: top-stateless-revalidate-%:
+	@$(call top_sim,stateless-revalidate-$*,82,stateless_revalidate,stateless_revalidate_$*,+CASE=$*)
+
+top-stateless-keep:
+	@$(call top_sim,stateless-keep,83,stateless_keep,stateless_keep,)
+
+# The layout build (2,048 slots) keeps the fill short
+top-evict-busy:
+	@$(call top_sim,evict-busy,84,evict_busy,evict_busy,+define+VFW_LAYOUT +WATCHDOG=800000)
+
+top-walk-reread:
+	@$(call top_sim,walk-reread,85,walk_reread,walk_reread,)
+
+# Known failing, each with its reason in dv/top/README.rst
+TOP_WALK_KNOWN_FAILING := top-stateless-busy
+
+test-top-known-failing: $(TOP_WALK_KNOWN_FAILING)
+
+.PHONY: $(TOP_WALK)
+
+TOP_TESTS += $(filter-out $(TOP_WALK_KNOWN_FAILING),$(TOP_WALK))
