@@ -60,7 +60,9 @@ kept out of the suite, with its reason in the README.
      - Free and full are judged by aligned pairs, eviction takes the oldest
        idle pair, IPv4 prefers half-used pairs
      - ``test-conn_table`` (mixed IPv4 and IPv6 buckets under evict);
-       ``test-sweeper`` (eviction of single ways and aligned pairs)
+       ``test-sweeper`` (eviction of single ways and aligned pairs);
+       ``top-evict-busy`` (IPv4 and IPv6 inserts from both ports evicting
+       from the full layout table, during a keep walk and up to a flush)
    * - R5
      - A revalidating commit missed busy connections, late inserts and
        stamps that wrapped, and starved under a flood
@@ -71,7 +73,9 @@ kept out of the suite, with its reason in the README.
        entries, whatever the generation bit); ``top-commit-in-flight``,
        ``top-commit-revalidate`` and ``top-commit-flood`` (the flood's rate
        during the walk against the share of one lookup in 64);
-       ``top-reset-walk``
+       ``top-reset-walk``; ``top-walk-reread`` (bursts of refused and
+       accepted segments on both ports during a walk that puts generation 1
+       in force)
    * - R6
      - Both directions' first UDP frames merged into one lookup and shared
        its deny
@@ -111,8 +115,11 @@ kept out of the suite, with its reason in the README.
        decision makes no ACL lookup); ``top-tcp-stateless`` (each direction
        forwarded by its own rule with no TCP checks, a denied direction
        looked up for every frame); ``top-aging-states`` ages a stateless
-       entry by its own timeout. Stateless revalidation is
-       not covered at the top
+       entry by its own timeout; ``top-stateless-revalidate-reply`` and
+       ``-forward`` (a revalidating walk that denies the replies, or the
+       originators, of entries with a decision per direction, under
+       traffic); ``top-stateless-keep`` (a keep walk that retires both
+       directions of entries held in the tracker)
    * - R10
      - A rule slot reused after a keep commit took the counts of old
        connections
@@ -121,7 +128,8 @@ kept out of the suite, with its reason in the README.
        free after the walk
      - ``test-sweeper`` (retag and retired-rule marker, at the unit only);
        ``top-commit-retired`` (retired-rule counter, removed slot and host
-       metadata after a keep commit); ``top-rule-counter-retired``
+       metadata after a keep commit); ``top-rule-counter-retired``;
+       ``top-stateless-keep`` (retired stateless directions under traffic)
    * - R11
      - A new set sharing columns with the live set needed 257 interval rows
      - Atomic commit missed
