@@ -317,6 +317,21 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 The following checks of the top-level testbench are weaker than the
 specification asks.
 
+- The ports do not show that a frame waited for the walk's lock, or which
+  waiting frame read the buckets again first, so ``top-walk-reread`` only
+  makes such waits likely. It does not kill the mutant of the generation of
+  a re-read frame, which ``dv/mutants/open.tsv`` keeps open with its reason.
+- The walk's visit to an entry that a frame holds in the tracker is not
+  shown at the ports either. ``top-stateless-keep`` reaches it at its seed,
+  as the mutant of the keep order on a stateless copy shows.
+- ``top-evict-busy`` accepts ``window_full`` and ``classifier_busy`` for
+  any frame on both ports, hits included. Inserts behind an evicting one
+  wait for it, so the reorder windows fill (35 and 31 frames refused as
+  ``window_full`` on ports 0 and 1 at seed 84), and the specification
+  does not bound the insert rate of a full table under evict.
+- Deny records of a stateless direction that a revalidating walk denied are
+  not compared, because the specification leaves open whether such a
+  direction stores the denial or is looked up again (section 3.9).
 - The rule and generation of a hit on a connection older than the last
   commit are not compared, because the model's ``VfwTbWalkBuilt`` switch is
   still clear although the commit walk is now built. With it set, the model expects the retag once
