@@ -52,7 +52,9 @@ kept out of the suite, with its reason in the README.
        ``test-admission`` (refusal rate against occupancy);
        ``top-table-full``; ``top-overflow-refuse``, ``top-overflow-random``
        and ``top-overflow-evict`` (the layout table filled under each
-       policy); ``top-token-bucket``
+       policy); ``top-token-bucket``; ``top-flood-table-refuse``,
+       ``-random`` and ``-evict`` (a SYN flood of three times the table
+       size under each policy, the refusal reasons counted)
    * - R4
      - IPv6 inserts and evictions handled one way at a time wrote half an
        entry over a live neighbour
@@ -71,7 +73,8 @@ kept out of the suite, with its reason in the README.
        entries, whatever the generation bit); ``top-commit-in-flight``,
        ``top-commit-revalidate`` and ``top-commit-flood`` (the flood's rate
        during the walk against the share of one lookup in 64);
-       ``top-reset-walk``
+       ``top-reset-walk``; ``top-aging-walk-flood`` (idle deletes within
+       their pass time while such a walk runs, known failing)
    * - R6
      - Both directions' first UDP frames merged into one lookup and shared
        its deny
@@ -98,6 +101,8 @@ kept out of the suite, with its reason in the README.
      - Per-port ACL queues, boundary search beside the bank read, inserts
        first at a bank, early release
      - ``top-syn-flood`` (ACL rate and the other port's loss);
+       ``top-flood-table-P`` (the same over a full table under each
+       overflow policy, evict known failing);
        ``top-hit-behind-syn`` (63 cycles at most with a flood on the other
        port)
    * - R9

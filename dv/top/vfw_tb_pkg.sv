@@ -20,5 +20,6 @@ package vfw_tb_pkg;
   `include "vfw_tb_stats.svh"
   `include "vfw_tb_tcp.svh"
   `include "vfw_tb_sweep.svh"
+  `include "vfw_tb_flood.svh"
   `include "vfw_tb_select.svh"
 endpackage
