@@ -69,8 +69,6 @@ class vfw_flood_model extends vfw_sweep_model;
 endclass
 
 class vfw_flood_tests extends vfw_sweep_tests;
-  localparam bit [15:0] FloodRegEventMask = 16'h0500;
-  localparam bit [15:0] FloodRegLoadStatus = 16'h0404;
   // Event types create and delete, without deny
   localparam bit [31:0] EventsCreateDelete = 32'h6;
   // ACL lookups per cycle (interface section 12)
@@ -211,7 +209,7 @@ class vfw_flood_tests extends vfw_sweep_tests;
     set_all_timeouts(TimeoutMax);
     // Deny records of the flood would fill the event buffer and crowd out
     // the delete records that this test times
-    env.write(FloodRegEventMask, EventsCreateDelete);
+    env.write(RegEventMask, EventsCreateDelete);
     deny.action      = ACT_DROP;
     deny.proto_value = ProtoTcp;
     deny.proto_mask  = 8'hff;
@@ -294,7 +292,7 @@ class vfw_flood_tests extends vfw_sweep_tests;
           all_settled = 0;
       end
       if (walk_end < 0) begin
-        env.read(FloodRegLoadStatus, word);
+        env.read(RegLoadStatus, word);
         if (!word[3]) walk_end = env.cif.cycle;
       end
       if (all_settled) break;
@@ -434,7 +432,7 @@ class vfw_flood_tests extends vfw_sweep_tests;
     set_policy(code);
     // Records of every insert and eviction would overrun the event buffer,
     // and a delete whose create was dropped is not a fault
-    env.write(FloodRegEventMask, 32'h0);
+    env.write(RegEventMask, 32'h0);
     env.model.busy_port[1] = 1;
     foreach (resolved[p]) resolved[p] = env.sb.items[p].size();
     hit_from = env.sb.items[0].size();
@@ -472,14 +470,15 @@ class vfw_flood_tests extends vfw_sweep_tests;
         longint span = phase_last[phase].first_cycle - phase_first[phase].first_cycle;
         real    rate;
         for (int k = 1; k <= DROP_ZONE_DEFAULT; k++) begin
-          longint delta = end_counts[k] - start_counts[k];
+          longint      delta = end_counts[k] - start_counts[k];
+          vfw_reason_e reason = vfw_reason_e'(k);
           dropped += delta;
           if (delta != 0 && !allowed.exists(k))
             env.fail($sformatf("phase %0d: %0d SYNs dropped as %s under %s", phase, delta,
-                               vfw_reason_e'(k).name(), policy));
+                               reason.name(), policy));
           if (delta != 0)
             $display("TABLE: %s phase %0d: %0d SYNs dropped as %s", policy, phase, delta,
-                     vfw_reason_e'(k).name());
+                     reason.name());
         end
         // A frame refused for a full window is not received (section 3.1)
         if (end_counts[CntRxFrames] - start_counts[CntRxFrames] +
@@ -543,10 +542,12 @@ class vfw_flood_tests extends vfw_sweep_tests;
       $display("LATENCY: %s flood, port 0 hits %0d of %0d left, max %0d cycles", policy, count,
                env.sb.items[0].size() - hit_from, worst);
       if (worst > 64) env.fail($sformatf("worst hit latency %0d cycles, limit 64", worst));
-      for (int k = 1; k <= DROP_ZONE_DEFAULT; k++)
+      for (int k = 1; k <= DROP_ZONE_DEFAULT; k++) begin
+        vfw_reason_e reason = vfw_reason_e'(k);
         if (hits_after[k] != hits_before[k])
           env.fail($sformatf("port 0 counted %0d drops as %s", hits_after[k] - hits_before[k],
-                             vfw_reason_e'(k).name()));
+                             reason.name()));
+      end
     end
 
     resolve_all();
