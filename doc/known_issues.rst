@@ -317,6 +317,15 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 The following checks of the top-level testbench are weaker than the
 specification asks.
 
+- The ACL rate of ``top-flood-table-P`` is counted from the outcomes that
+  follow an ACL answer, because no port or register shows the lookups. A
+  lookup still queued when the window closes counts in it.
+- ``top-flood-table-evict`` runs with every event type masked off, so its
+  evictions are not checked against idle victims, and ``OCCUPANCY`` is only
+  held to the table size. The flood's window starts once ``OCCUPANCY``
+  shows 15/16 of the ways, which the specification does not define as full.
+- ``top-aging-walk-flood`` takes a delete ahead of a key as 64 cycles, a
+  figure the specification does not give, and sends no deny records.
 - The ports do not show that a frame waited for the walk's lock, or which
   waiting frame read the buckets again first, so ``top-walk-reread`` only
   makes such waits likely. It does not kill the mutant of the generation of

@@ -9,6 +9,7 @@ function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   vfw_tcp_tests    tcp;
   vfw_sweep_tests  sweep;
   vfw_walk_tests   walk;
+  vfw_flood_tests  flood;
   if (name inside {"rule_counters", "rule_counter_burst", "rule_counter_reuse",
                    "rule_counter_retired", "event_fields", "event_mask", "event_flood",
                    "event_delete", "control", "reset_stats", "drop_reasons",
@@ -23,6 +24,10 @@ function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   if (vfw_walk_tests::owns_walk(name)) begin
     walk = new(env);
     return walk;
+  end
+  if (vfw_flood_tests::owns(name)) begin
+    flood = new(env);
+    return flood;
   end
   if (vfw_sweep_tests::owns(name)) begin
     sweep = new(env);
