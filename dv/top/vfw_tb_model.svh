@@ -272,6 +272,7 @@ class vfw_model;
       rule_slot[g].delete();
     end
     conns.delete();
+    recreate_open.delete();
     open_held = 0;
     flushing  = 0;
     deleted_at.delete();
@@ -502,6 +503,7 @@ class vfw_model;
     end
 
     // Miss
+    if (recreate_open.exists(key)) foreach (recreate_open[key][i]) offer(recreate_open[key][i]);
     if (z.mode == ZONE_STATEFUL && d.protocol == ProtoTcp && !plain_syn(d)) begin
       r = '{action: ACT_DROP, mirror: 0, reason: DROP_TCP_NO_CONN, source: SRC_CONN,
             zone: d.zone, rule_valid: 0, rule: 0, generation: generation};
@@ -554,6 +556,7 @@ class vfw_model;
       c.state = PSEUDO_NEW;
     end
     conns[key] = c;
+    recreate_open.delete(key);
     // A create with a drop left open exists only if its frame left
     foreach (alts[i]) if (alts[i].action == ACT_DROP && !open_create.exists(key)) begin
       open_create[key]      = f;
@@ -841,6 +844,7 @@ class vfw_model;
       offer(gone);
       offer(miss);
       if (stats != null && miss.reason == DROP_ACL_DENY) stats.denied(f, d, miss, 1);
+      if (d.protocol != ProtoTcp) offer_recreated(key, c, d);
     end
 
     // Until the walk reaches it, a revalidated connection keeps its decision
@@ -904,6 +908,25 @@ class vfw_model;
     touched(key, c, f, 1);
     if (d.protocol == ProtoTcp && !f.error) reach_back(f, key);
     return r;
+  endfunction
+
+  // A frame of either direction of a doomed connection that is not TCP may,
+  // once the walk has deleted it, have opened a new connection by the new
+  // generation's allow. Later frames of the key, of either direction, may
+  // then hit that connection, up to the model's own first miss of the key.
+  vfw_tb_decision_t recreate_open[string][$];
+
+  function void offer_recreated(string key, vfw_conn c, vfw_tb_desc_t d);
+    recreate_open.delete(key);
+    for (int u = 0; u < 2; u++) begin
+      vfw_tb_desc_t     side = direction_desc(c, u);
+      vfw_tb_decision_t r = acl_in(side, zone_cfg[side.zone], c.reval.generation);
+      if (r.action == ACT_DROP) continue;
+      r.source = SRC_CONN;
+      r.zone   = d.zone;
+      offer(r);
+      recreate_open[key].push_back(r);
+    end
   endfunction
 
   // The decision of a doomed connection's frame once the walk has deleted

@@ -641,10 +641,12 @@ class vfw_walk_tests extends vfw_sweep_tests;
     vfw_flow  list[$];
     vfw_frame probes[$];
     int       doomed = 0;
+    bit       udp = (plusarg_int("UDP", 0) != 0);
+    if (udp) env.test_name = "walk_reread_udp";
     need_table(ZONE_STATEFUL);
     env.set_zone(0, ZONE_STATEFUL, ACT_DROP, 1, ACT_FORWARD);
     for (int p = 0; p < Ports; p++)
-      for (int i = 0; i < 12; i++) list.push_back(new_flow(1, 0, p, i));
+      for (int i = 0; i < 12; i++) list.push_back(new_flow(!udp, 0, p, i));
     open_flows(list);
     resolve_all();
     set_policy(OVERFLOW_REFUSE, 1);
@@ -653,12 +655,12 @@ class vfw_walk_tests extends vfw_sweep_tests;
     for (int p = 0; p < Ports; p++) begin
       deny = new();
       deny.action      = ACT_DROP;
-      deny.proto_value = ProtoTcp;
+      deny.proto_value = udp ? ProtoUdp : ProtoTcp;
       deny.proto_mask  = 8'hff;
       deny.sport_lo    = 16'(20000 + 64 * p);
       deny.sport_hi    = 16'(20000 + 64 * p + 3);
-      deny.dport_lo    = 16'd443;
-      deny.dport_hi    = 16'd443;
+      deny.dport_lo    = list[0].l4port[1];
+      deny.dport_hi    = list[0].l4port[1];
       adds.push_back(deny);
     end
     adds.push_back(allow_all());
@@ -690,10 +692,17 @@ class vfw_walk_tests extends vfw_sweep_tests;
 
     probe_flows(list, probes);
     foreach (probes[i]) begin
-      vfw_flow fl = list[i / 2];
-      if ((fl.l4port[0] - 20000) % 64 < 4)
+      vfw_flow    fl = list[i / 2];
+      vfw_sb_item e = item_of(probes[i]);
+      if ((fl.l4port[0] - 20000) % 64 >= 4)
+        expect_item(probes[i], ACT_FORWARD, DROP_NONE, SRC_CONN, "kept flow after the walk");
+      else if (!udp)
         expect_item(probes[i], ACT_DROP, DROP_TCP_NO_CONN, SRC_CONN, "doomed flow after the walk");
-      else expect_item(probes[i], ACT_FORWARD, DROP_NONE, SRC_CONN, "kept flow after the walk");
+      // A reply of a doomed UDP flow opens a connection of its own, which
+      // the originator's frames then hit
+      else if (i % 2 == 1 && (e == null || e.decision.action != ACT_FORWARD || !e.tx_seen))
+        env.fail($sformatf("reply of a doomed flow after the walk: %s not forwarded",
+                           probes[i].describe()));
     end
     check_events_done(doomed, DELETE_REVALIDATE);
     finish_traffic();

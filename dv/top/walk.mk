@@ -4,7 +4,7 @@
 
 TOP_WALK := top-stateless-busy top-stateless-revalidate-reply \
             top-stateless-revalidate-forward top-stateless-keep top-evict-busy \
-            top-walk-reread
+            top-walk-reread top-walk-reread-udp
 
 # The layout build (512 buckets) keeps the sweeper's passes short
 top-stateless-busy:
@@ -22,6 +22,10 @@ top-evict-busy:
 
 top-walk-reread:
 	@$(call top_sim,walk-reread,85,walk_reread,walk_reread,)
+
+# The same over UDP connections, whose frames after the walk are misses
+top-walk-reread-udp:
+	@$(call top_sim,walk-reread-udp,86,walk_reread,walk_reread_udp,+UDP=1)
 
 # Known failing, each with its reason in dv/top/README.rst
 TOP_WALK_KNOWN_FAILING := top-stateless-busy
