@@ -54,7 +54,8 @@ kept out of the suite, with its reason in the README.
        and ``top-overflow-evict`` (the layout table filled under each
        policy); ``top-token-bucket``; ``top-flood-table-refuse``,
        ``-random`` and ``-evict`` (a SYN flood of three times the table
-       size under each policy, the refusal reasons counted)
+       size under each policy, the refusal reasons counted, evict known
+       failing)
    * - R4
      - IPv6 inserts and evictions handled one way at a time wrote half an
        entry over a live neighbour
