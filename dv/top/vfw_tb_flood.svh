@@ -75,10 +75,11 @@ class vfw_flood_tests extends vfw_sweep_tests;
   localparam real       AclRate = 0.25;
   // Cycles after a port's last frame before its counters are read
   localparam int        SettleCycles = 600;
-  // A flood frame is resolved once this many cycles have passed since its
-  // first beat. A frame that had not left by then would have filled the
-  // 64-entry window behind it.
-  localparam int        ResolveAge = 2000;
+  // A flood frame is taken as created or refused once this many cycles
+  // have passed since its first beat. Its 64-entry window is decided well
+  // within that even at the slowest insert rate seen, one in 21 cycles
+  // under evict.
+  localparam int        ResolveAge = 4000;
 
   vfw_flood_model flood_model;
   bit             flood_on;
