@@ -442,7 +442,19 @@ class vfw_scoreboard;
           if (e.host_cut) definite[p][SbHostCut]++;
           continue;
         end
+        // Left on the host, also where the decision drops and an open
+        // alternative punts, as the old generation can inside a commit window
+        if ((e.decision.action == ACT_PUNT || e.alt_host || e.tx_optional) && e.host_seen) begin
+          left_host[p]++;
+          if (e.host_cut) definite[p][SbHostCut]++;
+          continue;
+        end
         if (e.decision.action == ACT_DROP) begin
+          // An open punt whose copy was cut whole counts as host_cut instead
+          if (e.alt_host && allow_host_cut) begin
+            alt.push_back(SbHostCut);
+            host_unsent[p]++;
+          end
           if (alt.size() == 0) definite[p][e.decision.reason]++;
           else begin
             alt.push_back(e.decision.reason);
@@ -456,11 +468,6 @@ class vfw_scoreboard;
             alt.push_back(DROP_RX_ERROR);
             add_flexible(p, alt);
           end
-          continue;
-        end
-        if ((e.decision.action == ACT_PUNT || e.alt_host || e.tx_optional) && e.host_seen) begin
-          left_host[p]++;
-          if (e.host_cut) definite[p][SbHostCut]++;
           continue;
         end
         // Not seen anywhere: only an optional drop explains it
