@@ -113,7 +113,7 @@ module vfw_acl
   logic                       boundary_write;
   logic                       pointer_write;
   logic                       table_done;
-  logic [                1:0] search_busy;
+  logic [1:0]                 search_busy;
 
   vfw_acl_search #(
       .CFG     (CFG),

@@ -27,7 +27,7 @@ module vfw_acl_search
     input  logic [AclStoreTagBits:0]                 lookup_tag,
     output logic [              1:0][AclRowBits-1:0] lookup_row,
     output logic                                     lookup_generation,
-    output logic [                              1:0] search_busy,
+    output logic [              1:0]                 search_busy,
 
     input  logic                       boundary_write,
     input  logic                       pointer_write,
@@ -210,7 +210,7 @@ module vfw_acl_search
 
   // Deep and pointer RAMs read in the cycle they are written
   logic [Levels-1:DeepLevel][1:0][1:0] deep_meet;
-  logic [                1:0][1:0]     pointer_meet;
+  logic [               1:0][1:0]      pointer_meet;
 
   for (genvar level = 0; level < Levels; level++) begin : g_level
     localparam int unsigned Width = (level == 0) ? 1 : level;
@@ -540,7 +540,7 @@ module vfw_acl_search
   // Levels 0 to 2 give the old word in the cycle they are written, and a
   // search that spans a table write mixes two tables. Such a search may land
   // only in an entry that no lookup reads before the tag is searched again.
-  logic [1:0]      table_written;
+  logic [     1:0] table_written;
   logic [Levels:0] search_met_q;
   logic            entry_met_q   [2**(AclStoreTagBits+1)];
 

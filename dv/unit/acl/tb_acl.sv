@@ -24,20 +24,20 @@ module tb_acl
   // Clock, reset, DUT
   // ==========================================================================
 
-  logic            clk = 1'b0;
-  logic            rst_n;
-  logic            search_valid;
-  vfw_acl_search_t search;
-  logic            req_valid;
-  logic            req_ready;
-  vfw_acl_req_t    req;
-  logic            rsp_valid;
-  vfw_acl_rsp_t    rsp;
-  logic [1:0]      lookup_busy;
-  logic            cmd_valid;
-  logic            cmd_ready;
-  vfw_acl_cmd_t    cmd;
-  logic            cmd_done;
+  logic                  clk = 1'b0;
+  logic                  rst_n;
+  logic                  search_valid;
+  vfw_acl_search_t       search;
+  logic                  req_valid;
+  logic                  req_ready;
+  vfw_acl_req_t          req;
+  logic                  rsp_valid;
+  vfw_acl_rsp_t          rsp;
+  logic            [1:0] lookup_busy;
+  logic                  cmd_valid;
+  logic                  cmd_ready;
+  vfw_acl_cmd_t          cmd;
+  logic                  cmd_done;
 
   always #0.87 clk = !clk;
 
@@ -199,8 +199,8 @@ module tb_acl
       // With neither, lookup_busy is clear.
       for (int g = 0; g < 2; g++) begin
         if (in_flight[g] != 0 && !lookup_busy[g]) begin
-          check(1'b0, $sformatf("generation %0d not busy with %0d lookups in flight", g,
-                                in_flight[g]));
+          check(1'b0, $sformatf(
+                "generation %0d not busy with %0d lookups in flight", g, in_flight[g]));
         end
       end
       if (search_valid) begin

@@ -153,15 +153,15 @@ module tb_loader_design
   bit          traffic_on;
   int unsigned lookup_gap;
   longint      last_offer;
-  search_t     searched     [$];
-  expect_t     expected     [$];
-  int unsigned in_flight    [2];
-  int unsigned in_path      [2];
+  search_t     searched       [$];
+  expect_t     expected       [$];
+  int unsigned in_flight      [2];
+  int unsigned in_path        [2];
   bit          path_to_accept;
   int unsigned next_tag;
   longint      lookups_done;
   longint      hits_seen;
-  acl_rule     live_set     [$];
+  acl_rule     live_set       [$];
 
   // With +path_to_accept the lookup path lets a frame go at its ACL
   // accept, so the drain must wait for the ACL's own report of the rest.
@@ -547,8 +547,8 @@ module tb_loader_design
     bit              [31:0] value;
     bit                     error;
 
-    model      = new();
-    rule_gen   = new();
+    model          = new();
+    rule_gen       = new();
     path_to_accept = $test$plusargs("path_to_accept");
     if (path_to_accept) $display("%s: lookup path counts frames up to the ACL accept", NAME);
     passed     = 0;
