@@ -83,9 +83,11 @@ decides the outcome. An entry allocated while another live entry of a
 different key holds its tag keeps its whole key in one of two spill slots,
 which are compared in full, and it is released as soon as it is idle so that
 the slot is free for the next shared tag. The entry allocated in the cycle of
-a compare is found by a full compare against the key being allocated. The
-bucket reads of new entries take their keys from the same store, in the
-cycles in which no compare reads a candidate.
+a compare is found by a full compare against the key being allocated. A
+bucket read that goes out at once carries its key from the compare. One that
+waits in the read queue fetches its key from the same store ahead of its
+turn, in a cycle in which no compare reads a candidate, so that the request
+to the table never depends on the compare of its cycle.
 
 The connection table takes lookup reads on two ports, one per bank half,
 inserts on a third and other operations on a fourth. Each bank serves one
@@ -137,7 +139,8 @@ The tracker answers a sweeper lock request in one of four ways: granted (a
 new entry, held by the sweeper), held (the key has an entry that is still
 reading its buckets), attach (the key has an entry that holds the
 connection, given only to the walk) or full. A lock request uses the
-tracker's key compare in a cycle that no lookup uses. Frames of a key the
+tracker's key compare in a cycle that no lookup uses. The answer leaves the
+lookup core from a register. Frames of a key the
 sweeper holds join its entry's waiting list. At the release the first of
 them reads the buckets again through the lookup path's read queue, or, after
 a revalidation delete, all of them are dropped as revalidated. Aging skips a held, attached or

@@ -301,6 +301,8 @@ module vfw_lookup
   logic                                               writeback_valid_op;
   logic                                               writeback_ready_op;
   bank_req_t                                          writeback_req_op;
+  logic                                               lock_rsp_valid;
+  lock_rsp_t                                          lock_rsp;
 
   vfw_miss_tracker #(
       .CFG(CFG),
@@ -351,8 +353,8 @@ module vfw_lookup
       .lock_valid          (sweep_lock_valid),
       .lock_ready          (sweep_lock_ready),
       .lock_req            (sweep_lock_req),
-      .lock_rsp_valid      (sweep_lock_rsp_valid),
-      .lock_rsp            (sweep_lock_rsp),
+      .lock_rsp_valid      (lock_rsp_valid),
+      .lock_rsp            (lock_rsp),
       .unlock_valid        (sweep_release_valid),
       .unlock_ready        (sweep_release_ready),
       .unlock_entry        (sweep_release_entry),
@@ -369,6 +371,20 @@ module vfw_lookup
       .empty               (tracker_empty_now),
       .miss_held_count     (miss_held_count)
   );
+
+  // Lock answers leave from flops, because the tracker decides them from
+  // the key store read of the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_lock_rsp_valid <= 1'b0;
+    end else begin
+      sweep_lock_rsp_valid <= lock_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sweep_lock_rsp <= lock_rsp;
+  end
 
   // Misses that find no entry are refused here, by the fail mode
   always_ff @(posedge clk or negedge rst_n) begin
@@ -401,26 +417,23 @@ module vfw_lookup
   logic         resolve_take;
   vfw_read_t    read_new;
 
-  assign read_new = '{
-          entry: match_entry,
-          handle: match_req.handle,
-          may_open:
-          match_req.rec.stateless
-          || !
-          match_req.rec.seg.tcp
-          ||
-          match_req.rec.seg.kind
-          ==
-          SEG_SYN,
-          bank1: match_req.rec.bank1,
-          row1: match_req.rec.row1,
-          bank2: match_req.rec.bank2,
-          row2: match_req.rec.row2
-      };
+  always_comb begin
+    read_new          = '0;
+    read_new.entry    = match_entry;
+    read_new.handle   = match_req.handle;
+    read_new.may_open = match_req.rec.stateless || !match_req.rec.seg.tcp
+        || match_req.rec.seg.kind == SEG_SYN;
+    read_new.key      = match_req.key;
+    read_new.bank1    = match_req.rec.bank1;
+    read_new.row1     = match_req.rec.row1;
+    read_new.bank2    = match_req.rec.bank2;
+    read_new.row2     = match_req.rec.row2;
+  end
 
   // The first frame that waits on the sweeper's entry reads the buckets of
   // the key the sweeper locked once it is released. The sweeper holds one
-  // entry at a time, so one register keeps that frame's bucket places.
+  // entry at a time, so one register keeps that frame's bucket places and
+  // key.
   vfw_read_t waiter_q;
 
   always_ff @(posedge clk) begin

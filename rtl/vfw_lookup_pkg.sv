@@ -74,6 +74,7 @@ package vfw_lookup_pkg;
     logic [TrackerBits-1:0]   entry;
     vfw_handle_t              handle;
     logic                     may_open;
+    vfw_key_t                 key;
     logic [BankBits-1:0]      bank1;
     logic [BucketRowBits-1:0] row1;
     logic [BankBits-1:0]      bank2;

@@ -187,14 +187,82 @@ module vfw_lookup_read
     end
   end
 
+  // ==========================================================================
+  // Keys of the head and next reads
+  // ==========================================================================
+
+  // A read taken from the push brings its key. One that waited in the queue
+  // fetches its key from the tracker's key store in a cycle that no compare
+  // uses, ahead of its issue, so that the issue never waits on the compare
+  // of the same cycle. The head fetches first, then the next read.
+  vfw_key_t head_key_q;
+  logic     head_keyed_q;
+  vfw_key_t next_key_q;
+  logic     next_keyed_q;
+  logic     fetch_head;
+  logic     fetch_next;
+  logic     fetch_want;
+  logic     fetched_head_q;
+  logic     fetched_next_q;
+  logic     head_keyed;
+  logic     next_keyed;
+  vfw_key_t head_key;
+  vfw_key_t next_key;
+
+  assign fetch_head     = head_valid_q && !head_keyed_q && !fetched_head_q;
+  assign fetch_next     = next_valid_q && !next_keyed_q && !fetched_next_q;
+  assign fetch_want     = fetch_head || fetch_next;
+  assign key_read       = fetch_want && key_read_ready;
+  assign key_read_entry = fetch_head ? head_entry_q : next_entry_q;
+
+  // A fetched key lands a cycle after its read, in the place its read holds
+  // by then
+  assign head_keyed     = head_keyed_q || fetched_head_q;
+  assign next_keyed     = next_keyed_q || fetched_next_q;
+  assign head_key       = head_keyed_q ? head_key_q : key_read_data;
+  assign next_key       = next_keyed_q ? next_key_q : key_read_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_keyed_q   <= 1'b0;
+      next_keyed_q   <= 1'b0;
+      fetched_head_q <= 1'b0;
+      fetched_next_q <= 1'b0;
+    end else begin
+      if (head_free) begin
+        head_keyed_q <= next_valid_q ? next_keyed : push;
+      end else begin
+        head_keyed_q <= head_keyed;
+      end
+      if (next_free) begin
+        next_keyed_q <= next_from_push && push;
+      end else begin
+        next_keyed_q <= next_keyed;
+      end
+      fetched_head_q <= key_read && (fetch_head || head_free);
+      fetched_next_q <= key_read && !fetch_head && !head_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_free) begin
+      head_key_q <= next_valid_q ? next_key : push_read.key;
+    end else begin
+      head_key_q <= head_key;
+    end
+    if (next_free) begin
+      next_key_q <= push_read.key;
+    end else begin
+      next_key_q <= next_key;
+    end
+  end
+
   // Both buckets are read in one cycle so their answers return together.
   // Valid is raised only with both readies, so a request never waits at the
-  // table. The issue also waits for a cycle in which the tracker's key store
-  // is free, since the key is read with it.
-  assign queue_room     = 32'(queue_count) + 32'($countones(flight_q)) < QUEUE_DEPTH;
-  assign issue          = head_valid_q && (&lookup_ready) && queue_room && key_read_ready;
-  assign key_read       = issue;
-  assign key_read_entry = head_entry_q;
+  // table. The issue takes the key from flops or from a fetch that lands in
+  // its cycle.
+  assign queue_room = 32'(queue_count) + 32'($countones(flight_q)) < QUEUE_DEPTH;
+  assign issue      = head_valid_q && head_keyed && (&lookup_ready) && queue_room;
 
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
@@ -209,13 +277,12 @@ module vfw_lookup_read
     lookup_req[1].row  = head_place_q.row2;
   end
 
-  // The entry follows the read through the table latency. The key comes
-  // from the tracker a cycle after the issue and is held one more, and the
-  // frame fields are read in the cycle after the issue, so that both land
+  // The entry and key follow the read through the table latency, and the
+  // frame fields are read in the cycle after the issue, so that all land
   // with the answer.
   entry_t   sent_q        [2];
+  vfw_key_t sent_key_q    [2];
   lookup_t  stored_lookup;
-  vfw_key_t sent_key_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,9 +293,10 @@ module vfw_lookup_read
   end
 
   always_ff @(posedge clk) begin
-    sent_q[0]  <= head_entry_q;
-    sent_q[1]  <= sent_q[0];
-    sent_key_q <= key_read_data;
+    sent_q[0]     <= head_entry_q;
+    sent_q[1]     <= sent_q[0];
+    sent_key_q[0] <= head_key;
+    sent_key_q[1] <= sent_key_q[0];
   end
 
   vfw_ram_1r1w #(
@@ -254,7 +322,7 @@ module vfw_lookup_read
   logic      [WayBits-1:0] hit_way;
   vfw_slot_t               hit_slot;
 
-  assign key = sent_key_q;
+  assign key = sent_key_q[1];
 
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
