@@ -74,8 +74,9 @@ and an update can be forwarded to the next segment of the same connection in
 the following cycle.
 
 The miss tracker keeps one entry per key in flight, 64 at full size. Each
-entry holds a 32-bit tag folded from its key, and a lookup or sweeper lock
-request compares its own tag with those of all live entries in one cycle.
+entry holds a 32-bit tag, the upper halves of the two keyed bucket hashes of
+its key, and a lookup or sweeper lock request compares its own tag with
+those of all live entries in one cycle.
 Live entries never share a tag in this compare, so it finds at most one
 candidate, whose key is read in the same cycle from a key store of five
 register-file macros of 64 x 64. The next cycle confirms the full key and
@@ -138,9 +139,10 @@ whether every occupant went.
 The tracker answers a sweeper lock request in one of four ways: granted (a
 new entry, held by the sweeper), held (the key has an entry that is still
 reading its buckets), attach (the key has an entry that holds the
-connection, given only to the walk) or full. A lock request uses the
-tracker's key compare in a cycle that no lookup uses. The answer leaves the
-lookup core from a register. Frames of a key the
+connection, given only to the walk) or full. A lock request enters the key
+stages in a cycle without a descriptor, so that its tag comes from the same
+hashes, and so reaches the tracker's key compare in a cycle that no lookup
+uses. The answer leaves the lookup core from a register. Frames of a key the
 sweeper holds join its entry's waiting list. At the release the first of
 them reads the buckets again through the lookup path's read queue, or, after
 a revalidation delete, all of them are dropped as revalidated. Aging skips a held, attached or

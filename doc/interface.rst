@@ -278,7 +278,8 @@ Index Reason                  Cause
 8     ``tcp_no_conn``         Stateful TCP miss that is not a plain SYN
 9     ``tcp_invalid``         TCP segment fails the state or window check
 10    ``table_full``          Insert refused by the overflow policy
-11    ``classifier_busy``     No tracker entry or ACL queue room, fail-closed
+11    ``classifier_busy``     No tracker entry (section 7.5) or ACL queue room,
+                              fail-closed
 12    ``not_ready``           Table not ready or flushing, fail-closed
 13    ``admission``           Zone token bucket empty, or random refusal
 14    ``revalidated``         Connection removed by a revalidating commit
@@ -379,7 +380,10 @@ with zero ports, and their decision is never cached.
 
 The connection table has 16,384 slots, 4,096 buckets of four ways in eight
 banks. Two keyed hashes select one bucket in banks 0 to 3 and one in banks 4
-to 7. An IPv4 connection takes one way, and an IPv6 connection takes an
+to 7. Both directions of a flow choose the same buckets. Keys that differ
+only by bits swapped between their two endpoints are spread by the hash key
+as other keys are, because each hash also takes a keyed term of the lower
+endpoint. An IPv4 connection takes one way, and an IPv6 connection takes an
 aligned pair (ways 0 and 1, or 2 and 3). The hash keys may be written only
 while the table and the miss tracker are empty (``STATUS.table_empty``), as
 they are from reset on and once a flush has ended. A key never has two
@@ -441,6 +445,19 @@ A waiting frame processed as a fresh lookup keeps the policy generation it
 was tagged with at its own lookup. A frame of a key whose entry is still
 handing out its waiting frames joins the end of that list, so the frames of
 one key are decided in lookup order.
+
+Every key in flight holds one of the 64 entries of the lookup tracker, and
+its frames find the entry by a 32-bit tag. The tag is taken from the two
+keyed hashes that choose the key's buckets (section 7.2), so two keys share
+a tag only by chance, for a given pair with a probability of 2^-32 under one
+hash key. A key whose tag a live entry of another key holds takes one of two
+spill slots, and its entry is released as soon as it is idle. While both
+spill slots hold live entries, a further key of a shared tag gets no entry,
+although entries are free. A miss of that key is then decided as a miss that
+finds no free entry: it is dropped as ``classifier_busy`` in fail-closed mode
+and forwarded in fail-open mode, and it leaves no connection. A sweeper lock
+of that key is answered as full (section 7.10). Frames of keys that already
+hold an entry, in a spill slot or not, are not affected.
 
 When both directions' first frames arrive together, the frame that reaches
 the lookup first becomes the originator. Which one that is, is free, and a
@@ -648,8 +665,15 @@ if it is still idle then. A frame that arrives while the sweeper holds the
 lock waits for the delete or the release, which takes at most a lock answer,
 one bucket read and one delete. The first frame that waited then reads the
 buckets again as a new lookup does, and the others wait behind it (section
-7.5). The lock is requested in a cycle in which no lookup enters the
-tracker's key compare.
+7.5).
+
+A lock request enters the lookup path in a cycle in which no descriptor
+enters, takes its tag from the same keyed hashes as a frame of its key, and
+reaches the tracker's key compare four cycles later, in a cycle that no
+lookup uses. A lock answered as full
+(no free tracker entry, or a shared tag with both spill slots in use) makes
+aging leave the connection until its next pass, eviction refuse the insert as
+``table_full``, and the commit walk try again after 8 cycles.
 
 Sweeper events carry port 0, and the connection's rule and generation.
 

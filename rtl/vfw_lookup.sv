@@ -226,6 +226,7 @@ module vfw_lookup
 
   logic            key_valid;
   vfw_lookup_req_t key_req;
+  vfw_tag_t        key_tag;
   logic            key_search_valid;
   search_t         key_search;
   logic            path_acl_valid;
@@ -233,6 +234,63 @@ module vfw_lookup
   acl_req_t        path_acl_req;
   logic            path_acl_rsp_valid;
   acl_rsp_t        path_acl_rsp;
+
+  // A sweeper lock enters the key stages in a cycle without a descriptor,
+  // so that its key gets its tag from the same hashes, and it reaches the
+  // tracker's compare in a cycle that no lookup uses. Its key goes in as a
+  // frame from the lower to the upper endpoint.
+  localparam int unsigned KeyStages = 4;
+
+  logic                  lock_enter;
+  logic                  lock_busy_q;
+  logic  [KeyStages-1:0] lock_stage_q;
+  logic                  lock_walk_q;
+  logic                  key_lock;
+  logic                  stage_valid;
+  desc_t                 stage_desc;
+  desc_t                 lock_desc;
+  logic                  stage_search_valid;
+  logic                  lookup_req_valid;
+
+  assign sweep_lock_ready = !in_valid && !lock_busy_q;
+  assign lock_enter       = sweep_lock_valid && sweep_lock_ready;
+  assign key_lock         = lock_stage_q[KeyStages-1];
+
+  always_comb begin
+    lock_desc          = '0;
+    lock_desc.status   = PARSE_OK;
+    lock_desc.zone     = sweep_lock_req.key.zone;
+    lock_desc.ipv6     = sweep_lock_req.key.ipv6;
+    lock_desc.protocol = sweep_lock_req.key.protocol;
+    lock_desc.l4_valid = 1'b1;
+    lock_desc.src_addr = sweep_lock_req.key.lower_addr;
+    lock_desc.dst_addr = sweep_lock_req.key.upper_addr;
+    lock_desc.src_port = sweep_lock_req.key.lower_port;
+    lock_desc.dst_port = sweep_lock_req.key.upper_port;
+  end
+
+  assign stage_valid = in_valid || lock_enter;
+  assign stage_desc  = in_valid ? in_desc : lock_desc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_busy_q  <= 1'b0;
+      lock_stage_q <= '0;
+    end else begin
+      lock_stage_q <= {lock_stage_q[KeyStages-2:0], lock_enter};
+      if (lock_enter) begin
+        lock_busy_q <= 1'b1;
+      end else if (key_lock) begin
+        lock_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lock_enter) begin
+      lock_walk_q <= sweep_lock_req.walk;
+    end
+  end
 
   vfw_lookup_key #(
       .CFG     (CFG),
@@ -242,16 +300,30 @@ module vfw_lookup
   ) u_key (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (in_valid),
-      .in_desc      (in_desc),
+      .in_valid     (stage_valid),
+      .in_desc      (stage_desc),
       .in_generation(in_generation),
       .in_zone      (in_zone),
       .hash_key     (hash_key_q),
-      .search_valid (key_search_valid),
+      .search_valid (stage_search_valid),
       .search       (key_search),
       .out_valid    (key_valid),
-      .out_req      (key_req)
+      .out_req      (key_req),
+      .out_tag      (key_tag)
   );
+
+  // A lock makes no ACL search and no lookup
+  assign key_search_valid = stage_search_valid && !lock_stage_q[0];
+  assign lookup_req_valid = key_valid && !key_lock;
+
+  // The tracker compares the lock with the key as it left the key stages
+  lock_req_t tracker_lock_req;
+
+  always_comb begin
+    tracker_lock_req      = '0;
+    tracker_lock_req.key  = key_req.key;
+    tracker_lock_req.walk = lock_walk_q;
+  end
 
   // ==========================================================================
   // Tracker
@@ -303,6 +375,7 @@ module vfw_lookup
   bank_req_t                                          writeback_req_op;
   logic                                               lock_rsp_valid;
   lock_rsp_t                                          lock_rsp;
+  logic                                               tracker_lock_ready;
 
   vfw_miss_tracker #(
       .CFG(CFG),
@@ -315,8 +388,9 @@ module vfw_lookup
       .rst_n               (rst_n),
       .miss_cap            (miss_cap),
       .flushing            (flushing),
-      .req_valid           (key_valid),
+      .req_valid           (lookup_req_valid),
       .req                 (key_req),
+      .req_tag             (key_tag),
       .match_valid         (match_valid),
       .match_req           (match_req),
       .match_check         (match_check),
@@ -350,9 +424,10 @@ module vfw_lookup
       .writeback_take      (writeback_take),
       .writeback_ack       (writeback_ack),
       .writeback_ack_entry (EntryBits'(op_rsp.tag)),
-      .lock_valid          (sweep_lock_valid),
-      .lock_ready          (sweep_lock_ready),
-      .lock_req            (sweep_lock_req),
+      .lock_valid          (key_lock),
+      .lock_ready          (tracker_lock_ready),
+      .lock_req            (tracker_lock_req),
+      .lock_tag            (key_tag),
       .lock_rsp_valid      (lock_rsp_valid),
       .lock_rsp            (lock_rsp),
       .unlock_valid        (sweep_release_valid),
@@ -418,16 +493,16 @@ module vfw_lookup
   vfw_read_t    read_new;
 
   always_comb begin
-    read_new          = '0;
-    read_new.entry    = match_entry;
-    read_new.handle   = match_req.handle;
+    read_new = '0;
+    read_new.entry = match_entry;
+    read_new.handle = match_req.handle;
     read_new.may_open = match_req.rec.stateless || !match_req.rec.seg.tcp
         || match_req.rec.seg.kind == SEG_SYN;
-    read_new.key      = match_req.key;
-    read_new.bank1    = match_req.rec.bank1;
-    read_new.row1     = match_req.rec.row1;
-    read_new.bank2    = match_req.rec.bank2;
-    read_new.row2     = match_req.rec.row2;
+    read_new.key = match_req.key;
+    read_new.bank1 = match_req.rec.bank1;
+    read_new.row1 = match_req.rec.row1;
+    read_new.bank2 = match_req.rec.bank2;
+    read_new.row2 = match_req.rec.row2;
   end
 
   // The first frame that waits on the sweeper's entry reads the buckets of
@@ -729,10 +804,12 @@ module vfw_lookup
   // Unused fields
   // ==========================================================================
 
-  // Write-back answers carry no data
+  // Write-back answers carry no data, and a lock's slot place stays with
+  // the sweeper
   logic unused_fields;
 
-  assign unused_fields = ^{miss_held_count, op_rsp.ways, op_rsp.ok, op_rsp.way, op_rsp.bank, op_rsp.row,
+  assign unused_fields = ^{miss_held_count, sweep_lock_req.bank, sweep_lock_req.row,
+                           sweep_lock_req.way, op_rsp.ways, op_rsp.ok, op_rsp.way, op_rsp.bank, op_rsp.row,
                            op_rsp.tag[SweepTagBit-1:EntryBits]};
 
   // ==========================================================================
@@ -740,6 +817,15 @@ module vfw_lookup
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // A lock reaches the compare in the slot it took from the descriptors
+  a_lock_compared :
+  assert property (@(posedge clk) disable iff (!rst_n) key_lock |-> tracker_lock_ready)
+  else $error("lookup: sweeper lock reached the tracker beside a lookup");
+
+  a_lock_one :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_enter |-> lock_stage_q == '0)
+  else $error("lookup: second sweeper lock in the key stages");
+
   a_acl_rate :
   assert property (@(posedge clk) disable iff (!rst_n)
       acl_req_valid && acl_req_ready |=> !(acl_req_valid && acl_req_ready) [* 3])

@@ -27,8 +27,9 @@ module vfw_lookup_key
     output logic    search_valid,
     output search_t search,
 
-    output logic out_valid,
-    output req_t out_req
+    output logic                      out_valid,
+    output req_t                      out_req,
+    output logic [TrackerTagBits-1:0] out_tag
 );
 
   // ==========================================================================
@@ -118,7 +119,9 @@ module vfw_lookup_key
 
   // The source is the lower endpoint when it compares below the destination
   // from the top word down, or equal to it.
-  logic src_lower;
+  logic      src_lower;
+  endpoint_t s1_src_endpoint;
+  endpoint_t s1_dst_endpoint;
 
   always_comb begin
     src_lower = 1'b1;
@@ -128,6 +131,9 @@ module vfw_lookup_key
       end
     end
   end
+
+  assign s1_src_endpoint = endpoint_t'({s1_desc_q.src_addr, s1_desc_q.src_port});
+  assign s1_dst_endpoint = endpoint_t'({s1_desc_q.dst_addr, s1_desc_q.dst_port});
 
   logic [1:0][Words-1:0][31:0] round;
   logic [1:0][     31:0]       meta;
@@ -150,6 +156,7 @@ module vfw_lookup_key
   logic                                 s2_upper_q;
   logic          [1:0][Words-1:0][31:0] s2_round_q;
   logic          [1:0][     31:0]       s2_meta_q;
+  words_t                               s2_lower_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,19 +173,33 @@ module vfw_lookup_key
     s2_upper_q      <= !src_lower;
     s2_round_q      <= round;
     s2_meta_q       <= meta;
+    s2_lower_q      <= src_lower ? s1_src_endpoint : s1_dst_endpoint;
   end
 
   // ==========================================================================
   // Stage 3: fold
   // ==========================================================================
 
-  logic [1:0][31:0] fold;
+  // The rounds take the endpoints only as their word-wise sum and xor, which
+  // two keys share when they swap bits or words between their endpoints.
+  // A keyed term of the lower endpoint tells such keys apart. A changed bit
+  // always moves one bit of it, and two more that depend on the hash key,
+  // and the word rotations differ between the hashes, so that no set of
+  // swapped bits leaves both hashes unchanged under every hash key.
+  logic [1:0][Words-1:0][31:0] lower_term;
+  logic [1:0][     31:0]       fold;
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
+      for (int w = 0; w < Words; w++) begin
+        lower_term[h][w] = rotl(s2_lower_q[w], 11) ^
+            ((s2_lower_q[w] ^ hash_key[(w+h+2)%4]) &
+             (rotl(s2_lower_q[w], 1 + 2 * h) ^ hash_key[(w+3*h+1)%4]));
+      end
       fold[h] = s2_meta_q[h];
       for (int w = 0; w < Words; w++) begin
-        fold[h] ^= rotl(s2_round_q[h][w], 6 * w + 3 * h + 1);
+        fold[h] ^= rotl(s2_round_q[h][w], 6 * w + 3 * h + 1) ^
+            rotl(lower_term[h][w], ((5 + 6 * h) * w + 7 * h + 2) % 32);
       end
     end
   end
@@ -252,6 +273,16 @@ module vfw_lookup_key
     end
   end
 
+  // Tracker tag from the upper halves of both hashes, which the bucket
+  // choice leaves unused
+  localparam int unsigned TagHalf = TrackerTagBits / 2;
+
+  logic [TrackerTagBits-1:0] tag;
+
+  always_comb begin
+    tag = {hash[0][HashBits-1-:TagHalf], hash[1][HashBits-1-:TagHalf]};
+  end
+
   vfw_key_t     key;
   vfw_acl_key_t acl_key;
 
@@ -305,6 +336,10 @@ module vfw_lookup_key
     req_q.rec.seg         <= '0;
   end
 
+  always_ff @(posedge clk) begin
+    out_tag <= tag;
+  end
+
   // The prep output lands in the same cycle as the stage 4 registers
   always_comb begin
     out_req         = req_q;
@@ -316,14 +351,15 @@ module vfw_lookup_key
   // ==========================================================================
 
   // VLANs are consumed by the zone lookup, the parse status by intake, and
-  // the upper hash bits are spare.
+  // the hash bits between the row and the tag are spare.
   logic unused_fields;
 
   assign unused_fields = ^{s3_desc_q.vlan_outer, s3_desc_q.vlan_inner, s3_desc_q.status,
                            s3_desc_q.l4_valid, s3_zone_q.non_ip_action, s3_zone_q.mode,
                            s3_desc_q.tcp_flags, s3_desc_q.seq, s3_desc_q.ack, s3_desc_q.window,
                            s3_desc_q.wscale_valid, s3_desc_q.wscale, s3_desc_q.payload_len,
-                           hash[0][HashBits-1:2+RowBits], hash[1][HashBits-1:2+RowBits],
+                           hash[0][HashBits-TagHalf-1:2+RowBits],
+                           hash[1][HashBits-TagHalf-1:2+RowBits],
                            s1_zone_q.non_ip_action, prep_tag};
 
   // ==========================================================================

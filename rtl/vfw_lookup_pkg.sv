@@ -18,11 +18,15 @@ package vfw_lookup_pkg;
   localparam int unsigned HashBits     = 32;
   localparam int unsigned InflightBits = HandleBits + 1;
   localparam int unsigned HighAddrBits = AddrBits - 32;
+  localparam int unsigned TrackerTagBits = 32;
   // verilog_format: on
 
   // ==========================================================================
   // Lookup request, from the key pipeline to the lookup core
   // ==========================================================================
+
+  // Tracker tag of a key, from the keyed bucket hashes
+  typedef logic [TrackerTagBits-1:0] vfw_tag_t;
 
   // Fields the core needs to decide a frame at any later time
   typedef struct packed {

@@ -30,9 +30,10 @@ module vfw_miss_tracker
     // A flush takes no new lookups and lets every entry go once idle
     input logic flushing,
 
-    // Lookups from the key pipeline
-    input logic req_valid,
-    input req_t req,
+    // Lookups from the key pipeline, with the tag of their key
+    input logic                req_valid,
+    input req_t                req,
+    input logic [TAG_BITS-1:0] req_tag,
 
     // Match result, one cycle after the compare stage
     output logic                 match_valid,
@@ -79,11 +80,12 @@ module vfw_miss_tracker
     input  logic [    EntryBits-1:0] writeback_ack_entry,
 
     // Sweeper locks, matched against the entries as lookups are
-    input  logic      lock_valid,
-    output logic      lock_ready,
-    input  lock_req_t lock_req,
-    output logic      lock_rsp_valid,
-    output lock_rsp_t lock_rsp,
+    input  logic                     lock_valid,
+    output logic                     lock_ready,
+    input  lock_req_t                lock_req,
+    input  logic      [TAG_BITS-1:0] lock_tag,
+    output logic                     lock_rsp_valid,
+    output lock_rsp_t                lock_rsp,
 
     // Release of the sweeper's entry. Frames that waited on it read the
     // buckets again, or drop as revalidated after a revalidation delete.
@@ -114,6 +116,7 @@ module vfw_miss_tracker
   // ==========================================================================
 
   typedef logic [EntryBits-1:0] entry_t;
+  typedef logic [TAG_BITS-1:0] tag_t;
   typedef logic [FrameBits-1:0] handle_bits_t;
   typedef logic [FrameBits:0] count_t;
 
@@ -163,12 +166,14 @@ module vfw_miss_tracker
   logic   lock_fire;
   logic   compare;
   key_t   compare_key;
+  tag_t   compare_tag;
 
   // A lock request takes the compare in a cycle with no lookup
   assign lock_ready  = !req_valid;
   assign lock_fire   = lock_valid && lock_ready;
   assign compare     = req_valid || lock_fire;
   assign compare_key = req_valid ? req.key : lock_req.key;
+  assign compare_tag = req_valid ? req_tag : lock_tag;
   assign cacheable   = !req_valid || !req.rec.fragment;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -207,6 +212,7 @@ module vfw_miss_tracker
       .compare       (compare),
       .cacheable     (cacheable),
       .compare_key   (compare_key),
+      .compare_tag   (compare_tag),
       .live          (live),
       .stage_key     (m1_req_q.key),
       .hit           (hit),

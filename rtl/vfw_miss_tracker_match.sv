@@ -15,11 +15,12 @@ module vfw_miss_tracker_match
     input logic clk,
     input logic rst_n,
 
-    // Stage 1: key of a lookup or lock request
-    input logic               compare,
-    input logic               cacheable,
-    input key_t               compare_key,
-    input logic [ENTRIES-1:0] live,
+    // Stage 1: key and tag of a lookup or lock request
+    input logic                compare,
+    input logic                cacheable,
+    input key_t                compare_key,
+    input logic [TAG_BITS-1:0] compare_tag,
+    input logic [ ENTRIES-1:0] live,
 
     // Stage 2: the compared key and the entry allocated for it
     input  key_t                 stage_key,
@@ -40,31 +41,6 @@ module vfw_miss_tracker_match
 
   typedef logic [EntryBits-1:0] entry_t;
   typedef logic [TAG_BITS-1:0] tag_t;
-
-  // ==========================================================================
-  // Tag
-  // ==========================================================================
-
-  // Each tag-wide chunk of the key is rotated by its own amount before the
-  // fold, so that fields at equal offsets (both addresses, both ports) do not
-  // cancel when they change together.
-  localparam int unsigned Chunks = (KeyBits + TAG_BITS - 1) / TAG_BITS;
-  localparam int unsigned TagStep = 7;
-
-  function automatic tag_t rotate(input tag_t value, input int unsigned amount);
-    return TAG_BITS'({value, value} >> (TAG_BITS - amount));
-  endfunction
-
-  function automatic tag_t key_tag(input key_t key);
-    logic [Chunks*TAG_BITS-1:0] padded;
-    tag_t                       folded;
-    padded = (Chunks * TAG_BITS)'(key);
-    folded = '0;
-    for (int c = 0; c < Chunks; c++) begin
-      folded ^= rotate(padded[c*TAG_BITS+:TAG_BITS], (c * TagStep) % TAG_BITS);
-    end
-    return folded;
-  endfunction
 
   // ==========================================================================
   // Entry tags and spill slots
@@ -104,12 +80,9 @@ module vfw_miss_tracker_match
   // Stage 1: tag compare
   // ==========================================================================
 
-  tag_t                 compare_tag;
   logic   [ENTRIES-1:0] tag_hits;
   logic                 candidate_found;
   entry_t               candidate;
-
-  assign compare_tag = key_tag(compare_key);
 
   // Live tagged entries hold distinct tags, so at most one bit is set and
   // the index is an OR of the set bits
@@ -262,6 +235,23 @@ module vfw_miss_tracker_match
       alloc_key_taken |= live[e] && key_q[e] == stage_key;
     end
   end
+
+  // A live tagged entry's key must come with the entry's tag, since the tag
+  // is a function of the key while any entry is live
+  logic tag_agrees;
+
+  always_comb begin
+    tag_agrees = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (live[e] && tagged_q[e] && key_q[e] == compare_key && tag_q[e] != compare_tag) begin
+        tag_agrees = 1'b0;
+      end
+    end
+  end
+
+  a_key_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) compare && cacheable |-> tag_agrees)
+  else $error("tracker: key compared with a tag other than its entry's");
 
   a_one_entry_per_key :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !alloc_key_taken)

@@ -309,8 +309,9 @@ module vfw_miss_tracker_check
     return 32'(entry) < ENTRIES;
   endfunction
 
-  // Tag of a key, bit by bit: key bit j lands on tag bit (j + 7 * chunk)
-  // modulo the tag width, where chunk is j over the tag width
+  // Tag of a key as the harness folds it: key bit j lands on tag bit
+  // (j + 7 * chunk) modulo the tag width, where chunk is j over the tag
+  // width
   typedef logic [TAG_BITS-1:0] tag_t;
 
   function automatic tag_t tag_of(input logic [KEY_BITS-1:0] key);
@@ -660,9 +661,14 @@ module vfw_miss_tracker_check
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_compare
 
+`ifdef FORMAL
+    // The harness's fold stands for the keyed hashes of the key pipeline.
+    // In simulation the tracker's own a_key_tag checks that a key keeps the
+    // tag of its entry.
     i_tag :
     assert property (@(posedge clk) !rst_n || !live[e] || !tagged_q[e]
         || tag_q[e] == tag_of(key_q[e]));
+`endif
 
     i_untagged_spilled :
     assert property (@(posedge clk) !rst_n || !live[e] || tagged_q[e]
@@ -704,8 +710,10 @@ module vfw_miss_tracker_check
 
   end
 
+`ifdef FORMAL
   i_stage_tag :
   assert property (@(posedge clk) !rst_n || !m1_valid_q || stage_tag_q == tag_of(match_key));
+`endif
 
   i_candidate_range :
   assert property (@(posedge clk) !rst_n || !m1_valid_q || !cand_valid_q || in_range(cand_q));

@@ -93,6 +93,18 @@ module vfw_miss_tracker_harness
 
   assign req = req_t'(req_bits);
 
+  // The key pipeline's tag is a function of the key. Here it is a fold that
+  // lands key bit j on tag bit (j + 7 * chunk) modulo the tag width, where
+  // chunk is j over the tag width, so that keys share tags at these sizes.
+  logic [TAG_BITS-1:0] req_tag;
+
+  always_comb begin
+    req_tag = '0;
+    for (int j = 0; j < KEY_BITS; j++) begin
+      req_tag[(j%TAG_BITS+7*(j/TAG_BITS))%TAG_BITS] ^= req.key[j];
+    end
+  end
+
   // ==========================================================================
   // Outputs
   // ==========================================================================
@@ -141,6 +153,7 @@ module vfw_miss_tracker_harness
       .flushing            (flushing),
       .req_valid           (req_valid),
       .req                 (req),
+      .req_tag             (req_tag),
       .match_valid         (match_valid),
       .match_req           (match_req),
       .match_check         (match_check),
@@ -177,6 +190,7 @@ module vfw_miss_tracker_harness
       .lock_valid          (1'b0),
       .lock_ready          (),
       .lock_req            ('0),
+      .lock_tag            ('0),
       .lock_rsp_valid      (),
       .lock_rsp            (),
       .unlock_valid        (1'b0),

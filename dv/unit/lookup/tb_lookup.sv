@@ -10,6 +10,7 @@ module tb_lookup
   import vfw_conn_pkg::*;
   import vfw_tcp_pkg::*;
   import vfw_lookup_pkg::*;
+  import vfw_sweep_pkg::*;
   import acl_tb_pkg::*;
   import tb_tcp_pkg::*;
   import tb_lookup_pkg::*;
@@ -124,6 +125,16 @@ module tb_lookup
   logic                                                 event_valid;
   vfw_event_t                                           event_out;
   logic                                                 tracker_empty;
+
+  // Sweeper lock port, driven by the shared tag phase only
+  logic                                                 lock_valid;
+  logic                                                 lock_ready;
+  vfw_lock_req_t                                        lock_req;
+  logic                                                 lock_rsp_valid;
+  vfw_lock_rsp_t                                        lock_rsp;
+  logic                                                 release_valid;
+  logic                                                 release_ready;
+  logic                 [TrackerBits-1:0]               release_entry;
   logic            [$clog2(CFG.buckets * Ways):0]       occupancy;
   logic            [                   Zones-1:0][15:0] token_rate;
   logic            [                   Zones-1:0][15:0] token_burst;
@@ -174,14 +185,14 @@ module tb_lookup
       .op_req          (op_req),
       .op_rsp_valid    (op_rsp_valid),
       .op_rsp          (op_rsp),
-      .sweep_lock_valid         (1'b0),
-      .sweep_lock_ready         (),
-      .sweep_lock_req           ('0),
-      .sweep_lock_rsp_valid     (),
-      .sweep_lock_rsp           (),
-      .sweep_release_valid      (1'b0),
-      .sweep_release_ready      (),
-      .sweep_release_entry      ('0),
+      .sweep_lock_valid         (lock_valid),
+      .sweep_lock_ready         (lock_ready),
+      .sweep_lock_req           (lock_req),
+      .sweep_lock_rsp_valid     (lock_rsp_valid),
+      .sweep_lock_rsp           (lock_rsp),
+      .sweep_release_valid      (release_valid),
+      .sweep_release_ready      (release_ready),
+      .sweep_release_entry      (release_entry),
       .sweep_release_revalidated(1'b0),
       .sweep_op_valid           (1'b0),
       .sweep_op_ready           (),
@@ -297,6 +308,8 @@ module tb_lookup
   int unsigned    deletes;
   int unsigned    flushed_count;
   int unsigned    spilled_count;
+  bit             spill_full_refused;
+  vfw_lock_result_e lock_answers[$];
   bit             hold_sends;
 
   function automatic void check(bit condition, string what);
@@ -983,48 +996,30 @@ module tb_lookup
   // Keys that share a tracker tag
   // ==========================================================================
 
-  // The tracker's tag of a frame's key: key bit j is folded onto tag bit
-  // (j mod 32 + 7 * (j div 32)) mod 32
-  function automatic bit [31:0] tracker_tag(vfw_desc_t d);
-    vfw_key_t  key;
-    bit [31:0] tag;
-    bit        upper;
-    upper          = {d.src_addr, d.src_port} > {d.dst_addr, d.dst_port};
-    key            = '0;
-    key.zone       = d.zone;
-    key.protocol   = d.protocol;
-    key.ipv6       = d.ipv6;
-    key.lower_addr = upper ? d.dst_addr : d.src_addr;
-    key.upper_addr = upper ? d.src_addr : d.dst_addr;
-    key.lower_port = upper ? d.dst_port : d.src_port;
-    key.upper_port = upper ? d.src_port : d.dst_port;
-    tag            = '0;
-    for (int j = 0; j < $bits(vfw_key_t); j++) begin
-      tag[(j%32+7*(j/32))%32] ^= key[j];
-    end
-    return tag;
-  endfunction
+  // The tag comes from the keyed hashes, so keys that share one are made by
+  // forcing the key stage's tag to one value for every key of a round
 
   // Three flows whose keys share a tag, so that one entry holds the tag and
-  // two take the spill slots. Flipping bit m of the upper address and bit
-  // m + 4 of the lower one moves the same tag bit twice. Each flow's reply
-  // follows at once, and a third frame comes after the entries went idle.
+  // two take the spill slots. Each flow's reply follows at once, and a third
+  // frame comes after the entries went idle.
+  logic [31:0] shared_tag;
+
   task automatic tag_collision_cases();
+    shared_tag = 32'h5EED_0000;
+    force u_lookup.u_key.tag = shared_tag;
     for (int round = 0; round < 4; round++) begin
       tb_frame   group[$];
       bit [31:0] a;
       bit [31:0] b;
       bit [ 7:0] protocol;
       protocol = (round % 2) ? ProtoTcp : ProtoUdp;
+      shared_tag = 32'h5EED_0000 + 32'(round);
       group.delete();
       for (int k = 0; k < 3; k++) begin
         a = 32'h0A0D_0000 + 32'(round * 256) ^ (k == 0 ? 32'h0 : 32'h8 << k);
         b = 32'h0A0E_0000 + 32'(round * 256) ^ (k == 0 ? 32'h0 : 32'h1 << (k - 1));
         group.push_back(directed(a, 16'd1010, b, 16'd1020, protocol, 8'h02, 32'd100, 32'd0));
       end
-      check(tracker_tag(group[0].desc) == tracker_tag(group[1].desc)
-            && tracker_tag(group[0].desc) == tracker_tag(group[2].desc),
-            "tag collision flows do not share a tag");
       for (int k = 0; k < 3; k++) begin
         group.push_back(directed(group[k].desc.dst_addr[31:0], 16'd1020,
                                  group[k].desc.src_addr[31:0], 16'd1010, protocol, 8'h12,
@@ -1040,6 +1035,107 @@ module tb_lookup
       expect_in_order(group);
       send_group(group, '{1, 0, 1}, '{0, 1, 0});
     end
+    release u_lookup.u_key.tag;
+  endtask
+
+  // A miss or a lock of a key whose tag a live entry holds, while both spill
+  // slots hold live entries, gets no entry although entries are free. Four
+  // new UDP flows share a tag: the first holds it, the next two take the
+  // spill slots and the fourth is refused as classifier_busy. A lock of a
+  // fifth key is answered as full while the three are live. Once they have
+  // gone idle, only the first stays, and the lock is granted a spill slot.
+  task automatic spill_full_cases();
+    tb_frame     group[$];
+    vfw_key_t    lock_key;
+    int unsigned waited;
+    bit          seen_full;
+
+    shared_tag = 32'h5EED_F000;
+    force u_lookup.u_key.tag = shared_tag;
+    check(u_lookup.u_tracker.u_match.spill_used == '0, "spill slots in use before the round");
+    group.delete();
+    for (int k = 0; k < 4; k++) begin
+      group.push_back(directed(32'h0A0F_0000 + 32'(k * 16), 16'd2010, 32'h0A0F_8000 + 32'(k),
+                               16'd2020, ProtoUdp, 8'h00, 32'd0, 32'd0));
+    end
+    lock_key            = '0;
+    lock_key.zone       = StatefulZone;
+    lock_key.protocol   = ProtoUdp;
+    lock_key.lower_addr = v4(32'h0A0F_4000);
+    lock_key.upper_addr = v4(32'h0A0F_C000);
+    lock_key.lower_port = 16'd2010;
+    lock_key.upper_port = 16'd2020;
+    expect_in_order(group);
+
+    fork
+      send_group(group, '{0, 1, 0, 1}, '{0, 1, 0, 0});
+      begin
+        // Lock once both slots hold live entries
+        waited = 0;
+        while (u_lookup.u_tracker.u_match.spill_used != '1 && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(waited < 2000, "spill slots never both in use");
+        lock_request(lock_key, seen_full);
+        check(seen_full, "lock of a shared tag with both spill slots in use was not answered full");
+      end
+    join
+
+    foreach (group[k]) begin
+      if (k < 3) begin
+        check(group[k].got.reason != DROP_CLASSIFIER_BUSY, $sformatf(
+              "flow %0d of a shared tag refused with a spill slot free", k));
+      end else begin
+        check(group[k].got.action == ACT_DROP && group[k].got.reason == DROP_CLASSIFIER_BUSY,
+              $sformatf("fourth flow of a shared tag: got %s, expected classifier_busy",
+                        show(group[k].got)));
+      end
+    end
+    spill_full_refused = group[3].got.reason == DROP_CLASSIFIER_BUSY;
+
+    // The spilled entries have gone, and the lock now takes a slot
+    check(u_lookup.u_tracker.u_match.spill_used == '0, "spill slots still in use once idle");
+    lock_request(lock_key, seen_full);
+    check(!seen_full, "lock of a shared tag refused with a spill slot free");
+    release u_lookup.u_key.tag;
+  endtask
+
+  // One lock request and its answer, driven and sampled at the falling edge.
+  // A granted entry is released at once. The merge checker's proof assumes
+  // no sweeper, so its sweeper-quiet contract is off from the request until
+  // the release.
+  task automatic lock_request(vfw_key_t key, output bit full);
+    vfw_lock_rsp_t answer;
+    int unsigned   waited;
+    full = 0;
+    $assertoff(0, u_lookup.u_tracker.u_merge_check.p_sweep_quiet);
+    @(negedge clk);
+    lock_req     = '0;
+    lock_req.key = key;
+    lock_valid   = 1'b1;
+    while (!lock_ready) @(negedge clk);
+    @(negedge clk);
+    lock_valid = 1'b0;
+    waited     = 0;
+    while (!lock_rsp_valid && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(lock_rsp_valid, "lock request not answered");
+    answer = lock_rsp;
+    full   = answer.result == LOCK_FULL;
+    lock_answers.push_back(answer.result);
+    if (answer.result == LOCK_GRANTED) begin
+      @(negedge clk);
+      release_valid = 1'b1;
+      release_entry = answer.entry;
+      while (!release_ready) @(negedge clk);
+      @(negedge clk);
+      release_valid = 1'b0;
+    end
+    repeat (4) @(posedge clk);
+    $asserton(0, u_lookup.u_tracker.u_merge_check.p_sweep_quiet);
   endtask
 
   // ==========================================================================
@@ -1260,6 +1356,10 @@ module tb_lookup
     hash_key = {32'h1234_5678, 32'h9abc_def0, 32'h0f1e_2d3c, 32'h4b5a_6978};
     cmd_valid = 1'b0;
     cmd = '0;
+    lock_valid = 1'b0;
+    lock_req = '0;
+    release_valid = 1'b0;
+    release_entry = '0;
     flush_request = 1'b0;
     hold_sends = 0;
     for (int p = 0; p < Ports; p++) begin
@@ -1282,6 +1382,10 @@ module tb_lookup
     tag_collision_cases();
     $display("%s: %0d entries allocated with a tag another live entry held", NAME, spilled_count);
     check(spilled_count >= 8, "keys of a shared tag did not reach the spill slots");
+    $display("%s: phase full spill slots", NAME);
+    spill_full_cases();
+    $display("%s: shared tag with both spill slots in use: miss refused %0d, lock answers %p",
+             NAME, spill_full_refused, lock_answers);
     $display("%s: phase stateless", NAME);
     stateless_cases();
     $display("%s: phase random", NAME);

@@ -10,7 +10,7 @@ module tb_lookup_key;
 
   localparam vfw_cfg_t Cfg = VfwCfgFull;
   localparam int unsigned Keys = 200;
-  localparam int unsigned Variants = 4;
+  localparam int unsigned Variants = 5;
   localparam int unsigned WatchdogCycles = 20000;
 
   // Bucket choices of one hash: four banks of Cfg.buckets / Banks rows
@@ -25,7 +25,8 @@ module tb_lookup_key;
     VARIANT_BASE,
     VARIANT_REVERSED,
     VARIANT_ZONE,
-    VARIANT_PROTOCOL
+    VARIANT_PROTOCOL,
+    VARIANT_SWAPPED
   } variant_e;
 
   typedef struct packed {
@@ -33,6 +34,7 @@ module tb_lookup_key;
     logic [BucketRowBits-1:0] row1;
     logic [BankBits-1:0]      bank2;
     logic [BucketRowBits-1:0] row2;
+    logic [TrackerTagBits-1:0] tag;
   } buckets_t;
 
   // ==========================================================================
@@ -55,6 +57,7 @@ module tb_lookup_key;
   vfw_acl_search_t       search;
   logic                  out_valid;
   vfw_lookup_req_t       out_req;
+  vfw_tag_t              out_tag;
 
   vfw_lookup_key #(
       .CFG     (Cfg),
@@ -72,7 +75,8 @@ module tb_lookup_key;
       .search_valid (search_valid),
       .search       (search),
       .out_valid    (out_valid),
-      .out_req      (out_req)
+      .out_req      (out_req),
+      .out_tag      (out_tag)
   );
 
   // ==========================================================================
@@ -100,7 +104,8 @@ module tb_lookup_key;
           bank1: out_req.rec.bank1,
           row1: out_req.rec.row1,
           bank2: out_req.rec.bank2,
-          row2: out_req.rec.row2
+          row2: out_req.rec.row2,
+          tag: out_tag
       });
     end
   end
@@ -125,6 +130,12 @@ module tb_lookup_key;
       end
       VARIANT_ZONE: d.zone = base.zone ^ ZoneBits'($urandom_range(Zones - 1, 1));
       VARIANT_PROTOCOL: d.protocol = base.protocol ^ 8'($urandom_range(255, 1));
+      // Ports swapped between the endpoints, which leaves their word-wise
+      // sum and xor as they were
+      VARIANT_SWAPPED: begin
+        d.src_port = base.dst_port;
+        d.dst_port = base.src_port;
+      end
       default: ;
     endcase
     return d;
@@ -135,6 +146,7 @@ module tb_lookup_key;
     int        seed;
     int        kept_zone;
     int        kept_protocol;
+    int        kept_swapped;
     string     field;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -192,6 +204,7 @@ module tb_lookup_key;
     // at least one of them
     kept_zone     = 0;
     kept_protocol = 0;
+    kept_swapped  = 0;
     if (results.size() == Keys * Variants) begin
       for (int k = 0; k < Keys; k++) begin
         buckets_t base;
@@ -201,10 +214,18 @@ module tb_lookup_key;
               results[k*Variants+VARIANT_REVERSED], base));
         if (results[k*Variants+VARIANT_ZONE] == base) kept_zone++;
         if (results[k*Variants+VARIANT_PROTOCOL] == base) kept_protocol++;
+        if (results[k*Variants+VARIANT_SWAPPED].tag == base.tag
+            || results[k*Variants+VARIANT_SWAPPED] == base)
+          kept_swapped++;
       end
     end
     $display("keys whose buckets stayed with a changed zone: %0d of %0d", kept_zone, Keys);
     $display("keys whose buckets stayed with a changed protocol: %0d of %0d", kept_protocol, Keys);
+    $display("keys whose tracker tag or buckets stayed with swapped ports: %0d of %0d",
+             kept_swapped, Keys);
+    check(kept_swapped <= KeptLimit, $sformatf(
+          "%0d of %0d keys kept their tag or both buckets with swapped ports, limit %0d",
+          kept_swapped, Keys, KeptLimit));
     if (field == "zone") begin
       check(kept_zone <= KeptLimit, $sformatf(
             "%0d of %0d keys kept both buckets with a changed zone, limit %0d", kept_zone, Keys,
