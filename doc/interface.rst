@@ -670,7 +670,10 @@ buckets again as a new lookup does, and the others wait behind it (section
 A lock request enters the lookup path in a cycle in which no descriptor
 enters, takes its tag from the same keyed hashes as a frame of its key, and
 reaches the tracker's key compare four cycles later, in a cycle that no
-lookup uses. A lock answered as full
+lookup uses. At line rate on both ports no more than four descriptors enter
+in consecutive cycles, so a lock request waits at most four cycles. The
+stream rules of section 2.2 alone allow a descriptor in every cycle, and a
+lock request then waits for as long as that lasts. A lock answered as full
 (no free tracker entry, or a shared tag with both spill slots in use) makes
 aging leave the connection until its next pass, eviction refuse the insert as
 ``table_full``, and the commit walk try again after 8 cycles.
@@ -905,6 +908,14 @@ Two frames of one key on both ports  Section 7.5. The first to reach the lookup
 at once                              becomes the originator, which one is free.
 Update and check of one connection   Section 7.7, rule 10. Within 2 cycles of the
 at nearly the same time              other port's last beat, visibility is free.
+Sweeper lock and descriptors         The descriptors go first. The lock takes the
+                                     next cycle without one, within 4 cycles at
+                                     line rate (section 7.10).
+Bucket read key and lookup compare   A bucket read that waited in the queue
+on the tracker's key store           fetches its key in a cycle in which no
+                                     compare reads a candidate, within 9 cycles
+                                     at line rate. A read that meets no queue
+                                     brings its key and does not wait.
 Sweeper and a frame on one           The frame wins when its lookup reaches the
 connection                           tracker before the sweeper's lock is granted,
                                      and the sweeper then leaves the connection.

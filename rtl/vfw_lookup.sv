@@ -826,6 +826,26 @@ module vfw_lookup
   assert property (@(posedge clk) disable iff (!rst_n) lock_enter |-> lock_stage_q == '0)
   else $error("lookup: second sweeper lock in the key stages");
 
+  // At line rate on both ports no more than four descriptors come in a row,
+  // so a lock waits at most four cycles for its slot
+  localparam int unsigned LockWaitLimit = 4;
+
+  logic [3:0] lock_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_wait_q <= '0;
+    end else if (sweep_lock_valid && !sweep_lock_ready) begin
+      lock_wait_q <= lock_wait_q + ((lock_wait_q == '1) ? 4'd0 : 4'd1);
+    end else begin
+      lock_wait_q <= '0;
+    end
+  end
+
+  a_lock_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(lock_wait_q) <= LockWaitLimit)
+  else $error("lookup: sweeper lock waited %0d cycles for a slot", lock_wait_q);
+
   a_acl_rate :
   assert property (@(posedge clk) disable iff (!rst_n)
       acl_req_valid && acl_req_ready |=> !(acl_req_valid && acl_req_ready) [* 3])
