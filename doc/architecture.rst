@@ -74,8 +74,9 @@ and an update can be forwarded to the next segment of the same connection in
 the following cycle.
 
 The miss tracker keeps one entry per key in flight, 64 at full size. Each
-entry holds a 32-bit tag folded from its key, and a lookup or sweeper lock
-request compares its own tag with those of all live entries in one cycle.
+entry holds a 32-bit tag, the upper halves of the two keyed bucket hashes of
+its key, and a lookup or sweeper lock request compares its own tag with
+those of all live entries in one cycle.
 Live entries never share a tag in this compare, so it finds at most one
 candidate, whose key is read in the same cycle from a key store of five
 register-file macros of 64 x 64. The next cycle confirms the full key and
@@ -83,9 +84,11 @@ decides the outcome. An entry allocated while another live entry of a
 different key holds its tag keeps its whole key in one of two spill slots,
 which are compared in full, and it is released as soon as it is idle so that
 the slot is free for the next shared tag. The entry allocated in the cycle of
-a compare is found by a full compare against the key being allocated. The
-bucket reads of new entries take their keys from the same store, in the
-cycles in which no compare reads a candidate.
+a compare is found by a full compare against the key being allocated. A
+bucket read that goes out at once carries its key from the compare. One that
+waits in the read queue fetches its key from the same store ahead of its
+turn, in a cycle in which no compare reads a candidate, so that the request
+to the table never depends on the compare of its cycle.
 
 The connection table takes lookup reads on two ports, one per bank half,
 inserts on a third and other operations on a fourth. Each bank serves one
@@ -142,8 +145,10 @@ whether every occupant went.
 The tracker answers a sweeper lock request in one of four ways: granted (a
 new entry, held by the sweeper), held (the key has an entry that is still
 reading its buckets), attach (the key has an entry that holds the
-connection, given only to the walk) or full. A lock request uses the
-tracker's key compare in a cycle that no lookup uses. Frames of a key the
+connection, given only to the walk) or full. A lock request enters the key
+stages in a cycle without a descriptor, so that its tag comes from the same
+hashes, and so reaches the tracker's key compare in a cycle that no lookup
+uses. The answer leaves the lookup core from a register. Frames of a key the
 sweeper holds join its entry's waiting list. At the release the first of
 them reads the buckets again through the lookup path's read queue, or, after
 a revalidation delete, all of them are dropped as revalidated. Aging skips a held, attached or

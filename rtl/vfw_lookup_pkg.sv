@@ -18,11 +18,15 @@ package vfw_lookup_pkg;
   localparam int unsigned HashBits     = 32;
   localparam int unsigned InflightBits = HandleBits + 1;
   localparam int unsigned HighAddrBits = AddrBits - 32;
+  localparam int unsigned TrackerTagBits = 32;
   // verilog_format: on
 
   // ==========================================================================
   // Lookup request, from the key pipeline to the lookup core
   // ==========================================================================
+
+  // Tracker tag of a key, from the keyed bucket hashes
+  typedef logic [TrackerTagBits-1:0] vfw_tag_t;
 
   // Fields the core needs to decide a frame at any later time
   typedef struct packed {
@@ -74,6 +78,7 @@ package vfw_lookup_pkg;
     logic [TrackerBits-1:0]   entry;
     vfw_handle_t              handle;
     logic                     may_open;
+    vfw_key_t                 key;
     logic [BankBits-1:0]      bank1;
     logic [BucketRowBits-1:0] row1;
     logic [BankBits-1:0]      bank2;
