@@ -183,12 +183,14 @@ module vfw_sweeper_action
   always_ff @(posedge clk) begin
     if (op_load) begin
       if (action_op_want) begin
-        op_req.op   <= (act_q == ACT_WRITE) ? (delete_q ? BANK_DELETE : BANK_WRITE) : BANK_READ;
+        op_req.op   <= (act_q != ACT_WRITE) ? BANK_READ
+            : (WALK && !delete_q) ? BANK_WRITE : BANK_DELETE;
         op_req.bank <= act_bank_q;
         op_req.row  <= act_row_q;
         op_req.way  <= (act_q == ACT_EVICT_READ) ? '0 : way_q;
         op_req.pair <= (act_q != ACT_EVICT_READ) && slot.ipv6;
-        op_req.data <= {bucket_q[way_q|WayBits'(1)], bucket_q[way_q]};
+        // Aging only deletes, and a delete carries no data
+        op_req.data <= WALK ? {bucket_q[way_q|WayBits'(1)], bucket_q[way_q]} : '0;
         op_req.tag  <= BankTagBits'((1 << SweepTagAction) | (int'(WALK) << SweepTagWalk));
       end else begin
         op_req <= scan_req;
@@ -633,6 +635,11 @@ module vfw_sweeper_action
   assert property (@(posedge clk) disable iff (!rst_n)
       op_fire && op_req.op != BANK_READ |-> act_q == ACT_WRITE_WAIT && !attached_q)
   else $error("slot written without a lock");
+
+  a_age_deletes_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action_op_want && act_q == ACT_WRITE |-> WALK || delete_q)
+  else $error("aging stage wrote a slot back");
 
   a_lock_answer_expected :
   assert property (@(posedge clk) disable iff (!rst_n) lock_rsp_valid |-> act_q == ACT_LOCK_WAIT)
