@@ -254,7 +254,11 @@ build that keeps the unit names in the netlist (``make synth-units``). Its
 total of 375,742 cells is 0.9 % above the flat build of ``make synth`` on
 the same tree (372,573), against the cap of 400,000. The table was not
 rebuilt after the sweeper was split into four modules, after which the flat
-build gives 373,196 cells. Two units count both ports.
+build gives 373,196 cells, nor after the sweeper's second action stage was
+added. Synthesized alone at full size (``make synth-sweeper``), the sweeper
+takes 25,285 cells with 3,125 flip-flops with both stages, against 17,047
+cells with 2,026 flip-flops from the same target with one stage. Two units
+count both ports.
 
 =============================================== ============ ===============
 Unit                                            Cells        Flip-flops

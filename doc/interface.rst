@@ -907,6 +907,10 @@ connection                           tracker before the sweeper's lock is grante
                                      and the sweeper then leaves the connection.
                                      A frame after the grant waits for the delete
                                      or the release (section 7.10).
+Aging and the commit walk on one     The one whose lock is granted first acts. The
+connection                           other is answered held: aging skips the
+                                     connection and the walk tries again
+                                     (section 7.10).
 Commit and lookups in flight         Lookups begun before the commit use the old
                                      generation (section 8.2).
 Loader write and lookup on the ACL   The lookup wins. The write waits for an idle
