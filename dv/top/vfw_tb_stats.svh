@@ -1833,6 +1833,10 @@ class vfw_stats_tests extends vfw_lookup_tests;
     foreach (keys[k]) begin
       vfw_sb_item first_drop[Ports];
       int         count = 0;
+      // Cleared for each key by a statement, because Verilator keeps a block
+      // variable that has no initial value from one pass of the loop to the
+      // next
+      for (int p = 0; p < Ports; p++) first_drop[p] = null;
       for (int p = 0; p < Ports; p++)
         foreach (env.sb.items[p][i]) begin
           vfw_sb_item e = env.sb.items[p][i];
