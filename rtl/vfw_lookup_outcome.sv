@@ -235,6 +235,17 @@ module vfw_lookup_outcome
               change.phase       = PHASE_DROPPED;
               change.drop_reason = DROP_NOT_READY;
             end
+          end else if (op.kind != OP_RESOLVE && !fresh && current.doomed) begin
+            // The entry was doomed after this frame matched it and before
+            // its check, which the tracker's phase did not yet show. The
+            // delete is already scheduled, so the frame drops as the
+            // waiting frames do.
+            verdict_valid = 1'b1;
+            verdict       = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
+            if (current.revalidated) begin
+              verdict = drop_decision(op.handle, rec, DROP_REVALIDATED, SRC_CONN);
+            end
+            change.done = 1'b1;
           end else if (rec.stateless && !fresh) begin
             // Decision entry: the frame's direction takes its decision, or
             // is looked up in the ACL through the entry while later frames
@@ -581,14 +592,15 @@ module vfw_lookup_outcome
       // Deleting a provisional slot: the frames still to come on the entry
       // are dropped as not ready until the delete is acknowledged
       if (doom) begin
-        write_copy         = 1'b1;
-        copy_next.doomed   = 1'b1;
-        change.set_phase   = 1'b1;
-        change.phase       = PHASE_DOOMED;
-        change.drop_reason = (op.kind == OP_ATTACH) ? DROP_REVALIDATED : DROP_NOT_READY;
-        change.writeback   = 1'b1;
-        change.clean       = 1'b1;
-        change.changed     = 1'b0;
+        write_copy            = 1'b1;
+        copy_next.doomed      = 1'b1;
+        copy_next.revalidated = op.kind == OP_ATTACH;
+        change.set_phase      = 1'b1;
+        change.phase          = PHASE_DOOMED;
+        change.drop_reason    = (op.kind == OP_ATTACH) ? DROP_REVALIDATED : DROP_NOT_READY;
+        change.writeback      = 1'b1;
+        change.clean          = 1'b1;
+        change.changed        = 1'b0;
       end
     end
   end
@@ -619,6 +631,14 @@ module vfw_lookup_outcome
       else $error("outcome: insert from an operation other than an ACL answer");
       assert #0 (!(verdict_valid && to_acl))
       else $error("outcome: frame both decided and sent to the ACL");
+      // Section 7.7, rule 6: no frame decided after its connection was
+      // doomed leaves by that connection
+      assert #0 (!(verdict_valid && op.kind inside {OP_CHECK, OP_POP} && !op.pop_doomed
+                   && !flushing && !fresh && current.doomed)
+                 || (verdict.decision.action == ACT_DROP
+                     && verdict.decision.reason == (current.revalidated ? DROP_REVALIDATED
+                                                                         : DROP_NOT_READY)))
+      else $error("outcome: frame decided by a doomed connection");
     end
   end
 `endif

@@ -163,6 +163,7 @@ package vfw_lookup_pkg;
   typedef struct packed {
     logic                     provisional;
     logic                     doomed;
+    logic                     revalidated;  // doomed by a revalidating walk
     logic [InflightBits-1:0]  originators;  // originator frames in flight
     logic [BankBits-1:0]      bank;
     logic [BucketRowBits-1:0] row;
