@@ -71,7 +71,9 @@ kept out of the suite, with its reason in the README.
        entries, whatever the generation bit); ``top-commit-in-flight``,
        ``top-commit-revalidate`` and ``top-commit-flood`` (the flood's rate
        during the walk against the share of one lookup in 64);
-       ``top-reset-walk``
+       ``top-reset-walk``; ``top-drop-revalidated`` and its seeds 74 and
+       75 (no frame of a doomed flow leaves after one of its frames was
+       dropped)
    * - R6
      - Both directions' first UDP frames merged into one lookup and shared
        its deny

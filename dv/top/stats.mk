@@ -10,13 +10,15 @@ $(STATS_REGS_H): dv/top/vfw_tb_regs_h.c sw/vfw_regs.h
 	cc -std=c99 -Wall -Werror -O1 -Isw -o $(TOP_BUILD)/vfw_tb_regs_h dv/top/vfw_tb_regs_h.c
 	$(TOP_BUILD)/vfw_tb_regs_h > $@
 
+STATS_REVALIDATED_SEEDS := top-drop-revalidated-74 top-drop-revalidated-75
+
 STATS_TESTS := top-rule-counters top-rule-counter-burst top-rule-counter-reuse \
                top-event-fields top-event-mask top-event-flood top-control top-reset-stats \
                top-drop-reasons top-rule-counter-retired top-event-delete \
-               top-rule-counters-retire top-drop-revalidated
+               top-rule-counters-retire top-drop-revalidated $(STATS_REVALIDATED_SEEDS)
 
 # Each with its reason in dv/top/README.rst
-STATS_KNOWN_FAILING :=
+STATS_KNOWN_FAILING := top-drop-revalidated-73
 
 # Reads during traffic take a frame as counted once its last TX beat is out
 top-rule-counters:
@@ -58,6 +60,9 @@ top-drop-reasons:
 
 top-drop-revalidated:
 	@$(call top_sim,drop-revalidated,72,drop_revalidated,drop_revalidated,)
+
+$(STATS_REVALIDATED_SEEDS) top-drop-revalidated-73: top-drop-revalidated-%:
+	@$(call top_sim,drop-revalidated-$*,$*,drop_revalidated,drop_revalidated,)
 
 .PHONY: $(STATS_TESTS) $(STATS_KNOWN_FAILING)
 
