@@ -48,7 +48,7 @@ class CheckError(Exception):
 # Tables
 # ============================================================================
 
-def read_table(path, columns):
+def read_table(path, columns, empty=False):
     if not path.is_file():
         raise CheckError(f"{path}: missing")
     rows = []
@@ -65,7 +65,7 @@ def read_table(path, columns):
         if len(fields) != len(columns) or any(not field.strip() for field in fields):
             raise CheckError(f"{path}:{number}: expected {len(columns)} non-empty fields")
         rows.append(dict(zip(columns, (field.strip() for field in fields)), number=number))
-    if header is None or not rows:
+    if header is None or (not rows and not empty):
         raise CheckError(f"{path}: no rows")
     return rows
 
@@ -776,7 +776,7 @@ def check(out, strict):
     problems = []
     try:
         known = {row["point"]: row["reason"] for row in
-                 read_table(HERE / "unreached.tsv", ["point", "reason"])}
+                 read_table(HERE / "unreached.tsv", ["point", "reason"], empty=True)}
     except CheckError as error:
         problems.append(str(error))
         known = {}
