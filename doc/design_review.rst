@@ -81,7 +81,10 @@ kept out of the suite, with its reason in the known-issues list
        accepted segments on both ports during a walk that puts generation 1
        in force);
        ``top-aging-walk-flood`` (idle deletes within
-       their pass time while such a walk runs, known failing)
+       their pass time while such a walk runs);
+       ``top-drop-revalidated`` and its seeds 74 and
+       75 (no frame of a doomed flow leaves after one of its frames was
+       dropped)
    * - R6
      - Both directions' first UDP frames merged into one lookup and shared
        its deny
