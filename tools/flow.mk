@@ -7,12 +7,17 @@ GATESYN ?= gatesyn
 LAYPNR  ?= laypnr
 EQCHECK ?= eqcheck
 
+# Compiled images are kept in SIM_CACHE and used again by later runs of the
+# same sources, top and defines. A mutant's copy has its own build folder, so
+# it never shares images with the tree it was copied from.
+SIM_CACHE ?= $(BUILD)/sim-cache
+
 # Simulation: $(call sim_run,FILELIST,TOP,SEED,EXTRA_ARGS)
-sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) $(4)
+sim_run = $(POPPY) sim --cache $(SIM_CACHE) -f $(1) --top $(2) --seed $(3) $(4)
 
 # Simulation from a random two-state start of one module:
 # $(call sim_run_random,FILELIST,TOP,SEED,MODULE,EXTRA_ARGS)
-sim_run_random = $(POPPY) sim -f $(1) --top $(2) --seed $(3) \
+sim_run_random = $(POPPY) sim --cache $(SIM_CACHE) -f $(1) --top $(2) --seed $(3) \
   --two-state=random:$(3) --two-state-module $(4) $(5)
 
 # Elaboration check by the synthesis tool: no latch, loop, undriven or
