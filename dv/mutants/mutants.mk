@@ -6,15 +6,16 @@
 MUTANT_TESTS ?=
 
 .PHONY: mutants mutants-all mutants-open
+# Under make -j the runner takes its slots from make, otherwise JOBS at a time
 mutants:
-	python3 dv/mutants/run.py $(MUTANT_TESTS)
+	python3 dv/mutants/run.py --jobs $(JOBS) $(MUTANT_TESTS)
 
 mutants-all:
-	python3 dv/mutants/run.py
+	python3 dv/mutants/run.py --jobs $(JOBS)
 
 # Survivors listed in open.tsv, which still wait for a test or a proof
 mutants-open:
-	python3 dv/mutants/run.py --open
+	python3 dv/mutants/run.py --jobs $(JOBS) --open
 
 # Top-level tests that together exercise the units without a testbench of
 # their own (RX gate and flow controller)

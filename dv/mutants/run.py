@@ -16,12 +16,15 @@ been proved equal to the design by equiv.py (make mutants-equiv) and are
 not run.
 """
 
+import argparse
 import concurrent.futures
 import os
 import re
 import shutil
+import stat
 import subprocess
 import sys
+import threading
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -41,6 +44,52 @@ def read_tsv(path, columns):
             if line.strip():
                 rows.append(dict(zip(columns, line.rstrip("\n").split("\t"))))
     return rows
+
+
+class Slots:
+    """Job slots, shared with make's jobserver when make passes one.
+
+    Under make -j each mutant holds one slot, which its own make uses as the
+    one it starts with, and further prerequisites of its test draw tokens
+    from the same jobserver. Without one the runner owns the given count.
+    """
+
+    def __init__(self, jobs):
+        self.condition = threading.Condition()
+        self.read_fd = self.write_fd = None
+        match = re.search(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match and match.group(1).startswith("fifo:"):
+            self.read_fd = self.write_fd = os.open(match.group(1)[len("fifo:"):], os.O_RDWR)
+        elif match and re.fullmatch(r"\d+,\d+", match.group(1)):
+            read_fd, write_fd = (int(fd) for fd in match.group(1).split(","))
+            try:
+                if stat.S_ISFIFO(os.fstat(read_fd).st_mode) and \
+                        stat.S_ISFIFO(os.fstat(write_fd).st_mode):
+                    self.read_fd, self.write_fd = read_fd, write_fd
+            except OSError:
+                pass
+        self.shared = self.read_fd is not None
+        self.own = 1 if self.shared else max(1, jobs)
+
+    def take(self):
+        with self.condition:
+            if self.own > 0:
+                self.own -= 1
+                return None
+            if not self.shared:
+                while self.own == 0:
+                    self.condition.wait()
+                self.own -= 1
+                return None
+        return os.read(self.read_fd, 1)
+
+    def give(self, token):
+        if token is None:
+            with self.condition:
+                self.own += 1
+                self.condition.notify_all()
+        else:
+            os.write(self.write_fd, token)
 
 
 def simulation_logs(work):
@@ -109,9 +158,14 @@ def main():
             print(f"{row['id']} {row['file']}:{row['line']}: equivalent, not run "
                   f"({equivalent[row['id']]})")
     rows = [row for row in rows if row["id"] not in equivalent]
-    arguments = sys.argv[1:]
-    only_open = "--open" in arguments
-    selected = set(argument for argument in arguments if argument != "--open")
+    parser = argparse.ArgumentParser(description="Run the mutant table")
+    parser.add_argument("--open", action="store_true", help="run only the rows of open.tsv")
+    parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() // 2),
+                        help="mutants at a time when make passes no jobserver")
+    parser.add_argument("selected", nargs="*", help="tests or mutant ids")
+    arguments = parser.parse_args()
+    only_open = arguments.open
+    selected = set(arguments.selected)
     if only_open:
         rows = [row for row in rows if row["id"] in open_rows]
     else:
@@ -126,11 +180,21 @@ def main():
         print("no mutants selected")
         return 1
 
-    jobs = max(1, os.cpu_count() // 2)
+    slots = Slots(arguments.jobs)
+    print("mutants: " + ("job slots shared with make" if slots.shared
+                         else f"{arguments.jobs} at a time"), flush=True)
+
+    def with_slot(row):
+        token = slots.take()
+        try:
+            return run_one(row)
+        finally:
+            slots.give(token)
+
     failures = 0
     killed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, status, note in pool.map(run_one, rows):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows)) as pool:
+        for row, status, note in pool.map(with_slot, rows):
             mark = status
             if status != "killed":
                 if row["id"] in waived:
