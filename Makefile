@@ -27,8 +27,6 @@ FORMAL     :=
 -include dv/mutants/mutants.mk
 -include dv/coverage/coverage.mk
 
-# Every test target exits non-zero on failure, so reaching the last line of ci
-# means all of them passed.
 .PHONY: all ci lint lint-full lint-layout lint-units test elab formal clean \
         $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL)
 
@@ -86,9 +84,9 @@ clean:
 # Continuous integration
 # ============================================================================
 
-ci: lint elab
-	$(MAKE) test
-	$(MAKE) formal
-	$(MAKE) mutants
-	$(MAKE) coverage
+# All stages are prerequisites of one make call, so they share its -j job
+# slots, and the coverage builds, which take longest, are started first
+# instead of after the tests. Every test target exits non-zero on failure, so
+# reaching the last line means all of them passed.
+ci: coverage lint elab test formal mutants
 	@echo "$(words $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL) mutants coverage) passed, 0 failed"

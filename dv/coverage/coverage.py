@@ -6,10 +6,12 @@
 import argparse
 import concurrent.futures
 import fnmatch
+import heapq
 import json
 import os
 import re
 import resource
+import stat
 import subprocess
 import sys
 import threading
@@ -169,6 +171,75 @@ def extra_files(build):
 
 
 # ============================================================================
+# Job slots
+# ============================================================================
+
+class Slots:
+    """Job slots, shared with make's jobserver when make passes one.
+
+    Under make -j the process owns one slot and takes the others as tokens
+    from make, so the builds and runs share the cores with every other target
+    of the same make call. Without a jobserver it owns the given count.
+    """
+
+    def __init__(self, jobs):
+        self.condition = threading.Condition()
+        self.order = threading.Lock()
+        self.read_fd = self.write_fd = None
+        match = re.search(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match and match.group(1).startswith("fifo:"):
+            self.read_fd = self.write_fd = os.open(match.group(1)[len("fifo:"):], os.O_RDWR)
+        elif match and re.fullmatch(r"\d+,\d+", match.group(1)):
+            read_fd, write_fd = (int(fd) for fd in match.group(1).split(","))
+            try:
+                if stat.S_ISFIFO(os.fstat(read_fd).st_mode) and \
+                        stat.S_ISFIFO(os.fstat(write_fd).st_mode):
+                    self.read_fd, self.write_fd = read_fd, write_fd
+            except OSError:
+                pass
+        self.own = 1 if self.read_fd is not None else max(1, jobs)
+        self.shared = self.read_fd is not None
+        # Never more than make's -j, or a taker would wait for ever
+        limit = re.search(r"(?:^|\s)-j(\d+)", os.environ.get("MAKEFLAGS", ""))
+        self.limit = int(limit.group(1)) if self.shared and limit else self.own
+
+    def take(self, count=1):
+        """Blocks until count slots are held, and returns them."""
+        count = max(1, min(count, self.limit))
+        held = []
+        # One taker at a time, so that two builds never each hold part of
+        # what they wait for
+        with self.order:
+            while len(held) < count:
+                with self.condition:
+                    if self.own > 0:
+                        self.own -= 1
+                        held.append(None)
+                        continue
+                    if not self.shared:
+                        self.condition.wait()
+                        continue
+                held.append(os.read(self.read_fd, 1))
+        return held
+
+    def give(self, held):
+        for token in held:
+            if token is None:
+                with self.condition:
+                    self.own += 1
+                    self.condition.notify_all()
+            else:
+                os.write(self.write_fd, token)
+
+
+def child_environment():
+    """The environment without make's flags, so that Verilator's own make
+    keeps to the -j it is given."""
+    return {key: value for key, value in os.environ.items()
+            if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
+
+# ============================================================================
 # Build and run
 # ============================================================================
 
@@ -210,7 +281,8 @@ def run_child(command, handle, timeout=None):
     The child is reaped with wait4, which gives its own resource use, so
     that each build and run can be timed while others share the machine.
     """
-    process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
+    process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                               env=child_environment())
     deadline = None if timeout is None else time.monotonic() + timeout
     while True:
         pid, status, usage = os.wait4(process.pid, os.WNOHANG)
@@ -301,36 +373,60 @@ def run_one(run, out, timeout, log):
 
 
 def build_and_run(builds, runs, out, jobs, timeout, log):
-    # Builds are listed longest first. The top builds get half of the jobs
-    # each, the others two each, and each build's runs are queued as soon as
-    # it is done, so the runs of small builds fill the cores while the top
-    # compiles.
-    run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=jobs)
-    run_futures = []
-    futures_lock = threading.Lock()
+    # Builds are listed longest first and get their slots first, in that
+    # order. A top build takes half of the jobs, the others two each, and a
+    # build's runs are queued as soon as it is done, so the runs of small
+    # builds fill the cores while the top compiles.
+    slots = Slots(jobs)
+    log.say(f"coverage: {'job slots shared with make' if slots.shared else f'{jobs} job slots'}")
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=len(builds) + len(runs))
+    ready = threading.Condition()
+    queue = []
+    state = {"sequence": 0, "open": 0}
 
-    def build_then_queue(build, build_jobs):
-        if build_one(build, out, build_jobs, log):
-            with futures_lock:
-                for run in runs:
-                    if run["build"] == build["build"]:
-                        run_futures.append(run_pool.submit(run_one, run, out, timeout, log))
+    def put(priority, count, work, argument):
+        with ready:
+            heapq.heappush(queue, (priority, state["sequence"], count, work, argument))
+            state["sequence"] += 1
+            state["open"] += 1
+            ready.notify_all()
 
-    workers = max(2, jobs // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as build_pool:
-        futures = [build_pool.submit(build_then_queue, build,
-                                     max(2, jobs // 2) if build["files"] == TOP_FILES else 2)
-                   for build in builds]
-        for future in futures:
-            future.result()
+    def start(held, work, argument):
+        try:
+            work(len(held), argument)
+        finally:
+            slots.give(held)
+            with ready:
+                state["open"] -= 1
+                ready.notify_all()
+
+    def build_task(held, build):
+        if build_one(build, out, held, log):
+            for run in runs:
+                if run["build"] == build["build"]:
+                    put(1, 1, run_task, run)
+
+    def run_task(_held, run):
+        run_one(run, out, timeout, log)
+
+    for build in builds:
+        build_jobs = max(2, jobs // 2) if build["files"] == TOP_FILES else 2
+        put(0, min(build_jobs, max(1, jobs)), build_task, build)
+
+    # Dispatch, one task at a time, once its slots are held
+    futures = []
     while True:
-        with futures_lock:
-            pending = [future for future in run_futures if not future.done()]
-        if not pending:
-            break
-        for future in pending:
-            future.result()
-    run_pool.shutdown()
+        with ready:
+            while not queue and state["open"] > 0:
+                ready.wait()
+            if not queue:
+                break
+            _priority, _sequence, count, work, argument = heapq.heappop(queue)
+        held = slots.take(count)
+        futures.append(pool.submit(start, held, work, argument))
+    pool.shutdown()
+    for future in futures:
+        future.result()
 
 
 # ============================================================================
