@@ -132,6 +132,10 @@ def run_one(row):
                                 timeout=TIMEOUT_SECONDS)
     except subprocess.TimeoutExpired:
         return row, "timeout", "wall-clock time-out (not a kill)"
+    finally:
+        # The copy's compiled images are a few hundred megabytes for a top
+        # test and are never used again
+        shutil.rmtree(os.path.join(work, "build", "sim-cache"), ignore_errors=True)
     log = result.stdout + result.stderr
     open(os.path.join(work, "mutant.log"), "w").write(log)
     if result.returncode == 0:
