@@ -15,7 +15,8 @@ export VERILOG_FILES       = $(PNR_NETLIST)
 export SDC_FILE            = $(abspath $(PNR_DIR)/../syn/vfw.sdc)
 
 # Port delays of a unit count from its neighbours' registers (syn/vfw.sdc)
-export VFW_SDC_UNIT = 1
+export VFW_SDC_UNIT = $(UNIT)
+export VFW_SDC_DIR  = $(abspath $(PNR_DIR)/../syn)
 
 # ============================================================================
 # Corners
@@ -38,6 +39,9 @@ export ADDITIONAL_LEFS  = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef
 export ADDITIONAL_LIBS  = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# Vias are kept off the macros' edge pins (pnr/macro_pins.tcl)
+export POST_PDN_TCL     = $(abspath $(PNR_DIR)/macro_pins.tcl)
 
 # ============================================================================
 # Floorplan and placement
