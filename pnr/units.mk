@@ -2,10 +2,11 @@
 # units.mk : units laid out alone and their parameters
 # ============================================================================
 
-# Each unit is an instance of the engine (or of its lookup core and
-# connection table) at the layout size, with the parameters that the
-# instance gets there. Units of two instances are laid out once, as port 0.
-# The list runs from the smallest unit to the largest.
+# Each unit is an instance of the engine (or of its lookup core, miss
+# tracker and connection table) at the layout size, with the parameters that
+# the instance gets there. Units of two instances are laid out once, as port
+# 0. The list runs from the smallest unit to the largest, and ends with the
+# logic between parts.
 PNR_UNITS := \
   reset_sync \
   sweeper_acl \
@@ -29,7 +30,14 @@ PNR_UNITS := \
   policy_loader \
   lookup_state \
   conn_table_insert \
-  parser
+  parser \
+  miss_tracker_offer \
+  miss_tracker_lists \
+  miss_tracker_match \
+  miss_tracker \
+  conn_table \
+  lookup \
+  top
 
 # Connection table rows per bank at the layout size (512 buckets, 8 banks)
 PNR_TABLE_ROWS := 64
@@ -53,3 +61,50 @@ PNR_PARAMS_lookup_key        := $(PNR_LAYOUT_CFG)
 PNR_PARAMS_lookup_queues     := $(PNR_LAYOUT_CFG)
 PNR_PARAMS_lookup_state      := $(PNR_LAYOUT_CFG)
 PNR_PARAMS_admission         := $(PNR_LAYOUT_CFG)
+PNR_PARAMS_miss_tracker       := $(PNR_LAYOUT_CFG)
+PNR_PARAMS_conn_table         := $(PNR_LAYOUT_CFG)
+PNR_PARAMS_lookup             := $(PNR_LAYOUT_CFG)
+PNR_PARAMS_top                := $(PNR_LAYOUT_CFG)
+
+# ============================================================================
+# Logic between parts
+# ============================================================================
+
+# These units are laid out without their parts, which are units of their
+# own. Nets between a part and the unit's logic become ports.
+PNR_PARTS_miss_tracker := \
+  vfw_miss_tracker_match \
+  vfw_miss_tracker_lists \
+  vfw_miss_tracker_offer
+
+PNR_PARTS_conn_table := \
+  vfw_conn_table_bank \
+  vfw_conn_table_insert
+
+PNR_PARTS_lookup := \
+  vfw_lookup_key \
+  vfw_miss_tracker \
+  vfw_lookup_read \
+  vfw_lookup_queues \
+  vfw_sweeper_acl \
+  vfw_admission \
+  vfw_lookup_state
+
+PNR_PARTS_top := \
+  vfw_reset_sync \
+  vfw_rx_gate \
+  vfw_parser \
+  vfw_egress \
+  vfw_pkt_buf \
+  vfw_flow_ctrl \
+  vfw_policy_loader \
+  vfw_events \
+  vfw_rule_counters \
+  vfw_lookup \
+  vfw_acl \
+  vfw_conn_table \
+  vfw_conn_table_evict \
+  vfw_sweeper \
+  vfw_host_mux \
+  vfw_counters \
+  vfw_csr
