@@ -21,6 +21,12 @@ PNR_EQ_LIBS := $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 # Flags of a unit's top parameters
 pnr_params = $(foreach p,$(PNR_PARAMS_$(1)),-G $(p))
 
+# A unit with parts (PNR_PARTS_<unit>) is synthesized with the parts kept
+# as modules, and pnr/cut_parts.py cuts them out before layout and puts
+# them back into the routed netlist for the equivalence proof
+pnr_keep = $(if $(PNR_PARTS_$(1)),$(foreach p,$(PNR_PARTS_$(1)),--keep $(p)) --keep-ports)
+pnr_synth_out = $(PNR_BUILD)/$(1)/eq/in/$(if $(PNR_PARTS_$(1)),parts.v,synth.v)
+
 # ============================================================================
 # One unit
 # ============================================================================
@@ -31,13 +37,16 @@ define pnr_unit
 rm -rf $(PNR_BUILD)/$(1)
 mkdir -p $(PNR_BUILD)/$(1)/eq/in
 date +%s > $(PNR_BUILD)/$(1)/start.txt
-VFW_SDC_UNIT=1 $(GATESYN) --top vfw_$(1) -D VFW_LAYOUT $(call pnr_params,$(1)) \
-  $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc \
+VFW_SDC_UNIT=$(1) VFW_SDC_DIR=$(abspath syn) $(GATESYN) --top vfw_$(1) -D VFW_LAYOUT \
+  $(call pnr_params,$(1)) $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc --sdc-dir syn \
   --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
   --dont-use 'SDF*' --dont-use 'ICG*' --threads $(PNR_CORES) \
-  --stages $(PNR_BUILD)/$(1)/eq/in/stages \
-  -o $(PNR_BUILD)/$(1)/eq/in/synth.v -f $(MACRO_F) -f $(RTL_F) \
+  --stages $(PNR_BUILD)/$(1)/eq/in/stages $(call pnr_keep,$(1)) \
+  -o $(call pnr_synth_out,$(1)) -f $(MACRO_F) -f $(RTL_F) \
   > $(PNR_BUILD)/$(1)/synth.log 2>&1
+$(if $(PNR_PARTS_$(1)),python3 pnr/cut_parts.py cut $(PNR_BUILD)/$(1)/eq/in/parts.v vfw_$(1) \
+  $(PNR_BUILD)/$(1)/parts.json $(PNR_BUILD)/$(1)/eq/in/synth.v $(PNR_PARTS_$(1)) \
+  > $(PNR_BUILD)/$(1)/cut.log 2>&1)
 $(GATESYN) ref --top vfw_$(1) -D VFW_LAYOUT $(call pnr_params,$(1)) \
   $(foreach f,$(PNR_EQ_LIBS),--lib $(f)) $(SYNTH_BOXES) \
   -o $(PNR_BUILD)/$(1)/eq/in/ref.v --findings $(PNR_BUILD)/$(1)/eq/ref.findings \
@@ -51,7 +60,9 @@ date +%s > $(PNR_BUILD)/$(1)/synth_end.txt
   PRE_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl) finish \
   > $(PNR_BUILD)/$(1)/flow.log 2>&1; echo $$? > $(PNR_BUILD)/$(1)/flow_rc.txt
 date +%s > $(PNR_BUILD)/$(1)/flow_end.txt
--cp $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base/6_final.v $(PNR_BUILD)/$(1)/eq/in/routed.v
+$(if $(PNR_PARTS_$(1)),-python3 pnr/cut_parts.py restore $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base/6_final.v \
+  $(PNR_BUILD)/$(1)/eq/in/parts.v vfw_$(1) $(PNR_BUILD)/$(1)/parts.json $(PNR_BUILD)/$(1)/eq/in/routed.v \
+  >> $(PNR_BUILD)/$(1)/cut.log 2>&1,-cp $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base/6_final.v $(PNR_BUILD)/$(1)/eq/in/routed.v)
 python3 tools/pnr_job.py --top vfw_$(1) --libs "$(PNR_EQ_LIBS)" \
   --threads $(PNR_CORES) -o $(PNR_BUILD)/$(1)/eq/job.yaml
 -cd $(abspath $(PNR_BUILD)/$(1)/eq) && $(EQCHECK) --config job.yaml \
@@ -62,7 +73,28 @@ endef
 
 PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))
 
-.PHONY: pnr pnr-table $(PNR_TARGETS)
+# ============================================================================
+# Paths across unit borders
+# ============================================================================
+
+# The engine at the layout size with every laid-out unit kept as a module
+# of its own, without optimization over its borders, and the paths through
+# each unit and between units that no register cuts
+PNR_KEPT := $(sort $(foreach u,$(PNR_UNITS),$(if $(filter top,$(u)),,vfw_$(u))))
+
+pnr-crossings:
+	mkdir -p $(PNR_BUILD)/crossings
+	VFW_SDC_UNIT=top VFW_SDC_DIR=$(abspath syn) $(GATESYN) --top $(TOP) -D VFW_LAYOUT \
+	  $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc --sdc-dir syn --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+	  --dont-use 'SDF*' --dont-use 'ICG*' --threads $(PNR_CORES) \
+	  $(foreach m,$(PNR_KEPT),--keep $(m)) --keep-ports \
+	  -o $(PNR_BUILD)/crossings/kept.v -f $(MACRO_F) -f $(RTL_F) \
+	  > $(PNR_BUILD)/crossings/synth.log 2>&1
+	python3 pnr/crossings.py $(PNR_BUILD)/crossings/kept.v $(TOP) $(PNR_EQ_LIBS) \
+	  > $(PNR_BUILD)/crossings/crossings.txt
+	python3 pnr/budgets.py $(PNR_BUILD)/crossings/crossings.txt syn/vfw_budgets.sdc
+
+.PHONY: pnr pnr-table pnr-crossings $(PNR_TARGETS)
 $(PNR_TARGETS): pnr-%:
 	$(call pnr_unit,$*)
 
