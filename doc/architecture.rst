@@ -291,8 +291,122 @@ Output                              2
 Bank contention reserve             22
 =================================== ======
 
-6. References
-=============
+6. Port budgets
+===============
+
+The units are laid out alone, so a path from a register of one unit to a
+register of its neighbour is timed in two halves. Each unit border shares one
+clock period (1,739 ps) between its two sides. By default the sender's
+output delay and the receiver's input delay are both 870 ps, so each side
+may use 869 ps. Registered unit outputs meet their side with room to spare.
+
+A path that passes through a unit from an input port to an output port
+without a register needs room on both of its borders and in the unit
+itself. The ports of such a crossing take an input or output delay of 580
+ps, a third of the period, and the neighbour's port that faces them takes
+1,159 ps, so the sender, the crossing unit and the receiver each keep a
+third. Where a crossing's output feeds another crossing's input, the border
+between them is split in quarters (435 ps each). The per-port delays are
+written by ``pnr/budgets.py`` into ``syn/vfw_budgets.sdc`` from the
+crossings that ``make pnr-crossings`` finds in the layout-size netlist with
+every unit kept as a module, without optimization across its borders. The
+units that hold the logic between parts (the top level, the lookup core,
+the connection table and the miss tracker) take a third at every port that
+faces one of their parts.
+
+The crossings found are listed in the following table, by unit and with the
+input ports from which logic alone reaches each output. A bus counts as
+crossing if one of its bits does.
+
+==================== ============================== ============================================
+Unit                 Outputs                        Inputs that reach them
+==================== ============================== ============================================
+admission            rsp                            req
+admission            rsp_valid                      req_valid
+conn_table           insert_ready                   insert_req, op_valid
+conn_table           lookup_ready                   insert_req, insert_valid, lookup_req,
+                                                    op_valid
+conn_table           op_ready                       insert_req, insert_valid, lookup_req,
+                                                    lookup_valid, op_req, op_valid
+conn_table           spare                          insert_req, insert_valid, lookup_req,
+                                                    lookup_valid
+conn_table_evict     evict_req                      table_rsp
+conn_table_evict     in_ready                       in_valid, table_ready
+conn_table_evict     out_rsp                        table_rsp, table_rsp_places,
+                                                    table_rsp_retry, table_rsp_valid
+conn_table_evict     out_valid                      table_rsp, table_rsp_retry, table_rsp_valid
+conn_table_evict     table_req                      in_req, in_valid, table_rsp,
+                                                    table_rsp_places
+conn_table_evict     table_retry, table_valid       in_valid
+conn_table_evict     table_slot                     table_rsp_slot
+egress               alloc_grant                    alloc_req
+egress               lane_ready                     lane_beat
+host_mux             in_ready                       host_tready, in_valid
+lookup               op_req                         sweep_op_req
+lookup               op_valid                       sweep_op_valid
+lookup               sweep_op_ready                 op_ready
+lookup               sweep_op_rsp_valid             op_rsp, op_rsp_valid
+lookup_queues        insert_idle                    insert_push
+lookup_queues        insert_req                     insert_push_req
+lookup_queues        insert_valid                   flushing, insert_push
+lookup_queues        inserted                       insert_rsp
+lookup_queues        inserted_valid                 insert_rsp_valid
+lookup_queues        result                         acl_rsp
+lookup_queues        result_valid                   acl_rsp_valid
+lookup_read          key_read, lookup_valid         key_read_ready, lookup_ready
+lookup_state         acl_take, inserted_take,       acl, acl_valid, attach_valid, decision_room,
+                     resolve_take, writeback_take   flushing, inserted, inserted_valid,
+                                                    match_check, match_valid, pop_handle,
+                                                    pop_valid, resolve, resolve_valid,
+                                                    writeback_valid
+lookup_state         admit_valid                    flushing
+lookup_state         attach_doomed                  attach
+lookup_state         open_entry, open_wait          resolve
+lookup_state         open_valid                     flushing, resolve, resolve_valid
+lookup_state         pop_take                       decision_room, match_check, match_valid,
+                                                    pop_handle, pop_valid
+miss_tracker         lock_ready                     req_valid
+miss_tracker         lock_rsp, writeback_bank,      busy_entry, busy_valid, cmd, flushing
+                     writeback_entry,
+                     writeback_row,
+                     writeback_valid, writeback_way
+miss_tracker         match_alloc, match_busy,       flushing, miss_cap, read_room
+                     match_entry
+miss_tracker         match_append, match_check,     flushing
+                     match_uncached, waiter_first
+miss_tracker         reread_handle                  unlock_entry
+miss_tracker         reread_valid                   flushing, miss_cap, read_room, unlock_entry,
+                                                    unlock_revalidated, unlock_valid
+miss_tracker         unlock_ready                   flushing, miss_cap, read_room, unlock_entry
+miss_tracker_match   collide, hit                   live, stage_key
+miss_tracker_match   hit_entry, spill_room          live
+miss_tracker_match   key_read_ready                 cacheable, compare, compare_key, live
+parser               desc_valid                     rst_n
+pkt_buf              lane_done_index,               lane_ready
+                     lane_done_valid
+policy_loader        reg_ready                      reg_req
+policy_loader        walk_revalidate                revalidate
+rx_gate              alloc_req                      rx_tvalid
+sweeper              acl_req                        generation
+sweeper              attach                         generation, members
+sweeper              lock_valid                     flushing
+sweeper_acl          acl_req                        acl_ready, path_req, path_valid, sweep_req
+sweeper_acl          acl_valid, path_ready,         acl_ready, path_valid
+                     sweep_ready
+sweeper_acl          path_rsp, sweep_rsp            acl_rsp
+sweeper_acl          path_rsp_valid,                acl_rsp, acl_rsp_valid
+                     sweep_rsp_valid
+sweeper_acl          search                         key_search, key_search_valid, sweep_req
+sweeper_acl          search_valid                   key_search_valid
+==================== ============================== ============================================
+
+Borders where two crossings meet are listed at the end of
+``syn/vfw_budgets.sdc``. They include the window entry request of the RX
+gate, which the egress unit grants in the same cycle, and the table's ready
+signals that the eviction sequencer and the lookup core pass on.
+
+7. References
+==============
 
 The bit-vector classifier with 4-bit slices and one column per rule, the
 action memory indexed by rule, the decision cache in front of the
