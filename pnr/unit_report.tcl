@@ -87,17 +87,23 @@ puts "Unit figures written to $figures_file"
 # Failing paths by corner
 # ============================================================================
 
-# Start, end and slack of up to 20 failing endpoints per corner and check,
-# for the list of paths that miss the port budgets
+# Start, end and slack of the worst path, and of up to 20 failing
+# endpoints, per corner and check
 set paths_file [file join $::env(REPORTS_DIR) unit_paths.txt]
 set paths [open $paths_file w]
 foreach corner $::env(CORNERS) {
   foreach {kind side} {setup max hold min} {
+    foreach path_end [find_timing_paths -path_delay $side -corner $corner -group_path_count 1] {
+      puts $paths [format "%s %s worst %.1f %s %s" [string tolower $corner] $kind \
+                     [get_property $path_end slack] \
+                     [get_full_name [get_property $path_end startpoint]] \
+                     [get_full_name [get_property $path_end endpoint]]]
+    }
     foreach path_end [find_timing_paths -path_delay $side -corner $corner \
                         -group_path_count 20 -endpoint_path_count 1 -slack_max 0] {
       set start [get_full_name [get_property $path_end startpoint]]
       set end   [get_full_name [get_property $path_end endpoint]]
-      puts $paths [format "%s %s %.1f %s %s" [string tolower $corner] $kind \
+      puts $paths [format "%s %s failing %.1f %s %s" [string tolower $corner] $kind \
                      [get_property $path_end slack] $start $end]
     }
   }
