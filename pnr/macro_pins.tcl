@@ -9,6 +9,9 @@
 # pin is entered on M4 from outside the macro, where the via up is placed.
 # An M4 blockage between the pins' inner ends and the macro's own M4
 # blockage keeps wires, clock wires among them, from running on past a pin.
+# Macros whose rails leave more room (the 32 x 46 and 64 x 64 views start
+# them 0.072 um beyond the pins) are left alone, because blockages over the
+# ACL's 446 register files held up its route.
 set pin_layer   [[ord::get_db_tech] findLayer M4]
 set block_layer [[ord::get_db_tech] findLayer M5]
 set block       [ord::get_db_block]
@@ -47,6 +50,29 @@ foreach inst [$block getInsts] {
     }
   }
   if {$pin_x_max <= $pin_x_min} {
+    continue
+  }
+
+  # Room between the pins' inner ends and the nearest supply rail on M4
+  set room $width
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ni {POWER GROUND}} {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        if {[$box getTechLayer] ne $pin_layer} {
+          continue
+        }
+        if {$pin_x_min == 0} {
+          set room [expr {min($room, [$box xMin] - $pin_x_max)}]
+        } else {
+          set room [expr {min($room, $pin_x_min - [$box xMax])}]
+        }
+      }
+    }
+  }
+  if {$room > 2 * $clearance} {
     continue
   }
 
