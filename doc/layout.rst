@@ -108,19 +108,22 @@ cells and macros, and utilization is that area over the core. Slacks are
 worst and total negative slack in picoseconds, and time is the wall time of
 synthesis, layout and proof on a shared machine.
 
-================== ===== ====== ========== ===== ============== ======= ============ ======= ======== === =========== ======== =======
-Unit               Cells Macros Area (um2) Util. Setup WC       Hold WC Setup BC     Hold BC Unrouted DRC Equivalence Time (s) Verdict
-================== ===== ====== ========== ===== ============== ======= ============ ======= ======== === =========== ======== =======
-acl                55421 449    57037      32%   72 / 0         33 / 0  238 / 0      8 / 0   0        0   equivalent  1495     pass
-pkt_buf            27767 32     29524      31%   -10 / -13      30 / 0  203 / 0      16 / 0  0        11  equivalent  1139     fail
-policy_loader      24286 10     5992       47%   145 / 0        28 / 0  363 / 0      18 / 0  0        9   equivalent  570      fail
-lookup_state       32427 25     7259       50%   48 / 0         32 / 0  243 / 0      10 / 0  0        2   equivalent  761      fail
-lookup_queues      23568 5      4478       50%   328 / 0        26 / 0  417 / 0      23 / 0  0        2   equivalent  499      fail
-miss_tracker_offer 835   0      78         20%   227 / 0        36 / 0  543 / 0      51 / 0  0        0   equivalent  208      pass
-miss_tracker_lists 14033 0      1834       48%   -190 / -110261 44 / 0  168 / 0      34 / 0  0        0   equivalent  456      fail
-miss_tracker_match 17176 5      3385       48%   -174 / -274    28 / 0  171 / 0      36 / 0  0        0   equivalent  416      fail
-miss_tracker       31605 0      4032       52%   -308 / -6106   25 / 0  -198 / -1367 19 / 0  0        0   equivalent  635      fail
-================== ===== ====== ========== ===== ============== ======= ============ ======= ======== === =========== ======== =======
+================== ===== ====== ========== ===== ============== ======= ============= ======= ======== === =========== ======== =======
+Unit               Cells Macros Area (um2) Util. Setup WC       Hold WC Setup BC      Hold BC Unrouted DRC Equivalence Time (s) Verdict
+================== ===== ====== ========== ===== ============== ======= ============= ======= ======== === =========== ======== =======
+acl                55421 449    57037      32%   72 / 0         33 / 0  238 / 0       8 / 0   0        0   equivalent  1495     pass
+pkt_buf            27767 32     29524      31%   -10 / -13      30 / 0  203 / 0       16 / 0  0        11  equivalent  1139     fail
+policy_loader      24286 10     5992       47%   145 / 0        28 / 0  363 / 0       18 / 0  0        9   equivalent  570      fail
+lookup_state       32427 25     7259       50%   48 / 0         32 / 0  243 / 0       10 / 0  0        2   equivalent  761      fail
+lookup_queues      23532 5      4491       50%   76 / 0         30 / 0  242 / 0       23 / 0  0        0   equivalent  446      pass
+rule_counters      17403 12     4605       31%   123 / 0        53 / 0  490 / 0       7 / 0   0        0   equivalent  443      pass
+miss_tracker_offer 835   0      78         20%   227 / 0        36 / 0  543 / 0       51 / 0  0        0   equivalent  208      pass
+miss_tracker_lists 14033 0      1834       48%   -190 / -110261 44 / 0  168 / 0       34 / 0  0        0   equivalent  456      fail
+miss_tracker_match 17176 5      3385       48%   -174 / -274    28 / 0  171 / 0       36 / 0  0        0   equivalent  416      fail
+miss_tracker       31605 0      4032       52%   -308 / -6106   25 / 0  -198 / -1367  19 / 0  0        0   equivalent  635      fail
+conn_table         76145 0      7838       8%    -715 / -749974 49 / 0  -333 / -86718 21 / 0  0        0   equivalent  1159     fail
+lookup             3531  0      340        2%    23 / 0         24 / 0  138 / 0       36 / 0  0        0   equivalent  959      pass
+================== ===== ====== ========== ===== ============== ======= ============= ======= ======== === =========== ======== =======
 
 Three rows were measured with earlier states of the settings. The lookup
 queues ran with the port delays of 580 ps at every port and with the pin
@@ -134,7 +137,7 @@ port), given in the project README: ``reset_sync``, ``sweeper_acl``,
 ``events``, ``rx_gate``, ``host_mux``, ``conn_table_bank``, ``counters``,
 ``conn_table_evict``, ``admission``, ``csr``, ``lookup_key``,
 ``flow_ctrl``, ``egress``, ``lookup_read``, ``sweeper``,
-``rule_counters``, ``conn_table_insert`` and ``parser``. None of them holds
+``conn_table_insert`` and ``parser``. None of them holds
 a 128 x 64 register file, so the pin blockages leave them as they were.
 
 5.1 Failing paths
@@ -158,21 +161,25 @@ miss_tracker       WC     ``phase_q`` register             ``lock_rsp``         
 miss_tracker       WC     ``busy_entry``, ``cmd``          ``writeback_*``                -176
 miss_tracker       WC     match part ``hit_entry``         ``waiting_q`` register         -36
 miss_tracker       WC     ``unlock_entry``                 ``waiting_q`` register         -13
+conn_table         WC     bank part ``rdata``              ``flush_ways``                 -715
+conn_table         BC     bank part ``rdata``              ``flush_ways``                 -333
 ================== ====== ================================ ============================== =======
 
 The report lists the 20 worst endpoints of each corner and check, so a
 group may hold more paths than the table names. The packet buffer's lane
 output leaves a register file with its read delay and meets 870 ps almost
 exactly. The miss tracker's paths are its crossings and the select of the
-waiting list heads, which run through two of its parts in one cycle.
+waiting list heads, which run through two of its parts in one cycle. The
+connection table's flush output selects from the read data of all eight
+banks across a die of 311 um, sized by its 24,519 port bits.
 
 5.2 Rule counters and TCP step
 ------------------------------
 
 The rule counters met 575 MHz by 2 ps in their synthesis estimate alone
-(``make synth-rule_counters``). Their unit layout was not run again here.
-Its last run, under 580 ps at every port, met setup by 142 ps at WC and
-781 ps at BC.
+(``make synth-rule_counters``). Their unit layout under the new budgets
+meets setup by 123 ps at WC, on a register path from the bank slot select
+(``slot_q``) to a slot's byte count, and by 490 ps at BC.
 
 The TCP state step lies inside the lookup state unit, and its logic keeps
 no name of its own in the flat netlist, so its paths cannot be picked out
@@ -196,8 +203,9 @@ The following items are open.
   same macros route clean, and the ACL, whose one 128 x 64 register file
   failed before, now passes.
 - The miss tracker, its match part and its lists part miss setup at WC by
-  up to 308 ps, and the tracker also at BC (section 5.1). The packet buffer
-  misses by 10 ps at WC on its lane output.
+  up to 308 ps, and the tracker also at BC (section 5.1). The connection
+  table's logic misses by 715 ps at WC and 333 ps at BC on its flush
+  output. The packet buffer misses by 10 ps at WC on its lane output.
 - A unit that holds the logic between parts takes a third of the period
   at each port that faces a part, while the part's own port keeps the even
   split unless it lies on a crossing. Such a border is budgeted 290 ps over
@@ -209,3 +217,6 @@ The following items are open.
   ``syn/vfw_budgets.sdc``).
 - The units of section 5 that were not run again have no figures under
   the new budgets.
+- The top level's unit was not run. In the netlist of ``make
+  pnr-crossings``, where every unit is kept, the top level holds 18 cells of
+  its own between the units.
