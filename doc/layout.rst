@@ -125,11 +125,9 @@ conn_table         76145 0      7838       8%    -715 / -749974 49 / 0  -333 / -
 lookup             3531  0      340        2%    23 / 0         24 / 0  138 / 0       36 / 0  0        0   equivalent  959      pass
 ================== ===== ====== ========== ===== ============== ======= ============= ======= ======== === =========== ======== =======
 
-Three rows were measured with earlier states of the settings. The lookup
-queues ran with the port delays of 580 ps at every port and with the pin
-blockages at every macro and without their track beyond the last pins. The
-packet buffer and the lookup state unit ran with the pin blockages at every
-macro. The other rows ran with the settings as they stand.
+Two rows were measured with an earlier state of the settings, in which the
+pin blockages were placed at every macro. These are the packet buffer and
+the lookup state unit. The other rows ran with the settings as they stand.
 
 The units of the following list were not run again here and keep the
 figures of their last run under the former port delays (580 ps at every
@@ -196,12 +194,12 @@ kept (``make pnr-crossings``) missed by 23 ps on ``forward_valid_q`` to
 
 The following items are open.
 
-- The packet buffer, the policy loader, the lookup state unit and the
-  lookup queues keep 11, 9, 2 and 2 router violations. Every one lies on a
-  clock net at the clock pins (``rclk``, ``wclk``) of a 128 x 64 register
-  file, against the macro's supply rail or its blockage. Signal pins of the
-  same macros route clean, and the ACL, whose one 128 x 64 register file
-  failed before, now passes.
+- The packet buffer, the policy loader and the lookup state unit keep 11,
+  9 and 2 router violations. Every one lies on a clock net at the clock
+  pins (``rclk``, ``wclk``) of a 128 x 64 register file, against the
+  macro's supply rail or its blockage. Signal pins of the same macros route
+  clean, and the ACL and the lookup queues, which failed on such macros
+  before, now pass.
 - The miss tracker, its match part and its lists part miss setup at WC by
   up to 308 ps, and the tracker also at BC (section 5.1). The connection
   table's logic misses by 715 ps at WC and 333 ps at BC on its flush
