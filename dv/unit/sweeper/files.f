@@ -8,4 +8,5 @@ rtl/vfw_sweeper_scan.sv
 rtl/vfw_sweeper_action.sv
 rtl/vfw_sweeper_events.sv
 rtl/vfw_sweeper.sv
+rtl/vfw_sweeper_attach.sv
 dv/unit/sweeper/tb_sweeper.sv

@@ -571,10 +571,103 @@ module tb_sweeper;
     end
   endtask
 
+  // ==========================================================================
+  // Copy update of the lookup path, driven with every attach order
+  // ==========================================================================
+
+  // The order and the frame's copy are held for the falling edge, where the
+  // design's combinational answer is compared with the model's
+  vfw_slot_t       probe_slot;
+  vfw_attach_cmd_t probe_attach;
+  logic            probe_doom;
+  logic            probe_write;
+  vfw_slot_t       probe_next;
+  bit              probe_pending;
+  bit              probe_want_doom;
+  bit              probe_want_write;
+  vfw_slot_t       probe_want_next;
+  int unsigned     attach_kinds     [string];
+
+  // Orders of every kind the copy update tells apart must be seen
+  localparam string AttachKinds[13] = '{
+      "keep connection retired 0",
+      "keep connection retired 1",
+      "keep decision retired 00",
+      "keep decision retired 01",
+      "keep decision retired 10",
+      "keep decision retired 11",
+      "revalidate connection doomed",
+      "revalidate connection origin 0",
+      "revalidate connection origin 1",
+      "revalidate decision doomed",
+      "revalidate decision directions 01",
+      "revalidate decision directions 10",
+      "revalidate decision directions 11"
+  };
+
+  vfw_sweeper_attach u_attach (
+      .slot  (probe_slot),
+      .attach(probe_attach),
+      .doom  (probe_doom),
+      .write (probe_write),
+      .next  (probe_next)
+  );
+
+  always @(negedge clk) begin
+    if (probe_pending) begin
+      probe_pending = 1'b0;
+      if (probe_doom !== probe_want_doom || probe_write !== probe_want_write) begin
+        fail($sformatf("attach doom %b write %b, model %b %b", probe_doom, probe_write,
+                       probe_want_doom, probe_want_write));
+      end else if (probe_write && probe_next !== probe_want_next) begin
+        fail("attached copy differs from the model");
+      end
+    end
+  end
+
+  // Kind of an order as the copy update tells them apart
+  function automatic string attach_kind(input vfw_slot_t slot, input vfw_attach_cmd_t order,
+                                        input bit same_rule);
+    string text;
+    text = order.decisions_valid ? "revalidate" : "keep";
+    text = {text, slot.decision_entry ? " decision" : " connection"};
+    if (!same_rule) return {text, " reopened"};
+    if (order.doom) return {text, " doomed"};
+    if (order.decisions_valid) begin
+      if (slot.decision_entry)
+        return $sformatf("%s directions %b%b", text, order.decisions[1].valid,
+                         order.decisions[0].valid);
+      return $sformatf("%s origin %0d", text, slot.orig_upper);
+    end
+    if (slot.decision_entry) begin
+      vfw_dir_decision_t lower;
+      vfw_dir_decision_t upper;
+      lower = vfw_dir_decision_t'(slot.lower_dir);
+      upper = vfw_dir_decision_t'(slot.upper_dir);
+      return $sformatf("%s retired %b%b", text, order.retire[1] && upper.valid,
+                       order.retire[0] && lower.valid);
+    end
+    return $sformatf("%s retired %b", text, order.retire[0]);
+  endfunction
+
+  // Held for the falling edge
+  task automatic attach_probe(input vfw_slot_t slot, input bit same_rule, input bit want_doom,
+                              input bit want_write, input vfw_slot_t want_next);
+    probe_slot       = slot;
+    probe_attach     = attach;
+    probe_want_doom  = want_doom;
+    probe_want_write = want_write;
+    probe_want_next  = want_next;
+    probe_pending    = 1'b1;
+    attach_kinds[attach_kind(slot, attach, same_rule)]++;
+  endtask
+
   // Attach order, checked against the frame's copy
   task automatic attach_accept();
     int        f;
     vfw_slot_t want;
+    vfw_slot_t held_copy;
+    bit        same_rule;
     bit        denied;
     f = int'(attach.entry) - 32;
     attach_count++;
@@ -584,11 +677,17 @@ module tb_sweeper;
     end
     if (!walk_running) fail("attach order outside a walk");
     frames[f].pinned = 1'b0;
+    held_copy = frames[f].copy;
+    same_rule = held_copy.valid && attach.seen_rule_valid == held_copy.rule_valid
+        && attach.seen_rule == held_copy.rule;
     if (walk_is_revalidate) begin
       want = model_revalidated(frames[f].copy, high_at(frames[f].index, frames[f].way), denied);
       if (attach.doom != denied) fail("attach doom differs from the revalidation");
-      if (denied) begin
+      if (!same_rule) begin
+        attach_probe(held_copy, 1'b0, 1'b0, 1'b0, held_copy);
+      end else if (denied) begin
         frames[f].doomed = 1'b1;
+        attach_probe(held_copy, 1'b1, 1'b1, 1'b0, held_copy);
       end else begin
         // The order carries both directions; apply what a tracker would
         if (frames[f].copy.decision_entry) begin
@@ -608,11 +707,13 @@ module tb_sweeper;
         if (!walk_fields_equal(frames[f].copy, want))
           fail("attach decisions differ from the model");
         frames[f].changed = 1'b1;
+        attach_probe(held_copy, 1'b1, 1'b0, 1'b1, frames[f].copy);
       end
     end else begin
       want = model_kept(frames[f].copy);
       if (attach.doom) fail("attach doom in keep mode");
-      if (attach.seen_rule_valid == frames[f].copy.rule_valid && attach.seen_rule == frames[f].copy.rule) begin
+      if (!same_rule) attach_probe(held_copy, 1'b0, 1'b0, 1'b0, held_copy);
+      if (same_rule) begin
         vfw_slot_t next;
         next = frames[f].copy;
         next.generation = attach.generation;
@@ -637,6 +738,7 @@ module tb_sweeper;
         frames[f].copy    = next;
         frames[f].changed = 1'b1;
         if (!walk_fields_equal(next, want)) fail("attach retag differs from the model");
+        attach_probe(held_copy, 1'b1, 1'b0, 1'b1, next);
       end
     end
   endtask
@@ -1307,6 +1409,10 @@ module tb_sweeper;
            attach_count,
            held_answers
            ));
+    end
+    foreach (attach_kinds[kind]) $display("attach %s: %0d", kind, attach_kinds[kind]);
+    foreach (AttachKinds[k]) begin
+      if (!attach_kinds.exists(AttachKinds[k])) fail({"no attach order of kind ", AttachKinds[k]});
     end
     if (events_expected.size() != 0) fail("delete without its event");
     $display("longest gap between reads of one bucket: %0d cycles", max_read_gap);
