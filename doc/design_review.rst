@@ -81,7 +81,7 @@ kept out of the suite, with its reason in the known-issues list
        accepted segments on both ports during a walk that puts generation 1
        in force);
        ``top-aging-walk-flood`` (idle deletes within
-       their pass time while such a walk runs, known failing)
+       their pass time while such a walk runs)
    * - R6
      - Both directions' first UDP frames merged into one lookup and shared
        its deny
@@ -238,7 +238,8 @@ following table.
        waiting for its ACL share under a flood held aging back for the whole
        walk
      - Aging pass time missed
-     - Aging and the walk have action stages of their own (section 7.10)
+     - Aging and the walk have action stages of their own, and take the
+       one tracker entry of the sweeper in turn (section 7.10)
      - ``test-sweeper`` (slow-walk phase). The same phase on the single-stage
        sweeper left buckets unread for 262,155 cycles, over half the
        timestamp wrap

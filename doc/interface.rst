@@ -658,6 +658,12 @@ time in turn. Each holds its lock on its own key, and when one of them asks
 for a key that the other holds, the tracker answers held, as it does for a
 key that frames hold (aging then skips the key and the walk tries again).
 
+The sweeper holds at most one tracker entry. Aging and the walk ask for a
+lock only while the other holds none, because the lookup path keeps the
+bucket places of the first frame to wait on one sweeper entry only. The walk
+makes its ACL lookups before it locks, so aging waits at most for one lock
+answer, one read, one write and one release of the walk.
+
 A connection is re-read after the sweeper has locked it, and is deleted only
 if it is still idle then. A frame that arrives while the sweeper holds the
 lock waits for the delete or the release, which takes at most a lock answer,

@@ -295,15 +295,24 @@ module vfw_sweeper
   // Tracker locks: one at a time, so that the answer goes to the stage that
   // asked. The tracker answers in the next cycle, and the single stage never
   // asked in that cycle either.
-  logic lock_walk;
-  logic lock_turn_q;
-  logic lock_walk_q;
-  logic lock_open_q;
+  //
+  // A stage asks only while the other holds no tracker entry, because the
+  // lookup keeps the bucket places of one sweeper entry's first waiter. The
+  // walk takes its entry after its ACL lookups, so aging waits at most for
+  // one read, one write and one release of the walk.
+  logic [1:0] lock_held_q;
+  logic [1:0] lock_asks;
+  logic       lock_walk;
+  logic       lock_turn_q;
+  logic       lock_walk_q;
+  logic       lock_open_q;
 
-  assign lock_walk = stage_lock_valid[Walk] && (!stage_lock_valid[Age] || lock_turn_q);
-  assign lock_valid = (stage_lock_valid[Age] || stage_lock_valid[Walk]) && !lock_open_q;
+  assign lock_asks[Age] = stage_lock_valid[Age] && !lock_held_q[Walk];
+  assign lock_asks[Walk] = stage_lock_valid[Walk] && !lock_held_q[Age];
+  assign lock_walk = lock_asks[Walk] && (!lock_asks[Age] || lock_turn_q);
+  assign lock_valid = lock_asks != '0 && !lock_open_q;
   assign lock_req = lock_walk ? stage_lock_req[Walk] : stage_lock_req[Age];
-  assign stage_lock_ready[Age] = lock_ready && !lock_open_q && !lock_walk;
+  assign stage_lock_ready[Age] = lock_ready && !lock_open_q && lock_asks[Age] && !lock_walk;
   assign stage_lock_ready[Walk] = lock_ready && !lock_open_q && lock_walk;
   assign stage_lock_rsp_valid[Age] = lock_rsp_valid && !lock_walk_q;
   assign stage_lock_rsp_valid[Walk] = lock_rsp_valid && lock_walk_q;
@@ -320,6 +329,21 @@ module vfw_sweeper
         lock_walk_q <= lock_walk;
       end else if (lock_rsp_valid) begin
         lock_open_q <= 1'b0;
+      end
+    end
+  end
+
+  // Entry held from a granted lock to its release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_held_q <= '0;
+    end else begin
+      for (int g = 0; g < 2; g++) begin
+        if (stage_lock_rsp_valid[g] && lock_rsp.result == LOCK_GRANTED) begin
+          lock_held_q[g] <= 1'b1;
+        end else if (stage_release_valid[g] && stage_release_ready[g]) begin
+          lock_held_q[g] <= 1'b0;
+        end
       end
     end
   end
@@ -388,6 +412,14 @@ module vfw_sweeper
   assert property (@(posedge clk) disable iff (!rst_n)
       flush_valid |-> age_idle && walk_idle && !attach_valid)
   else $error("flush event while the sweeper works");
+
+  a_one_entry_held :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_held_q != 2'b11)
+  else $error("both stages hold a tracker entry");
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (stage_release_valid & ~lock_held_q) == '0)
+  else $error("stage releases an entry it does not hold");
 
   a_lock_answer_open :
   assert property (@(posedge clk) disable iff (!rst_n) lock_rsp_valid |-> lock_open_q)
