@@ -694,9 +694,18 @@ is locked, re-read and confirmed in turn. When the second IPv4 occupant of a
 pair cannot be locked or is no longer idle, the first stays deleted and the
 insert is refused as ``table_full``. After the eviction the insert reads
 both buckets again and is refused as ``table_full`` if it finds no free way
-then. Evictions are made one at a time, and insert answers are given in
-insert order, so the inserts behind an evicting insert wait for it, a
-refused one included.
+then.
+
+One eviction is open at a time, from the insert's answer that asks for it
+until that insert has read the buckets again or has been refused. An insert
+that needs an eviction while one is open is refused as ``table_full`` at
+once, and no sweeper operation is made for it. Inserts are answered in
+insert order, except that the outcome of the evicting insert is given when
+its eviction ends, after the answers of the inserts that followed it, so
+these never wait for the eviction. Its connection can therefore be created
+after the connections of later inserts. At most four inserts are open, the
+evicting one included, and a later insert can take the way that the
+eviction freed.
 
 7.11 Admission
 --------------

@@ -43,6 +43,10 @@ package vfw_conn_pkg;
   // After a write, bank, row, way and pair name the slot taken. After an
   // eviction they name the ways to free, and ways holds that bucket as read.
   // When both buckets are full, ways holds the preferred bucket.
+  //
+  // An insert that evicts is answered twice. Its place in the answer order
+  // gets result evict, and its outcome follows with late set, after the
+  // answers of later inserts.
   typedef struct packed {
     vfw_insert_result_e            result;
     logic [BankBits-1:0]           bank;
@@ -51,6 +55,7 @@ package vfw_conn_pkg;
     logic                          pair;
     logic [Ways-1:0][SlotBits-1:0] ways;
     logic [BankTagBits-1:0]        tag;
+    logic                          late;
   } vfw_insert_rsp_t;
 
 endpackage

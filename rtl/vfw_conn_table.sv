@@ -39,7 +39,8 @@ module vfw_conn_table
     output insert_rsp_t insert_rsp,
 
     // An insert run again after an eviction takes its data from the ring
-    // slot it left, and its answer names that slot and both buckets
+    // slot it left, and its answer names that slot and both buckets. New
+    // inserts pass over the slot named while no retry is made.
     input  logic                                    insert_retry,
     input  logic               [InsertSlotBits-1:0] insert_slot,
     output logic               [InsertSlotBits-1:0] insert_rsp_slot,

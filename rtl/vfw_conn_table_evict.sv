@@ -1,5 +1,5 @@
 // ============================================================================
-// vfw_conn_table_evict.sv : insert answers in order, eviction and retry
+// vfw_conn_table_evict.sv : insert answers, one eviction and its retry
 // ============================================================================
 
 module vfw_conn_table_evict
@@ -17,7 +17,8 @@ module vfw_conn_table_evict
     input logic clk,
     input logic rst_n,
 
-    // Inserts of the lookup path and their answers, in order
+    // Inserts of the lookup path and their answers, in order but for the
+    // late outcome of an eviction
     input  logic        in_valid,
     output logic        in_ready,
     input  insert_req_t in_req,
@@ -45,159 +46,136 @@ module vfw_conn_table_evict
 );
 
   // ==========================================================================
-  // Answers in order
+  // Open eviction
   // ==========================================================================
 
   typedef struct packed {
-    vfw_insert_result_e       result;
     logic [BankBits-1:0]      bank;
     logic [BucketRowBits-1:0] row;
     logic [WayBits-1:0]       way;
     logic                     pair;
     logic [BankTagBits-1:0]   tag;
-    logic [RingSlotBits-1:0]  slot;
     vfw_insert_places_t       places;
-  } answer_t;
+  } open_t;
 
-  localparam int unsigned CountBits = $clog2(OPEN_INSERTS + 1);
+  typedef enum logic [2:0] {
+    EVICT_IDLE       = 3'd0,
+    EVICT_OFFER      = 3'd1,
+    EVICT_WAIT       = 3'd2,
+    EVICT_RETRY      = 3'd3,
+    EVICT_RETRY_WAIT = 3'd4,
+    EVICT_REFUSED    = 3'd5
+  } evict_state_e;
 
-  answer_t                 arrived;
-  answer_t                 head;
-  logic                    head_valid;
-  logic                    head_pop;
-  logic    [CountBits-1:0] count;
+  evict_state_e                    state_q;
+  open_t                           open_q;
+  logic         [RingSlotBits-1:0] open_slot_q;
+  logic                            answer;
+  logic                            needs_evict;
+  logic                            retry_answer;
+  logic                            retry_select;
+  logic                            retry_fire;
+  logic                            refused_out;
 
-  assign arrived = '{
-          result: table_rsp.result,
+  assign answer       = table_rsp_valid && !table_rsp_retry;
+  assign needs_evict  = answer && table_rsp.result == INSERT_EVICT;
+  assign retry_answer = table_rsp_valid && table_rsp_retry;
+
+  // A failed eviction answers in a cycle that no other answer takes
+  assign refused_out  = state_q == EVICT_REFUSED && !answer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= EVICT_IDLE;
+    end else begin
+      unique case (state_q)
+        EVICT_IDLE: begin
+          if (needs_evict) state_q <= EVICT_OFFER;
+        end
+        EVICT_OFFER: begin
+          if (evict_ready) state_q <= EVICT_WAIT;
+        end
+        EVICT_WAIT: begin
+          if (evict_rsp_valid) state_q <= evict_rsp.evicted ? EVICT_RETRY : EVICT_REFUSED;
+        end
+        EVICT_RETRY: begin
+          if (retry_fire) state_q <= EVICT_RETRY_WAIT;
+        end
+        EVICT_RETRY_WAIT: begin
+          if (retry_answer) state_q <= EVICT_IDLE;
+        end
+        EVICT_REFUSED: begin
+          if (refused_out) state_q <= EVICT_IDLE;
+        end
+        default: state_q <= EVICT_IDLE;
+      endcase
+    end
+  end
+
+  // The slot is reset because new inserts pass over it from the start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_slot_q <= '0;
+    end else if (state_q == EVICT_IDLE && needs_evict) begin
+      open_slot_q <= table_rsp_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == EVICT_IDLE && needs_evict) begin
+      open_q <= '{
           bank: table_rsp.bank,
           row: table_rsp.row,
           way: table_rsp.way,
           pair: table_rsp.pair,
           tag: table_rsp.tag,
-          slot: table_rsp_slot,
           places: table_rsp_places
       };
-
-  // An answer that finds nothing ahead of it passes in its own cycle
-  vfw_lookup_fifo #(
-      .DEPTH (OPEN_INSERTS),
-      .WRITES(1),
-      .data_t(answer_t),
-      .BYPASS(1'b1)
-  ) u_answers (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (table_rsp_valid && !table_rsp_retry),
-      .push_data(arrived),
-      .pop      (head_pop),
-      .out_valid(head_valid),
-      .out_data (head),
-      .count    (count)
-  );
-
-  // ==========================================================================
-  // Eviction of the head's candidate
-  // ==========================================================================
-
-  typedef enum logic [2:0] {
-    HEAD_PASS       = 3'd0,
-    HEAD_OFFER      = 3'd1,
-    HEAD_EVICTING   = 3'd2,
-    HEAD_RETRY      = 3'd3,
-    HEAD_RETRY_WAIT = 3'd4,
-    HEAD_DONE       = 3'd5
-  } head_state_e;
-
-  head_state_e                            state_q;
-  vfw_insert_result_e                     final_result_q;
-  logic               [     BankBits-1:0] final_bank_q;
-  logic               [BucketRowBits-1:0] final_row_q;
-  logic               [      WayBits-1:0] final_way_q;
-  logic                                   retry_answer;
-  logic                                   retry_select;
-  logic                                   retry_fire;
-
-  assign retry_answer = table_rsp_valid && table_rsp_retry;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= HEAD_PASS;
-    end else begin
-      unique case (state_q)
-        HEAD_PASS: begin
-          if (head_valid && head.result == INSERT_EVICT) state_q <= HEAD_OFFER;
-        end
-        HEAD_OFFER: begin
-          if (evict_ready) state_q <= HEAD_EVICTING;
-        end
-        HEAD_EVICTING: begin
-          if (evict_rsp_valid) state_q <= evict_rsp.evicted ? HEAD_RETRY : HEAD_DONE;
-        end
-        HEAD_RETRY: begin
-          if (retry_fire) state_q <= HEAD_RETRY_WAIT;
-        end
-        HEAD_RETRY_WAIT: begin
-          if (retry_answer) state_q <= HEAD_DONE;
-        end
-        HEAD_DONE: state_q <= HEAD_PASS;
-        default:   state_q <= HEAD_PASS;
-      endcase
     end
   end
 
-  // An insert tries eviction once, so a retry that finds no way is refused
-  always_ff @(posedge clk) begin
-    if (state_q == HEAD_EVICTING && evict_rsp_valid) begin
-      final_result_q <= INSERT_FULL;
-      final_bank_q   <= head.bank;
-      final_row_q    <= head.row;
-      final_way_q    <= head.way;
-    end
-    if (retry_answer) begin
-      final_result_q <= (table_rsp.result == INSERT_WRITTEN) ? INSERT_WRITTEN : INSERT_FULL;
-      final_bank_q   <= table_rsp.bank;
-      final_row_q    <= table_rsp.row;
-      final_way_q    <= table_rsp.way;
-    end
-  end
-
-  assign evict_valid = state_q == HEAD_OFFER;
+  assign evict_valid = state_q == EVICT_OFFER;
 
   always_comb begin
     evict_req      = '0;
-    evict_req.bank = head.bank;
-    evict_req.row  = head.row;
-    evict_req.way  = head.way;
-    evict_req.pair = head.pair;
-    evict_req.tag  = $bits(evict_req.tag)'(head.tag);
+    evict_req.bank = open_q.bank;
+    evict_req.row  = open_q.row;
+    evict_req.way  = open_q.way;
+    evict_req.pair = open_q.pair;
+    evict_req.tag  = $bits(evict_req.tag)'(open_q.tag);
   end
 
   // ==========================================================================
   // Answers out
   // ==========================================================================
 
+  // Answers leave in insert order, each in its own cycle. An insert that
+  // starts the eviction leaves an evict answer in its place, and one that
+  // would need a second eviction is refused at once. The evicting insert's
+  // outcome follows as a late answer, and an insert tries eviction once.
   always_comb begin
     out_valid = 1'b0;
-    head_pop  = 1'b0;
     out_rsp   = '0;
-    if (state_q == HEAD_PASS && head_valid && head.result != INSERT_EVICT) begin
+    if (answer) begin
+      out_valid    = 1'b1;
+      out_rsp      = table_rsp;
+      out_rsp.late = 1'b0;
+      if (needs_evict && state_q != EVICT_IDLE) out_rsp.result = INSERT_FULL;
+    end else if (retry_answer || refused_out) begin
       out_valid      = 1'b1;
-      head_pop       = 1'b1;
-      out_rsp.result = head.result;
-      out_rsp.bank   = head.bank;
-      out_rsp.row    = head.row;
-      out_rsp.way    = head.way;
-      out_rsp.pair   = head.pair;
-      out_rsp.tag    = head.tag;
-    end else if (state_q == HEAD_DONE) begin
-      out_valid      = 1'b1;
-      head_pop       = 1'b1;
-      out_rsp.result = final_result_q;
-      out_rsp.bank   = final_bank_q;
-      out_rsp.row    = final_row_q;
-      out_rsp.way    = final_way_q;
-      out_rsp.pair   = head.places.pair;
-      out_rsp.tag    = head.tag;
+      out_rsp.result = INSERT_FULL;
+      out_rsp.bank   = open_q.places.bank;
+      out_rsp.row    = open_q.places.row;
+      out_rsp.pair   = open_q.places.pair;
+      out_rsp.tag    = open_q.tag;
+      out_rsp.late   = 1'b1;
+      if (retry_answer && table_rsp.result == INSERT_WRITTEN) begin
+        out_rsp.result = INSERT_WRITTEN;
+        out_rsp.bank   = table_rsp.bank;
+        out_rsp.row    = table_rsp.row;
+        out_rsp.way    = table_rsp.way;
+        out_rsp.ways   = table_rsp.ways;
+      end
     end
   end
 
@@ -206,26 +184,30 @@ module vfw_conn_table_evict
   // ==========================================================================
 
   // The retry goes ahead of new inserts, but an insert that the table has
-  // not taken keeps the port so that it stays stable
+  // not taken keeps the port so that it stays stable. A refused eviction
+  // holds new inserts off until its answer has left, unless one is already
+  // waiting at the port.
   logic in_waiting_q;
+  logic in_held;
 
-  assign retry_select = state_q == HEAD_RETRY && !(in_waiting_q && in_valid);
+  assign in_held      = state_q == EVICT_REFUSED && !in_waiting_q;
+  assign retry_select = state_q == EVICT_RETRY && !(in_waiting_q && in_valid);
   assign retry_fire   = retry_select && table_ready;
-  assign table_valid  = retry_select || in_valid;
-  assign in_ready     = table_ready && !retry_select;
+  assign table_valid  = retry_select || (in_valid && !in_held);
+  assign in_ready     = table_ready && !retry_select && !in_held;
   assign table_retry  = retry_select;
-  assign table_slot   = head.slot;
+  assign table_slot   = open_slot_q;
 
   always_comb begin
     table_req = in_req;
     if (retry_select) begin
       table_req            = '0;
-      table_req.bank       = head.places.bank;
-      table_req.row        = head.places.row;
-      table_req.other_bank = head.places.other_bank;
-      table_req.other_row  = head.places.other_row;
-      table_req.pair       = head.places.pair;
-      table_req.tag        = head.tag;
+      table_req.bank       = open_q.places.bank;
+      table_req.row        = open_q.places.row;
+      table_req.other_bank = open_q.places.other_bank;
+      table_req.other_row  = open_q.places.other_row;
+      table_req.pair       = open_q.places.pair;
+      table_req.tag        = open_q.tag;
     end
   end
 
@@ -233,7 +215,7 @@ module vfw_conn_table_evict
     if (!rst_n) begin
       in_waiting_q <= 1'b0;
     end else begin
-      in_waiting_q <= in_valid && !retry_select && !table_ready;
+      in_waiting_q <= in_valid && !in_held && !retry_select && !table_ready;
     end
   end
 
@@ -241,33 +223,29 @@ module vfw_conn_table_evict
   // Unused fields
   // ==========================================================================
 
-  // The answer's bucket copy is read again by the sweeper itself
+  // The eviction answer names no insert, since one is open at a time
   logic unused_fields;
 
-  assign unused_fields = ^{table_rsp.ways, evict_rsp.tag};
+  assign unused_fields = ^{evict_rsp.tag};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // The ring must keep the data of every open insert
+  // The ring must keep the data of every open insert besides the slot that
+  // new inserts pass over
   initial begin
-    assert (OPEN_INSERTS < 2 ** RingSlotBits)
+    assert (OPEN_INSERTS < 2 ** RingSlotBits - 1)
     else $error("evict: more open inserts than ring slots");
   end
 
-  a_answers_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      table_rsp_valid && !table_rsp_retry |-> 32'(count) < OPEN_INSERTS || head_pop)
-  else $error("evict: more open inserts than answer places");
-
   a_retry_answer_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) retry_answer |-> state_q == HEAD_RETRY_WAIT)
+  assert property (@(posedge clk) disable iff (!rst_n) retry_answer |-> state_q == EVICT_RETRY_WAIT)
   else $error("evict: retry answer with no retry");
 
   a_evict_answer_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) evict_rsp_valid |-> state_q == HEAD_EVICTING)
+  assert property (@(posedge clk) disable iff (!rst_n) evict_rsp_valid |-> state_q == EVICT_WAIT)
   else $error("evict: eviction answer with no request");
 
   a_evict_stable :
@@ -277,9 +255,19 @@ module vfw_conn_table_evict
   ))
   else $error("evict: request changed while waiting");
 
-  a_head_held :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q != HEAD_PASS |-> head_valid)
-  else $error("evict: eviction without an answer at the head");
+  a_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(answer && retry_answer))
+  else $error("evict: table answer and retry answer in one cycle");
+
+  a_retry_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_valid && table_retry && !table_ready |=> table_valid && table_retry)
+  else $error("evict: retry withdrawn before the table took it");
+
+  a_refused_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == EVICT_REFUSED |-> ##[0:8] refused_out)
+  else $error("evict: refused eviction not answered within 8 cycles");
 `endif
 
 endmodule

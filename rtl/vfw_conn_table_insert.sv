@@ -17,6 +17,8 @@ module vfw_conn_table_insert
     input logic rst_n,
 
     // A retry runs an insert again from the slot data it left in the ring
+    // slot. Between retries the slot stays named, and new inserts pass over
+    // it, because its insert may wait for an eviction.
     input logic                      accept,
     input req_t                      req,
     input logic                      retry,
@@ -218,9 +220,10 @@ module vfw_conn_table_insert
   // Slot data and buckets wait in small RAMs rather than in the stage
   // registers. Each new insert takes the next ring slot, and its data stays
   // there until the slot comes round again, so an insert that waits for an
-  // eviction can run again from it. The caller keeps fewer inserts open than
-  // the ring holds. The data is read in stage 2, the buckets are written in
-  // stage 1 and read in stage 4.
+  // eviction can run again from it. New inserts pass over the slot of that
+  // insert. The caller keeps fewer inserts open than the ring holds. The
+  // data is read in stage 2, the buckets are written in stage 1 and read in
+  // stage 4.
   localparam int unsigned RingDepth = 2 ** InsertSlotBits;
   localparam int unsigned RingBits = InsertSlotBits;
   localparam int unsigned DataBits = 2 * SlotBits;
@@ -241,13 +244,18 @@ module vfw_conn_table_insert
   logic                   s3_retry_q;
   logic                   s4_retry_q;
 
-  assign accept_ring = retry ? retry_slot : ring_q;
+  logic    [RingBits-1:0] ring_next;
 
+  assign accept_ring = retry ? retry_slot : ring_q;
+  assign ring_next = (RingBits'(ring_q + 1'b1) == retry_slot) ? RingBits'(ring_q + 2'd2)
+      : RingBits'(ring_q + 1'b1);
+
+  // Starts clear of slot 0, which the retry slot names after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_q <= '0;
+      ring_q <= RingBits'(1);
     end else if (accept && !retry) begin
-      ring_q <= ring_q + 1'b1;
+      ring_q <= ring_next;
     end
   end
 
@@ -652,6 +660,10 @@ module vfw_conn_table_insert
       !(s1_valid_q && s4_valid_q && (s1_ring_q == s4_ring_q))
       && !(s2_valid_q && accept && !retry && (s2_ring_q == ring_q)))
   else $error("holding RAM read meets a write of its own slot");
+
+  a_hold_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept && !retry && ring_q == retry_slot))
+  else $error("new insert takes the ring slot of an insert waiting for an eviction");
 
   a_write_free_way :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !write_overlaps_live)

@@ -456,11 +456,18 @@ module vfw_lookup_queues
       .count    (insert_count)
   );
 
-  assign insert_idle   = !insert_head_valid && insert_flight_count == '0;
-  assign insert_valid  = insert_head_valid && 32'(insert_flight_count) < Flights && !flushing;
+  // An insert waiting for an eviction still counts as a flight
+  logic                  flight_room;
+  logic [FlightBits-1:0] late_ticket_count;
+  logic                  defer;
+  logic                  late_out;
+
+  assign flight_room   = 32'(insert_flight_count) + 32'(late_ticket_count) < Flights;
+  assign insert_idle   = !insert_head_valid && insert_flight_count == '0 && late_ticket_count == '0;
+  assign insert_valid  = insert_head_valid && flight_room && !flushing;
   assign insert_req    = insert_head.req;
   assign insert_fire   = insert_valid && insert_ready;
-  assign insert_cancel = insert_head_valid && 32'(insert_flight_count) < Flights && flushing;
+  assign insert_cancel = insert_head_valid && flight_room && flushing;
 
   always_comb begin
     insert_flight_new           = insert_head.ticket;
@@ -476,7 +483,7 @@ module vfw_lookup_queues
       .rst_n    (rst_n),
       .push     (insert_fire || insert_cancel),
       .push_data(insert_flight_new),
-      .pop      (inserted_take),
+      .pop      ((inserted_take && !late_out) || defer),
       .out_valid(insert_flight_valid),
       .out_data (insert_flight_head),
       .count    (insert_flight_count)
@@ -490,9 +497,9 @@ module vfw_lookup_queues
   ) u_insert_answers (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (insert_rsp_valid),
+      .push     (insert_rsp_valid && !insert_rsp.late),
       .push_data(insert_answer_new),
-      .pop      (inserted_take && !insert_flight_head.cancelled),
+      .pop      ((inserted_take && !late_out && !insert_flight_head.cancelled) || defer),
       .out_valid(insert_answer_valid),
       .out_data (insert_answer),
       .count    (insert_answer_count)
@@ -505,16 +512,63 @@ module vfw_lookup_queues
           way: insert_rsp.way
       };
 
-  assign inserted_valid = insert_flight_valid
-      && (insert_flight_head.cancelled || insert_answer_valid);
-  assign inserted.cancelled = insert_flight_head.cancelled;
-  assign inserted.handle = insert_flight_head.handle;
-  assign inserted.entry = insert_flight_head.entry;
+  // An insert answered as evicting steps out of the order, and its ticket
+  // waits aside for the late answer that ends the eviction
+  logic                     late_ticket_valid;
+  ticket_t                  late_ticket;
+  logic                     late_answer_valid;
+  answer_t                  late_answer;
+  logic    [FlightBits-1:0] late_answer_count;
+  ticket_t                  out_ticket;
+  answer_t                  out_answer;
+
+  assign defer = insert_flight_valid && !insert_flight_head.cancelled && insert_answer_valid
+      && insert_answer.result == INSERT_EVICT;
+  assign late_out = late_ticket_valid && late_answer_valid;
+
+  vfw_lookup_fifo #(
+      .DEPTH (Flights),
+      .WRITES(1),
+      .data_t(ticket_t)
+  ) u_late_tickets (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (defer),
+      .push_data(insert_flight_head),
+      .pop      (inserted_take && late_out),
+      .out_valid(late_ticket_valid),
+      .out_data (late_ticket),
+      .count    (late_ticket_count)
+  );
+
+  vfw_lookup_fifo #(
+      .DEPTH (Flights),
+      .WRITES(1),
+      .data_t(answer_t)
+  ) u_late_answers (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (insert_rsp_valid && insert_rsp.late),
+      .push_data(insert_answer_new),
+      .pop      (inserted_take && late_out),
+      .out_valid(late_answer_valid),
+      .out_data (late_answer),
+      .count    (late_answer_count)
+  );
+
+  assign out_ticket = late_out ? late_ticket : insert_flight_head;
+  assign out_answer = late_out ? late_answer : insert_answer;
+
+  assign inserted_valid = late_out || (insert_flight_valid
+      && (insert_flight_head.cancelled || (insert_answer_valid && !defer)));
+  assign inserted.cancelled = !late_out && insert_flight_head.cancelled;
+  assign inserted.handle = out_ticket.handle;
+  assign inserted.entry = out_ticket.entry;
   assign inserted.data = '0;
-  assign inserted.written = !insert_flight_head.cancelled && insert_answer.result == INSERT_WRITTEN;
-  assign inserted.bank = insert_answer.bank;
-  assign inserted.row = insert_answer.row;
-  assign inserted.way = insert_answer.way;
+  assign inserted.written = !inserted.cancelled && out_answer.result == INSERT_WRITTEN;
+  assign inserted.bank = out_answer.bank;
+  assign inserted.row = out_answer.row;
+  assign inserted.way = out_answer.way;
 
   // ==========================================================================
   // Unused fields
@@ -523,7 +577,8 @@ module vfw_lookup_queues
   // The insert answer's bucket copy serves eviction, which is not built here
   logic unused_fields;
 
-  assign unused_fields = ^{wait_count, answer_count, unkeyed_count, insert_answer_count, insert_rsp.ways,
+  assign unused_fields = ^{wait_count, answer_count, unkeyed_count, insert_answer_count,
+                           late_answer_count, out_ticket.cancelled, insert_rsp.ways,
                            insert_rsp.tag, insert_rsp.pair, insert_push_info.data};
 
   // ==========================================================================
@@ -544,6 +599,12 @@ module vfw_lookup_queues
   assert property (@(posedge clk) disable iff (!rst_n)
       insert_answer_valid |-> insert_flight_valid && !insert_flight_head.cancelled)
   else $error("queues: insert answer without a request");
+
+  a_late_paired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      insert_rsp_valid && insert_rsp.late |-> insert_rsp.result != INSERT_EVICT
+      && 32'(late_answer_count) < Flights)
+  else $error("queues: late insert answer with no evicting insert");
 
   a_key_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -711,8 +711,8 @@ module vfw_top
       .flush_ways       (flush_ways)
   );
 
-  // Inserts that found both buckets full under the evict policy wait here
-  // for the sweeper, and later answers wait behind them
+  // An insert that found both buckets full under the evict policy waits
+  // here for the sweeper, and later answers pass it
   vfw_conn_table_evict u_evict (
       .clk             (clk),
       .rst_n           (rst_sync_n),

@@ -19,7 +19,7 @@ $(TOP_FLOOD_LARGE): top-flood-table-%-full:
 	@$(call top_sim,flood-table-$*-full,72,flood_table,flood_table_$*,+POLICY=$* +WATCHDOG=800000)
 
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_FLOOD_KNOWN_FAILING := top-flood-table-evict
+TOP_FLOOD_KNOWN_FAILING :=
 
 test-top-known-failing: $(TOP_FLOOD_KNOWN_FAILING)
 
