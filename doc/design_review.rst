@@ -55,8 +55,7 @@ kept out of the suite, with its reason in the known-issues list
        and ``top-overflow-evict`` (the layout table filled under each
        policy); ``top-token-bucket``; ``top-flood-table-refuse``,
        ``-random`` and ``-evict`` (a SYN flood of three times the table
-       size under each policy, the refusal reasons counted, evict known
-       failing)
+       size under each policy, the refusal reasons counted)
    * - R4
      - IPv6 inserts and evictions handled one way at a time wrote half an
        entry over a live neighbour
@@ -109,7 +108,7 @@ kept out of the suite, with its reason in the known-issues list
        first at a bank, early release
      - ``top-syn-flood`` (ACL rate and the other port's loss);
        ``top-flood-table-P`` (the same over a full table under each
-       overflow policy, evict known failing);
+       overflow policy);
        ``top-hit-behind-syn`` (63 cycles at most with a flood on the other
        port)
    * - R9
@@ -244,11 +243,21 @@ following table.
        sweeper left buckets unread for 262,155 cycles, over half the
        timestamp wrap
    * - L3
-     - Under the evict policy with the table full, every insert waits for
-       the eviction ahead of it, and evictions are made one at a time
+     - Under the evict policy with the table full, every insert waited for
+       the eviction ahead of it, and evictions were made one at a time
      - Flood target missed
-     - Open. An insert with no candidate idle for ``EVICT_IDLE`` ticks is
-       refused at once. Evictions are not pipelined
-     - No test in this tree. A local run of the flood test at the layout
-       size with 7,000 SYNs gave 0.193 ACL lookups per cycle under evict
-       and 0.251 under refuse, with no loss on the other port
+     - One eviction is open at a time. An insert that needs another is
+       refused at once, and the evicting insert's outcome is answered late,
+       so later inserts never wait for it (section 7.10)
+     - ``top-flood-table-evict`` (ACL rate over a full layout table);
+       ``test-conn_table-evict`` (answer order, refusal while an eviction is
+       open, late answers, retry slot)
+   * - L4
+     - With aging and the walk in stages of their own, the sweeper held two
+       tracker entries at once, while the lookup path keeps the bucket
+       places of the first frame waiting on one sweeper entry only
+     - Frames re-read the wrong buckets after a release
+     - The two stages take the sweeper's one tracker entry in turn
+       (section 7.10)
+     - ``top-aging-walk-flood`` (the tracker's one-entry assertion and the
+       idle deletes within their pass time); ``test-sweeper``

@@ -28,6 +28,22 @@ test-conn_table:
 	@echo "conn_table from a random start state, seed 7"
 	$(call conn_table_check,$(CONN_TABLE_BUILD)/sim_random_7.log)
 
+# Insert answers and the eviction sequencer, against a table and sweeper
+# stand-in
+UNIT_TESTS += test-conn_table-evict
+
+CONN_TABLE_EVICT_FILES := dv/unit/conn_table/files_evict.f
+CONN_TABLE_EVICT_SEEDS := 1 2 3
+
+test-conn_table-evict:
+	@mkdir -p $(CONN_TABLE_BUILD)
+	set -o pipefail; for seed in $(CONN_TABLE_EVICT_SEEDS); do \
+	  $(call sim_run,$(CONN_TABLE_EVICT_FILES),tb_conn_table_evict,$$seed,) \
+	    > $(CONN_TABLE_BUILD)/evict_$$seed.log 2>&1 || exit 1; \
+	  echo "conn_table evict sequencer, seed $$seed"; grep "^EVICT:" $(CONN_TABLE_BUILD)/evict_$$seed.log; \
+	  grep -q "^PASS: test-conn_table-evict$$" $(CONN_TABLE_BUILD)/evict_$$seed.log || exit 1; \
+	done
+
 # The unit on its own, at both sizes
 lint-conn_table:
 	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f $(MACRO_F) -f $(CONN_TABLE_RTL) \
@@ -61,7 +77,7 @@ test-conn_table-verilator:
 	  echo "$$f: $$(grep -c '^%0' $(CONN_TABLE_VERILATOR)/annotated/$$f) lines with a point never reached"; \
 	done
 
-.PHONY: lint-conn_table test-conn_table-verilator
+.PHONY: lint-conn_table test-conn_table-verilator test-conn_table-evict
 
 # ============================================================================
 # Testbench check
