@@ -675,6 +675,12 @@ time in turn. Each holds its lock on its own key, and when one of them asks
 for a key that the other holds, the tracker answers held, as it does for a
 key that frames hold (aging then skips the key and the walk tries again).
 
+The sweeper holds at most one tracker entry. Aging and the walk ask for a
+lock only while the other holds none, because the lookup path keeps the
+bucket places of the first frame to wait on one sweeper entry only. The walk
+makes its ACL lookups before it locks, so aging waits at most for one lock
+answer, one read, one write and one release of the walk.
+
 A connection is re-read after the sweeper has locked it, and is deleted only
 if it is still idle then. A frame that arrives while the sweeper holds the
 lock waits for the delete or the release, which takes at most a lock answer,
@@ -715,9 +721,18 @@ is locked, re-read and confirmed in turn. When the second IPv4 occupant of a
 pair cannot be locked or is no longer idle, the first stays deleted and the
 insert is refused as ``table_full``. After the eviction the insert reads
 both buckets again and is refused as ``table_full`` if it finds no free way
-then. Evictions are made one at a time, and insert answers are given in
-insert order, so the inserts behind an evicting insert wait for it, a
-refused one included.
+then.
+
+One eviction is open at a time, from the insert's answer that asks for it
+until that insert has read the buckets again or has been refused. An insert
+that needs an eviction while one is open is refused as ``table_full`` at
+once, and no sweeper operation is made for it. Inserts are answered in
+insert order, except that the outcome of the evicting insert is given when
+its eviction ends, after the answers of the inserts that followed it, so
+these never wait for the eviction. Its connection can therefore be created
+after the connections of later inserts. At most four inserts are open, the
+evicting one included, and a later insert can take the way that the
+eviction freed.
 
 7.11 Admission
 --------------
