@@ -46,14 +46,6 @@ PROOFS = {
         "macros": ["dv/macros/fakeregfile_64x64.sv"],
         "control": ("product &= slice_rdata[s];", "product |= slice_rdata[s];"),
     },
-    "M73": {
-        "method": "miter",
-        "top": "vfw_conn_table_evict",
-        "files": ["rtl/vfw_pkg.sv", "rtl/vfw_tcp_pkg.sv", "rtl/vfw_lookup_pkg.sv",
-                  "rtl/vfw_conn_pkg.sv", "rtl/vfw_sweep_pkg.sv", "rtl/vfw_lookup_fifo.sv"],
-        "harness": "dv/mutants/equiv_evict.sv",
-        "control": ("final_result_q <= INSERT_FULL;", "final_result_q <= INSERT_WRITTEN;"),
-    },
 }
 
 
