@@ -5,12 +5,14 @@
 module vfw_miss_tracker_check
   import vfw_pkg::*;
   import vfw_lookup_pkg::*;
+  import vfw_sweep_pkg::*;
 #(
     parameter  int unsigned ENTRIES    = 64,
     parameter  int unsigned FRAME_BITS = 7,
     parameter  int unsigned KEY_BITS   = 1,
     parameter  int unsigned TAG_BITS   = 1,
     parameter  int unsigned SPILLS     = 1,
+    parameter  int unsigned LOCK_WAIT  = 4,
     localparam int unsigned Frames     = 2 ** FRAME_BITS,
     localparam int unsigned EntryBits  = TrackerBits,
     localparam int unsigned BusyPoints = 2
@@ -20,8 +22,28 @@ module vfw_miss_tracker_check
 
     input logic flushing,
 
-    // No sweeper lock in these proofs, so none is compared or held
-    input logic sweep_quiet,
+    // Sweeper locks, releases and attach orders
+    input logic                  lock_valid,
+    input logic                  lock_ready,
+    input logic [  KEY_BITS-1:0] lock_key,
+    input logic                  lock_rsp_valid,
+    input logic [           1:0] lock_rsp_result,
+    input logic [ EntryBits-1:0] lock_rsp_entry,
+    input logic                  m1_lock_q,
+    input logic                  unlock_valid,
+    input logic                  unlock_ready,
+    input logic [ EntryBits-1:0] unlock_entry,
+    input logic                  reread_valid,
+    input logic                  attach_taken,
+    input logic [ EntryBits-1:0] attach_taken_entry,
+    input logic                  attach_hold_q,
+    input logic [ EntryBits-1:0] attach_hold_entry_q,
+
+    // Key reads of the bucket read stage
+    input logic                  key_read,
+    input logic [ EntryBits-1:0] key_read_entry,
+    input logic                  key_read_ready,
+    input logic [  KEY_BITS-1:0] key_read_data,
 
     // Lookups and their match result
     input logic                  req_valid,
@@ -91,6 +113,15 @@ module vfw_miss_tracker_check
   typedef logic [FRAME_BITS-1:0] frame_t;
   typedef logic [FRAME_BITS:0] count_t;
 
+  // The sweeper checks run in simulation and in the proof tasks that drive
+  // the sweeper's ports
+`ifdef MERGE_PROOF_SWEEP
+`define VFW_SWEEP_CHECKS
+`elsif FORMAL
+`else
+`define VFW_SWEEP_CHECKS
+`endif
+
   // ==========================================================================
   // Tracked frame
   // ==========================================================================
@@ -141,8 +172,19 @@ module vfw_miss_tracker_check
   logic                 append_now;
   logic                 commit_now;
 
+  logic   [ENTRIES-1:0] leaves;
+
   assign append_now = match_valid && match_append;
   assign commit_now = cmd_valid && cmd_pop;
+
+  // A head leaves its list on a committed pop, or on a release of the
+  // sweeper's entry, which sends it to read the buckets again
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      leaves[e] = (commit_now && cmd_entry == entry_t'(e))
+          || (reread_valid && unlock_entry == entry_t'(e));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,7 +199,7 @@ module vfw_miss_tracker_check
         if (listed_q[f] && pop_take && pop_entry == place_q[f] && position_q[f] == '0) begin
           taken_q[f] <= 1'b1;
         end
-        if (listed_q[f] && commit_now && cmd_entry == place_q[f]) begin
+        if (listed_q[f] && leaves[place_q[f]]) begin
           if (position_q[f] == '0) begin
             listed_q[f] <= 1'b0;
             taken_q[f]  <= 1'b0;
@@ -174,7 +216,7 @@ module vfw_miss_tracker_check
         place_q[match_handle] <= match_entry;
         ahead_q[match_handle] <= last_q[match_entry];
         position_q[match_handle] <= length_q[match_entry]
-            - count_t'(commit_now && cmd_entry == match_entry);
+            - count_t'(leaves[match_entry]);
         if (length_q[match_entry] != '0) begin
           behind_q[last_q[match_entry]] <= match_handle;
         end
@@ -185,7 +227,7 @@ module vfw_miss_tracker_check
         logic committed;
         logic joined;
         appended = append_now && match_entry == entry_t'(e);
-        committed = commit_now && cmd_entry == entry_t'(e);
+        committed = leaves[e];
         joined = match_valid && (match_alloc || match_check) && match_entry == entry_t'(e);
 
         length_q[e] <= length_q[e] + count_t'(appended) - count_t'(committed);
@@ -350,6 +392,140 @@ module vfw_miss_tracker_check
   endfunction
 
   // ==========================================================================
+  // Sweeper side
+  // ==========================================================================
+
+  // The checker keeps its own record of what the sweeper was answered: a
+  // lock in the compare, the entry granted to it, the entry answered as
+  // attached, and the key of every entry as allocated
+  typedef logic [3:0] wait_t;
+
+  logic                               lock_fire;
+  logic                               lock_out_q;
+  logic                               lock_hold_q;
+  logic   [KEY_BITS-1:0]              lock_hold_key_q;
+  wait_t                              lock_wait_q;
+  wait_t                              lock_age_q;
+  logic                               granted;
+  logic                               attached;
+  logic                               swept_valid_q;
+  entry_t                             swept_entry_q;
+  logic   [KEY_BITS-1:0]              swept_key_q;
+  logic                               attach_valid_q;
+  entry_t                             attach_entry_q;
+  logic   [KEY_BITS-1:0]              attach_key_q;
+  logic                               unlock_hold_q;
+  entry_t                             unlock_hold_entry_q;
+  logic                               unlock_fire;
+  logic                               key_read_q;
+  entry_t                             key_read_entry_q;
+  logic   [KEY_BITS-1:0]              key_read_key_q;
+  logic   [ ENTRIES-1:0][KEY_BITS-1:0] entry_key_q;
+
+  logic [ENTRIES-1:0] phase_sweep;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      phase_sweep[e] = phase_q[e] == PHASE_SWEEP;
+    end
+  end
+
+  assign lock_fire   = lock_valid && lock_ready;
+  assign granted     = lock_rsp_valid && lock_rsp_result == 2'(LOCK_GRANTED);
+  assign attached    = lock_rsp_valid && lock_rsp_result == 2'(LOCK_ATTACH);
+  assign unlock_fire = unlock_valid && unlock_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_out_q     <= 1'b0;
+      lock_hold_q    <= 1'b0;
+      lock_wait_q    <= '0;
+      lock_age_q     <= '0;
+      swept_valid_q  <= 1'b0;
+      attach_valid_q <= 1'b0;
+      unlock_hold_q  <= 1'b0;
+      key_read_q     <= 1'b0;
+    end else begin
+      lock_out_q    <= lock_fire || (lock_out_q && !lock_rsp_valid);
+      lock_hold_q   <= lock_valid && !lock_ready;
+      lock_wait_q   <= (lock_valid && !lock_ready && lock_wait_q != '1) ? lock_wait_q + 1'b1
+          : ((lock_valid && !lock_ready) ? lock_wait_q : '0);
+      lock_age_q    <= ((lock_valid || lock_out_q) && !lock_rsp_valid && lock_age_q != '1)
+          ? lock_age_q + 1'b1 : (((lock_valid || lock_out_q) && !lock_rsp_valid) ? lock_age_q : '0);
+      unlock_hold_q <= unlock_valid && !unlock_ready;
+      key_read_q    <= key_read;
+      if (granted) begin
+        swept_valid_q <= 1'b1;
+      end else if (unlock_fire) begin
+        swept_valid_q <= 1'b0;
+      end
+      if (attached) begin
+        attach_valid_q <= 1'b1;
+      end else if (attach_taken) begin
+        attach_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lock_valid) begin
+      lock_hold_key_q <= lock_key;
+    end
+    if (granted) begin
+      swept_entry_q <= lock_rsp_entry;
+      swept_key_q   <= match_key;
+    end
+    if (attached) begin
+      attach_entry_q <= lock_rsp_entry;
+      attach_key_q   <= match_key;
+    end
+    if (unlock_valid) begin
+      unlock_hold_entry_q <= unlock_entry;
+    end
+    if (key_read) begin
+      key_read_entry_q <= key_read_entry;
+      key_read_key_q   <= entry_key_q[key_read_entry];
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if ((match_valid && match_alloc && match_entry == entry_t'(e))
+          || (granted && !live[e] && lock_rsp_entry == entry_t'(e))) begin
+        entry_key_q[e] <= match_key;
+      end
+    end
+  end
+
+  // Contract of the sweeper and the key pipeline's lock slot
+  logic lock_legal;
+  logic lock_stable_legal;
+  logic lock_slot_legal;
+  logic unlock_legal;
+  logic attach_legal;
+  logic key_read_legal;
+
+  // One lock at a time, never while the sweeper holds an entry or waits to
+  // order an attach
+  assign lock_legal = !lock_valid || (!lock_out_q && !swept_valid_q && !attach_valid_q);
+
+  // A lock that is not taken stays, with its key
+  assign lock_stable_legal = !lock_hold_q || (lock_valid && lock_key == lock_hold_key_q);
+
+  // Lookups leave the lock a cycle within LOCK_WAIT cycles
+  assign lock_slot_legal = !(lock_valid && 32'(lock_wait_q) >= LOCK_WAIT && req_valid);
+
+  // A release names the entry granted to the sweeper, and stays until taken
+  assign unlock_legal = (!unlock_valid || (swept_valid_q && unlock_entry == swept_entry_q))
+      && (!unlock_hold_q || (unlock_valid && unlock_entry == unlock_hold_entry_q));
+
+  // An attach order names the entry of the attach answer before it
+  assign attach_legal = !attach_taken || (attach_valid_q && attach_taken_entry == attach_entry_q);
+
+  // A bucket read fetches the key of an entry reading its buckets, in a
+  // cycle the compare leaves free
+  assign key_read_legal = !key_read || (key_read_ready && in_range(
+      key_read_entry
+  ) && phase_q[key_read_entry] == PHASE_READ);
+
+  // ==========================================================================
   // Environment
   // ==========================================================================
 
@@ -366,8 +542,10 @@ module vfw_miss_tracker_check
   logic req_legal;
   logic acl_phase_legal;
 
-  // Commands name a live entry of the configured range
-  assign cmd_legal = !cmd_valid || (in_range(cmd_entry) && live[cmd_entry]);
+  // Commands name a live entry of the configured range that the sweeper
+  // does not hold
+  assign cmd_legal = !cmd_valid
+      || (in_range(cmd_entry) && live[cmd_entry] && phase_q[cmd_entry] != PHASE_SWEEP);
 
   // A finished frame is one the state stage holds, or the one it pops
   assign done_legal = !(cmd_valid && cmd_done) || held_q[cmd_entry] != '0 || cmd_pop;
@@ -441,6 +619,28 @@ module vfw_miss_tracker_check
   e_req :
   assume property (@(posedge clk) !rst_n || req_legal);
 
+  e_lock :
+  assume property (@(posedge clk) !rst_n || lock_legal);
+
+  e_lock_stable :
+  assume property (@(posedge clk) !rst_n || lock_stable_legal);
+
+  e_lock_slot :
+  assume property (@(posedge clk) !rst_n || lock_slot_legal);
+
+  e_unlock :
+  assume property (@(posedge clk) !rst_n || unlock_legal);
+
+  e_attach :
+  assume property (@(posedge clk) !rst_n || attach_legal);
+
+  e_key_read :
+  assume property (@(posedge clk) !rst_n || key_read_legal);
+
+  // The sweeper and the bucket read stage are held in the same reset
+  e_reset_quiet :
+  assume property (@(posedge clk) rst_n || !(lock_valid || unlock_valid || attach_taken || key_read));
+
   logic started = 1'b0;
 
   always @(posedge clk) begin
@@ -482,16 +682,93 @@ module vfw_miss_tracker_check
 
   e_req :
   assert property (@(posedge clk) disable iff (!rst_n) req_legal);
+
+  e_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_legal);
+
+  e_lock_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_stable_legal);
+
+  e_lock_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_slot_legal);
+
+  e_unlock :
+  assert property (@(posedge clk) disable iff (!rst_n) unlock_legal);
+
+  e_attach :
+  assert property (@(posedge clk) disable iff (!rst_n) attach_legal);
+
+  e_key_read :
+  assert property (@(posedge clk) disable iff (!rst_n) key_read_legal);
 `endif
 
   // ==========================================================================
   // Properties for the proof
   // ==========================================================================
 
+`ifdef FORMAL
+`ifndef MERGE_PROOF_SWEEP
+  // The tasks that tie off the sweeper's ports see no lock, attach or
+  // sweeper entry, which the induction needs stated
+  p_sweep_quiet :
+  assert property (@(posedge clk) !rst_n || (!m1_lock_q && !attach_hold_q && phase_sweep == '0));
+`endif
+`endif
+
+`ifdef VFW_SWEEP_CHECKS
+  // Sweeper entries. The entry granted to the sweeper stays its own until
+  // the release, and no lookup takes it or its key.
+  p_swept_held :
+  assert property (@(posedge clk) !rst_n || !swept_valid_q || (in_range(
+      swept_entry_q
+  ) && live[swept_entry_q] && phase_q[swept_entry_q] == PHASE_SWEEP
+      && key_q[swept_entry_q] == swept_key_q));
+
+  p_swept_kept :
+  assert property (@(posedge clk) !rst_n || !swept_valid_q || !match_valid
+      || !((match_alloc && (match_entry == swept_entry_q || match_key == swept_key_q))
+           || (match_check && match_entry == swept_entry_q)));
+
+  p_grant_fresh :
+  assert property (@(posedge clk) !rst_n || !granted || (in_range(
+      lock_rsp_entry
+  ) && ((!live[lock_rsp_entry] && !key_live(
+      live, key_q, match_key
+  )) || (live[lock_rsp_entry] && phase_q[lock_rsp_entry] == PHASE_RESIDENT
+         && key_q[lock_rsp_entry] == match_key))));
+
+  p_attach_resident :
+  assert property (@(posedge clk) !rst_n || !attached || (in_range(
+      lock_rsp_entry
+  ) && live[lock_rsp_entry] && phase_q[lock_rsp_entry] == PHASE_RESIDENT
+      && key_q[lock_rsp_entry] == match_key));
+
+  // Releases and attach orders
+  p_unlock_held :
+  assert property (@(posedge clk) !rst_n || !unlock_valid || phase_q[unlock_entry] == PHASE_SWEEP);
+
+  p_attach_kept :
+  assert property (@(posedge clk) !rst_n || !attach_valid_q || (in_range(
+      attach_entry_q
+  ) && live[attach_entry_q] && key_q[attach_entry_q] == attach_key_q));
+
+  // Locks and lookups take the compare in different cycles
+  p_lock_apart :
+  assert property (@(posedge clk) !rst_n || (!(m1_valid_q && m1_lock_q) && !(lock_fire && req_valid)));
+
+  // A lock is answered at most LOCK_WAIT + 1 cycles after it is presented
+  p_lock_answer :
+  assert property (@(posedge clk) !rst_n || 32'(lock_age_q) <= LOCK_WAIT + 1);
+
+  // A bucket read's key fetch returns the key of the entry it names, which
+  // is still live with that key
+  p_key_read :
+  assert property (@(posedge clk) !rst_n || !key_read_q || (key_read_data == key_read_key_q
+      && live[key_read_entry_q] && key_q[key_read_entry_q] == key_read_key_q));
+`endif
+
   // One entry per key, and a frame one cycle behind the allocation of its
   // key joins that entry
-  p_sweep_quiet :
-  assert property (@(posedge clk) !rst_n || sweep_quiet);
 
   p_key_unique :
   assert property (@(posedge clk) !rst_n || !key_shared(live, key_q));
@@ -732,6 +1009,41 @@ module vfw_miss_tracker_check
       m1_forward_entry_q
   ) && !match_fragment));
 
+`ifdef VFW_SWEEP_CHECKS
+  // Sweeper record against the tracker
+  i_lock_out :
+  assert property (@(posedge clk) !rst_n || lock_out_q == m1_lock_q);
+
+  i_lock_wait :
+  assert property (@(posedge clk) !rst_n || 32'(lock_wait_q) <= LOCK_WAIT);
+
+  i_lock_age :
+  assert property (@(posedge clk) !rst_n || (lock_hold_q ? lock_age_q == lock_wait_q
+      : (lock_out_q ? 32'(lock_age_q) <= LOCK_WAIT + 1 : lock_age_q == '0)));
+
+  i_attach_hold :
+  assert property (@(posedge clk) !rst_n || attach_valid_q == attach_hold_q);
+
+  i_attach_entry :
+  assert property (@(posedge clk) !rst_n || !attach_valid_q || attach_entry_q == attach_hold_entry_q);
+
+  i_one_sweeper :
+  assert property (@(posedge clk) !rst_n || (swept_valid_q ? $countones(
+      phase_sweep
+  ) == 1 : phase_sweep == '0));
+
+  i_sweeper_alone :
+  assert property (@(posedge clk) !rst_n || !lock_out_q || (!swept_valid_q && !attach_valid_q));
+
+  i_sweeper_one :
+  assert property (@(posedge clk) !rst_n || !(swept_valid_q && attach_valid_q));
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry_key
+    i_entry_key :
+    assert property (@(posedge clk) !rst_n || !live[e] || entry_key_q[e] == key_q[e]);
+  end
+`endif
+
   // Shadow lists against the design's
 `ifndef MERGE_PROOF_KEYS
   i_pop_next :
@@ -830,6 +1142,9 @@ module vfw_miss_tracker_check
   // Reachability
   // ==========================================================================
 
+  // The proof with the sweeper side reaches only its own points, and the
+  // simulation all of them
+`ifndef MERGE_PROOF_SWEEP
   // A frame joins an empty list while the entry's last tail is listed
   // behind another frame of another entry
   logic [ENTRIES-1:0] tail_written_q;
@@ -870,11 +1185,80 @@ module vfw_miss_tracker_check
   c_release :
   cover property (@(posedge clk) rst_n && live[0] && $countones(live) == ENTRIES);
 
+`endif
+
+`ifdef VFW_SWEEP_CHECKS
+  // Sweeper side: the longest lock wait, a lingering entry taken over, a
+  // frame waiting on the sweeper's entry and read again at the release, an
+  // attach order, and a key fetch beside a compare
+  c_lock_waited :
+  cover property (@(posedge clk) rst_n && lock_rsp_valid && 32'(lock_age_q) == LOCK_WAIT + 1);
+
+  c_lock_take :
+  cover property (@(posedge clk) rst_n && granted && live[lock_rsp_entry]);
+
+  c_swept_join :
+  cover property (@(posedge clk) rst_n && swept_valid_q && match_valid && match_append
+      && match_entry == swept_entry_q);
+
+  c_reread :
+  cover property (@(posedge clk) rst_n && reread_valid);
+
+  c_attach_order :
+  cover property (@(posedge clk) rst_n && attach_taken && attach_valid_q);
+
+  c_key_read :
+  cover property (@(posedge clk) rst_n && key_read && m1_valid_q);
+`endif
+
   // ==========================================================================
   // Concurrent forms for simulation
   // ==========================================================================
 
 `ifndef FORMAL
+  s_swept_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted |=> phase_q[swept_entry_q] == PHASE_SWEEP && key_q[swept_entry_q] == swept_key_q
+      throughout (unlock_valid && unlock_ready) [-> 1])
+  else $error("merge check: entry granted to the sweeper left it before the release");
+
+  s_swept_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swept_valid_q && match_valid && (match_alloc || match_check)
+      |-> match_entry != swept_entry_q && !(match_alloc && match_key == swept_key_q))
+  else $error("merge check: lookup took the sweeper's entry %0d or its key", swept_entry_q);
+
+  s_attach_resident :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attached |-> phase_q[lock_rsp_entry] == PHASE_RESIDENT && key_q[lock_rsp_entry] == match_key)
+  else $error("merge check: attach answer names entry %0d, not resident with the key",
+              lock_rsp_entry);
+
+  s_unlock_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unlock_valid |-> phase_q[unlock_entry] == PHASE_SWEEP)
+  else $error("merge check: release of entry %0d, which the sweeper does not hold", unlock_entry);
+
+  s_attach_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attached |=> (live[attach_entry_q] && key_q[attach_entry_q] == attach_key_q)
+      throughout attach_taken [-> 1])
+  else $error("merge check: attached entry %0d released before its order", attach_entry_q);
+
+  s_lock_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_fire |-> !req_valid ##1 !m1_valid_q)
+  else $error("merge check: lock compared in the cycle of a lookup");
+
+  s_lock_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_valid && !lock_hold_q |-> ##[1:LOCK_WAIT+1] lock_rsp_valid)
+  else $error("merge check: lock not answered within %0d cycles", LOCK_WAIT + 1);
+
+  s_key_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      key_read |=> key_read_data == key_read_key_q && live[key_read_entry_q])
+  else $error("merge check: key fetch of entry %0d returned another key", key_read_entry_q);
+
   s_key_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !key_shared(live, key_q))
   else $error("merge check: two live tracker entries hold one key");
@@ -962,5 +1346,7 @@ module vfw_miss_tracker_check
     else $error("merge check: entry %0d released with frames", e);
   end
 `endif
+
+`undef VFW_SWEEP_CHECKS
 
 endmodule

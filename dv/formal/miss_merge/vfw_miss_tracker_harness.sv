@@ -35,7 +35,20 @@ module vfw_miss_tracker_harness
     input logic                                           pop_take,
     input logic                                           writeback_take,
     input logic                                           writeback_ack,
-    input logic           [ EntryBits-1:0]                writeback_ack_entry
+    input logic           [ EntryBits-1:0]                writeback_ack_entry,
+
+    // Sweeper side and bucket read key fetches, tied off unless the proof
+    // takes them
+    input logic                 lock_in_valid,
+    input logic [ KEY_BITS-1:0] lock_in_key,
+    input logic                 lock_in_walk,
+    input logic                 unlock_in_valid,
+    input logic [EntryBits-1:0] unlock_in_entry,
+    input logic                 unlock_in_revalidated,
+    input logic                 attach_in_taken,
+    input logic [EntryBits-1:0] attach_in_entry,
+    input logic                 key_in_read,
+    input logic [EntryBits-1:0] key_in_entry
 );
 
   // ==========================================================================
@@ -50,7 +63,6 @@ module vfw_miss_tracker_harness
 
   typedef logic [KEY_BITS-1:0] key_t;
 
-  // Sweeper locks are not driven in these proofs
   typedef struct packed {
     key_t                     key;
     logic                     walk;
@@ -105,6 +117,52 @@ module vfw_miss_tracker_harness
     end
   end
 
+  // Sweeper side
+  logic                      lock_valid;
+  lock_req_t                 lock_req;
+  logic      [ TAG_BITS-1:0] lock_tag;
+  logic                      unlock_valid;
+  logic      [EntryBits-1:0] unlock_entry;
+  logic                      unlock_revalidated;
+  logic                      attach_taken;
+  logic      [EntryBits-1:0] attach_taken_entry;
+  logic                      key_read;
+  logic      [EntryBits-1:0] key_read_entry;
+
+`ifdef MERGE_PROOF_SWEEP
+  assign lock_valid         = lock_in_valid;
+  assign unlock_valid       = unlock_in_valid;
+  assign unlock_entry       = unlock_in_entry;
+  assign unlock_revalidated = unlock_in_revalidated;
+  assign attach_taken       = attach_in_taken;
+  assign attach_taken_entry = attach_in_entry;
+  assign key_read           = key_in_read;
+  assign key_read_entry     = key_in_entry;
+`else
+  assign lock_valid         = 1'b0;
+  assign unlock_valid       = 1'b0;
+  assign unlock_entry       = '0;
+  assign unlock_revalidated = 1'b0;
+  assign attach_taken       = 1'b0;
+  assign attach_taken_entry = '0;
+  assign key_read           = 1'b0;
+  assign key_read_entry     = '0;
+`endif
+
+  always_comb begin
+    lock_req      = '0;
+    lock_req.key  = lock_in_key;
+    lock_req.walk = lock_in_walk;
+  end
+
+  // A lock's tag comes from the same fold as a lookup's
+  always_comb begin
+    lock_tag = '0;
+    for (int j = 0; j < KEY_BITS; j++) begin
+      lock_tag[(j%TAG_BITS+7*(j/TAG_BITS))%TAG_BITS] ^= lock_req.key[j];
+    end
+  end
+
   // ==========================================================================
   // Outputs
   // ==========================================================================
@@ -136,16 +194,16 @@ module vfw_miss_tracker_harness
   logic        [        Ports-1:0][EntryBits:0] miss_held_count;
 
   vfw_miss_tracker #(
-      .CFG     (Cfg),
-      .req_t   (req_t),
-      .cmd_t   (vfw_entry_cmd_t),
-      .key_t   (key_t),
-      .handle_t(handle_t),
+      .CFG       (Cfg),
+      .req_t     (req_t),
+      .cmd_t     (vfw_entry_cmd_t),
+      .key_t     (key_t),
+      .handle_t  (handle_t),
       .lock_req_t(lock_req_t),
       .lock_rsp_t(lock_rsp_t),
-      .SPARE   (SPARE),
-      .TAG_BITS(TAG_BITS),
-      .SPILLS  (SPILLS)
+      .SPARE     (SPARE),
+      .TAG_BITS  (TAG_BITS),
+      .SPILLS    (SPILLS)
   ) u_tracker (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -187,23 +245,23 @@ module vfw_miss_tracker_harness
       .writeback_take      (writeback_take),
       .writeback_ack       (writeback_ack),
       .writeback_ack_entry (writeback_ack_entry),
-      .lock_valid          (1'b0),
+      .lock_valid          (lock_valid),
       .lock_ready          (),
-      .lock_req            ('0),
-      .lock_tag            ('0),
+      .lock_req            (lock_req),
+      .lock_tag            (lock_tag),
       .lock_rsp_valid      (),
       .lock_rsp            (),
-      .unlock_valid        (1'b0),
+      .unlock_valid        (unlock_valid),
       .unlock_ready        (),
-      .unlock_entry        ('0),
-      .unlock_revalidated  (1'b0),
+      .unlock_entry        (unlock_entry),
+      .unlock_revalidated  (unlock_revalidated),
       .reread_valid        (),
       .reread_handle       (),
       .waiter_first        (),
-      .attach_taken        (1'b0),
-      .attach_taken_entry  ('0),
-      .key_read            (1'b0),
-      .key_read_entry      ('0),
+      .attach_taken        (attach_taken),
+      .attach_taken_entry  (attach_taken_entry),
+      .key_read            (key_read),
+      .key_read_entry      (key_read_entry),
       .key_read_ready      (),
       .key_read_data       (),
       .empty               (empty),

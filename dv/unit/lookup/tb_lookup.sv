@@ -1102,14 +1102,11 @@ module tb_lookup
   endtask
 
   // One lock request and its answer, driven and sampled at the falling edge.
-  // A granted entry is released at once. The merge checker's proof assumes
-  // no sweeper, so its sweeper-quiet contract is off from the request until
-  // the release.
+  // A granted entry is released at once.
   task automatic lock_request(vfw_key_t key, output bit full);
     vfw_lock_rsp_t answer;
     int unsigned   waited;
     full = 0;
-    $assertoff(0, u_lookup.u_tracker.u_merge_check.p_sweep_quiet);
     @(negedge clk);
     lock_req     = '0;
     lock_req.key = key;
@@ -1135,7 +1132,6 @@ module tb_lookup
       release_valid = 1'b0;
     end
     repeat (4) @(posedge clk);
-    $asserton(0, u_lookup.u_tracker.u_merge_check.p_sweep_quiet);
   endtask
 
   // ==========================================================================
