@@ -84,9 +84,13 @@ clean:
 # Continuous integration
 # ============================================================================
 
-# All stages are prerequisites of one make call, so they share its -j job
-# slots, and the coverage builds, which take longest, are started first
-# instead of after the tests. Every test target exits non-zero on failure, so
-# reaching the last line means all of them passed.
-ci: coverage lint elab test formal mutants
+# All stages run in one make call, so they share its -j job slots, and the
+# coverage builds, which take longest, are started first instead of after
+# the tests. The coverage inputs are made beforehand because make starts a
+# goal whose prerequisite is still being made only after every later goal
+# has started. Every test target exits non-zero on failure, so reaching the
+# last line means all of them passed.
+ci:
+	@$(MAKE) --no-print-directory $(COVERAGE_INPUTS)
+	@$(MAKE) --no-print-directory coverage lint elab test formal mutants
 	@echo "$(words $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL) mutants coverage) passed, 0 failed"

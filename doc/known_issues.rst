@@ -13,157 +13,95 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 1. Features not yet built
 =========================
 
-- The whole engine is not laid out. The miss tracker, the logic of the
-  lookup core and the connection table between their parts, and the top
-  level's logic between units are not laid out at all (``doc/layout.rst``).
+- The engine is laid out unit by unit at the layout size, not as one
+  block (``doc/layout.rst``). The top level's own unit (18 cells between
+  units) was not run, and 17 units that passed earlier were not laid out
+  again under the present port budgets or RTL.
 - No full-size netlist is simulated. The gate-level runs take the
   layout-size netlist, without delays and before layout.
 
 2. Targets not met
 ==================
 
-- Four units fail their layout (``make pnr-pkt_buf``, ``make pnr-lookup_queues``,
-  ``make pnr-policy_loader``, ``make pnr-lookup_state``): the router leaves DRC
-  violations (328 to 1,233) along the pin edges of their 128 x 64 register
-  files, which it reports as pins hemmed in by obstructions or supply
-  wires, and extraction then refuses the layout, so these units have no
-  timing figures. Each has three to ten such register files. A macro halo
-  of 6 um in place of 2 um was tried once on the lookup queues and left 678 violations, but
-  a second run of the same unit overlapped it in the same folder, so that
-  try does not settle whether a wider halo helps.
-- The ACL unit fails its layout after the latest merge (``make pnr-acl``,
-  217 router DRC violations, no timing figures), where it passed before.
-  The cause was not looked into.
+- Three units end their layout with router DRC violations, every one on a
+  clock net at the clock pins of a 128 x 64 register file (``make
+  pnr-pkt_buf`` 11, ``make pnr-policy_loader`` 9, ``make pnr-lookup_state``
+  2). The packet buffer also misses setup at WC by 10 ps on its lane
+  output under the new budget.
+- Under the present port budgets the miss tracker's logic between its
+  parts misses setup by 308 ps at WC and 198 ps at BC (``make
+  pnr-miss_tracker``), its lists and match parts by 190 and 174 ps at WC
+  (``make pnr-miss_tracker_lists``, ``make pnr-miss_tracker_match``), and
+  the connection table's logic around its banks by 715 ps at WC and 333 ps
+  at BC on its flush output (``make pnr-conn_table``). The failing paths
+  are listed in ``doc/layout.rst``, section 5.1.
+- The lookup core alone misses 575 MHz by 4 ps in the synthesis estimate
+  (``make synth-lookup``), on the state stage's path from ``u_copies`` to
+  ``op_room_q``. The path to its bucket read request, which missed by
+  298 ps, now meets the clock.
 
 3. Failing checks kept out of make ci
 =====================================
 
-- ``make coverage-check-all``: the test plan's cover point of a ``revalidated``
-  drop is not reached in the coverage runs, which leave out
-  ``top-drop-revalidated`` (it fails under Verilator, see below). It is
-  listed in ``dv/coverage/unreached.tsv``, so ``make coverage-check``,
-  and with it ``make coverage`` and ``make ci``, pass. Lines (98.3%) and
-  branches (97.0%) meet 90%. The files below 90% are
-  ``vfw_sweeper_attach.sv`` (branches 58.3%), ``vfw_csr_lookup.sv`` and
-  ``vfw_csr_control.sv`` (lines 69% and 77%, branches 71% and 75%, register
-  decode arms that return at once, which Verilator does not count) and
-  ``vfw_lookup_outcome.sv`` (branches 89.8%), from a full ``make coverage``
-  (``dv/coverage/README.rst``, section 7).
-- ``make mutants-open``: mutant M29 (the ACL slice cluster bound) survives.
-  Since the slice products form one cluster of all 68 slices, the changed
-  bound still ends at the last slice, so it is equivalent by argument; an
-  equivalence run did not finish in 25 minutes, so it is not proved.
-- ``make mutants-open``: mutant M73 (the insert answer sequencer's result
-  registers loaded in every cycle of an open eviction) survives
-  ``top-overflow-evict``. The registers take the same values they take at the
-  eviction answer, and are loaded again before every answer, so it is
-  equivalent by argument, not proved.
-- ``make mutants-open``: mutant M63 (a keep-mode attach order that clears a
-  stateless entry's lower decision) survives ``top-commit-retired``, because
-  no test runs a keep commit over stateless connections that frames hold in
-  the tracker, and the top model does not retag stateless decisions at the
-  walk.
-- ``make mutants-open``: mutant M65 (an eviction's retry counted as sent
-  while the insert port is not ready) survives ``top-overflow-evict`` and
-  ``top-flow-case-5``, because neither keeps the insert port busy when a retry
-  is due.
+- ``top-drop-revalidated-73`` (``make test-top-known-failing``) counts no
+  frame as ``revalidated``. At this seed no frame of a doomed flow reaches
+  the lookup path between the walk's order to the flow's tracker entry and
+  the entry's release, so the test's check that the reason was counted
+  fails. Its order and delete record checks pass.
+- ``top-drop-revalidated-74`` is left out of the coverage runs
+  (``dv/coverage/skipped.tsv``). Under Verilator's random stream it counts
+  no frame as ``revalidated``, as seed 73 does under the simulator.
 - ``make mutants-open``: mutant M71 (the first generation of a frame that
-  reads the buckets again after the sweeper's release, forced to 0) survives
-  ``top-commit-revalidate``. No test drops such a frame without an ACL lookup
-  while generation 1 is in force, and it may be equivalent, which is not
-  proved.
+  reads the buckets again after the sweeper's release, forced to 0)
+  survives ``top-walk-reread`` and ``top-walk-reread-udp``. The value
+  reaches only the drop generation, whose two readers skip a
+  ``tcp_no_conn`` drop and pop every frame during a flush as
+  ``not_ready``, so it is equivalent at the lookup core's ports by that
+  argument. No proof was run.
+- ``test-conn_table-tb-check`` (outside ``make test``): the deliberate test
+  bug ``flush_no_drain`` (a flush walk that starts with an insert still in
+  the pipeline) is not caught, because the flush phase meets it only when
+  the insert's row is among the first rows walked.
 
 4. Weaknesses
 =============
 
-- Under Verilator (``make coverage``, seed 72, another random stream than
-  the simulator's), ``top-drop-revalidated`` saw a frame of a connection
-  that a revalidating commit denies leave after an earlier frame of the
-  same flow had been dropped, which section 7.7, rule 6 forbids. Six
-  frames that the model takes as possibly ``revalidated`` were dropped
-  around it. The cause was not traced. One suspect is the window between
-  the release of a doomed tracker entry, on which waiting frames are
-  dropped as ``revalidated``, and the sweeper's delete of the connection in
-  the table. The test passes under the simulator and is left out of the
-  coverage runs (``dv/coverage/skipped.tsv``).
 - SRAM is close to its cap (6,999,296 of 7,000,000 bits, ``make synth``), so
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
   less than a fifth of their register files.
-- The whole engine meets 575 MHz by the synthesis estimate with 52 ps to
-  spare (``make synth``), but the estimate has moved by tens of picoseconds
-  with changes outside the path that sets it.
-- Four levels of the ACL search (root, inner and deep levels, and the row
-  pointers) can read a word in the cycle it is written, during the table
-  builds of ``test-acl``, and neither forward nor carry an assertion that
-  they never do. An assertion written for each fired 16 to 41 times per
-  run of ``test-acl``, and no top-level or loader test. Whether a lookup
-  result can depend on such a read was not traced.
+- The whole engine meets 575 MHz by the synthesis estimate with SYNTHSLACK
+  to spare (``make synth``), and the estimate has moved by tens of
+  picoseconds with changes outside the path that sets it.
 - ``rtl/vfw_ram_1r1w_mask.sv`` repeats ``rtl/vfw_ram_1r1w.sv`` except for the
   write mask. Making the second a wrapper of the first passed the whole
   regression but synthesized to 3,080 more cells (``make synth``), so the
   two stay apart.
-- A key whose 32-bit tag another live tracker entry holds takes one of two
-  spill slots. With both slots in use, a further such miss is refused as
-  ``classifier_busy``, and a sweeper lock is answered as full, although
-  entries are free. The interface lists ``classifier_busy`` for a missing
-  tracker entry only. The tag is an unkeyed fold of the key, so such keys
-  can be made on purpose. A random key meets a tag held by one of 63 live
-  entries about once in 68 million allocations.
 - An idle clean tracker entry that holds a spill slot is released at once,
   so that the slot is free for the next shared tag, instead of staying until
   fewer than 16 entries are free. The next frame of its connection reads the
   buckets again.
-- A bucket read is issued only in a cycle in which no lookup or lock request
-  reads a candidate's key from the tracker's key store, which both use.
-  Nothing forces such a cycle, as for the sweeper's lock requests. Under the
-  floods of ``make test-lookup`` and ``top-syn-flood`` the ACL rate stays at
-  0.249 and 0.2511 lookups per cycle.
-- The latest path of ``make synth-lookup`` runs from the key stage's valid
-  through the tag compare and the key store's port to the bucket read
-  request (``lookup_valid``), and misses 575 MHz by 298 ps there against the
-  SDC's port delay of a third of the cycle. In the whole engine that request
-  ends in the connection table, and the estimate is met (``make synth``).
 - A frame near the sweeper's read of its idle connection keeps it only
   when its lookup reaches the tracker before the sweeper's lock is granted
   (interface section 11), and the ports show no cycle of that grant.
-  ``top-aging-refresh`` accepts both outcomes and counts them: 39 ACKs kept
-  their connection and 25 found it deleted, 16 of those begun before the
-  delete record.
+  ``top-aging-refresh`` accepts both outcomes and counts them: 48 ACKs kept
+  their connection and 16 found it deleted.
 - Only frames decided between the walk's scheduled delete and the delete
-  itself are dropped as ``revalidated`` (interface section 8.2), so
-  ``top-drop-revalidated`` counted one such frame against about 3,000 misses
-  (``acl_deny``), and a change of timing can leave reason 14 uncounted.
+  itself, or that find their entry's copy doomed, are dropped as
+  ``revalidated`` (interface section 8.2), so ``top-drop-revalidated``
+  counts one or two such frames against about 3,000 misses (``acl_deny``),
+  and at some seeds none (section 3).
 - The testbench model accepts the new generation's decision for a frame of
-  a doomed connection after the walk's delete, but does not follow a
+  a doomed TCP connection after the walk's delete, but does not follow a
   connection that such a frame creates when that decision allows it.
 - Mutants M12 and M30 survive and are waived as equivalent by argument,
   without a proof.
-- The top model retags and retires a stateless entry's stored decisions
-  at the end of a keep walk and takes either form until then
-  (``top-tcp-stateless`` runs one keep walk over stateless entries). It does
-  not model a revalidating walk over stateless entries, although the
-  specification (section 8.2) gives such an entry the new decision of each
-  direction that held one, and no top test runs one.
-- Faults applied to copies by hand before the mutant rows were drawn showed
-  three more gaps. A tracker entry released between its attach answer and
-  its order passed ``top-commit-flood`` and ``top-acl-random-42``. A sweeper
-  lock compared in the same cycle as a lookup was caught only by the
-  tracker's own assertion, in ``top-commit-flood``, and passed
-  ``top-commit-revalidate``. An insert refused after its own successful
-  eviction passed ``top-overflow-evict`` until that test compared admitted
-  flows with evictions.
-- Under Verilator, which ``make coverage`` uses, ``top-acl-random-41`` fails on
-  port 0's ``acl_deny`` counter (1,052 read, 1,053 counted by the model), not
-  traced. It passes under the simulator, whose random stream differs.
-  ``make coverage`` leaves it out with ``top-random-init`` (the whole model
-  starts random under Verilator and fails at time 0) and ``top-event-flood``,
-  and runs ``test-acl`` at the layout size on seed 1 only, since seeds 2 and
-  3 stop on the testbench's own stimulus precondition.
-- ``top-event-flood`` fails under the simulator since the top model may refuse
-  any insert as ``table_full`` once four connections are held, which leaves
-  the flood's create records open so that its exact count of dropped
-  records cannot hold.
+- Faults applied to copies by hand before the mutant rows were drawn
+  showed that a tracker entry released between its attach answer and its
+  order passed ``top-commit-flood`` and ``top-acl-random-42``, and that a
+  sweeper lock compared in the same cycle as a lookup passed
+  ``top-commit-revalidate``. The merge proof now catches both
+  (``make formal-miss_merge-faults``), and the top tests still do not.
 - Verilator 5.052 gives a ``fork`` ... ``join_none`` process its own copy of a
   task-local variable, and frees an element of a task-local string array
   twice when it is passed to a task with timing. The top-level testbench
@@ -183,8 +121,8 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   other-direction frame whose own lookup installed a connection is checked
   against that connection instead of sharing the first frame's drop.
 - The lookup path's decision queue bound is argued in a comment, not proven.
-- The miss merge proof covers the tracker alone at 3 entries and 4 frame
-  handles; its handle contract is weaker than the real one.
+- The miss merge proof covers the tracker alone, at 3 to 8 entries and 4
+  to 8 frame handles, and its handle contract is weaker than the real one.
 - The lookup unit testbench fails at the layout size (seed 4, outside
   ``make test``), because its model has no table capacity: its 15 failed
   checks are frames refused as ``table_full`` that the model lets pass. It
@@ -213,15 +151,6 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 - The loader's free row search takes two cycles after a change of field,
   and the sequencer waits for it in its check and settle steps. Only the
   simulation assertion on a taken row checks that the wait is long enough.
-- The loader's drain assumes that ``generation_busy`` shows a lookup within 3
-  cycles of the generation flip.
-- With eight lane output entries in place of six (tried while moving them
-  to a macro), ``top-buffer-pressure`` saw complete frames on TX1 that its
-  scoreboard did not expect. The lane keeps six entries, with which the test
-  passes, and the cause was not found.
-- The miss merge proof ties the tracker's lock, release and attach ports
-  off, and the bucket reads' port of the key store. Those paths are checked
-  only by simulation assertions.
 - The gate-level runs cover one test (``classify``) and one X-start stimulus
   (``first_cycle``, one round). The X-start check samples the outputs at each
   falling clock edge of a zero-delay run, so it sees no glitch and no
@@ -230,17 +159,9 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   size (``make synth-layout``, ``make synth``). Only the rule and bucket counts
   differ between the two sizes, and the miss tracker, the reorder windows
   and the packet buffer keep their full size.
-- Insert answers are given in order, so under the evict policy every insert
-  behind an evicting one waits for the eviction (a bucket read, a lock, a
-  re-read and a delete per occupant). The insert rate of a full table under
-  that policy is not measured.
 - A flush now walks the buckets one at a time and sends a delete event per
   connection, so it takes 4,096 to 16,384 cycles at full size instead of
   512. Most of its events are dropped and counted when the table is full.
-- Unit layouts time their ports against a budget (580 ps maximum, 50 ps
-  minimum, on a virtual clock that follows the unit's own tree), not
-  against the neighbouring units' real paths. Paths across unit borders are
-  timed only by the synthesis estimate of the whole engine (``make synth``).
 - The virtual port clock has one latency for both corners, so the router
   warns that port paths read worse than they are at one of them.
 - The platform's RAM and register file macros have one timing view, which
@@ -248,31 +169,22 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 - Router DRC is the router's own check. No separate DRC or LVS deck was
   run on the unit layouts.
 - Routed units are proved equal to their RTL at the layout size only.
-- A sweeper lock request waits for a cycle in which no lookup enters the
-  tracker's key compare. Nothing forces it, so back-to-back lookups could
-  hold it off; line-rate traffic leaves such cycles.
 - Frames waiting on a tracker entry that the walk attached to and then
   deleted are dropped as ``revalidated`` with source 4 and no rule. The attach order's delete event
   comes from the sweeper and is not checked by ``test-sweeper``, whose model
   never reports a doomed entry back.
-- A hit on a stateless decision entry applies no update in the lookup
-  path, so its last-seen tick is not refreshed and the entry ages out
-  ``TIMEOUT_STATELESS`` ticks after it was made or last gained a direction,
-  however busy it is. Section 7.10 asks for idle time.
-- The sweeper's aging and walk share one bucket register, so a walk stalled
-  under a flood also holds aging back; the aging schedule holds only for
-  ``TICK_DIVIDER`` of 8 or more. An IPv6 insert that evicts two IPv4
-  occupants and cannot take the second leaves the first deleted. A
-  revalidating walk looks directions up with the fragment flags clear.
+- An IPv6 insert that evicts two IPv4 occupants and cannot take the second
+  leaves the first deleted. A revalidating walk looks directions up with
+  the fragment flags clear.
 - The rule counters are exact only while each RX port stays within the
   100 Gb/s line rate. Frames sent faster than that, all counted against
   distinct rules of one counter bank, can overflow a port's update queue,
   which only a simulation assertion reports. Under a burst into one bank a
   rule counter read waits for the queued updates (85 cycles at most in
   ``make test-rule_counters-overload``).
-- The rule counters meet the clock by 2 ps alone (`make
-  synth-rule_counters`); the path runs from a port queue's head through the
-  bank's combining registers.
+- The rule counters meet the clock by 123 ps at WC in their layout under
+  the present budgets (``make pnr-rule_counters``), on the path from
+  ``slot_q`` to ``slot_bytes_q``.
 - The event buffer takes 16 register-file macros (23,552 bits) for 10
   records of 337 bits, because each source writes whole records into a bank
   of its own.
@@ -285,8 +197,9 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   halves, while simulation and synthesis use the macros.
 - The parser split into modules was checked by its tests only, not by an
   equivalence run.
-- The TCP step meets the clock by 26 ps alone (``make synth-tcp``) and has not
-  been placed.
+- The TCP step sits inside the lookup state unit, and its logic keeps no
+  names of its own in the netlist. In that unit's layout every path ending
+  at a register has at least 55 ps at WC (``make pnr-lookup_state``).
 - One snapshot register serves every per-port counter, so a high word read
   after another counter's low word returns that other counter's high word.
   The per-rule counter window keeps a snapshot of its own.
@@ -310,6 +223,71 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   commit, flush and aging in separate runs of two frames each; they leave
   out stateless zones, FIN states, real sequence numbers, admission,
   per-port caps, counters and events (``doc/flow_model.rst``).
+- Section 8.2 of the specification decides a frame that waited for the
+  walk's lock as a miss in the new generation, while the tracker drops such
+  frames as ``revalidated`` when the walk deleted the connection. No test
+  reaches that release path. The design was not changed.
+- Found by reasoning and not reproduced: a walk order can reach a tracker
+  entry that waits on a reopening SYN's ACL lookup, because the entry's
+  rule has not changed yet. The later ACL answer makes the entry resident
+  again, and its write-back could rewrite the slot after the walk's delete.
+  The state stage now drops such an entry's frames as ``revalidated``
+  until it leaves the tracker, but the write-back itself is not blocked.
+- The keyed bucket hash, from which the tracker tag is also taken, is a
+  light add, rotate and exclusive-or mix with a quadratic term, not a
+  cryptographic function. Its resistance to keys chosen from observed drops
+  was argued and not analysed. While both spill slots hold live entries, a
+  further miss with their tag is refused (interface section 7.5).
+- A sweeper lock waits at most 4 cycles and a queued bucket read's key
+  fetch at most 9 cycles at line rate (asserted). The stream rules allow a
+  descriptor in every cycle, under which both can wait without bound, and
+  no fairness rule is possible without backpressure into intake.
+- The drain of the old generation relies on the generation going straight
+  from the loader to the flow controller, so a frame picked in the cycle
+  before the flip shows in ``generation_busy`` at once. A register added on
+  that path would be caught only by the loader's simulation assertion,
+  with traffic in that window. The sweeper's gap between its search result
+  and its lookup is covered by neither count, and is safe only because the
+  sweeper looks up the generation in force and the next commit waits for
+  the walk.
+- The lane's link read of a page it no longer held (fixed) was shown only
+  by the new assertion on link reads and the unit test's random stalls. No
+  data check at six lane entries showed the corruption.
+- The aging stage and the walk stage of the sweeper hold at most one
+  tracker entry between them, because the lookup path keeps the bucket
+  places of the first frame waiting on a sweeper entry in one register. An
+  aging lock therefore waits for a walk lock's answer, read, write and
+  release. The slow-walk bound of ``test-sweeper`` allows 32 cycles per
+  delete, a figure the specification does not give.
+- Under the evict policy an evicting insert's outcome is answered when its
+  eviction ends, after later inserts' answers, so its connection can be
+  created after later connections. The late-answer select adds a
+  multiplexer on the path into the lookup arbiter, whose timing was not
+  checked. The top model does not follow the rule that refuses an insert
+  needing an eviction while one is open.
+- The merge proof covers the sweeper's ports by k-induction only with the
+  merge lists left out, and with the lists from reset to 8 steps at 3
+  entries. The lock answer bound holds under the lookup core's assumed
+  descriptor bound, and the 9-cycle key fetch bound is not proved.
+  ``p_unlock_held`` and ``p_grant_fresh`` have no deliberate fault of their
+  own, and ``formal-miss_merge-faults`` is not part of ``make formal``.
+- The unit port budgets give a unit that holds the logic between parts a
+  third of the period at each port facing a part, while the part keeps the
+  even split unless its port lies on a crossing, so such a border is
+  budgeted 290 ps over the period. Crossings are joined only within one
+  module, so a path crossing units on two levels is not budgeted as one.
+- A frame popped during a flush, a provisional decision by an errored
+  originator, an uncached frame allowed without a rule hit, a denied
+  reopening SYN, a deny or admission refusal without a rule hit, a cancelled
+  insert, an end of frame on a doomed entry and an attach doom's drop
+  reason are not reached by the lookup unit testbench. Which of them the
+  top-level tests reach was not measured file by file.
+- Verilator 5.052 keeps the value of a variable declared without an
+  initial value in a block inside a loop from one pass to the next, where
+  the simulator starts it afresh. The order check of
+  ``top-drop-revalidated`` was mended for it, and other loops of the
+  testbenches were not searched for the same pattern.
+- ``make mutants-equiv`` (the proof of M29) is not part of ``make ci``.
 
 5. Weaker checks of the top-level testbench
 ===========================================
@@ -334,10 +312,8 @@ specification asks.
   shown at the ports either. ``top-stateless-keep`` reaches it at its seed,
   as the mutant of the keep order on a stateless copy shows.
 - ``top-evict-busy`` accepts ``window_full`` and ``classifier_busy`` for
-  any frame on both ports, hits included. Inserts behind an evicting one
-  wait for it, so the reorder windows fill (35 and 31 frames refused as
-  ``window_full`` on ports 0 and 1 at seed 84), and the specification
-  does not bound the insert rate of a full table under evict.
+  any frame on both ports, hits included, although it sees none of the
+  first with the present eviction rule.
 - Deny records of a stateless direction that a revalidating walk denied are
   not compared, because the specification leaves open whether such a
   direction stores the denial or is looked up again (section 3.9).
@@ -420,9 +396,6 @@ specification asks.
   fixed seed). Which flows are refused is free, so no flow is checked alone.
 - Other frames than TCP segments of a connection that may have aged or been
   evicted are not modelled, and the sweeper tests send none.
-- While the walk is not connected, ``top-reset-walk`` resets while the old
-  generation drains, which LOAD_STATUS shows as draining too, and not inside
-  a walk.
 - Under refuse, the layout build refused its first IPv4 insert at 61% of
   its ways (``top-overflow-refuse``).
 - Whether a stateless entry sends a create event is not stated. The
@@ -439,14 +412,11 @@ specification asks.
   direction (a reply direction, or a plain SYN) creates a connection once
   the walk has deleted the old one. The model accepts that decision but
   does not follow the new connection, and no test sends such frames.
-- ``top-drop-revalidated`` needs only one frame counted as ``revalidated``,
-  and counted one (port 1) of about 3,000 dropped frames of doomed flows,
-  because frames that wait for the walk's lock are decided as misses after
-  the delete. A change of timing can leave the reason uncounted.
-- Aging, eviction, admission and the commit walk were not built when
-  ``top-table-full`` was written, so the
-  evict and random policies of ``top-table-full`` are checked only as
-  possible refusals, and keep commits only as decisions.
-  Aging, eviction and flush delete events are not checked by any test
-  here. With the default 100 microsecond tick no test runs long enough for
-  a connection to age out.
+- ``top-drop-revalidated`` needs only one frame counted as
+  ``revalidated``, because frames that wait for the walk's lock are decided
+  as misses after the delete. A change of timing can leave the reason
+  uncounted.
+- The evict and random policies of ``top-table-full`` are checked only as
+  possible refusals, and keep commits only as decisions. Aging, eviction
+  and flush delete events are checked by the tests of ``dv/top/sweep.mk``
+  and ``dv/top/flood.mk``, not by those of ``dv/top/top.mk``.
