@@ -21,13 +21,14 @@ import concurrent.futures
 import os
 import re
 import shutil
-import stat
 import subprocess
 import sys
-import threading
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(ROOT, "dv", "coverage"))
+
+from jobslots import Slots  # noqa: E402
 COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test"]
 RUNTIME_FAILURE = re.compile(
     r"^\s+Time: |watchdog|^FAIL|^\d+ passed, [1-9]\d* failed", re.MULTILINE)
@@ -44,52 +45,6 @@ def read_tsv(path, columns):
             if line.strip():
                 rows.append(dict(zip(columns, line.rstrip("\n").split("\t"))))
     return rows
-
-
-class Slots:
-    """Job slots, shared with make's jobserver when make passes one.
-
-    Under make -j each mutant holds one slot, which its own make uses as the
-    one it starts with, and further prerequisites of its test draw tokens
-    from the same jobserver. Without one the runner owns the given count.
-    """
-
-    def __init__(self, jobs):
-        self.condition = threading.Condition()
-        self.read_fd = self.write_fd = None
-        match = re.search(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
-        if match and match.group(1).startswith("fifo:"):
-            self.read_fd = self.write_fd = os.open(match.group(1)[len("fifo:"):], os.O_RDWR)
-        elif match and re.fullmatch(r"\d+,\d+", match.group(1)):
-            read_fd, write_fd = (int(fd) for fd in match.group(1).split(","))
-            try:
-                if stat.S_ISFIFO(os.fstat(read_fd).st_mode) and \
-                        stat.S_ISFIFO(os.fstat(write_fd).st_mode):
-                    self.read_fd, self.write_fd = read_fd, write_fd
-            except OSError:
-                pass
-        self.shared = self.read_fd is not None
-        self.own = 1 if self.shared else max(1, jobs)
-
-    def take(self):
-        with self.condition:
-            if self.own > 0:
-                self.own -= 1
-                return None
-            if not self.shared:
-                while self.own == 0:
-                    self.condition.wait()
-                self.own -= 1
-                return None
-        return os.read(self.read_fd, 1)
-
-    def give(self, token):
-        if token is None:
-            with self.condition:
-                self.own += 1
-                self.condition.notify_all()
-        else:
-            os.write(self.write_fd, token)
 
 
 def simulation_logs(work):

@@ -36,7 +36,8 @@ on one 575 MHz clock with 256-bit streams.
 - 64 KB packet buffer in 512 pages with a per-port reserve, cut-through on
   decision, tail drop, and a 64-entry reorder window per port.
 - Lookup path: direction-normalized key, two keyed bucket hashes, a 64-entry
-  miss tracker that merges frames of a pending key and forwards state
+  miss tracker with tags taken from those hashes, which merges frames of a
+  pending key and forwards state
   updates, a connection table of 4,096 four-way buckets with IPv6 way pairs,
   TCP tracking after RFC 793 with window checks, UDP and ICMP pseudo-states,
   stateless decision entries, provisional connections, flush under the
@@ -47,9 +48,12 @@ on one 575 MHz clock with 256-bit streams.
 - Per-zone token buckets and random refusal at admission, and the refuse,
   evict and random-refusal overflow policies.
 - A sweeper on spare bank cycles: aging of every state at its own timeout,
-  eviction of the oldest idle connection, the commit walk (keep with the
-  retired-rule counter, or revalidate with one ACL lookup in 64), and the
-  flush walk, each under the tracker's lock.
+  in a stage of its own that keeps its pass time while a commit walk runs,
+  eviction of the oldest idle connection (one at a time, with a further
+  insert that needs one refused at once, so the ACL keeps its rate over a
+  full table), the commit walk (keep with the retired-rule counter, or
+  revalidate with one ACL lookup in 64), and the flush walk, each under the
+  tracker's lock. Stateless decision entries age by idle time.
 - Per-port frame, byte and drop-reason counters, per-rule packet and byte
   counters, create, delete and deny event records.
 
@@ -85,43 +89,43 @@ the Debian package `rumur`), and `test-top-known-failing`, `mutants-open` and
 ## Measured results
 
 Each figure below was measured by the make target named beside it, at the
-full configuration unless stated.
+full configuration unless stated, on the present RTL unless stated.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | Line rate, both ports, 64, 66, 129, 153, 1,518 and 9,216-byte frames, bypass zones | 100 Gb/s, zero loss | 100.00 Gb/s, zero loss | `make top-line-rate-<size>` |
 | Line rate, both ports, every frame a connection hit, same sizes | 100 Gb/s, zero loss | 100.00 Gb/s, zero loss | `make top-hit-line-rate-<size>` |
-| Connection hit, first beat in to first beat out, under that load | 64 cycles or fewer | 34 cycles worst, 33 mean | `make top-hit-line-rate-<size>` |
-| Hit queued behind new flows' SYNs, without and with a SYN flood on the other port | 64 cycles or fewer | 58 and 63 cycles worst | `make top-hit-behind-syn` |
+| Connection hit, first beat in to first beat out, under that load | 64 cycles or fewer | 34 cycles worst | `make top-hit-line-rate-<size>` |
+| Hit queued behind new flows' SYNs, without and with a SYN flood on the other port | 64 cycles or fewer | 58 and 62 cycles worst | `make top-hit-behind-syn` |
 | ACL lookups under a random-tuple SYN flood, rule load waiting | one every 4 cycles (143.75 M/s) | 0.2511 per cycle (144.4 M/s), other port zero loss | `make top-syn-flood` |
+| ACL lookups under a SYN flood of three times the table over a full table, layout size, refuse, random and evict policies | one every 4 cycles | 0.2523, 0.2526 and 0.2522 per cycle, other port zero loss, hits 44 cycles worst | `make top-flood-table-<policy>` |
+| The same at the full size (16,384 ways), outside CI | one every 4 cycles | 0.2503 per cycle under each policy | `make top-flood-table-<policy>-full` |
+| Idle deletes while a revalidating walk runs under a SYN flood | within the aging pass time | 512 of 512 in time | `make top-aging-walk-flood` |
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
-| ACL lookup latency | 7 cycles (budget) | 7 cycles | `make test-acl` |
-| Loader ADD, average over a fresh build of 255 rules | none stated | under 1,190 cycles (all 255 committed by cycle 303,205) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 373,196 (74,279 flip-flops) | `make synth` |
-| SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 52 ps | `make synth` |
-| Standard cells, ACL engine alone | (part of the cap) | 29,298 (4,228 flip-flops) | `make synth-acl` |
-| Standard cells, lookup core alone, every module kept | (part of the cap) | 125,597 (25,457 flip-flops), 51,936 of them in the miss tracker | `make synth-lookup` |
-| Clock, slow corner, synthesis estimate, lookup core alone | 575 MHz | missed by 298 ps, on the path to its own `lookup_valid` port (see the known issues) | `make synth-lookup` |
-| Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps | `make synth-tcp` |
-| Standard cells, rule counters alone | (part of the cap) | 15,812 (2,407 flip-flops), clock met by 2 ps | `make synth-rule_counters` |
-| Standard cells, register block alone | (part of the cap) | 7,232 (1,674 flip-flops) | `make synth-csr` |
-| Standard cells, per-port counters alone | (part of the cap) | 2,517 (550 flip-flops) | `make synth-counters` |
-| Standard cells, events unit alone | (part of the cap) | 740 (88 flip-flops) | `make synth-events` |
-| Standard cells, whole engine at the layout size (256 rules, 2,048 slots) | none stated (the cap is the full size's) | 351,029 (70,580 flip-flops), clock estimate met by 17 ps, 11 min 15 s with `JOBS=2` on a shared machine | `make synth-layout` |
-| Synthesized netlist at the layout size, one top-level test (`classify`, seed 3) | passes | PASS, exit 0, with the figures and cycle count (93,465) of the RTL run `make top-layout-classify`, 1,032 s with 2 threads | `make gate-level-test` |
-| Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known in each of 2,158 cycles after the test's two resets (the first from X) and in the 15 cycles of reset, 67 s; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
-| Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, at most 43 updates queued per port, reads answered within 85 cycles | `make test-rule_counters-overload` |
-| Aging pass over 4,096 buckets, unit testbench: every bank spare, half spare, none spare (8-cycle ticks) | every bucket within half the timestamp wrap (32,768 ticks) | 4,096, 9,554 and 131,087 cycles | `make test-sweeper` |
-| Mutants | killed, at most 2 waived | 45 of 52 killed, 2 waived (M12, M30), 5 open (M29, M63, M65, M71, M73) | `make mutants`, `make mutants-open` |
-| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.3% (2,876 of 2,925 lines) | `make coverage` |
-| Branch coverage of `rtl/`, same runs | 90% | 97.0% (1,715 of 1,768 branches) | `make coverage` |
-| Test plan cover points at the top | every one reached | 40 of 41 reached (`cp_drop_revalidated` listed as known unreached) | `make coverage`, `make coverage-check-all` |
-| Parser covergroup bins, reachable combinations | every one reached | 401 of 401 | `make coverage` |
-| Coverage collection, wall time | none stated (CI aims at half an hour) | 1,107 s inside `make ci` on eight cores shared with a second `make ci`; 30 minutes at `JOBS=3` in an earlier run at a load average of 4 to 53 | `make coverage` |
+| ACL lookup latency and rate | 7 cycles (budget), one every 4 cycles | 7 cycles, 0.2500 per cycle | `make test-acl` |
+| Loader ADD, average over a fresh build of 255 rules | none stated | under 1,222 cycles (all 255 committed by cycle 311,381) | `make top-loader-rows` |
+| Standard cells, whole engine | 400,000 | {CELLS} | `make synth` |
+| SRAM bits, whole engine | 7,000,000 | {SRAM} | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | {SLACK} | `make synth` |
+| Standard cells and clock, ACL engine alone | (part of the cap) | 29,168 (4,260 flip-flops), met by 23 ps | `make synth-acl` |
+| Standard cells and clock, lookup core alone | (part of the cap) | 131,929 (26,997 flip-flops), missed by 4 ps in the state stage | `make synth-lookup` |
+| Standard cells and clock, sweeper alone, before its one-entry lock rule | (part of the cap) | 25,285 (3,125 flip-flops), met by 28 ps | `make synth-sweeper` |
+| Clock, slow corner, TCP state step alone, earlier tree | 575 MHz | met by 26 ps | `make synth-tcp` |
+| Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | see [doc/layout.rst](doc/layout.rst): 12 units run under the present budgets, 5 pass | `make pnr-<unit>` |
+| Synthesized netlist at the layout size, one top-level test, earlier tree | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
+| Synthesized netlist at the layout size from X, control outputs after reset, earlier tree | every one known | 10 of 10 known after both resets; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
+| Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, reads answered within 85 cycles | `make test-rule_counters-overload` |
+| Mutants | killed, at most 2 waived | {MUT} | `make mutants`, `make mutants-equiv`, `make mutants-open` |
+| Miss merge proof with the sweeper's ports | proved at small sizes | every task passes, 7 of 7 deliberate faults caught | `make formal-miss_merge`, `make formal-miss_merge-faults` |
+| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | {LINES} | `make coverage` |
+| Branch coverage of `rtl/`, same runs | 90% | {BRANCH} | `make coverage` |
+| Test plan cover points at the top | every one reached | {CP} | `make coverage` |
+| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | {CI} | `.ci/run` |
 
 Synthesis figures are estimates before placement. The gate-level runs take
-the layout-size netlist without delays.
+the layout-size netlist without delays. The targets not met, the checks
+kept out of CI and the known weaknesses are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
 
