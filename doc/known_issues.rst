@@ -51,6 +51,12 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 - ``top-drop-revalidated-74`` is left out of the coverage runs
   (``dv/coverage/skipped.tsv``). Under Verilator's random stream it counts
   no frame as ``revalidated``, as seed 73 does under the simulator.
+- ``make mutants-open``: mutant M65 (an eviction's retry counted as sent
+  while the insert port is not ready) survives ``top-evict-busy``, which
+  keeps both ports offering inserts into a full table under evict. It
+  differs only when the insert port is not ready in the cycle that a retry
+  is due, which no port-visible rule depends on. It is not shown
+  equivalent.
 - ``make mutants-open``: mutant M71 (the first generation of a frame that
   reads the buckets again after the sweeper's release, forced to 0)
   survives ``top-walk-reread`` and ``top-walk-reread-udp``. The value
@@ -70,7 +76,7 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
   less than a fifth of their register files.
-- The whole engine meets 575 MHz by the synthesis estimate with SYNTHSLACK
+- The whole engine meets 575 MHz by the synthesis estimate with 18 ps
   to spare (``make synth``), and the estimate has moved by tens of
   picoseconds with changes outside the path that sets it.
 - ``rtl/vfw_ram_1r1w_mask.sv`` repeats ``rtl/vfw_ram_1r1w.sv`` except for the

@@ -104,9 +104,9 @@ full configuration unless stated, on the present RTL unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency and rate | 7 cycles (budget), one every 4 cycles | 7 cycles, 0.2500 per cycle | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,222 cycles (all 255 committed by cycle 311,381) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | {CELLS} | `make synth` |
-| SRAM bits, whole engine | 7,000,000 | {SRAM} | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | {SLACK} | `make synth` |
+| Standard cells, whole engine | 400,000 | 388,850 (76,877 flip-flops) | `make synth` |
+| SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 18 ps | `make synth` |
 | Standard cells and clock, ACL engine alone | (part of the cap) | 29,168 (4,260 flip-flops), met by 23 ps | `make synth-acl` |
 | Standard cells and clock, lookup core alone | (part of the cap) | 131,929 (26,997 flip-flops), missed by 4 ps in the state stage | `make synth-lookup` |
 | Standard cells and clock, sweeper alone, before its one-entry lock rule | (part of the cap) | 25,285 (3,125 flip-flops), met by 28 ps | `make synth-sweeper` |
