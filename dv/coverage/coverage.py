@@ -40,7 +40,8 @@ COVER_TYPES = ("user", "covergroup")
 # reports them.
 PROOF_DIR = "dv/formal/"
 
-TOP_FILES = "dv/top/files.f"
+# The top builds bind the tracker merge checker into every top-level test
+TOP_FILES = "dv/top/files_check.f"
 
 
 class CheckError(Exception):
@@ -87,6 +88,7 @@ def top_runs(targets, builds):
     fields = "$@;$(1);$(2);$(3);$(4);$(5) $(TOP_ARGS)"
     command = ["make", "-n", "--no-print-directory",
                f"top_sim=echo 'COVERAGE_RUN;{fields};plain'",
+               f"top_sim_check=echo 'COVERAGE_RUN;{fields};plain'",
                f"top_sim_random=echo 'COVERAGE_RUN;{fields};random'", *targets]
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:

@@ -5,5 +5,3 @@ dv/top/vfw_tb_if.sv
 dv/top/vfw_tb_pkg.sv
 dv/top/vfw_tb_assert.sv
 dv/top/vfw_tb.sv
-dv/formal/miss_merge/vfw_miss_tracker_check.sv
-dv/formal/miss_merge/vfw_miss_tracker_bind.sv

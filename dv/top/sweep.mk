@@ -23,16 +23,16 @@ top-aging-states:
 	@$(call top_sim,aging-states,63,aging_states,aging_states,+WATCHDOG=400000)
 
 top-aging-refresh:
-	@$(call top_sim,aging-refresh,69,aging_refresh,aging_refresh,+WATCHDOG=400000)
+	@$(call top_sim_check,aging-refresh,69,aging_refresh,aging_refresh,+WATCHDOG=400000)
 
 top-commit-revalidate:
-	@$(call top_sim,commit-revalidate,64,commit_revalidate,commit_revalidate,)
+	@$(call top_sim_check,commit-revalidate,64,commit_revalidate,commit_revalidate,)
 
 top-commit-retired:
 	@$(call top_sim,commit-retired,65,commit_retired,commit_retired,)
 
 top-commit-flood:
-	@$(call top_sim,commit-flood,66,commit_flood,commit_flood,+WATCHDOG=600000)
+	@$(call top_sim_check,commit-flood,66,commit_flood,commit_flood,+WATCHDOG=600000)
 
 top-flush-events:
 	@$(call top_sim,flush-events,67,flush_events,flush_events,)

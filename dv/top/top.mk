@@ -6,6 +6,7 @@ TOP_BUILD    := $(BUILD)/top
 TOP_FILES    := dv/top/files.f
 TOP_TB       := vfw_tb
 TOP_SELFTEST := dv/top/selftest.f
+TOP_CHECK    := dv/top/files_check.f
 
 # Figures printed by the tests, copied from each log to the make output
 TOP_FIGURES := '^(LINE_RATE|LATENCY|CLASSIFY|RX_ERROR|HOST|BUFFER|OVERLOAD|RESET_BOUNDARY|REGISTERS|PARSE_CASES|SELFTEST|FLOOD|LOAD|COMMIT|OCCUPANCY|ACL_RANDOM|DROP_SWEEP|TABLE):'
@@ -17,6 +18,16 @@ TOP_ARGS ?=
 # and pass only on a zero exit and the test's own PASS line.
 top_sim = mkdir -p $(TOP_BUILD); \
   $(call sim_run,$(TOP_FILES),$(TOP_TB),$(2),+TEST=$(3) $(5) $(TOP_ARGS)) > $(TOP_BUILD)/$(1).log 2>&1; \
+  rc=$$?; grep -E $(TOP_FIGURES) $(TOP_BUILD)/$(1).log; \
+  echo "top $(1): exit $$rc, log $(TOP_BUILD)/$(1).log"; tail -n 2 $(TOP_BUILD)/$(1).log; \
+  [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(TOP_BUILD)/$(1).log
+
+# The same with the tracker merge checker bound in. Its properties cost more
+# than twice the simulation time of a top-level run, so the simulator binds
+# it only in the tests that drive the sweeper's lock, release and attach
+# ports hardest. The coverage builds bind it into every top-level test.
+top_sim_check = mkdir -p $(TOP_BUILD); \
+  $(call sim_run,$(TOP_CHECK),$(TOP_TB),$(2),+TEST=$(3) $(5) $(TOP_ARGS)) > $(TOP_BUILD)/$(1).log 2>&1; \
   rc=$$?; grep -E $(TOP_FIGURES) $(TOP_BUILD)/$(1).log; \
   echo "top $(1): exit $$rc, log $(TOP_BUILD)/$(1).log"; tail -n 2 $(TOP_BUILD)/$(1).log; \
   [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(TOP_BUILD)/$(1).log
@@ -56,7 +67,7 @@ top-tx-pause:
 	@$(call top_sim,tx-pause,2,tx_pause,tx_pause,)
 
 top-classify:
-	@$(call top_sim,classify,3,classify,classify,)
+	@$(call top_sim_check,classify,3,classify,classify,)
 
 top-vlan-zone:
 	@$(call top_sim,vlan-zone,4,vlan_zone,vlan_zone,)
@@ -160,7 +171,7 @@ top-flush-traffic:
 	@$(call top_sim,flush-traffic,27,flush_traffic,flush_traffic,)
 
 top-syn-flood:
-	@$(call top_sim,syn-flood,28,syn_flood,syn_flood,)
+	@$(call top_sim_check,syn-flood,28,syn_flood,syn_flood,)
 
 # The cases of the flow-state models, one target each
 $(TOP_FLOW_CASES): top-flow-case-%:

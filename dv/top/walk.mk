@@ -18,10 +18,10 @@ top-stateless-keep:
 
 # The layout build (2,048 slots) keeps the fill short
 top-evict-busy:
-	@$(call top_sim,evict-busy,84,evict_busy,evict_busy,+define+VFW_LAYOUT +WATCHDOG=800000)
+	@$(call top_sim_check,evict-busy,84,evict_busy,evict_busy,+define+VFW_LAYOUT +WATCHDOG=800000)
 
 top-walk-reread:
-	@$(call top_sim,walk-reread,85,walk_reread,walk_reread,)
+	@$(call top_sim_check,walk-reread,85,walk_reread,walk_reread,)
 
 # The same over UDP connections, whose frames after the walk are misses
 top-walk-reread-udp:
