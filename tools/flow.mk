@@ -12,12 +12,18 @@ EQCHECK ?= eqcheck
 # it never shares images with the tree it was copied from.
 SIM_CACHE ?= $(BUILD)/sim-cache
 
+# Threads of one simulator run. make ci keeps every core busy with runs of
+# its own, where more threads a run only add contention (in one pair of
+# top-classify runs on a loaded machine, 133 s of wall time with one thread
+# and 209 s with the default).
+SIM_THREADS ?= 1
+
 # Simulation: $(call sim_run,FILELIST,TOP,SEED,EXTRA_ARGS)
-sim_run = $(POPPY) sim --cache $(SIM_CACHE) -f $(1) --top $(2) --seed $(3) $(4)
+sim_run = $(POPPY) sim --cache $(SIM_CACHE) --threads $(SIM_THREADS) -f $(1) --top $(2) --seed $(3) $(4)
 
 # Simulation from a random two-state start of one module:
 # $(call sim_run_random,FILELIST,TOP,SEED,MODULE,EXTRA_ARGS)
-sim_run_random = $(POPPY) sim --cache $(SIM_CACHE) -f $(1) --top $(2) --seed $(3) \
+sim_run_random = $(POPPY) sim --cache $(SIM_CACHE) --threads $(SIM_THREADS) -f $(1) --top $(2) --seed $(3) \
   --two-state=random:$(3) --two-state-module $(4) $(5)
 
 # Elaboration check by the synthesis tool: no latch, loop, undriven or
