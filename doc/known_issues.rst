@@ -293,6 +293,20 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   the simulator starts it afresh. The order check of
   ``top-drop-revalidated`` was mended for it, and other loops of the
   testbenches were not searched for the same pattern.
+- Line and branch coverage meet 90% in total (``make coverage``: 98.4% of
+  lines, 97.2% of branches), but five files stay below 90% of their lines
+  or branches: ``vfw_csr_lookup.sv`` and ``vfw_csr_control.sv`` (register
+  decode arms that return at once, which Verilator does not count),
+  ``vfw_conn_table_evict.sv`` (branches 86.7%), ``vfw_lookup_outcome.sv``
+  (branches 89.2%) and ``vfw_miss_tracker_lists.sv`` (lines 84.6%).
+- A full-size run of the sweeper unit testbench under Verilator (seed 1)
+  deleted a way that held another key than the one locked, while the
+  sweeper's aging and walk stages could each hold a tracker entry. It
+  passes since the sweeper keeps to one entry, and the failing cycle was not
+  traced further.
+- The simulator binds the tracker merge checker into seven top-level tests
+  only, because it more than doubles a run's time. The coverage builds
+  bind it into every top-level test.
 - ``make mutants-equiv`` (the proof of M29) is not part of ``make ci``.
 
 5. Weaker checks of the top-level testbench
