@@ -319,9 +319,8 @@ def run_one(run, out, timeout, log):
 
 def build_and_run(builds, runs, out, jobs, timeout, log):
     # Builds are listed longest first and get their slots first, in that
-    # order. A top build takes half of the jobs, the others two each, and a
-    # build's runs are queued as soon as it is done, so the runs of small
-    # builds fill the cores while the top compiles.
+    # order, and a build's runs are queued as soon as it is done, so the runs
+    # of small builds fill the cores while the top compiles.
     slots = Slots(jobs)
     log.say(f"coverage: {'job slots shared with make' if slots.shared else f'{jobs} job slots'}")
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=len(builds) + len(runs))
@@ -354,8 +353,11 @@ def build_and_run(builds, runs, out, jobs, timeout, log):
     def run_task(_held, run):
         run_one(run, out, timeout, log)
 
+    # Every build takes two slots. A top build holding more kept them idle
+    # while it compiled its one large file of testbench classes, with about
+    # 2.2 cores busy on average over four slots.
     for build in builds:
-        build_jobs = max(2, jobs // 2) if build["files"] == TOP_FILES else 2
+        build_jobs = 2
         put(0, min(build_jobs, max(1, jobs)), build_task, build)
 
     # Dispatch, one task at a time, once its slots are held
