@@ -305,8 +305,8 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   passes since the sweeper keeps to one entry, and the failing cycle was not
   traced further.
 - The simulator binds the tracker merge checker into seven top-level tests
-  only, because it more than doubles a run's time. The coverage builds
-  bind it into every top-level test.
+  and the lookup unit testbench only, because it more than doubles a run's
+  time. The top-level coverage builds leave it out for the same reason.
 - ``make mutants-equiv`` (the proof of M29) is not part of ``make ci``.
 
 5. Weaker checks of the top-level testbench

@@ -40,8 +40,7 @@ COVER_TYPES = ("user", "covergroup")
 # reports them.
 PROOF_DIR = "dv/formal/"
 
-# The top builds bind the tracker merge checker into every top-level test
-TOP_FILES = "dv/top/files_check.f"
+TOP_FILES = "dv/top/files.f"
 
 
 class CheckError(Exception):

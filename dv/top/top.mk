@@ -25,7 +25,7 @@ top_sim = mkdir -p $(TOP_BUILD); \
 # The same with the tracker merge checker bound in. Its properties cost more
 # than twice the simulation time of a top-level run, so the simulator binds
 # it only in the tests that drive the sweeper's lock, release and attach
-# ports hardest. The coverage builds bind it into every top-level test.
+# ports hardest.
 top_sim_check = mkdir -p $(TOP_BUILD); \
   $(call sim_run,$(TOP_CHECK),$(TOP_TB),$(2),+TEST=$(3) $(5) $(TOP_ARGS)) > $(TOP_BUILD)/$(1).log 2>&1; \
   rc=$$?; grep -E $(TOP_FIGURES) $(TOP_BUILD)/$(1).log; \
