@@ -35,14 +35,12 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   the connection table's logic around its banks by 715 ps at WC and 333 ps
   at BC on its flush output (``make pnr-conn_table``). The failing paths
   are listed in ``doc/layout.rst``, section 5.1.
-- ``.ci/run`` takes longer than the half hour aimed at. A run of this tree
-  with the tracker merge checker bound into every top-level test had
-  finished lint, elaboration, the coverage step and the unit tests and 66
-  of the top-level tests after 38 minutes on eight cores. The present tree
-  binds the checker into seven top-level tests only, and its whole run was
-  not timed. The top-level tests, the mutants and the coverage runs
-  together exceed what eight cores do in half an hour without dropping a
-  test, seed or mutant.
+- ``.ci/run`` takes longer than the half hour aimed at: 45 minutes on eight
+  cores in a fresh clone, with lint, elaboration, every test, the coverage
+  step and the proofs passing, and one mutant row failing on a stale line
+  number that was mended after that run. The top-level tests, the mutants
+  and the coverage runs together exceed what eight cores do in half an hour
+  without dropping a test, seed or mutant.
 - The lookup core alone misses 575 MHz by 4 ps in the synthesis estimate
   (``make synth-lookup``), on the state stage's path from ``u_copies`` to
   ``op_room_q``. The path to its bucket read request, which missed by

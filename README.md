@@ -120,7 +120,7 @@ full configuration unless stated, on the present RTL unless stated.
 | Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.4% (2,934 of 2,982 lines) | `make coverage` |
 | Branch coverage of `rtl/`, same runs | 90% | 97.2% (1,795 of 1,846 branches) | `make coverage` |
 | Test plan cover points at the top | every one reached | 41 of 41 reached (442 of 442 cover points in all) | `make coverage` |
-| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | not met: a run of this tree with the checker in every top-level test passed lint, elaboration, the coverage step and the unit tests and had finished 66 top-level tests after 38 minutes; the present tree moves the checker out of most runs and was not timed to its end | `.ci/run` |
+| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | not met: 45 minutes on eight cores, with every step passing except one mutant row whose line number had gone stale (mended after that run) | `.ci/run` |
 
 Synthesis figures are estimates before placement. The gate-level runs take
 the layout-size netlist without delays. The targets not met, the checks
