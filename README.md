@@ -115,7 +115,7 @@ full configuration unless stated, on the present RTL unless stated.
 | Synthesized netlist at the layout size, one top-level test, earlier tree | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
 | Synthesized netlist at the layout size from X, control outputs after reset, earlier tree | every one known | 10 of 10 known after both resets; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, reads answered within 85 cycles | `make test-rule_counters-overload` |
-| Mutants | killed, at most 2 waived | 50 rows: M12 and M30 waived, M29 proved equivalent, M65 and M71 open, the other 45 run by `make mutants` (the last complete run, on the earlier tree, killed every row it ran); M63 is now killed by `top-stateless-keep` | `make mutants`, `make mutants-equiv`, `make mutants-open` |
+| Mutants | killed, at most 2 waived | 50 rows: 45 killed (44 in the last full run, and M40 once its stale line number was mended), M12 and M30 waived, M29 proved equivalent, M65 and M71 open | `make mutants`, `make mutants-equiv`, `make mutants-open` |
 | Miss merge proof with the sweeper's ports | proved at small sizes | every task passes, 7 of 7 deliberate faults caught | `make formal-miss_merge`, `make formal-miss_merge-faults` |
 | Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.4% (2,934 of 2,982 lines) | `make coverage` |
 | Branch coverage of `rtl/`, same runs | 90% | 97.2% (1,795 of 1,846 branches) | `make coverage` |
