@@ -368,7 +368,7 @@ module vfw_lookup
   vfw_read_t                                          reread;
   logic                                               key_read;
   logic            [    EntryBits-1:0]                key_read_entry;
-  logic                                               key_read_ready;
+  logic                                               key_read_done;
   vfw_key_t                                           key_read_data;
   logic                                               writeback_valid_op;
   logic                                               writeback_ready_op;
@@ -441,25 +441,15 @@ module vfw_lookup
       .attach_taken_entry  (sweep_attach.entry),
       .key_read            (key_read),
       .key_read_entry      (key_read_entry),
-      .key_read_ready      (key_read_ready),
+      .key_read_done       (key_read_done),
       .key_read_data       (key_read_data),
       .empty               (tracker_empty_now),
       .miss_held_count     (miss_held_count)
   );
 
-  // Lock answers leave from flops, because the tracker decides them from
-  // the key store read of the same cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_lock_rsp_valid <= 1'b0;
-    end else begin
-      sweep_lock_rsp_valid <= lock_rsp_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    sweep_lock_rsp <= lock_rsp;
-  end
+  // Lock answers leave the tracker from flops
+  assign sweep_lock_rsp_valid = lock_rsp_valid;
+  assign sweep_lock_rsp       = lock_rsp;
 
   // Misses that find no entry are refused here, by the fail mode
   always_ff @(posedge clk or negedge rst_n) begin
@@ -536,7 +526,7 @@ module vfw_lookup
       .room            (read_room),
       .key_read        (key_read),
       .key_read_entry  (key_read_entry),
-      .key_read_ready  (key_read_ready),
+      .key_read_done   (key_read_done),
       .key_read_data   (key_read_data),
       .lookup_valid    (lookup_valid),
       .lookup_ready    (lookup_ready),

@@ -391,6 +391,17 @@ module vfw_lookup_outcome
             change.set_phase   = 1'b1;
             change.phase       = PHASE_DROPPED;
             change.drop_reason = DROP_NOT_READY;
+          end else if (op.acl.existing && current.doomed) begin
+            // The walk doomed the connection while this frame was in the
+            // ACL. The delete is already scheduled, so the frame drops as
+            // the waiting frames do and the entry stays doomed until it
+            // leaves the tracker, never resident or written back again.
+            verdict_valid = 1'b1;
+            verdict       = drop_decision(op.handle, rec, DROP_NOT_READY, SRC_FAIL_MODE);
+            if (current.revalidated) begin
+              verdict = drop_decision(op.handle, rec, DROP_REVALIDATED, SRC_CONN);
+            end
+            change.done = 1'b1;
           end else if (!rec.stateless && op.acl.existing) begin
             // A reopening SYN: an allow restarts the connection in its slot
             // with the new rule, a deny leaves it as it was
@@ -648,6 +659,10 @@ module vfw_lookup_outcome
                      && verdict.decision.reason == (current.revalidated ? DROP_REVALIDATED
                                                                          : DROP_NOT_READY)))
       else $error("outcome: frame decided by a doomed connection");
+      // No write-back carries a doomed copy, which would rewrite the slot
+      // after its delete
+      assert #0 (!(writeback_now && current.doomed))
+      else $error("outcome: write-back of a doomed connection");
     end
   end
 `endif

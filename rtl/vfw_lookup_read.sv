@@ -25,7 +25,7 @@ module vfw_lookup_read
     // Key of the read's tracker entry, asked for at the issue
     output logic                 key_read,
     output logic [EntryBits-1:0] key_read_entry,
-    input  logic                 key_read_ready,
+    input  logic                 key_read_done,
     input  vfw_key_t             key_read_data,
 
     // Connection table lookup ports
@@ -192,9 +192,11 @@ module vfw_lookup_read
   // ==========================================================================
 
   // A read taken from the push brings its key. One that waited in the queue
-  // fetches its key from the tracker's key store in a cycle that no compare
-  // uses, ahead of its issue, so that the issue never waits on the compare
-  // of the same cycle. The head fetches first, then the next read.
+  // fetches its key from the tracker's key store ahead of its issue, so that
+  // the issue never waits on the compare of the same cycle. The head fetches
+  // first, then the next read. The store answers a fetch in a cycle that no
+  // compare uses, and says so with the data, so a fetch that it did not
+  // answer is asked again.
   vfw_key_t head_key_q;
   logic     head_keyed_q;
   vfw_key_t next_key_q;
@@ -204,21 +206,25 @@ module vfw_lookup_read
   logic     fetch_want;
   logic     fetched_head_q;
   logic     fetched_next_q;
+  logic     head_landed;
+  logic     next_landed;
   logic     head_keyed;
   logic     next_keyed;
   vfw_key_t head_key;
   vfw_key_t next_key;
 
-  assign fetch_head     = head_valid_q && !head_keyed_q && !fetched_head_q;
-  assign fetch_next     = next_valid_q && !next_keyed_q && !fetched_next_q;
+  assign head_landed    = fetched_head_q && key_read_done;
+  assign next_landed    = fetched_next_q && key_read_done;
+  assign fetch_head     = head_valid_q && !head_keyed_q && !head_landed;
+  assign fetch_next     = next_valid_q && !next_keyed_q && !next_landed;
   assign fetch_want     = fetch_head || fetch_next;
-  assign key_read       = fetch_want && key_read_ready;
+  assign key_read       = fetch_want;
   assign key_read_entry = fetch_head ? head_entry_q : next_entry_q;
 
   // A fetched key lands a cycle after its read, in the place its read holds
   // by then
-  assign head_keyed     = head_keyed_q || fetched_head_q;
-  assign next_keyed     = next_keyed_q || fetched_next_q;
+  assign head_keyed     = head_keyed_q || head_landed;
+  assign next_keyed     = next_keyed_q || next_landed;
   assign head_key       = head_keyed_q ? head_key_q : key_read_data;
   assign next_key       = next_keyed_q ? next_key_q : key_read_data;
 
@@ -463,7 +469,7 @@ module vfw_lookup_read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_wait_q <= '0;
-    end else if (fetch_want && !key_read_ready) begin
+    end else if ((fetched_head_q || fetched_next_q) && !key_read_done) begin
       fetch_wait_q <= fetch_wait_q + ((fetch_wait_q == '1) ? 5'd0 : 5'd1);
     end else begin
       fetch_wait_q <= '0;
@@ -474,9 +480,10 @@ module vfw_lookup_read
   assert property (@(posedge clk) disable iff (!rst_n) 32'(fetch_wait_q) <= FetchWaitLimit)
   else $error("read: key fetch waited %0d cycles for the key store", fetch_wait_q);
 
-  a_fetch_port :
-  assert property (@(posedge clk) disable iff (!rst_n) key_read |-> key_read_ready)
-  else $error("read: key fetch in a cycle with a candidate read");
+  a_fetch_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      key_read_done |-> fetched_head_q || fetched_next_q)
+  else $error("read: key store answered a fetch that was not asked");
 `endif
 
 endmodule

@@ -588,9 +588,14 @@ module vfw_lookup_state
   // Room is worked out a cycle ahead, from the queue, the push on its way,
   // the operation in the step stage and the one just picked, and ignores the
   // queue's pops. It is conservative and keeps the stage's operation out of
-  // the arbiter's path.
-  logic insert_room_q;
-  logic op_room_q;
+  // the arbiter's path. The step's own push only selects between two counts
+  // made without it, because it comes last, from the copy RAM.
+  logic                   insert_room_q;
+  logic                   op_room_q;
+  logic [OpCountBits+1:0] op_places_used;
+
+  assign op_places_used = (OpCountBits + 2)'(op_count) + (OpCountBits + 2)'(writeback_push_q)
+      + (OpCountBits + 2)'(pick_valid && pick.kind == OP_WRITEBACK);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -599,8 +604,8 @@ module vfw_lookup_state
     end else begin
       insert_room_q <= 32'(insert_count) + 32'(insert_push) + 32'(insert_now)
           + 32'(pick_valid && pick.kind == OP_ACL) < InsertDepth;
-      op_room_q <= 32'(op_count) + 32'(writeback_push_q) + 32'(writeback_now || doom)
-          + 32'(pick_valid && pick.kind == OP_WRITEBACK) < WritebackPlaces;
+      op_room_q <= (writeback_now || doom) ? 32'(op_places_used) + 1 < WritebackPlaces
+          : 32'(op_places_used) < WritebackPlaces;
     end
   end
 

@@ -101,10 +101,11 @@ module vfw_miss_tracker
     input logic                 attach_taken,
     input logic [EntryBits-1:0] attach_taken_entry,
 
-    // Entry keys for the bucket reads, read in cycles the compare leaves free
+    // Entry keys for the bucket reads, answered in cycles the compare leaves
+    // free and marked as answered with the data
     input  logic                 key_read,
     input  logic [EntryBits-1:0] key_read_entry,
-    output logic                 key_read_ready,
+    output logic                 key_read_done,
     output key_t                 key_read_data,
 
     output logic empty,
@@ -224,7 +225,7 @@ module vfw_miss_tracker
       .alloc_entry   (alloc_entry),
       .key_read      (key_read),
       .key_read_entry(key_read_entry),
-      .key_read_ready(key_read_ready),
+      .key_read_done (key_read_done),
       .key_read_data (key_read_data)
   );
 
@@ -288,26 +289,43 @@ module vfw_miss_tracker
   logic               lock_grant;
   logic               lock_take;
   logic [Entries-1:0] lingering;
+  logic               lock_answer_valid;
+  lock_rsp_t          lock_answer;
 
-  assign lock_grant     = m1_lock_q && !hit && alloc_room && !flushing;
-  assign lock_take      = m1_lock_q && hit && !m1_lock_walk_q && lingering[hit_entry] && !flushing;
-  assign lock_rsp_valid = m1_lock_q;
+  assign lock_grant        = m1_lock_q && !hit && alloc_room && !flushing;
+  assign lock_take         = m1_lock_q && hit && !m1_lock_walk_q && lingering[hit_entry] && !flushing;
+  assign lock_answer_valid = m1_lock_q;
 
   always_comb begin
-    lock_rsp = '0;
+    lock_answer = '0;
     if (hit) begin
-      lock_rsp.entry = hit_entry;
+      lock_answer.entry = hit_entry;
       if (lock_take) begin
-        lock_rsp.result = LOCK_GRANTED;
+        lock_answer.result = LOCK_GRANTED;
       end else if (m1_lock_walk_q && phase_q[hit_entry] == PHASE_RESIDENT) begin
-        lock_rsp.result = LOCK_ATTACH;
+        lock_answer.result = LOCK_ATTACH;
       end else begin
-        lock_rsp.result = LOCK_HELD;
+        lock_answer.result = LOCK_HELD;
       end
     end else begin
-      lock_rsp.entry  = free_entry;
-      lock_rsp.result = lock_grant ? LOCK_GRANTED : LOCK_FULL;
+      lock_answer.entry  = free_entry;
+      lock_answer.result = lock_grant ? LOCK_GRANTED : LOCK_FULL;
     end
+  end
+
+  // The answer leaves from flops, because it is decided from the key store
+  // read and the entry state of its cycle. The entry changes as answered in
+  // that cycle, so the sweeper sees it a cycle after the tracker acts on it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_rsp_valid <= 1'b0;
+    end else begin
+      lock_rsp_valid <= lock_answer_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lock_rsp <= lock_answer;
   end
 
   assign alloc_now   = match_alloc || lock_grant;
@@ -335,6 +353,7 @@ module vfw_miss_tracker
       .FRAME_BITS(FrameBits)
   ) u_lists (
       .clk            (clk),
+      .rst_n          (rst_n),
       .waiting        (waiting_q),
       .join_now       (join_now),
       .append_now     (append_now),
@@ -361,9 +380,9 @@ module vfw_miss_tracker
     if (!rst_n) begin
       attach_hold_q       <= 1'b0;
       attach_hold_entry_q <= '0;
-    end else if (lock_rsp_valid && lock_rsp.result == LOCK_ATTACH) begin
+    end else if (lock_answer_valid && lock_answer.result == LOCK_ATTACH) begin
       attach_hold_q       <= 1'b1;
-      attach_hold_entry_q <= lock_rsp.entry;
+      attach_hold_entry_q <= lock_answer.entry;
     end else if (attach_taken) begin
       attach_hold_q <= 1'b0;
     end
@@ -425,27 +444,25 @@ module vfw_miss_tracker
     end
   end
 
+  handle_bits_t offer_handle;
+
   vfw_miss_tracker_offer #(
-      .ENTRIES(Entries)
+      .ENTRIES   (Entries),
+      .FRAME_BITS(FrameBits)
   ) u_offer (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ready      (pop_ready),
-      .offer_valid(pop_valid),
-      .offer_entry(pop_entry),
-      .take       (pop_take)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ready       (pop_ready),
+      .head        (list_head),
+      .offer_valid (pop_valid),
+      .offer_entry (pop_entry),
+      .offer_handle(offer_handle),
+      .take        (pop_take)
   );
 
+  assign pop_handle = handle_t'(offer_handle);
+
   always_comb begin
-    writeback_valid = 1'b0;
-    writeback_entry = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (writeback_ready[e]) begin
-        writeback_valid = 1'b1;
-        writeback_entry = entry_t'(e);
-      end
-    end
-    pop_handle           = handle_t'(list_head[pop_entry]);
     pop_dropped          = phase_q[pop_entry] != PHASE_RESIDENT;
     pop_doomed           = phase_q[pop_entry] == PHASE_DOOMED;
     pop_reason           = reason_q[pop_entry];
@@ -453,10 +470,60 @@ module vfw_miss_tracker
     pop_first_generation = drop_generation_q[pop_entry];
     pop_rule_valid       = drop_rule_valid_q[pop_entry];
     pop_rule             = drop_rule_q[pop_entry];
-    writeback_bank       = bank_q[writeback_entry];
-    writeback_row        = row_q[writeback_entry];
-    writeback_way        = way_q[writeback_entry];
   end
+
+  // The write-back is chosen a cycle ahead, so that the offer leaves from
+  // flops. An entry ready then stays ready, unless an operation on it has
+  // since entered the state stage, a frame has joined it or a flush has
+  // begun, which the offer checks in its own cycle.
+  logic                     writeback_found;
+  entry_t                   writeback_pick;
+  logic                     writeback_offer_q;
+  entry_t                   writeback_entry_q;
+  logic [     BankBits-1:0] writeback_bank_q;
+  logic [BucketRowBits-1:0] writeback_row_q;
+  logic [      WayBits-1:0] writeback_way_q;
+  logic                     writeback_busy;
+
+  always_comb begin
+    writeback_found = 1'b0;
+    writeback_pick  = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (writeback_ready[e]) begin
+        writeback_found = 1'b1;
+        writeback_pick  = entry_t'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writeback_offer_q <= 1'b0;
+    end else begin
+      writeback_offer_q <= writeback_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    writeback_entry_q <= writeback_pick;
+    writeback_bank_q  <= bank_q[writeback_pick];
+    writeback_row_q   <= row_q[writeback_pick];
+    writeback_way_q   <= way_q[writeback_pick];
+  end
+
+  always_comb begin
+    writeback_busy = cmd.valid && cmd.entry == writeback_entry_q;
+    for (int k = 0; k < BusyPoints; k++) begin
+      writeback_busy |= busy_valid[k] && busy_entry[k] == writeback_entry_q;
+    end
+  end
+
+  assign writeback_valid = writeback_offer_q && !writeback_busy && !flushing
+      && inflight_q[writeback_entry_q] == '0;
+  assign writeback_entry = writeback_entry_q;
+  assign writeback_bank  = writeback_bank_q;
+  assign writeback_row   = writeback_row_q;
+  assign writeback_way   = writeback_way_q;
 
   // ==========================================================================
   // Sweeper release
@@ -483,6 +550,26 @@ module vfw_miss_tracker
   // Entry updates
   // ==========================================================================
 
+  // Joins, appends and pops of each entry, decided from the entry's own
+  // state, so that the hit entry and the released entry only select
+  logic               join_hit;
+  logic [Entries-1:0] entry_joined;
+  logic [Entries-1:0] entry_appended;
+  logic [Entries-1:0] entry_popped;
+
+  assign join_hit = m1_valid_q && !flushing && !m1_req_q.rec.fragment && hit;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      entry_joined[e] = join_hit && hit_entry == entry_t'(e);
+      entry_appended[e] = entry_joined[e]
+          && !(phase_q[e] == PHASE_RESIDENT && waiting_q[e] == '0);
+      entry_popped[e] = (cmd.valid && cmd.pop && cmd.entry == entry_t'(e))
+          || (unlock_fire && !unlock_revalidated && unlock_entry == entry_t'(e)
+              && waiting_q[e] != '0);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int e = 0; e < Entries; e++) begin
@@ -501,9 +588,8 @@ module vfw_miss_tracker
         logic   appended;
         logic   finished;
         count_t waiting;
-        popped   = (cmd.valid && cmd.pop && cmd.entry == entry_t'(e))
-            || (reread_valid && unlock_entry == entry_t'(e));
-        appended = append_now && hit_entry == entry_t'(e);
+        popped   = entry_popped[e];
+        appended = entry_appended[e];
         finished = cmd.valid && cmd.done && cmd.entry == entry_t'(e);
         waiting = waiting_q[e];
 
@@ -517,8 +603,7 @@ module vfw_miss_tracker
           dirty_q[e]      <= 1'b0;
           writeback_q[e]  <= 1'b0;
         end else if (live[e]) begin
-          inflight_q[e] <= inflight_q[e] + count_t'(join_now && hit_entry == entry_t'(e))
-              - count_t'(finished);
+          inflight_q[e] <= inflight_q[e] + count_t'(entry_joined[e]) - count_t'(finished);
           waiting_q[e] <= waiting + count_t'(appended) - count_t'(popped);
           if (pop_take && pop_entry == entry_t'(e)) begin
             pop_busy_q[e] <= 1'b1;
@@ -698,7 +783,7 @@ module vfw_miss_tracker
 
   a_attach_answer_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lock_rsp_valid && lock_rsp.result == LOCK_ATTACH |-> !attach_hold_q)
+      lock_answer_valid && lock_answer.result == LOCK_ATTACH |-> !attach_hold_q)
   else $error("tracker: second attach answer before the first order");
 
   a_one_outcome :
@@ -731,6 +816,14 @@ module vfw_miss_tracker
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> pop_ready[pop_entry])
   else $error("tracker: pop offered for an entry that is not ready");
 
+  a_entry_changes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_joined == (join_now ? Entries'(1) << hit_entry : '0)
+      && entry_appended == (append_now ? Entries'(1) << hit_entry : '0)
+      && entry_popped == ((cmd.valid && cmd.pop ? Entries'(1) << cmd.entry : '0)
+                          | (reread_valid ? Entries'(1) << unlock_entry : '0)))
+  else $error("tracker: per-entry joins or pops differ from the selected ones");
+
   a_pop_take :
   assert property (@(posedge clk) disable iff (!rst_n) pop_take |-> pop_valid)
   else $error("tracker: pop taken with none offered");
@@ -738,6 +831,13 @@ module vfw_miss_tracker
   a_writeback_take :
   assert property (@(posedge clk) disable iff (!rst_n) writeback_take |-> writeback_valid)
   else $error("tracker: write-back taken with none offered");
+
+  a_writeback_offer_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writeback_valid |-> writeback_ready[writeback_entry]
+      && bank_q[writeback_entry] == writeback_bank && row_q[writeback_entry] == writeback_row
+      && way_q[writeback_entry] == writeback_way)
+  else $error("tracker: write-back offered for entry %0d, which is not ready", writeback_entry);
 
   a_writeback_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -753,6 +853,13 @@ module vfw_miss_tracker
     assert property (@(posedge clk) disable iff (!rst_n)
         release_ready[e] && live[e] |-> !writeback_q[e])
     else $error("tracker: entry %0d released before its write-back was acknowledged", e);
+
+    // Section 7.7, rule 6: a doomed entry only leaves, so its copy is never
+    // resident or written back again after its delete
+    a_doomed_leaves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase_q[e] == PHASE_DOOMED |=> phase_q[e] == PHASE_DOOMED || phase_q[e] == PHASE_FREE)
+    else $error("tracker: doomed entry %0d made live again", e);
   end
 `endif
 

@@ -11,6 +11,7 @@ module vfw_miss_tracker_lists
     localparam int unsigned Frames     = 2 ** FRAME_BITS
 ) (
     input logic clk,
+    input logic rst_n,
 
     // Frames waiting per entry, before this cycle's changes
     input logic [FRAME_BITS:0] waiting[ENTRIES],
@@ -51,6 +52,12 @@ module vfw_miss_tracker_lists
   logic                      head_upper_q       [ENTRIES];
   logic                      head_generation_q  [ENTRIES];
 
+  // Second frame of each list with its bits, so that a pop moves it to the
+  // head without following a link in the cycle of the pop
+  handle_bits_t              second_q           [ENTRIES];
+  logic                      second_upper_q     [ENTRIES];
+  logic                      second_generation_q[ENTRIES];
+
   // Waiting-list links, one per frame handle
   handle_bits_t              link_q             [ Frames];
 
@@ -66,62 +73,104 @@ module vfw_miss_tracker_lists
     end
   end
 
-  // Link behind the tail only while a frame stays listed
-  logic link_behind;
+  // ==========================================================================
+  // Pops and appends of this cycle
+  // ==========================================================================
 
-  assign link_behind = waiting[join_entry] > count_t'(cmd_pop && cmd_entry == join_entry);
+  logic [ENTRIES-1:0] popped;
+  logic [ENTRIES-1:0] appended;
+  logic [ENTRIES-1:0] tail_listed;
+  logic               link_behind;
+
+  // The tail stays listed unless this cycle's pop takes the last frame, so
+  // each entry works this out before the joining entry is known
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      popped[e] = (cmd_pop && cmd_entry == entry_t'(e))
+          || (reread_pop && reread_entry == entry_t'(e));
+      appended[e] = append_now && join_entry == entry_t'(e);
+      tail_listed[e] = waiting[e] > count_t'(cmd_pop && cmd_entry == entry_t'(e));
+    end
+  end
+
+  assign link_behind = tail_listed[join_entry];
+
+  // ==========================================================================
+  // Second frames after a pop
+  // ==========================================================================
+
+  // A pop moves the second frame to the head at once, and the new second
+  // frame is read through the head's link in the next cycle, when any link
+  // written by an append of the pop cycle has landed. The next pop of the
+  // same entry comes several cycles later, after a new offer.
+  logic   cmd_advance_q;
+  entry_t cmd_advance_entry_q;
+  logic   reread_advance_q;
+  entry_t reread_advance_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_advance_q    <= 1'b0;
+      reread_advance_q <= 1'b0;
+    end else begin
+      cmd_advance_q    <= cmd_pop;
+      reread_advance_q <= reread_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cmd_advance_entry_q    <= cmd_entry;
+    reread_advance_entry_q <= reread_entry;
+  end
+
+  handle_bits_t cmd_next_second;
+  handle_bits_t reread_next_second;
+
+  assign cmd_next_second    = link_q[head_q[cmd_advance_entry_q]];
+  assign reread_next_second = link_q[head_q[reread_advance_entry_q]];
 
   // ==========================================================================
   // Updates
   // ==========================================================================
 
-  // Next heads of the two lists that can pop in one cycle. Only these two
-  // links are ever followed, so each is read once rather than per entry.
-  handle_bits_t cmd_next_head;
-  handle_bits_t reread_next_head;
-  logic         cmd_next_upper;
-  logic         cmd_next_generation;
-  logic         reread_next_upper;
-  logic         reread_next_generation;
-
-  assign cmd_next_head          = link_q[head_q[cmd_entry]];
-  assign reread_next_head       = link_q[head_q[reread_entry]];
-  assign cmd_next_upper         = frame_upper_q[cmd_next_head];
-  assign cmd_next_generation    = frame_generation_q[cmd_next_head];
-  assign reread_next_upper      = frame_upper_q[reread_next_head];
-  assign reread_next_generation = frame_generation_q[reread_next_head];
-
   // Data fields need no reset
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
-      logic cmd_popped;
-      logic popped;
-      logic appended;
-      cmd_popped = cmd_pop && cmd_entry == entry_t'(e);
-      popped     = cmd_popped || (reread_pop && reread_entry == entry_t'(e));
-      appended   = append_now && join_entry == entry_t'(e);
-
       // A pop that empties the list leaves the head to the next append
-      if (popped) begin
+      if (popped[e]) begin
         if (waiting[e] == count_t'(1)) begin
           head_q[e]            <= join_handle;
           head_upper_q[e]      <= join_upper;
           head_generation_q[e] <= join_generation;
-        end else if (cmd_popped) begin
-          head_q[e]            <= cmd_next_head;
-          head_upper_q[e]      <= cmd_next_upper;
-          head_generation_q[e] <= cmd_next_generation;
         end else begin
-          head_q[e]            <= reread_next_head;
-          head_upper_q[e]      <= reread_next_upper;
-          head_generation_q[e] <= reread_next_generation;
+          head_q[e]            <= second_q[e];
+          head_upper_q[e]      <= second_upper_q[e];
+          head_generation_q[e] <= second_generation_q[e];
         end
-      end else if (appended && waiting[e] == '0) begin
+      end else if (appended[e] && waiting[e] == '0) begin
         head_q[e]            <= join_handle;
         head_upper_q[e]      <= join_upper;
         head_generation_q[e] <= join_generation;
       end
-      if (appended) begin
+
+      // An append to a list of one frame names the second frame itself,
+      // ahead of a second frame read for an earlier pop, which then only
+      // found the link of a list with one frame
+      if (appended[e] && !popped[e] && waiting[e] == count_t'(1)) begin
+        second_q[e]            <= join_handle;
+        second_upper_q[e]      <= join_upper;
+        second_generation_q[e] <= join_generation;
+      end else if (cmd_advance_q && cmd_advance_entry_q == entry_t'(e)) begin
+        second_q[e]            <= cmd_next_second;
+        second_upper_q[e]      <= frame_upper_q[cmd_next_second];
+        second_generation_q[e] <= frame_generation_q[cmd_next_second];
+      end else if (reread_advance_q && reread_advance_entry_q == entry_t'(e)) begin
+        second_q[e]            <= reread_next_second;
+        second_upper_q[e]      <= frame_upper_q[reread_next_second];
+        second_generation_q[e] <= frame_generation_q[reread_next_second];
+      end
+
+      if (appended[e]) begin
         tail_q[e] <= join_handle;
       end
     end
@@ -136,5 +185,24 @@ module vfw_miss_tracker_lists
       frame_generation_q[join_handle] <= join_generation;
     end
   end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The second frame is read a cycle after the pop, so the same list must
+  // not pop again in that cycle
+  a_pop_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cmd_advance_q && popped[cmd_advance_entry_q])
+      && !(reread_advance_q && popped[reread_advance_entry_q]))
+  else $error("tracker lists: pop of a list in the cycle after its last pop");
+
+  a_second_linked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_pop && waiting[cmd_entry] > count_t'(1) |-> second_q[cmd_entry] == link_q[head_q[cmd_entry]])
+  else $error("tracker lists: second frame of entry %0d is not the head's link", cmd_entry);
+`endif
 
 endmodule

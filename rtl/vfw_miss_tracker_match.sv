@@ -32,10 +32,11 @@ module vfw_miss_tracker_match
     input  logic                 alloc,
     input  logic [EntryBits-1:0] alloc_entry,
 
-    // Key reads of the bucket read stage, in cycles with no compare
+    // Key reads of the bucket read stage, answered in cycles whose compare
+    // reads no candidate
     input  logic                 key_read,
     input  logic [EntryBits-1:0] key_read_entry,
-    output logic                 key_read_ready,
+    output logic                 key_read_done,
     output key_t                 key_read_data
 );
 
@@ -127,17 +128,28 @@ module vfw_miss_tracker_match
   // Every entry's key is written at its allocation. A compare reads its
   // candidate in the same cycle, and the bucket read stage gets the port in
   // every cycle without a candidate, so that a flood of new keys leaves it
-  // free.
+  // free. A key read may be asked in any cycle and is told with the data
+  // whether it was answered, because the tag compare that decides it is too
+  // late for a handshake across the bucket read stage.
   logic   candidate_read;
   logic   key_ram_read;
   entry_t key_ram_raddr;
   key_t   stored_key;
+  logic   key_read_done_q;
 
   assign candidate_read = compare && candidate_found;
-  assign key_read_ready = !candidate_read;
   assign key_ram_read   = candidate_read || key_read;
   assign key_ram_raddr  = candidate_read ? candidate : key_read_entry;
   assign key_read_data  = stored_key;
+  assign key_read_done  = key_read_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_read_done_q <= 1'b0;
+    end else begin
+      key_read_done_q <= key_read && !candidate_read;
+    end
+  end
 
   vfw_ram_1r1w #(
       .WIDTH(KeyBits),
@@ -264,10 +276,6 @@ module vfw_miss_tracker_match
   a_spill_room :
   assert property (@(posedge clk) disable iff (!rst_n) alloc && collide |-> spill_room)
   else $error("tracker: entry with a shared tag allocated and no spill slot free");
-
-  a_key_read_port :
-  assert property (@(posedge clk) disable iff (!rst_n) key_read |-> key_read_ready)
-  else $error("tracker: key read in a cycle with a compare");
 
   a_key_read_live :
   assert property (@(posedge clk) disable iff (!rst_n)

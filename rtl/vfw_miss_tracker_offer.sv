@@ -5,17 +5,20 @@
 module vfw_miss_tracker_offer
   import vfw_pkg::*;
 #(
-    parameter  int unsigned ENTRIES   = 64,
-    localparam int unsigned EntryBits = TrackerBits
+    parameter  int unsigned ENTRIES    = 64,
+    parameter  int unsigned FRAME_BITS = 7,
+    localparam int unsigned EntryBits  = TrackerBits
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [ENTRIES-1:0] ready,
+    input logic [   ENTRIES-1:0] ready,
+    input logic [FRAME_BITS-1:0] head [ENTRIES],
 
-    output logic                 offer_valid,
-    output logic [EntryBits-1:0] offer_entry,
-    input  logic                 take
+    output logic                  offer_valid,
+    output logic [ EntryBits-1:0] offer_entry,
+    output logic [FRAME_BITS-1:0] offer_handle,
+    input  logic                  take
 );
 
   typedef logic [EntryBits-1:0] entry_t;
@@ -26,6 +29,9 @@ module vfw_miss_tracker_offer
   // The offer is chosen a cycle ahead, to keep the list heads off the state
   // stage's RAM addresses. Both choices, with and without a take of the
   // current offer, are made from flops, and the take only selects one.
+  // The head frame of each choice is selected with it and registered, so
+  // that the handle leaves from a flop. The head of a ready entry stays put
+  // until its pop is taken, because only that pop moves it.
 
   // Lowest set bit by a tree of pairs, so the depth grows with the log of
   // the entry count
@@ -61,9 +67,12 @@ module vfw_miss_tracker_offer
     return ahead[EntryBits] ? ahead : wrapped;
   endfunction
 
+  typedef logic [FRAME_BITS-1:0] handle_bits_t;
+
   entry_t               pop_next_q;
   entry_t               pop_entry_q;
   logic                 pop_valid_q;
+  handle_bits_t         pop_handle_q;
   entry_t               pop_after_take;
   logic   [ENTRIES-1:0] ready_rest;
   logic   [EntryBits:0] pop_hold;
@@ -90,7 +99,13 @@ module vfw_miss_tracker_offer
     end
   end
 
-  assign offer_valid = pop_valid_q;
-  assign offer_entry = pop_entry_q;
+  // Data field, which needs no reset
+  always_ff @(posedge clk) begin
+    pop_handle_q <= take ? head[entry_t'(pop_moved)] : head[entry_t'(pop_hold)];
+  end
+
+  assign offer_valid  = pop_valid_q;
+  assign offer_entry  = pop_entry_q;
+  assign offer_handle = pop_handle_q;
 
 endmodule

@@ -602,6 +602,70 @@ module vfw_sweeper_action
 
 `ifndef SYNTHESIS
 
+  // Locked key and place, apart from the action datapath
+  vfw_key_t                           locked_key_q;
+  logic           [     BankBits-1:0] locked_bank_q;
+  logic           [BucketRowBits-1:0] locked_row_q;
+  logic           [      WayBits-1:0] locked_way_q;
+  logic                               lock_granted_q;
+  logic                               reread_sent_q;
+  logic                               reread_same_q;
+  vfw_slot_t                          reread_slot;
+  vfw_slot_high_t                     reread_high;
+
+  assign reread_slot = vfw_slot_t'(op_rsp.ways[locked_way_q]);
+  assign reread_high = vfw_slot_high_t'(op_rsp.ways[locked_way_q|WayBits'(1)]);
+
+  // A re-read counts only when it was sent after the grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_key_q   <= '0;
+      locked_bank_q  <= '0;
+      locked_row_q   <= '0;
+      locked_way_q   <= '0;
+      lock_granted_q <= 1'b0;
+      reread_sent_q  <= 1'b0;
+      reread_same_q  <= 1'b0;
+    end else begin
+      if (lock_valid && lock_ready) begin
+        locked_key_q   <= lock_req.key;
+        locked_bank_q  <= lock_req.bank;
+        locked_row_q   <= lock_req.row;
+        locked_way_q   <= lock_req.way;
+        lock_granted_q <= 1'b0;
+        reread_sent_q  <= 1'b0;
+        reread_same_q  <= 1'b0;
+      end else if (release_valid && release_ready) begin
+        lock_granted_q <= 1'b0;
+        reread_sent_q  <= 1'b0;
+        reread_same_q  <= 1'b0;
+      end else begin
+        if (lock_rsp_valid && lock_rsp.result == LOCK_GRANTED) lock_granted_q <= 1'b1;
+        if (op_fire && op_req.op == BANK_READ && op_req.tag[SweepTagAction] && lock_granted_q) begin
+          reread_sent_q <= 1'b1;
+          reread_same_q <= 1'b0;
+        end
+        if (action_rsp && op_rsp.op == BANK_READ && reread_sent_q) begin
+          reread_same_q <= op_rsp.bank == locked_bank_q && op_rsp.row == locked_row_q
+              && reread_slot.valid && !reread_slot.second_half
+              && slot_key(reread_slot, reread_high) == locked_key_q;
+        end
+      end
+    end
+  end
+
+  // A write or delete lands only on the locked way, after a re-read under the
+  // lock found the locked key there, and a write keeps that key
+  a_write_locked_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_fire && op_req.op != BANK_READ |-> lock_granted_q && reread_same_q
+      && op_req.bank == locked_bank_q && op_req.row == locked_row_q
+      && op_req.way == locked_way_q
+      && (op_req.op != BANK_WRITE || slot_key(
+      vfw_slot_t'(op_req.data[0]), vfw_slot_high_t'(op_req.data[1])
+  ) == locked_key_q))
+  else $error("write or delete of a way other than the locked key's");
+
   a_op_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid && !op_ready |=> op_valid && $stable(
