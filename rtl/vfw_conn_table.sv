@@ -86,6 +86,11 @@ module vfw_conn_table
   // for its delete event, and then clears the bucket.
   localparam int unsigned IndexBits = BankBits + RowBits;
 
+  // Buckets read ahead of the one handed out. Consecutive buckets lie in
+  // consecutive banks, and each bank's read data holds its bucket until the
+  // walk reads that bank again, so the window must stay below the bank count.
+  localparam int unsigned FlushWindow = 4;
+
   typedef logic [IndexBits-1:0] index_t;
 
   logic   [  Banks-1:0][Ways-1:0][SlotBits-1:0] bank_rdata;
@@ -98,38 +103,44 @@ module vfw_conn_table
   logic                                         insert_busy;
   logic                                         insert_fire;
   logic                                         flush_walk_q;
-  logic                                         flush_primed_q;
-  logic                                         flush_fresh_q;
-  index_t                                       flush_index_q;
-  logic   [   Ways-1:0]                         flush_mask_q;
+  index_t                                       flush_read_index_q;
+  logic                                         flush_reads_done_q;
+  index_t                                       flush_head_q;
+  logic   [  Banks-1:0]                         flush_fetched_q;
+  logic   [  Banks-1:0]                         flush_loaded_q;
+  logic   [  Banks-1:0][Ways-1:0]               flush_first_q;
+  logic                                         flush_read;
+  bank_t                                        flush_read_bank;
+  row_t                                         flush_read_row;
+  bank_t                                        flush_bank;
+  row_t                                         flush_row;
   logic   [   Ways-1:0]                         flush_left;
   logic   [   Ways-1:0]                         flush_rest;
   logic   [WayBits-1:0]                         flush_way;
+  logic                                         flush_hand;
   logic                                         flush_bucket_done;
-  logic                                         flush_read;
-  index_t                                       flush_read_index;
-  bank_t                                        flush_bank;
-  row_t                                         flush_row;
+  logic                                         flush_valid_q;
+  logic   [        1:0][SlotBits-1:0]           flush_ways_q;
 
-  assign open = !walking_q && !flush_pending_q && !flush_walk_q;
+  // The last delete event leaves a cycle after the walk, so the table stays
+  // closed for it
+  assign open = !walking_q && !flush_pending_q && !flush_walk_q && !flush_valid_q;
   assign ready = open;
   assign walk_start = (flush || flush_pending_q) && !walking_q && !flush_walk_q && !insert_busy
       && !insert_fire;
 
-  assign flush_bank = flush_index_q[BankBits-1:0];
-  assign flush_row = row_t'(flush_index_q >> BankBits);
+  // Read ahead
+  assign flush_read = flush_walk_q && !flush_reads_done_q
+      && (32'(index_t'(flush_read_index_q - flush_head_q)) < FlushWindow);
+  assign flush_read_bank = flush_read_index_q[BankBits-1:0];
+  assign flush_read_row = row_t'(flush_read_index_q >> BankBits);
 
-  // First ways of the bucket in hand, lowest first
+  // Bucket handed out, from the registered first ways of its bank
+  assign flush_bank = flush_head_q[BankBits-1:0];
+  assign flush_row = row_t'(flush_head_q >> BankBits);
+
   always_comb begin
-    logic [Ways-1:0] first;
-    for (int w = 0; w < Ways; w++) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      vfw_slot_t way_slot;
-      /* verilator lint_on UNUSEDSIGNAL */
-      way_slot = vfw_slot_t'(bank_rdata[flush_bank][w]);
-      first[w] = way_slot.valid && !way_slot.second_half;
-    end
-    flush_left = flush_fresh_q ? first : flush_mask_q;
+    flush_left = flush_first_q[flush_bank];
     flush_way  = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
       if (flush_left[w]) flush_way = WayBits'(w);
@@ -138,23 +149,22 @@ module vfw_conn_table
     flush_rest[flush_way] = 1'b0;
   end
 
-  assign flush_bucket_done = flush_walk_q && flush_primed_q && flush_rest == '0;
-  assign flush_read        = flush_walk_q && (!flush_primed_q || flush_bucket_done)
-      && !(flush_primed_q && flush_index_q == index_t'(CFG.buckets - 1));
-  assign flush_read_index = flush_primed_q ? flush_index_q + 1'b1 : flush_index_q;
-  assign flush_valid = flush_walk_q && flush_primed_q && flush_left != '0;
-  assign flush_ways[0] = bank_rdata[flush_bank][flush_way];
-  assign flush_ways[1] = bank_rdata[flush_bank][flush_way|WayBits'(1)];
+  assign flush_hand = flush_walk_q && flush_loaded_q[flush_bank] && (flush_left != '0);
+  assign flush_bucket_done = flush_walk_q && flush_loaded_q[flush_bank] && (flush_rest == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walking_q       <= 1'b1;
-      walk_row_q      <= '0;
-      flush_pending_q <= 1'b0;
-      flush_walk_q    <= 1'b0;
-      flush_primed_q  <= 1'b0;
-      flush_fresh_q   <= 1'b0;
-      flush_index_q   <= '0;
+      walking_q          <= 1'b1;
+      walk_row_q         <= '0;
+      flush_pending_q    <= 1'b0;
+      flush_walk_q       <= 1'b0;
+      flush_read_index_q <= '0;
+      flush_reads_done_q <= 1'b0;
+      flush_head_q       <= '0;
+      flush_fetched_q    <= '0;
+      flush_loaded_q     <= '0;
+      flush_first_q      <= '0;
+      flush_valid_q      <= 1'b0;
     end else begin
       if (walking_q) begin
         walk_row_q <= walk_row_q + 1'b1;
@@ -163,31 +173,65 @@ module vfw_conn_table
         end
       end
       flush_pending_q <= (flush || flush_pending_q) && !walk_start;
+      flush_valid_q   <= flush_hand;
 
       if (walk_start) begin
-        flush_walk_q   <= 1'b1;
-        flush_primed_q <= 1'b0;
-        flush_index_q  <= '0;
+        flush_walk_q       <= 1'b1;
+        flush_read_index_q <= '0;
+        flush_reads_done_q <= 1'b0;
+        flush_head_q       <= '0;
+        flush_fetched_q    <= '0;
+        flush_loaded_q     <= '0;
       end else if (flush_walk_q) begin
-        flush_fresh_q <= flush_read;
-        if (!flush_primed_q) begin
-          flush_primed_q <= 1'b1;
-        end else if (flush_bucket_done) begin
-          if (flush_index_q == index_t'(CFG.buckets - 1)) begin
+        if (flush_read) begin
+          flush_read_index_q <= flush_read_index_q + 1'b1;
+          if (flush_read_index_q == index_t'(CFG.buckets - 1)) begin
+            flush_reads_done_q <= 1'b1;
+          end
+        end
+
+        // First ways of each bucket, taken from its own bank with no select
+        // ahead of the register
+        for (int b = 0; b < Banks; b++) begin
+          flush_fetched_q[b] <= flush_read && (flush_read_bank == bank_t'(b));
+          if (flush_fetched_q[b]) begin
+            flush_loaded_q[b] <= 1'b1;
+            for (int w = 0; w < Ways; w++) begin
+              /* verilator lint_off UNUSEDSIGNAL */
+              vfw_slot_t way_slot;
+              /* verilator lint_on UNUSEDSIGNAL */
+              way_slot = vfw_slot_t'(bank_rdata[b][w]);
+              flush_first_q[b][w] <= way_slot.valid && !way_slot.second_half;
+            end
+          end
+        end
+
+        if (flush_hand) begin
+          flush_first_q[flush_bank][flush_way] <= 1'b0;
+        end
+        if (flush_bucket_done) begin
+          flush_loaded_q[flush_bank] <= 1'b0;
+          if (flush_head_q == index_t'(CFG.buckets - 1)) begin
             flush_walk_q <= 1'b0;
           end else begin
-            flush_index_q <= flush_index_q + 1'b1;
+            flush_head_q <= flush_head_q + 1'b1;
           end
         end
       end
     end
   end
 
+  // Delete events from registers, since the banks' read data reach this
+  // select from across the whole table
   always_ff @(posedge clk) begin
-    if (flush_walk_q && flush_primed_q) begin
-      flush_mask_q <= flush_rest;
+    if (flush_hand) begin
+      flush_ways_q[0] <= bank_rdata[flush_bank][flush_way];
+      flush_ways_q[1] <= bank_rdata[flush_bank][flush_way|WayBits'(1)];
     end
   end
+
+  assign flush_valid = flush_valid_q;
+  assign flush_ways  = flush_ways_q;
 
   // ==========================================================================
   // Insert pipeline
@@ -436,9 +480,9 @@ module vfw_conn_table
         bank_enable[b] = '1;
         bank_write[b]  = 1'b1;
         bank_row[b]    = flush_row;
-      end else if (flush_read && flush_read_index[BankBits-1:0] == bank_t'(b)) begin
+      end else if (flush_read && flush_read_bank == bank_t'(b)) begin
         bank_enable[b] = '1;
-        bank_row[b]    = row_t'(flush_read_index >> BankBits);
+        bank_row[b]    = flush_read_row;
       end else if (write_busy[b]) begin
         bank_enable[b] = write_enable;
         bank_write[b]  = 1'b1;
@@ -641,7 +685,29 @@ module vfw_conn_table
     else $error("promotion needs at least one cycle of waiting");
     assert (Rows * Banks == CFG.buckets && Rows == (1 << RowBits) && Rows <= (1 << BucketRowBits))
     else $error("buckets must be eight banks of a power-of-two row count");
+    assert (FlushWindow >= 1 && FlushWindow < Banks)
+    else $error("flush window must be below the bank count");
   end
+
+  // Flush walk
+  a_flush_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_walk_q |-> 32'(index_t'(flush_read_index_q - flush_head_q)) <= FlushWindow)
+  else $error("flush walk read past its window");
+
+  a_flush_read_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_read |-> !flush_loaded_q[flush_read_bank] && !flush_fetched_q[flush_read_bank])
+  else $error("flush walk read a bank that still holds a bucket");
+
+  a_flush_capture_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(flush_hand && flush_fetched_q[flush_bank]))
+  else $error("flush walk handed out a bucket while loading its bank");
+
+  a_flush_events_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> !open)
+  else $error("flush event while the table is open");
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank_check
     a_one_op_per_bank :

@@ -975,6 +975,7 @@ module tb_conn_table;
         @(negedge clk);
         #0.1;
       end
+      flush_events = 0;
       flush = 1'b1;
       @(negedge clk);
       #0.1;
@@ -982,6 +983,11 @@ module tb_conn_table;
       model.clear();
       measure_walk("flush", FlushMin, FlushMax);
       wait_idle("flush");
+      // The walk starts once the insert is written, so it deletes that one
+      // connection with an event
+      if (flush_events != 1) begin
+        fail($sformatf("flush: %0d flush events for the insert taken before it", flush_events));
+      end
       sweep("flush");
     end
     if (results[INSERT_WRITTEN] != 8) fail("flush: inserts before the flush were not written");

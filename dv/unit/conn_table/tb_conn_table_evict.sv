@@ -15,7 +15,10 @@ module tb_conn_table_evict;
   localparam int unsigned OpenInserts = 4;
   localparam int unsigned TableDelay = 5;
   localparam int unsigned LateLimit = 16;
+  localparam int unsigned RetryLimit = 40;
+  localparam int unsigned AnswerLimit = 200;
   localparam int unsigned Watchdog = 400_000;
+  localparam int unsigned ErrorLimit = 20;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -130,6 +133,9 @@ module tb_conn_table_evict;
   logic                                    sweep_evicted;
 
   logic                                    in_taken;
+  logic                                    retry_offered;
+  int unsigned                             retry_hold;
+  int unsigned                             accepted_at     [int unsigned];
   int unsigned                             accepted;
   int unsigned                             finished;
   int unsigned                             errors;
@@ -137,6 +143,10 @@ module tb_conn_table_evict;
   int unsigned                             refused_open;
   int unsigned                             late_written;
   int unsigned                             late_full;
+  int unsigned                             retries_due;
+  int unsigned                             retries_sent;
+  int unsigned                             retries_held;
+  int unsigned                             retries_behind;
   int unsigned                             next_tag;
 
   function automatic void fail(string message);
@@ -172,6 +182,12 @@ module tb_conn_table_evict;
     refused_open     = 0;
     late_written     = 0;
     late_full        = 0;
+    retries_due      = 0;
+    retries_sent     = 0;
+    retries_held     = 0;
+    retries_behind   = 0;
+    retry_offered    = 1'b0;
+    retry_hold       = 0;
     next_tag         = 0;
     // Inputs change at the falling edge and outputs are checked before the
     // rising one
@@ -198,7 +214,13 @@ module tb_conn_table_evict;
         in_req.data       = {2{SlotBits'($urandom)}};
         next_tag++;
       end
+      // Random backpressure, and in half the evictions the port is held
+      // for one to three cycles from the cycle that the retry is due
       table_ready = $urandom_range(4) != 0;
+      if (retry_hold != 0) begin
+        table_ready = 1'b0;
+        retry_hold--;
+      end
       evict_ready = $urandom_range(2) != 0;
       table_rsp_valid = pending.size() != 0 && pending[0].due == cycle;
       if (table_rsp_valid) begin
@@ -256,6 +278,7 @@ module tb_conn_table_evict;
           evictions++;
         end else begin
           finished++;
+          void'(accepted_at.delete(int'(table_rsp.tag)));
         end
       end else if (late_expected) begin
         logic written;
@@ -277,11 +300,31 @@ module tb_conn_table_evict;
         else late_full++;
         open_state = OPEN_NONE;
         finished++;
+        void'(accepted_at.delete(int'(open_rsp.tag)));
       end else if (out_valid) begin
         fail("answer with no insert answered");
       end
       if (open_state == OPEN_REFUSED && cycle - open_since > LateLimit)
         fail("refused eviction not answered");
+      if (open_state == OPEN_RETRY && cycle - open_since > RetryLimit) begin
+        fail("retry of the evicting insert not sent");
+        open_since = cycle;
+      end
+      foreach (accepted_at[tag]) begin
+        if (cycle - accepted_at[tag] > AnswerLimit) begin
+          fail($sformatf("insert %0d not answered in %0d cycles", tag, AnswerLimit));
+          accepted_at[tag] = cycle;
+        end
+      end
+
+      // A retry once offered stays at the port until the table takes it
+      if (retry_offered && !(table_valid && table_retry))
+        fail("retry withdrawn before the table took it");
+      if (table_valid && table_retry && open_state != OPEN_RETRY)
+        fail("retry offered with no eviction done");
+      if (open_state == OPEN_RETRY && table_valid && !table_retry) retries_behind++;
+      if (table_valid && table_retry && !table_ready) retries_held++;
+      retry_offered = table_valid && table_retry && !table_ready;
 
       // Eviction request and the sweeper's answer
       if (evict_valid && evict_ready) begin
@@ -298,6 +341,10 @@ module tb_conn_table_evict;
       if (evict_rsp_valid) begin
         open_state = sweep_evicted ? OPEN_RETRY : OPEN_REFUSED;
         open_since = cycle;
+        if (sweep_evicted) begin
+          retries_due++;
+          if ($urandom_range(1) != 0) retry_hold = 1 + $urandom_range(2);
+        end
       end
 
       // Table port
@@ -314,6 +361,7 @@ module tb_conn_table_evict;
             fail("retry does not repeat the evicting insert");
           open_state = OPEN_RETRY_WAIT;
           entry.slot = table_slot;
+          retries_sent++;
         end else begin
           if (!in_valid || !in_ready || table_req != in_req)
             fail("table took an insert that the caller did not give");
@@ -323,6 +371,8 @@ module tb_conn_table_evict;
           entry.slot = next_slot;
           next_slot++;
           accepted++;
+          if (accepted_at.exists(int'(in_req.tag))) fail("tag of an open insert given again");
+          accepted_at[int'(in_req.tag)] = cycle;
         end
         entry.req = table_retry ? table_req : in_req;
         entry.rsp = table_answer(entry.req, table_retry);
@@ -336,13 +386,23 @@ module tb_conn_table_evict;
         fail($sformatf("watchdog, reference %s, unit %s", open_state.name(), u_dut.state_q.name()));
         break;
       end
+      if (errors >= ErrorLimit) begin
+        $display("stopped after %0d errors", errors);
+        break;
+      end
     end
 
     $display("EVICT: %0d inserts, %0d evictions, %0d refused while one was open", finished,
              evictions, refused_open);
     $display("EVICT: late answers %0d written, %0d refused, in %0d cycles", late_written,
              late_full, cycle);
-    if (evictions == 0 || refused_open == 0 || late_written == 0 || late_full == 0)
+    $display("EVICT: retries %0d due, %0d sent, %0d cycles held at the port, %0d behind an insert",
+             retries_due, retries_sent, retries_held, retries_behind);
+    if (retries_sent != retries_due)
+      fail($sformatf("%0d retries sent for %0d evictions done", retries_sent, retries_due));
+    if (accepted_at.size() != 0) fail($sformatf("%0d inserts never answered", accepted_at.size()));
+    if (evictions == 0 || refused_open == 0 || late_written == 0 || late_full == 0
+        || retries_held == 0 || retries_behind == 0)
       fail("a case of the sequencer was never reached");
     $display("%0d passed, %0d failed", errors == 0 ? 1 : 0, errors == 0 ? 0 : 1);
     if (errors == 0) $display("PASS: test-conn_table-evict");
