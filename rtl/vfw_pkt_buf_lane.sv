@@ -175,8 +175,10 @@ module vfw_pkt_buf_lane
   logic                     discard_end;
   logic                     close_done;
 
+  logic lane_valid_q;
+
   assign discard = act_valid_q && act_cmd_q.discard && !closing_q;
-  assign output_empty = (out_count_q == '0) && !stage_valid_q;
+  assign output_empty = (out_count_q == '0) && !stage_valid_q && !lane_valid_q;
 
   // Pages held are those of the beats written, from the start slot on
   assign pages_total = (rec_q.written == '0) ? '0
@@ -366,7 +368,6 @@ module vfw_pkt_buf_lane
     out_push.data = stage_zero_q ? '0 : bank_data;
   end
 
-  assign out_pop    = lane_valid && lane_ready;
   assign head_free  = !head_valid_q || out_pop;
   assign out_read   = head_free && (out_stored_q != '0);
   assign out_bypass = head_free && (out_stored_q == '0) && stage_valid_q;
@@ -417,21 +418,55 @@ module vfw_pkt_buf_lane
     end
   end
 
-  assign lane_valid = head_valid_q;
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+
+  // The beat leaves from a register, because the store's read data and the
+  // byte enable expansion left no margin at the port. The register is not
+  // counted in out_count_q, so it adds one entry to those that cover a
+  // restart, and every beat reaches the port one cycle later.
+  lane_beat_t head_beat;
+  lane_beat_t lane_beat_q;
+  logic       lane_end_q;
+  logic       lane_pop;
+
+  assign lane_pop = lane_valid_q && lane_ready;
+  assign out_pop  = head_valid_q && (!lane_valid_q || lane_ready);
 
   always_comb begin
-    lane_beat = '0;
-    lane_beat.beat.data = out_head.data;
-    lane_beat.beat.keep      = (out_head.keep_bytes == '0) ? '1
+    head_beat = '0;
+    head_beat.beat.data = out_head.data;
+    head_beat.beat.keep      = (out_head.keep_bytes == '0) ? '1
         : KeepBits'((32'd1 << out_head.keep_bytes) - 32'd1);
-    lane_beat.beat.last = out_head.last;
-    lane_beat.beat.error = out_head.error;
-    lane_beat.to_tx = out_head.to_tx;
-    lane_beat.to_host = out_head.to_host;
-    lane_beat.first = out_head.first;
-    lane_beat.truncated = out_head.truncated;
-    lane_beat.index = out_head.index;
+    head_beat.beat.last = out_head.last;
+    head_beat.beat.error = out_head.error;
+    head_beat.to_tx = out_head.to_tx;
+    head_beat.to_host = out_head.to_host;
+    head_beat.first = out_head.first;
+    head_beat.truncated = out_head.truncated;
+    head_beat.index = out_head.index;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_q <= 1'b0;
+    end else if (out_pop) begin
+      lane_valid_q <= 1'b1;
+    end else if (lane_pop) begin
+      lane_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_pop) begin
+      lane_beat_q <= head_beat;
+      lane_end_q  <= out_head.frame_end;
+    end
+  end
+
+  assign lane_valid = lane_valid_q;
+  assign lane_beat  = lane_beat_q;
 
   // ==========================================================================
   // Done
@@ -440,9 +475,9 @@ module vfw_pkt_buf_lane
   always_comb begin
     done_valid = 1'b0;
     done_index = act_cmd_q.index;
-    if (out_pop && out_head.frame_end) begin
+    if (lane_pop && lane_end_q) begin
       done_valid = 1'b1;
-      done_index = out_head.index;
+      done_index = lane_beat_q.index;
     end else if (close_done) begin
       done_valid = 1'b1;
     end
@@ -477,7 +512,7 @@ module vfw_pkt_buf_lane
 
   a_one_done_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !((out_pop && out_head.frame_end) && close_done))
+      !((lane_pop && lane_end_q) && close_done))
   else $error("two frames done in one cycle");
 
   a_truncate_at_page_edge :
