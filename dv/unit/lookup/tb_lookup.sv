@@ -15,7 +15,7 @@ module tb_lookup
   import tb_tcp_pkg::*;
   import tb_lookup_pkg::*;
 #(
-    parameter vfw_cfg_t CFG  = VfwCfgFull,
+    parameter vfw_cfg_t CFG  = VfwCfgDefault,
     parameter string    NAME = "lookup"
 );
 
@@ -27,6 +27,8 @@ module tb_lookup
   localparam int unsigned StatefulZone = 0;
   localparam int unsigned StatelessZone = 1;
   localparam int unsigned BypassZone   = 2;
+  localparam int unsigned MissCap      = 24;
+  localparam int unsigned KeepFree     = 16;
   // verilog_format: on
 
   // ==========================================================================
@@ -74,7 +76,7 @@ module tb_lookup
       .zone_cfg         (zone_cfg),
       .fail_open        (fail_open),
       .table_ready      (table_ready && lookup_path_open),
-      .generation       (1'b0),
+      .generation       (generation_in_force),
       .lookup_valid     (lookup_valid),
       .lookup_desc      (lookup_desc),
       .lookup_generation(lookup_generation),
@@ -126,7 +128,7 @@ module tb_lookup
   vfw_event_t                                           event_out;
   logic                                                 tracker_empty;
 
-  // Sweeper lock port, driven by the shared tag phase only
+  // Sweeper ports, driven by the shared tag and walk phases
   logic                                                 lock_valid;
   logic                                                 lock_ready;
   vfw_lock_req_t                                        lock_req;
@@ -135,6 +137,16 @@ module tb_lookup
   logic                                                 release_valid;
   logic                                                 release_ready;
   logic                 [TrackerBits-1:0]               release_entry;
+  logic                                                 release_revalidated;
+  logic                                                 sweep_op_valid;
+  logic                                                 sweep_op_ready;
+  vfw_bank_req_t                                        sweep_op_req;
+  logic                                                 sweep_op_rsp_valid;
+  logic                                                 attach_valid;
+  logic                                                 attach_ready;
+  vfw_attach_cmd_t                                      attach;
+  logic                                                 attach_doomed;
+  logic                                                 generation_in_force;
   logic            [$clog2(CFG.buckets * Ways):0]       occupancy;
   logic            [                   Zones-1:0][15:0] token_rate;
   logic            [                   Zones-1:0][15:0] token_burst;
@@ -149,7 +161,7 @@ module tb_lookup
       .in_generation   (lookup_generation),
       .in_zone         (lookup_zone),
       .hash_key        (hash_key),
-      .miss_cap        (6'd24),
+      .miss_cap        (6'(MissCap)),
       .fail_open       (fail_open),
       .flush           (flush_request),
       .table_flush     (table_flush),
@@ -193,15 +205,15 @@ module tb_lookup
       .sweep_release_valid      (release_valid),
       .sweep_release_ready      (release_ready),
       .sweep_release_entry      (release_entry),
-      .sweep_release_revalidated(1'b0),
-      .sweep_op_valid           (1'b0),
-      .sweep_op_ready           (),
-      .sweep_op_req             ('0),
-      .sweep_op_rsp_valid       (),
-      .sweep_attach_valid       (1'b0),
-      .sweep_attach_ready       (),
-      .sweep_attach             ('0),
-      .sweep_attach_doomed      (),
+      .sweep_release_revalidated(release_revalidated),
+      .sweep_op_valid           (sweep_op_valid),
+      .sweep_op_ready           (sweep_op_ready),
+      .sweep_op_req             (sweep_op_req),
+      .sweep_op_rsp_valid       (sweep_op_rsp_valid),
+      .sweep_attach_valid       (attach_valid),
+      .sweep_attach_ready       (attach_ready),
+      .sweep_attach             (attach),
+      .sweep_attach_doomed      (attach_doomed),
       .sweep_acl_valid          (1'b0),
       .sweep_acl_ready          (),
       .sweep_acl_req            ('0),
@@ -296,6 +308,11 @@ module tb_lookup
   int unsigned    decided_count;
   int unsigned    sent_count;
   int unsigned    busy_count;
+  int unsigned    busy_hit_count;
+  int unsigned    full_count;
+  int unsigned    full_ways_min;
+  int unsigned    full_occupancy;
+  int unsigned    inflight         [Ports];
   int unsigned    admission_count;
   int unsigned    created_events;
   int unsigned    deny_events;
@@ -306,11 +323,14 @@ module tb_lookup
   int unsigned    deferred;
   int unsigned    reopened_by_read;
   int unsigned    deletes;
+  int unsigned    provisional_deletes;
   int unsigned    flushed_count;
   int unsigned    spilled_count;
   bit             spill_full_refused;
   vfw_lock_result_e lock_answers[$];
   bit             hold_sends;
+  acl_rule        rule_set[$];
+  acl_rule        tcp_upper_rule;
 
   function automatic void check(bit condition, string what);
     if (condition) begin
@@ -426,6 +446,20 @@ module tb_lookup
     end
   end
 
+  // Frames in flight beside each undecided frame
+  always @(posedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      for (int h = 0; h < 64; h++) begin
+        if (handle_used[p][h] && !by_handle[p][h].decided) begin
+          if (inflight[p] - 1 > by_handle[p][h].peak_port_inflight)
+            by_handle[p][h].peak_port_inflight = inflight[p] - 1;
+          if (inflight[0] + inflight[1] - 1 > by_handle[p][h].peak_inflight)
+            by_handle[p][h].peak_inflight = inflight[0] + inflight[1] - 1;
+        end
+      end
+    end
+  end
+
   // Outcome against the model. A miss may be refused for want of a tracker
   // entry, and such a frame leaves no connection behind.
   function automatic void judge(tb_frame f);
@@ -443,6 +477,41 @@ module tb_lookup
       busy_count++;
       check(got.source == SRC_FAIL_MODE, "classifier_busy without the fail-mode source");
       return;
+    end
+
+    // A frame of a connection may find no tracker entry only while its port
+    // holds MISS_CAP entries or no entry is free. Residency is not modelled,
+    // so every hit is taken as one that needs an entry. Idle entries stay
+    // only while KeepFree entries are free, so a full tracker holds at least
+    // KeepFree entries of frames in flight.
+    if (f.hit && got.reason == DROP_CLASSIFIER_BUSY && got.action == ACT_DROP
+        && (f.peak_port_inflight >= MissCap || f.peak_inflight >= KeepFree)) begin
+      busy_count++;
+      busy_hit_count++;
+      check(got.source == SRC_FAIL_MODE, "classifier_busy without the fail-mode source");
+      return;
+    end
+
+    // An insert may be refused once enough ways are in use to fill its two
+    // buckets. The refusal keeps the ACL's rule.
+    if (f.inserts && got.reason == DROP_TABLE_FULL && got.action == ACT_DROP
+        && want.action != ACT_DROP) begin
+      int unsigned ways;
+      ways = model.ways_used();
+      if (f.entries_at_decide > ways) ways = f.entries_at_decide;
+      if (ways >= tb_lookup_model::full_ways(f.desc.ipv6)) begin
+        full_count++;
+        if (ways < full_ways_min) begin
+          full_ways_min = ways;
+          full_occupancy = occupancy;
+        end
+        check(got.source == want.source && got.zone == want.zone
+                && got.rule_valid == want.rule_valid && (!want.rule_valid || got.rule == want.rule)
+                && got.generation == want.generation && !got.mirror,
+              $sformatf("frame %0d refused as table_full: got %s, expected the decision of %s",
+                        f.id, show(got), show(want)));
+        return;
+      end
     end
     if (got.reason == DROP_ADMISSION) admission_count++;
     check(
@@ -473,6 +542,7 @@ module tb_lookup
     if (!(f.decided && f.eof_sent)) return;
     if (!f.committed) model.commit(f);
     handle_used[f.desc.handle.port][f.desc.handle.index] = 0;
+    inflight[f.desc.handle.port]--;
     if (f.flow >= 0) begin
       flow_busy[f.flow]     = 0;
       flow_ready_at[f.flow] = cycle + FlowGuard;
@@ -503,7 +573,10 @@ module tb_lookup
     f.id = next_id++;
     f.desc.handle = '{port: 1'(port), index: WindowBits'(h)};
     handle_used[port][h] = 1;
+    inflight[port]++;
     by_handle[port][h] = f;
+    f.peak_port_inflight = 0;
+    f.peak_inflight = 0;
     f.first_cycle = cycle;
     f.desc_cycle = cycle + ParseDelay;
     f.eof_cycle = cycle + f.beats - 1;
@@ -662,9 +735,15 @@ module tb_lookup
     set.push_back(rule_for(StatefulZone, ProtoIcmp, 0, 65535, ACT_FORWARD, 0));
     r = rule_for(StatefulZone, ProtoTcp, 1061, 1100, ACT_FORWARD, 0);
     set.push_back(r);
+    tcp_upper_rule = r;
+    rule_set = set;
     loader.init_tables();
     void'(loader.fresh_build(1'b0, set, slot_of));
     foreach (slot_of[k]) model.rules[slot_of[k]] = set[k];
+    send_commands();
+  endtask
+
+  task automatic send_commands();
     while (loader.commands.size() != 0) begin
       cmd_valid <= 1'b1;
       cmd       <= loader.commands[0];
@@ -1308,11 +1387,483 @@ module tb_lookup
     check(lookup_path_open && table_ready, "flush did not end");
     check(occupancy == 0, "table not empty after the flush");
     model.conns.delete();
+    model.stateless_entries.delete();
     flushes++;
     hold_sends = 0;
   endtask
 
   int unsigned flushes;
+
+  // ==========================================================================
+  // Commit walk
+  // ==========================================================================
+
+  // The testbench takes the sweeper's part here. It locks a key, reads,
+  // rewrites or deletes the slot through the sweeper's table port, gives an
+  // attached entry its order and releases its lock, in the order the
+  // sweeper does.
+  typedef struct {
+    vfw_key_t                 key;
+    int unsigned              entry;
+    logic [BankBits-1:0]      bank;
+    logic [BucketRowBits-1:0] row;
+    logic [WayBits-1:0]       way;
+    vfw_desc_t                first;  // originator direction
+  } walk_conn_t;
+
+  vfw_key_t                 matched_key  [Ports][64];
+  int unsigned              matched_entry[Ports][64];
+  int unsigned              reread_count;
+  int unsigned              doomed_orders;
+  bit                       watch_on;
+  logic [BankBits-1:0]      watch_bank;
+  logic [BucketRowBits-1:0] watch_row;
+  logic [WayBits-1:0]       watch_way;
+  int unsigned              watch_deletes;
+  int unsigned              watch_late_writes;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_lookup.match_valid) begin
+        matched_key[u_lookup.match_req.handle.port][u_lookup.match_req.handle.index] =
+            u_lookup.match_req.key;
+        matched_entry[u_lookup.match_req.handle.port][u_lookup.match_req.handle.index] =
+            u_lookup.match_entry;
+      end
+      if (u_lookup.reread_valid) reread_count++;
+      if (attach_valid && attach_ready && attach_doomed) doomed_orders++;
+
+      // Deletes of the watched slot, and writes after them
+      if (watch_on && op_valid && op_ready && op_req.bank == watch_bank && op_req.row == watch_row
+          && op_req.way == watch_way) begin
+        if (op_req.op == BANK_DELETE) watch_deletes++;
+        if (op_req.op == BANK_WRITE && watch_deletes != 0) watch_late_writes++;
+      end
+    end
+  end
+
+  // Sweeper port handshakes, driven and sampled at the falling edge
+  task automatic sweep_lock(vfw_key_t key, bit walk, output vfw_lock_rsp_t answer);
+    int unsigned waited;
+    @(negedge clk);
+    lock_req      = '0;
+    lock_req.key  = key;
+    lock_req.walk = walk;
+    lock_valid    = 1'b1;
+    while (!lock_ready) @(negedge clk);
+    @(negedge clk);
+    lock_valid = 1'b0;
+    waited     = 0;
+    while (!lock_rsp_valid && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(lock_rsp_valid, "walk phase lock request not answered");
+    answer = lock_rsp;
+  endtask
+
+  task automatic sweep_release(int unsigned entry, bit revalidated);
+    @(negedge clk);
+    release_valid       = 1'b1;
+    release_entry       = TrackerBits'(entry);
+    release_revalidated = revalidated;
+    while (!release_ready) @(negedge clk);
+    @(negedge clk);
+    release_valid       = 1'b0;
+    release_revalidated = 1'b0;
+  endtask
+
+  task automatic sweep_table(vfw_bank_op_e op, walk_conn_t c, vfw_slot_t data,
+                             output vfw_slot_t slot);
+    int unsigned waited;
+    @(negedge clk);
+    sweep_op_req         = '0;
+    sweep_op_req.op      = op;
+    sweep_op_req.bank    = c.bank;
+    sweep_op_req.row     = c.row;
+    sweep_op_req.way     = c.way;
+    sweep_op_req.data[0] = SlotBits'(data);
+    sweep_op_req.tag     = BankTagBits'(1 << SweepTagAction);
+    sweep_op_valid       = 1'b1;
+    while (!sweep_op_ready) @(negedge clk);
+    @(negedge clk);
+    sweep_op_valid = 1'b0;
+    waited         = 0;
+    while (!sweep_op_rsp_valid && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(sweep_op_rsp_valid, "sweeper table operation not answered");
+    slot = vfw_slot_t'(op_rsp.ways[c.way]);
+  endtask
+
+  // An order to an attached entry, and whether the entry was in the ACL
+  // when the state stage took it
+  task automatic sweep_order(vfw_attach_cmd_t order, output bit in_acl);
+    @(negedge clk);
+    attach       = order;
+    attach_valid = 1'b1;
+    while (!attach_ready) @(negedge clk);
+    in_acl = u_lookup.u_tracker.phase_q[order.entry] == PHASE_ACL;
+    @(negedge clk);
+    attach_valid = 1'b0;
+  endtask
+
+  task automatic wait_waiting(int unsigned entry, int unsigned count, string what);
+    int unsigned waited;
+    waited = 0;
+    while (32'(u_lookup.u_tracker.waiting_q[entry]) != count && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 2000, $sformatf("%s: %0d frames never waited on the lock", what, count));
+  endtask
+
+  // Frames sent one at a time, each expected from the model in turn. The
+  // connection is named by the tracker entry and slot its last frame left.
+  task automatic open_connection(tb_frame group[$], output walk_conn_t c);
+    tb_frame last;
+    int      e;
+    foreach (group[k]) begin
+      tb_frame one[$];
+      one = '{group[k]};
+      expect_in_order(one);
+      send_group(one, '{k % 2}, '{0});
+    end
+    last    = group[group.size()-1];
+    e       = matched_entry[last.desc.handle.port][last.desc.handle.index];
+    c.key   = matched_key[last.desc.handle.port][last.desc.handle.index];
+    c.entry = e;
+    c.bank  = u_lookup.u_tracker.bank_q[e];
+    c.row   = u_lookup.u_tracker.row_q[e];
+    c.way   = u_lookup.u_tracker.way_q[e];
+    c.first = group[0].desc;
+    check(u_lookup.u_tracker.phase_q[e] == PHASE_RESIDENT, $sformatf(
+          "connection of %0h not resident in the tracker", group[0].desc.src_addr[31:0]));
+  endtask
+
+  // The walk's slot read under the key, checked against the entry's place
+  task automatic walk_read(walk_conn_t c, string what, output vfw_slot_t slot);
+    vfw_slot_t none;
+    none = '0;
+    sweep_table(BANK_READ, c, none, slot);
+    check(slot.valid && slot_key(slot, '0) == c.key, $sformatf(
+          "%s: connection not found in the slot its entry names", what));
+  endtask
+
+  // An aging lock that takes over the idle entry and releases it at once,
+  // so that the connection stays in the table only
+  task automatic leave_tracker(walk_conn_t c, string what);
+    vfw_lock_rsp_t answer;
+    sweep_lock(c.key, 1'b0, answer);
+    check(answer.result == LOCK_GRANTED && 32'(answer.entry) == c.entry, $sformatf(
+          "%s: aging lock of the idle entry answered %s", what, answer.result.name()));
+    if (answer.result == LOCK_GRANTED) sweep_release(answer.entry, 1'b0);
+    repeat (4) @(posedge clk);
+    check(u_lookup.u_tracker.phase_q[c.entry] == PHASE_FREE, $sformatf(
+          "%s: entry still live after the release", what));
+  endtask
+
+  function automatic void forget(vfw_desc_t d);
+    bit upper;
+    model.conns.delete(tb_lookup_model::key_of(d, upper));
+  endfunction
+
+  // A revalidating walk's order that dooms an attached entry while a frame
+  // of its key is in the ACL through the entry (a reopening SYN, or the
+  // first frame of a decision entry's other direction). The frame drops as
+  // revalidated, the order gives one delete event and the state stage one
+  // delete, and nothing writes the slot after it.
+  task automatic walk_doom_in_acl(walk_conn_t c, tb_frame f, bit open_no_match, string what);
+    vfw_lock_rsp_t     answer;
+    vfw_slot_t         slot;
+    vfw_slot_t         after;
+    vfw_slot_t         none;
+    vfw_decision_t     walk_verdict;
+    vfw_dir_decision_t denied;
+    vfw_attach_cmd_t   order;
+    bit                in_acl;
+    int unsigned       orders_before;
+    int unsigned       waited;
+    none = '0;
+
+    // The walk reads the slot and looks its originator direction up in the
+    // new generation before it locks the key
+    walk_read(c, what, slot);
+    walk_verdict = model.acl(c.first);
+    check(walk_verdict.action == ACT_DROP, $sformatf(
+          "%s: new generation allows the originator, case set up wrongly", what));
+    denied            = '0;
+    denied.valid      = 1'b1;
+    denied.action     = walk_verdict.action;
+    denied.rule_valid = walk_verdict.rule_valid;
+    denied.rule       = walk_verdict.rule;
+    denied.generation = 1'b1;
+    sweep_lock(c.key, 1'b1, answer);
+    check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
+          "%s: walk lock of a resident connection answered %s", what, answer.result.name()));
+
+    // A zone no-match action changed after the walk's lookup lets the frame
+    // be allowed by its own
+    if (open_no_match) begin
+      @(negedge clk);
+      zone_cfg[StatefulZone].no_match_action = ACT_FORWARD;
+      model.zone_cfg[StatefulZone].no_match_action = ACT_FORWARD;
+    end
+
+    watch_bank        = c.bank;
+    watch_row         = c.row;
+    watch_way         = c.way;
+    watch_deletes     = 0;
+    watch_late_writes = 0;
+    watch_on          = 1;
+    orders_before     = doomed_orders;
+    model.revalidated(f);
+    f.preset    = 1;
+    f.committed = 1;
+    fork
+      automatic tb_frame frame = f;
+      send(frame, 0);
+    join_none
+    waited = 0;
+    while (u_lookup.u_tracker.phase_q[c.entry] != PHASE_ACL && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 2000, $sformatf("%s: frame never went to the ACL through its entry", what));
+
+    order                         = '0;
+    order.entry                   = TrackerBits'(c.entry);
+    order.doom                    = 1'b1;
+    order.generation              = 1'b1;
+    order.seen_rule_valid         = slot.rule_valid;
+    order.seen_rule               = slot.rule;
+    order.decisions_valid         = 1'b1;
+    order.decisions[slot.orig_upper] = denied;
+    sweep_order(order, in_acl);
+    check(in_acl && !f.decided, $sformatf("%s: order not taken while the frame was in the ACL",
+                                          what));
+    forget(f.desc);
+    wait_idle();
+
+    check(doomed_orders - orders_before == 1, $sformatf(
+          "%s: %0d delete events for one order", what, doomed_orders - orders_before));
+    check(watch_deletes == 1, $sformatf("%s: %0d deletes of the slot", what, watch_deletes));
+    check(watch_late_writes == 0, $sformatf(
+          "%s: %0d writes of the slot after its delete", what, watch_late_writes));
+    watch_on = 0;
+    sweep_table(BANK_READ, c, none, after);
+    check(!(after.valid && slot_key(after, '0) == c.key), $sformatf(
+          "%s: slot holds the connection after the walk's delete", what));
+    check(u_lookup.u_tracker.phase_q[c.entry] == PHASE_FREE, $sformatf(
+          "%s: doomed entry still live once idle", what));
+    $display("%s: walk order in the ACL (%s): frame reason %0d, %0d delete events, %0d deletes, %0d later writes",
+             NAME, what, f.got.reason, doomed_orders - orders_before, watch_deletes,
+             watch_late_writes);
+  endtask
+
+  // A fresh build of the next rule set into generation 1, made the one in
+  // force while the lookup path is idle
+  task automatic commit_generation(acl_rule set[$]);
+    int unsigned slot_of[$];
+    wait_idle();
+    check(loader.fresh_build(1'b1, set, slot_of) == BUILD_OK, "generation 1 build refused");
+    foreach (slot_of[k]) model.next_rules[slot_of[k]] = set[k];
+    send_commands();
+    @(negedge clk);
+    generation_in_force = 1'b1;
+    model.generation    = 1;
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic walk_cases();
+    walk_conn_t    reopen_denied;
+    walk_conn_t    reopen_allowed;
+    walk_conn_t    stateless;
+    walk_conn_t    deleted;
+    walk_conn_t    kept;
+    walk_conn_t    aged;
+    vfw_lock_rsp_t answer;
+    vfw_slot_t     slot;
+    vfw_slot_t     retagged;
+    vfw_slot_t     none;
+    tb_frame       group[$];
+    tb_frame       f;
+    acl_rule       set[$];
+    acl_rule       r;
+    bit [31:0]     a[6];
+    longint        lookups_before;
+    int unsigned   rereads_before;
+    none = '0;
+    foreach (a[k]) a[k] = 32'h0A21_0001 + 32'(k * 16);
+
+    // Connections of the old generation, on an empty tracker and table
+    flush_table();
+    for (int k = 0; k < 2; k++) begin
+      bit [15:0] port;
+      port  = k == 0 ? 16'd1052 : 16'd1070;
+      group = '{
+          directed(a[k], port, a[k] + 1, port + 1, ProtoTcp, 8'h02, 32'd100, 32'd0),
+          directed(a[k] + 1, port + 1, a[k], port, ProtoTcp, 8'h12, 32'd900, 32'd101),
+          directed(a[k], port, a[k] + 1, port + 1, ProtoTcp, 8'h10, 32'd101, 32'd901),
+          directed(a[k], port, a[k] + 1, port + 1, ProtoTcp, 8'h04, 32'd101, 32'd0)
+      };
+      if (k == 0) open_connection(group, reopen_denied);
+      else open_connection(group, reopen_allowed);
+    end
+    f = directed(a[2], 16'd1001, a[2] + 1, 16'd1060, ProtoUdp, 8'h00, 32'd0, 32'd0);
+    f.desc.zone = StatelessZone;
+    open_connection('{f}, stateless);
+    open_connection('{directed(a[3], 16'd3000, a[3] + 1, 16'd1020, ProtoUdp, 8'h00, 32'd0, 32'd0)},
+                    deleted);
+    open_connection('{directed(a[4], 16'd3000, a[4] + 1, 16'd1021, ProtoUdp, 8'h00, 32'd0, 32'd0)},
+                    kept);
+    open_connection('{directed(a[5], 16'd3000, a[5] + 1, 16'd1022, ProtoUdp, 8'h00, 32'd0, 32'd0)},
+                    aged);
+
+    // The new generation denies every originator above except the kept
+    // one's, and has no rule for the second TCP connection
+    foreach (a[k]) begin
+      if (k != 1 && k != 4) begin
+        r = rule_for(-1, -1, 0, 65535, ACT_DROP, 0);
+        r.value.src_addr = v4(a[k]);
+        r.mask.src_addr = '1;
+        set.push_back(r);
+      end
+    end
+    foreach (rule_set[k]) if (rule_set[k] != tcp_upper_rule) set.push_back(rule_set[k]);
+    commit_generation(set);
+
+    // Reopening SYN in the ACL, denied there as well
+    f = directed(a[0], 16'd1052, a[0] + 1, 16'd1053, ProtoTcp, 8'h02, 32'd5000, 32'd0);
+    walk_doom_in_acl(reopen_denied, f, 1'b0, "reopening SYN, denied");
+    group = '{directed(a[0], 16'd1052, a[0] + 1, 16'd1053, ProtoTcp, 8'h02, 32'd9000, 32'd0)};
+    expect_in_order(group);
+    send_group(group, '{1}, '{0});
+
+    // Reopening SYN that its own lookup allows, after the zone's no-match
+    // action changed behind the walk's lookup
+    f = directed(a[1], 16'd1070, a[1] + 1, 16'd1071, ProtoTcp, 8'h02, 32'd5000, 32'd0);
+    walk_doom_in_acl(reopen_allowed, f, 1'b1, "reopening SYN, allowed");
+    group = '{directed(a[1], 16'd1070, a[1] + 1, 16'd1071, ProtoTcp, 8'h02, 32'd9000, 32'd0)};
+    expect_in_order(group);
+    send_group(group, '{1}, '{0});
+    @(negedge clk);
+    zone_cfg[StatefulZone].no_match_action = ACT_DROP;
+    model.zone_cfg[StatefulZone].no_match_action = ACT_DROP;
+
+    // First frame of a decision entry's other direction, allowed by its own
+    // lookup while the walk denies the originator
+    f = directed(a[2] + 1, 16'd1060, a[2], 16'd1001, ProtoUdp, 8'h00, 32'd0, 32'd0);
+    f.desc.zone = StatelessZone;
+    walk_doom_in_acl(stateless, f, 1'b0, "decision entry");
+    group = '{
+        directed(a[2], 16'd1001, a[2] + 1, 16'd1060, ProtoUdp, 8'h00, 32'd0, 32'd0),
+        directed(a[2] + 1, 16'd1060, a[2], 16'd1001, ProtoUdp, 8'h00, 32'd0, 32'd0)
+    };
+    foreach (group[k]) group[k].desc.zone = StatelessZone;
+    expect_in_order(group);
+    send_group(group, '{0, 1}, '{4, 0});
+
+    // Frames that wait for the walk's lock of a connection it deletes drop
+    // as revalidated, and a later frame is a miss in the new generation
+    leave_tracker(deleted, "walk delete");
+    sweep_lock(deleted.key, 1'b1, answer);
+    check(answer.result == LOCK_GRANTED, $sformatf(
+          "walk delete: lock answered %s", answer.result.name()));
+    walk_read(deleted, "walk delete", slot);
+    group = '{
+        directed(a[3], 16'd3000, a[3] + 1, 16'd1020, ProtoUdp, 8'h00, 32'd0, 32'd0),
+        directed(a[3] + 1, 16'd1020, a[3], 16'd3000, ProtoUdp, 8'h00, 32'd0, 32'd0),
+        directed(a[3], 16'd3000, a[3] + 1, 16'd1020, ProtoUdp, 8'h00, 32'd0, 32'd0)
+    };
+    foreach (group[k]) begin
+      model.revalidated(group[k]);
+      group[k].preset    = 1;
+      group[k].committed = 1;
+    end
+    fork
+      send_group(group, '{0, 1, 0}, '{1, 1, 0});
+      begin
+        wait_waiting(answer.entry, 3, "walk delete");
+        sweep_table(BANK_DELETE, deleted, none, slot);
+        forget(group[0].desc);
+        sweep_release(answer.entry, 1'b1);
+      end
+    join
+    group = '{directed(a[3], 16'd3000, a[3] + 1, 16'd1020, ProtoUdp, 8'h00, 32'd0, 32'd0)};
+    expect_in_order(group);
+    send_group(group, '{1}, '{0});
+
+    // Frames that wait for a keeping walk's lock read the buckets again and
+    // are decided by the retagged connection
+    leave_tracker(kept, "walk keep");
+    sweep_lock(kept.key, 1'b1, answer);
+    check(answer.result == LOCK_GRANTED, $sformatf(
+          "walk keep: lock answered %s", answer.result.name()));
+    walk_read(kept, "walk keep", slot);
+    begin
+      bit     upper;
+      tb_conn c;
+      c = model.conns[tb_lookup_model::key_of(kept.first, upper)];
+      c.generation = 1;
+      c.rule_valid = 0;
+      c.rule       = RetiredRule;
+    end
+    group = '{
+        directed(a[4], 16'd3000, a[4] + 1, 16'd1021, ProtoUdp, 8'h00, 32'd0, 32'd0),
+        directed(a[4] + 1, 16'd1021, a[4], 16'd3000, ProtoUdp, 8'h00, 32'd0, 32'd0),
+        directed(a[4], 16'd3000, a[4] + 1, 16'd1021, ProtoUdp, 8'h00, 32'd0, 32'd0)
+    };
+    expect_in_order(group);
+    lookups_before = acl_starts;
+    rereads_before = reread_count;
+    fork
+      send_group(group, '{0, 1, 0}, '{1, 1, 0});
+      begin
+        wait_waiting(answer.entry, 3, "walk keep");
+        retagged            = slot;
+        retagged.generation = 1'b1;
+        retagged.rule_valid = 1'b0;
+        retagged.rule       = RetiredRule;
+        sweep_table(BANK_WRITE, kept, retagged, slot);
+        sweep_release(answer.entry, 1'b0);
+      end
+    join
+    check(reread_count - rereads_before == 1, "walk keep: waiting frames did not read again");
+    check(acl_starts == lookups_before, "walk keep: waiting frames looked up in the ACL");
+
+    // Frames that wait for an aging delete read the buckets again, miss,
+    // and the second shares the first one's deny in the new generation
+    sweep_lock(aged.key, 1'b0, answer);
+    check(answer.result == LOCK_GRANTED, $sformatf("aging delete: lock answered %s",
+                                                   answer.result.name()));
+    walk_read(aged, "aging delete", slot);
+    forget(aged.first);
+    group = '{
+        directed(a[5], 16'd3000, a[5] + 1, 16'd1022, ProtoUdp, 8'h00, 32'd0, 32'd0),
+        directed(a[5], 16'd3000, a[5] + 1, 16'd1022, ProtoUdp, 8'h00, 32'd0, 32'd0)
+    };
+    expect_in_order(group);
+    check(group[1].wanted.reason == DROP_ACL_DENY && group[1].wanted.generation == 1'b1,
+          "aging delete: model does not deny the key in the new generation");
+    lookups_before = acl_starts;
+    rereads_before = reread_count;
+    fork
+      send_group(group, '{0, 1}, '{1, 0});
+      begin
+        wait_waiting(answer.entry, 2, "aging delete");
+        sweep_table(BANK_DELETE, aged, none, slot);
+        sweep_release(answer.entry, 1'b0);
+      end
+    join
+    check(reread_count - rereads_before == 1, "aging delete: waiting frames did not read again");
+    check(acl_starts - lookups_before == 1, $sformatf(
+          "aging delete: %0d ACL lookups, expected 1 shared by both frames",
+          acl_starts - lookups_before));
+    $display("%s: frames behind the sweeper's lock: %0d re-reads in all, aging delete reasons %0d and %0d",
+             NAME, reread_count, group[0].got.reason, group[1].got.reason);
+  endtask
 
   // ==========================================================================
   // Main
@@ -1323,6 +1874,8 @@ module tb_lookup
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     model  = new();
+    model.capacity = CFG.buckets * Ways;
+    full_ways_min = model.capacity;
     loader = new(CFG.rules);
     for (int z = 0; z < Zones; z++) begin
       zone_cfg[z] = '{
@@ -1356,11 +1909,18 @@ module tb_lookup
     lock_req = '0;
     release_valid = 1'b0;
     release_entry = '0;
+    release_revalidated = 1'b0;
+    sweep_op_valid = 1'b0;
+    sweep_op_req = '0;
+    attach_valid = 1'b0;
+    attach = '0;
+    generation_in_force = 1'b0;
     flush_request = 1'b0;
     hold_sends = 0;
     for (int p = 0; p < Ports; p++) begin
       rx_free_at[p] = 0;
       last_desc[p]  = -10;
+      inflight[p]   = 0;
       for (int h = 0; h < 64; h++) handle_used[p][h] = 0;
     end
     make_flows();
@@ -1428,6 +1988,9 @@ module tb_lookup
     fragment_phase(40);
     random_phase(1000, 2, 2);
     wait_idle();
+    provisional_deletes = deletes;
+    $display("%s: phase walk", NAME);
+    walk_cases();
 
     for (int e = 0; e < CFG.tracker_entries; e++) begin
       check(u_lookup.u_tracker.inflight_q[e] == 0 && u_lookup.u_tracker.waiting_q[e] == 0,
@@ -1441,13 +2004,18 @@ module tb_lookup
         NAME, sent_count, busy_count, created_events, deny_events, max_queue);
     $display(
         "%s: %0d frames waited behind a lookup, %0d handed out, %0d of them while the entry was in the ACL again, %0d updates applied after the check",
-        NAME, appended, popped, shared_behind, deferred);
-    $display("%s: %0d provisional connections deleted", NAME, deletes);
+        NAME, appended, popped + reread_count, shared_behind, deferred);
+    $display("%s: %0d hits refused as classifier_busy", NAME, busy_hit_count);
+    $display(
+        "%s: %0d inserts refused as table_full, the first with %0d of %0d ways in use (table occupancy output %0d)",
+        NAME, full_count, full_count == 0 ? 0 : full_ways_min, model.capacity, full_occupancy);
+    $display("%s: %0d provisional connections deleted", NAME, provisional_deletes);
     $display("%s: %0d reopening SYNs found their connection by a bucket read", NAME,
              reopened_by_read);
     check(reopened_by_read != 0, "no reopening SYN found its connection by a bucket read");
     check(
-        appended != 0 && popped == appended && shared_behind != 0 && deferred != 0 && deletes != 0,
+        appended != 0 && popped + reread_count == appended && shared_behind != 0 && deferred != 0
+          && provisional_deletes != 0,
         "merge, re-lookup, deferred update or provisional delete never exercised");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS: %s", NAME);

@@ -37,6 +37,13 @@ package tb_lookup_pkg;
     bit            hit;  // checked against an existing connection
     bit            accepted;  // passed its check
     bit            reopens;  // a SYN that reopens a closed connection
+    bit            inserts;  // a miss whose allowed outcome writes a new entry
+    int unsigned   entries_at_decide;  // table entries when the outcome was taken
+
+    // Frames of the lookup path that were not finished while this one was
+    // undecided, the most seen on its own port and on both ports
+    int unsigned   peak_port_inflight;
+    int unsigned   peak_inflight;
   endclass
 
   // ==========================================================================
@@ -50,6 +57,7 @@ package tb_lookup_pkg;
     bit          generation;
     vfw_action_e action;
     bit          mirror;
+    bit          ipv6;
     tb_tcp_model tcp;
   endclass
 
@@ -62,10 +70,40 @@ package tb_lookup_pkg;
   // associative array by normalized key, and TCP segments go through the
   // tracker model of the TCP unit testbench.
   class tb_lookup_model;
-    vfw_zone_cfg_t zone_cfg                                      [Zones];
-    acl_rule       rules[int unsigned];  // generation 0, by slot
-    tb_conn        conns[string];
-    bit            admission_closed                              [Zones];  // zone token rate of 0
+    vfw_zone_cfg_t zone_cfg[Zones];
+    acl_rule rules[int unsigned];  // generation 0, by slot
+    acl_rule next_rules[int unsigned];  // generation 1, by slot
+    bit generation;  // in force for new lookups
+    tb_conn conns[string];
+    bit stateless_entries[string];  // stateless zone entries, IPv6 or not
+    bit admission_closed[Zones];  // zone token rate of 0
+    int unsigned capacity;  // table ways, buckets times ways
+
+    // Ways in use: one for an IPv4 entry, an aligned pair for IPv6
+    function int unsigned ways_used();
+      int unsigned ways;
+      ways = 0;
+      foreach (conns[key]) ways += conns[key].ipv6 ? 2 : 1;
+      foreach (stateless_entries[key]) ways += stateless_entries[key] ? 2 : 1;
+      return ways;
+    endfunction
+
+    // An insert is refused when both of its buckets, one in each bank half,
+    // have no free way (no free aligned pair for IPv6). The hashes that pick
+    // the buckets are keyed and not specified, so any insert may be refused
+    // once that many ways are in use.
+    static function int unsigned full_ways(bit ipv6);
+      return ipv6 ? 2 * 2 : 2 * Ways;
+    endfunction
+
+    // Expected outcome of an insert that no way can take
+    function void refuse_full(tb_frame f, ref vfw_decision_t r);
+      r.action  = ACT_DROP;
+      r.reason  = DROP_TABLE_FULL;
+      r.mirror  = 0;
+      f.creates = 0;
+      f.inserts = 0;
+    endfunction
 
     static function string key_of(vfw_desc_t d, output bit upper);
       bit [143:0] src;
@@ -111,18 +149,21 @@ package tb_lookup_pkg;
       vfw_decision_t r;
       vfw_acl_key_t  key;
       int unsigned   slots[$];
+      acl_rule       set  [int unsigned];
+      set = generation ? next_rules : rules;
       key = acl_key(d);
       r = '0;
       r.handle = d.handle;
       r.zone = d.zone;
+      r.generation = generation;
       r.action = zone_cfg[d.zone].no_match_action;
       r.source = SRC_DEFAULT;
-      foreach (rules[slot]) slots.push_back(slot);
+      foreach (set[slot]) slots.push_back(slot);
       slots.sort();
       foreach (slots[k]) begin
-        if (rules[slots[k]].match_key(key)) begin
-          r.action     = rules[slots[k]].action;
-          r.mirror     = rules[slots[k]].mirror;
+        if (set[slots[k]].match_key(key)) begin
+          r.action     = set[slots[k]].action;
+          r.mirror     = set[slots[k]].mirror;
           r.source     = SRC_RULE;
           r.rule_valid = 1'b1;
           r.rule       = RuleBits'(slots[k]);
@@ -150,14 +191,22 @@ package tb_lookup_pkg;
       f.hit = 0;
       f.accepted = 0;
       f.reopens = 0;
+      f.inserts = 0;
+      f.entries_at_decide = conns.num() + stateless_entries.num();
       r = '0;
       r.handle = f.desc.handle;
       r.zone = f.desc.zone;
+      r.generation = generation;
       if (z.mode == ZONE_BYPASS) begin
         r.source = SRC_BYPASS;
-      end else if (f.desc.frag == FRAG_NONFIRST || z.mode == ZONE_STATELESS) begin
+      end else if (f.desc.frag == FRAG_NONFIRST) begin
         r = acl(f.desc);
         f.busy_allowed = 1;
+      end else if (z.mode == ZONE_STATELESS) begin
+        r = acl(f.desc);
+        f.busy_allowed = 1;
+        key = key_of(f.desc, upper);
+        f.inserts = r.action != ACT_DROP && !stateless_entries.exists(key);
       end else begin
         key = key_of(f.desc, upper);
         if (conns.exists(key)) begin
@@ -200,10 +249,37 @@ package tb_lookup_pkg;
             r.mirror  = 0;
             f.creates = 0;
           end
+          f.inserts = f.creates;
         end
       end
+      // A full table refuses every insert. The ways are counted only once
+      // the entries could fill them, to keep the run short.
+      if (f.inserts && 2 * f.entries_at_decide + 2 > capacity
+          && ways_used() + (f.desc.ipv6 ? 2 : 1) > capacity)
+        refuse_full(f, r);
       if (r.action == ACT_FORWARD && z.mirror) r.mirror = 1;
       if (r.action != ACT_FORWARD) r.mirror = 0;
+      f.wanted = r;
+    endfunction
+
+    // Expected decision of a frame of a connection that a revalidating walk
+    // deletes, decided from the walk's order to the end of the delete, or
+    // waiting for the walk's lock (section 7.7, rule 6)
+    function void revalidated(tb_frame f);
+      vfw_decision_t r;
+      r = '0;
+      r.handle = f.desc.handle;
+      r.zone = f.desc.zone;
+      r.action = ACT_DROP;
+      r.reason = DROP_REVALIDATED;
+      r.source = SRC_CONN;
+      r.generation = generation;
+      f.creates = 0;
+      f.busy_allowed = 0;
+      f.hit = 0;
+      f.accepted = 0;
+      f.reopens = 0;
+      f.inserts = 0;
       f.wanted = r;
     endfunction
 
@@ -213,7 +289,14 @@ package tb_lookup_pkg;
       bit     upper;
       tb_conn c;
       key = key_of(f.desc, upper);
-      if (f.got.reason == DROP_CLASSIFIER_BUSY || f.got.reason == DROP_NOT_READY) return;
+      if (f.got.action == ACT_DROP
+          && f.got.reason inside {DROP_CLASSIFIER_BUSY, DROP_NOT_READY, DROP_REVALIDATED,
+                                  DROP_TABLE_FULL})
+        return;
+      if (zone_cfg[f.desc.zone].mode == ZONE_STATELESS) begin
+        if (f.inserts) stateless_entries[key] = f.desc.ipv6;
+        return;
+      end
       if (f.reopens && !f.creates) begin
         return;
       end else if (f.creates && f.error) begin
@@ -227,6 +310,7 @@ package tb_lookup_pkg;
         c.rule       = f.wanted.rule;
         c.generation = f.wanted.generation;
         c.action     = f.wanted.action;
+        c.ipv6       = f.desc.ipv6;
         c.mirror     = f.wanted.rule_valid && f.wanted.action == ACT_FORWARD && acl(f.desc).mirror;
         c.tcp        = new();
         void'(c.tcp.apply(segment(f.desc, upper)));

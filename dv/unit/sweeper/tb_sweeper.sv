@@ -974,8 +974,12 @@ module tb_sweeper;
     return s;
   endfunction
 
-  // Fill a share of the ways with random connections
+  // Fill a share of the ways with random connections. The fill waits until
+  // the sweeper holds no lock, because aging goes on across phase changes and
+  // a fill between a re-read under a lock and its delete would put another
+  // key under that delete, which no table does.
   task automatic fill(input int percent, input bit fresh);
+    while (sweeper_lock_entry.num() != 0) @(posedge clk);
     for (int i = 0; i < Buckets; i++) begin
       for (int w = 0; w < Ways; w++) table_mem[i][w] = '0;
       for (int w = 0; w < Ways; w += 2) begin
