@@ -10,7 +10,11 @@ $(STATS_REGS_H): dv/top/vfw_tb_regs_h.c sw/vfw_regs.h
 	cc -std=c99 -Wall -Werror -O1 -Isw -o $(TOP_BUILD)/vfw_tb_regs_h dv/top/vfw_tb_regs_h.c
 	$(TOP_BUILD)/vfw_tb_regs_h > $@
 
-STATS_REVALIDATED_SEEDS := top-drop-revalidated-74 top-drop-revalidated-75
+STATS_REVALIDATED_SEEDS := top-drop-revalidated-73 top-drop-revalidated-74 \
+                           top-drop-revalidated-75
+
+# Further seeds outside make ci
+STATS_REVALIDATED_EXTRA := top-drop-revalidated-76 top-drop-revalidated-77
 
 STATS_TESTS := top-rule-counters top-rule-counter-burst top-rule-counter-reuse \
                top-event-fields top-event-mask top-event-flood top-control top-reset-stats \
@@ -18,7 +22,7 @@ STATS_TESTS := top-rule-counters top-rule-counter-burst top-rule-counter-reuse \
                top-rule-counters-retire top-drop-revalidated $(STATS_REVALIDATED_SEEDS)
 
 # Each with its reason in doc/known_issues.rst
-STATS_KNOWN_FAILING := top-drop-revalidated-73
+STATS_KNOWN_FAILING :=
 
 # Reads during traffic take a frame as counted once its last TX beat is out
 top-rule-counters:
@@ -58,13 +62,14 @@ top-reset-stats:
 top-drop-reasons:
 	@$(call top_sim,drop-reasons,71,drop_reasons,drop_reasons,+WATCHDOG=600000)
 
+# Four revalidating commits of about 35,000 cycles each
 top-drop-revalidated:
-	@$(call top_sim,drop-revalidated,72,drop_revalidated,drop_revalidated,)
+	@$(call top_sim,drop-revalidated,72,drop_revalidated,drop_revalidated,+WATCHDOG=300000)
 
-$(STATS_REVALIDATED_SEEDS) top-drop-revalidated-73: top-drop-revalidated-%:
-	@$(call top_sim,drop-revalidated-$*,$*,drop_revalidated,drop_revalidated,)
+$(STATS_REVALIDATED_SEEDS) $(STATS_REVALIDATED_EXTRA): top-drop-revalidated-%:
+	@$(call top_sim,drop-revalidated-$*,$*,drop_revalidated,drop_revalidated,+WATCHDOG=300000)
 
-.PHONY: $(STATS_TESTS) $(STATS_KNOWN_FAILING)
+.PHONY: $(STATS_TESTS) $(STATS_KNOWN_FAILING) $(STATS_REVALIDATED_EXTRA)
 
 TOP_TESTS += $(STATS_TESTS)
 

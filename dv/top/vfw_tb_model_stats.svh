@@ -254,7 +254,9 @@ class vfw_stats_model;
     resolve_optional(sb);
     foreach (sb.event_frames[r]) begin
       vfw_tb_event got = vfw_tb_event::decode(sb.event_frames[r]);
-      vfw_tb_event want;
+      // Set to null here, since Verilator keeps a class handle declared with
+      // no initial value from one pass of the loop to the next
+      vfw_tb_event want = null;
       string       why = "";
       if (got.kind < 4) received[got.kind]++;
       foreach (expected[i])

@@ -59,6 +59,9 @@ localparam bit [15:0] StatsRuleCounters  = 16'h4000;
 localparam int        StatsIrqHostCut    = 0;
 localparam int        StatsIrqEventDrop  = 1;
 
+// Revalidating commits of top-drop-revalidated
+localparam int        StatsRevalidateRounds = 4;
+
 // ============================================================================
 // Tests
 // ============================================================================
@@ -67,6 +70,11 @@ class vfw_stats_tests extends vfw_lookup_tests;
   vfw_stats_model stats;
   vfw_stats_reg_t map[$];
   int             map_index[bit [15:0]];
+  // Flows of the revalidating commits and the flag that stops their traffic.
+  // Class members, since Verilator copies a task's locals into a fork.
+  vfw_flow        doomed_flows[$];
+  vfw_flow        kept_flows[$];
+  bit             walk_streaming;
 
   function new(vfw_env env);
     super.new(env);
@@ -1792,44 +1800,131 @@ class vfw_stats_tests extends vfw_lookup_tests;
   // The new set denies every UDP flow. Each frame of a doomed flow is
   // decided by its connection, dropped as revalidated, or dropped as a miss
   // of the new set, and the model leaves all three open from the commit to
-  // the flow's delete record (interface sections 7.7 and 8.2). The order
-  // is checked here: once a frame of a flow was dropped, no later frame of
-  // it may leave.
+  // the flow's delete record (interface sections 7.7 and 8.2). Every doomed
+  // flow sends on both ports from before the build until LOAD_STATUS shows
+  // the walk ended. A connection's frames are dropped as revalidated only
+  // in the few cycles between its scheduled delete and the delete, so the
+  // commit is repeated over several rounds, each of which opens the UDP
+  // flows again under a set that allows them. The order is checked in each
+  // round: once a frame of a flow was dropped, no later frame of it may
+  // leave.
   task drop_revalidated();
-    bit      ok;
-    vfw_rule rules[$];
-    string   doomed[$];
+    bit       ok;
+    vfw_rule  deny_udp[$];
+    vfw_rule  allow[$];
+    longint   counted[Ports];
+    deny_udp.push_back(udp_range_rule(0, 65535, ACT_DROP));
+    deny_udp.push_back(allow_all());
+    allow.push_back(allow_all());
     hit_setup(ok);
     if (!ok) return;
     env.set_ctrl(0, 1);
-    rules.push_back(udp_range_rule(0, 65535, ACT_DROP));
-    rules.push_back(allow_all());
-    fork
-      begin
-        for (int i = 0; i < 6000; i++)
-          for (int p = 0; p < Ports; p++) env.send(p, hit_frame(p, 60));
+    // Deny records off, so that the event buffer keeps every delete record
+    set_event_mask(4'h6);
+    doomed_flows.delete();
+    kept_flows.delete();
+    foreach (flows[i])
+      if (flows[i].tcp) kept_flows.push_back(flows[i]);
+      else doomed_flows.push_back(flows[i]);
+    for (int p = 0; p < Ports; p++) env.read_counter(p, DROP_REVALIDATED, counted[p]);
+
+    for (int round = 0; round < StatsRevalidateRounds; round++) begin
+      string     doomed[$];
+      vfw_frame  probes[$];
+      longint    from;
+      longint    now[Ports];
+      bit [31:0] drops_before, drops_after;
+      // Cleared by statements, since Verilator keeps a block's variables
+      // from one pass of the loop to the next
+      doomed.delete();
+      probes.delete();
+
+      // Later rounds open the UDP flows again under a set that allows them
+      if (round > 0) begin
+        load_rules(allow, ok);
+        if (!ok) return;
+        open_flows(doomed_flows);
+        env.model.settle(env.cif.cycle);
+        foreach (doomed_flows[i])
+          if (!established(doomed_flows[i]))
+            env.fail($sformatf("round %0d: UDP flow %0d not open again in the model", round, i));
       end
-    join_none
-    env.cycles(500);
-    foreach (env.model.conns[key])
-      if (env.model.conns[key].orig_desc.protocol == ProtoUdp) doomed.push_back(key);
-    load_rules(rules, ok);
-    env.drain();
+      foreach (env.model.conns[key])
+        if (env.model.conns[key].orig_desc.protocol == ProtoUdp) doomed.push_back(key);
+
+      env.read(StatsEventDrops, drops_before);
+      from = env.cif.cycle;
+      walk_streaming = 1;
+      fork
+        doomed_stream(0);
+        doomed_stream(1);
+        begin
+          env.cycles(500);
+          load_rules(deny_udp, ok);
+          walk_streaming = 0;
+        end
+      join
+      env.drain();
+      if (!ok) return;
+
+      // After the walk every doomed frame is a miss that the new set denies
+      foreach (doomed_flows[i])
+        for (int side = 0; side < 2; side++) begin
+          vfw_frame f = doomed_flows[i].data(side, doomed_flows[i].min_length());
+          send_spaced(f, 40);
+          probes.push_back(f);
+        end
+      env.drain();
+      foreach (probes[i]) begin
+        vfw_sb_item e = stats.item_of(env.sb, probes[i]);
+        if (e == null || e.alts.size() != 0 || e.decision.reason != DROP_ACL_DENY ||
+            e.decision.source != SRC_RULE || e.tx_seen)
+          env.fail($sformatf("doomed flow after the walk: %s not dropped as acl_deny by the new set",
+                             probes[i].describe()));
+      end
+
+      env.read(StatsEventDrops, drops_after);
+      for (int p = 0; p < Ports; p++) env.read_counter(p, DROP_REVALIDATED, now[p]);
+      $display("REVALIDATED: round %0d, %0d and %0d frames counted as revalidated", round,
+               now[0] - counted[0], now[1] - counted[1]);
+      counted = now;
+      check_doomed_order(doomed, from, env.cif.cycle, drops_after - drops_before);
+    end
     print_outcomes("REVALIDATED");
     reasons_counted("walk", '{DROP_REVALIDATED});
-    check_doomed_order(doomed);
+  endtask
+
+  // One port's traffic at line rate until walk_streaming is cleared: each
+  // doomed flow in turn, and every eighth frame a hit of a random kept flow.
+  // The two ports start half the list apart.
+  task doomed_stream(int port);
+    int next = port * doomed_flows.size() / 2;
+    int count = 0;
+    while (walk_streaming) begin
+      vfw_flow fl;
+      if (env.rx[port].queue.size() >= 2) begin
+        env.cycles(1);
+        continue;
+      end
+      if (++count % 8 == 0) fl = kept_flows[$urandom_range(0, kept_flows.size() - 1)];
+      else begin
+        fl = doomed_flows[next % doomed_flows.size()];
+        next++;
+      end
+      env.send(port, fl.data(fl.orig_port == port ? 0 : 1, fl.min_length()));
+    end
   endtask
 
   // Frames of one key on the two ports may reach the lookup in either order
   // when their first beats lie this close
   localparam int PortsOrderSlack = 24;
 
-  task check_doomed_order(string keys[$]);
-    bit [31:0] drops;
-    int        records = 0;
-    int        left_total = 0;
-    int        dropped_total = 0;
-    env.read(StatsEventDrops, drops);
+  // Frames whose first beat lies from one cycle to another, and the delete
+  // records of those cycles, of the keys one revalidating commit dooms
+  function void check_doomed_order(string keys[$], longint from, longint to, bit [31:0] drops);
+    int records = 0;
+    int left_total = 0;
+    int dropped_total = 0;
     foreach (keys[k]) begin
       vfw_sb_item first_drop[Ports];
       int         count = 0;
@@ -1841,6 +1936,7 @@ class vfw_stats_tests extends vfw_lookup_tests;
         foreach (env.sb.items[p][i]) begin
           vfw_sb_item e = env.sb.items[p][i];
           bit         upper;
+          if (e.frame.first_cycle < from || e.frame.first_cycle > to) continue;
           if (env.model.key_of(e.desc, upper) != keys[k]) continue;
           if (!(e.tx_seen || e.host_seen)) begin
             if (first_drop[p] == null) first_drop[p] = e;
@@ -1851,6 +1947,7 @@ class vfw_stats_tests extends vfw_lookup_tests;
         foreach (env.sb.items[p][i]) begin
           vfw_sb_item e = env.sb.items[p][i];
           bit         upper;
+          if (e.frame.first_cycle < from || e.frame.first_cycle > to) continue;
           if (!(e.tx_seen || e.host_seen) || env.model.key_of(e.desc, upper) != keys[k]) continue;
           if (first_drop[p] != null && e.seq > first_drop[p].seq)
             env.fail($sformatf("%s left after the drop of %s, same port", e.frame.describe(),
@@ -1862,6 +1959,8 @@ class vfw_stats_tests extends vfw_lookup_tests;
         end
       foreach (env.sb.event_log[i]) begin
         bit [63:0] word[6];
+        if (env.sb.event_frames[i].first_cycle < from || env.sb.event_frames[i].first_cycle > to)
+          continue;
         for (int w = 0; w < 6; w++) word[w] = env.sb.event_word(env.sb.event_frames[i], w);
         if (word[0][3:0] == StatsEventDelete && word[0][7:4] == StatsDeleteRevalidate &&
             env.model.record_key(word) == keys[k])
@@ -1870,11 +1969,11 @@ class vfw_stats_tests extends vfw_lookup_tests;
       records += count;
       if (count > 1) env.fail($sformatf("%0d revalidate delete records of %s", count, keys[k]));
     end
-    $display("REVALIDATED: %0d doomed flows, %0d of their frames left and %0d dropped, %0d revalidate delete records, EVENT_DROPS %0d",
+    $display("REVALIDATED: %0d doomed flows, %0d of their frames left and %0d dropped, %0d revalidate delete records, %0d records dropped",
              keys.size(), left_total, dropped_total, records, drops);
     if (keys.size() == 0) env.fail("the commit doomed no flow");
     if (records + int'(drops) < keys.size())
       env.fail($sformatf("%0d revalidate delete records and %0d dropped for %0d doomed flows",
                          records, drops, keys.size()));
-  endtask
+  endfunction
 endclass

@@ -7,10 +7,12 @@ class vfw_walk_tests extends vfw_sweep_tests;
   // Cleared by the build branch of a fork to stop the traffic branch. A
   // class member, since Verilator copies a task's locals into a fork.
   bit             streaming;
+  // Flows of the traffic branches, class members for the same reason
+  vfw_flow        walk_flows[$];
 
   static function bit owns_walk(string name);
     return name inside {"stateless_busy", "stateless_revalidate", "stateless_keep",
-                        "evict_busy", "walk_reread"};
+                        "evict_busy", "walk_reread", "reopen_walk", "walk_lock_wait"};
   endfunction
 
   function new(vfw_env env);
@@ -33,6 +35,8 @@ class vfw_walk_tests extends vfw_sweep_tests;
       "stateless_keep":       stateless_keep();
       "evict_busy":           evict_busy();
       "walk_reread":          walk_reread();
+      "reopen_walk":          reopen_walk();
+      "walk_lock_wait":       walk_lock_wait();
       default:                ;
     endcase
     collect_failures();
@@ -707,5 +711,507 @@ class vfw_walk_tests extends vfw_sweep_tests;
     check_events_done(doomed, DELETE_REVALIDATE);
     finish_traffic();
     check_occupancy("after the re-read walk");
+  endtask
+
+  // ==========================================================================
+  // Reopening SYNs of closed connections during a revalidating walk
+  // ==========================================================================
+
+  // Event types that the walk tests enable: create and delete, so that the
+  // deny records of refused SYNs never push a delete record out of the
+  // event buffer
+  localparam bit [3:0]  WalkEventMask    = 4'h6;
+  localparam bit [15:0] WalkRegEventMask = 16'h0500;
+
+  // Closed connections of the reopen test, per originating port, and those
+  // of them whose originators the new set denies
+  localparam int ReopenFlowsPerPort  = 24;
+  localparam int ReopenDoomedPerPort = 16;
+
+  // Distance of a flow's reopening SYN past its originator's edge
+  localparam bit [31:0] ReopenSeqStep = 32'd100000;
+
+  function vfw_frame segment(vfw_flow fl, int side, byte unsigned flags, bit [31:0] seq,
+                             bit [31:0] ack);
+    vfw_packet pkt = fl.packet(side, fl.min_length());
+    pkt.tcp_flags = flags;
+    pkt.seq       = seq;
+    pkt.ack       = ack;
+    pkt.payload   = 0;
+    return pkt.build(fl.port_of(side));
+  endfunction
+
+  // The originator's plain SYN that reopens a flow in time_wait (interface
+  // section 7.6, rule 10), the same for every repeat
+  function vfw_frame reopen_syn(vfw_flow fl);
+    vfw_packet pkt = fl.packet(0, fl.min_length() + 4);
+    pkt.tcp_flags = 8'h02;
+    pkt.seq       = fl.next_seq[0] + ReopenSeqStep;
+    pkt.ack       = 0;
+    pkt.payload   = 0;
+    pkt.set_wscale(14);
+    return pkt.build(fl.orig_port);
+  endfunction
+
+  function bit reopen_doomed(vfw_flow fl);
+    return (fl.l4port[0] - 20000) % 64 < ReopenDoomedPerPort;
+  endfunction
+
+  // FIN of the originator, FIN of the responder, and the originator's ACK
+  // of the second FIN take every flow to time_wait, each round spaced so
+  // that its frames have committed before the next
+  task close_flows(vfw_flow list[$]);
+    for (int step = 0; step < 3; step++) begin
+      foreach (list[i]) begin
+        vfw_flow  fl = list[i];
+        int       side = (step == 1);
+        vfw_frame f = segment(fl, side, step < 2 ? 8'h11 : 8'h10, fl.next_seq[side],
+                              fl.next_seq[1 - side]);
+        if (step < 2) fl.next_seq[side] += 1;
+        f.min_period = 12;
+        env.send(f.port, f);
+      end
+      env.drain(200);
+    end
+  endtask
+
+  // Reopening SYNs of the flows that originate on one port, in turn, one
+  // every period cycles, until streaming is cleared. The first flow and a
+  // start delay of up to 64 cycles are drawn, so that each seed meets the
+  // walk with other SYNs in flight.
+  task reopen_stream(int port, int period);
+    int next = $urandom_range(0, walk_flows.size() - 1);
+    env.cycles($urandom_range(0, 63));
+    while (streaming) begin
+      vfw_flow  fl = walk_flows[next % walk_flows.size()];
+      vfw_frame f;
+      next++;
+      if (fl.orig_port != port) continue;
+      while (streaming && env.rx[port].queue.size() >= 2) env.cycles(1);
+      f = reopen_syn(fl);
+      f.min_period = period;
+      env.send(port, f);
+    end
+  endtask
+
+  // A reopening SYN of the key that left on TX with its first beat between
+  // two cycles
+  function bit reopen_left(string key, longint from, longint to);
+    for (int p = 0; p < Ports; p++)
+      foreach (env.sb.items[p][i]) begin
+        vfw_sb_item e = env.sb.items[p][i];
+        bit         upper;
+        if (e.frame.first_cycle <= from || e.frame.first_cycle >= to || !e.tx_seen) continue;
+        if (e.desc.protocol != ProtoTcp || !sweep.plain_syn(e.desc)) continue;
+        if (sweep.key_of(e.desc, upper) == key) return 1;
+      end
+    return 0;
+  endfunction
+
+  // Between two create records of a key there is a delete record of it, or
+  // a reopening SYN of it that left
+  function void check_creates(string keys[$]);
+    int repeated = 0;
+    foreach (keys[k]) begin
+      longint created;
+      created = -1;
+      foreach (env.sb.event_frames[i]) begin
+        bit [63:0] word[6];
+        longint    at;
+        at = env.sb.event_frames[i].first_cycle;
+        for (int w = 0; w < 6; w++) word[w] = env.sb.event_word(env.sb.event_frames[i], w);
+        if (sweep.record_key(word) != keys[k]) continue;
+        if (word[0][3:0] == EVENT_DELETE) created = -1;
+        else if (word[0][3:0] == EVENT_CREATE) begin
+          if (created >= 0 && !reopen_left(keys[k], created, at))
+            env.fail($sformatf("%s created at %0d and again at %0d with no delete or reopening SYN between",
+                               keys[k], created, at));
+          if (created >= 0) repeated++;
+          created = at;
+        end
+      end
+    end
+    $display("COMMIT: %0d creates of a live key, each after a reopening SYN that left", repeated);
+  endfunction
+
+  // The ports do not show when the walk reaches a connection, so the doomed
+  // connections with a reopening SYN begun shortly before their delete
+  // record are counted
+  localparam int ReopenNearCycles = 64;
+
+  function void near_syns(string keys[$]);
+    int near = 0;
+    foreach (keys[k]) begin
+      longint deleted_at;
+      bit     found;
+      deleted_at = -1;
+      found      = 0;
+      foreach (sweep.deleted[i])
+        if (sweep.deleted[i].key == keys[k] && sweep.deleted[i].reason == DELETE_REVALIDATE)
+          deleted_at = sweep.deleted[i].cycle;
+      if (deleted_at < 0) continue;
+      for (int p = 0; p < Ports; p++)
+        foreach (env.sb.items[p][i]) begin
+          vfw_sb_item e = env.sb.items[p][i];
+          bit         upper;
+          if (e.frame.first_cycle > deleted_at ||
+              e.frame.first_cycle + ReopenNearCycles < deleted_at) continue;
+          if (e.desc.protocol == ProtoTcp && sweep.plain_syn(e.desc) &&
+              sweep.key_of(e.desc, upper) == keys[k]) found = 1;
+        end
+      if (found) near++;
+    end
+    $display("COMMIT: %0d doomed connections had a reopening SYN begun within %0d cycles before their delete record",
+             near, ReopenNearCycles);
+  endfunction
+
+  // TCP connections of a stateful zone, closed by FIN and ACK into
+  // time_wait. A revalidating fresh build denies the originators of two
+  // thirds of them. From its commit until LOAD_STATUS shows the walk ended,
+  // both ports send the reopening SYN of every flow in turn at about the
+  // ACL's rate, so that SYNs wait for their lookups while the walk reaches
+  // their connections. Afterwards a doomed flow's segments find no
+  // connection and its SYN is denied, a kept flow completes a handshake on
+  // its reopened connection, and once the timeouts are cut every
+  // connection ages out.
+  task reopen_walk();
+    bit       ok;
+    vfw_rule  rules[$];
+    vfw_rule  deny;
+    string    keys[$];
+    int       doomed = 0;
+    int       reopened = 0;
+    longint   cut;
+    longint   counts[Ports][16];
+    need_table(ZONE_STATEFUL);
+    env.set_zone(0, ZONE_STATEFUL, ACT_DROP, 1);
+    env.write(WalkRegEventMask, 32'(WalkEventMask));
+    stats.event_mask = WalkEventMask;
+    set_tick(64);
+    set_all_timeouts(TimeoutMax);
+    rules.push_back(allow_all());
+    load_rules(rules, ok);
+    if (!ok) return;
+    walk_flows.delete();
+    for (int p = 0; p < Ports; p++)
+      for (int i = 0; i < ReopenFlowsPerPort; i++) walk_flows.push_back(new_flow(1, 0, p, i));
+    open_flows(walk_flows);
+    close_flows(walk_flows);
+    resolve_all();
+    sweep.settle(env.cif.cycle);
+    foreach (walk_flows[i]) begin
+      string key = flow_key(walk_flows[i]);
+      keys.push_back(key);
+      if (reopen_doomed(walk_flows[i])) doomed++;
+      if (!sweep.conns.exists(key) || sweep.conns[key].state != TCP_TIME_WAIT)
+        env.fail($sformatf("flow %0d not in time_wait in the model after its close", i));
+    end
+    check_occupancy("with every flow in time_wait");
+    set_policy(OVERFLOW_REFUSE, 1);
+
+    // Originator source ports 20000 + 64 p + i, denied for the first of each port
+    rules.delete();
+    for (int p = 0; p < Ports; p++) begin
+      deny = new();
+      deny.action      = ACT_DROP;
+      deny.proto_value = ProtoTcp;
+      deny.proto_mask  = 8'hff;
+      deny.sport_lo    = 16'(20000 + 64 * p);
+      deny.sport_hi    = 16'(20000 + 64 * p + ReopenDoomedPerPort - 1);
+      deny.dport_lo    = walk_flows[0].l4port[1];
+      deny.dport_hi    = walk_flows[0].l4port[1];
+      rules.push_back(deny);
+    end
+    rules.push_back(allow_all());
+
+    streaming = 1;
+    fork
+      begin
+        // The SYNs start once the commit is in force
+        bit previous = sweep.generation;
+        while (streaming && sweep.generation == previous) env.cycles(1);
+        fork
+          reopen_stream(0, 8);
+          reopen_stream(1, 8);
+        join
+      end
+      begin
+        load_rules(rules, ok);
+        streaming = 0;
+      end
+    join
+    env.drain();
+    if (!ok) return;
+    resolve_all();
+    print_outcomes("COMMIT");
+    check_occupancy("after the walk");
+
+    // Doomed flows: no connection, and a SYN denied by the new set
+    foreach (walk_flows[i]) begin
+      vfw_flow  fl = walk_flows[i];
+      vfw_frame f;
+      if (!reopen_doomed(fl)) continue;
+      f = segment(fl, 0, 8'h10, fl.next_seq[0], fl.next_seq[1]);
+      send_spaced(f, 40);
+      expect_item(f, ACT_DROP, DROP_TCP_NO_CONN, SRC_CONN, "originator ACK of a denied flow");
+      f = segment(fl, 1, 8'h10, fl.next_seq[1], fl.next_seq[0]);
+      send_spaced(f, 40);
+      expect_item(f, ACT_DROP, DROP_TCP_NO_CONN, SRC_CONN, "responder ACK of a denied flow");
+      f = reopen_syn(fl);
+      send_spaced(f, 40);
+      expect_item(f, ACT_DROP, DROP_ACL_DENY, SRC_RULE, "SYN of a denied flow");
+    end
+
+    // Kept flows: the SYN again, then the handshake on the reopened connection
+    foreach (walk_flows[i]) begin
+      vfw_flow   fl = walk_flows[i];
+      vfw_frame  f;
+      bit [31:0] syn_end = fl.next_seq[0] + ReopenSeqStep + 1;
+      bit [31:0] reply = fl.isn[1] + ReopenSeqStep;
+      if (reopen_doomed(fl)) continue;
+      f = reopen_syn(fl);
+      send_spaced(f, 40);
+      if (!left(f)) env.fail($sformatf("SYN of a kept flow after the walk: %s did not leave",
+                                       f.describe()));
+      else reopened++;
+      begin
+        vfw_packet pkt = fl.packet(1, fl.min_length() + 4);
+        pkt.tcp_flags = 8'h12;
+        pkt.seq       = reply;
+        pkt.ack       = syn_end;
+        pkt.payload   = 0;
+        pkt.set_wscale(14);
+        f = pkt.build(fl.port_of(1));
+      end
+      send_spaced(f, 40);
+      expect_item(f, ACT_FORWARD, DROP_NONE, SRC_CONN, "SYN+ACK of a kept flow");
+      f = segment(fl, 0, 8'h10, syn_end, reply + 1);
+      send_spaced(f, 40);
+      expect_item(f, ACT_FORWARD, DROP_NONE, SRC_CONN, "ACK of a kept flow");
+    end
+    finish_traffic();
+    check_events_done(doomed, DELETE_REVALIDATE);
+    check_creates(keys);
+    near_syns(keys);
+    check_occupancy("after the handshakes");
+
+    // Short timeouts: every connection ages out
+    cut = env.cif.cycle;
+    set_all_timeouts(4);
+    foreach (keys[i])
+      if (sweep.conns.exists(keys[i])) begin
+        bit             found;
+        vfw_tb_delete_t record;
+        // A copy, since Verilator frees an element of a task's string array
+        // twice when it is passed to a task with timing
+        string          key = keys[i];
+        wait_deleted(key, cut, aging_limit(4), found, record);
+        if (!found) env.fail($sformatf("%s not aged once the timeouts were cut", key));
+      end
+    env.cycles(2000);
+    check_occupancy("after aging");
+    for (int p = 0; p < Ports; p++)
+      for (int b = 1; b < 16; b++) env.read_counter(p, b, counts[p][b]);
+    $display("COMMIT: %0d flows, %0d doomed, %0d kept and reopened, revalidated %0d, acl_deny %0d, tcp_no_conn %0d, classifier_busy %0d",
+             walk_flows.size(), doomed, reopened,
+             counts[0][DROP_REVALIDATED] + counts[1][DROP_REVALIDATED],
+             counts[0][DROP_ACL_DENY] + counts[1][DROP_ACL_DENY],
+             counts[0][DROP_TCP_NO_CONN] + counts[1][DROP_TCP_NO_CONN],
+             counts[0][DROP_CLASSIFIER_BUSY] + counts[1][DROP_CLASSIFIER_BUSY]);
+  endtask
+
+  // ==========================================================================
+  // Frames that meet the walk's lock of a connection it deletes
+  // ==========================================================================
+
+  // UDP flows of the lock test per originating port, and those of them that
+  // the new set denies in both directions
+  localparam int LockFlowsPerPort  = 64;
+  localparam int LockDoomedPerPort = 16;
+
+  function bit lock_doomed(vfw_flow fl);
+    return (fl.l4port[0] - 20000) % 64 < LockDoomedPerPort;
+  endfunction
+
+  // One port at line rate until streaming is cleared: every third frame
+  // the next doomed flow, the others the next kept flow. The doomed flows'
+  // misses after their deletes then stay below the ACL's rate.
+  task lock_stream(int port, vfw_flow doomed[$], vfw_flow kept[$]);
+    int next_doomed = port * doomed.size() / 2;
+    int next_kept = port * kept.size() / 2;
+    int count = 0;
+    while (streaming) begin
+      vfw_flow fl;
+      if (env.rx[port].queue.size() >= 2) begin
+        env.cycles(1);
+        continue;
+      end
+      if (count++ % 3 == 0) fl = doomed[next_doomed++ % doomed.size()];
+      else fl = kept[next_kept++ % kept.size()];
+      env.send(port, fl.data(fl.orig_port == port ? 0 : 1, fl.min_length()));
+    end
+  endtask
+
+  // Once a frame of a doomed key was dropped, no later frame of it leaves
+  // (interface section 7.7, rule 6). Frames of one key on the two ports may
+  // reach the lookup in either order when their first beats lie within
+  // PortsOrderSlack cycles.
+  localparam int PortsOrderSlack = 24;
+
+  function void check_doomed_order(string key, longint from, output int left_count,
+                                   output int dropped_count);
+    vfw_sb_item first_drop[Ports];
+    left_count    = 0;
+    dropped_count = 0;
+    for (int p = 0; p < Ports; p++) first_drop[p] = null;
+    for (int p = 0; p < Ports; p++)
+      foreach (env.sb.items[p][i]) begin
+        vfw_sb_item e = env.sb.items[p][i];
+        bit         upper;
+        if (e.frame.first_cycle < from || sweep.key_of(e.desc, upper) != key) continue;
+        if (e.tx_seen || e.host_seen) left_count++;
+        else begin
+          if (first_drop[p] == null) first_drop[p] = e;
+          dropped_count++;
+        end
+      end
+    for (int p = 0; p < Ports; p++)
+      foreach (env.sb.items[p][i]) begin
+        vfw_sb_item e = env.sb.items[p][i];
+        bit         upper;
+        if (e.frame.first_cycle < from || !(e.tx_seen || e.host_seen)) continue;
+        if (sweep.key_of(e.desc, upper) != key) continue;
+        if (first_drop[p] != null && e.seq > first_drop[p].seq)
+          env.fail($sformatf("%s left after the drop of %s, same port", e.frame.describe(),
+                             first_drop[p].frame.describe()));
+        if (first_drop[1 - p] != null &&
+            e.frame.first_cycle > first_drop[1 - p].frame.first_cycle + PortsOrderSlack)
+          env.fail($sformatf("%s left after the drop of %s, other port", e.frame.describe(),
+                             first_drop[1 - p].frame.describe()));
+      end
+  endfunction
+
+  // Many UDP connections of a stateful zone, so that the tracker cannot keep
+  // them all and the walk takes the lock of most of them itself. Both ports
+  // send the doomed flows in turn at line rate from before the build until
+  // LOAD_STATUS shows the walk ended, so that frames arrive while the walk
+  // holds their connections' locks. The ports do not show the lock, so the
+  // frames dropped as revalidated and the misses of the new set are counted
+  // and printed. Afterwards each doomed frame is a miss that the new set
+  // denies by its own rule, and each kept flow is mirrored with the new
+  // rule and generation.
+  task walk_lock_wait();
+    bit       ok;
+    vfw_rule  adds[$];
+    vfw_rule  deny;
+    vfw_rule  allow;
+    int       placed[$];
+    int       removes[$];
+    vfw_flow  doomed_flows[$];
+    vfw_flow  kept_flows[$];
+    string    doomed_keys[$];
+    vfw_frame probes[$];
+    longint   from;
+    longint   counted[Ports][16];
+    longint   after[Ports][16];
+    int       left_total = 0;
+    int       dropped_total = 0;
+    need_table(ZONE_STATEFUL);
+    env.set_zone(0, ZONE_STATEFUL, ACT_DROP, 0);
+    env.write(WalkRegEventMask, 32'(WalkEventMask));
+    stats.event_mask = WalkEventMask;
+    adds.push_back(allow_all());
+    build_commit(1, removes, adds, ok, placed);
+    if (!ok) return;
+    walk_flows.delete();
+    for (int p = 0; p < Ports; p++)
+      for (int i = 0; i < LockFlowsPerPort; i++) walk_flows.push_back(new_flow(0, 0, p, i));
+    open_flows(walk_flows);
+    resolve_all();
+    sweep.settle(env.cif.cycle);
+    foreach (walk_flows[i]) begin
+      if (!established(walk_flows[i]))
+        env.fail($sformatf("flow %0d not established in the model", i));
+      if (lock_doomed(walk_flows[i])) begin
+        doomed_flows.push_back(walk_flows[i]);
+        doomed_keys.push_back(flow_key(walk_flows[i]));
+      end else kept_flows.push_back(walk_flows[i]);
+    end
+    set_policy(OVERFLOW_REFUSE, 1);
+
+    // Both directions of the doomed flows denied, the rest allowed and mirrored
+    adds.delete();
+    for (int p = 0; p < Ports; p++)
+      for (int reply = 0; reply < 2; reply++) begin
+        bit [15:0] low = 16'(20000 + 64 * p);
+        bit [15:0] high = 16'(20000 + 64 * p + LockDoomedPerPort - 1);
+        bit [15:0] service = walk_flows[0].l4port[1];
+        deny = new();
+        deny.action      = ACT_DROP;
+        deny.proto_value = ProtoUdp;
+        deny.proto_mask  = 8'hff;
+        deny.sport_lo    = reply ? service : low;
+        deny.sport_hi    = reply ? service : high;
+        deny.dport_lo    = reply ? low : service;
+        deny.dport_hi    = reply ? high : service;
+        adds.push_back(deny);
+      end
+    allow = allow_all();
+    allow.mirror = 1;
+    adds.push_back(allow);
+
+    for (int p = 0; p < Ports; p++)
+      for (int b = 1; b < 16; b++) env.read_counter(p, b, counted[p][b]);
+    from = env.cif.cycle;
+    streaming = 1;
+    fork
+      lock_stream(0, doomed_flows, kept_flows);
+      lock_stream(1, doomed_flows, kept_flows);
+      begin
+        env.cycles(300);
+        build_commit(1, removes, adds, ok, placed);
+        streaming = 0;
+      end
+    join
+    env.drain();
+    if (!ok) return;
+    for (int p = 0; p < Ports; p++)
+      for (int b = 1; b < 16; b++) env.read_counter(p, b, after[p][b]);
+    print_outcomes("COMMIT");
+
+    foreach (doomed_keys[k]) begin
+      int left_count, dropped_count;
+      check_doomed_order(doomed_keys[k], from, left_count, dropped_count);
+      left_total += left_count;
+      dropped_total += dropped_count;
+    end
+    $display("COMMIT: %0d doomed flows, %0d of their frames left and %0d dropped during the walk, %0d dropped as revalidated and %0d as misses denied by the new set",
+             doomed_flows.size(), left_total, dropped_total,
+             (after[0][DROP_REVALIDATED] - counted[0][DROP_REVALIDATED]) +
+             (after[1][DROP_REVALIDATED] - counted[1][DROP_REVALIDATED]),
+             (after[0][DROP_ACL_DENY] - counted[0][DROP_ACL_DENY]) +
+             (after[1][DROP_ACL_DENY] - counted[1][DROP_ACL_DENY]));
+
+    // After the walk: the new set's decision for every frame
+    probe_flows(walk_flows, probes);
+    foreach (probes[i]) begin
+      vfw_flow    fl = walk_flows[i / 2];
+      vfw_sb_item e = item_of(probes[i]);
+      if (lock_doomed(fl)) begin
+        expect_item(probes[i], ACT_DROP, DROP_ACL_DENY, SRC_RULE, "doomed flow after the walk");
+        if (e != null && (e.decision.generation != sweep.generation || !e.decision.rule_valid))
+          env.fail($sformatf("doomed flow after the walk: %s denied without a rule of the new set",
+                             probes[i].describe()));
+      end else begin
+        expect_item(probes[i], ACT_FORWARD, DROP_NONE, SRC_CONN, "kept flow after the walk");
+        if (e != null && !e.host_seen)
+          env.fail($sformatf("kept flow after the walk: %s not mirrored by the new rule",
+                             probes[i].describe()));
+      end
+    end
+    finish_traffic();
+    check_events_done(doomed_flows.size(), DELETE_REVALIDATE);
+    check_rule_pairs("walk lock wait", placed);
+    check_occupancy("after the walk");
   endtask
 endclass

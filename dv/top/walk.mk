@@ -1,10 +1,10 @@
 # ============================================================================
-# walk.mk : stateless refresh and walks, busy eviction, re-read generation
+# walk.mk : stateless walks, eviction, re-reads, reopens and walk locks
 # ============================================================================
 
 TOP_WALK := top-stateless-busy top-stateless-revalidate-reply \
             top-stateless-revalidate-forward top-stateless-keep top-evict-busy \
-            top-walk-reread top-walk-reread-udp
+            top-walk-reread top-walk-reread-udp top-reopen-walk top-walk-lock-wait
 
 # The layout build (512 buckets) keeps the sweeper's passes short
 top-stateless-busy:
@@ -26,6 +26,12 @@ top-walk-reread:
 # The same over UDP connections, whose frames after the walk are misses
 top-walk-reread-udp:
 	@$(call top_sim,walk-reread-udp,86,walk_reread,walk_reread_udp,+UDP=1)
+
+top-reopen-walk:
+	@$(call top_sim_check,reopen-walk,87,reopen_walk,reopen_walk,+WATCHDOG=600000)
+
+top-walk-lock-wait:
+	@$(call top_sim_check,walk-lock-wait,88,walk_lock_wait,walk_lock_wait,+WATCHDOG=400000)
 
 # Known failing, each with its reason in doc/known_issues.rst
 TOP_WALK_KNOWN_FAILING :=
