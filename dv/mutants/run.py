@@ -8,7 +8,9 @@ Each mutant is applied to its own copy of the tracked tree under
 build/mutants/<id>. A mutant counts as killed only when its test ran and
 failed at run time (an error or failed assertion reported with a
 simulation time, or the test's watchdog), as its make output or a log it left
-under the copy's build folder shows. A build error is not a kill. Rows
+under the copy's build folder shows. A build error is not a kill. Every
+simulation of the test ends at its first error (SIM_STOP_ON_ERROR in
+tools/flow.mk), since that error already fails it. Rows
 listed in waivers.tsv are reported but do not fail the run. Rows listed in
 open.tsv survived and wait for a test or a proof; they are run only with
 --open and are listed as known issues. Rows listed in equivalent.tsv have
@@ -82,7 +84,9 @@ def run_one(row):
     open(path, "w").write("\n".join(lines))
 
     try:
-        result = subprocess.run(["make", "--no-print-directory", row["test"]],
+        # Each run ends at its first error, which already decides the kill
+        result = subprocess.run(["make", "--no-print-directory", "SIM_STOP_ON_ERROR=1",
+                                 row["test"]],
                                 cwd=work, capture_output=True, text=True,
                                 timeout=TIMEOUT_SECONDS)
     except subprocess.TimeoutExpired:
@@ -126,6 +130,9 @@ def main():
     only_open = arguments.open
     selected = set(arguments.selected)
     if only_open:
+        if not open_rows:
+            print("mutants: no open rows")
+            return 0
         rows = [row for row in rows if row["id"] in open_rows]
     else:
         for row in rows:
@@ -138,6 +145,10 @@ def main():
     if not rows:
         print("no mutants selected")
         return 1
+
+    # Rows of top-level tests start first, since each of them compiles and
+    # runs the whole engine and takes longest
+    rows.sort(key=lambda row: not row["test"].startswith("top-"))
 
     slots = Slots(arguments.jobs)
     print("mutants: " + ("job slots shared with make" if slots.shared

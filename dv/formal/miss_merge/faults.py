@@ -46,8 +46,8 @@ FAULTS = [
      "end else if (m1_lock_walk_q) begin",
      "sweep_bmc", "p_attach_resident"),
     ("key_fetch_beside_candidate", "rtl/vfw_miss_tracker_match.sv",
-     "  assign key_read_ready = !candidate_read;\n",
-     "  assign key_read_ready = 1'b1;\n",
+     "      key_read_done_q <= key_read && !candidate_read;\n",
+     "      key_read_done_q <= key_read;\n",
      "sweep_bmc", "p_key_read"),
 ]
 

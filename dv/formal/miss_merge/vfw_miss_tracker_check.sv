@@ -42,7 +42,7 @@ module vfw_miss_tracker_check
     // Key reads of the bucket read stage
     input logic                  key_read,
     input logic [ EntryBits-1:0] key_read_entry,
-    input logic                  key_read_ready,
+    input logic                  key_read_done,
     input logic [  KEY_BITS-1:0] key_read_data,
 
     // Lookups and their match result
@@ -90,6 +90,11 @@ module vfw_miss_tracker_check
     input logic                              pop_busy_q        [ENTRIES],
     input logic                              writeback_q       [ENTRIES],
     input logic             [FRAME_BITS-1:0] link_q            [ Frames],
+    input logic             [FRAME_BITS-1:0] second_q          [ENTRIES],
+    input logic                              cmd_advance_q,
+    input logic             [ EntryBits-1:0] cmd_advance_entry_q,
+    input logic                              reread_advance_q,
+    input logic             [ EntryBits-1:0] reread_advance_entry_q,
     input logic                              m1_valid_q,
     input logic             [  TAG_BITS-1:0] tag_q             [ENTRIES],
     input logic                              tagged_q          [ENTRIES],
@@ -519,9 +524,8 @@ module vfw_miss_tracker_check
   // An attach order names the entry of the attach answer before it
   assign attach_legal = !attach_taken || (attach_valid_q && attach_taken_entry == attach_entry_q);
 
-  // A bucket read fetches the key of an entry reading its buckets, in a
-  // cycle the compare leaves free
-  assign key_read_legal = !key_read || (key_read_ready && in_range(
+  // A bucket read fetches the key of an entry reading its buckets
+  assign key_read_legal = !key_read || (in_range(
       key_read_entry
   ) && phase_q[key_read_entry] == PHASE_READ);
 
@@ -760,11 +764,17 @@ module vfw_miss_tracker_check
   p_lock_answer :
   assert property (@(posedge clk) !rst_n || 32'(lock_age_q) <= LOCK_WAIT + 1);
 
-  // A bucket read's key fetch returns the key of the entry it names, which
-  // is still live with that key
+  // A bucket read's key fetch is answered unless the compare of its cycle
+  // read a candidate, and an answer returns the key of the entry it names,
+  // which is still live with that key
   p_key_read :
-  assert property (@(posedge clk) !rst_n || !key_read_q || (key_read_data == key_read_key_q
-      && live[key_read_entry_q] && key_q[key_read_entry_q] == key_read_key_q));
+  assert property (@(posedge clk) !rst_n || !key_read_done || (key_read_q
+      && key_read_data == key_read_key_q && live[key_read_entry_q]
+      && key_q[key_read_entry_q] == key_read_key_q));
+
+  p_key_read_answered :
+  assert property (@(posedge clk) !rst_n || !key_read_q || key_read_done
+      || ((m1_valid_q || m1_lock_q) && cand_valid_q));
 `endif
 
   // One entry per key, and a frame one cycle behind the allocation of its
@@ -1074,6 +1084,10 @@ module vfw_miss_tracker_check
   i_in_tracker :
   assert property (@(posedge clk) !rst_n || in_tracker <= Frames);
 
+  // The offer's handle is the head of its entry, chosen a cycle ahead
+  i_offer_handle :
+  assert property (@(posedge clk) !rst_n || !pop_valid || pop_handle == head_q[pop_entry]);
+
   i_compared_unlisted :
   assert property (@(posedge clk) !rst_n || !m1_valid_q || !listed_q[match_handle]);
 
@@ -1098,6 +1112,20 @@ module vfw_miss_tracker_check
     assert property (@(posedge clk) !rst_n || length_q[e] == '0
         || (head_q[e] == first_q[e] && listed_q[first_q[e]]
             && place_q[first_q[e]] == entry_t'(e) && position_q[first_q[e]] == '0));
+
+    // The tracker's copy of the second frame is the head's link, except in
+    // the cycle after a pop, when it still names the frame that moved to
+    // the head, and no pop of the list follows in that cycle
+    i_second :
+    assert property (@(posedge clk) !rst_n || length_q[e] < count_t'(2)
+        || ((cmd_advance_q && cmd_advance_entry_q == entry_t'(e))
+            || (reread_advance_q && reread_advance_entry_q == entry_t'(e))
+            ? second_q[e] == head_q[e] : second_q[e] == link_q[head_q[e]]));
+
+    i_second_apart :
+    assert property (@(posedge clk) !rst_n || !live[e] || !((cmd_advance_q
+        && cmd_advance_entry_q == entry_t'(e)) || (reread_advance_q
+        && reread_advance_entry_q == entry_t'(e))) || !pop_busy_q[e]);
 
   end
 
@@ -1256,7 +1284,7 @@ module vfw_miss_tracker_check
 
   s_key_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      key_read |=> key_read_data == key_read_key_q && live[key_read_entry_q])
+      key_read |=> !key_read_done || (key_read_data == key_read_key_q && live[key_read_entry_q]))
   else $error("merge check: key fetch of entry %0d returned another key", key_read_entry_q);
 
   s_key_unique :

@@ -263,7 +263,7 @@ module vfw_miss_tracker_harness
       .attach_taken_entry  (attach_taken_entry),
       .key_read            (key_read),
       .key_read_entry      (key_read_entry),
-      .key_read_ready      (),
+      .key_read_done       (),
       .key_read_data       (),
       .empty               (empty),
       .miss_held_count     (miss_held_count)
