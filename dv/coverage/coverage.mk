@@ -26,6 +26,10 @@ coverage-collect: $(COVERAGE_INPUTS)
 coverage-report:
 	@$(coverage_run) --report-only
 
+# The run order table again from the times of the last complete run
+coverage-run-times:
+	python3 dv/coverage/coverage.py --out $(COVERAGE_BUILD) --write-run-times
+
 # Fails below 90% of lines or branches, or on a cover point never reached
 # that unreached.tsv does not list, in the figures of the last complete run
 coverage-check:
@@ -35,4 +39,5 @@ coverage-check:
 coverage-check-all:
 	python3 dv/coverage/coverage.py --out $(COVERAGE_BUILD) --check --strict
 
-.PHONY: coverage coverage-collect coverage-report coverage-check coverage-check-all
+.PHONY: coverage coverage-collect coverage-report coverage-check coverage-check-all \
+        coverage-run-times
