@@ -7,83 +7,267 @@ even split, from the crossings that pnr/crossings.py found.
 
   budgets.py CROSSINGS OUT
 
-Every border between two units shares one period. By default each side takes
-half of it (input and output delays of 870 ps). A port on a path that
-crosses a unit without a register takes a third instead (580 ps), so the
-crossing keeps a third for itself, and the port of the neighbour that faces
-it gives up a third (1,159 ps). Where two crossings meet at one border the
-split is in quarters, and where more meet the border is listed as unbudgeted
-in the output."""
+Every path from a register to a register is cut into segments, one for each
+laid-out unit whose logic it passes: the source unit, every unit that it
+crosses without a register (the logic of a unit between its parts among
+them) and the sink unit. Each segment, and each path between a port and its
+unit's own registers, weighs its delay estimate from pnr/crossings.py plus
+BORDER_PS for every border that it meets. A port is placed on the period in
+proportion to the heaviest chains before and after it, and its delays follow
+from that place, so that the segments of any one path share at most one
+period and a border's two sides together take at most one period."""
 
+import math
 import re
 import sys
 
+sys.path.insert(0, __file__.rsplit("/", 1)[0])
+from cut_parts import port_name  # noqa: E402
+
 PERIOD = 1739
 HALF = 870
-THIRD = 580
-QUARTER = 435
+
+# Wire and port buffers of one unit border, half on each side of it
+BORDER_PS = 100
+
+# Weight of the far side of a port that faces no known unit (an engine port
+# or a neighbour that the crossings do not reach), a register and a few gates
+UNKNOWN_SIDE_PS = 300
 
 
 def unit_of(kind):
     return re.sub(r"__[0-9a-f]{8}$", "", kind)[len("vfw_"):]
 
 
+# ============================================================================
+# Graph of ports
+# ============================================================================
+
+class Ports:
+    """Ports of the laid-out units as nodes (unit, port). An edge is a
+    segment, logic of one unit between two of its ports, or a wire between
+    an output and an input, on which no logic lies."""
+
+    def __init__(self):
+        self.direction = {}
+        self.edges = {}
+        self.segments = []
+        self.weight = {}
+        self.own = {}
+
+    def node(self, unit, port, direction):
+        key = (unit, port)
+        self.direction.setdefault(key, direction)
+        self.edges.setdefault(key, [])
+        return key
+
+    def add(self, source, sink, kind, unit=None, delay=0):
+        if source == sink:
+            return
+        self.edges[source].append((sink, kind))
+        if kind == "segment":
+            self.segments.append((unit, source, sink))
+            weight = delay + BORDER_PS
+            self.weight[(source, sink)] = max(self.weight.get((source, sink), 0), weight)
+
+    def own_side(self, node, delay):
+        """Delay between a port and its own unit's registers, the longest of
+        the estimates that name it."""
+        self.own[node] = max(self.own.get(node, 0), delay)
+
+
+def read_graph(path):
+    """Ports, segments and wires from the output of pnr/crossings.py."""
+    lines = [line.split() for line in open(path) if line.strip()]
+    kinds = {}
+    cuts = {}
+    shares = {}
+    estimate = {}
+    for words in lines:
+        if words[0] == "delay":
+            estimate[(unit_of(words[1]), words[2], words[3])] = int(words[4])
+        elif words[0] == "instance":
+            kinds[(unit_of(words[1]), words[2])] = unit_of(words[3])
+        elif words[0] == "cut":
+            cuts.setdefault(unit_of(words[1]), {})[words[2]] = words[3:]
+        elif words[0] == "shared":
+            shares.setdefault(unit_of(words[1]), {})[words[2]] = words[3:]
+    graph = Ports()
+
+    def pin(parent, name, direction):
+        """A part's pin as the port of its unit, or a port of the parent."""
+        if "." in name:
+            instance, port = name.rsplit(".", 1)
+            return graph.node(kinds[(parent, instance)], port, direction)
+        return graph.node(parent, name, direction)
+
+    # Ports of a unit between parts that the cut of its parts adds, joined
+    # to the part pins on their nets
+    pins_in = {}
+    pins_out = {}
+    for parent, ports in cuts.items():
+        for port, pins in ports.items():
+            if port.endswith("_in"):
+                node = graph.node(parent, port, "input")
+                for name in pins:
+                    if port_name(*name.rsplit(".", 1)) + "_in" == port:
+                        graph.add(pin(parent, name, "output"), node, "wire")
+                        pins_in.setdefault((parent, name), []).append(node)
+            else:
+                node = graph.node(parent, port, "output")
+                for name in pins:
+                    graph.add(node, pin(parent, name, "input"), "wire")
+                    pins_out.setdefault((parent, name), []).append(node)
+
+    # A part input on a net that is an output port of its parent already,
+    # where the parent's logic that drives it is timed
+    for parent, ports in shares.items():
+        for port, pins in ports.items():
+            node = graph.node(parent, port, "output")
+            for name in pins:
+                graph.add(node, pin(parent, name, "input"), "wire")
+                pins_out.setdefault((parent, name), []).append(node)
+
+    for words in lines:
+        if words[0] == "crossing":
+            unit = unit_of(words[1])
+            sink = graph.node(unit, words[2], "output")
+            for source in words[4:]:
+                graph.add(graph.node(unit, source, "input"), sink, "segment", unit,
+                          estimate.get((unit, words[2], source), 0))
+        elif words[0] == "wire":
+            parent = unit_of(words[1])
+            if words[2] == "clk" or words[2].endswith(".clk"):
+                continue
+            sink = pin(parent, words[2], "input" if "." in words[2] else "output")
+            for source in words[4:]:
+                if source.endswith(".clk") or source == "clk":
+                    continue
+                graph.add(pin(parent, source, "output" if "." in source else "input"), sink, "wire")
+        elif words[0] == "border":
+            # Logic of the parent lies between its ports, cut ports among them
+            parent = unit_of(words[1])
+            if "." in words[2]:
+                sinks = pins_out.get((parent, words[2])) or [pin(parent, words[2], "input")]
+            else:
+                sinks = [graph.node(parent, words[2], "output")]
+            for source in words[4:]:
+                if source.endswith(".clk") or source == "clk":
+                    continue
+                # A part output on a net that is a port of the parent has no
+                # cut port, and the segment starts at the pin itself
+                if "." in source:
+                    starts = pins_in.get((parent, source)) or [pin(parent, source, "output")]
+                else:
+                    starts = [graph.node(parent, source, "input")]
+                for start in starts:
+                    for sink in sinks:
+                        graph.add(start, sink, "segment", parent,
+                                  estimate.get((parent, words[2], source), 0))
+
+    # Each port's own side, from the registers of its unit (an output) or to
+    # them (an input). A port of the cut takes the side of the parent's
+    # logic on the part pins of its net.
+    for (unit, sink, source), delay in estimate.items():
+        if source == "@reg" and "." not in sink:
+            graph.own_side(graph.node(unit, sink, "output"), delay)
+        elif sink == "@reg" and "." not in source:
+            graph.own_side(graph.node(unit, source, "input"), delay)
+    for (parent, name), nodes in pins_out.items():
+        for node in nodes:
+            graph.own_side(node, estimate.get((parent, name, "@reg"), 0))
+    for (parent, name), nodes in pins_in.items():
+        for node in nodes:
+            graph.own_side(node, estimate.get((parent, "@reg", name), 0))
+    return graph
+
+
+# ============================================================================
+# Place of each port on the period
+# ============================================================================
+
+def port_order(graph, script):
+    """Edges into each port, and the ports in an order in which every edge
+    runs forward (Kahn's order, which also finds loops between buses)."""
+    incoming = {node: [] for node in graph.edges}
+    for source, targets in graph.edges.items():
+        for sink, kind in targets:
+            incoming[sink].append((source, kind))
+    order = []
+    pending = {node: len(incoming[node]) for node in graph.edges}
+    ready = [node for node, count in pending.items() if count == 0]
+    while ready:
+        node = ready.pop()
+        order.append(node)
+        for sink, _ in graph.edges[node]:
+            pending[sink] -= 1
+            if pending[sink] == 0:
+                ready.append(sink)
+    if len(order) != len(graph.edges):
+        looped = sorted("%s.%s" % node for node, count in pending.items() if count > 0)
+        sys.exit("%s: loop between ports: %s" % (script, " ".join(looped)))
+    return incoming, order
+
+
+def chains(graph):
+    """Heaviest chains before (ahead) and after (behind) each port, in ps of
+    estimated delay. A chain starts and ends at a register side: an output's
+    own registers ahead of it, an input's own registers behind it, and on
+    the far side of a port that nothing reaches, UNKNOWN_SIDE_PS. Also
+    gives the ports from or to which a chain passes a segment."""
+    incoming, order = port_order(graph, "budgets.py")
+
+    def side(node, direction, linked):
+        if graph.direction[node] == direction:
+            return graph.own.get(node, 0) + BORDER_PS // 2
+        return 0 if linked else UNKNOWN_SIDE_PS + BORDER_PS // 2
+
+    def step(source, sink, kind):
+        return graph.weight[(source, sink)] if kind == "segment" else 0
+
+    ahead = {}
+    on_chain = set()
+    for node in order:
+        ahead[node] = max([side(node, "output", incoming[node])]
+                          + [ahead[s] + step(s, node, kind) for s, kind in incoming[node]])
+        if any(kind == "segment" or s in on_chain for s, kind in incoming[node]):
+            on_chain.add(node)
+    behind = {}
+    after_chain = set()
+    for node in reversed(order):
+        behind[node] = max([side(node, "input", graph.edges[node])]
+                           + [behind[s] + step(node, s, kind) for s, kind in graph.edges[node]])
+        if any(kind == "segment" or s in after_chain for s, kind in graph.edges[node]):
+            after_chain.add(node)
+    return ahead, behind, on_chain | after_chain
+
+
+def delays(graph):
+    """Input delay of an input port (the time ahead of it) and output delay
+    of an output port (the time behind it). Each is rounded up, so that a
+    border's two sides take at most one period. A port on no chain of
+    segments keeps the even split, as both ends of its wire then do."""
+    ahead, behind, chained = chains(graph)
+    result = {}
+    for node, direction in graph.direction.items():
+        if node not in chained:
+            result[node] = HALF
+            continue
+        total = ahead[node] + behind[node]
+        if direction == "input":
+            result[node] = math.ceil(PERIOD * ahead[node] / total)
+        else:
+            result[node] = math.ceil(PERIOD * behind[node] / total)
+    return result, ahead, behind
+
+
 def main():
     if len(sys.argv) != 3:
         sys.exit(__doc__)
-    crossing_inputs = {}
-    crossing_outputs = {}
-    borders = []
-    kinds = {}
-    for line in open(sys.argv[1]):
-        words = line.split()
-        if not words:
-            continue
-        if words[0] == "crossing":
-            unit = unit_of(words[1])
-            crossing_outputs.setdefault(unit, set()).add(words[2])
-            crossing_inputs.setdefault(unit, set()).update(words[4:])
-        elif words[0] == "border":
-            borders.append((unit_of(words[1]), words[2], words[4:]))
-        elif words[0] == "instance":
-            kinds[(unit_of(words[1]), words[2])] = unit_of(words[3])
-
-    # Delay of each port on the unit's side of its border
-    delays = {}
-    for unit, outputs in crossing_outputs.items():
-        for port in outputs:
-            delays[(unit, port, "output")] = THIRD
-        for port in crossing_inputs[unit]:
-            delays[(unit, port, "input")] = THIRD
-
-    unbudgeted = []
-
-    def pin(parent, name):
-        """The unit and port behind a pin of a part, or a port of the parent."""
-        if "." in name:
-            instance, port = name.rsplit(".", 1)
-            return kinds.get((parent, instance)), port
-        return parent, name
-
-    # Neighbours of crossing ports give up a third, or meet at quarters
-    for parent, sink, sources in borders:
-        sink_unit, sink_port = pin(parent, sink)
-        if sink_unit is None:
-            continue
-        sink_crosses = sink_port in crossing_inputs.get(sink_unit, ())
-        for source in sources:
-            source_unit, source_port = pin(parent, source)
-            if source_unit is None or source_port == "clk":
-                continue
-            source_crosses = source_port in crossing_outputs.get(source_unit, ())
-            if sink_crosses and source_crosses:
-                delays[(sink_unit, sink_port, "input")] = QUARTER
-                delays[(source_unit, source_port, "output")] = QUARTER
-                unbudgeted.append((parent, source, sink))
-            elif sink_crosses:
-                delays[(source_unit, source_port, "output")] = PERIOD - THIRD
-            elif source_crosses:
-                delays[(sink_unit, sink_port, "input")] = PERIOD - THIRD
+    graph = read_graph(sys.argv[1])
+    result, ahead, behind = delays(graph)
+    budgeted = {node: delay for node, delay in result.items() if delay != HALF}
+    longest = max(ahead[node] + behind[node] for node in graph.edges)
 
     with open(sys.argv[2], "w") as out:
         out.write("# " + "=" * 76 + "\n")
@@ -92,19 +276,16 @@ def main():
         out.write("# Generated from the crossings of the layout-size netlist (make\n")
         out.write("# pnr-crossings); do not edit. Ports not listed take the even split.\n")
         out.write("set unit_budgets {\n")
-        units = sorted({unit for unit, _, _ in delays})
+        units = sorted({unit for unit, _ in budgeted})
         for unit in units:
             out.write("  %s {\n" % unit)
-            for (name, port, direction), delay in sorted(delays.items()):
+            for (name, port), delay in sorted(budgeted.items()):
                 if name == unit:
-                    out.write("    %-32s %-6s %4d\n" % (port, direction, delay))
+                    out.write("    %-36s %-6s %4d\n" % (port, graph.direction[(name, port)], delay))
             out.write("  }\n")
-        out.write("}\n\n")
-        out.write("# Borders where two crossings meet, split in quarters\n")
-        for parent, source, sink in sorted(set(unbudgeted)):
-            out.write("#   %s: %s -> %s\n" % (parent, source, sink))
-    print("budgets.py: %d ports of %d units off the even split, %d borders between two crossings"
-          % (len(delays), len(units), len(set(unbudgeted))))
+        out.write("}\n")
+    print("budgets.py: %d ports of %d units off the even split, %d segments, heaviest path %d ps"
+          % (len(budgeted), len(units), len(set(graph.segments)), longest))
 
 
 if __name__ == "__main__":

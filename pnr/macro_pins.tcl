@@ -26,7 +26,9 @@ foreach inst [$block getInsts] {
     continue
   }
 
-  # Pin shapes in the master's frame
+  # Pin shapes in the master's frame. The clock pins (rclk, wclk) lie
+  # beyond the last signal pin and carry the type CLOCK in the database, so
+  # both types are taken, or the column would stop short of them.
   set width  [$master getWidth]
   set height [$master getHeight]
   set pin_x_min $width
@@ -34,7 +36,7 @@ foreach inst [$block getInsts] {
   set pin_y_min $height
   set pin_y_max 0
   foreach mterm [$master getMTerms] {
-    if {[$mterm getSigType] ne "SIGNAL"} {
+    if {[$mterm getSigType] ni {SIGNAL CLOCK}} {
       continue
     }
     foreach mpin [$mterm getMPins] {

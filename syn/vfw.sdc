@@ -39,14 +39,12 @@ proc vfw_unit_ports {clock_period io_min} {
   set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 
   set_input_delay  -max $unit_half -clock clk_ports $data_inputs
-  set_input_delay  -min $io_min    -clock clk_ports $data_inputs
   set_output_delay -max $unit_half -clock clk_ports [all_outputs]
-  set_output_delay -min $io_min    -clock clk_ports [all_outputs]
 
-  # Ports on a path through a unit without a register take a third of the
-  # period (vfw_budgets.sdc, from make pnr-crossings). A unit that holds the
-  # logic between parts takes a third at every port that faces a part,
-  # because its paths from one part to the next cross it.
+  # Ports on a path that crosses units without a register take the share
+  # of the period that vfw_budgets.sdc gives them (make pnr-crossings). The
+  # ports that a unit between parts gets from the cut of its parts are
+  # budgeted there in the same way.
   source [file join $::env(VFW_SDC_DIR) vfw_budgets.sdc]
 
   set unit_name $::env(VFW_SDC_UNIT)
@@ -64,13 +62,20 @@ proc vfw_unit_ports {clock_period io_min} {
     }
   }
 
-  set part_inputs  [get_ports -quiet part_*_in\[*\]]
-  set part_outputs [get_ports -quiet part_*_out\[*\]]
-  if {[llength $part_inputs] > 0} {
-    set_input_delay -max 580 -clock clk_ports $part_inputs
-  }
-  if {[llength $part_outputs] > 0} {
-    set_output_delay -max 580 -clock clk_ports $part_outputs
+  # Hold at the ports counts from the clock pin of one of the unit's own
+  # registers, in the same corner. The port clock follows the tree with one
+  # latency for all corners, soonest from the fast corner and latest from
+  # the slow one, so its hold checks met a launch of one corner with a
+  # capture of the other. That cost the connection table about 190 ps at
+  # each of its 15,000 port endpoints, more than hold repair may buffer.
+  # A unit without registers keeps the port clock.
+  set reference [lindex [all_registers -clock_pins] 0]
+  if {$reference ne ""} {
+    set_input_delay  -min $io_min -clock clk -reference_pin $reference -add_delay $data_inputs
+    set_output_delay -min $io_min -clock clk -reference_pin $reference -add_delay [all_outputs]
+  } else {
+    set_input_delay  -min $io_min -clock clk_ports -add_delay $data_inputs
+    set_output_delay -min $io_min -clock clk_ports -add_delay [all_outputs]
   }
 }
 
