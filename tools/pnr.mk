@@ -37,6 +37,8 @@ define pnr_unit
 rm -rf $(PNR_BUILD)/$(1)
 mkdir -p $(PNR_BUILD)/$(1)/eq/in
 date +%s > $(PNR_BUILD)/$(1)/start.txt
+git log -1 --format=%h -- rtl dv/macros > $(PNR_BUILD)/$(1)/rtl_commit.txt
+git diff --quiet HEAD -- rtl dv/macros || echo modified >> $(PNR_BUILD)/$(1)/rtl_commit.txt
 VFW_SDC_UNIT=$(1) VFW_SDC_DIR=$(abspath syn) $(GATESYN) --top vfw_$(1) -D VFW_LAYOUT \
   $(call pnr_params,$(1)) $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc --sdc-dir syn \
   --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
@@ -78,8 +80,9 @@ PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))
 # ============================================================================
 
 # The engine at the layout size with every laid-out unit kept as a module
-# of its own, without optimization over its borders, and the paths through
-# each unit and between units that no register cuts
+# of its own, without optimization over its borders, the paths through
+# each unit and between units that no register cuts, the port budgets from
+# them, and the sum of the budgets along every such path
 PNR_KEPT := $(sort $(foreach u,$(PNR_UNITS),$(if $(filter top,$(u)),,vfw_$(u))))
 
 pnr-crossings:
@@ -93,6 +96,8 @@ pnr-crossings:
 	python3 pnr/crossings.py $(PNR_BUILD)/crossings/kept.v $(TOP) $(PNR_EQ_LIBS) \
 	  > $(PNR_BUILD)/crossings/crossings.txt
 	python3 pnr/budgets.py $(PNR_BUILD)/crossings/crossings.txt syn/vfw_budgets.sdc
+	python3 pnr/budget_check.py $(PNR_BUILD)/crossings/crossings.txt syn/vfw_budgets.sdc \
+	  > $(PNR_BUILD)/crossings/budget_check.txt; status=$$?; tail -n 1 $(PNR_BUILD)/crossings/budget_check.txt; exit $$status
 
 .PHONY: pnr pnr-table pnr-crossings $(PNR_TARGETS)
 $(PNR_TARGETS): pnr-%:

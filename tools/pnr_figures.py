@@ -6,7 +6,8 @@
 figures.txt and exits 1 unless the unit passes: the flow ended, every net is
 routed, the router left no DRC violation, no setup or hold slack is negative
 at either corner, and eqcheck exited 0. With --table, prints the figures of
-all units as a Markdown table and exits 1 if any unit failed or has none."""
+all units as the reStructuredText table of doc/layout.rst, section 5, and
+exits 1 if any unit failed or has none."""
 
 import os
 import re
@@ -55,6 +56,10 @@ def collect(unit_dir, unit):
     figures = {"unit": unit}
     problems = []
     flow_dir = os.path.join(unit_dir, "flow")
+
+    # Last commit of the RTL and macro models, marked if the tree differed
+    commit = (read_text(os.path.join(unit_dir, "rtl_commit.txt")) or "").split()
+    figures["rtl"] = "+".join(commit) if commit else None
 
     start = read_number(os.path.join(unit_dir, "start.txt"))
     synth_end = read_number(os.path.join(unit_dir, "synth_end.txt"))
@@ -139,21 +144,20 @@ def cell(figures, name, form="%s"):
 
 
 def table(build_dir, units):
-    header = ("| Unit | Cells | Macros | Area (um2) | Util. | Setup WNS/TNS WC | Hold WNS/TNS WC "
-              "| Setup WNS/TNS BC | Hold WNS/TNS BC | Unrouted | DRC | Equivalence | Time (s) | Verdict |")
-    print(header)
-    print("|" + " --- |" * 14)
+    header = ["Unit", "RTL", "Cells", "Macros", "Area (um2)", "Util.", "Setup WC", "Hold WC",
+              "Setup BC", "Hold BC", "Unrouted", "DRC", "Equivalence", "Time (s)", "Verdict"]
+    rows = []
     failed = False
     for unit in units:
         figures = read_figures(os.path.join(build_dir, unit))
         if figures is None:
-            print("| %s | not run |%s" % (unit, " |" * 11 + " FAIL |"))
+            rows.append([unit, "-"] + ["-"] * 12 + ["not run"])
             failed = True
             continue
-        if figures.get("verdict") != "pass":
-            failed = True
+        verdict = "pass" if figures.get("verdict") == "pass" else "fail"
+        failed = failed or verdict != "pass"
         area = "-"
-        if "cell_area_um2" in figures:
+        if "cell_area_um2" in figures and "macro_area_um2" in figures:
             area = "%.0f" % (float(figures["cell_area_um2"]) + float(figures["macro_area_um2"]))
         slack = []
         for corner in CORNERS:
@@ -166,11 +170,23 @@ def table(build_dir, units):
         utilization = cell(figures, "utilization_pct", "%.0f")
         if utilization != "-":
             utilization += "%"
-        print("| %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s |" % (
-            unit, cell(figures, "cells", "%.0f"), cell(figures, "macros", "%.0f"), area,
-            utilization, slack[0], slack[1], slack[2], slack[3],
-            cell(figures, "unrouted_nets", "%.0f"), cell(figures, "drc", "%.0f"), figures.get("eq"),
-            seconds, figures.get("verdict")))
+        rows.append([unit, cell(figures, "rtl"), cell(figures, "cells", "%.0f"),
+                     cell(figures, "macros", "%.0f"), area, utilization] + slack +
+                    [cell(figures, "unrouted_nets", "%.0f"), cell(figures, "drc", "%.0f"),
+                     figures.get("eq", "-"), seconds, verdict])
+
+    widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
+    rule = " ".join("=" * width for width in widths)
+
+    def line(row):
+        return " ".join(text.ljust(width) for text, width in zip(row, widths)).rstrip()
+
+    print(rule)
+    print(line(header))
+    print(rule)
+    for row in rows:
+        print(line(row))
+    print(rule)
     return 1 if failed else 0
 
 
