@@ -84,13 +84,25 @@ clean:
 # Continuous integration
 # ============================================================================
 
-# All stages run in one make call, so they share its -j job slots, and the
-# coverage builds, which take longest, are started first instead of after
-# the tests. The coverage inputs are made beforehand because make starts a
-# goal whose prerequisite is still being made only after every later goal
-# has started. Every test target exits non-zero on failure, so reaching the
-# last line means all of them passed.
+# All stages run in one make call, so they share its -j job slots. Make
+# starts its goals in the order given, so the longest chains go first: the
+# coverage builds and runs, the proofs (the merge proof's tasks run one after
+# another), then the test targets, the equivalence proof of the mutants and
+# the deliberate faults of the merge proof that took longest (longest first),
+# and the mutant table. None of them is then left running alone at the end.
+# The coverage inputs are made beforehand because make starts a goal whose
+# prerequisite is still being made only after every later goal has started.
+# Every test target exits non-zero on failure, so reaching the last line
+# means all of them passed.
+CI_FIRST := formal-miss_merge formal \
+            top-rule-counters-retire top-commit-flood top-reset-stats top-evict-busy test-lookup \
+            top-rule-counters top-loader-rows mutants-equiv top-syn-flood test-sweeper \
+            top-acl-random-41 formal-miss_merge-faults top-commit-revalidate top-aging-refresh \
+            top-walk-reread top-acl-random-43 test-admission top-rule-counter-reuse \
+            top-drop-reasons top-rule-counter-retired top-control top-acl-random-42 mutants
+
 ci:
 	@$(MAKE) --no-print-directory $(COVERAGE_INPUTS)
-	@$(MAKE) --no-print-directory coverage lint elab test formal mutants
-	@echo "$(words $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL) mutants coverage) passed, 0 failed"
+	@$(MAKE) --no-print-directory coverage $(CI_FIRST) lint elab test
+	@echo "$(words $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL) formal-miss_merge-faults mutants mutants-equiv \
+	  coverage) passed, 0 failed"

@@ -88,7 +88,34 @@ a compare is found by a full compare against the key being allocated. A
 bucket read that goes out at once carries its key from the compare. One that
 waits in the read queue fetches its key from the same store ahead of its
 turn, in a cycle in which no compare reads a candidate, so that the request
-to the table never depends on the compare of its cycle.
+to the table never depends on the compare of its cycle. The read stage asks
+for a key without a handshake, and the store marks the data of the next
+cycle as answered unless a compare read a candidate in the cycle of the
+fetch. A fetch that was not answered is asked again in that next cycle, so
+fetches keep the cycles they had.
+
+The lock answer, the pop offer with its handle and the write-back offer
+with its place are chosen from flops of the tracker, because each of them is
+decided from state held in another of its parts or from the key store read
+of the same cycle. The following changes of latency result, none of them on
+the path of a hit.
+
+- The lock answer is registered in the tracker, where the lookup core
+  registered it before, so the sweeper sees it one cycle after the compare
+  as before.
+- The write-back offer is chosen a cycle ahead from the entries ready then.
+  It is withdrawn in its own cycle if an operation on its entry has entered
+  the state stage, a frame has joined the entry or a flush has begun. A
+  write-back therefore leaves one cycle later than the entry becomes ready.
+- The pop offer is chosen a cycle ahead as before, and the head frame of the
+  chosen entry is registered with it. The head of a ready entry only moves
+  at its own pop, which needs the offer to be taken first, so the handle
+  stays valid and the offer adds no cycle.
+- Each entry keeps the second frame of its list beside the head. A pop moves
+  it to the head without following a link, and the new second frame is read
+  through the head's link in the next cycle. The next pop of the same list
+  comes at least four cycles later, after a new offer, so pops of one list
+  keep their spacing.
 
 The connection table takes lookup reads on two ports, one per bank half,
 inserts on a third and other operations on a fourth. Each bank serves one
@@ -97,6 +124,19 @@ operations, which are promoted after 16 cycles of waiting. An insert reads
 both candidate buckets, locks them while it chooses a way, and answers as
 written, full, or with an eviction candidate for the caller to lock and
 delete.
+
+A flush walk reads the buckets in order, up to four ahead of the bucket
+whose connections it hands out. Consecutive buckets lie in different banks,
+and each bank keeps its read data until the walk reads it again, so the
+buckets read ahead wait in the banks. The first ways of each bucket are
+registered beside their own bank, and the delete events leave from
+registers, because the read data of all eight banks would otherwise meet in
+one select in the cycle of the read. A bucket takes one cycle, or one per
+connection when it holds more than one. The walk takes one cycle more for
+its first read, and another for the last event's register when the last
+bucket holds a connection, so it takes 4,097 to 16,386 cycles at full size.
+A flush of an empty table held ``ready`` low for 4,098 cycles, the cycle of
+the request included (``make test-conn_table``, phase ``flush``).
 
 The sweeper has two cursors over the buckets, one for aging that never
 stops and one for the commit walk, which take turns on the table's other
@@ -204,6 +244,14 @@ Frame records are indexed by handle and hold the head page, the start bank,
 the beats written, the length and the error and tail-drop flags. A lane
 follows the writer of the frame it reads and never overtakes it, so a
 forwarded frame streams out at one beat per cycle from its first TX beat.
+
+Each lane keeps its beats in a small output FIFO whose entries sit in a
+register file, with the head in flops or in the file's read register. The
+beat leaves the lane from one more register, because the file's read data
+and the byte enable expansion take the whole of the lane's share of the
+period at its port. That register lies outside the FIFO's count, so it adds
+an entry to those that cover a restart after a stop. It adds one cycle to
+the hit latency, which is 35 cycles worst in ``make top-hit-line-rate-64``.
 
 3.3 Decisions
 -------------
@@ -346,36 +394,59 @@ Compare                             3
 State check                         4
 Window release                      3
 Lane phase and RAM read             6
+Lane output register                1
 Output                              2
-Bank contention reserve             22
+Bank contention reserve             21
 =================================== ======
 
 6. Port budgets
 ===============
 
 The units are laid out alone, so a path from a register of one unit to a
-register of its neighbour is timed in two halves. Each unit border shares one
-clock period (1,739 ps) between its two sides. By default the sender's
-output delay and the receiver's input delay are both 870 ps, so each side
-may use 869 ps. Registered unit outputs meet their side with room to spare.
+register of another is timed in pieces, one in each laid-out unit whose
+logic it passes. These pieces are the path's segments. The first lies in the
+unit of the start register and the last in the unit of the end register,
+and between them lies one segment for each unit that the path crosses
+without a register. The logic that a unit holds between its parts (the top
+level, the lookup core, the connection table and the miss tracker) is laid
+out as a unit of its own, so a path that passes it gains a segment there.
 
-A path that passes through a unit from an input port to an output port
-without a register needs room on both of its borders and in the unit
-itself. The ports of such a crossing take an input or output delay of 580
-ps, a third of the period, and the neighbour's port that faces them takes
-1,159 ps, so the sender, the crossing unit and the receiver each keep a
-third. Where a crossing's output feeds another crossing's input, the border
-between them is split in quarters (435 ps each). The per-port delays are
-written by ``pnr/budgets.py`` into ``syn/vfw_budgets.sdc`` from the
-crossings that ``make pnr-crossings`` finds in the layout-size netlist with
-every unit kept as a module, without optimization across its borders. The
-units that hold the logic between parts (the top level, the lookup core,
-the connection table and the miss tracker) take a third at every port that
-faces one of their parts.
+The segments of one path share one clock period (1,739 ps), in proportion
+to their estimated delays. Each segment weighs its delay estimate plus 100
+ps for the wire and port buffers at its two borders. The side of a path in
+the unit of its start register weighs the delay from the registers to the
+port plus 50 ps, and the side in the unit of its end register the delay
+from the port to the registers plus 50 ps. If the heaviest chain from a
+register to a port weighs *a* and the heaviest chain from the port to a
+register weighs *b*, the port lies at a/(a + b) of the period. An input
+port takes that time as its input delay, and an output port takes the rest
+of the period as its output delay, both rounded up to the picosecond. A
+port on no chain of segments keeps the even split of 870 ps, and so does
+the port at the other end of its wire.
+
+The place of a port never falls along a path. Across a border the
+receiver's place is at least the driver's, because the receiver's heaviest
+chain ahead is at least the driver's and its chain behind at most the
+driver's, and across a segment the place rises by the segment's share. The time given to a path is the source
+side (the period less the first output delay), each segment (the period
+less its input and output delays) and the sink side (the period less the
+last input delay). Along every path this sum is at most one period, so on
+every border the two sides together take at most one period. A chain whose
+estimate exceeds the period gives each of its parts less than its estimate.
+
+The delays are written by ``pnr/budgets.py`` into ``syn/vfw_budgets.sdc``
+from the paths that ``make pnr-crossings`` finds in the layout-size netlist,
+in which every unit is kept as a module without optimization across its
+borders. A path is followed through the logic between parts and from one
+level to the next, so that a path from a part of the lookup core through
+the core's logic into a unit of the top level is budgeted as one. The same
+target sums the delays of ``syn/vfw_budgets.sdc`` along every path
+(``pnr/budget_check.py``) and fails if any path is given more than one
+period. A bus counts as crossing if one of its bits does, which can only
+lengthen a chain.
 
 The crossings found are listed in the following table, by unit and with the
-input ports from which logic alone reaches each output. A bus counts as
-crossing if one of its bits does.
+input ports from which logic alone reaches each output.
 
 ==================== ============================== ============================================
 Unit                 Outputs                        Inputs that reach them
@@ -389,30 +460,28 @@ conn_table           op_ready                       insert_req, insert_valid, lo
                                                     lookup_valid, op_req, op_valid
 conn_table           spare                          insert_req, insert_valid, lookup_req,
                                                     lookup_valid
-conn_table_evict     evict_req                      table_rsp
 conn_table_evict     in_ready                       in_valid, table_ready
-conn_table_evict     out_rsp                        table_rsp, table_rsp_places,
-                                                    table_rsp_retry, table_rsp_valid
-conn_table_evict     out_valid                      table_rsp, table_rsp_retry, table_rsp_valid
-conn_table_evict     table_req                      in_req, in_valid, table_rsp,
-                                                    table_rsp_places
+conn_table_evict     out_rsp                        table_rsp, table_rsp_retry, table_rsp_valid
+conn_table_evict     out_valid                      table_rsp_retry, table_rsp_valid
+conn_table_evict     table_req                      in_req, in_valid
 conn_table_evict     table_retry, table_valid       in_valid
-conn_table_evict     table_slot                     table_rsp_slot
 egress               alloc_grant                    alloc_req
 egress               lane_ready                     lane_beat
 host_mux             in_ready                       host_tready, in_valid
 lookup               op_req                         sweep_op_req
 lookup               op_valid                       sweep_op_valid
+lookup               sweep_lock_ready               in_valid
 lookup               sweep_op_ready                 op_ready
 lookup               sweep_op_rsp_valid             op_rsp, op_rsp_valid
 lookup_queues        insert_idle                    insert_push
 lookup_queues        insert_req                     insert_push_req
 lookup_queues        insert_valid                   flushing, insert_push
 lookup_queues        inserted                       insert_rsp
-lookup_queues        inserted_valid                 insert_rsp_valid
+lookup_queues        inserted_valid                 insert_rsp, insert_rsp_valid
 lookup_queues        result                         acl_rsp
 lookup_queues        result_valid                   acl_rsp_valid
-lookup_read          key_read, lookup_valid         key_read_ready, lookup_ready
+lookup_read          key_read, key_read_entry       key_read_done
+lookup_read          lookup_valid                   key_read_done, lookup_ready
 lookup_state         acl_take, inserted_take,       acl, acl_valid, attach_valid, decision_room,
                      resolve_take, writeback_take   flushing, inserted, inserted_valid,
                                                     match_check, match_valid, pop_handle,
@@ -425,10 +494,6 @@ lookup_state         open_valid                     flushing, resolve, resolve_v
 lookup_state         pop_take                       decision_room, match_check, match_valid,
                                                     pop_handle, pop_valid
 miss_tracker         lock_ready                     req_valid
-miss_tracker         lock_rsp, writeback_bank,      busy_entry, busy_valid, cmd, flushing
-                     writeback_entry,
-                     writeback_row,
-                     writeback_valid, writeback_way
 miss_tracker         match_alloc, match_busy,       flushing, miss_cap, read_room
                      match_entry
 miss_tracker         match_append, match_check,     flushing
@@ -437,9 +502,9 @@ miss_tracker         reread_handle                  unlock_entry
 miss_tracker         reread_valid                   flushing, miss_cap, read_room, unlock_entry,
                                                     unlock_revalidated, unlock_valid
 miss_tracker         unlock_ready                   flushing, miss_cap, read_room, unlock_entry
+miss_tracker         writeback_valid                busy_entry, busy_valid, cmd, flushing
 miss_tracker_match   collide, hit                   live, stage_key
 miss_tracker_match   hit_entry, spill_room          live
-miss_tracker_match   key_read_ready                 cacheable, compare, compare_key, live
 parser               desc_valid                     rst_n
 pkt_buf              lane_done_index,               lane_ready
                      lane_done_valid
@@ -448,7 +513,7 @@ policy_loader        walk_revalidate                revalidate
 rx_gate              alloc_req                      rx_tvalid
 sweeper              acl_req                        generation
 sweeper              attach                         generation, members
-sweeper              lock_valid                     flushing
+sweeper              lock_req, lock_valid           flushing
 sweeper_acl          acl_req                        acl_ready, path_req, path_valid, sweep_req
 sweeper_acl          acl_valid, path_ready,         acl_ready, path_valid
                      sweep_ready
@@ -459,10 +524,31 @@ sweeper_acl          search                         key_search, key_search_valid
 sweeper_acl          search_valid                   key_search_valid
 ==================== ============================== ============================================
 
-Borders where two crossings meet are listed at the end of
-``syn/vfw_budgets.sdc``. They include the window entry request of the RX
-gate, which the egress unit grants in the same cycle, and the table's ready
-signals that the eviction sequencer and the lookup core pass on.
+The heaviest chain found has eight segments and an estimate of 2,320 ps.
+It starts at the lookup core's ``flushing`` register and passes the lookup
+queues (``flushing`` to ``insert_valid``), the eviction sequencer
+(``in_valid`` to ``table_req``), the connection table (``insert_req`` to
+``lookup_ready``), the lookup read unit (``lookup_ready`` to
+``lookup_valid``), the connection table again (``lookup_valid`` to
+``op_ready``) and the lookup core's own logic, and ends in the sweeper. Its
+segments are given in the following table, with their estimates and the
+budgets that the split gives them.
+
+=================== ======================================== ============= ===========
+Unit                Segment                                  Estimate (ps) Budget (ps)
+=================== ======================================== ============= ===========
+lookup              registers to ``flushing``                187           177
+lookup_queues       ``flushing`` to ``insert_valid``         152           113
+conn_table_evict    ``in_valid`` to ``table_req``            370           276
+conn_table          ``insert_req`` to ``lookup_ready``       654           490
+lookup_read         ``lookup_ready`` to ``lookup_valid``     180           134
+conn_table          ``lookup_valid`` to ``op_ready``         233           173
+lookup              ``op_ready`` to ``sweep_op_ready``       135           100
+sweeper             ``op_ready`` to registers                309           269
+=================== ======================================== ============= ===========
+
+The budgets include the share of the border allowance. The layout document
+gives the budgets of every unit.
 
 7. References
 ==============

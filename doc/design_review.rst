@@ -81,9 +81,13 @@ kept out of the suite, with its reason in the known-issues list
        in force);
        ``top-aging-walk-flood`` (idle deletes within
        their pass time while such a walk runs);
-       ``top-drop-revalidated`` and its seeds 74 and
-       75 (no frame of a doomed flow leaves after one of its frames was
-       dropped)
+       ``top-drop-revalidated`` and its seeds 73 to 75 (four walks with
+       the doomed flows sending on both ports, no frame of a doomed flow
+       leaves after one of its frames was dropped);
+       ``top-walk-lock-wait`` (traffic on deleted connections across the
+       walk); ``top-reopen-walk`` (reopening SYNs across a walk that denies
+       their connections); ``test-lookup`` (walk phase: an order during a
+       reopening SYN's ACL lookup, frames waiting on the walk's lock)
    * - R6
      - Both directions' first UDP frames merged into one lookup and shared
        its deny

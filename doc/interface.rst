@@ -581,6 +581,9 @@ rely on.
 6. A connection deleted by a revalidating commit or a flush drops every
    later frame of it with that cause's reason until the deletion is done.
    Frames decided before that keep their decisions, with no update applied.
+   The deletion of a revalidating commit is done when the key's entry in the
+   lookup tracker is released after the delete, and a frame that reaches the
+   lookup path after that finds no connection.
 7. Aging, eviction and the commit walk lock the key first and read the slot
    again under the lock. They act only when the key, originator direction
    and generation still match their first read, and, for aging and
@@ -638,9 +641,10 @@ and waits for the last in-flight lookup and sweeper operation to finish.
 Frames of cancelled inserts are dropped as ``not_ready``. Its walk then
 reads the buckets one at a time, raises a delete event of reason flush for
 each connection in the bucket, one per cycle, and clears the bucket. A
-bucket takes one cycle, or one per connection when it holds more than one,
-so the walk takes 4,096 to 16,384 cycles at full size (512 to 2,048 at the
-layout size). These events carry port 0. The event buffer takes at most one
+bucket takes one cycle, or one per connection when it holds more than one.
+The first read takes one cycle more, and so does the last event when the
+last bucket holds a connection, so the walk takes 4,097 to 16,386 cycles at
+full size (513 to 2,050 at the layout size). These events carry port 0. The event buffer takes at most one
 record every 6 cycles, so most of them are dropped and counted in
 ``EVENT_DROPS`` when the table is well filled (section 9).
 
@@ -686,7 +690,8 @@ if it is still idle then. A frame that arrives while the sweeper holds the
 lock waits for the delete or the release, which takes at most a lock answer,
 one bucket read and one delete. The first frame that waited then reads the
 buckets again as a new lookup does, and the others wait behind it (section
-7.5).
+7.5). After a delete of the revalidating walk, every frame that waited is
+dropped as ``revalidated`` instead (section 8.2).
 
 A lock request enters the lookup path in a cycle in which no descriptor
 enters, takes its tag from the same keyed hashes as a frame of its key, and
@@ -817,10 +822,15 @@ against the retired-rule counter. In revalidate mode each direction holding
 a decision is looked up again in the new generation, and a connection whose
 originator direction is now denied is deleted with a delete event of reason
 revalidate. Frames of that connection decided after its deletion is
-scheduled and before it is done are dropped as ``revalidated`` (section 7.7,
-rule 6). A frame that waited for the walk's lock, and every later frame,
-finds no connection and is decided as a miss in the new generation (section
-7.4). The next commit is accepted only when the walk has ended.
+scheduled and before it is done are dropped as ``revalidated``, with source
+4 and no rule (section 7.7, rule 6). The frames that waited for the walk's
+lock of that connection are among them. A frame that reaches the lookup path
+after the deletion is done finds no connection and is decided as a miss in
+the new generation (section 7.4). Frames that waited for the walk's lock of
+a connection that it keeps, retags or does not deny read the buckets again
+when the lock is released, as after aging (section 7.10), and are decided by
+the connection as the walk left it. The next commit is accepted only when
+the walk has ended.
 
 The walk visits every valid connection whatever its generation. A retired
 connection keeps its action and carries rule slot 1,023 with the rule-valid
@@ -848,7 +858,11 @@ it is changed in the tracker's copy: keep mode retags the copy, and
 revalidate mode dooms it or gives it the new decisions. The copy is then
 written back or deleted as usual. The order is skipped when the copy's rule
 is no longer the one the walk read, which happens only when a reopening SYN
-looked the connection up again in the new generation.
+looked the connection up again in the new generation. When revalidate mode
+dooms a copy while a frame's ACL lookup through it is under way (a reopening
+SYN, or the first frame of a decision entry's other direction), that frame is
+dropped as ``revalidated`` whatever its own lookup answers, and the copy is
+deleted once and never written back.
 
 9. Event records
 ================

@@ -14,66 +14,53 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 =========================
 
 - The engine is laid out unit by unit at the layout size, not as one
-  block (``doc/layout.rst``). The top level's own unit (18 cells between
-  units) was not run, and 17 units that passed earlier were not laid out
-  again under the present port budgets or RTL.
+  block (``doc/layout.rst``). The proof that the top level's routed netlist,
+  with every unit put back, equals the RTL gave no answer after 43 minutes
+  (``make pnr-top``), because the checker matched no register of the
+  reference to the reset synchronizer's second register. It was not run
+  again with that check changed.
 - No full-size netlist is simulated. The gate-level runs take the
   layout-size netlist, without delays and before layout.
 
 2. Targets not met
 ==================
 
-- Three units end their layout with router DRC violations, every one on a
-  clock net at the clock pins of a 128 x 64 register file (``make
-  pnr-pkt_buf`` 11, ``make pnr-policy_loader`` 9, ``make pnr-lookup_state``
-  2). The packet buffer also misses setup at WC by 10 ps on its lane
-  output under the new budget.
-- Under the present port budgets the miss tracker's logic between its
-  parts misses setup by 308 ps at WC and 198 ps at BC (``make
-  pnr-miss_tracker``), its lists and match parts by 190 and 174 ps at WC
-  (``make pnr-miss_tracker_lists``, ``make pnr-miss_tracker_match``), and
-  the connection table's logic around its banks by 715 ps at WC and 333 ps
-  at BC on its flush output (``make pnr-conn_table``). The failing paths
-  are listed in ``doc/layout.rst``, section 5.1.
-- ``.ci/run`` takes longer than the half hour aimed at: 45 minutes on eight
-  cores in a fresh clone, with lint, elaboration, every test, the coverage
-  step and the proofs passing, and one mutant row failing on a stale line
-  number that was mended after that run. The top-level tests, the mutants
-  and the coverage runs together exceed what eight cores do in half an hour
-  without dropping a test, seed or mutant.
-- The lookup core alone misses 575 MHz by 4 ps in the synthesis estimate
-  (``make synth-lookup``), on the state stage's path from ``u_copies`` to
-  ``op_room_q``. The path to its bucket read request, which missed by
-  298 ps, now meets the clock.
+- The unit layouts miss timing (``make pnr-<unit>``, ``doc/layout.rst``
+  sections 5 and 6). Under the present port budgets, which share the period
+  along every path across units by each segment's delay estimate, 10 of the
+  17 units run again miss setup at WC (ps): the ACL -382 (BC -330), the
+  connection table's insert unit -275 (BC -28), the lookup queues -210 (BC
+  -133), the lookup state unit -139, the packet buffer -129, the connection
+  table -122 (BC -23), the miss tracker's logic between parts -63, the
+  sweeper -56, the tracker's lists part -53 and the lookup core's logic
+  between parts -52. Under the earlier budgets, shared by the count of
+  units on a chain, the best figures of the ACL (-343), the insert unit
+  (-144), the lookup queues (-15), the lookup state unit (-131), the
+  packet buffer (-75) and the lookup core (-29) were better. The heaviest
+  chain of crossings (lookup queues, eviction sequencer, connection table
+  twice, lookup read unit, lookup core) is estimated at 2,320 ps without
+  wires, so no split of the period meets it, and it must be shortened in
+  the RTL. Eleven units that passed under the earlier budgets were not run
+  under the present ones. No unit has a router violation or an unrouted
+  net, every re-run unit meets hold, and every routed unit but the top
+  level is proved equal to its RTL.
+- ``.ci/run`` took 2,986 s (50 minutes) in a fresh clone with an empty
+  HOME, with every step passing, on eight cores that four unit layouts
+  shared with it (load average 13 to 39), against the half hour aimed at.
+  It was not measured on free cores. The start order of ``make ci`` and a
+  schedule of its measured job times give about 30 minutes on eight free
+  cores (``dv/coverage/README.rst``), an estimate, not a measurement.
+- The lookup core alone misses 575 MHz by 147 ps in the synthesis
+  estimate (``make synth-lookup``), on the state stage's path from the
+  read register of ``u_copies`` to its event output register. The lookup
+  state unit's layout meets that path, and the whole engine's estimate
+  meets the clock by 23 ps (``make synth``).
 
 3. Failing checks kept out of make ci
 =====================================
 
-- ``top-drop-revalidated-73`` (``make test-top-known-failing``) counts no
-  frame as ``revalidated``. At this seed no frame of a doomed flow reaches
-  the lookup path between the walk's order to the flow's tracker entry and
-  the entry's release, so the test's check that the reason was counted
-  fails. Its order and delete record checks pass.
-- ``top-drop-revalidated-74`` is left out of the coverage runs
-  (``dv/coverage/skipped.tsv``). Under Verilator's random stream it counts
-  no frame as ``revalidated``, as seed 73 does under the simulator.
-- ``make mutants-open``: mutant M65 (an eviction's retry counted as sent
-  while the insert port is not ready) survives ``top-evict-busy``, which
-  keeps both ports offering inserts into a full table under evict. It
-  differs only when the insert port is not ready in the cycle that a retry
-  is due, which no port-visible rule depends on. It is not shown
-  equivalent.
-- ``make mutants-open``: mutant M71 (the first generation of a frame that
-  reads the buckets again after the sweeper's release, forced to 0)
-  survives ``top-walk-reread`` and ``top-walk-reread-udp``. The value
-  reaches only the drop generation, whose two readers skip a
-  ``tcp_no_conn`` drop and pop every frame during a flush as
-  ``not_ready``, so it is equivalent at the lookup core's ports by that
-  argument. No proof was run.
-- ``test-conn_table-tb-check`` (outside ``make test``): the deliberate test
-  bug ``flush_no_drain`` (a flush walk that starts with an insert still in
-  the pipeline) is not caught, because the flush phase meets it only when
-  the insert's row is among the first rows walked.
+No check is kept out of ``make ci`` for failing. ``make test-top-known-failing``
+and ``make mutants-open`` have no entries.
 
 4. Weaknesses
 =============
@@ -99,10 +86,30 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   ``top-aging-refresh`` accepts both outcomes and counts them: 48 ACKs kept
   their connection and 16 found it deleted.
 - Only frames decided between the walk's scheduled delete and the delete
-  itself, or that find their entry's copy doomed, are dropped as
-  ``revalidated`` (interface section 8.2), so ``top-drop-revalidated``
-  counts one or two such frames against about 3,000 misses (``acl_deny``),
-  and at some seeds none (section 3).
+  itself, frames that waited for the walk's lock of the connection, and
+  frames that find their entry's copy doomed are dropped as ``revalidated``
+  (interface section 8.2). One walk gives 0 to 7 such frames, so
+  ``top-drop-revalidated`` runs four revalidating walks and counted 7 to 19
+  of them at seeds 72 to 77 under the simulator.
+- The ports do not show whether a frame waited for the walk's lock, or
+  whether a reopening SYN's ACL lookup was in flight when the walk reached
+  its connection. ``top-walk-lock-wait`` and ``top-reopen-walk`` make both
+  likely and print stand-in counts (4 and 1 revalidated frames at their two
+  seeds, and 5 and 4 of 32 denied connections with a SYN begun within 64
+  cycles of their delete record). The reopening SYN's write-back after the
+  walk's delete was reproduced and its fix tested by the lookup unit
+  testbench, which places the walk's order exactly.
+- A hit queued behind new flows' SYNs while the other port floods SYNs
+  takes 63 cycles at worst against the limit of 64 (``make
+  top-hit-behind-syn``), since the packet buffer lane's output register
+  added a cycle. Any further cycle on the hit path would miss the target.
+- The lookup unit testbench switches to generation 1 itself while its
+  lookup path is idle, without a drain, and plays the walk's cursor, scan
+  and ACL lookups itself instead of running the sweeper.
+- The only way found for a reopening SYN's own ACL lookup to allow while
+  the walk denies its connection is a change of the zone's no-match action
+  behind the walk's lookup, and the lookup unit testbench reaches the case
+  that way only.
 - The testbench model accepts the new generation's decision for a frame of
   a doomed TCP connection after the walk's delete, but does not follow a
   connection that such a frame creates when that decision allows it.
@@ -135,13 +142,16 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 - The lookup path's decision queue bound is argued in a comment, not proven.
 - The miss merge proof covers the tracker alone, at 3 to 8 entries and 4
   to 8 frame handles, and its handle contract is weaker than the real one.
-- The lookup unit testbench fails at the layout size (seed 4, outside
-  ``make test``), because its model has no table capacity: its 15 failed
-  checks are frames refused as ``table_full`` that the model lets pass. It
-  accepts ``classifier_busy`` only for misses. The specification also allows
-  it for a frame of a connection that is not resident in the tracker while
-  its own port holds ``MISS_CAP`` entries or no entry is free, and no run of
-  ``make test-lookup`` meets that case.
+- The lookup unit testbench accepts ``table_full`` for any insert once 8
+  ways (4 for IPv6) are in use, because the specification does not give
+  the bucket hashes, so a refusal with a free way left would not be caught.
+  It accepts ``classifier_busy`` for a hit while 24 other frames of its
+  port, or 16 of both ports, are in flight before its decision, since it
+  does not model which keys hold a tracker entry, and no seed run has taken
+  that path. It also accepts ``table_full`` for a stateless entry's first
+  frame, which section 7.4 allows and section 7.8 does not state. Only
+  layout seed 4 is in ``make test``, and seeds 1 to 3 run in ``make
+  test-lookup-layout``.
 - The whole engine's clock estimate moves by tens of picoseconds with
   changes outside the path that sets it. The policy loader's path went from
   86 to 160 ps with the lookup core's area changes, and to 144 ps after one
@@ -167,12 +177,12 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   (``first_cycle``, one round). The X-start check samples the outputs at each
   falling clock edge of a zero-delay run, so it sees no glitch and no
   timing, and the RTL units' own assertions are not part of the netlist.
-- The layout build takes 351,029 standard cells against 373,196 at the full
+- The layout build takes 363,699 standard cells against 395,843 at the full
   size (``make synth-layout``, ``make synth``). Only the rule and bucket counts
   differ between the two sizes, and the miss tracker, the reorder windows
   and the packet buffer keep their full size.
 - A flush now walks the buckets one at a time and sends a delete event per
-  connection, so it takes 4,096 to 16,384 cycles at full size instead of
+  connection, so it takes 4,097 to 16,386 cycles at full size instead of
   512. Most of its events are dropped and counted when the table is full.
 - The virtual port clock has one latency for both corners, so the router
   warns that port paths read worse than they are at one of them.
@@ -194,9 +204,8 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   which only a simulation assertion reports. Under a burst into one bank a
   rule counter read waits for the queued updates (85 cycles at most in
   ``make test-rule_counters-overload``).
-- The rule counters meet the clock by 123 ps at WC in their layout under
-  the present budgets (``make pnr-rule_counters``), on the path from
-  ``slot_q`` to ``slot_bytes_q``.
+- The rule counters meet the clock by 133 ps at WC in their layout under
+  the present budgets (``make pnr-rule_counters``).
 - The event buffer takes 16 register-file macros (23,552 bits) for 10
   records of 337 bits, because each source writes whole records into a bank
   of its own.
@@ -210,8 +219,8 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 - The parser split into modules was checked by its tests only, not by an
   equivalence run.
 - The TCP step sits inside the lookup state unit, and its logic keeps no
-  names of its own in the netlist. In that unit's layout every path ending
-  at a register has at least 55 ps at WC (``make pnr-lookup_state``).
+  names of its own in the netlist, so its paths cannot be told apart in
+  that unit's layout, which misses on a port crossing (section 2).
 - One snapshot register serves every per-port counter, so a high word read
   after another counter's low word returns that other counter's high word.
   The per-rule counter window keeps a snapshot of its own.
@@ -235,16 +244,6 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   commit, flush and aging in separate runs of two frames each; they leave
   out stateless zones, FIN states, real sequence numbers, admission,
   per-port caps, counters and events (``doc/flow_model.rst``).
-- Section 8.2 of the specification decides a frame that waited for the
-  walk's lock as a miss in the new generation, while the tracker drops such
-  frames as ``revalidated`` when the walk deleted the connection. No test
-  reaches that release path. The design was not changed.
-- Found by reasoning and not reproduced: a walk order can reach a tracker
-  entry that waits on a reopening SYN's ACL lookup, because the entry's
-  rule has not changed yet. The later ACL answer makes the entry resident
-  again, and its write-back could rewrite the slot after the walk's delete.
-  The state stage now drops such an entry's frames as ``revalidated``
-  until it leaves the tracker, but the write-back itself is not blocked.
 - The keyed bucket hash, from which the tracker tag is also taken, is a
   light add, rotate and exclusive-or mix with a quadratic term, not a
   cryptographic function. Its resistance to keys chosen from observed drops
@@ -282,38 +281,52 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   entries. The lock answer bound holds under the lookup core's assumed
   descriptor bound, and the 9-cycle key fetch bound is not proved.
   ``p_unlock_held`` and ``p_grant_fresh`` have no deliberate fault of their
-  own, and ``formal-miss_merge-faults`` is not part of ``make formal``.
-- The unit port budgets give a unit that holds the logic between parts a
-  third of the period at each port facing a part, while the part keeps the
-  even split unless its port lies on a crossing, so such a border is
-  budgeted 290 ps over the period. Crossings are joined only within one
-  module, so a path crossing units on two levels is not budgeted as one.
+  own, and ``formal-miss_merge-faults`` runs in ``make ci``, not in ``make
+  formal``.
+- Crossings between units are found per bus, not per bit, so some chains
+  are longer than any real path and their port budgets are tighter than
+  needed. Logic driven from a part's output that is also an output of its
+  unit gets no port when the part is cut out, so it is not timed in that
+  unit's layout (the tracker's ``empty`` to ``table_flush`` in the lookup
+  core, ``offer_entry`` to the tracker's ``pop_*`` outputs).
 - A frame popped during a flush, a provisional decision by an errored
   originator, an uncached frame allowed without a rule hit, a denied
   reopening SYN, a deny or admission refusal without a rule hit, a cancelled
   insert, an end of frame on a doomed entry and an attach doom's drop
   reason are not reached by the lookup unit testbench. Which of them the
   top-level tests reach was not measured file by file.
-- Verilator 5.052 keeps the value of a variable declared without an
-  initial value in a block inside a loop from one pass to the next, where
-  the simulator starts it afresh. The order check of
-  ``top-drop-revalidated`` was mended for it, and other loops of the
-  testbenches were not searched for the same pattern.
+- Verilator 5.052 keeps a class handle declared without an initial value
+  in a block inside a loop from one pass to the next, which the standard
+  does not allow for an automatic context and the simulator does not do.
+  Every such declaration in the testbenches (63 handles) was read, and the
+  two that could change a check (the order check of
+  ``top-drop-revalidated`` and the matched record of the event check) now
+  start empty. New handles in loops must be set on every path before they
+  are read.
 - Line and branch coverage meet 90% in total (``make coverage``: 98.4% of
   lines, 97.2% of branches), but five files stay below 90% of their lines
   or branches: ``vfw_csr_lookup.sv`` and ``vfw_csr_control.sv`` (register
   decode arms that return at once, which Verilator does not count),
   ``vfw_conn_table_evict.sv`` (branches 86.7%), ``vfw_lookup_outcome.sv``
   (branches 89.2%) and ``vfw_miss_tracker_lists.sv`` (lines 84.6%).
-- A full-size run of the sweeper unit testbench under Verilator (seed 1)
-  deleted a way that held another key than the one locked, while the
-  sweeper's aging and walk stages could each hold a tracker entry. It
-  passes since the sweeper keeps to one entry, and the failing cycle was not
-  traced further.
-- The simulator binds the tracker merge checker into seven top-level tests
+- A full-size Verilator run of the sweeper unit testbench (seed 1 before
+  the sweeper kept to one tracker entry, seeds 9 and 10 after it) failed a
+  delete check, because the testbench refilled its table model at a phase
+  change while aging held a lock, between its re-read and its delete. The
+  design deleted the way it had locked and read again. The fill now waits
+  for the sweeper's locks, and ``a_write_locked_key`` asserts the invariant
+  at the sweeper. The connection table has no such assertion, because it
+  does not see the locked key.
+- ``make ci`` starts a hand-kept list of long targets (``CI_FIRST`` in the
+  Makefile) and the coverage runs in the order of
+  ``dv/coverage/run_times.tsv`` (``make coverage-run-times``). Both set only
+  the start order, and both go stale as tests change.
+- The sweeper unit testbench runs under Verilator at full size on seeds 1
+  and 2 in the coverage runs only. Seeds 9 and 10, which showed its table
+  refill fault, are in no regression.
+- The simulator binds the tracker merge checker into nine top-level tests
   and the lookup unit testbench only, because it more than doubles a run's
   time. The top-level coverage builds leave it out for the same reason.
-- ``make mutants-equiv`` (the proof of M29) is not part of ``make ci``.
 
 5. Weaker checks of the top-level testbench
 ===========================================
@@ -438,10 +451,12 @@ specification asks.
   direction (a reply direction, or a plain SYN) creates a connection once
   the walk has deleted the old one. The model accepts that decision but
   does not follow the new connection, and no test sends such frames.
-- ``top-drop-revalidated`` needs only one frame counted as
-  ``revalidated``, because frames that wait for the walk's lock are decided
-  as misses after the delete. A change of timing can leave the reason
-  uncounted.
+- ``top-drop-revalidated`` needs at least one frame counted as
+  ``revalidated`` in all, and the model accepts either a ``revalidated``
+  drop or a miss in the new generation for a doomed flow's frame until its
+  delete record, because the ports do not show the scheduled delete. Both
+  tests of the walk deny every direction that sends, so the two outcomes
+  are both drops.
 - The evict and random policies of ``top-table-full`` are checked only as
   possible refusals, and keep commits only as decisions. Aging, eviction
   and flush delete events are checked by the tests of ``dv/top/sweep.mk``

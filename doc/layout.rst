@@ -27,7 +27,7 @@ Target                 Function
 ``make pnr``           Every unit in turn, then the table of section 5
 ``make pnr-<unit>``    One unit, in ``build/pnr/<unit>``
 ``make pnr-table``     The table again from the build folder
-``make pnr-crossings`` Paths across unit borders, and the port budgets from them
+``make pnr-crossings`` Paths across unit borders, the port budgets and their check
 ====================== =======================================================
 
 A unit passes if every net is routed, the router reports no DRC violation,
@@ -88,154 +88,304 @@ first version blocked the pins of every macro, and the ACL's route, with
 446 register files of 32 x 46, had not finished its first pass after 18
 minutes, so that run was stopped. The same setting serves every unit.
 
+The clock pins (``rclk``, ``wclk``) lie beyond the last signal pin of the
+column, and the database gives them the type CLOCK rather than SIGNAL. An
+earlier version of the script took signal pins alone, so its blockages
+stopped 0.072 um short of the first clock pin. The router then placed the via
+from M5 on the clock pin itself, and its M4 pad came within spacing of the
+rail beside the pin and of the macro's blockage (15 violations on the
+policy loader). The blockages now take in pins of both types. The policy
+loader, the packet buffer and the lookup state unit, which kept 9, 11 and 2
+such violations, now route without a violation (section 5).
+
 4. Port budgets
 ===============
 
-Each unit border shares one period between its two sides, and the ports of
-paths that cross a unit without a register take a third of it
-(architecture document, section 6). The delays are set in ``syn/vfw.sdc``
-from ``syn/vfw_budgets.sdc``, which ``make pnr-crossings`` writes. A port
-without a budget of its own takes 870 ps. The minimum delay of every port
-stays 50 ps.
+A path between registers of different units is cut into segments, one in
+each laid-out unit that it passes, and each port on such a path is placed on
+the period by the estimated delay of the segments before and after it
+(architecture document, section 6). Along every path the source side, the
+segments and the sink side then sum to at most one period (1,739 ps), and
+so do the two sides of every border. This holds for paths through the logic
+between parts and for paths that cross units on two levels. The delays are
+set in ``syn/vfw.sdc`` from ``syn/vfw_budgets.sdc``, which ``make
+pnr-crossings`` writes. The ports that a unit between parts gets from the
+cut of its parts are budgeted there like any other port. A port on no chain
+of segments takes the even split of 870 ps.
+
+The delay of each segment, and of the path between each port and its own
+unit's registers, is estimated by ``pnr/crossings.py`` on the layout-size
+netlist in which every unit is kept as a module. Each cell adds the delay of
+its slowest arc in the slow-corner library tables, at an input slew of 20 ps
+and a load of 1 fF for each pin that it drives, counting at most eight pins,
+because the layout buffers a net of more fanout. A register side starts at
+the clock-to-output delay or ends with the setup time of the register or
+macro. Wires are not in the estimate, so each segment is given 100 ps more
+for the port buffers and the wire at its two borders, and each register
+side 50 ps more for its one border. A segment that is a bare wire through a
+unit thus weighs 100 ps, where one with deep logic can weigh 1 ns. The far
+side of a port that faces no laid-out unit, such as an engine port, weighs
+350 ps.
+
+The same target then reads the delays back from ``syn/vfw_budgets.sdc`` and
+sums them along every path (``pnr/budget_check.py``, output in
+``build/pnr/crossings/budget_check.txt``). It fails if a path is given more
+than one period. On a copy of the budget file with the ACL's ``rsp`` output
+set 200 ps lower it exited 1 and named four wires over the period, as it
+should. Its figures on the RTL of commit 4d28b0c are given in the following
+table, by the unit in which the segments lie, with the largest delay
+estimate of any of them, the smallest budget of any of them and the largest
+sum over a path through one of them. The check found 618 segments and 584
+wires between units, and no path over the period.
+
+================== ======== ============= ============= ===============
+Unit               Segments Estimate (ps) Smallest (ps) Worst sum (ps)
+================== ======== ============= ============= ===============
+admission          2        340           568           1,738
+conn_table         351      931           173           1,737
+conn_table_evict   11       324           137           1,737
+egress             2        87            246           1,737
+host_mux           2        294           304           1,738
+lookup             38       630           100           1,738
+lookup_queues      9        406           113           1,737
+lookup_read        4        257           134           1,737
+lookup_state       68       581           174           1,737
+miss_tracker       83       741           216           1,738
+miss_tracker_match 6        601           384           1,737
+parser             1        35            143           1,737
+pkt_buf            2        187           721           1,737
+policy_loader      2        290           530           1,737
+rx_gate            1        83            329           1,738
+sweeper            5        547           387           1,737
+sweeper_acl        20       319           126           1,737
+top                11       266           192           1,737
+================== ======== ============= ============= ===============
+
+The sums fall short of 1,739 ps by the rounding of the delays. The
+heaviest chain is the eight-segment chain of the earlier budgets, from the
+lookup core's ``flushing`` register through the lookup queues, the eviction
+sequencer, the connection table, the lookup read unit, the connection table
+again and the lookup core's own logic to the sweeper. Its estimate is 2,320
+ps, so no split of the period meets it, and each of its parts gets about
+three quarters of its estimate. The connection table's ``insert_req`` to
+``lookup_ready`` (654 ps estimated) now gets 490 ps, where the count of
+segments gave it 216 ps, and the wire segments of the lookup core get as
+little as 100 ps.
+
+4.1 Hold at the ports
+---------------------
+
+The minimum delay of every port is 50 ps. The port clock follows the clock
+tree with one latency for both corners, the soonest arrival of the fast
+corner and the latest of the slow corner. A hold check at an input thus met
+a launch at the fast corner's latency with a capture at the slow corner's,
+and a hold check at an output the reverse. In the connection table's layout
+the two differed by 196 ps (254 ps and 450 ps), 15,644 endpoints missed
+hold before repair, and repair stopped at its buffer limit after 13,145
+buffers. This left the miss of 110 ps at WC on ``op_req`` and the misses of
+54 ps at BC on every registered ``lookup_rsp`` output.
+
+The minimum delays of a unit's ports therefore count from the clock pin of
+one of its own registers (``-reference_pin`` in ``syn/vfw.sdc``), so that
+launch and capture are taken in the same corner. The maximum delays keep
+the port clock. Timed again with these constraints, the same routed
+connection table had a worst hold slack of 56 ps at WC and 31 ps at BC and
+no hold miss, with unchanged setup slack. Neither the minimum delay of 50 ps
+nor the hold repair settings were changed, and the maximum delays, which
+synthesis and the setup checks use, are unchanged.
 
 5. Results
 ==========
 
-The following table gives the figures of the runs of ``make pnr-<unit>``
-on the RTL of commit 9f7e7f6, one row per unit run with the settings of this
-document. Cells leave out fill, decap and tap cells. Area is that of the
-cells and macros, and utilization is that area over the core. Slacks are
-worst and total negative slack in picoseconds, and time is the wall time of
-synthesis, layout and proof on a shared machine.
+The following table gives the figures of the runs of ``make pnr-<unit>``,
+as ``make pnr-table`` prints them from the build folder. The column RTL
+names the last commit of the RTL and the macro models when the run started.
+The RTL of every unit is unchanged since commit 4d28b0c, so every row
+holds the RTL of that commit. Cells leave out fill, decap and tap cells.
+Area is that of the cells and macros, and utilization is that area over
+the core. Slacks are worst and total negative slack in picoseconds, at the
+slow (WC) and fast (BC) corners. Time is the wall time of synthesis, layout
+and proof, with up to four units at a time on two cores each, on a machine
+shared with other work.
 
-================== ===== ====== ========== ===== ============== ======= ============= ======= ======== === =========== ======== =======
-Unit               Cells Macros Area (um2) Util. Setup WC       Hold WC Setup BC      Hold BC Unrouted DRC Equivalence Time (s) Verdict
-================== ===== ====== ========== ===== ============== ======= ============= ======= ======== === =========== ======== =======
-acl                55421 449    57037      32%   72 / 0         33 / 0  238 / 0       8 / 0   0        0   equivalent  1495     pass
-pkt_buf            27767 32     29524      31%   -10 / -13      30 / 0  203 / 0       16 / 0  0        11  equivalent  1139     fail
-policy_loader      24286 10     5992       47%   145 / 0        28 / 0  363 / 0       18 / 0  0        9   equivalent  570      fail
-lookup_state       32427 25     7259       50%   48 / 0         32 / 0  243 / 0       10 / 0  0        2   equivalent  761      fail
-lookup_queues      23532 5      4491       50%   76 / 0         30 / 0  242 / 0       23 / 0  0        0   equivalent  446      pass
-rule_counters      17403 12     4605       31%   123 / 0        53 / 0  490 / 0       7 / 0   0        0   equivalent  443      pass
-miss_tracker_offer 835   0      78         20%   227 / 0        36 / 0  543 / 0       51 / 0  0        0   equivalent  208      pass
-miss_tracker_lists 14033 0      1834       48%   -190 / -110261 44 / 0  168 / 0       34 / 0  0        0   equivalent  456      fail
-miss_tracker_match 17176 5      3385       48%   -174 / -274    28 / 0  171 / 0       36 / 0  0        0   equivalent  416      fail
-miss_tracker       31605 0      4032       52%   -308 / -6106   25 / 0  -198 / -1367  19 / 0  0        0   equivalent  635      fail
-conn_table         76145 0      7838       8%    -715 / -749974 49 / 0  -333 / -86718 21 / 0  0        0   equivalent  1159     fail
-lookup             3531  0      340        2%    23 / 0         24 / 0  138 / 0       36 / 0  0        0   equivalent  959      pass
-================== ===== ====== ========== ===== ============== ======= ============= ======= ======== === =========== ======== =======
+================== ======= ===== ====== ========== ===== ============== ======= ============== ======= ======== === =========== ======== =======
+Unit               RTL     Cells Macros Area (um2) Util. Setup WC       Hold WC Setup BC       Hold BC Unrouted DRC Equivalence Time (s) Verdict
+================== ======= ===== ====== ========== ===== ============== ======= ============== ======= ======== === =========== ======== =======
+reset_sync         4d28b0c 10    0      1          0%    38 / 0         34 / 0  119 / 0        32 / 0  0        0   equivalent  148      pass
+sweeper_acl        4d28b0c 1490  0      130        33%   66 / 0         46 / 0  90 / 0         39 / 0  0        0   equivalent  90       pass
+events             2d14ef4 3771  16     1969       20%   17 / 0         10 / 0  412 / 0        18 / 0  0        0   equivalent  503      pass
+rx_gate            4d28b0c 1541  0      185        47%   150 / 0        33 / 0  226 / 0        38 / 0  0        0   equivalent  83       pass
+host_mux           4d28b0c 1982  0      235        60%   153 / 0        30 / 0  216 / 0        38 / 0  0        0   equivalent  77       pass
+conn_table_bank    2d14ef4 5792  4      6702       32%   29 / 0         10 / 0  33 / 0         38 / 0  0        0   equivalent  479      pass
+counters           2d14ef4 2985  1      676        31%   88 / 0         39 / 0  458 / 0        16 / 0  0        0   equivalent  267      pass
+conn_table_evict   4d28b0c 6158  0      465        16%   22 / 0         37 / 0  79 / 0         40 / 0  0        0   equivalent  197      pass
+admission          2d14ef4 5110  0      627        49%   60 / 0         31 / 0  230 / 0        26 / 0  0        0   equivalent  287      pass
+csr                2d14ef4 9704  0      1320       51%   188 / 0        38 / 0  352 / 0        41 / 0  0        0   equivalent  330      pass
+lookup_key         2d14ef4 13224 0      1810       51%   51 / 0         23 / 0  183 / 0        22 / 0  0        0   equivalent  359      pass
+flow_ctrl          2d14ef4 12686 0      1739       52%   80 / 0         12 / 0  277 / 0        33 / 0  0        0   equivalent  459      pass
+egress             2d14ef4 13253 11     3470       48%   159 / 0        25 / 0  245 / 0        12 / 0  0        0   equivalent  434      pass
+lookup_read        4d28b0c 22860 2      3082       51%   12 / 0         25 / 0  86 / 0         22 / 0  0        0   equivalent  222      pass
+sweeper            4d28b0c 25750 0      3215       50%   -56 / -21947   37 / 0  68 / 0         35 / 0  0        0   equivalent  456      fail
+rule_counters      2d14ef4 17089 12     4586       31%   133 / 0        53 / 0  412 / 0        13 / 0  0        0   equivalent  401      pass
+lookup_queues      4d28b0c 22151 5      4508       48%   -210 / -108635 28 / 0  -133 / -40736  23 / 0  0        0   equivalent  378      fail
+pkt_buf            4d28b0c 27186 32     29637      31%   -129 / -48634  37 / 0  114 / 0        28 / 0  0        0   equivalent  962      fail
+acl                4d28b0c 52146 449    57014      32%   -382 / -331992 21 / 0  -330 / -351283 15 / 0  0        0   equivalent  2255     fail
+policy_loader      2d14ef4 23368 10     5909       47%   28 / 0         18 / 0  270 / 0        18 / 0  0        0   equivalent  380      pass
+lookup_state       4d28b0c 28465 25     6944       48%   -139 / -58776  40 / 0  19 / 0         15 / 0  0        0   equivalent  476      fail
+conn_table_insert  4d28b0c 39246 46     9308       50%   -275 / -261206 23 / 0  -28 / -687     28 / 0  0        0   equivalent  504      fail
+parser             2d14ef4 31771 0      4357       48%   181 / 0        30 / 0  428 / 0        16 / 0  0        0   equivalent  392      pass
+miss_tracker_offer 4d28b0c 1718  0      166        42%   12 / 0         53 / 0  143 / 0        52 / 0  0        0   equivalent  184      pass
+miss_tracker_lists 4d28b0c 15039 0      2036       48%   -53 / -6110    38 / 0  68 / 0         35 / 0  0        0   equivalent  380      fail
+miss_tracker_match 4d28b0c 16539 5      3296       48%   4 / 0          43 / 0  132 / 0        26 / 0  0        0   equivalent  291      pass
+miss_tracker       4d28b0c 29845 0      3801       49%   -63 / -20456   39 / 0  60 / 0         29 / 0  0        0   equivalent  610      fail
+conn_table         4d28b0c 56875 0      6348       7%    -122 / -115479 24 / 0  -23 / -23      28 / 0  0        0   equivalent  693      fail
+lookup             4d28b0c 6942  0      694        3%    -52 / -3287    33 / 0  8 / 0          33 / 0  0        0   equivalent  715      fail
+top                2d14ef4 66    0      5          1%    316 / 0        164 / 0 461 / 0        131 / 0 0        0   no answer   3285     fail
+================== ======= ===== ====== ========== ===== ============== ======= ============== ======= ======== === =========== ======== =======
 
-Two rows were measured with an earlier state of the settings, in which the
-pin blockages were placed at every macro. These are the packet buffer and
-the lookup state unit. The other rows ran with the settings as they stand.
+The rows of commit 4d28b0c are runs under the port budgets and the hold
+constraints of section 4. Every other row is an earlier run under the
+budgets by the count of segments, with the hold checks at the ports taken
+from the port clock. The units run again are ``reset_sync``,
+``sweeper_acl``, ``rx_gate``, ``host_mux``, ``conn_table_evict``,
+``sweeper``, ``lookup_queues``, ``pkt_buf``, ``acl``, ``lookup_state``,
+``conn_table_insert``, ``miss_tracker_offer``, ``miss_tracker_lists``,
+``miss_tracker_match``, ``miss_tracker``, ``conn_table`` and ``lookup``.
 
-The units of the following table were not run again here. They keep the
-figures of their last run, on an earlier RTL tree and under the former port
-delays (580 ps maximum and 50 ps minimum at every port), and each passed
-then. None of them holds a 128 x 64 register file, so the pin blockages
-leave them as they were. The sweeper, register block, lookup read unit and
-events unit were measured after the sweeper was split into parts, and the
-sweeper has since gained a second action stage that was not laid out.
-
-================= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ========
-Unit              Cells Macros Area (um2) Util. Setup WC Hold WC Setup BC Hold BC Unrouted DRC Equivalence Time (s)
-================= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ========
-reset_sync        10    0      1          0%    1019 / 0 25 / 0  1100 / 0 32 / 0  0        0   equivalent  165
-sweeper_acl       1487  0      130        33%   236 / 0  33 / 0  400 / 0  44 / 0  0        0   equivalent  168
-events            3979  16     1981       20%   244 / 0  24 / 0  672 / 0  18 / 0  0        0   equivalent  101
-rx_gate           1547  0      186        48%   432 / 0  24 / 0  487 / 0  37 / 0  0        0   equivalent  169
-host_mux          1997  0      237        60%   327 / 0  17 / 0  433 / 0  42 / 0  0        0   equivalent  185
-conn_table_bank   6612  4      6766       32%   761 / 0  24 / 0  861 / 0  43 / 0  0        0   equivalent  150
-counters          2878  1      666        30%   69 / 0   39 / 0  637 / 0  19 / 0  0        0   equivalent  191
-conn_table_evict  4802  0      367        13%   197 / 0  39 / 0  373 / 0  41 / 0  0        0   equivalent  194
-admission         4397  0      558        49%   114 / 0  32 / 0  407 / 0  26 / 0  0        0   equivalent  208
-csr               9707  0      1320       51%   661 / 0  26 / 0  861 / 0  41 / 0  0        0   equivalent  120
-lookup_key        9672  0      1327       51%   140 / 0  25 / 0  599 / 0  23 / 0  0        0   equivalent  206
-flow_ctrl         12857 0      1705       53%   204 / 0  12 / 0  636 / 0  34 / 0  0        0   equivalent  223
-egress            12804 11     3453       48%   383 / 0  35 / 0  442 / 0  13 / 0  0        0   equivalent  176
-lookup_read       18776 2      2510       52%   301 / 0  29 / 0  456 / 0  25 / 0  0        0   equivalent  134
-sweeper           18751 0      2231       53%   78 / 0   23 / 0  302 / 0  36 / 0  0        0   equivalent  138
-conn_table_insert 44651 46     9688       52%   212 / 0  34 / 0  684 / 0  11 / 0  0        0   equivalent  644
-parser            32027 0      4376       48%   286 / 0  46 / 0  433 / 0  18 / 0  0        0   equivalent  173
-================= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ========
+Of the units run again, the connection table gained 211 ps of WC setup
+slack, the sweeper 76 ps, the miss tracker's logic 65 ps, its lists part 87
+ps, its match part 168 ps and its offer part 67 ps, and the eviction
+sequencer now meets setup by 21 ps where it missed by 2 ps. The match and
+offer parts and the eviction sequencer now pass. The connection table meets
+hold at both corners (24 ps at WC and 28 ps at BC), where it missed by 110
+ps and 54 ps, and its layout has 28,854 fewer cells, most of them hold
+buffers. The lookup state unit lost 8 ps, the lookup core's logic 23 ps, the
+ACL 39 ps, the packet buffer 54 ps, the insert unit 131 ps and the lookup
+queues 195 ps of WC setup slack, and the insert unit and the lookup queues
+now also miss at BC. The ACL misses at WC on ``rsp`` by more than before
+although that output's budget was lowered by 252 ps, and its BC miss grew
+from 170 ps to 330 ps, on its ``req`` input. The tighter units that passed
+before and ran again (the reset synchronizer, the sweeper's ACL port, the
+receive gate and the host multiplexer) still pass. No unit run again has an
+unrouted net or a router violation, and every routed netlist is proved equal
+to its RTL.
 
 5.1 Failing paths
 -----------------
 
-The paths that miss under the new budgets are given in the following table,
-by unit, corner, start and end, with the worst slack of each group in
-picoseconds.
+The paths that miss in the runs under the budgets of section 4 are given
+in the following table, by unit, check, start and end, with the worst
+slack of each group in picoseconds and the budget of the port on the path,
+before and after the change of budgets.
 
-================== ====== ================================ ============================== =======
-Unit               Corner Start                            End                            Slack
-================== ====== ================================ ============================== =======
-pkt_buf            WC     lane output register file data   ``lane_beat``                  -10
-miss_tracker_match WC     ``compare_key``                  ``key_read_ready``             -174
-miss_tracker_match WC     ``live``                         ``hit_entry``                  -24
-miss_tracker_match WC     ``stage_key``                    ``collide``                    -20
-miss_tracker_lists WC     ``reread_entry``, ``cmd_entry``  head registers                 -190
-miss_tracker       WC     lists part ``head``              ``pop_handle``                 -308
-miss_tracker       BC     lists part ``head``              ``pop_handle``                 -198
-miss_tracker       WC     ``phase_q`` register             ``lock_rsp``                   -181
-miss_tracker       WC     ``busy_entry``, ``cmd``          ``writeback_*``                -176
-miss_tracker       WC     match part ``hit_entry``         ``waiting_q`` register         -36
-miss_tracker       WC     ``unlock_entry``                 ``waiting_q`` register         -13
-conn_table         WC     bank part ``rdata``              ``flush_ways``                 -715
-conn_table         BC     bank part ``rdata``              ``flush_ways``                 -333
-================== ====== ================================ ============================== =======
+================== ======== =============================== =========================== ===== ===================
+Unit               Check    Start                           End                         Slack Port budget (ps)
+================== ======== =============================== =========================== ===== ===================
+acl                WC setup ``u_match`` best rule           ``rsp``                     -382  output 1,392 > 1,140
+acl                WC setup ``u_match`` token register      ``req_ready``,              -381  output 1,160 > 1,438,
+                                                            ``rsp_valid``                     1,392 > 1,471
+acl                BC setup ``req``                         slice register file         -330  input 1,305 > 1,392
+                                                            ``raddr_in``
+conn_table         WC setup ``op_rsp`` registers            ``op_rsp``                  -122  output 1,160 > 1,598
+conn_table         BC setup ``lookup_valid``                ``op_ready``                -23   input 1,087 > 1,195,
+                                                                                              output 435 > 371
+conn_table_insert  WC setup ``s3_choice_q``                 ``write_bank``,             -275  output 1,450 > 1,508
+                                                            ``write_valid``                   and 1,516
+conn_table_insert  WC setup ``rsp_retry_q``, ``rsp_half_q`` ``rsp_retry``, ``rsp``      -265  output 1,392 > 1,591
+                                                                                              and 1,366
+conn_table_insert  BC setup ``rsp_retry_q``, ``s1_req_q``   ``rsp_retry``, ``lock_row`` -28   output 1,392 > 1,591
+lookup             WC setup ``flush_state_q``               ``flushing``                -52   output 1,522 > 1,562
+lookup             WC setup ``lock_walk_q``                 tracker part ``lock_req``   -31   output 1,305 > 1,575
+lookup             WC setup ``op_ready``                    ``sweep_op_ready``          -31   input 1,305 > 1,369,
+                                                                                              output 218 > 270
+lookup             WC setup tracker part ``reread_valid``   read part ``push_read``     -18   input 1,044 > 1,204,
+                                                                                              output 348 > 314
+lookup_queues      WC setup ``u_inserts.count_q``,          ``insert_req``              -210  output 1,305 > 1,391
+                            ``head_q``
+lookup_queues      BC setup ``flushing``                    ``insert_valid``            -133  input 218 > 178,
+                                                                                              output 1,305 > 1,448
+lookup_queues      BC setup ``acl_rsp``, ``acl_rsp_valid``  ``result``,                 -97   input 696 > 727, 776,
+                                                            ``result_valid``                  output 696 > 870, 823
+lookup_state       WC setup ``insert_push`` register        ``insert_push``             -139  output 1,522 > 1,614
+lookup_state       WC setup ``writeback_req_q``             ``insert_push_req``,        -119  output 1,522 > 1,548,
+                                                            ``busy_entry``                    1,305 > 1,542
+lookup_state       WC setup ``u_ops.head_q``                ``op_req``                  -108  output 1,392 > 1,300
+pkt_buf            WC setup lane ``lane_beat_q``            ``lane_beat``               -129  output 1,305 > 1,408
+sweeper            WC setup action stage ``op_valid``       ``op_valid``, ``op_req``    -56   output 1,491 > 1,426,
+                                                                                              1,392 > 1,348
+miss_tracker       WC setup ``phase_q``                     match part ``live``         -63   output 1,392 > 1,532
+miss_tracker       WC setup match part ``hit_entry``        ``match_check``             -62   input 696 > 593,
+                                                                                              output 696 > 729
+miss_tracker_lists WC setup ``head_upper_q``,               ``head_upper``,             -53   output 1,160 > 1,595
+                            ``head_generation_q``           ``head_generation``
+================== ======== =============================== =========================== ===== ===================
+
+Most of these paths start at a register and end at an output port, whose
+output delay the new split raised. The estimate of section 4 gives such a
+register side its clock-to-output delay and 50 ps (101 ps and 151 ps for
+the connection table's ``op_rsp``), where the routed layouts need 250 ps
+to 500 ps from the register to the pin. The other group is the bare
+crossings of the lookup queues, where the split gives 113 ps and 140 ps
+to segments that had 216 ps and 347 ps, and which take more than that at
+BC alone.
 
 The report lists the 20 worst endpoints of each corner and check, so a
-group may hold more paths than the table names. The packet buffer's lane
-output leaves a register file with its read delay and meets 870 ps almost
-exactly. The miss tracker's paths are its crossings and the select of the
-waiting list heads, which run through two of its parts in one cycle. The
-connection table's flush output selects from the read data of all eight
-banks across a die of 311 um, sized by its 24,519 port bits.
+group may hold more paths than the table names.
 
-5.2 Rule counters and TCP step
-------------------------------
+5.2 Rule counters
+-----------------
 
 The rule counters met 575 MHz by 2 ps in their synthesis estimate alone
-(``make synth-rule_counters``). Their unit layout under the new budgets
-meets setup by 123 ps at WC, on a register path from the bank slot select
-(``slot_q``) to a slot's byte count, and by 490 ps at BC.
-
-The TCP state step lies inside the lookup state unit, and its logic keeps
-no name of its own in the flat netlist, so its paths cannot be picked out
-by name. In the unit's layout under the new budgets every path that ends
-at a register has at least 55 ps of setup slack at WC (the worst runs from
-the port ``now`` to ``forward_slot_q``) and 243 ps at BC, and the worst
-path overall (48 ps) is the crossing from ``decision_room`` to
-``inserted_take``. The synthesis estimate of the engine with every unit
-kept (``make pnr-crossings``) missed by 23 ps on ``forward_valid_q`` to
-``forward_slot_q`` in the same unit, which the layout meets.
+(``make synth-rule_counters``). Their unit layout meets setup by 133 ps at
+WC, on a register path from the bank slot select (``slot_q``) to a slot's
+byte count, and by 412 ps at BC.
 
 6. Open items
 =============
 
 The following items are open.
 
-- The packet buffer, the policy loader and the lookup state unit keep 11,
-  9 and 2 router violations. Every one lies on a clock net at the clock
-  pins (``rclk``, ``wclk``) of a 128 x 64 register file, against the
-  macro's supply rail or its blockage. Signal pins of the same macros route
-  clean, and the ACL and the lookup queues, which failed on such macros
-  before, now pass.
-- The miss tracker, its match part and its lists part miss setup at WC by
-  up to 308 ps, and the tracker also at BC (section 5.1). The connection
-  table's logic misses by 715 ps at WC and 333 ps at BC on its flush
-  output. The packet buffer misses by 10 ps at WC on its lane output.
-- A unit that holds the logic between parts takes a third of the period
-  at each port that faces a part, while the part's own port keeps the even
-  split unless it lies on a crossing. Such a border is budgeted 290 ps over
-  the period where logic of the holding unit lies on it.
-- ``pnr/budgets.py`` joins crossings only at borders within one module. A
-  path that crosses units on two levels (a lookup core part, the core's
-  logic and a unit of the top level) is not budgeted as one, and borders
-  where two crossings meet are split in quarters (listed at the end of
-  ``syn/vfw_budgets.sdc``).
-- The units of section 5 that were not run again have no figures under
-  the new budgets.
-- The top level's unit was not run. In the netlist of ``make
-  pnr-crossings``, where every unit is kept, the top level holds 18 cells of
-  its own between the units.
+- Under the budgets of section 4, the ACL, the connection table's own logic
+  and its insert unit, the lookup core's own logic, the lookup queues, the
+  lookup state unit, the packet buffer, the sweeper, the miss tracker's own
+  logic and its lists part miss setup at WC, by 52 ps to 382 ps, and the
+  ACL, the connection table, its insert unit and the lookup queues also at
+  BC (section 5.1).
+- The delay estimate leaves out wires. A register that drives an output
+  port is given its clock-to-output delay and 50 ps, where the routed units
+  need 250 ps to 500 ps, and a bare crossing is given 100 ps, where the
+  lookup queues need more than 140 ps at BC. Most misses of section 5.1
+  are of these two kinds. A larger allowance for register sides and
+  crossings, or one that grows with the unit's size, was not tried.
+- The heaviest chain, through the lookup queues, the eviction sequencer, the
+  connection table twice, the lookup read unit and the lookup core, is
+  estimated at 2,320 ps, over the period without wires. No split of the
+  period meets it, and it can only be met by shortening the chain in the
+  RTL.
+- The units that passed under the earlier budgets and whose budgets are now
+  tighter by more than 50 ps at a port were not run again: ``parser``,
+  ``top``, ``lookup_key``, ``flow_ctrl``, ``csr``, ``egress``,
+  ``policy_loader``, ``rule_counters``, ``conn_table_bank``, ``lookup_read``
+  and ``admission``. Their rows are those of the earlier budgets.
+- The hold checks at the ports now count from the clock pin of one of the
+  unit's registers. The connection table was timed again that way on its
+  earlier layout, and every unit run again met hold with it, but the units
+  not run again were not.
+- The top level's unit routes clean and meets timing, but its equivalence
+  proof of the whole engine, with every part put back, ended with no
+  answer after 43 minutes. The checker found the reset synchronizer's
+  second register without a partner of its own in the reference, and its
+  check of control signals stopped there. Turning that check off would
+  leave glitches on the reset unchecked, so the proof was not repeated
+  that way.
+- Crossings are found by bus, so a chain of segments can be longer than
+  any path of single bits, and its segments are then budgeted tighter than
+  they need be.
+- A part output on a net that is also an output port of its unit gets no
+  port of its own in the cut, so the logic that the unit drives from it is
+  left untimed in that unit's layout. This holds for the tracker's
+  ``empty`` to the lookup core's ``table_flush``, and for the offer part's
+  ``offer_entry`` to the miss tracker's ``pop_*`` outputs. The budgets
+  count these paths as segments all the same.
+- Each unit was run once under these settings, and no other setting was
+  tried on the units that miss.

@@ -73,8 +73,10 @@ make ci
 
 It runs `lint` (Verilator and slang on the full and layout builds), `elab`
 (design checks by synthesis), `test` (unit and top-level tests on fixed
-seeds), `formal` (SymbiYosys proofs), `mutants` (the one-line fault table
-`dv/mutants/mutants.tsv`) and `coverage` (line, branch and cover point
+seeds), `formal` (SymbiYosys proofs) with `formal-miss_merge-faults` (the
+deliberate faults that the merge proof must catch), `mutants` (the one-line
+fault table `dv/mutants/mutants.tsv`) with `mutants-equiv` (the proof of
+the row shown equivalent) and `coverage` (line, branch and cover point
 coverage under Verilator, [dv/coverage/README.rst](dv/coverage/README.rst)).
 `.ci/run` installs what it needs and calls `make ci`.
 
@@ -95,32 +97,32 @@ full configuration unless stated, on the present RTL unless stated.
 | --- | --- | --- | --- |
 | Line rate, both ports, 64, 66, 129, 153, 1,518 and 9,216-byte frames, bypass zones | 100 Gb/s, zero loss | 100.00 Gb/s, zero loss | `make top-line-rate-<size>` |
 | Line rate, both ports, every frame a connection hit, same sizes | 100 Gb/s, zero loss | 100.00 Gb/s, zero loss | `make top-hit-line-rate-<size>` |
-| Connection hit, first beat in to first beat out, under that load | 64 cycles or fewer | 34 cycles worst | `make top-hit-line-rate-<size>` |
-| Hit queued behind new flows' SYNs, without and with a SYN flood on the other port | 64 cycles or fewer | 58 and 62 cycles worst | `make top-hit-behind-syn` |
+| Connection hit, first beat in to first beat out, under that load | 64 cycles or fewer | 35 cycles worst | `make top-hit-line-rate-<size>` |
+| Hit queued behind new flows' SYNs, without and with a SYN flood on the other port | 64 cycles or fewer | 60 and 63 cycles worst | `make top-hit-behind-syn` |
 | ACL lookups under a random-tuple SYN flood, rule load waiting | one every 4 cycles (143.75 M/s) | 0.2511 per cycle (144.4 M/s), other port zero loss | `make top-syn-flood` |
-| ACL lookups under a SYN flood of three times the table over a full table, layout size, refuse, random and evict policies | one every 4 cycles | 0.2523, 0.2526 and 0.2522 per cycle, other port zero loss, hits 44 cycles worst | `make top-flood-table-<policy>` |
+| ACL lookups under a SYN flood of three times the table over a full table, layout size, refuse, random and evict policies | one every 4 cycles | 0.2523, 0.2525 and 0.2522 per cycle, other port zero loss, hits 45 cycles worst | `make top-flood-table-<policy>` |
 | The same at the full size (16,384 ways), outside CI | one every 4 cycles | 0.2503 per cycle under each policy | `make top-flood-table-<policy>-full` |
 | Idle deletes while a revalidating walk runs under a SYN flood | within the aging pass time | 512 of 512 in time | `make top-aging-walk-flood` |
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency and rate | 7 cycles (budget), one every 4 cycles | 7 cycles, 0.2500 per cycle | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,222 cycles (all 255 committed by cycle 311,381) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 388,850 (76,877 flip-flops) | `make synth` |
+| Standard cells, whole engine | 400,000 | 395,843 (78,464 flip-flops) | `make synth` |
 | SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 18 ps | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 23 ps | `make synth` |
 | Standard cells and clock, ACL engine alone | (part of the cap) | 29,168 (4,260 flip-flops), met by 23 ps | `make synth-acl` |
-| Standard cells and clock, lookup core alone | (part of the cap) | 131,929 (26,997 flip-flops), missed by 4 ps in the state stage | `make synth-lookup` |
+| Standard cells and clock, lookup core alone | (part of the cap) | 138,401 (27,747 flip-flops), missed by 147 ps in the state stage | `make synth-lookup` |
 | Standard cells and clock, sweeper alone, before its one-entry lock rule | (part of the cap) | 25,285 (3,125 flip-flops), met by 28 ps | `make synth-sweeper` |
 | Clock, slow corner, TCP state step alone, earlier tree | 575 MHz | met by 26 ps | `make synth-tcp` |
-| Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | see [doc/layout.rst](doc/layout.rst): 12 units run under the present budgets, 5 pass | `make pnr-<unit>` |
-| Synthesized netlist at the layout size, one top-level test, earlier tree | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
-| Synthesized netlist at the layout size from X, control outputs after reset, earlier tree | every one known | 10 of 10 known after both resets; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
+| Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | not met: every unit routed with no DRC violation and proved equal to its RTL but the top level (no answer); 10 of the 17 units run under the present budgets miss setup, by up to 382 ps (the ACL); see [doc/layout.rst](doc/layout.rst) | `make pnr-<unit>` |
+| Synthesized netlist at the layout size (363,699 cells), one top-level test | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
+| Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known after both resets; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, reads answered within 85 cycles | `make test-rule_counters-overload` |
-| Mutants | killed, at most 2 waived | 50 rows: 45 killed (44 in the last full run, and M40 once its stale line number was mended), M12 and M30 waived, M29 proved equivalent, M65 and M71 open | `make mutants`, `make mutants-equiv`, `make mutants-open` |
+| Mutants | killed, at most 2 waived | 50 rows: 47 killed, M12 and M30 waived, M29 proved equivalent, none open | `make mutants`, `make mutants-equiv` |
 | Miss merge proof with the sweeper's ports | proved at small sizes | every task passes, 7 of 7 deliberate faults caught | `make formal-miss_merge`, `make formal-miss_merge-faults` |
-| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 98.4% (2,934 of 2,982 lines) | `make coverage` |
-| Branch coverage of `rtl/`, same runs | 90% | 97.2% (1,795 of 1,846 branches) | `make coverage` |
-| Test plan cover points at the top | every one reached | 41 of 41 reached (442 of 442 cover points in all) | `make coverage` |
-| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | not met: 45 minutes on eight cores, with every step passing except one mutant row whose line number had gone stale (mended after that run) | `.ci/run` |
+| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 99.8% (2,975 of 2,982 lines), no file below 90% | `make coverage` |
+| Branch coverage of `rtl/`, same runs | 90% | 98.9% (1,825 of 1,845 branches), no file below 90% | `make coverage` |
+| Test plan cover points at the top | every one reached | 41 of 41 reached (469 of 469 cover points in all) | `make coverage` |
+| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | not met here: 2,986 s (50 minutes) with every step passing, on eight cores shared with four unit layouts; not measured on free cores | `.ci/run` |
 
 Synthesis figures are estimates before placement. The gate-level runs take
 the layout-size netlist without delays. The targets not met, the checks
