@@ -44,12 +44,13 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   under the present ones. No unit has a router violation or an unrouted
   net, every re-run unit meets hold, and every routed unit but the top
   level is proved equal to its RTL.
-- ``.ci/run`` took 2,986 s (50 minutes) in a fresh clone with an empty
-  HOME, with every step passing, on eight cores that four unit layouts
-  shared with it (load average 13 to 39), against the half hour aimed at.
-  It was not measured on free cores. The start order of ``make ci`` and a
-  schedule of its measured job times give about 30 minutes on eight free
-  cores (``dv/coverage/README.rst``), an estimate, not a measurement.
+- ``.ci/run`` took 1,815 s (30 minutes and 15 s) in a fresh clone with an
+  empty HOME, with every step passing, on eight cores that other work used
+  lightly (two unit builds at times), against the half hour aimed at. Its
+  last minutes were a group of top-level tests that ended together, so the
+  run is bound by the sum of its jobs rather than by one long job
+  (``dv/coverage/README.rst``, section 9.5). An earlier run on eight cores
+  shared with four unit layouts took 2,986 s.
 - The lookup core alone misses 575 MHz by 147 ps in the synthesis
   estimate (``make synth-lookup``), on the state stage's path from the
   read register of ``u_copies`` to its event output register. The lookup
@@ -303,12 +304,10 @@ and ``make mutants-open`` have no entries.
   ``top-drop-revalidated`` and the matched record of the event check) now
   start empty. New handles in loops must be set on every path before they
   are read.
-- Line and branch coverage meet 90% in total (``make coverage``: 98.4% of
-  lines, 97.2% of branches), but five files stay below 90% of their lines
-  or branches: ``vfw_csr_lookup.sv`` and ``vfw_csr_control.sv`` (register
-  decode arms that return at once, which Verilator does not count),
-  ``vfw_conn_table_evict.sv`` (branches 86.7%), ``vfw_lookup_outcome.sv``
-  (branches 89.2%) and ``vfw_miss_tracker_lists.sv`` (lines 84.6%).
+- Line and branch coverage reach 99.8% of lines and 98.9% of branches with
+  no file below 90% (``make coverage``), but ``vfw_lookup_outcome.sv`` keeps
+  only 90.4% of its branches (94 of 104), and its ten branches not reached
+  were not looked into.
 - A full-size Verilator run of the sweeper unit testbench (seed 1 before
   the sweeper kept to one tracker entry, seeds 9 and 10 after it) failed a
   delete check, because the testbench refilled its table model at a phase

@@ -122,7 +122,7 @@ full configuration unless stated, on the present RTL unless stated.
 | Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 99.8% (2,975 of 2,982 lines), no file below 90% | `make coverage` |
 | Branch coverage of `rtl/`, same runs | 90% | 98.9% (1,825 of 1,845 branches), no file below 90% | `make coverage` |
 | Test plan cover points at the top | every one reached | 41 of 41 reached (469 of 469 cover points in all) | `make coverage` |
-| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | not met here: 2,986 s (50 minutes) with every step passing, on eight cores shared with four unit layouts; not measured on free cores | `.ci/run` |
+| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | not met by 15 s: 1,815 s with every step passing, on eight cores that other work used lightly (two unit builds at times); an earlier run on cores shared with four unit layouts took 2,986 s | `.ci/run` |
 
 Synthesis figures are estimates before placement. The gate-level runs take
 the layout-size netlist without delays. The targets not met, the checks
