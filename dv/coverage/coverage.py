@@ -11,6 +11,7 @@ import json
 import os
 import re
 import resource
+import shutil
 import subprocess
 import sys
 import threading
@@ -34,6 +35,10 @@ VERILATOR_FLAGS = [
 # lookup build took less than half the processor time with it (357 s against
 # 771 s), and its runs took as long as before (README.rst, section 9).
 VERILATOR_MAKE = ["-MAKEFLAGS", "OPT_FAST=-O1"]
+
+# Verilator's run-time library is compiled once and copied into every build
+# that compiles it with the same command (runtime_cache.py)
+RUNTIME_CACHE = HERE / "runtime_cache.py"
 
 # Point types written by the flags above. Any other type in a data file is an
 # unparsed point and fails the run.
@@ -220,11 +225,25 @@ def write_run_times(out):
 # Job slots
 # ============================================================================
 
-def child_environment():
+def child_environment(extra=None):
     """The environment without make's flags, so that Verilator's own make
     keeps to the -j it is given."""
-    return {key: value for key, value in os.environ.items()
-            if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    environment.update(extra or {})
+    return environment
+
+
+def runtime_environment(out):
+    """Settings of runtime_cache.py for the builds of one run."""
+    result = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"],
+                            capture_output=True, text=True)
+    root = result.stdout.strip()
+    if result.returncode != 0 or not Path(root, "include", "verilated.cpp").is_file():
+        raise CheckError(f"verilator --getenv VERILATOR_ROOT: exit {result.returncode}, "
+                         f"no run-time library under {root!r}")
+    return {"VFW_RUNTIME_CACHE": str((out / "runtime").resolve()),
+            "VFW_VERILATOR_INCLUDE": str(Path(root, "include").resolve())}
 
 
 # ============================================================================
@@ -263,14 +282,14 @@ def list_files(path, seen=None):
     return seen
 
 
-def run_child(command, handle, timeout=None):
+def run_child(command, handle, timeout=None, environment=None):
     """Exit code and processor seconds of one command and its children.
 
     The child is reaped with wait4, which gives its own resource use, so
     that each build and run can be timed while others share the machine.
     """
     process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
-                               env=child_environment())
+                               env=child_environment(environment))
     deadline = None if timeout is None else time.monotonic() + timeout
     while True:
         pid, status, usage = os.wait4(process.pid, os.WNOHANG)
@@ -285,7 +304,7 @@ def run_child(command, handle, timeout=None):
         time.sleep(0.2)
 
 
-def build_one(build, out, jobs, log):
+def build_one(build, out, jobs, log, environment):
     directory = out / build["build"]
     directory.mkdir(parents=True, exist_ok=True)
     for stale in list(directory.glob("*.dat")) + list(directory.glob("*.log")):
@@ -300,7 +319,8 @@ def build_one(build, out, jobs, log):
             extra.append(str(Path(path).resolve()))
         else:
             extra.append(path)
-    command = ["verilator", *VERILATOR_FLAGS, *VERILATOR_MAKE, "-j", str(jobs),
+    command = ["verilator", *VERILATOR_FLAGS, *VERILATOR_MAKE,
+               "-MAKEFLAGS", f"OBJCACHE={RUNTIME_CACHE}", "-j", str(jobs),
                "--Mdir", str(directory / "obj"), "-f", build["files"], *extra,
                "--top-module", build["top"], "-o", "sim"]
     if build["defines"] != "-":
@@ -309,7 +329,7 @@ def build_one(build, out, jobs, log):
     with open(directory / "build.log", "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
-        code, cpu = run_child(command, handle)
+        code, cpu = run_child(command, handle, environment=environment)
     seconds = time.monotonic() - start
     binary = directory / "obj" / "sim"
     if code != 0 or not binary.is_file():
@@ -367,6 +387,8 @@ def build_and_run(builds, runs, out, jobs, timeout, log):
     # longest first, so that no long run is left to the end.
     slots = Slots(jobs)
     run_times = read_run_times()
+    environment = runtime_environment(out)
+    shutil.rmtree(environment["VFW_RUNTIME_CACHE"], ignore_errors=True)
     log.say(f"coverage: {'job slots shared with make' if slots.shared else f'{jobs} job slots'}")
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=len(builds) + len(runs))
     ready = threading.Condition()
@@ -390,7 +412,7 @@ def build_and_run(builds, runs, out, jobs, timeout, log):
                 ready.notify_all()
 
     def build_task(held, build):
-        if build_one(build, out, held, log):
+        if build_one(build, out, held, log, environment):
             for run in runs:
                 if run["build"] == build["build"]:
                     expected = run_times.get((run["build"], run["run"]), float("inf"))
