@@ -118,12 +118,24 @@ the path of a hit.
   keep their spacing.
 
 The connection table takes lookup reads on two ports, one per bank half,
-inserts on a third and other operations on a fourth. Each bank serves one
-operation per cycle, with inserts first, then lookup reads, then other
-operations, which are promoted after 16 cycles of waiting. An insert reads
-both candidate buckets, locks them while it chooses a way, and answers as
-written, full, or with an eviction candidate for the caller to lock and
-delete.
+inserts on a third and other operations on a fourth. Reads offered on both
+lookup ports in one cycle are the two buckets of one key and are taken
+together. The insert port loads a request register, and the insert reads
+both candidate buckets from there, at the earliest in the next cycle, so
+that every ready and bank grant of the table depends on registers and on
+the requests of the lookup and other ports alone. Each bank serves one
+operation per cycle, with the insert in the request register first, then
+lookup reads, then other operations, which are promoted after 16 cycles of
+waiting. Lookup reads and other operations stay off the banks of the
+waiting insert. A lookup read stays off the two buckets while the insert
+reads them and chooses a way, and an other operation stays off their banks,
+so that its ready compares no row. A lookup read or other operation that
+has waited 12 cycles stops the insert port, so that the inserts taken
+before it have left its bank when it is promoted. A read or other operation
+taken in the cycle of an insert goes ahead of it. The insert answers four
+cycles after its reads as written, full, or with an eviction candidate for
+the caller to lock and delete, so an insert that is not held is answered
+five cycles after the port takes it.
 
 A flush walk reads the buckets in order, up to four ahead of the bucket
 whose connections it hands out. Consecutive buckets lie in different banks,
@@ -453,18 +465,14 @@ Unit                 Outputs                        Inputs that reach them
 ==================== ============================== ============================================
 admission            rsp                            req
 admission            rsp_valid                      req_valid
-conn_table           insert_ready                   insert_req, op_valid
-conn_table           lookup_ready                   insert_req, insert_valid, lookup_req,
-                                                    op_valid
-conn_table           op_ready                       insert_req, insert_valid, lookup_req,
-                                                    lookup_valid, op_req, op_valid
-conn_table           spare                          insert_req, insert_valid, lookup_req,
-                                                    lookup_valid
-conn_table_evict     in_ready                       in_valid, table_ready
+conn_table           lookup_ready                   lookup_req, lookup_valid
+conn_table           op_ready                       lookup_req, lookup_valid, op_req
+conn_table           spare                          lookup_req, lookup_valid
+conn_table_evict     in_ready                       table_ready
 conn_table_evict     out_rsp                        table_rsp, table_rsp_retry, table_rsp_valid
 conn_table_evict     out_valid                      table_rsp_retry, table_rsp_valid
-conn_table_evict     table_req                      in_req, in_valid
-conn_table_evict     table_retry, table_valid       in_valid
+conn_table_evict     table_req                      in_req
+conn_table_evict     table_valid                    in_valid
 egress               alloc_grant                    alloc_req
 egress               lane_ready                     lane_beat
 host_mux             in_ready                       host_tready, in_valid
@@ -481,7 +489,7 @@ lookup_queues        inserted_valid                 insert_rsp, insert_rsp_valid
 lookup_queues        result                         acl_rsp
 lookup_queues        result_valid                   acl_rsp_valid
 lookup_read          key_read, key_read_entry       key_read_done
-lookup_read          lookup_valid                   key_read_done, lookup_ready
+lookup_read          lookup_valid                   key_read_done
 lookup_state         acl_take, inserted_take,       acl, acl_valid, attach_valid, decision_room,
                      resolve_take, writeback_take   flushing, inserted, inserted_valid,
                                                     match_check, match_valid, pop_handle,
@@ -524,28 +532,54 @@ sweeper_acl          search                         key_search, key_search_valid
 sweeper_acl          search_valid                   key_search_valid
 ==================== ============================== ============================================
 
-The heaviest chain found has eight segments and an estimate of 2,320 ps.
-It starts at the lookup core's ``flushing`` register and passes the lookup
-queues (``flushing`` to ``insert_valid``), the eviction sequencer
-(``in_valid`` to ``table_req``), the connection table (``insert_req`` to
-``lookup_ready``), the lookup read unit (``lookup_ready`` to
-``lookup_valid``), the connection table again (``lookup_valid`` to
-``op_ready``) and the lookup core's own logic, and ends in the sweeper. Its
-segments are given in the following table, with their estimates and the
-budgets that the split gives them.
+The heaviest chain that ``make pnr-crossings`` finds has three segments and
+an estimate of 2,130 ps. It starts at the tracker registers that drive the
+live flags of the match part, passes the match part (``live`` to
+``hit_entry``), the tracker's own logic (``hit_entry`` to ``match_check``)
+and the lookup state unit (``match_check`` to ``resolve_take``), and ends at
+the result queue of the lookup read unit. Its segments are given in the
+following table, with their estimates and the budgets that the split gives
+them.
 
 =================== ======================================== ============= ===========
 Unit                Segment                                  Estimate (ps) Budget (ps)
 =================== ======================================== ============= ===========
-lookup              registers to ``flushing``                187           177
-lookup_queues       ``flushing`` to ``insert_valid``         152           113
-conn_table_evict    ``in_valid`` to ``table_req``            370           276
-conn_table          ``insert_req`` to ``lookup_ready``       654           490
-lookup_read         ``lookup_ready`` to ``lookup_valid``     180           134
-conn_table          ``lookup_valid`` to ``op_ready``         233           173
-lookup              ``op_ready`` to ``sweep_op_ready``       135           100
-sweeper             ``op_ready`` to registers                309           269
+miss_tracker        registers to ``live``                    217           217
+miss_tracker_match  ``live`` to ``hit_entry``                478           390
+miss_tracker        ``hit_entry`` to ``match_check``         503           409
+lookup_state        ``match_check`` to ``resolve_take``      508           414
+lookup_read         ``resolve_take`` to registers            324           305
 =================== ======================================== ============= ===========
+
+The connection table decides its grants from registers and from each
+port's own request. An insert waits in the insert unit's request register,
+so no insert input reaches a ready, and the insert ready comes from
+registers alone. The lookup read unit raises ``lookup_valid`` without
+waiting for the table's readies. No chain therefore passes the table twice,
+and a path from the lookup core's ``flushing`` register through the lookup
+queues and the eviction sequencer ends at the table's request register.
+The heaviest chains through the connection table, its insert unit, the
+eviction sequencer, the lookup queues and the lookup read unit are given in
+the following table.
+
+================ ============================================================= =============
+Chain            Segments                                                      Estimate (ps)
+================ ============================================================= =============
+ACL answer       Sweeper ACL unit, lookup queues (``acl_rsp`` to ``result``),  1,777
+                 lookup state unit, to the lookup read unit
+Insert answer    Eviction sequencer (``table_rsp`` to ``out_rsp``), lookup     1,704
+                 queues (``insert_rsp`` to ``inserted``), lookup state unit,
+                 to the lookup read unit
+Write-back       Lookup core, connection table (``op_req`` to ``op_ready``),   1,649
+                 lookup core, to the sweeper
+Bucket read      Connection table (``lookup_req`` to ``lookup_ready``), back   1,609
+                 to the lookup read unit
+================ ============================================================= =============
+
+The ACL answer chain exceeds the period. Its largest parts lie in the ACL
+(580 ps to its ``rsp`` port) and the lookup state unit (490 ps), and in the
+units above it passes only the lookup queues' answer queue bypass (150 ps)
+and the pop of the lookup read unit's result queue (324 ps).
 
 The budgets include the share of the border allowance. The layout document
 gives the budgets of every unit.

@@ -993,9 +993,9 @@ that rule                            taken are not counted, later ones are.
 Two frames of one rule in one cycle  Both are counted.
 Events of the lookup path and the    Both are kept when the buffer has room. With
 sweeper in one cycle                 room for one, the lookup path's is kept.
-Lookup read and inserts on one bank  Inserts go first. A read that has waited 16
-                                     cycles holds further inserts off its bank,
-                                     so it is served within 20 cycles.
+Lookup read and inserts on one bank  Inserts go first. A read that has waited 12
+                                     cycles holds further inserts off, so it is
+                                     served within 20 cycles.
 Flush and queued inserts             Inserts not yet placed are cancelled and
                                      their frames dropped as ``not_ready``.
 =================================== ==================================================

@@ -37,13 +37,17 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   units on a chain, the best figures of the ACL (-343), the insert unit
   (-144), the lookup queues (-15), the lookup state unit (-131), the
   packet buffer (-75) and the lookup core (-29) were better. The heaviest
-  chain of crossings (lookup queues, eviction sequencer, connection table
-  twice, lookup read unit, lookup core) is estimated at 2,320 ps without
-  wires, so no split of the period meets it, and it must be shortened in
-  the RTL. Eleven units that passed under the earlier budgets were not run
-  under the present ones. No unit has a router violation or an unrouted
-  net, every re-run unit meets hold, and every routed unit but the top
-  level is proved equal to its RTL.
+  chain of crossings (the miss tracker's match part and own logic, the
+  lookup state unit, into the lookup read unit's result queue) is estimated
+  at 2,130 ps, and the chain of the ACL answer through the lookup queues
+  and the lookup state unit into the lookup read unit at 1,777 ps (``make
+  pnr-crossings``), so no split of the period meets them, and they must be
+  shortened in the RTL. The unit layouts were not run again after the
+  connection table's grants were moved onto registers. Eleven units that
+  passed under the earlier budgets were not run under the present ones. No
+  unit has a router violation or an unrouted net, every re-run unit meets
+  hold, and every routed unit but the top level is proved equal to its
+  RTL.
 - ``.ci/run`` took 2,986 s (50 minutes) in a fresh clone with an empty
   HOME, with every step passing, on eight cores that four unit layouts
   shared with it (load average 13 to 39), against the half hour aimed at.

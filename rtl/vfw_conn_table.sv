@@ -70,6 +70,12 @@ module vfw_conn_table
   localparam int unsigned HalfBankBits = BankBits - 1;
   localparam int unsigned PromoteBits = $clog2(PROMOTE_CYCLES + 1);
   localparam int unsigned LockStages = 2;
+
+  // A request that has waited this long stops new inserts at the port, so
+  // that the insert in the request register and those in flight have left
+  // its bank by the time it is promoted
+  localparam int unsigned InsertDrain = 4;
+  localparam int unsigned HoldCycles = PROMOTE_CYCLES - InsertDrain;
   localparam int unsigned Capacity = CFG.buckets * Ways;
 
   typedef logic [BankBits-1:0] bank_t;
@@ -237,11 +243,15 @@ module vfw_conn_table
   // Insert pipeline
   // ==========================================================================
 
+  logic                                        insert_waiting;
+  bank_t   [           1:0]                    insert_bank;
+  row_t    [           1:0]                    insert_row;
+  logic                                        insert_start;
   logic    [LockStages-1:0]                    lock_valid;
   logic    [LockStages-1:0][1:0][BankBits-1:0] lock_bank;
   logic    [LockStages-1:0][1:0][ RowBits-1:0] lock_row;
   logic                                        write_valid;
-  bank_t                                       write_bank;
+  logic    [     Banks-1:0]                    write_busy;
   row_t                                        write_row;
   logic    [      Ways-1:0]                    write_enable;
   logic                                        write_pair;
@@ -254,10 +264,14 @@ module vfw_conn_table
   ) u_insert (
       .clk         (clk),
       .rst_n       (rst_n),
-      .accept      (insert_fire),
+      .load        (insert_fire),
       .req         (insert_req),
       .retry       (insert_retry),
       .retry_slot  (insert_slot),
+      .waiting     (insert_waiting),
+      .waiting_bank(insert_bank),
+      .waiting_row (insert_row),
+      .start       (insert_start),
       .bank_rdata  (bank_rdata),
       .now         (now),
       .evict_idle  (evict_idle),
@@ -266,7 +280,7 @@ module vfw_conn_table
       .lock_bank   (lock_bank),
       .lock_row    (lock_row),
       .write_valid (write_valid),
-      .write_bank  (write_bank),
+      .write_busy  (write_busy),
       .write_row   (write_row),
       .write_enable(write_enable),
       .write_pair  (write_pair),
@@ -297,31 +311,22 @@ module vfw_conn_table
     return hit;
   endfunction
 
-  logic [Banks-1:0] write_busy;
-
-  always_comb begin
-    for (int b = 0; b < Banks; b++) begin
-      write_busy[b] = write_valid && (write_bank == bank_t'(b));
-    end
-  end
-
   // Other operations and their promotion
   bank_t                   op_bank;
   row_t                    op_row;
   bank_t                   op_bank_q;
   logic  [PromoteBits-1:0] op_wait_q;
   logic                    op_promoted;
-  logic                    op_locked;
   logic                    op_fire;
 
+  // A waiting request stays valid, so the count alone marks a promoted one
   assign op_bank     = op_req.bank;
   assign op_row      = op_req.row[RowBits-1:0];
-  assign op_promoted = op_valid && (op_wait_q == PromoteBits'(PROMOTE_CYCLES));
-  assign op_locked   = row_locked(lock_valid, lock_bank, lock_row, op_bank, op_row);
+  assign op_promoted = op_wait_q == PromoteBits'(PROMOTE_CYCLES);
 
   // A promoted request has waited, so it is the one seen a cycle earlier. Its
-  // registered bank holds the other ports off, with no path from op_req to
-  // their readies.
+  // registered bank holds the lookups off, with no path from op_req to their
+  // readies.
   always_ff @(posedge clk) begin
     op_bank_q <= op_bank;
   end
@@ -336,63 +341,48 @@ module vfw_conn_table
     end
   end
 
-  // Lookup reads are promoted the same way. A promoted lookup holds new
-  // inserts off its bank, so it waits only for the inserts already in flight.
-  // A waiting lookup stays valid, so the count alone marks it, with no path
-  // from lookup_valid to the insert ready.
-  bank_t [Halves-1:0]                  lookup_bank_q;
-  logic  [Halves-1:0][PromoteBits-1:0] lookup_wait_q;
-  logic  [Halves-1:0]                  lookup_promoted;
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < Halves; p++) begin
-      lookup_bank_q[p] <= lookup_req[p].bank;
-    end
-  end
+  // A lookup read that has waited long enough stops new inserts, so it
+  // waits only for the inserts already taken. A waiting lookup stays valid,
+  // so the count alone marks it, with no path from lookup_valid to the
+  // insert ready.
+  logic [Halves-1:0][PromoteBits-1:0] lookup_wait_q;
+  logic [Halves-1:0]                  lookup_holding;
 
   always_comb begin
     for (int p = 0; p < Halves; p++) begin
-      lookup_promoted[p] = lookup_wait_q[p] == PromoteBits'(PROMOTE_CYCLES);
+      lookup_holding[p] = lookup_wait_q[p] == PromoteBits'(HoldCycles);
     end
   end
 
-  // Inserts
-  bank_t             insert_bank;
-  bank_t             insert_other_bank;
-  row_t              insert_row;
-  row_t              insert_other_row;
-  logic              insert_locked;
-  logic              insert_held;
-  logic  [Banks-1:0] insert_wants;
-  logic  [Banks-1:0] insert_reads;
+  // Inserts. The port takes a request into the insert unit's request
+  // register, and the bucket reads start from there once no lock or write
+  // holds its buckets, which takes at most three cycles. Lookups and other
+  // operations yield to the waiting insert's banks whether it starts or not,
+  // so that no insert input reaches a ready and the start's lock compare
+  // stays out of the readies.
+  logic             insert_hold;
+  logic             insert_clear;
+  logic [Banks-1:0] insert_wants;
+  logic [Banks-1:0] insert_reads;
 
-  assign insert_bank = insert_req.bank;
-  assign insert_other_bank = insert_req.other_bank;
-  assign insert_row = insert_req.row[RowBits-1:0];
-  assign insert_other_row = insert_req.other_row[RowBits-1:0];
-  assign insert_locked = row_locked(
-      lock_valid, lock_bank, lock_row, insert_bank, insert_row
-  ) || row_locked(
-      lock_valid, lock_bank, lock_row, insert_other_bank, insert_other_row
+  assign insert_hold = (32'(op_wait_q) >= HoldCycles) || (lookup_holding != '0);
+
+  assign insert_clear = !row_locked(
+      lock_valid, lock_bank, lock_row, insert_bank[0], insert_row[0]
+  ) && !row_locked(
+      lock_valid, lock_bank, lock_row, insert_bank[1], insert_row[1]
   );
 
-  always_comb begin
-    insert_held = op_promoted && ((op_bank_q == insert_bank) || (op_bank_q == insert_other_bank));
-    for (int p = 0; p < Halves; p++) begin
-      insert_held |= lookup_promoted[p]
-          && ((lookup_bank_q[p] == insert_bank) || (lookup_bank_q[p] == insert_other_bank));
-    end
-  end
-
-  assign insert_ready = open && !write_busy[insert_bank] && !write_busy[insert_other_bank]
-      && !insert_locked && !insert_held;
+  assign insert_start = insert_waiting && !walking_q && !flush_walk_q
+      && !write_busy[insert_bank[0]] && !write_busy[insert_bank[1]] && insert_clear;
+  assign insert_ready = open && !insert_hold && (!insert_waiting || insert_start);
   assign insert_fire = insert_valid && insert_ready;
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      insert_wants[b] = insert_valid
-          && ((insert_bank == bank_t'(b)) || (insert_other_bank == bank_t'(b)));
-      insert_reads[b] = insert_wants[b] && insert_ready;
+      insert_wants[b] = insert_waiting
+          && ((insert_bank[0] == bank_t'(b)) || (insert_bank[1] == bank_t'(b)));
+      insert_reads[b] = insert_wants[b] && insert_start;
     end
   end
 
@@ -404,14 +394,21 @@ module vfw_conn_table
   logic  [ Banks-1:0] lookup_wants;
   logic  [ Banks-1:0] lookup_reads;
 
+  // Reads offered on both ports in one cycle are the two buckets of one key,
+  // so they are taken together and their answers return together
+  logic  [Halves-1:0] lookup_clear;
+
   always_comb begin
     for (int p = 0; p < Halves; p++) begin
       lookup_bank[p] = lookup_req[p].bank;
       lookup_row[p] = lookup_req[p].row[RowBits-1:0];
       lookup_locked[p] = row_locked(lock_valid, lock_bank, lock_row, lookup_bank[p], lookup_row[p]);
-      lookup_ready[p] = open && !write_busy[lookup_bank[p]] && !insert_reads[lookup_bank[p]]
+      lookup_clear[p] = open && !write_busy[lookup_bank[p]] && !insert_wants[lookup_bank[p]]
           && !lookup_locked[p] && !(op_promoted && (op_bank_q == lookup_bank[p]));
-      lookup_fire[p] = lookup_valid[p] && lookup_ready[p];
+    end
+    for (int p = 0; p < Halves; p++) begin
+      lookup_ready[p] = lookup_clear[p] && (!lookup_valid[1-p] || lookup_clear[1-p]);
+      lookup_fire[p]  = lookup_valid[p] && lookup_ready[p];
     end
     for (int b = 0; b < Banks; b++) begin
       lookup_wants[b] = lookup_valid[b>>HalfBankBits]
@@ -427,7 +424,7 @@ module vfw_conn_table
       for (int p = 0; p < Halves; p++) begin
         if (!lookup_valid[p] || lookup_fire[p]) begin
           lookup_wait_q[p] <= '0;
-        end else if (open && !lookup_promoted[p]) begin
+        end else if (open && !lookup_holding[p]) begin
           lookup_wait_q[p] <= lookup_wait_q[p] + 1'b1;
         end
       end
@@ -436,13 +433,32 @@ module vfw_conn_table
 
   // An other operation yields to a lookup or insert that wants its bank even
   // when that one is held itself, which keeps op_ready free of the other
-  // readies. The hold lasts at most the three cycles of an insert in flight,
-  // and promotion bounds the wait in any case.
+  // readies. The hold lasts at most the cycles of an insert in flight, and
+  // promotion bounds the wait in any case. The waiting insert goes ahead even
+  // of a promoted operation, because inserts stop at the port before that.
   assign spare = ~(insert_wants | lookup_wants);
 
-  assign op_ready = open && !write_busy[op_bank] && !op_locked
-      && (op_promoted || (!insert_wants[op_bank] && !lookup_wants[op_bank]));
-  assign op_fire = op_valid && op_ready;
+  // Other operations wait for the whole bank of a bucket that an insert
+  // holds, for at most two cycles, so that op_ready selects a flag of its
+  // bank and compares no row
+  logic [Banks-1:0] op_locked;
+  logic [Banks-1:0] op_blocked;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      op_locked[b] = 1'b0;
+      for (int s = 0; s < LockStages; s++) begin
+        for (int k = 0; k < 2; k++) begin
+          op_locked[b] |= lock_valid[s] && (lock_bank[s][k] == bank_t'(b));
+        end
+      end
+      op_blocked[b] = write_busy[b] || op_locked[b] || insert_wants[b]
+          || (!op_promoted && lookup_wants[b]);
+    end
+  end
+
+  assign op_ready = open && !op_blocked[op_bank];
+  assign op_fire  = op_valid && op_ready;
 
   // ==========================================================================
   // Banks
@@ -489,7 +505,7 @@ module vfw_conn_table
         bank_row[b]    = write_row;
       end else if (insert_reads[b]) begin
         bank_enable[b] = '1;
-        bank_row[b]    = (insert_bank == bank_t'(b)) ? insert_row : insert_other_row;
+        bank_row[b]    = (insert_bank[0] == bank_t'(b)) ? insert_row[0] : insert_row[1];
       end else if (lookup_reads[b]) begin
         bank_enable[b] = '1;
         bank_row[b]    = lookup_row[b>>HalfBankBits];
@@ -635,7 +651,8 @@ module vfw_conn_table
 
 `ifndef SYNTHESIS
 
-  localparam int unsigned InsertLatency = 5;
+  localparam int unsigned InsertLatency = 4;
+  localparam int unsigned InsertWaitLimit = 3;
 
   // A promoted lookup waits for the last insert write before it, then at most
   // one cycle for a promoted other operation on its bank
@@ -680,9 +697,22 @@ module vfw_conn_table
     end
   end
 
+  // Cycles the insert in the request register has waited to start
+  int unsigned insert_stall_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      insert_stall_q <= 0;
+    end else if (!insert_waiting || insert_start) begin
+      insert_stall_q <= 0;
+    end else begin
+      insert_stall_q <= insert_stall_q + 1;
+    end
+  end
+
   initial begin
-    assert (PROMOTE_CYCLES >= 1)
-    else $error("promotion needs at least one cycle of waiting");
+    assert (PROMOTE_CYCLES > InsertDrain)
+    else $error("promotion needs more cycles of waiting than an insert takes to drain");
     assert (Rows * Banks == CFG.buckets && Rows == (1 << RowBits) && Rows <= (1 << BucketRowBits))
     else $error("buckets must be eight banks of a power-of-two row count");
     assert (FlushWindow >= 1 && FlushWindow < Banks)
@@ -762,15 +792,36 @@ module vfw_conn_table
   else $error("other request is an insert, beyond the rows, or an odd pair");
 
   a_insert_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) insert_fire |-> ##InsertLatency
+  assert property (@(posedge clk) disable iff (!rst_n) insert_start |-> ##InsertLatency
       insert_rsp_valid)
   else $error("insert not answered");
 
   a_insert_answered_once :
   assert property (@(posedge clk) disable iff (!rst_n) insert_rsp_valid |-> $past(
-      insert_fire, InsertLatency
+      insert_start, InsertLatency
   ))
   else $error("insert answer without an insert");
+
+  // One request waits at a time, so the answers keep the order of the port
+  logic [BankTagBits-1:0] taken_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (insert_fire) taken_tag_q <= insert_req.tag;
+  end
+
+  a_insert_order :
+  assert property (@(posedge clk) disable iff (!rst_n) insert_rsp_valid |-> insert_rsp.tag == $past(
+      taken_tag_q, InsertLatency
+  ))
+  else $error("insert answered out of order");
+
+  a_insert_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) insert_stall_q <= InsertWaitLimit)
+  else $error("insert waited %0d cycles to start", insert_stall_q);
+
+  a_insert_start_open :
+  assert property (@(posedge clk) disable iff (!rst_n) insert_start |-> !walking_q && !flush_walk_q)
+  else $error("insert started during a walk");
 
   a_op_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) op_stall_q <= PROMOTE_CYCLES + 3)

@@ -191,7 +191,7 @@ module vfw_conn_table_evict
   logic in_held;
 
   assign in_held      = state_q == EVICT_REFUSED && !in_waiting_q;
-  assign retry_select = state_q == EVICT_RETRY && !(in_waiting_q && in_valid);
+  assign retry_select = state_q == EVICT_RETRY && !in_waiting_q;
   assign retry_fire   = retry_select && table_ready;
   assign table_valid  = retry_select || (in_valid && !in_held);
   assign in_ready     = table_ready && !retry_select && !in_held;

@@ -16,13 +16,19 @@ module vfw_conn_table_insert
     input logic clk,
     input logic rst_n,
 
-    // A retry runs an insert again from the slot data it left in the ring
-    // slot. Between retries the slot stays named, and new inserts pass over
-    // it, because its insert may wait for an eviction.
-    input logic                      accept,
-    input req_t                      req,
-    input logic                      retry,
-    input logic [InsertSlotBits-1:0] retry_slot,
+    // A request taken at the table port waits in the request register until
+    // the table starts its bucket reads. A retry runs an insert again from
+    // the slot data it left in the ring slot. Between retries the slot stays
+    // named, and new inserts pass over it, because its insert may wait for
+    // an eviction.
+    input  logic                                    load,
+    input  req_t                                    req,
+    input  logic                                    retry,
+    input  logic [InsertSlotBits-1:0]               retry_slot,
+    output logic                                    waiting,
+    output logic [               1:0][BankBits-1:0] waiting_bank,
+    output logic [               1:0][ RowBits-1:0] waiting_row,
+    input  logic                                    start,
 
     input logic [Banks-1:0][Ways-1:0][SlotBits-1:0] bank_rdata,
 
@@ -34,12 +40,12 @@ module vfw_conn_table_insert
     output logic [LockStages-1:0][1:0][BankBits-1:0] lock_bank,
     output logic [LockStages-1:0][1:0][ RowBits-1:0] lock_row,
 
-    output logic                              write_valid,
-    output logic [BankBits-1:0]               write_bank,
-    output logic [ RowBits-1:0]               write_row,
-    output logic [    Ways-1:0]               write_enable,
-    output logic                              write_pair,
-    output logic [    Ways-1:0][SlotBits-1:0] write_data,
+    output logic                             write_valid,
+    output logic [  Banks-1:0]               write_busy,
+    output logic [RowBits-1:0]               write_row,
+    output logic [   Ways-1:0]               write_enable,
+    output logic                             write_pair,
+    output logic [   Ways-1:0][SlotBits-1:0] write_data,
 
     output logic busy,
 
@@ -170,6 +176,50 @@ module vfw_conn_table_insert
   end
 
   // ==========================================================================
+  // Request register
+  // ==========================================================================
+
+  // The table decides its bank grants from this register, so that no request
+  // port reaches another port's ready. The slot data goes to the ring at the
+  // load, and only the buckets, tag and ring slot wait here.
+  localparam int unsigned RingBits = InsertSlotBits;
+
+  logic                    wait_valid_q;
+  carried_t                wait_req_q;
+  logic                    wait_retry_q;
+  logic     [RingBits-1:0] wait_ring_q;
+  logic     [RingBits-1:0] ring_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid_q <= 1'b0;
+    end else begin
+      wait_valid_q <= load || (wait_valid_q && !start);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      wait_req_q <= '{
+          bank: req.bank,
+          row: req.row,
+          other_bank: req.other_bank,
+          other_row: req.other_row,
+          pair: req.pair,
+          tag: req.tag
+      };
+      wait_retry_q <= retry;
+      wait_ring_q <= retry ? retry_slot : ring_q;
+    end
+  end
+
+  assign waiting         = wait_valid_q;
+  assign waiting_bank[0] = wait_req_q.bank;
+  assign waiting_bank[1] = wait_req_q.other_bank;
+  assign waiting_row[0]  = wait_req_q.row[RowBits-1:0];
+  assign waiting_row[1]  = wait_req_q.other_row[RowBits-1:0];
+
+  // ==========================================================================
   // Stage 1: bucket reads return
   // ==========================================================================
 
@@ -180,21 +230,14 @@ module vfw_conn_table_insert
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= accept;
+      s1_valid_q <= start;
     end
   end
 
   // Stage registers past the valid flags hold data only, so they load every
   // cycle and need no enable
   always_ff @(posedge clk) begin
-    s1_req_q <= '{
-        bank: req.bank,
-        row: req.row,
-        other_bank: req.other_bank,
-        other_row: req.other_row,
-        pair: req.pair,
-        tag: req.tag
-    };
+    s1_req_q <= wait_req_q;
   end
 
   // The two buckets lie in opposite halves, so each is picked from its half.
@@ -218,35 +261,29 @@ module vfw_conn_table_insert
   // ==========================================================================
 
   // Slot data and buckets wait in small RAMs rather than in the stage
-  // registers. Each new insert takes the next ring slot, and its data stays
-  // there until the slot comes round again, so an insert that waits for an
-  // eviction can run again from it. New inserts pass over the slot of that
-  // insert. The caller keeps fewer inserts open than the ring holds. The
-  // data is read in stage 2, the buckets are written in stage 1 and read in
-  // stage 4.
+  // registers. Each new insert takes the next ring slot at its load, and its
+  // data stays there until the slot comes round again, so an insert that
+  // waits for an eviction can run again from it. New inserts pass over the
+  // slot of that insert. The caller keeps fewer inserts open than the ring
+  // holds. The data is read in stage 2, the buckets are written in stage 1
+  // and read in stage 3.
   localparam int unsigned RingDepth = 2 ** InsertSlotBits;
-  localparam int unsigned RingBits = InsertSlotBits;
   localparam int unsigned DataBits = 2 * SlotBits;
 
-  logic    [RingBits-1:0] ring_q;
   logic    [RingBits-1:0] s1_ring_q;
   logic    [RingBits-1:0] s2_ring_q;
   logic    [RingBits-1:0] s3_ring_q;
-  logic    [RingBits-1:0] s4_ring_q;
   logic                   s2_valid_q;
-  logic                   s4_valid_q;
+  logic                   s3_valid_q;
   logic    [DataBits-1:0] s3_data;
   bucket_t [ Buckets-1:0] held_bucket;
 
-  logic    [RingBits-1:0] accept_ring;
   logic                   s1_retry_q;
   logic                   s2_retry_q;
   logic                   s3_retry_q;
-  logic                   s4_retry_q;
 
   logic    [RingBits-1:0] ring_next;
 
-  assign accept_ring = retry ? retry_slot : ring_q;
   assign ring_next = (RingBits'(ring_q + 1'b1) == retry_slot) ? RingBits'(ring_q + 2'd2)
       : RingBits'(ring_q + 1'b1);
 
@@ -254,20 +291,18 @@ module vfw_conn_table_insert
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_q <= RingBits'(1);
-    end else if (accept && !retry) begin
+    end else if (load && !retry) begin
       ring_q <= ring_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_ring_q  <= accept_ring;
+    s1_ring_q  <= wait_ring_q;
     s2_ring_q  <= s1_ring_q;
     s3_ring_q  <= s2_ring_q;
-    s4_ring_q  <= s3_ring_q;
-    s1_retry_q <= retry;
+    s1_retry_q <= wait_retry_q;
     s2_retry_q <= s1_retry_q;
     s3_retry_q <= s2_retry_q;
-    s4_retry_q <= s3_retry_q;
   end
 
   // The ring is four entries deep, so its data sits in flops: as macros it
@@ -281,7 +316,7 @@ module vfw_conn_table_insert
       .read (s2_valid_q),
       .raddr(s2_ring_q),
       .rdata(s3_data),
-      .write(accept && !retry),
+      .write(load && !retry),
       .waddr(ring_q),
       .wdata(DataBits'(req.data))
   );
@@ -294,8 +329,8 @@ module vfw_conn_table_insert
         .FORCE_MACRO(1'b1)
     ) u_bucket (
         .clk  (clk),
-        .read (s4_valid_q),
-        .raddr(s4_ring_q),
+        .read (s3_valid_q),
+        .raddr(s3_ring_q),
         .rdata(held_bucket[h]),
         .write(s1_valid_q),
         .waddr(s1_ring_q),
@@ -339,8 +374,11 @@ module vfw_conn_table_insert
   choice_t [Buckets-1:0]           s2_choice;
   age_t    [Buckets-1:0][Ways-1:0] s2_age;
   logic    [Buckets-1:0][Ways-1:0] s2_occupant;
+  logic    [Buckets-1:0][Ways-1:0] s2_idle;
   logic    [Buckets-1:0][Ways-1:0] s2_victim_pair;
 
+  // The idle test is made here so that stage 3 holds only the age compares
+  // of the candidate choice
   always_comb begin
     summary_t slot;
     for (int k = 0; k < Buckets; k++) begin
@@ -349,6 +387,7 @@ module vfw_conn_table_insert
         slot                 = s2_bucket_q[k][w];
         s2_age[k][w]         = now_q - slot.last_seen;
         s2_occupant[k][w]    = slot.valid && !slot.second_half;
+        s2_idle[k][w]        = s2_occupant[k][w] && (s2_age[k][w] >= evict_idle_q);
         s2_victim_pair[k][w] = slot.ipv6;
       end
     end
@@ -356,59 +395,89 @@ module vfw_conn_table_insert
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The way taken is decided here, so that the write leaves stage 3 from
+  // flops and the table's grants see the written bank from a register
+  choice_t [Buckets-1:0] s2_ordered;
+  place_t  [Buckets-1:0] s2_place;
+  logic                  s2_written;
+  logic                  s2_target;
+  logic    [WayBits-1:0] s2_way;
+
+  always_comb begin
+    for (int k = 0; k < Buckets; k++) begin
+      s2_ordered[k] = s2_choice[k^32'(s2_upper_first_q)];
+    end
+  end
+
+  assign s2_place[0] = '{bank: s2_req_q.bank, row: s2_req_q.row[RowBits-1:0]};
+  assign s2_place[1] = '{bank: s2_req_q.other_bank, row: s2_req_q.other_row[RowBits-1:0]};
+  assign s2_written  = s2_ordered[0].found || s2_ordered[1].found;
+  assign s2_target   = !s2_ordered[0].found;
+  assign s2_way      = s2_ordered[s2_target].way;
+
   // ==========================================================================
-  // Stage 3: way taken and written, eviction candidate per bucket
+  // Stage 3: way taken and written, eviction candidate, result
   // ==========================================================================
 
-  logic                             s3_valid_q;
   carried_t                         s3_req_q;
   logic                             s3_upper_first_q;
-  choice_t  [Buckets-1:0]           s3_choice_q;
+  logic                             s3_written_q;
+  logic                             s3_target_q;
+  logic     [WayBits-1:0]           s3_way_q;
+  logic     [RowBits-1:0]           s3_write_row_q;
+  logic     [   Ways-1:0]           s3_write_enable_q;
+  logic     [  Banks-1:0]           s3_write_busy_q;
   age_t     [Buckets-1:0][Ways-1:0] s3_age_q;
   logic     [Buckets-1:0][Ways-1:0] s3_occupant_q;
+  logic     [Buckets-1:0][Ways-1:0] s3_idle_q;
   logic     [Buckets-1:0][Ways-1:0] s3_victim_pair_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid_q <= 1'b0;
+      s3_valid_q      <= 1'b0;
+      s3_write_busy_q <= '0;
     end else begin
       s3_valid_q <= s2_valid_q;
+      for (int b = 0; b < Banks; b++) begin
+        s3_write_busy_q[b] <= s2_valid_q && s2_written
+            && (s2_place[s2_target].bank == BankBits'(b));
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     s3_req_q         <= s2_req_q;
     s3_upper_first_q <= s2_upper_first_q;
+    s3_written_q     <= s2_written;
+    s3_target_q      <= s2_target;
+    s3_way_q         <= s2_way;
+    s3_write_row_q   <= s2_place[s2_target].row;
+    for (int w = 0; w < Ways; w++) begin
+      s3_write_enable_q[w] <= (WayBits'(w) == s2_way)
+          || (s2_req_q.pair && (WayBits'(w) == (s2_way | WayBits'(1))));
+    end
     for (int k = 0; k < Buckets; k++) begin
-      s3_choice_q[k]      <= s2_choice[k^32'(s2_upper_first_q)];
       s3_age_q[k]         <= s2_age[k^32'(s2_upper_first_q)];
       s3_occupant_q[k]    <= s2_occupant[k^32'(s2_upper_first_q)];
+      s3_idle_q[k]        <= s2_idle[k^32'(s2_upper_first_q)];
       s3_victim_pair_q[k] <= s2_victim_pair[k^32'(s2_upper_first_q)];
     end
   end
 
-  // Way taken
-  logic                 s3_written;
-  logic                 s3_target;
-  logic   [WayBits-1:0] s3_way;
   place_t [Buckets-1:0] s3_place;
 
   assign s3_place[0] = '{bank: s3_req_q.bank, row: s3_req_q.row[RowBits-1:0]};
   assign s3_place[1] = '{bank: s3_req_q.other_bank, row: s3_req_q.other_row[RowBits-1:0]};
-  assign s3_written  = s3_choice_q[0].found || s3_choice_q[1].found;
-  assign s3_target   = !s3_choice_q[0].found;
-  assign s3_way      = s3_choice_q[s3_target].way;
 
   // Write
-  assign write_valid = s3_valid_q && s3_written;
-  assign write_bank  = s3_place[s3_target].bank;
-  assign write_row   = s3_place[s3_target].row;
-  assign write_pair  = s3_req_q.pair;
+  assign write_valid  = s3_valid_q && s3_written_q;
+  assign write_busy   = s3_write_busy_q;
+  assign write_row    = s3_write_row_q;
+  assign write_enable = s3_write_enable_q;
+  assign write_pair   = s3_req_q.pair;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      write_enable[w] = (WayBits'(w) == s3_way)
-          || (s3_req_q.pair && (WayBits'(w) == (s3_way | WayBits'(1))));
       write_data[w] = (s3_req_q.pair && w[0]) ? s3_data[SlotBits+:SlotBits] : s3_data[0+:SlotBits];
     end
   end
@@ -420,14 +489,12 @@ module vfw_conn_table_insert
   always_comb begin
     candidate_t [Ways-1:0] single;
     candidate_t [     1:0] paired;
-    logic       [Ways-1:0] idle;
     logic       [     1:0] pair_ok;
     age_t                  pair_age;
     for (int k = 0; k < Buckets; k++) begin
       for (int w = 0; w < Ways; w++) begin
-        idle[w] = s3_occupant_q[k][w] && (s3_age_q[k][w] >= evict_idle_q);
         single[w] = '{
-            found: idle[w],
+            found: s3_idle_q[k][w],
             way: WayBits'(w),
             pair: s3_victim_pair_q[k][w],
             age: s3_age_q[k][w]
@@ -435,8 +502,8 @@ module vfw_conn_table_insert
       end
       for (int p = 0; p < 2; p++) begin
         pair_ok[p] = (s3_occupant_q[k][2*p] || s3_occupant_q[k][2*p+1])
-            && (!s3_occupant_q[k][2*p] || idle[2*p])
-            && (!s3_occupant_q[k][2*p+1] || idle[2*p+1]);
+            && (!s3_occupant_q[k][2*p] || s3_idle_q[k][2*p])
+            && (!s3_occupant_q[k][2*p+1] || s3_idle_q[k][2*p+1]);
         if (s3_occupant_q[k][2*p] && s3_occupant_q[k][2*p+1]) begin
           pair_age = (s3_age_q[k][2*p+1] < s3_age_q[k][2*p]) ? s3_age_q[k][2*p+1]
               : s3_age_q[k][2*p];
@@ -455,59 +522,32 @@ module vfw_conn_table_insert
     end
   end
 
+  // Victim between the buckets, the preferred one on a tie
+  logic               s3_victim;
+  logic [WayBits-1:0] s3_victim_way;
+  logic               s3_victim_pair;
+  logic               s3_evict;
+
+  assign s3_victim      = s3_candidate[1].found
+      && (!s3_candidate[0].found || (s3_candidate[1].age > s3_candidate[0].age));
+  assign s3_victim_way = s3_candidate[s3_victim].way;
+  assign s3_victim_pair = s3_candidate[s3_victim].pair;
+  assign s3_evict       = (overflow_q == OVERFLOW_EVICT)
+      && (s3_candidate[0].found || s3_candidate[1].found);
+
   // ==========================================================================
-  // Stage 4: result
+  // Result
   // ==========================================================================
-
-  logic       [BankTagBits-1:0] s4_tag_q;
-  logic                         s4_written_q;
-  logic                         s4_target_q;
-  logic       [    WayBits-1:0] s4_way_q;
-  logic                         s4_pair_q;
-  logic                         s4_upper_first_q;
-  place_t     [    Buckets-1:0] s4_place_q;
-  candidate_t [    Buckets-1:0] s4_candidate_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s4_valid_q <= 1'b0;
-    end else begin
-      s4_valid_q <= s3_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s4_tag_q         <= s3_req_q.tag;
-    s4_written_q     <= s3_written;
-    s4_target_q      <= s3_target;
-    s4_way_q         <= s3_way;
-    s4_pair_q        <= s3_req_q.pair;
-    s4_upper_first_q <= s3_upper_first_q;
-    s4_place_q       <= s3_place;
-    s4_candidate_q   <= s3_candidate;
-  end
-
-  logic               s4_victim;
-  logic [WayBits-1:0] s4_victim_way;
-  logic               s4_victim_pair;
-  logic               s4_evict;
-
-  assign s4_victim      = s4_candidate_q[1].found
-      && (!s4_candidate_q[0].found || (s4_candidate_q[1].age > s4_candidate_q[0].age));
-  assign s4_victim_way = s4_candidate_q[s4_victim].way;
-  assign s4_victim_pair = s4_candidate_q[s4_victim].pair;
-  assign s4_evict       = (overflow_q == OVERFLOW_EVICT)
-      && (s4_candidate_q[0].found || s4_candidate_q[1].found);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid <= 1'b0;
     end else begin
-      rsp_valid <= s4_valid_q;
+      rsp_valid <= s3_valid_q;
     end
   end
 
-  // The ways come from the held bucket of the chosen half, read in stage 4
+  // The ways come from the held bucket of the chosen half, read in stage 3
   // and kept by the RAM until the next insert's read
   vfw_insert_result_e                     rsp_result_q;
   logic               [     BankBits-1:0] rsp_bank_q;
@@ -521,38 +561,38 @@ module vfw_conn_table_insert
   places_t                                rsp_places_q;
 
   always_ff @(posedge clk) begin
-    if (s4_valid_q) begin
-      rsp_tag_q <= s4_tag_q;
-      rsp_slot_q <= s4_ring_q;
-      rsp_retry_q <= s4_retry_q;
+    if (s3_valid_q) begin
+      rsp_tag_q <= s3_req_q.tag;
+      rsp_slot_q <= s3_ring_q;
+      rsp_retry_q <= s3_retry_q;
       rsp_places_q <= '{
-          bank: s4_place_q[0].bank,
-          row: BucketRowBits'(s4_place_q[0].row),
-          other_bank: s4_place_q[1].bank,
-          other_row: BucketRowBits'(s4_place_q[1].row),
-          pair: s4_pair_q
+          bank: s3_place[0].bank,
+          row: BucketRowBits'(s3_place[0].row),
+          other_bank: s3_place[1].bank,
+          other_row: BucketRowBits'(s3_place[1].row),
+          pair: s3_req_q.pair
       };
-      if (s4_written_q) begin
+      if (s3_written_q) begin
         rsp_result_q <= INSERT_WRITTEN;
-        rsp_bank_q   <= s4_place_q[s4_target_q].bank;
-        rsp_row_q    <= BucketRowBits'(s4_place_q[s4_target_q].row);
-        rsp_way_q    <= s4_way_q;
-        rsp_pair_q   <= s4_pair_q;
-        rsp_half_q   <= s4_target_q ^ s4_upper_first_q;
-      end else if (s4_evict) begin
+        rsp_bank_q   <= s3_place[s3_target_q].bank;
+        rsp_row_q    <= BucketRowBits'(s3_write_row_q);
+        rsp_way_q    <= s3_way_q;
+        rsp_pair_q   <= s3_req_q.pair;
+        rsp_half_q   <= s3_target_q ^ s3_upper_first_q;
+      end else if (s3_evict) begin
         rsp_result_q <= INSERT_EVICT;
-        rsp_bank_q   <= s4_place_q[s4_victim].bank;
-        rsp_row_q    <= BucketRowBits'(s4_place_q[s4_victim].row);
-        rsp_way_q    <= s4_victim_way;
-        rsp_pair_q   <= s4_victim_pair;
-        rsp_half_q   <= s4_victim ^ s4_upper_first_q;
+        rsp_bank_q   <= s3_place[s3_victim].bank;
+        rsp_row_q    <= BucketRowBits'(s3_place[s3_victim].row);
+        rsp_way_q    <= s3_victim_way;
+        rsp_pair_q   <= s3_victim_pair;
+        rsp_half_q   <= s3_victim ^ s3_upper_first_q;
       end else begin
         rsp_result_q <= INSERT_FULL;
-        rsp_bank_q   <= s4_place_q[0].bank;
-        rsp_row_q    <= BucketRowBits'(s4_place_q[0].row);
+        rsp_bank_q   <= s3_place[0].bank;
+        rsp_row_q    <= BucketRowBits'(s3_place[0].row);
         rsp_way_q    <= '0;
-        rsp_pair_q   <= s4_pair_q;
-        rsp_half_q   <= s4_upper_first_q;
+        rsp_pair_q   <= s3_req_q.pair;
+        rsp_half_q   <= s3_upper_first_q;
       end
     end
   end
@@ -588,7 +628,7 @@ module vfw_conn_table_insert
   assign lock_row[1][0]  = s2_req_q.row[RowBits-1:0];
   assign lock_row[1][1]  = s2_req_q.other_row[RowBits-1:0];
 
-  assign busy            = s1_valid_q || s2_valid_q || s3_valid_q;
+  assign busy            = wait_valid_q || s1_valid_q || s2_valid_q || s3_valid_q;
 
   // ==========================================================================
   // Assertions
@@ -601,12 +641,9 @@ module vfw_conn_table_insert
   endfunction
 
   place_t [Buckets-1:0] s1_place;
-  place_t [Buckets-1:0] s2_place;
 
   assign s1_place[0] = '{bank: s1_req_q.bank, row: s1_req_q.row[RowBits-1:0]};
   assign s1_place[1] = '{bank: s1_req_q.other_bank, row: s1_req_q.other_row[RowBits-1:0]};
-  assign s2_place[0] = '{bank: s2_req_q.bank, row: s2_req_q.row[RowBits-1:0]};
-  assign s2_place[1] = '{bank: s2_req_q.other_bank, row: s2_req_q.other_row[RowBits-1:0]};
 
   logic s1_s2_overlap;
   logic s1_s3_overlap;
@@ -651,26 +688,59 @@ module vfw_conn_table_insert
   always_comb begin
     write_overlaps_live = 1'b0;
     for (int w = 0; w < Ways; w++) begin
-      write_overlaps_live |= write_enable[w] && s3_live_q[s3_target^s3_upper_first_q][w];
+      write_overlaps_live |= write_enable[w] && s3_live_q[s3_target_q^s3_upper_first_q][w];
     end
   end
 
   a_held_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(s1_valid_q && s4_valid_q && (s1_ring_q == s4_ring_q))
-      && !(s2_valid_q && accept && !retry && (s2_ring_q == ring_q)))
+      !(s1_valid_q && s3_valid_q && (s1_ring_q == s3_ring_q))
+      && !(s2_valid_q && load && !retry && (s2_ring_q == ring_q)))
   else $error("holding RAM read meets a write of its own slot");
 
   a_hold_slot_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) !(accept && !retry && ring_q == retry_slot))
+  assert property (@(posedge clk) disable iff (!rst_n) !(load && !retry && ring_q == retry_slot))
   else $error("new insert takes the ring slot of an insert waiting for an eviction");
+
+  // Request register
+  a_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !wait_valid_q || start)
+  else $error("insert loaded over a request that has not started");
+
+  a_start_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> wait_valid_q)
+  else $error("insert started with no request waiting");
+
+  a_wait_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_valid_q && !start |=> wait_valid_q && $stable(
+      wait_req_q
+  ) && $stable(
+      wait_ring_q
+  ) && $stable(
+      wait_retry_q
+  ))
+  else $error("waiting insert changed before it started");
+
+  a_wait_ring_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_valid_q && !wait_retry_q |-> wait_ring_q != retry_slot)
+  else $error("waiting insert holds the ring slot named for a retry");
 
   a_write_free_way :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !write_overlaps_live)
   else $error("insert write over a live slot");
 
+  logic [Banks-1:0] write_bank_bit;
+
+  assign write_bank_bit = write_valid ? Banks'(1) << s3_place[s3_target_q].bank : '0;
+
+  a_write_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) write_busy == write_bank_bit)
+  else $error("insert write busy on other than its own bank");
+
   a_pair_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid && write_pair |-> !s3_way[0])
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid && write_pair |-> !s3_way_q[0])
   else $error("IPv6 insert at an odd way");
 
 `endif

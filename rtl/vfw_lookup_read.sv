@@ -264,15 +264,18 @@ module vfw_lookup_read
   end
 
   // Both buckets are read in one cycle so their answers return together.
-  // Valid is raised only with both readies, so a request never waits at the
-  // table. The issue takes the key from flops or from a fetch that lands in
-  // its cycle.
+  // The table takes the two requests together, and valid does not wait for
+  // its readies, so no path runs from the table's grant back into it. The
+  // issue takes the key from flops or from a fetch that lands in its cycle.
+  logic request;
+
   assign queue_room = 32'(queue_count) + 32'($countones(flight_q)) < QUEUE_DEPTH;
-  assign issue      = head_valid_q && head_keyed && (&lookup_ready) && queue_room;
+  assign request    = head_valid_q && head_keyed && queue_room;
+  assign issue      = request && (&lookup_ready);
 
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
-      lookup_valid[h]   = issue;
+      lookup_valid[h]   = request;
       lookup_req[h]     = '0;
       lookup_req[h].op  = BANK_READ;
       lookup_req[h].tag = BankTagBits'(head_entry_q);
@@ -414,6 +417,16 @@ module vfw_lookup_read
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) request && !issue |=> request && $stable(
+      lookup_req
+  ))
+  else $error("read: bucket request withdrawn or changed while waiting");
+
+  a_issue_together :
+  assert property (@(posedge clk) disable iff (!rst_n) request |-> lookup_ready[0] == lookup_ready[1])
+  else $error("read: table took one bucket of the pair");
+
   a_halves_together :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_rsp_valid[0] == lookup_rsp_valid[1])
   else $error("read: bucket answers of one entry came apart");

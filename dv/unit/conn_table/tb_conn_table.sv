@@ -425,17 +425,9 @@ module tb_conn_table;
         end
       end
 
-      // Accepted requests, in acceptance order
-      if (insert_valid && insert_ready) begin
-        insert_expect.push_back(model.insert(insert_req, overflow, now, evict_idle));
-        insert_sent.push_back(insert_req);
-        insert_tries_sent.push_back(insert_tries);
-        insert_fired      = 1'b1;
-        insert_fire_cycle = cycle;
-        insert_waiting    = 0;
-        if (cycle - insert_offer > insert_delay_max) insert_delay_max = cycle - insert_offer;
-        fires_insert++;
-      end
+      // Accepted requests, in acceptance order. An insert reads its buckets
+      // a cycle after the port takes it, so the reads and other operations
+      // taken in the same cycle go ahead of it.
       for (int p = 0; p < Halves; p++) begin
         if (lookup_valid[p] && lookup_ready[p]) begin
           lookup_expect[p].push_back(read_expect(lookup_req[p], 1'b1));
@@ -467,6 +459,21 @@ module tb_conn_table;
         if (last_op_delay > op_delay_max) op_delay_max = last_op_delay;
         op_waiting = 0;
         fires_op++;
+      end
+      if (insert_valid && insert_ready) begin
+        insert_expect.push_back(model.insert(insert_req, overflow, now, evict_idle));
+        insert_sent.push_back(insert_req);
+        insert_tries_sent.push_back(insert_tries);
+        insert_fired      = 1'b1;
+        insert_fire_cycle = cycle;
+        insert_waiting    = 0;
+        if (cycle - insert_offer > insert_delay_max) insert_delay_max = cycle - insert_offer;
+        fires_insert++;
+      end
+
+      // Reads offered on both ports together are the two buckets of one key
+      if (lookup_valid == '1 && lookup_ready[0] != lookup_ready[1]) begin
+        fail("two reads offered together were taken apart");
       end
 
       // Responses
@@ -701,8 +708,12 @@ module tb_conn_table;
     int unsigned cycles;
     flush_expect(connections, cycles);
     @(negedge clk);
+    // The idle other port holds a write, which the walk must not take
+    op_req       = '0;
+    op_req.op    = BANK_WRITE;
+    op_req.data  = {random_slot(1'b1, 1'b1, now), random_slot(1'b0, 1'b0, now)};
     flush_events = 0;
-    flush = 1'b1;
+    flush        = 1'b1;
     model.clear();
     @(negedge clk);
     flush = 1'b0;
@@ -758,7 +769,7 @@ module tb_conn_table;
     lookup_q[0].push_back(read_req(2, 9));
     op_q.push_back(read_req(2, 11));
     wait_idle("priority");
-    if (!(lookup_fire_cycle[0] == insert_fire_cycle + 1 && op_fire_cycle == insert_fire_cycle + 2))
+    if (!(lookup_fire_cycle[0] == insert_fire_cycle && op_fire_cycle == insert_fire_cycle + 5))
     begin
       fail($sformatf(
            "priority: insert %0d, lookup %0d, other %0d",
@@ -767,9 +778,12 @@ module tb_conn_table;
            op_fire_cycle
            ));
     end
-    // A read of the inserted bucket is held until the write
+    // A read of the inserted bucket offered after the port took the insert
+    // is held until the write
     @(negedge clk);
     offer_insert(make_insert(2, 5, 6, 7, 1'b0, 100));
+    @(posedge clk iff (insert_valid && insert_ready));
+    @(negedge clk);
     lookup_q[0].push_back(read_req(2, 5));
     wait_idle("priority");
     if (lookup_fire_cycle[0] < insert_fire_cycle + 3) begin
@@ -960,6 +974,10 @@ module tb_conn_table;
     wait_idle("insert_rate");
     sweep("insert_rate");
     finish_phase("insert_rate");
+
+    // A connection in the last bucket makes the next walk end with an event
+    offer_insert(make_insert(Banks - 1, Rows - 1, 0, Rows - 1, 1'b0, 100));
+    wait_idle("insert_rate");
 
     // Flush offered with an insert in the pipeline, from the same cycle on
     start_phase("flush");
