@@ -426,12 +426,15 @@ further pair counts frames of connections whose rule was retired by a keep
 commit. A frame counts against the rule slot named by its decision (on a
 connection hit, the rule stored with the connection), whether it was
 forwarded or dropped. It is counted when its reorder window entry is retired,
-which is once its last beat has been received and the frame has been handed
-in full to TX and the host buffer, or discarded, and after every earlier
-frame of its port. A forwarded frame is therefore counted by the cycle its
-last beat leaves on TX, and a frame released while its last beat is still
-being received or sent is not yet counted. The addresses are given in the
-following table.
+which is once its last beat has been received, the frame has been handed in
+full to the TX port's queue of four beats and to the host buffer, or
+discarded, and after every earlier frame of its port. A forwarded frame is
+therefore counted by the cycle its last beat leaves on TX. It can be
+counted while up to four beats of its port (its own last beats, and with
+them the last beats of the frames ahead of it) still wait in that queue,
+which lasts as long as TX holds ``tready`` low between frames. A frame whose
+last beat is still being received is not yet counted. The addresses are
+given in the following table.
 
 =================== =============================================================
 Offset              Counter

@@ -368,19 +368,28 @@ class vfw_stats_model;
   endfunction
 
   // Earliest cycle each frame of a port can retire (register chapter,
-  // section 4.6): not before its last RX beat, its last TX beat when it
-  // left on TX, or any earlier frame of the port. With retire_bounds set a
-  // read may include a frame only once it can have retired.
+  // section 4.6): not before its last RX beat, not before every TX beat of
+  // its port but the last four up to its own last beat has left, and not
+  // before any earlier frame of the port. With retire_bounds set a read may
+  // include a frame only once it can have retired.
+  localparam int TxQueueBeats = 4;
   bit retire_bounds;
 
   function void retired_from(vfw_scoreboard sb, int p, ref longint cycle[$]);
     longint latest = 0;
+    longint sent[$];
     cycle.delete();
     foreach (sb.items[p][i]) begin
       vfw_sb_item e = sb.items[p][i];
       longint     at = last_beat(e);
-      if (e.tx_seen && !e.tx_truncated && e.tx_cycle + e.frame.beats() - 1 > at)
-        at = e.tx_cycle + e.frame.beats() - 1;
+      // Beats of a truncated frame are left out, which only moves the
+      // bound earlier
+      if (e.tx_seen && !e.tx_truncated)
+        for (int k = 0; k < e.frame.beats(); k++) begin
+          sent.push_back(e.tx_cycle + k);
+          if (sent.size() > TxQueueBeats + 1) void'(sent.pop_front());
+        end
+      if (sent.size() == TxQueueBeats + 1 && sent[0] > at) at = sent[0];
       if (at > latest) latest = at;
       cycle.push_back(latest);
     end
