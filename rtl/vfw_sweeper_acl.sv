@@ -118,10 +118,17 @@ module vfw_sweeper_acl
   // has not taken keeps the port.
   logic held_q;
   logic held_sweep_q;
+  logic sweep_select;
 
   assign share_due = passed_q == ShareBits'(SHARE - 1);
   assign sweep_turn = held_q ? held_sweep_q
       : (state_q == SWEEP_LOOKUP && ((acl_ready && !path_valid) || share_due));
+
+  // The request select leaves out the ACL's ready, so that no path from
+  // the ready reaches the wide request. It differs from the turn only in a
+  // cycle without a request to the ACL.
+  assign sweep_select = held_q ? held_sweep_q
+      : (state_q == SWEEP_LOOKUP && (!path_valid || share_due));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,7 +147,7 @@ module vfw_sweeper_acl
 
   always_comb begin
     acl_req = path_req;
-    if (sweep_turn) begin
+    if (sweep_select) begin
       acl_req                  = sweep_req;
       acl_req.tag[SweepTagBit] = 1'b1;
     end
@@ -187,6 +194,10 @@ module vfw_sweeper_acl
   assert property (@(posedge clk) disable iff (!rst_n)
       share_due && state_q == SWEEP_LOOKUP && !held_q |-> !(path_valid && path_ready))
   else $error("sweeper ACL: lookup path took the sweeper's slot");
+
+  a_select_on_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) acl_valid |-> sweep_select == sweep_turn)
+  else $error("sweeper ACL: request select differs from the turn");
 
   a_acl_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
