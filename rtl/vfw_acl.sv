@@ -12,7 +12,7 @@ module vfw_acl
     parameter  type         search_t      = vfw_acl_search_t,
     parameter  type         cmd_t         = vfw_acl_cmd_t,
     localparam int unsigned Groups        = CFG.rules / AclGroupRules,
-    localparam int unsigned Latency       = Groups + 3,
+    localparam int unsigned Latency       = Groups + 4,
     localparam int unsigned RuleIndexBits = $clog2(CFG.rules)
 ) (
     input logic clk,
@@ -48,60 +48,64 @@ module vfw_acl
   // Lookup schedule
   // ==========================================================================
 
-  // started_q[k] is set k + 1 cycles after a lookup was accepted. Slice group
-  // k is read k cycles after the accept and row bank k one cycle later, once
-  // the row store has answered.
-  logic                                                   running_q;
-  logic             [AclLookupPeriod-1:0]                 started_q;
-  logic                                                   start;
-  vfw_acl_ternary_t                                       key_q;
-  logic                                                   generation_q;
-  logic             [     AclTagBits-1:0]                 tag_q;
-  logic             [                1:0][AclRowBits-1:0] row_q;
+  // The request registers load in every ready cycle, so the port drives
+  // only flops and no RAM address. started_q[k] is set k + 1 cycles after
+  // a lookup was accepted. Slice group k is read in that cycle and row bank
+  // k one cycle later, once the row store has answered.
+  localparam int unsigned Schedule = (Groups >= AclLookupPeriod) ? Groups + 1 : AclLookupPeriod;
 
-  assign req_ready = running_q && !(|started_q[AclLookupPeriod-2:0]);
+  logic                                              running_q;
+  logic                                              ready_q;
+  logic             [  Schedule-1:0]                 started_q;
+  logic                                              start;
+  vfw_acl_ternary_t                                  key_q;
+  logic                                              generation_q;
+  logic             [AclTagBits-1:0]                 tag_q;
+  logic             [           1:0][AclRowBits-1:0] row_q;
+
+  assign req_ready = ready_q;
   assign start     = req_valid && req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
+      ready_q   <= 1'b0;
       started_q <= '0;
     end else begin
       running_q <= 1'b1;
-      started_q <= {started_q[AclLookupPeriod-2:0], start};
+      ready_q   <= !(start || (|started_q[AclLookupPeriod-3:0]));
+      started_q <= {started_q[Schedule-2:0], start};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (ready_q) begin
       key_q        <= req.key.ternary;
       generation_q <= req.generation;
       tag_q        <= req.tag;
     end
   end
 
-  logic                                slice_lookup;
-  logic             [AclGroupBits-1:0] slice_group;
-  vfw_acl_ternary_t                    slice_key;
-  vfw_acl_token_t                      token;
+  logic                              slice_lookup;
+  logic           [AclGroupBits-1:0] slice_group;
+  vfw_acl_token_t                    token;
 
   always_comb begin
-    slice_lookup = start;
+    slice_lookup = 1'b0;
     slice_group  = '0;
-    for (int k = 1; k < Groups; k++) begin
-      if (started_q[k-1]) begin
+    for (int k = 0; k < Groups; k++) begin
+      if (started_q[k]) begin
         slice_lookup = 1'b1;
         slice_group  = AclGroupBits'(k);
       end
     end
-    slice_key        = start ? req.key.ternary : key_q;
 
     token            = '0;
     token.valid      = slice_lookup;
     token.group      = slice_group;
     token.last       = 32'(slice_group) == Groups - 1;
-    token.generation = start ? req.generation : generation_q;
-    token.tag        = start ? req.tag : tag_q;
+    token.generation = generation_q;
+    token.tag        = tag_q;
   end
 
   // ==========================================================================
@@ -123,8 +127,8 @@ module vfw_acl
       .rst_n            (rst_n),
       .search_valid     (search_valid && running_q),
       .search           (search),
-      .lookup_read      (start),
-      .lookup_tag       (req.tag[AclStoreTagBits:0]),
+      .lookup_read      (started_q[0]),
+      .lookup_tag       (tag_q[AclStoreTagBits:0]),
       .lookup_row       (store_row),
       .lookup_generation(store_generation),
       .search_busy      (search_busy),
@@ -139,7 +143,7 @@ module vfw_acl
   );
 
   always_ff @(posedge clk) begin
-    if (started_q[0]) begin
+    if (started_q[1]) begin
       row_q <= store_row;
     end
   end
@@ -194,7 +198,7 @@ module vfw_acl
   logic                                  action_write;
   logic              [       Groups-1:0] bank_lookup;
 
-  assign bank_lookup = started_q[Groups-1:0];
+  assign bank_lookup = started_q[Groups:1];
 
   vfw_acl_prog #(
       .CFG  (CFG),
@@ -239,7 +243,7 @@ module vfw_acl
       .rst_n         (rst_n),
       .lookup_read   (slice_lookup),
       .lookup_group  (slice_group),
-      .lookup_key    (slice_key),
+      .lookup_key    (key_q),
       .prog_write    (prog_slice_write),
       .prog_write_row(prog_slice_write_row),
       .prog_group    (prog_slice_group),
@@ -255,7 +259,7 @@ module vfw_acl
       .clk           (clk),
       .rst_n         (rst_n),
       .lookup_read   (bank_lookup),
-      .lookup_row    (started_q[0] ? store_row : row_q),
+      .lookup_row    (started_q[1] ? store_row : row_q),
       .prog_read     (prog_row_read),
       .prog_write    (prog_row_write),
       .prog_hold     (prog_row_hold),
@@ -319,6 +323,33 @@ module vfw_acl
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid && !req_ready |=> req_valid && req == req_past);
 
+  // The registered ready keeps the schedule of one lookup per period
+  a_ready_on_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_ready == (running_q && !(|started_q[AclLookupPeriod-2:0])));
+
+  // The request registers take the accepted lookup and hold it until its
+  // last slice group is read
+  vfw_acl_ternary_t                  key_past;
+  logic             [AclTagBits-1:0] tag_past;
+  logic                              generation_past;
+
+  always_ff @(posedge clk) begin
+    key_past        <= key_q;
+    tag_past        <= tag_q;
+    generation_past <= generation_q;
+  end
+
+  a_request_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |=> key_q == req_past.key.ternary && tag_q == req_past.tag
+          && generation_q == req_past.generation);
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_lookup && !token.last |=> key_q == key_past && tag_q == tag_past
+          && generation_q == generation_past);
+
   a_one_lookup_per_period :
   assert property (@(posedge clk) disable iff (!rst_n) start |=> !start [* (AclLookupPeriod - 1)]);
 
@@ -349,7 +380,7 @@ module vfw_acl
 
   a_search_generation :
   assert property (@(posedge clk) disable iff (!rst_n)
-      started_q[0] |-> store_generation == generation_q);
+      started_q[1] |-> store_generation == generation_q);
 
   a_slice_free_for_writes :
   assert property (@(posedge clk) disable iff (!rst_n) slice_lookup |-> !prog_slice_write);

@@ -53,24 +53,21 @@ module vfw_acl_match
   // Token pipeline
   // ==========================================================================
 
-  // Stage 1 holds the slice data, stage 2 the cluster products and row data,
-  // stage 3 the chunk encodes and stage 4 the running first match.
+  // Stage 1 holds the slice data, stage 2 the cluster products and row data
+  // and stage 3 the action word of the running first match.
   vfw_acl_token_t token_1_q;
   vfw_acl_token_t token_2_q;
   vfw_acl_token_t token_3_q;
-  vfw_acl_token_t token_4_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       token_1_q <= '0;
       token_2_q <= '0;
       token_3_q <= '0;
-      token_4_q <= '0;
     end else begin
       token_1_q <= token;
       token_2_q <= token_1_q;
       token_3_q <= token_2_q;
-      token_4_q <= token_3_q;
     end
   end
 
@@ -95,15 +92,13 @@ module vfw_acl_match
       member_q[group_generation][32'(group_select)%Groups*AclGroupRules+:AclGroupRules];
 
   // ==========================================================================
-  // Final AND and chunk encode
+  // Final AND and first match
   // ==========================================================================
 
   logic [AclGroupRules-1:0]                member_bits;
   logic [AclGroupRules-1:0]                match;
   logic [       Chunks-1:0]                chunk_any;
   logic [       Chunks-1:0][ChunkBits-1:0] chunk_index;
-  logic [       Chunks-1:0]                chunk_any_q;
-  logic [       Chunks-1:0][ChunkBits-1:0] chunk_index_q;
 
   assign member_bits =
       member_q[token_2_q.generation][32'(token_2_q.group)%Groups*AclGroupRules+:AclGroupRules];
@@ -131,36 +126,26 @@ module vfw_acl_match
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (token_2_q.valid) begin
-      chunk_any_q   <= chunk_any;
-      chunk_index_q <= chunk_index;
-    end
-  end
-
-  // ==========================================================================
-  // First chunk, merge over groups
-  // ==========================================================================
-
   logic                local_hit;
   logic [         7:0] local_index;
   logic                best_hit_q;
   logic [RuleBits-1:0] best_rule_q;
 
   always_comb begin
-    local_hit   = |chunk_any_q;
+    local_hit   = |chunk_any;
     local_index = '0;
     for (int c = Chunks - 1; c >= 0; c--) begin
-      if (chunk_any_q[c]) begin
-        local_index = {4'(c), chunk_index_q[c]};
+      if (chunk_any[c]) begin
+        local_index = {4'(c), chunk_index[c]};
       end
     end
   end
 
+  // Merge over groups
   logic took;
   logic took_q;
 
-  assign took = token_3_q.valid && (token_3_q.group == '0 || !best_hit_q);
+  assign took = token_2_q.valid && (token_2_q.group == '0 || !best_hit_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,7 +156,7 @@ module vfw_acl_match
       took_q <= took;
       if (took) begin
         best_hit_q  <= local_hit;
-        best_rule_q <= {token_3_q.group, local_index};
+        best_rule_q <= {token_2_q.group, local_index};
       end
     end
   end
@@ -180,9 +165,9 @@ module vfw_acl_match
   // Action memory and response
   // ==========================================================================
 
-  // Each group reads the word of its own first match while that match is
-  // registered, so the action of the last group is ready one cycle after
-  // its first match and the response needs no read of its own. Eight
+  // Each group reads the word of its own first match in the cycle that
+  // finds it, so the action of the last group is ready one cycle later and
+  // the response needs no read of its own. Eight
   // actions share a word, and the macros have no write mask, so an action
   // write reads its word from a second copy that lookups never read and
   // writes both copies one cycle later. A lookup that reads the word in
@@ -203,7 +188,7 @@ module vfw_acl_match
   logic [  ActionBits-1:0]                 final_action;
   logic                                    finish;
 
-  assign lookup_addr = WordAddrBits'({token_3_q.group, local_index} >> EntryBits);
+  assign lookup_addr = WordAddrBits'({token_2_q.group, local_index} >> EntryBits);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,7 +196,7 @@ module vfw_acl_match
       forward_q <= 1'b0;
     end else begin
       pending_q <= action_write;
-      forward_q <= pending_q && token_3_q.valid && (lookup_addr == write_addr_q);
+      forward_q <= pending_q && token_2_q.valid && (lookup_addr == write_addr_q);
     end
   end
 
@@ -235,7 +220,7 @@ module vfw_acl_match
       .FORCE_MACRO(1'b1)
   ) u_action (
       .clk  (clk),
-      .read (token_3_q.valid),
+      .read (token_2_q.valid),
       .raddr(lookup_addr),
       .rdata(ram_word),
       .write(pending_q),
@@ -261,27 +246,46 @@ module vfw_acl_match
   assign chosen      = lookup_word[best_rule_q[EntryBits-1:0]];
 
   always_ff @(posedge clk) begin
-    if (token_4_q.valid && took_q) begin
+    if (token_3_q.valid && took_q) begin
       best_action_q <= chosen;
     end
   end
 
-  assign finish       = token_4_q.valid && token_4_q.last;
+  assign finish       = token_3_q.valid && token_3_q.last;
   assign final_action = took_q ? chosen : best_action_q;
 
-  // A miss reports rule 0 and a zero action, so no unwritten action entry
-  // leaks out.
-  always_comb begin
-    rsp            = '0;
-    rsp.hit        = best_hit_q;
-    rsp.rule       = best_hit_q ? best_rule_q : '0;
-    rsp.action     = best_hit_q ? vfw_action_e'(final_action[ActionBits-1:1]) : ACT_FORWARD;
-    rsp.mirror     = best_hit_q && final_action[0];
-    rsp.generation = token_4_q.generation;
-    rsp.tag        = token_4_q.tag;
+  // The response leaves from its own register. A miss reports rule 0 and a
+  // zero action, so no unwritten action entry leaks out.
+  logic rsp_valid_q;
+  rsp_t rsp_next;
+  rsp_t rsp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= finish;
+    end
   end
 
-  assign rsp_valid = finish;
+  always_comb begin
+    rsp_next            = '0;
+    rsp_next.hit        = best_hit_q;
+    rsp_next.rule       = best_hit_q ? best_rule_q : '0;
+    rsp_next.action     = best_hit_q ? vfw_action_e'(final_action[ActionBits-1:1]) : ACT_FORWARD;
+    rsp_next.mirror     = best_hit_q && final_action[0];
+    rsp_next.generation = token_3_q.generation;
+    rsp_next.tag        = token_3_q.tag;
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish) begin
+      rsp_q <= rsp_next;
+    end
+  end
+
+  assign rsp_valid = rsp_valid_q;
+  assign rsp       = rsp_q;
 
   // ==========================================================================
   // Assertions
@@ -292,8 +296,8 @@ module vfw_acl_match
   /* verilator lint_off SYNCASYNCNET */
   a_groups_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      token_3_q.valid && token_3_q.group != '0 |-> token_4_q.valid
-          && token_4_q.group == token_3_q.group - 1'b1);
+      token_2_q.valid && token_2_q.group != '0 |-> token_3_q.valid
+          && token_3_q.group == token_2_q.group - 1'b1);
 
   a_group_range :
   assert property (@(posedge clk) disable iff (!rst_n)

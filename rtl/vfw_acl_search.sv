@@ -522,8 +522,8 @@ module vfw_acl_search
   assert property (@(posedge clk) disable iff (!rst_n) deep_write |-> $past(deep_read));
 
   // The store macro returns an unknown word when a tag is read and written
-  // in the same cycle, so a search result must not land in the cycle that a
-  // lookup of the same tag is accepted.
+  // in the same cycle, so a search result must not land in the cycle after
+  // a lookup of the same tag is accepted, when that lookup reads it.
   a_store_read_write_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_read && stage_valid[Levels] |-> lookup_tag != stage_q[Levels].tag);

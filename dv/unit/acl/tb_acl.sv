@@ -14,7 +14,7 @@ module tb_acl
 );
 
   localparam int unsigned Groups = CFG.rules / AclGroupRules;
-  localparam int unsigned Latency = Groups + 3;
+  localparam int unsigned Latency = Groups + 4;
   localparam int unsigned Watchdog = 3_000_000;
   localparam real ClockMhz = 575.0;
   localparam int unsigned RandomRules = (CFG.rules >= 1024) ? 120 : 60;

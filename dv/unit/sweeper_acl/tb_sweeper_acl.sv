@@ -14,7 +14,7 @@ module tb_sweeper_acl;
   // verilog_format: off
   localparam int unsigned Share          = 64;
   localparam int unsigned SweepTag       = AclStoreTagBits;
-  localparam int unsigned AnswerDelay    = 7;
+  localparam int unsigned AnswerDelay    = 8;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned SweepLookups   = 600;
   // verilog_format: on
