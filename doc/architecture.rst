@@ -197,6 +197,33 @@ order (retag or doom, with the revalidated decisions) and writes itself back
 as usual. The tracker must keep an entry that it answered as attached until
 that order has arrived, because the order names the entry.
 
+An ACL lookup is taken into request registers, which load in every cycle
+that ``req_ready`` is asserted, so the request reaches only flops at the
+unit's border and no RAM address. ``req_ready``, ``rsp_valid`` and ``rsp``
+leave from registers of their own. One lookup is accepted every 4 cycles, and
+its answer leaves G + 4 cycles after the accept for G groups of 256 rules,
+which is 8 cycles at full size and 5 at the layout size. The steps of a
+lookup are given in the following table, in cycles after the accept, for
+group k.
+
+=============================================================== ===========
+Step                                                            Cycle
+=============================================================== ===========
+Accept, request registers load                                  0
+Row store read by the tag                                       1
+Slice group k read                                              k + 1
+Cluster product of group k, row bank k read                     k + 2
+Final AND with rows and membership, first match, action read    k + 3
+Action select, response register load after the last group      k + 4
+Response at the port                                            G + 4
+=============================================================== ===========
+
+The row store is read in the cycle after the accept, and a new search
+result of the same tag must not land in that cycle. A search result lands 9
+cycles after its search enters, and a lookup of the tag may start 10 cycles
+after the search. The sweeper's ACL port selects the request to the ACL
+without the ACL's ready, which then drives only the handshake signals.
+
 The ACL's port search has eight boundary levels and a row pointer table, one
 set per field and generation. Levels 0 to 2 are flops and return the old
 word when they are read in the cycle they are written. Levels 3 to 5 are
@@ -514,7 +541,7 @@ rx_gate              alloc_req                      rx_tvalid
 sweeper              acl_req                        generation
 sweeper              attach                         generation, members
 sweeper              lock_req, lock_valid           flushing
-sweeper_acl          acl_req                        acl_ready, path_req, path_valid, sweep_req
+sweeper_acl          acl_req                        path_req, path_valid, sweep_req
 sweeper_acl          acl_valid, path_ready,         acl_ready, path_valid
                      sweep_ready
 sweeper_acl          path_rsp, sweep_rsp            acl_rsp
