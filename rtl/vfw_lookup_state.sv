@@ -464,6 +464,16 @@ module vfw_lookup_state
   // Outputs
   // ==========================================================================
 
+  // Event fields are chosen by the operation and the ACL action, not by the
+  // event kind, because a create waits for the step and the copy read. A
+  // deny only follows an ACL answer that drops, and a create never does.
+  // Every field of a create but the rule and generation of a reopen is that
+  // of the connection's copy, which the step leaves alone.
+  logic event_deny;
+
+  assign event_deny = op.kind == OP_ACL
+      && (op.acl.rsp.hit ? op.acl.rsp.action : rec.no_match) == ACT_DROP;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd            <= '0;
@@ -501,35 +511,34 @@ module vfw_lookup_state
     insert_push_info.cancelled <= 1'b0;
     insert_push_info.data      <= '0;
 
-    event_out                  <= '0;
-    if (create_event) begin
-      event_out.kind <= EVENT_CREATE;
-      event_out.zone <= copy_next.slot.zone;
-      event_out.protocol <= copy_next.slot.protocol;
-      event_out.ipv6 <= copy_next.slot.ipv6;
-      event_out.port <= op.handle.port;
-      event_out.rule <= copy_next.slot.rule;
-      event_out.generation <= copy_next.slot.generation;
-      event_out.lower_addr <= mapped(
-          copy_next.slot.ipv6, copy_next.slot.lower_addr, copy_next.lower_high
-      );
-      event_out.upper_addr <= mapped(
-          copy_next.slot.ipv6, copy_next.slot.upper_addr, copy_next.upper_high
-      );
-      event_out.lower_port <= copy_next.slot.lower_port;
-      event_out.upper_port <= copy_next.slot.upper_port;
-    end else begin
+    event_out            <= '0;
+    event_out.port       <= op.handle.port;
+    if (event_deny) begin
       event_out.kind       <= EVENT_DENY;
       event_out.zone       <= new_slot.zone;
       event_out.protocol   <= new_slot.protocol;
       event_out.ipv6       <= new_slot.ipv6;
-      event_out.port       <= op.handle.port;
       event_out.rule       <= new_slot.rule;
       event_out.generation <= rec.generation;
       event_out.lower_addr <= mapped(new_slot.ipv6, new_slot.lower_addr, new_high.lower_high);
       event_out.upper_addr <= mapped(new_slot.ipv6, new_slot.upper_addr, new_high.upper_high);
       event_out.lower_port <= new_slot.lower_port;
       event_out.upper_port <= new_slot.upper_port;
+    end else begin
+      event_out.kind       <= EVENT_CREATE;
+      event_out.zone       <= current.slot.zone;
+      event_out.protocol   <= current.slot.protocol;
+      event_out.ipv6       <= current.slot.ipv6;
+      event_out.rule       <= (op.kind == OP_ACL) ? new_slot.rule : current.slot.rule;
+      event_out.generation <= (op.kind == OP_ACL) ? rec.generation : current.slot.generation;
+      event_out.lower_addr <= mapped(
+          current.slot.ipv6, current.slot.lower_addr, current.lower_high
+      );
+      event_out.upper_addr <= mapped(
+          current.slot.ipv6, current.slot.upper_addr, current.upper_high
+      );
+      event_out.lower_port <= current.slot.lower_port;
+      event_out.upper_port <= current.slot.upper_port;
     end
   end
 
@@ -666,6 +675,27 @@ module vfw_lookup_state
         pick.handle.index,
         cycle_q - last_beat_q[handle_bits_t'(apply_head.handle)]
     );
+
+  a_event_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      create_event || deny_event |-> event_deny == deny_event)
+  else $error("state: event kind differs from the one its fields were chosen for");
+
+  a_create_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      create_event |-> copy_next.slot.zone == current.slot.zone
+      && copy_next.slot.protocol == current.slot.protocol
+      && copy_next.slot.ipv6 == current.slot.ipv6
+      && copy_next.slot.lower_addr == current.slot.lower_addr
+      && copy_next.slot.upper_addr == current.slot.upper_addr
+      && copy_next.slot.lower_port == current.slot.lower_port
+      && copy_next.slot.upper_port == current.slot.upper_port
+      && copy_next.lower_high == current.lower_high
+      && copy_next.upper_high == current.upper_high
+      && copy_next.slot.rule == ((op.kind == OP_ACL) ? new_slot.rule : current.slot.rule)
+      && copy_next.slot.generation
+      == ((op.kind == OP_ACL) ? rec.generation : current.slot.generation))
+  else $error("state: create event fields differ from the connection's new copy");
 
   a_record_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)
