@@ -166,7 +166,11 @@ stage a scan read takes whenever the stage leaves it free.
 a walk delete that comes in the cycle of an aging delete.
 
 The sweeper's table operations share the table's fourth port behind the
-write-backs of the state stage. Its revalidating lookups pass a small
+write-backs of the state stage. An operation that the table does not take at
+once waits in a one-entry slice of the lookup core, and the sweeper's next
+operation waits behind it, so the sweeper's ready comes from a register
+rather than from the table's. The table sees each operation in the cycle in
+which it would see it without the slice. Its revalidating lookups pass a small
 arbiter in the lookup core, which runs each one's port search in a cycle
 the key stage leaves free and gives it an idle ACL slot, or every 64th slot
 while it waits. Its search result is kept in one register beside the ACL's
@@ -188,7 +192,12 @@ reading its buckets), attach (the key has an entry that holds the
 connection, given only to the walk) or full. A lock request enters the key
 stages in a cycle without a descriptor, so that its tag comes from the same
 hashes, and so reaches the tracker's key compare in a cycle that no lookup
-uses. The answer leaves the lookup core from a register. Frames of a key the
+uses. The lookup core takes a lock request whenever no lock is in its key
+stages, so the sweeper's ready comes from a register, and a request that
+meets a descriptor waits in a register for the next cycle without one. The
+answer leaves the lookup core from a register. A release that the tracker
+does not take at once waits in a register of the lookup core as well, and no
+lock request is taken while it waits. Frames of a key the
 sweeper holds join its entry's waiting list. At the release the first of
 them reads the buckets again through the lookup path's read queue, or, after
 a revalidation delete, all of them are dropped as revalidated. Aging skips a held, attached or

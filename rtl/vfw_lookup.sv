@@ -198,11 +198,24 @@ module vfw_lookup
   } flush_state_e;
 
   flush_state_e flush_state_q;
+  logic         flushing_q;
   logic         tracker_empty_now;
 
-  assign flushing    = flush_state_q != FLUSH_IDLE;
-  assign open        = !flushing;
+  // The flush flag has a register of its own, because it reaches most of
+  // the lookup path and the state compare would sit in front of its wires
+  assign flushing    = flushing_q;
+  assign open        = !flushing_q;
   assign table_flush = flush_state_q == FLUSH_DRAIN && tracker_empty_now && insert_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushing_q <= 1'b0;
+    end else if (flush_state_q == FLUSH_IDLE) begin
+      flushing_q <= flush;
+    end else if (flush_state_q == FLUSH_WAIT && table_ready) begin
+      flushing_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,32 +254,42 @@ module vfw_lookup
   // frame from the lower to the upper endpoint.
   localparam int unsigned KeyStages = 4;
 
-  logic                  lock_enter;
-  logic                  lock_busy_q;
-  logic  [KeyStages-1:0] lock_stage_q;
-  logic                  lock_walk_q;
-  logic                  key_lock;
-  logic                  stage_valid;
-  desc_t                 stage_desc;
-  desc_t                 lock_desc;
-  logic                  stage_search_valid;
-  logic                  lookup_req_valid;
+  logic                      release_pending_q;
+  logic                      lock_accept;
+  logic                      lock_enter;
+  logic                      lock_busy_q;
+  logic                      lock_pending_q;
+  lock_req_t                 lock_pending_req_q;
+  lock_req_t                 lock_source;
+  logic      [KeyStages-1:0] lock_stage_q;
+  logic                      lock_walk_q;
+  logic                      key_lock;
+  logic                      stage_valid;
+  desc_t                     stage_desc;
+  desc_t                     lock_desc;
+  logic                      stage_search_valid;
+  logic                      lookup_req_valid;
 
-  assign sweep_lock_ready = !in_valid && !lock_busy_q;
-  assign lock_enter       = sweep_lock_valid && sweep_lock_ready;
+  // A lock is taken whenever none is in the key stages, so that the
+  // sweeper's ready comes from a register. One that meets a descriptor
+  // waits in a register for the next cycle without one.
+  assign sweep_lock_ready = !lock_busy_q && !release_pending_q;
+  assign lock_accept      = sweep_lock_valid && sweep_lock_ready;
+  assign lock_source      = lock_pending_q ? lock_pending_req_q : sweep_lock_req;
+  assign lock_enter       = (lock_pending_q || lock_accept) && !in_valid;
   assign key_lock         = lock_stage_q[KeyStages-1];
 
   always_comb begin
     lock_desc          = '0;
     lock_desc.status   = PARSE_OK;
-    lock_desc.zone     = sweep_lock_req.key.zone;
-    lock_desc.ipv6     = sweep_lock_req.key.ipv6;
-    lock_desc.protocol = sweep_lock_req.key.protocol;
+    lock_desc.zone     = lock_source.key.zone;
+    lock_desc.ipv6     = lock_source.key.ipv6;
+    lock_desc.protocol = lock_source.key.protocol;
     lock_desc.l4_valid = 1'b1;
-    lock_desc.src_addr = sweep_lock_req.key.lower_addr;
-    lock_desc.dst_addr = sweep_lock_req.key.upper_addr;
-    lock_desc.src_port = sweep_lock_req.key.lower_port;
-    lock_desc.dst_port = sweep_lock_req.key.upper_port;
+    lock_desc.src_addr = lock_source.key.lower_addr;
+    lock_desc.dst_addr = lock_source.key.upper_addr;
+    lock_desc.src_port = lock_source.key.lower_port;
+    lock_desc.dst_port = lock_source.key.upper_port;
   end
 
   assign stage_valid = in_valid || lock_enter;
@@ -274,11 +297,13 @@ module vfw_lookup
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_busy_q  <= 1'b0;
-      lock_stage_q <= '0;
+      lock_busy_q    <= 1'b0;
+      lock_pending_q <= 1'b0;
+      lock_stage_q   <= '0;
     end else begin
-      lock_stage_q <= {lock_stage_q[KeyStages-2:0], lock_enter};
-      if (lock_enter) begin
+      lock_stage_q   <= {lock_stage_q[KeyStages-2:0], lock_enter};
+      lock_pending_q <= (lock_pending_q || lock_accept) && in_valid;
+      if (lock_accept) begin
         lock_busy_q <= 1'b1;
       end else if (key_lock) begin
         lock_busy_q <= 1'b0;
@@ -287,8 +312,11 @@ module vfw_lookup
   end
 
   always_ff @(posedge clk) begin
+    if (lock_accept) begin
+      lock_pending_req_q <= sweep_lock_req;
+    end
     if (lock_enter) begin
-      lock_walk_q <= sweep_lock_req.walk;
+      lock_walk_q <= lock_source.walk;
     end
   end
 
@@ -377,6 +405,37 @@ module vfw_lookup
   lock_rsp_t                                          lock_rsp;
   logic                                               tracker_lock_ready;
 
+  // A release that the tracker does not take at once waits in a register,
+  // so that the sweeper's ready comes from a register and not from the
+  // tracker's compare. No lock is taken while it waits, because the sweeper
+  // holds one entry at a time.
+  logic                                               unlock_valid;
+  logic                                               unlock_ready;
+  logic            [    EntryBits-1:0]                unlock_entry;
+  logic                                               unlock_revalidated;
+  logic            [    EntryBits-1:0]                release_entry_q;
+  logic                                               release_revalidated_q;
+
+  assign sweep_release_ready = !release_pending_q;
+  assign unlock_valid = release_pending_q || sweep_release_valid;
+  assign unlock_entry = release_pending_q ? release_entry_q : sweep_release_entry;
+  assign unlock_revalidated = release_pending_q ? release_revalidated_q : sweep_release_revalidated;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_pending_q <= 1'b0;
+    end else begin
+      release_pending_q <= unlock_valid && !unlock_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!release_pending_q) begin
+      release_entry_q       <= sweep_release_entry;
+      release_revalidated_q <= sweep_release_revalidated;
+    end
+  end
+
   vfw_miss_tracker #(
       .CFG(CFG),
       .req_t(vfw_lookup_req_t),
@@ -430,10 +489,10 @@ module vfw_lookup
       .lock_tag            (key_tag),
       .lock_rsp_valid      (lock_rsp_valid),
       .lock_rsp            (lock_rsp),
-      .unlock_valid        (sweep_release_valid),
-      .unlock_ready        (sweep_release_ready),
-      .unlock_entry        (sweep_release_entry),
-      .unlock_revalidated  (sweep_release_revalidated),
+      .unlock_valid        (unlock_valid),
+      .unlock_ready        (unlock_ready),
+      .unlock_entry        (unlock_entry),
+      .unlock_revalidated  (unlock_revalidated),
       .reread_valid        (reread_valid),
       .reread_handle       (reread_handle),
       .waiter_first        (waiter_first),
@@ -509,7 +568,7 @@ module vfw_lookup
 
   always_comb begin
     reread        = waiter_q;
-    reread.entry  = sweep_release_entry;
+    reread.entry  = unlock_entry;
     reread.handle = reread_handle;
   end
 
@@ -760,30 +819,53 @@ module vfw_lookup
   // Tag bit 7 marks the sweeper's operations and routes their answers.
   localparam int unsigned SweepTagBit = BankTagBits - 1;
 
+  // A sweeper operation that the table does not take at once waits in a
+  // slice here, so that the sweeper's ready comes from a register and not
+  // from the table's. The table sees each operation in the cycle it would
+  // have seen it without the slice, and the slice is served before the
+  // sweeper's next operation.
+  logic      sweep_slice_q;
+  bank_req_t sweep_slice_req_q;
+  logic      sweep_valid;
+  bank_req_t sweep_req;
+  logic      sweep_taken;
+
+  assign sweep_op_ready = !sweep_slice_q;
+  assign sweep_valid    = sweep_slice_q || sweep_op_valid;
+  assign sweep_req      = sweep_slice_q ? sweep_slice_req_q : sweep_op_req;
+
   logic op_waiting_q;
   logic op_sweep_q;
   logic op_sweep;
 
   assign op_sweep = op_waiting_q ? op_sweep_q : !writeback_valid_op;
-  assign op_valid = op_sweep ? sweep_op_valid : writeback_valid_op;
+  assign op_valid = op_sweep ? sweep_valid : writeback_valid_op;
   assign writeback_ready_op = op_ready && !op_sweep;
-  assign sweep_op_ready = op_ready && op_sweep;
+  assign sweep_taken = op_ready && op_sweep && sweep_valid;
 
   always_comb begin
     op_req = writeback_req_op;
     if (op_sweep) begin
-      op_req                  = sweep_op_req;
+      op_req                  = sweep_req;
       op_req.tag[SweepTagBit] = 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_waiting_q <= 1'b0;
-      op_sweep_q   <= 1'b0;
+      op_waiting_q  <= 1'b0;
+      op_sweep_q    <= 1'b0;
+      sweep_slice_q <= 1'b0;
     end else begin
-      op_waiting_q <= op_valid && !op_ready;
-      op_sweep_q   <= op_sweep;
+      op_waiting_q  <= op_valid && !op_ready;
+      op_sweep_q    <= op_sweep;
+      sweep_slice_q <= sweep_valid && !sweep_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!sweep_slice_q) begin
+      sweep_slice_req_q <= sweep_op_req;
     end
   end
 
@@ -798,8 +880,8 @@ module vfw_lookup
   // the sweeper
   logic unused_fields;
 
-  assign unused_fields = ^{miss_held_count, sweep_lock_req.bank, sweep_lock_req.row,
-                           sweep_lock_req.way, op_rsp.ways, op_rsp.ok, op_rsp.way, op_rsp.bank, op_rsp.row,
+  assign unused_fields = ^{miss_held_count, lock_source.bank, lock_source.row,
+                           lock_source.way, op_rsp.ways, op_rsp.ok, op_rsp.way, op_rsp.bank, op_rsp.row,
                            op_rsp.tag[SweepTagBit-1:EntryBits]};
 
   // ==========================================================================
@@ -816,6 +898,57 @@ module vfw_lookup
   assert property (@(posedge clk) disable iff (!rst_n) lock_enter |-> lock_stage_q == '0)
   else $error("lookup: second sweeper lock in the key stages");
 
+  a_release_pending_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_pending_q && !unlock_ready |=> release_pending_q
+      && $stable(
+      release_entry_q
+  ) && $stable(
+      release_revalidated_q
+  ))
+  else $error("lookup: waiting sweeper release changed or lost");
+
+  a_release_pending_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !release_pending_q && sweep_release_valid && !unlock_ready
+      |=> release_pending_q && release_entry_q == $past(
+      sweep_release_entry
+  ) && release_revalidated_q == $past(
+      sweep_release_revalidated
+  ))
+  else $error("lookup: sweeper release not kept while the tracker was busy");
+
+  a_release_lock_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_pending_q |-> !lock_accept && !lock_pending_q && lock_stage_q == '0)
+  else $error("lookup: sweeper lock beside a waiting release");
+
+  a_lock_pending_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_pending_q && !lock_enter |=> lock_pending_q && $stable(
+      lock_pending_req_q
+  ))
+  else $error("lookup: waiting sweeper lock changed or lost");
+
+  // Each lock taken enters the key stages once
+  int unsigned lock_accepted_q;
+  int unsigned lock_entered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_accepted_q <= 0;
+      lock_entered_q  <= 0;
+    end else begin
+      lock_accepted_q <= lock_accepted_q + 32'(lock_accept);
+      lock_entered_q  <= lock_entered_q + 32'(lock_enter);
+    end
+  end
+
+  a_lock_entered_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_accepted_q - lock_entered_q == 32'(lock_pending_q))
+  else $error("lookup: sweeper locks taken %0d, entered %0d", lock_accepted_q, lock_entered_q);
+
   // At line rate on both ports no more than four descriptors come in a row,
   // so a lock waits at most four cycles for its slot
   localparam int unsigned LockWaitLimit = 4;
@@ -825,7 +958,7 @@ module vfw_lookup
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_wait_q <= '0;
-    end else if (sweep_lock_valid && !sweep_lock_ready) begin
+    end else if (lock_pending_q || (sweep_lock_valid && !sweep_lock_ready)) begin
       lock_wait_q <= lock_wait_q + ((lock_wait_q == '1) ? 4'd0 : 4'd1);
     end else begin
       lock_wait_q <= '0;
@@ -855,11 +988,57 @@ module vfw_lookup
   // of the same slot can wait beside it
   a_sweep_write_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_op_valid && sweep_op_req.op != BANK_READ && writeback_valid_op
-      |-> !(sweep_op_req.bank == writeback_req_op.bank && sweep_op_req.row == writeback_req_op.row
-            && (sweep_op_req.way | WayBits'(sweep_op_req.pair))
-               == (writeback_req_op.way | WayBits'(sweep_op_req.pair))))
+      sweep_valid && sweep_req.op != BANK_READ && writeback_valid_op
+      |-> !(sweep_req.bank == writeback_req_op.bank && sweep_req.row == writeback_req_op.row
+            && (sweep_req.way | WayBits'(sweep_req.pair))
+               == (writeback_req_op.way | WayBits'(sweep_req.pair))))
   else $error("lookup: sweeper write beside a write-back of the same slot");
+
+  // Every sweeper operation taken here reaches the table exactly once and
+  // in order: the slice holds the one not yet taken, unchanged, and the
+  // sweeper's next one waits behind it
+  int unsigned sweep_accepted_q;
+  int unsigned sweep_issued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_accepted_q <= 0;
+      sweep_issued_q   <= 0;
+    end else begin
+      sweep_accepted_q <= sweep_accepted_q + 32'(sweep_op_valid && sweep_op_ready);
+      sweep_issued_q   <= sweep_issued_q + 32'(sweep_taken);
+    end
+  end
+
+  a_sweep_slice_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_accepted_q - sweep_issued_q == 32'(sweep_slice_q))
+  else
+    $error(
+        "lookup: sweeper operations taken %0d, sent %0d, slice %0d",
+        sweep_accepted_q,
+        sweep_issued_q,
+        sweep_slice_q
+    );
+
+  a_sweep_slice_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_slice_q && !sweep_taken |=> sweep_slice_q && $stable(
+      sweep_slice_req_q
+  ))
+  else $error("lookup: waiting sweeper operation changed or left untaken");
+
+  a_sweep_slice_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sweep_slice_q && sweep_op_valid && !sweep_taken
+      |=> sweep_slice_q && sweep_slice_req_q == $past(
+      sweep_op_req
+  ))
+  else $error("lookup: sweeper operation not kept in the slice");
+
+  a_flushing_state :
+  assert property (@(posedge clk) disable iff (!rst_n) flushing_q == (flush_state_q != FLUSH_IDLE))
+  else $error("lookup: flush flag differs from the flush state");
 
   a_sweep_op_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

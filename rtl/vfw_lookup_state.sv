@@ -511,8 +511,8 @@ module vfw_lookup_state
     insert_push_info.cancelled <= 1'b0;
     insert_push_info.data      <= '0;
 
-    event_out            <= '0;
-    event_out.port       <= op.handle.port;
+    event_out                  <= '0;
+    event_out.port             <= op.handle.port;
     if (event_deny) begin
       event_out.kind       <= EVENT_DENY;
       event_out.zone       <= new_slot.zone;
@@ -525,11 +525,11 @@ module vfw_lookup_state
       event_out.lower_port <= new_slot.lower_port;
       event_out.upper_port <= new_slot.upper_port;
     end else begin
-      event_out.kind       <= EVENT_CREATE;
-      event_out.zone       <= current.slot.zone;
-      event_out.protocol   <= current.slot.protocol;
-      event_out.ipv6       <= current.slot.ipv6;
-      event_out.rule       <= (op.kind == OP_ACL) ? new_slot.rule : current.slot.rule;
+      event_out.kind <= EVENT_CREATE;
+      event_out.zone <= current.slot.zone;
+      event_out.protocol <= current.slot.protocol;
+      event_out.ipv6 <= current.slot.ipv6;
+      event_out.rule <= (op.kind == OP_ACL) ? new_slot.rule : current.slot.rule;
       event_out.generation <= (op.kind == OP_ACL) ? rec.generation : current.slot.generation;
       event_out.lower_addr <= mapped(
           current.slot.ipv6, current.slot.lower_addr, current.lower_high
