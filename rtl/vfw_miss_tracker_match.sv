@@ -171,26 +171,28 @@ module vfw_miss_tracker_match
   logic                candidate_live;
   logic                confirmed;
   logic   [SPILLS-1:0] spill_hits;
-  entry_t              spill_hit_entry;
+  entry_t              spill_match_entry;
 
   assign candidate_live = cand_valid_q && live[cand_q];
   assign confirmed      = candidate_live && stored_key == stage_key;
 
   always_comb begin
-    spill_hit_entry = '0;
+    spill_match_entry = '0;
     for (int s = 0; s < SPILLS; s++) begin
       spill_hits[s] = spill_match_q[s] && live[spill_entry_q[s]];
-      if (spill_hits[s]) spill_hit_entry |= spill_entry_q[s];
+      if (spill_match_q[s]) spill_match_entry |= spill_entry_q[s];
     end
   end
 
   // The entry is chosen from flops alone, and only the hit waits for the
-  // key read
-  assign hit          = forward_q || confirmed || (|spill_hits);
-  assign hit_entry    = forward_q ? forward_entry_q : ((|spill_hits) ? spill_hit_entry : cand_q);
+  // key read and the entries' state. A spill slot that matched in stage 1
+  // selects its entry even if that entry has gone since. It then gives no
+  // hit, and no other entry can hit, because the key was that entry's alone.
+  assign hit = forward_q || confirmed || (|spill_hits);
+  assign hit_entry = forward_q ? forward_entry_q : ((|spill_match_q) ? spill_match_entry : cand_q);
 
   // A miss whose tag is held by a live entry of another key
-  assign collide      = (candidate_live && !confirmed) || forward_tag_q;
+  assign collide = (candidate_live && !confirmed) || forward_tag_q;
 
   assign alloc_tagged = alloc && !collide;
 
@@ -268,6 +270,20 @@ module vfw_miss_tracker_match
   a_one_entry_per_key :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !alloc_key_taken)
   else $error("tracker: second entry allocated for one key");
+
+  entry_t spill_hit_entry;
+
+  always_comb begin
+    spill_hit_entry = '0;
+    for (int s = 0; s < SPILLS; s++) begin
+      if (spill_hits[s]) spill_hit_entry |= spill_entry_q[s];
+    end
+  end
+
+  a_hit_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit |-> hit_entry == (forward_q ? forward_entry_q : ((|spill_hits) ? spill_hit_entry : cand_q)))
+  else $error("tracker: hit entry chosen from a spill slot whose entry has gone");
 
   a_one_candidate :
   assert property (@(posedge clk) disable iff (!rst_n) compare |-> $onehot0(tag_hits))
