@@ -958,7 +958,7 @@ module vfw_lookup
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_wait_q <= '0;
-    end else if (lock_pending_q || (sweep_lock_valid && !sweep_lock_ready)) begin
+    end else if ((lock_pending_q || lock_accept) && in_valid) begin
       lock_wait_q <= lock_wait_q + ((lock_wait_q == '1) ? 4'd0 : 4'd1);
     end else begin
       lock_wait_q <= '0;
