@@ -67,9 +67,9 @@ module vfw_lookup_outcome
       .next  (attach_slot)
   );
 
-  logic           originator;
-  logic           acl_allow;
-
+  logic originator;
+  logic acl_allow;
+  copy_t copy_planned;
 
 
   // ACL answer as an action, with the zone no-match action on a miss
@@ -184,7 +184,7 @@ module vfw_lookup_outcome
     change.valid      = valid && op.has_entry;
     change.entry      = op.entry;
     write_copy        = 1'b0;
-    copy_next         = current;
+    copy_planned      = current;
     pending_now       = 1'b0;
     pending_noop      = 1'b0;
     to_acl            = 1'b0;
@@ -214,11 +214,11 @@ module vfw_lookup_outcome
             change.resolved_hit = 1'b1;
             change.clean        = 1'b1;
             write_copy          = 1'b1;
-            copy_next           = '0;
-            copy_next.bank      = op.resolve.bank;
-            copy_next.row       = op.resolve.row;
-            copy_next.way       = op.resolve.way;
-            copy_next.slot      = op.resolve.slot;
+            copy_planned        = '0;
+            copy_planned.bank   = op.resolve.bank;
+            copy_planned.row    = op.resolve.row;
+            copy_planned.way    = op.resolve.way;
+            copy_planned.slot   = op.resolve.slot;
           end
           if ((op.kind == OP_POP && (op.pop_doomed || flushing))
               || (op.kind == OP_RESOLVE && flushing)) begin
@@ -257,11 +257,11 @@ module vfw_lookup_outcome
               // Refresh once per tick, so a busy entry writes back at most
               // once a tick
               if (base.last_seen != now) begin
-                write_copy               = 1'b1;
-                copy_next.slot           = base;
-                copy_next.slot.last_seen = now;
-                change.changed           = 1'b1;
-                change.clean             = 1'b0;
+                write_copy                  = 1'b1;
+                copy_planned.slot           = base;
+                copy_planned.slot.last_seen = now;
+                change.changed              = 1'b1;
+                change.clean                = 1'b0;
               end
             end else begin
               change.set_phase        = 1'b1;
@@ -288,8 +288,8 @@ module vfw_lookup_outcome
               change.done = 1'b1;
             end else if (step_accept || rec.stateless) begin
               write_copy              = 1'b1;
-              copy_next               = '0;
-              copy_next.slot          = with_state('0, step_next);
+              copy_planned            = '0;
+              copy_planned.slot       = with_state('0, step_next);
               change.set_phase        = 1'b1;
               change.phase            = PHASE_ACL;
               change.set_first        = 1'b1;
@@ -326,29 +326,33 @@ module vfw_lookup_outcome
               verdict = connection_decision(op.handle, rec, base, SRC_CONN);
               if (eof_in) begin
                 change.done = 1'b1;
+                // An unchanged slot is written back as it is, so that the
+                // wide compare decides only the change and not the copy
+                if (!eof_error) begin
+                  write_copy        = 1'b1;
+                  copy_planned.slot = checked;
+                end
                 if (!eof_error && checked != base) begin
-                  write_copy     = 1'b1;
-                  copy_next.slot = checked;
                   change.changed = 1'b1;
                   change.clean   = 1'b0;
                 end
                 // A provisional connection is kept by the first originator
                 // frame that ends clean, and deleted when the last one in
                 // flight ends in error
-                if (copy_next.provisional && originator) begin
+                if (copy_planned.provisional && originator) begin
                   write_copy = 1'b1;
                   if (!eof_error) begin
-                    copy_next.provisional = 1'b0;
-                    create_event          = 1'b1;
-                  end else if (copy_next.originators == '0) begin
+                    copy_planned.provisional = 1'b0;
+                    create_event             = 1'b1;
+                  end else if (copy_planned.originators == '0) begin
                     doom = 1'b1;
                   end
                 end
               end else begin
                 pending_now = 1'b1;
-                if (copy_next.provisional && originator) begin
-                  write_copy            = 1'b1;
-                  copy_next.originators = copy_next.originators + 1'b1;
+                if (copy_planned.provisional && originator) begin
+                  write_copy               = 1'b1;
+                  copy_planned.originators = copy_planned.originators + 1'b1;
                 end
               end
             end else begin
@@ -410,15 +414,15 @@ module vfw_lookup_outcome
             change.phase     = PHASE_RESIDENT;
             if (acl_allow) begin
               write_copy = 1'b1;
-              copy_next.slot = with_state(current.slot, step_next);
-              copy_next.slot.generation = rec.generation;
-              copy_next.slot.rule = new_slot.rule;
-              copy_next.slot.rule_valid = new_slot.rule_valid;
-              copy_next.slot.action = new_slot.action;
-              copy_next.slot.mirror = new_slot.mirror;
-              copy_next.slot.last_seen = now;
+              copy_planned.slot = with_state(current.slot, step_next);
+              copy_planned.slot.generation = rec.generation;
+              copy_planned.slot.rule = new_slot.rule;
+              copy_planned.slot.rule_valid = new_slot.rule_valid;
+              copy_planned.slot.action = new_slot.action;
+              copy_planned.slot.mirror = new_slot.mirror;
+              copy_planned.slot.last_seen = now;
               change.changed = 1'b1;
-              verdict = connection_decision(op.handle, rec, copy_next.slot,
+              verdict = connection_decision(op.handle, rec, copy_planned.slot,
                                             new_slot.rule_valid ? SRC_RULE : SRC_DEFAULT);
               // Provisional again, as a new connection is
               settle_now = 1'b1;
@@ -440,11 +444,11 @@ module vfw_lookup_outcome
             if (acl_allow) begin
               verdict = entry_decision(op.handle, rec, acl_direction);
               write_copy = 1'b1;
-              copy_next.slot.last_seen = now;
+              copy_planned.slot.last_seen = now;
               if (op.acl.upper) begin
-                copy_next.slot.upper_dir = vfw_dir_state_t'(acl_direction);
+                copy_planned.slot.upper_dir = vfw_dir_state_t'(acl_direction);
               end else begin
-                copy_next.slot.lower_dir = vfw_dir_state_t'(acl_direction);
+                copy_planned.slot.lower_dir = vfw_dir_state_t'(acl_direction);
               end
               change.changed = 1'b1;
             end else begin
@@ -460,13 +464,13 @@ module vfw_lookup_outcome
             // deny is.
             admission_ask = 1'b1;
             if (admitted) begin
-              insert_now     = 1'b1;
-              write_copy     = 1'b1;
-              copy_next      = '0;
-              copy_next.slot = new_slot;
+              insert_now        = 1'b1;
+              write_copy        = 1'b1;
+              copy_planned      = '0;
+              copy_planned.slot = new_slot;
               if (new_slot.ipv6) begin
-                copy_next.lower_high = new_high.lower_high;
-                copy_next.upper_high = new_high.upper_high;
+                copy_planned.lower_high = new_high.lower_high;
+                copy_planned.upper_high = new_high.upper_high;
               end
             end else begin
               verdict_valid = 1'b1;
@@ -511,14 +515,14 @@ module vfw_lookup_outcome
             change.resolved_hit = 1'b1;
             change.clean = 1'b1;
             write_copy = 1'b1;
-            copy_next = '0;
-            copy_next.provisional = 1'b1;
-            copy_next.bank = op.inserted.bank;
-            copy_next.row = op.inserted.row;
-            copy_next.way = op.inserted.way;
-            copy_next.lower_high = current.lower_high;
-            copy_next.upper_high = current.upper_high;
-            copy_next.slot = inserted_slot;
+            copy_planned = '0;
+            copy_planned.provisional = 1'b1;
+            copy_planned.bank = op.inserted.bank;
+            copy_planned.row = op.inserted.row;
+            copy_planned.way = op.inserted.way;
+            copy_planned.lower_high = current.lower_high;
+            copy_planned.upper_high = current.upper_high;
+            copy_planned.slot = inserted_slot;
             // The insert already wrote the first frame's state, so its last
             // beat only settles the provisional flag. A decision entry is
             // never provisional.
@@ -530,7 +534,7 @@ module vfw_lookup_outcome
                   rec.seg.upper ? inserted_slot.upper_dir : inserted_slot.lower_dir)
               );
               change.done = 1'b1;
-              copy_next.provisional = 1'b0;
+              copy_planned.provisional = 1'b0;
               create_event = 1'b1;
             end else begin
               settle_now = 1'b1;
@@ -558,17 +562,19 @@ module vfw_lookup_outcome
         OP_APPLY: begin
           change.done = 1'b1;
           if (!current.doomed) begin
+            if (!op.apply_error && !op.apply_noop && step_accept) begin
+              write_copy        = 1'b1;
+              copy_planned.slot = checked;
+            end
             if (!op.apply_error && !op.apply_noop && step_accept && checked != base) begin
-              write_copy     = 1'b1;
-              copy_next.slot = checked;
               change.changed = 1'b1;
             end
             if (current.provisional && originator) begin
-              write_copy            = 1'b1;
-              copy_next.originators = current.originators - 1'b1;
+              write_copy               = 1'b1;
+              copy_planned.originators = current.originators - 1'b1;
               if (!op.apply_error) begin
-                copy_next.provisional = 1'b0;
-                create_event          = 1'b1;
+                copy_planned.provisional = 1'b0;
+                create_event             = 1'b1;
               end else if (current.originators == InflightBits'(1)) begin
                 doom = 1'b1;
               end
@@ -586,9 +592,9 @@ module vfw_lookup_outcome
             doom         = attach_doom;
             delete_event = attach_doom;
             if (attach_write) begin
-              write_copy     = 1'b1;
-              copy_next.slot = attach_slot;
-              change.changed = 1'b1;
+              write_copy        = 1'b1;
+              copy_planned.slot = attach_slot;
+              change.changed    = 1'b1;
             end
           end
         end
@@ -599,30 +605,74 @@ module vfw_lookup_outcome
 
       // Settle a new or reopened connection
       if (settle_now) begin
-        settle                = settle_first(eof_in, eof_error);
-        change.done           = settle.done;
-        copy_next.provisional = settle.provisional;
-        create_event          = settle.create;
-        doom                  = settle.doom;
-        pending_now           = settle.pending;
-        pending_noop          = settle.pending;
-        if (settle.pending) copy_next.originators = InflightBits'(1);
+        settle                   = settle_first(eof_in, eof_error);
+        change.done              = settle.done;
+        copy_planned.provisional = settle.provisional;
+        create_event             = settle.create;
+        doom                     = settle.doom;
+        pending_now              = settle.pending;
+        pending_noop             = settle.pending;
+        if (settle.pending) copy_planned.originators = InflightBits'(1);
       end
 
       // Deleting a provisional slot: the frames still to come on the entry
       // are dropped as not ready until the delete is acknowledged
       if (doom) begin
-        write_copy            = 1'b1;
-        copy_next.doomed      = 1'b1;
-        copy_next.revalidated = op.kind == OP_ATTACH;
-        change.set_phase      = 1'b1;
-        change.phase          = PHASE_DOOMED;
-        change.drop_reason    = (op.kind == OP_ATTACH) ? DROP_REVALIDATED : DROP_NOT_READY;
-        change.writeback      = 1'b1;
-        change.clean          = 1'b1;
-        change.changed        = 1'b0;
+        write_copy               = 1'b1;
+        copy_planned.doomed      = 1'b1;
+        copy_planned.revalidated = op.kind == OP_ATTACH;
+        change.set_phase         = 1'b1;
+        change.phase             = PHASE_DOOMED;
+        change.drop_reason       = (op.kind == OP_ATTACH) ? DROP_REVALIDATED : DROP_NOT_READY;
+        change.writeback         = 1'b1;
+        change.clean             = 1'b1;
+        change.changed           = 1'b0;
       end
     end
+  end
+
+  // The key and rule fields of the written copy are chosen by the operation
+  // alone, because a copy is only used when it is written. The case above
+  // picks them through the step's verdict and compares, which sit on the
+  // path to the forwarding register. A new frame's copy holds no key, a
+  // reopen takes its rule from the ACL, and every other write keeps the
+  // key and rule of the slot that the operation started from.
+  vfw_slot_t copy_source;
+
+  always_comb begin
+    unique case (op.kind)
+      OP_RESOLVE:       copy_source = op.resolve.hit ? op.resolve.slot : '0;
+      OP_CHECK, OP_POP: copy_source = fresh ? '0 : current.slot;
+      OP_ACL: begin
+        copy_source = op.acl.existing ? current.slot : new_slot;
+        if (op.acl.existing && !rec.stateless) begin
+          copy_source.generation = rec.generation;
+          copy_source.rule       = new_slot.rule;
+          copy_source.rule_valid = new_slot.rule_valid;
+          copy_source.action     = new_slot.action;
+          copy_source.mirror     = new_slot.mirror;
+        end
+      end
+      OP_ATTACH:        copy_source = attach_write ? attach_slot : current.slot;
+      default:          copy_source = current.slot;
+    endcase
+
+    copy_next                     = copy_planned;
+    copy_next.slot.valid          = copy_source.valid;
+    copy_next.slot.decision_entry = copy_source.decision_entry;
+    copy_next.slot.ipv6           = copy_source.ipv6;
+    copy_next.slot.second_half    = copy_source.second_half;
+    copy_next.slot.zone           = copy_source.zone;
+    copy_next.slot.protocol       = copy_source.protocol;
+    copy_next.slot.generation     = copy_source.generation;
+    copy_next.slot.rule           = copy_source.rule;
+    copy_next.slot.rule_valid     = copy_source.rule_valid;
+    copy_next.slot.action         = copy_source.action;
+    copy_next.slot.mirror         = copy_source.mirror;
+    copy_next.slot.lower_addr     = copy_source.lower_addr;
+    copy_next.slot.upper_addr     = copy_source.upper_addr;
+    copy_next.slot.lower_port     = copy_source.lower_port;
+    copy_next.slot.upper_port     = copy_source.upper_port;
   end
 
   // ==========================================================================
@@ -630,10 +680,23 @@ module vfw_lookup_outcome
   // ==========================================================================
 
   // The record comes apart from the operation, a write-back's place is used
-  // by the stage, and an insert answer's slot is taken from the state copy
+  // by the stage, an insert answer's slot is taken from the state copy, and
+  // the state fields of the copy come from the case
   logic unused_fields;
 
-  assign unused_fields = ^{op.rec, op.bank, op.row, op.way, op.inserted.data};
+  assign unused_fields = ^{
+    op.rec,
+    op.bank,
+    op.row,
+    op.way,
+    op.inserted.data,
+    copy_source.orig_upper,
+    copy_source.last_seen,
+    copy_source.state,
+    copy_source.lower_dir,
+    copy_source.upper_dir,
+    copy_source.spare
+  };
 
   // ==========================================================================
   // Assertions
@@ -659,6 +722,8 @@ module vfw_lookup_outcome
                      && verdict.decision.reason == (current.revalidated ? DROP_REVALIDATED
                                                                          : DROP_NOT_READY)))
       else $error("outcome: frame decided by a doomed connection");
+      assert #0 (!write_copy || copy_next == copy_planned)
+      else $error("outcome: copy key or rule fields differ from the operation's case");
       // No write-back carries a doomed copy, which would rewrite the slot
       // after its delete
       assert #0 (!(writeback_now && current.doomed))
