@@ -73,6 +73,15 @@ against the current state and the next-state select, so it fits one cycle
 and an update can be forwarded to the next segment of the same connection in
 the following cycle.
 
+The state stage holds a copy of each entry's slot in a RAM, which it writes a
+cycle after the step, and forwards the last two writes to the operations
+behind. Only the fields that the step computes wait for it on the way to the
+forwarding register. The key and rule fields of a written copy are chosen by
+the kind of operation alone, a checked frame that changes nothing writes its
+slot back as it was, so that the compare of the old and new slot only marks
+the entry dirty, and a create event takes its fields from the copy that the
+operation read.
+
 The miss tracker keeps one entry per key in flight, 64 at full size. Each
 entry holds a 32-bit tag, the upper halves of the two keyed bucket hashes of
 its key, and a lookup or sweeper lock request compares its own tag with
