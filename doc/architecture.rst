@@ -488,8 +488,6 @@ egress               lane_ready                     lane_beat
 host_mux             in_ready                       host_tready, in_valid
 lookup               op_req                         sweep_op_req
 lookup               op_valid                       sweep_op_valid
-lookup               sweep_lock_ready               in_valid
-lookup               sweep_op_ready                 op_ready
 lookup               sweep_op_rsp_valid             op_rsp, op_rsp_valid
 lookup_queues        insert_idle                    insert_push
 lookup_queues        insert_req                     insert_push_req
@@ -522,7 +520,7 @@ miss_tracker         reread_valid                   flushing, miss_cap, read_roo
 miss_tracker         unlock_ready                   flushing, miss_cap, read_room, unlock_entry
 miss_tracker         writeback_valid                busy_entry, busy_valid, cmd, flushing
 miss_tracker_match   collide, hit                   live, stage_key
-miss_tracker_match   hit_entry, spill_room          live
+miss_tracker_match   spill_room                     live
 parser               desc_valid                     rst_n
 pkt_buf              lane_done_index,               lane_ready
                      lane_done_valid
@@ -542,28 +540,34 @@ sweeper_acl          search                         key_search, key_search_valid
 sweeper_acl          search_valid                   key_search_valid
 ==================== ============================== ============================================
 
-The heaviest chain found has eight segments and an estimate of 2,320 ps.
-It starts at the lookup core's ``flushing`` register and passes the lookup
-queues (``flushing`` to ``insert_valid``), the eviction sequencer
-(``in_valid`` to ``table_req``), the connection table (``insert_req`` to
-``lookup_ready``), the lookup read unit (``lookup_ready`` to
-``lookup_valid``), the connection table again (``lookup_valid`` to
-``op_ready``) and the lookup core's own logic, and ends in the sweeper. Its
-segments are given in the following table, with their estimates and the
-budgets that the split gives them.
+The heaviest chain found has seven segments and an estimate of 2,280 ps
+(``make pnr-crossings``). It starts at the registers of the lookup queues
+and passes the eviction sequencer (``in_valid`` to ``table_req``), the
+connection table (``insert_req`` to ``lookup_ready``), the lookup read unit
+(``lookup_ready`` to ``lookup_valid``), the connection table again
+(``lookup_valid`` to ``op_ready``) and the lookup core's own logic, and ends
+in the state stage's write-back queue. Its segments are given in the
+following table, with their estimates and the budgets that the split gives
+them.
 
 =================== ======================================== ============= ===========
 Unit                Segment                                  Estimate (ps) Budget (ps)
 =================== ======================================== ============= ===========
-lookup              registers to ``flushing``                187           177
-lookup_queues       ``flushing`` to ``insert_valid``         152           113
-conn_table_evict    ``in_valid`` to ``table_req``            370           276
-conn_table          ``insert_req`` to ``lookup_ready``       654           490
-lookup_read         ``lookup_ready`` to ``lookup_valid``     180           134
-conn_table          ``lookup_valid`` to ``op_ready``         233           173
-lookup              ``op_ready`` to ``sweep_op_ready``       135           100
-sweeper             ``op_ready`` to registers                309           269
+lookup_queues       registers to ``insert_valid``            319           281
+conn_table_evict    ``in_valid`` to ``table_req``            312           237
+conn_table          ``insert_req`` to ``lookup_ready``       720           548
+lookup_read         ``lookup_ready`` to ``lookup_valid``     196           149
+conn_table          ``lookup_valid`` to ``op_ready``         283           214
+lookup              ``op_ready`` to the state stage          134           102
+lookup_state        ``op_ready`` to registers                216           202
 =================== ======================================== ============= ===========
+
+The flush flag, the sweeper's ready signals and the tracker's hit entry leave
+their units from registers or from logic that no input of the unit reaches.
+The heaviest chains through them are estimated at 2,254 ps (``flushing``),
+2,120 ps (the tracker's ``match_check``, which the hit entry selects), 756 ps
+(the sweeper's ``op_ready``), 749 ps (its ``release_ready``) and 628 ps (its
+``lock_ready``).
 
 The budgets include the share of the border allowance. The layout document
 gives the budgets of every unit.
