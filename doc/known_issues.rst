@@ -55,11 +55,6 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   run is bound by the sum of its jobs rather than by one long job
   (``dv/coverage/README.rst``, section 9.5). An earlier run on eight cores
   shared with four unit layouts took 2,986 s.
-- The lookup core alone misses 575 MHz by 147 ps in the synthesis
-  estimate (``make synth-lookup``), on the state stage's path from the
-  read register of ``u_copies`` to its event output register. The lookup
-  state unit's layout meets that path, and the whole engine's estimate
-  meets the clock by 23 ps (``make synth``).
 
 3. Failing checks kept out of make ci
 =====================================
@@ -145,6 +140,12 @@ and ``make mutants-open`` have no entries.
   other-direction frame whose own lookup installed a connection is checked
   against that connection instead of sharing the first frame's drop.
 - The lookup path's decision queue bound is argued in a comment, not proven.
+- The lookup core holds a sweeper table operation that the table does not
+  take at once, and a lock or release that meets a descriptor, in registers
+  of its own (about 850 flip-flops, most of them the operation's slot
+  data), so that the sweeper's ready signals come from flip-flops. The
+  sweeper therefore sees a request as taken once the core holds it, before
+  the table or the tracker takes it.
 - The miss merge proof covers the tracker alone, at 3 to 8 entries and 4
   to 8 frame handles, and its handle contract is weaker than the real one.
 - The lookup unit testbench accepts ``table_full`` for any insert once 8
@@ -166,7 +167,7 @@ and ``make mutants-open`` have no entries.
   cycles (at most 63 pops pass over a ready entry at full size), and the
   merge list proof checks 10 steps from reset besides its k-induction.
 - The ACL's 10-cycle search-to-lookup distance, and the rule that a tag's
-  search result must not land in the cycle that tag's lookup is accepted,
+  search result must not land in the cycle after that tag's lookup is accepted,
   are the caller's duties and are checked only by simulation assertions.
 - An ACL column write needs 16 idle slice cycles, so loads wait
   indefinitely under a flood that reads the slices in every cycle

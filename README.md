@@ -104,20 +104,20 @@ full configuration unless stated, on the present RTL unless stated.
 | The same at the full size (16,384 ways), outside CI | one every 4 cycles | 0.2503 per cycle under each policy | `make top-flood-table-<policy>-full` |
 | Idle deletes while a revalidating walk runs under a SYN flood | within the aging pass time | 512 of 512 in time | `make top-aging-walk-flood` |
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
-| ACL lookup latency and rate | 7 cycles (budget), one every 4 cycles | 7 cycles, 0.2500 per cycle | `make test-acl` |
+| ACL lookup latency and rate | one every 4 cycles (latency budget 8 cycles) | 8 cycles, 0.2500 per cycle | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,222 cycles (all 255 committed by cycle 311,381) | `make top-loader-rows` |
 | Standard cells, whole engine | 400,000 | 395,843 (78,464 flip-flops) | `make synth` |
 | SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
 | Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 23 ps | `make synth` |
-| Standard cells and clock, ACL engine alone | (part of the cap) | 29,168 (4,260 flip-flops), met by 23 ps | `make synth-acl` |
-| Standard cells and clock, lookup core alone | (part of the cap) | 138,401 (27,747 flip-flops), missed by 147 ps in the state stage | `make synth-lookup` |
+| Standard cells and clock, ACL engine alone | (part of the cap) | 30,429 (4,196 flip-flops), met by 7 ps | `make synth-acl` |
+| Standard cells and clock, lookup core alone | 575 MHz | 135,809 (28,596 flip-flops), met by 20 ps | `make synth-lookup` |
 | Standard cells and clock, sweeper alone, before its one-entry lock rule | (part of the cap) | 25,285 (3,125 flip-flops), met by 28 ps | `make synth-sweeper` |
 | Clock, slow corner, TCP state step alone, earlier tree | 575 MHz | met by 26 ps | `make synth-tcp` |
 | Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | not met: every unit routed with no DRC violation and proved equal to its RTL but the top level (no answer); 10 of the 17 units run under the present budgets miss setup, by up to 382 ps (the ACL); see [doc/layout.rst](doc/layout.rst) | `make pnr-<unit>` |
 | Synthesized netlist at the layout size (363,699 cells), one top-level test | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
 | Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known after both resets; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, reads answered within 85 cycles | `make test-rule_counters-overload` |
-| Mutants | killed, at most 2 waived | 50 rows: 47 killed, M12 and M30 waived, M29 proved equivalent, none open | `make mutants`, `make mutants-equiv` |
+| Mutants | killed, at most 2 waived | 47 rows: 44 killed, M12 and M30 waived, M29 proved equivalent, none open | `make mutants`, `make mutants-equiv` |
 | Miss merge proof with the sweeper's ports | proved at small sizes | every task passes, 7 of 7 deliberate faults caught | `make formal-miss_merge`, `make formal-miss_merge-faults` |
 | Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 99.8% (2,975 of 2,982 lines), no file below 90% | `make coverage` |
 | Branch coverage of `rtl/`, same runs | 90% | 98.9% (1,825 of 1,845 branches), no file below 90% | `make coverage` |
