@@ -476,6 +476,7 @@ module vfw_parser
       .LateBytes(LateBytes)
   ) u_l4 (
       .clk               (clk),
+      .rst_n             (rst_n),
       .table_first       (age_q[5]),
       .table_second      (age_q[7]),
       .table_third       (age_q[9]),

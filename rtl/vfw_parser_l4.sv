@@ -10,6 +10,7 @@ module vfw_parser_l4
     parameter int unsigned LateBytes = 6
 ) (
     input logic clk,
+    input logic rst_n,
 
     input logic                      table_first,
     input logic                      table_second,
@@ -262,13 +263,15 @@ module vfw_parser_l4
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // The walk itself is never reset. Its reset input only holds these checks
+  // off while the load flags may still hold their power-up values.
   a_second_reach :
-  assert property (@(posedge clk) table_second |=>
+  assert property (@(posedge clk) disable iff (!rst_n) table_second |=>
       state_q[2].stopped || (state_q[2].position >= 7'(SecondFirst)))
   else $error("option walk behind the second table");
 
   a_third_reach :
-  assert property (@(posedge clk) table_third |=>
+  assert property (@(posedge clk) disable iff (!rst_n) table_third |=>
       state_q[4].stopped || (state_q[4].position >= 7'(ThirdFirst)))
   else $error("option walk behind the third table");
 `endif
