@@ -69,7 +69,7 @@ and ``make mutants-open`` have no entries.
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
   less than a fifth of their register files.
-- The whole engine meets 575 MHz by the synthesis estimate with 18 ps
+- The whole engine meets 575 MHz by the synthesis estimate with 43 ps
   to spare (``make synth``), and the estimate has moved by tens of
   picoseconds with changes outside the path that sets it.
 - ``rtl/vfw_ram_1r1w_mask.sv`` repeats ``rtl/vfw_ram_1r1w.sv`` except for the

@@ -106,9 +106,9 @@ full configuration unless stated, on the present RTL unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency and rate | one every 4 cycles (latency budget 8 cycles) | 8 cycles, 0.2500 per cycle | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,222 cycles (all 255 committed by cycle 311,381) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 395,843 (78,464 flip-flops) | `make synth` |
+| Standard cells, whole engine | 400,000 | 397,285 (79,206 flip-flops) | `make synth` |
 | SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 23 ps | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 43 ps | `make synth` |
 | Standard cells and clock, ACL engine alone | (part of the cap) | 30,429 (4,196 flip-flops), met by 7 ps | `make synth-acl` |
 | Standard cells and clock, lookup core alone | 575 MHz | 135,809 (28,596 flip-flops), met by 20 ps | `make synth-lookup` |
 | Standard cells and clock, sweeper alone, before its one-entry lock rule | (part of the cap) | 25,285 (3,125 flip-flops), met by 28 ps | `make synth-sweeper` |
