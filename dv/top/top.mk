@@ -14,29 +14,42 @@ TOP_FIGURES := '^(LINE_RATE|LATENCY|CLASSIFY|RX_ERROR|HOST|BUFFER|OVERLOAD|RESET
 # Extra plusargs for every test, for example +MODEL_ONLY=1
 TOP_ARGS ?=
 
+# Seed override for runs by hand (make TOP_SEED=N top-...). It replaces the
+# target's own seed and adds -seedN to the log name, so the CI seeds and
+# their logs are untouched while it is unset.
+TOP_SEED ?=
+top_seed = $(if $(TOP_SEED),$(TOP_SEED),$(1))
+top_log  = $(1)$(if $(TOP_SEED),-seed$(TOP_SEED))
+top_file = $(TOP_BUILD)/$(call top_log,$(1)).log
+
 # $(call top_sim,LOG,SEED,TEST,PASS_NAME,EXTRA): run one test, keep its log,
 # and pass only on a zero exit and the test's own PASS line.
 top_sim = mkdir -p $(TOP_BUILD); \
-  $(call sim_run,$(TOP_FILES),$(TOP_TB),$(2),+TEST=$(3) $(5) $(TOP_ARGS)) > $(TOP_BUILD)/$(1).log 2>&1; \
-  rc=$$?; grep -E $(TOP_FIGURES) $(TOP_BUILD)/$(1).log; \
-  echo "top $(1): exit $$rc, log $(TOP_BUILD)/$(1).log"; tail -n 2 $(TOP_BUILD)/$(1).log; \
-  [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(TOP_BUILD)/$(1).log
+  $(call sim_run,$(TOP_FILES),$(TOP_TB),$(call top_seed,$(2)),+TEST=$(3) $(5) $(TOP_ARGS)) \
+    > $(call top_file,$(1)) 2>&1; \
+  rc=$$?; grep -E $(TOP_FIGURES) $(call top_file,$(1)); \
+  echo "top $(call top_log,$(1)): exit $$rc, log $(call top_file,$(1))"; \
+  tail -n 2 $(call top_file,$(1)); \
+  [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(call top_file,$(1))
 
 # The same with the tracker merge checker bound in. Its properties cost more
 # than twice the simulation time of a top-level run, so the simulator binds
 # it only in the tests that drive the sweeper's lock, release and attach
 # ports hardest.
 top_sim_check = mkdir -p $(TOP_BUILD); \
-  $(call sim_run,$(TOP_CHECK),$(TOP_TB),$(2),+TEST=$(3) $(5) $(TOP_ARGS)) > $(TOP_BUILD)/$(1).log 2>&1; \
-  rc=$$?; grep -E $(TOP_FIGURES) $(TOP_BUILD)/$(1).log; \
-  echo "top $(1): exit $$rc, log $(TOP_BUILD)/$(1).log"; tail -n 2 $(TOP_BUILD)/$(1).log; \
-  [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(TOP_BUILD)/$(1).log
+  $(call sim_run,$(TOP_CHECK),$(TOP_TB),$(call top_seed,$(2)),+TEST=$(3) $(5) $(TOP_ARGS)) \
+    > $(call top_file,$(1)) 2>&1; \
+  rc=$$?; grep -E $(TOP_FIGURES) $(call top_file,$(1)); \
+  echo "top $(call top_log,$(1)): exit $$rc, log $(call top_file,$(1))"; \
+  tail -n 2 $(call top_file,$(1)); \
+  [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(call top_file,$(1))
 
 top_sim_random = mkdir -p $(TOP_BUILD); \
-  $(call sim_run_random,$(TOP_FILES),$(TOP_TB),$(2),vfw_top,+TEST=$(3) $(5)) \
-    > $(TOP_BUILD)/$(1).log 2>&1; \
-  rc=$$?; echo "top $(1): exit $$rc, log $(TOP_BUILD)/$(1).log"; tail -n 2 $(TOP_BUILD)/$(1).log; \
-  [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(TOP_BUILD)/$(1).log
+  $(call sim_run_random,$(TOP_FILES),$(TOP_TB),$(call top_seed,$(2)),vfw_top,+TEST=$(3) $(5)) \
+    > $(call top_file,$(1)) 2>&1; \
+  rc=$$?; echo "top $(call top_log,$(1)): exit $$rc, log $(call top_file,$(1))"; \
+  tail -n 2 $(call top_file,$(1)); \
+  [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(call top_file,$(1))
 
 # ============================================================================
 # Testbench self-check (no engine)
