@@ -1035,11 +1035,17 @@ class vfw_walk_tests extends vfw_sweep_tests;
 
   // One port at line rate until streaming is cleared: every third frame
   // the next doomed flow, the others the next kept flow. The doomed flows'
-  // misses after their deletes then stay below the ACL's rate.
+  // misses after their deletes then stay below the ACL's rate. The first
+  // flows (lock_first, the same on both ports, which stay half the list
+  // apart) and a start delay of up to 64 cycles are drawn, so that each seed
+  // meets the walk's locks with other frames in flight.
+  int lock_first;
+
   task lock_stream(int port, vfw_flow doomed[$], vfw_flow kept[$]);
-    int next_doomed = port * doomed.size() / 2;
-    int next_kept = port * kept.size() / 2;
+    int next_doomed = port * doomed.size() / 2 + lock_first;
+    int next_kept = port * kept.size() / 2 + lock_first;
     int count = 0;
+    env.cycles($urandom_range(0, 63));
     while (streaming) begin
       vfw_flow fl;
       if (env.rx[port].queue.size() >= 2) begin
@@ -1163,6 +1169,7 @@ class vfw_walk_tests extends vfw_sweep_tests;
     for (int p = 0; p < Ports; p++)
       for (int b = 1; b < 16; b++) env.read_counter(p, b, counted[p][b]);
     from = env.cif.cycle;
+    lock_first = $urandom_range(0, 63);
     streaming = 1;
     fork
       lock_stream(0, doomed_flows, kept_flows);
