@@ -59,8 +59,19 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 3. Failing checks kept out of make ci
 =====================================
 
-No check is kept out of ``make ci`` for failing. ``make test-top-known-failing``
-and ``make mutants-open`` have no entries.
+The following checks fail and are run by ``make test-top-known-failing``,
+not by ``make ci``. ``make mutants-open`` has no entries.
+
+- ``top-random-init-102``, ``top-random-init-112`` and
+  ``top-random-init-118`` stop at a simulation check of the engine at time
+  0, before the testbench's falling edge of ``rst_n`` at 0.2 ns, and pass
+  every check after reset. The checks are the TCP step's illegal state code
+  and its class bits that disagree with the class (seeds 102, 112, 116 and
+  120) and the lookup outcome's entry change for an operation without an
+  entry (seed 118). Five of the twelve seeds run by hand (101, 102 and 111
+  to 120) stop this way, and seed 9 of ``make ci`` does not. The
+  specification gives no behaviour before the first reset, and these checks
+  are not held off until it.
 
 4. Weaknesses
 =============

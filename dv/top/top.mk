@@ -150,6 +150,12 @@ top-reset-access:
 top-random-init:
 	@$(call top_sim_random,random-init,9,smoke,smoke,)
 
+# Random starts that stop at a check before the first reset edge
+TOP_RANDOM_INIT_FAILING := top-random-init-102 top-random-init-112 top-random-init-118
+
+$(TOP_RANDOM_INIT_FAILING): top-random-init-%:
+	@$(call top_sim_random,random-init-$*,$*,smoke,smoke,)
+
 $(TOP_RANDOM): top-random-%:
 	@$(call top_sim,random-$*,$*,random,random,)
 
@@ -248,7 +254,7 @@ top-verilator:
 	grep -q '^PASS: classify$$' $(TOP_VERILATOR)/classify.log
 
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_KNOWN_FAILING :=
+TOP_KNOWN_FAILING := $(TOP_RANDOM_INIT_FAILING)
 
 TOP_LOOKUP_PASSING := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_LOOKUP) $(TOP_LOOKUP_NEW))
 
@@ -261,7 +267,7 @@ test-top-known-failing: $(TOP_KNOWN_FAILING)
         top-first-cycle-short top-first-cycle-access top-registers top-random-init \
         top-layout-registers top-layout-classify top-reset-access \
         top-verilator test-top-known-failing $(TOP_LOOKUP) $(TOP_LINE_RATE) $(TOP_RANDOM) \
-        $(TOP_LOOKUP_NEW)
+        $(TOP_LOOKUP_NEW) $(TOP_RANDOM_INIT_FAILING)
 
 TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-classify \
              top-vlan-zone top-parse-cases top-rx-error top-error-storm top-host-backpressure \
