@@ -72,6 +72,14 @@ not by ``make ci``. ``make mutants-open`` has no entries.
   to 120) stop this way, and seed 9 of ``make ci`` does not. The
   specification gives no behaviour before the first reset, and these checks
   are not held off until it.
+- ``top-random-init-103`` fails the assertion ``a_third_reach`` of port 1's
+  parser (option walk behind the third table) at 2,610 ns, about 1,490
+  cycles after reset, while 1,514-byte frames arrive on both ports. The
+  scoreboard finds every frame as expected. The same seed without the
+  random start (``+TEST=smoke``, seed 103) passes with the same traffic, so
+  the parser's behaviour after reset depends on its state before it. The
+  cause was not traced. Seed 103 is the only one of the random-start seeds
+  run by hand that fails this way.
 
 4. Weaknesses
 =============
