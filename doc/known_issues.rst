@@ -67,24 +67,28 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 The following checks fail and are run by ``make test-top-known-failing``,
 not by ``make ci``. ``make mutants-open`` has no entries.
 
-- ``top-random-init-102``, ``top-random-init-112`` and
-  ``top-random-init-118`` stop at a simulation check of the engine at time
-  0, before the testbench's falling edge of ``rst_n`` at 0.2 ns, and pass
-  every check after reset. The checks are the TCP step's illegal state code
-  and its class bits that disagree with the class (seeds 102, 112, 116 and
-  120) and the lookup outcome's entry change for an operation without an
-  entry (seed 118). Five of the twelve seeds run by hand (101, 102 and 111
-  to 120) stop this way, and seed 9 of ``make ci`` does not. The
+- ``top-random-init-102``, ``top-random-init-103``, ``top-random-init-112``
+  and ``top-random-init-118`` stop at simulation checks of the engine that
+  fire on the random start state before the first reset has taken hold,
+  and pass every check after reset. At time 0, before the testbench's
+  falling edge of ``rst_n`` at 0.2 ns, the TCP step reports an illegal state
+  code or class bits that disagree with the class, or the lookup outcome
+  reports an entry change for an operation without an entry. At seed 103
+  the assertion ``a_third_reach`` of port 1's parser (option walk behind the
+  third table) also fails at 2.61 ns, the second clock edge, with
+  ``rst_n`` low. The same seed without the random start passes. The
   specification gives no behaviour before the first reset, and these checks
   are not held off until it.
-- ``top-random-init-103`` fails the assertion ``a_third_reach`` of port 1's
-  parser (option walk behind the third table) at 2,610 ns, about 1,490
-  cycles after reset, while 1,514-byte frames arrive on both ports. The
-  scoreboard finds every frame as expected. The same seed without the
-  random start (``+TEST=smoke``, seed 103) passes with the same traffic, so
-  the parser's behaviour after reset depends on its state before it. The
-  cause was not traced. Seed 103 is the only one of the random-start seeds
-  run by hand that fails this way.
+- ``top-walk-reread-107`` and ``top-walk-reread-110`` fail the lookup
+  tracker's assertion ``a_writeback_ack`` (write-back acknowledged that was
+  not issued) and the merge checker's ``e_writeback`` in the same cycle,
+  at cycles 23,212 and 19,315. Both lie inside the revalidating commit's
+  walk (the COMMIT write answered at cycle 17,434 or 17,426, the walk ended
+  by cycle 26,978 or 26,995), while both ports send bursts of a flagless
+  segment and two ACKs of the 24 TCP connections, 8 of which the walk
+  deletes. Every frame, delete record and ``OCCUPANCY`` still matched the
+  model. Both seeds fail in the same way before and after the connection
+  table's registered grants were merged. The cause was not traced.
 
 4. Weaknesses
 =============

@@ -150,8 +150,7 @@ top-reset-access:
 top-random-init:
 	@$(call top_sim_random,random-init,9,smoke,smoke,)
 
-# Random starts that stop at a check before the first reset edge (102, 112,
-# 118), and one whose parser check fails after reset (103)
+# Random starts that stop at a check before the first reset takes hold
 TOP_RANDOM_INIT_FAILING := top-random-init-102 top-random-init-103 top-random-init-112 \
                            top-random-init-118
 

@@ -33,11 +33,17 @@ top-reopen-walk:
 top-walk-lock-wait:
 	@$(call top_sim_check,walk-lock-wait,88,walk_lock_wait,walk_lock_wait,+WATCHDOG=400000)
 
+# Seeds at which the tracker sees a write-back acknowledged that it did not issue
+TOP_WALK_REREAD_FAILING := top-walk-reread-107 top-walk-reread-110
+
+$(TOP_WALK_REREAD_FAILING): top-walk-reread-%:
+	@$(call top_sim_check,walk-reread-$*,$*,walk_reread,walk_reread,)
+
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_WALK_KNOWN_FAILING :=
+TOP_WALK_KNOWN_FAILING := $(TOP_WALK_REREAD_FAILING)
 
 test-top-known-failing: $(TOP_WALK_KNOWN_FAILING)
 
-.PHONY: $(TOP_WALK)
+.PHONY: $(TOP_WALK) $(TOP_WALK_REREAD_FAILING)
 
 TOP_TESTS += $(filter-out $(TOP_WALK_KNOWN_FAILING),$(TOP_WALK))
