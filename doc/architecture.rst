@@ -73,6 +73,15 @@ against the current state and the next-state select, so it fits one cycle
 and an update can be forwarded to the next segment of the same connection in
 the following cycle.
 
+The state stage holds a copy of each entry's slot in a RAM, which it writes a
+cycle after the step, and forwards the last two writes to the operations
+behind. Only the fields that the step computes wait for it on the way to the
+forwarding register. The key and rule fields of a written copy are chosen by
+the kind of operation alone, a checked frame that changes nothing writes its
+slot back as it was, so that the compare of the old and new slot only marks
+the entry dirty, and a create event takes its fields from the copy that the
+operation read.
+
 The miss tracker keeps one entry per key in flight, 64 at full size. Each
 entry holds a 32-bit tag, the upper halves of the two keyed bucket hashes of
 its key, and a lookup or sweeper lock request compares its own tag with
@@ -178,7 +187,11 @@ stage a scan read takes whenever the stage leaves it free.
 a walk delete that comes in the cycle of an aging delete.
 
 The sweeper's table operations share the table's fourth port behind the
-write-backs of the state stage. Its revalidating lookups pass a small
+write-backs of the state stage. An operation that the table does not take at
+once waits in a one-entry slice of the lookup core, and the sweeper's next
+operation waits behind it, so the sweeper's ready comes from a register
+rather than from the table's. The table sees each operation in the cycle in
+which it would see it without the slice. Its revalidating lookups pass a small
 arbiter in the lookup core, which runs each one's port search in a cycle
 the key stage leaves free and gives it an idle ACL slot, or every 64th slot
 while it waits. Its search result is kept in one register beside the ACL's
@@ -200,7 +213,12 @@ reading its buckets), attach (the key has an entry that holds the
 connection, given only to the walk) or full. A lock request enters the key
 stages in a cycle without a descriptor, so that its tag comes from the same
 hashes, and so reaches the tracker's key compare in a cycle that no lookup
-uses. The answer leaves the lookup core from a register. Frames of a key the
+uses. The lookup core takes a lock request whenever no lock is in its key
+stages, so the sweeper's ready comes from a register, and a request that
+meets a descriptor waits in a register for the next cycle without one. The
+answer leaves the lookup core from a register. A release that the tracker
+does not take at once waits in a register of the lookup core as well, and no
+lock request is taken while it waits. Frames of a key the
 sweeper holds join its entry's waiting list. At the release the first of
 them reads the buckets again through the lookup path's read queue, or, after
 a revalidation delete, all of them are dropped as revalidated. Aging skips a held, attached or
@@ -208,6 +226,33 @@ full key. The walk tries again after 8 cycles. An attached entry receives an
 order (retag or doom, with the revalidated decisions) and writes itself back
 as usual. The tracker must keep an entry that it answered as attached until
 that order has arrived, because the order names the entry.
+
+An ACL lookup is taken into request registers, which load in every cycle
+that ``req_ready`` is asserted, so the request reaches only flops at the
+unit's border and no RAM address. ``req_ready``, ``rsp_valid`` and ``rsp``
+leave from registers of their own. One lookup is accepted every 4 cycles, and
+its answer leaves G + 4 cycles after the accept for G groups of 256 rules,
+which is 8 cycles at full size and 5 at the layout size. The steps of a
+lookup are given in the following table, in cycles after the accept, for
+group k.
+
+=============================================================== ===========
+Step                                                            Cycle
+=============================================================== ===========
+Accept, request registers load                                  0
+Row store read by the tag                                       1
+Slice group k read                                              k + 1
+Cluster product of group k, row bank k read                     k + 2
+Final AND with rows and membership, first match, action read    k + 3
+Action select, response register load after the last group      k + 4
+Response at the port                                            G + 4
+=============================================================== ===========
+
+The row store is read in the cycle after the accept, and a new search
+result of the same tag must not land in that cycle. A search result lands 9
+cycles after its search enters, and a lookup of the tag may start 10 cycles
+after the search. The sweeper's ACL port selects the request to the ACL
+without the ACL's ready, which then drives only the handshake signals.
 
 The ACL's port search has eight boundary levels and a row pointer table, one
 set per field and generation. Levels 0 to 2 are flops and return the old
@@ -478,8 +523,6 @@ egress               lane_ready                     lane_beat
 host_mux             in_ready                       host_tready, in_valid
 lookup               op_req                         sweep_op_req
 lookup               op_valid                       sweep_op_valid
-lookup               sweep_lock_ready               in_valid
-lookup               sweep_op_ready                 op_ready
 lookup               sweep_op_rsp_valid             op_rsp, op_rsp_valid
 lookup_queues        insert_idle                    insert_push
 lookup_queues        insert_req                     insert_push_req
@@ -512,7 +555,7 @@ miss_tracker         reread_valid                   flushing, miss_cap, read_roo
 miss_tracker         unlock_ready                   flushing, miss_cap, read_room, unlock_entry
 miss_tracker         writeback_valid                busy_entry, busy_valid, cmd, flushing
 miss_tracker_match   collide, hit                   live, stage_key
-miss_tracker_match   hit_entry, spill_room          live
+miss_tracker_match   spill_room                     live
 parser               desc_valid                     rst_n
 pkt_buf              lane_done_index,               lane_ready
                      lane_done_valid
@@ -522,7 +565,7 @@ rx_gate              alloc_req                      rx_tvalid
 sweeper              acl_req                        generation
 sweeper              attach                         generation, members
 sweeper              lock_req, lock_valid           flushing
-sweeper_acl          acl_req                        acl_ready, path_req, path_valid, sweep_req
+sweeper_acl          acl_req                        path_req, path_valid, sweep_req
 sweeper_acl          acl_valid, path_ready,         acl_ready, path_valid
                      sweep_ready
 sweeper_acl          path_rsp, sweep_rsp            acl_rsp
@@ -549,38 +592,7 @@ miss_tracker_match  ``live`` to ``hit_entry``                478           390
 miss_tracker        ``hit_entry`` to ``match_check``         503           409
 lookup_state        ``match_check`` to ``resolve_take``      508           414
 lookup_read         ``resolve_take`` to registers            324           305
-=================== ======================================== ============= ===========
-
-The connection table decides its grants from registers and from each
-port's own request. An insert waits in the insert unit's request register,
-so no insert input reaches a ready, and the insert ready comes from
-registers alone. The lookup read unit raises ``lookup_valid`` without
-waiting for the table's readies. No chain therefore passes the table twice,
-and a path from the lookup core's ``flushing`` register through the lookup
-queues and the eviction sequencer ends at the table's request register.
-The heaviest chains through the connection table, its insert unit, the
-eviction sequencer, the lookup queues and the lookup read unit are given in
-the following table.
-
-================ ============================================================= =============
-Chain            Segments                                                      Estimate (ps)
-================ ============================================================= =============
-ACL answer       Sweeper ACL unit, lookup queues (``acl_rsp`` to ``result``),  1,777
-                 lookup state unit, to the lookup read unit
-Insert answer    Eviction sequencer (``table_rsp`` to ``out_rsp``), lookup     1,704
-                 queues (``insert_rsp`` to ``inserted``), lookup state unit,
-                 to the lookup read unit
-Write-back       Lookup core, connection table (``op_req`` to ``op_ready``),   1,649
-                 lookup core, to the sweeper
-Bucket read      Connection table (``lookup_req`` to ``lookup_ready``), back   1,609
-                 to the lookup read unit
-================ ============================================================= =============
-
-The ACL answer chain exceeds the period. Its largest parts lie in the ACL
-(580 ps to its ``rsp`` port) and the lookup state unit (490 ps), and in the
-units above it passes only the lookup queues' answer queue bypass (150 ps)
-and the pop of the lookup read unit's result queue (324 ps).
-
+=================== ======================================== ============= ====
 The budgets include the share of the border allowance. The layout document
 gives the budgets of every unit.
 
