@@ -11,6 +11,12 @@ routed top module, so that the whole can be compared with the RTL.
 
   cut_parts.py cut NETLIST TOP MAP OUT PART..
   cut_parts.py restore ROUTED NETLIST TOP MAP OUT
+  cut_parts.py kinds ELABORATED TOP PART..
+  cut_parts.py boxed ROUTED ELABORATED TOP MAP OUT PART..
+
+For a proof with the parts as black boxes, kinds lists the modules of the
+parts as the elaborated RTL names them, and boxed puts the instances back
+under those names without their modules, which the box list gives.
 """
 
 import json
@@ -186,8 +192,9 @@ def cut(netlist, top, map_path, out_path, parts):
 # Restore
 # ============================================================================
 
-def restore(routed, netlist, top, map_path, out_path):
-    cut_map = json.load(open(map_path))
+def restored_top(routed, top, cut_map, kind_of):
+    """The routed top module with the part instances put back, each of the
+    module that kind_of gives for its entry."""
     text = open(routed).read()
     found = modules(text)
     match = found[top]
@@ -233,15 +240,67 @@ def restore(routed, netlist, top, map_path, out_path):
         for pin, bits in entry["pins"].items():
             mapped = [cut_map["renames"].get(bit, bit) for bit in bits]
             pins.append("    .%s({ %s })" % (pin, ", ".join(mapped)))
-        lines.append("  %s %s (\n%s\n  );" % (entry["kind"], entry["name"], ",\n".join(pins)))
+        lines.append("  %s %s (\n%s\n  );" % (kind_of(entry), entry["name"], ",\n".join(pins)))
+    return "module %s(%s);\n%s\nendmodule\n" % (top, ", ".join(header), "\n".join(lines))
 
+
+def restore(routed, netlist, top, map_path, out_path):
+    cut_map = json.load(open(map_path))
+    module = restored_top(routed, top, cut_map, lambda entry: entry["kind"])
     parts_text = open(netlist).read()
     part_modules = modules(parts_text)
     kinds = sorted({entry["kind"] for entry in cut_map["parts"]})
     others = "".join(part_modules[kind].group(0) + "\n" for kind in kinds)
     with open(out_path, "w") as out:
-        out.write("module %s(%s);\n%s\nendmodule\n%s" % (top, ", ".join(header), "\n".join(lines), others))
+        out.write(module + others)
     print("cut_parts.py: %d parts restored in %s" % (len(cut_map["parts"]), top))
+
+
+# ============================================================================
+# Parts as black boxes
+# ============================================================================
+
+def instance_key(name):
+    return name.strip().lstrip("\\").strip()
+
+
+def part_kinds(elaborated, top, parts):
+    """Instance name and module of every part that the elaborated top holds.
+    A module with parameters is written there once for each set of values,
+    as the part's name with a suffix."""
+    found = modules(open(elaborated).read())
+    if top not in found:
+        sys.exit("cut_parts.py: no module %s in %s" % (top, elaborated))
+    kinds = [name for name in found if name != top]
+    boxes = {}
+    for kind, name, _, _, _ in instances(found[top].group(3), kinds):
+        if any(kind == part or kind.startswith(part + "__") for part in parts):
+            boxes[instance_key(name)] = kind
+    for part in parts:
+        if not any(kind == part or kind.startswith(part + "__") for kind in boxes.values()):
+            sys.exit("cut_parts.py: part %s is not instantiated in %s" % (part, top))
+    return boxes
+
+
+def kinds(elaborated, top, parts):
+    for kind in sorted(set(part_kinds(elaborated, top, parts).values())):
+        print(kind)
+
+
+def boxed(routed, elaborated, top, map_path, out_path, parts):
+    cut_map = json.load(open(map_path))
+    boxes = part_kinds(elaborated, top, parts)
+
+    def kind_of(entry):
+        key = instance_key(entry["name"])
+        if key not in boxes:
+            sys.exit("cut_parts.py: no instance %s in the elaborated %s" % (key, top))
+        return boxes[key]
+
+    module = restored_top(routed, top, cut_map, kind_of)
+    with open(out_path, "w") as out:
+        out.write(module)
+    print("cut_parts.py: %d parts restored as black boxes in %s" % (len(cut_map["parts"]), top))
 
 
 def main():
@@ -249,6 +308,10 @@ def main():
         cut(sys.argv[2], sys.argv[3], sys.argv[4], sys.argv[5], sys.argv[6:])
     elif len(sys.argv) == 7 and sys.argv[1] == "restore":
         restore(*sys.argv[2:7])
+    elif len(sys.argv) >= 5 and sys.argv[1] == "kinds":
+        kinds(sys.argv[2], sys.argv[3], sys.argv[4:])
+    elif len(sys.argv) >= 8 and sys.argv[1] == "boxed":
+        boxed(*sys.argv[2:7], sys.argv[7:])
     else:
         sys.exit(__doc__)
 

@@ -110,3 +110,69 @@ foreach corner $::env(CORNERS) {
 }
 close $paths
 puts "Failing paths written to $paths_file"
+
+# ============================================================================
+# Port paths by corner
+# ============================================================================
+
+# Worst setup slack of every port bus, apart for the paths between the port
+# and the unit's own registers or macros and for the paths that cross the
+# unit from port to port. The budget estimate is calibrated from these.
+proc port_bus {name} {
+  regsub {\[[0-9]+\]$} $name {} bus
+  return $bus
+}
+
+proc worst_path {corner args} {
+  set found [find_timing_paths -path_delay max -corner $corner -group_path_count 1 {*}$args]
+  if {[llength $found] == 0} {
+    return {}
+  }
+  set path_end [lindex $found 0]
+  return [list [get_property $path_end slack] \
+            [port_bus [get_full_name [get_property $path_end startpoint]]] \
+            [port_bus [get_full_name [get_property $path_end endpoint]]]]
+}
+
+set macro_cells [get_cells -quiet -filter "ref_name=~fake*"]
+set macro_clocks {}
+set macro_inputs {}
+foreach pin [get_pins -quiet -of_objects $macro_cells -filter "direction==input"] {
+  if {[get_property $pin lib_pin_name] in {clk rclk wclk}} {
+    lappend macro_clocks $pin
+  } else {
+    lappend macro_inputs $pin
+  }
+}
+set own_starts [concat [all_registers -clock_pins] $macro_clocks]
+set own_ends   [concat [all_registers -data_pins] $macro_inputs]
+set port_inputs [delete_from_list [all_inputs] [get_ports clk]]
+
+set buses [dict create]
+foreach port [concat $port_inputs [all_outputs]] {
+  dict lappend buses [port_bus [get_full_name $port]] $port
+}
+
+set ports_file [file join $::env(REPORTS_DIR) unit_ports.txt]
+set port_lines [open $ports_file w]
+foreach corner $::env(CORNERS) {
+  dict for {bus bits} $buses {
+    set direction [get_property [lindex $bits 0] direction]
+    if {$direction eq "input"} {
+      set own   [worst_path $corner -from $bits -to $own_ends]
+      set cross [worst_path $corner -from $bits -to [all_outputs]]
+    } else {
+      set own   [worst_path $corner -from $own_starts -to $bits]
+      set cross [worst_path $corner -from $port_inputs -to $bits]
+    }
+    foreach {kind found} [list own $own cross $cross] {
+      if {$found ne {}} {
+        lassign $found slack start end
+        puts $port_lines [format "%s %s %s %s %.1f %s %s" [string tolower $corner] $bus \
+                            $direction $kind $slack $start $end]
+      }
+    }
+  }
+}
+close $port_lines
+puts "Port paths written to $ports_file"

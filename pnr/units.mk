@@ -108,3 +108,8 @@ PNR_PARTS_top := \
   vfw_host_mux \
   vfw_counters \
   vfw_csr
+
+# The top level's proof takes every part as a black box compared at its
+# pins, since each part has a proof of its own. The other units with parts
+# are proved with their parts put back.
+PNR_BOXED := top
