@@ -31,6 +31,32 @@ pnr_synth_out = $(PNR_BUILD)/$(1)/eq/in/$(if $(PNR_PARTS_$(1)),parts.v,synth.v)
 # One unit
 # ============================================================================
 
+# $(call pnr_ref_whole,UNIT): the reference of the unit's whole RTL, macros
+# as boxes
+define pnr_ref_whole
+$(GATESYN) ref --top vfw_$(1) -D VFW_LAYOUT $(call pnr_params,$(1)) \
+  $(foreach f,$(PNR_EQ_LIBS),--lib $(f)) $(SYNTH_BOXES) \
+  -o $(PNR_BUILD)/$(1)/eq/in/ref.v --findings $(PNR_BUILD)/$(1)/eq/ref.findings \
+  -f $(MACRO_F) -f $(RTL_F) > $(PNR_BUILD)/$(1)/ref.log 2>&1
+endef
+
+# $(call pnr_ref_boxed,UNIT): the reference of the unit's own logic, with
+# every part a black box compared at its pins. gatesyn refuses a black box
+# that takes type parameters (SV-037), so the RTL is elaborated first with
+# the hierarchy kept, which writes each part once for every set of its
+# parameters and with none left, and the reference is read from that.
+define pnr_ref_boxed
+$(GATESYN) elab --top vfw_$(1) -D VFW_LAYOUT $(call pnr_params,$(1)) $(SYNTH_BOXES) \
+  --keep-hier --no-params -o $(PNR_BUILD)/$(1)/eq/elab.sv -f $(MACRO_F) -f $(RTL_F) \
+  > $(PNR_BUILD)/$(1)/elab.log 2>&1
+python3 pnr/cut_parts.py kinds $(PNR_BUILD)/$(1)/eq/elab.sv vfw_$(1) $(PNR_PARTS_$(1)) \
+  > $(PNR_BUILD)/$(1)/eq/boxes.txt
+$(GATESYN) ref --top vfw_$(1) $(foreach f,$(PNR_EQ_LIBS),--lib $(f)) \
+  $$(sed 's/^/--blackbox /' $(PNR_BUILD)/$(1)/eq/boxes.txt) \
+  -o $(PNR_BUILD)/$(1)/eq/in/ref.v --findings $(PNR_BUILD)/$(1)/eq/ref.findings \
+  $(PNR_BUILD)/$(1)/eq/elab.sv > $(PNR_BUILD)/$(1)/ref.log 2>&1
+endef
+
 # $(call pnr_unit,UNIT): synthesis, layout, equivalence and the figures. The
 # equivalence checker runs in the unit's eq folder, with its inputs in eq/in.
 define pnr_unit
@@ -39,20 +65,18 @@ mkdir -p $(PNR_BUILD)/$(1)/eq/in
 date +%s > $(PNR_BUILD)/$(1)/start.txt
 git log -1 --format=%h -- rtl dv/macros > $(PNR_BUILD)/$(1)/rtl_commit.txt
 git diff --quiet HEAD -- rtl dv/macros || echo modified >> $(PNR_BUILD)/$(1)/rtl_commit.txt
+cp syn/vfw_budgets.sdc $(PNR_BUILD)/$(1)/budgets.sdc
 VFW_SDC_UNIT=$(1) VFW_SDC_DIR=$(abspath syn) $(GATESYN) --top vfw_$(1) -D VFW_LAYOUT \
   $(call pnr_params,$(1)) $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc --sdc-dir syn \
   --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
   --dont-use 'SDF*' --dont-use 'ICG*' --threads $(PNR_CORES) \
-  --stages $(PNR_BUILD)/$(1)/eq/in/stages $(call pnr_keep,$(1)) \
+  $(if $(filter $(1),$(PNR_BOXED)),,--stages $(PNR_BUILD)/$(1)/eq/in/stages) $(call pnr_keep,$(1)) \
   -o $(call pnr_synth_out,$(1)) -f $(MACRO_F) -f $(RTL_F) \
   > $(PNR_BUILD)/$(1)/synth.log 2>&1
 $(if $(PNR_PARTS_$(1)),python3 pnr/cut_parts.py cut $(PNR_BUILD)/$(1)/eq/in/parts.v vfw_$(1) \
   $(PNR_BUILD)/$(1)/parts.json $(PNR_BUILD)/$(1)/eq/in/synth.v $(PNR_PARTS_$(1)) \
   > $(PNR_BUILD)/$(1)/cut.log 2>&1)
-$(GATESYN) ref --top vfw_$(1) -D VFW_LAYOUT $(call pnr_params,$(1)) \
-  $(foreach f,$(PNR_EQ_LIBS),--lib $(f)) $(SYNTH_BOXES) \
-  -o $(PNR_BUILD)/$(1)/eq/in/ref.v --findings $(PNR_BUILD)/$(1)/eq/ref.findings \
-  -f $(MACRO_F) -f $(RTL_F) > $(PNR_BUILD)/$(1)/ref.log 2>&1
+$(if $(filter $(1),$(PNR_BOXED)),$(call pnr_ref_boxed,$(1)),$(call pnr_ref_whole,$(1)))
 date +%s > $(PNR_BUILD)/$(1)/synth_end.txt
 -env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) UNIT=$(1) \
@@ -62,10 +86,12 @@ date +%s > $(PNR_BUILD)/$(1)/synth_end.txt
   PRE_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl) finish \
   > $(PNR_BUILD)/$(1)/flow.log 2>&1; echo $$? > $(PNR_BUILD)/$(1)/flow_rc.txt
 date +%s > $(PNR_BUILD)/$(1)/flow_end.txt
-$(if $(PNR_PARTS_$(1)),-python3 pnr/cut_parts.py restore $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base/6_final.v \
+$(if $(filter $(1),$(PNR_BOXED)),-python3 pnr/cut_parts.py boxed $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base/6_final.v \
+  $(PNR_BUILD)/$(1)/eq/elab.sv vfw_$(1) $(PNR_BUILD)/$(1)/parts.json $(PNR_BUILD)/$(1)/eq/in/routed.v $(PNR_PARTS_$(1)) \
+  >> $(PNR_BUILD)/$(1)/cut.log 2>&1,$(if $(PNR_PARTS_$(1)),-python3 pnr/cut_parts.py restore $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base/6_final.v \
   $(PNR_BUILD)/$(1)/eq/in/parts.v vfw_$(1) $(PNR_BUILD)/$(1)/parts.json $(PNR_BUILD)/$(1)/eq/in/routed.v \
-  >> $(PNR_BUILD)/$(1)/cut.log 2>&1,-cp $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base/6_final.v $(PNR_BUILD)/$(1)/eq/in/routed.v)
-python3 tools/pnr_job.py --top vfw_$(1) --libs "$(PNR_EQ_LIBS)" \
+  >> $(PNR_BUILD)/$(1)/cut.log 2>&1,-cp $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base/6_final.v $(PNR_BUILD)/$(1)/eq/in/routed.v))
+python3 tools/pnr_job.py --top vfw_$(1) --libs "$(PNR_EQ_LIBS)" $(if $(filter $(1),$(PNR_BOXED)),--no-hints) \
   --threads $(PNR_CORES) -o $(PNR_BUILD)/$(1)/eq/job.yaml
 -cd $(abspath $(PNR_BUILD)/$(1)/eq) && $(EQCHECK) --config job.yaml \
   > ../eq.log 2>&1; echo $$? > ../eq_rc.txt

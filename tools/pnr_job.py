@@ -20,6 +20,7 @@ def main():
     parser.add_argument("--libs", required=True)
     parser.add_argument("--threads", default="3")
     parser.add_argument("--wall", default="3600")
+    parser.add_argument("--no-hints", action="store_true")
     parser.add_argument("-o", dest="output", required=True)
     args = parser.parse_args()
 
@@ -27,7 +28,8 @@ def main():
     golden = ["in/ref.v"]
     candidate = ["in/routed.v"]
 
-    # Macros are compared at their pins, by the box list of the reference
+    # Macros, and the parts of a proof with boxes, are compared at their
+    # pins, by the box list of the reference
     if os.path.exists(os.path.join(folder, "in/ref.v.boxes")):
         golden.append("in/ref.v.boxes")
         candidate.append("in/ref.v.boxes")
@@ -44,11 +46,15 @@ def main():
         "golden_x: free",
         "coarse_cells: true",
         "clock: ['clk']",
-        "hints: ['in/stages']",
         "threads: %s" % args.threads,
         "budget_wall_s: %s" % args.wall,
         "report_json: report.json",
     ]
+
+    # A proof with the parts as black boxes compares the unit's own logic
+    # alone, which the stages of the whole synthesis do not describe
+    if not args.no_hints:
+        lines.append("hints: ['in/stages']")
     with open(args.output, "w") as job:
         job.write("\n".join(lines) + "\n")
 
