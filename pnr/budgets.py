@@ -12,7 +12,8 @@ laid-out unit whose logic it passes: the source unit, every unit that it
 crosses without a register (the logic of a unit between its parts among
 them) and the sink unit. Each segment, and each path between a port and its
 unit's own registers, weighs its delay estimate from pnr/crossings.py plus
-BORDER_PS for every border that it meets. A port is placed on the period in
+an allowance for the wire and buffers that the estimate leaves out, which
+grows with the side of the unit's die. A port is placed on the period in
 proportion to the heaviest chains before and after it, and its delays follow
 from that place, so that the segments of any one path share at most one
 period and a border's two sides together take at most one period."""
@@ -27,12 +28,46 @@ from cut_parts import port_name  # noqa: E402
 PERIOD = 1739
 HALF = 870
 
-# Wire and port buffers of one unit border, half on each side of it
-BORDER_PS = 100
+# Wire and buffers that the estimate leaves out, from the routed units'
+# port paths (pnr/calibrate.py). A register side has one border, from the
+# register to its pin or back, and a segment two, from pin to pin. Both
+# grow with the die side, since pins lie along the edge of the die.
+REGISTER_PS = 100
+REGISTER_PS_PER_UM = 1.0
+SEGMENT_PS = 100
+SEGMENT_PS_PER_UM = 1.0
 
 # Weight of the far side of a port that faces no known unit (an engine port
 # or a neighbour that the crossings do not reach), a register and a few gates
-UNKNOWN_SIDE_PS = 300
+UNKNOWN_SIDE_PS = 350
+
+# Die sides as the layout config sizes them (pnr/floorplan.py)
+CONFIG = __file__.rsplit("/", 1)[0] + "/config.mk"
+
+
+def layout_settings(path=CONFIG):
+    settings = {}
+    for line in open(path):
+        match = re.match(r"\s*(PNR_\w+)\s*:=\s*(\S+)\s*$", line)
+        if match:
+            settings[match.group(1)] = match.group(2)
+    return settings
+
+
+def die_side(unit, area, bits, settings):
+    """Core side in um of a unit with the given cell and macro area (um2)
+    and port bits, as pnr/floorplan.py works it out."""
+    utilization = float(settings.get("PNR_UTILIZATION_" + unit, settings["PNR_UTILIZATION_DEFAULT"])) / 100
+    return max(math.sqrt(area / utilization), bits / (4.0 * float(settings["PNR_PINS_PER_UM"])),
+               float(settings["PNR_MIN_SIDE_UM"]))
+
+
+def register_allowance(side):
+    return REGISTER_PS + REGISTER_PS_PER_UM * side
+
+
+def segment_allowance(side):
+    return SEGMENT_PS + SEGMENT_PS_PER_UM * side
 
 
 def unit_of(kind):
@@ -52,8 +87,10 @@ class Ports:
         self.direction = {}
         self.edges = {}
         self.segments = []
-        self.weight = {}
+        self.estimate = {}
+        self.unit = {}
         self.own = {}
+        self.side = {}
 
     def node(self, unit, port, direction):
         key = (unit, port)
@@ -67,13 +104,19 @@ class Ports:
         self.edges[source].append((sink, kind))
         if kind == "segment":
             self.segments.append((unit, source, sink))
-            weight = delay + BORDER_PS
-            self.weight[(source, sink)] = max(self.weight.get((source, sink), 0), weight)
+            self.estimate[(source, sink)] = max(self.estimate.get((source, sink), 0), delay)
+            self.unit[(source, sink)] = unit
 
     def own_side(self, node, delay):
         """Delay between a port and its own unit's registers, the longest of
         the estimates that name it."""
         self.own[node] = max(self.own.get(node, 0), delay)
+
+    def segment_weight(self, source, sink):
+        return self.estimate[(source, sink)] + segment_allowance(self.side.get(self.unit[(source, sink)], 0))
+
+    def own_weight(self, node):
+        return self.own.get(node, 0) + register_allowance(self.side.get(node[0], 0))
 
 
 def read_graph(path):
@@ -83,8 +126,11 @@ def read_graph(path):
     cuts = {}
     shares = {}
     estimate = {}
+    sizes = {}
     for words in lines:
-        if words[0] == "delay":
+        if words[0] == "size":
+            sizes[unit_of(words[1])] = (float(words[2]), int(words[3]))
+        elif words[0] == "delay":
             estimate[(unit_of(words[1]), words[2], words[3])] = int(words[4])
         elif words[0] == "instance":
             kinds[(unit_of(words[1]), words[2])] = unit_of(words[3])
@@ -93,6 +139,9 @@ def read_graph(path):
         elif words[0] == "shared":
             shares.setdefault(unit_of(words[1]), {})[words[2]] = words[3:]
     graph = Ports()
+    settings = layout_settings()
+    for unit, (area, bits) in sizes.items():
+        graph.side[unit] = die_side(unit, area, bits, settings)
 
     def pin(parent, name, direction):
         """A part's pin as the port of its unit, or a port of the parent."""
@@ -219,11 +268,11 @@ def chains(graph):
 
     def side(node, direction, linked):
         if graph.direction[node] == direction:
-            return graph.own.get(node, 0) + BORDER_PS // 2
-        return 0 if linked else UNKNOWN_SIDE_PS + BORDER_PS // 2
+            return graph.own_weight(node)
+        return 0 if linked else UNKNOWN_SIDE_PS
 
     def step(source, sink, kind):
-        return graph.weight[(source, sink)] if kind == "segment" else 0
+        return graph.segment_weight(source, sink) if kind == "segment" else 0
 
     ahead = {}
     on_chain = set()

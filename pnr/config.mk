@@ -3,7 +3,8 @@
 # ============================================================================
 
 # The caller gives UNIT (the module name without vfw_), PNR_NETLIST (the
-# unit's synthesized netlist at the layout size) and WORK_HOME.
+# unit's synthesized netlist at the layout size), WORK_HOME and optionally
+# PNR_SDC_DIR.
 PNR_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
 export PLATFORM        = asap7
@@ -12,11 +13,15 @@ export DESIGN_NICKNAME = $(UNIT)
 
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES       = $(PNR_NETLIST)
-export SDC_FILE            = $(abspath $(PNR_DIR)/../syn/vfw.sdc)
+
+# The constraints and budgets, or the copy that the caller names
+PNR_SDC_DIR ?= $(abspath $(PNR_DIR)/../syn)
+
+export SDC_FILE            = $(PNR_SDC_DIR)/vfw.sdc
 
 # Port delays of a unit count from its neighbours' registers (syn/vfw.sdc)
 export VFW_SDC_UNIT = $(UNIT)
-export VFW_SDC_DIR  = $(abspath $(PNR_DIR)/../syn)
+export VFW_SDC_DIR  = $(PNR_SDC_DIR)
 
 # ============================================================================
 # Corners

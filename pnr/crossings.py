@@ -9,7 +9,8 @@ holds parts it lists the nets between its ports and its parts' pins, as
 "border" where its own logic lies on them and as "wire" where none does,
 and the ports that the layout's cut of the parts gives it. It also gives
 an estimate of the delay of each such path, and of the paths between each
-port and the module's own registers.
+port and the module's own registers, and the size of each module's own
+logic (cell area and port bits, with those that the cut adds).
 
   crossings.py NETLIST TOP LIBERTY..
 
@@ -97,9 +98,15 @@ def read_liberty(paths):
                 match = re.match(r"\s*cell\s*\(\s*\"?([^\")\s]+)\"?\s*\)", line)
                 if match:
                     name = match.group(1)
-                    cells[name] = {"pins": {}, "state": name.startswith("fake"), "delay": {}, "setup": 0.0}
+                    pin = None
+                    cells[name] = {"pins": {}, "state": name.startswith("fake"), "delay": {}, "setup": 0.0,
+                                   "area": 0.0}
                     continue
                 if name is None:
+                    continue
+                match = re.match(r"\s*area\s*:\s*([0-9.eE+-]+)", line)
+                if match and pin is None:
+                    cells[name]["area"] = float(match.group(1))
                     continue
                 match = re.match(r"\s*(pin|bus)\s*\(\s*\"?([^\")\s]+)\"?\s*\)", line)
                 if match:
@@ -357,6 +364,35 @@ def cut_ports(body, parts):
     return ports, shared
 
 
+def module_size(body, cells, parts):
+    """Cell and macro area of a module's own logic in um2, parts left out,
+    and its port bits."""
+    widths, _ = port_widths(body)
+    area = sum(cells[kind]["area"] for kind, _, _ in cell_pins(body) if kind not in parts and kind in cells)
+    return area, sum(width for port, width in widths.items() if port != "clk")
+
+
+def cut_port_bits(body, parts):
+    """Port bits that the cut of its parts adds to a module, one for each
+    net between a part and the module's own logic."""
+    widths, _ = port_widths(body)
+    boxes = instances(body, list(parts))
+    rest = body
+    for kind, name, start, end, _ in reversed(boxes):
+        rest = rest[:start] + rest[end:]
+    own = set()
+    for match in re.finditer(r"\.\w+\((.*?)\)(?=,\s*\n|\s*\n)", rest, re.S):
+        own.update(expand(match.group(1)))
+    nets = set()
+    for kind, name, _, _, pins in boxes:
+        for pin, expression in pins.items():
+            for bit in expand(expression):
+                if bit.startswith("1'b") or bit.split("[")[0].strip() in widths or bit not in own:
+                    continue
+                nets.add(bit)
+    return len(nets)
+
+
 def main():
     if len(sys.argv) < 4:
         sys.exit(__doc__)
@@ -391,12 +427,16 @@ def main():
             for source, time in sorted(times.items()):
                 if not (sink == REGISTERS and source == REGISTERS) and source != "clk":
                     print("delay %s %s %s %d" % (name, sink, source, round(time)))
+        cut_bits = 0
         if holds:
             ports, shared = cut_ports(found[name].group(3), holds)
             for port, pins in sorted(ports.items()):
                 print("cut %s %s %s" % (name, port, " ".join(sorted(pins))))
             for port, pins in sorted(shared.items()):
                 print("shared %s %s %s" % (name, port, " ".join(sorted(pins))))
+            cut_bits = cut_port_bits(found[name].group(3), holds)
+        area, bits = module_size(found[name].group(3), cells, holds)
+        print("size %s %.1f %d" % (name, area, bits + cut_bits))
 
 
 if __name__ == "__main__":
