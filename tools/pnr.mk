@@ -59,15 +59,19 @@ endef
 
 # $(call pnr_unit,UNIT): synthesis, layout, equivalence and the figures. The
 # equivalence checker runs in the unit's eq folder, with its inputs in eq/in.
+# Each run takes a copy of the constraints and budgets at its start, so
+# that a later make pnr-crossings does not change a run under way.
 define pnr_unit
 rm -rf $(PNR_BUILD)/$(1)
 mkdir -p $(PNR_BUILD)/$(1)/eq/in
 date +%s > $(PNR_BUILD)/$(1)/start.txt
 git log -1 --format=%h -- rtl dv/macros > $(PNR_BUILD)/$(1)/rtl_commit.txt
 git diff --quiet HEAD -- rtl dv/macros || echo modified >> $(PNR_BUILD)/$(1)/rtl_commit.txt
-cp syn/vfw_budgets.sdc $(PNR_BUILD)/$(1)/budgets.sdc
-VFW_SDC_UNIT=$(1) VFW_SDC_DIR=$(abspath syn) $(GATESYN) --top vfw_$(1) -D VFW_LAYOUT \
-  $(call pnr_params,$(1)) $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc syn/vfw.sdc --sdc-dir syn \
+mkdir -p $(PNR_BUILD)/$(1)/sdc
+cp syn/vfw.sdc syn/vfw_budgets.sdc $(PNR_BUILD)/$(1)/sdc
+VFW_SDC_UNIT=$(1) VFW_SDC_DIR=$(abspath $(PNR_BUILD)/$(1)/sdc) $(GATESYN) --top vfw_$(1) -D VFW_LAYOUT \
+  $(call pnr_params,$(1)) $(SYNTH_LIB_ARGS) $(SYNTH_BOXES) --sdc $(PNR_BUILD)/$(1)/sdc/vfw.sdc \
+  --sdc-dir $(PNR_BUILD)/$(1)/sdc \
   --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
   --dont-use 'SDF*' --dont-use 'ICG*' --threads $(PNR_CORES) \
   $(if $(filter $(1),$(PNR_BOXED)),,--stages $(PNR_BUILD)/$(1)/eq/in/stages) $(call pnr_keep,$(1)) \
@@ -79,7 +83,7 @@ $(if $(PNR_PARTS_$(1)),python3 pnr/cut_parts.py cut $(PNR_BUILD)/$(1)/eq/in/part
 $(if $(filter $(1),$(PNR_BOXED)),$(call pnr_ref_boxed,$(1)),$(call pnr_ref_whole,$(1)))
 date +%s > $(PNR_BUILD)/$(1)/synth_end.txt
 -env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(PNR_CONFIG) UNIT=$(1) \
+  DESIGN_CONFIG=$(PNR_CONFIG) UNIT=$(1) PNR_SDC_DIR=$(abspath $(PNR_BUILD)/$(1)/sdc) \
   PNR_NETLIST=$(abspath $(PNR_BUILD)/$(1)/eq/in/synth.v) \
   WORK_HOME=$(abspath $(PNR_BUILD)/$(1)/flow) \
   OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) \
