@@ -5,7 +5,7 @@
 """Writes the port delays of every laid-out unit whose ports differ from the
 even split, from the crossings that pnr/crossings.py found.
 
-  budgets.py CROSSINGS OUT
+  budgets.py CROSSINGS OUT [CHAINS]
 
 Every path from a register to a register is cut into segments, one for each
 laid-out unit whose logic it passes: the source unit, every unit that it
@@ -16,7 +16,8 @@ an allowance for the wire and buffers that the estimate leaves out, which
 grows with the side of the unit's die. A port is placed on the period in
 proportion to the heaviest chains before and after it, and its delays follow
 from that place, so that the segments of any one path share at most one
-period and a border's two sides together take at most one period."""
+period and a border's two sides together take at most one period. CHAINS
+gets every chain heavier than the period, with its segments."""
 
 import math
 import re
@@ -258,6 +259,18 @@ def port_order(graph, script):
     return incoming, order
 
 
+def side_weight(graph, node, direction, linked):
+    """Weight of a chain's end at a port: its own registers, or the far side
+    of a port that nothing reaches."""
+    if graph.direction[node] == direction:
+        return graph.own_weight(node)
+    return 0 if linked else UNKNOWN_SIDE_PS
+
+
+def step_weight(graph, source, sink, kind):
+    return graph.segment_weight(source, sink) if kind == "segment" else 0
+
+
 def chains(graph):
     """Heaviest chains before (ahead) and after (behind) each port, in ps of
     estimated delay. A chain starts and ends at a register side: an output's
@@ -265,30 +278,82 @@ def chains(graph):
     the far side of a port that nothing reaches, UNKNOWN_SIDE_PS. Also
     gives the ports from or to which a chain passes a segment."""
     incoming, order = port_order(graph, "budgets.py")
-
-    def side(node, direction, linked):
-        if graph.direction[node] == direction:
-            return graph.own_weight(node)
-        return 0 if linked else UNKNOWN_SIDE_PS
-
-    def step(source, sink, kind):
-        return graph.segment_weight(source, sink) if kind == "segment" else 0
-
     ahead = {}
     on_chain = set()
     for node in order:
-        ahead[node] = max([side(node, "output", incoming[node])]
-                          + [ahead[s] + step(s, node, kind) for s, kind in incoming[node]])
+        ahead[node] = max([side_weight(graph, node, "output", incoming[node])]
+                          + [ahead[s] + step_weight(graph, s, node, kind) for s, kind in incoming[node]])
         if any(kind == "segment" or s in on_chain for s, kind in incoming[node]):
             on_chain.add(node)
     behind = {}
     after_chain = set()
     for node in reversed(order):
-        behind[node] = max([side(node, "input", graph.edges[node])]
-                           + [behind[s] + step(node, s, kind) for s, kind in graph.edges[node]])
+        behind[node] = max([side_weight(graph, node, "input", graph.edges[node])]
+                           + [behind[s] + step_weight(graph, node, s, kind) for s, kind in graph.edges[node]])
         if any(kind == "segment" or s in after_chain for s, kind in graph.edges[node]):
             after_chain.add(node)
     return ahead, behind, on_chain | after_chain
+
+
+def heaviest_chain(graph, incoming, ahead, behind, source, sink):
+    """The segments of the heaviest chain through one segment, in order,
+    with the port that the chain starts at and the port that it ends at."""
+    before = []
+    current = source
+    while True:
+        best = side_weight(graph, current, "output", incoming[current])
+        choice = None
+        for node, kind in incoming[current]:
+            value = ahead[node] + step_weight(graph, node, current, kind)
+            if value > best:
+                best, choice = value, (node, kind)
+        if choice is None:
+            break
+        if choice[1] == "segment":
+            before.insert(0, (choice[0], current))
+        current = choice[0]
+    start = current
+    after = []
+    current = sink
+    while True:
+        best = side_weight(graph, current, "input", graph.edges[current])
+        choice = None
+        for node, kind in graph.edges[current]:
+            value = behind[node] + step_weight(graph, current, node, kind)
+            if value > best:
+                best, choice = value, (node, kind)
+        if choice is None:
+            break
+        if choice[1] == "segment":
+            after.append((current, choice[0]))
+        current = choice[0]
+    return start, before + [(source, sink)] + after, current
+
+
+def write_chains(graph, ahead, behind, path):
+    """Every distinct chain heavier than the period, with its sides and
+    segments, heaviest first."""
+    incoming, _ = port_order(graph, "budgets.py")
+    found = {}
+    for unit, source, sink in set(graph.segments):
+        total = ahead[source] + step_weight(graph, source, sink, "segment") + behind[sink]
+        if total <= PERIOD:
+            continue
+        start, segments, end = heaviest_chain(graph, incoming, ahead, behind, source, sink)
+        found[tuple(segments)] = (total, start, end)
+    with open(path, "w") as out:
+        for segments, (total, start, end) in sorted(found.items(), key=lambda item: -item[1][0]):
+            out.write("chain %d ps, %d segments\n" % (total, len(segments)))
+            out.write("  %-20s registers to %-40s %5d\n" % (
+                start[0], start[1], side_weight(graph, start, "output", incoming[start])))
+            for source, sink in segments:
+                out.write("  %-20s %s to %s: %d + %d\n" % (
+                    graph.unit[(source, sink)], ".".join(source), ".".join(sink),
+                    graph.estimate[(source, sink)],
+                    step_weight(graph, source, sink, "segment") - graph.estimate[(source, sink)]))
+            out.write("  %-20s %-40s to registers %5d\n" % (
+                end[0], end[1], side_weight(graph, end, "input", graph.edges[end])))
+    return len(found)
 
 
 def delays(graph):
@@ -311,7 +376,7 @@ def delays(graph):
 
 
 def main():
-    if len(sys.argv) != 3:
+    if len(sys.argv) not in (3, 4):
         sys.exit(__doc__)
     graph = read_graph(sys.argv[1])
     result, ahead, behind = delays(graph)
@@ -335,6 +400,8 @@ def main():
         out.write("}\n")
     print("budgets.py: %d ports of %d units off the even split, %d segments, heaviest path %d ps"
           % (len(budgeted), len(units), len(set(graph.segments)), longest))
+    if len(sys.argv) == 4:
+        print("budgets.py: %d chains over the period" % write_chains(graph, ahead, behind, sys.argv[3]))
 
 
 if __name__ == "__main__":
