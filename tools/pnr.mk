@@ -125,7 +125,8 @@ pnr-crossings:
 	  > $(PNR_BUILD)/crossings/synth.log 2>&1
 	python3 pnr/crossings.py $(PNR_BUILD)/crossings/kept.v $(TOP) $(PNR_EQ_LIBS) \
 	  > $(PNR_BUILD)/crossings/crossings.txt
-	python3 pnr/budgets.py $(PNR_BUILD)/crossings/crossings.txt syn/vfw_budgets.sdc
+	python3 pnr/budgets.py $(PNR_BUILD)/crossings/crossings.txt syn/vfw_budgets.sdc \
+	  $(PNR_BUILD)/crossings/chains.txt
 	python3 pnr/budget_check.py $(PNR_BUILD)/crossings/crossings.txt syn/vfw_budgets.sdc \
 	  > $(PNR_BUILD)/crossings/budget_check.txt; status=$$?; tail -n 1 $(PNR_BUILD)/crossings/budget_check.txt; exit $$status
 
