@@ -28,18 +28,30 @@ proc vfw_engine_ports {io_min} {
 # ============================================================================
 
 # A unit laid out alone (VFW_SDC_UNIT names it) meets the registers of its
-# neighbours at its ports, so its port delays count from a virtual clock
-# that the layout aligns with the clock tree. Each border shares one period
-# between its two sides, evenly unless the unit's budget below says
-# otherwise. The reset is timed like the other inputs, since a unit takes
-# it from the engine's synchronizer.
+# neighbours at its ports. Each border shares one period between its two
+# sides, evenly unless the unit's budget below says otherwise. The reset is
+# timed like the other inputs, since a unit takes it from the engine's
+# synchronizer.
+#
+# Port delays count from the clock pin of one of the unit's own registers,
+# in the corner being timed. The port clock that the layout aligns with the
+# tree has one latency for all corners, so a check against it paired a
+# launch in one corner with a capture in the other. A unit without
+# registers keeps the port clock.
 proc vfw_unit_ports {clock_period io_min} {
   create_clock -name clk_ports -period $clock_period
   set unit_half 870
   set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 
-  set_input_delay  -max $unit_half -clock clk_ports $data_inputs
-  set_output_delay -max $unit_half -clock clk_ports [all_outputs]
+  set reference [lindex [all_registers -clock_pins] 0]
+  if {$reference ne ""} {
+    set port_clock [list -clock clk -reference_pin $reference]
+  } else {
+    set port_clock [list -clock clk_ports]
+  }
+
+  set_input_delay  -max $unit_half {*}$port_clock $data_inputs
+  set_output_delay -max $unit_half {*}$port_clock [all_outputs]
 
   # Ports on a path that crosses units without a register take the share
   # of the period that vfw_budgets.sdc gives them (make pnr-crossings). The
@@ -55,28 +67,15 @@ proc vfw_unit_ports {clock_period io_min} {
         continue
       }
       if {$direction eq "input"} {
-        set_input_delay -max $delay -clock clk_ports $bits
+        set_input_delay -max $delay {*}$port_clock $bits
       } else {
-        set_output_delay -max $delay -clock clk_ports $bits
+        set_output_delay -max $delay {*}$port_clock $bits
       }
     }
   }
 
-  # Hold at the ports counts from the clock pin of one of the unit's own
-  # registers, in the same corner. The port clock follows the tree with one
-  # latency for all corners, soonest from the fast corner and latest from
-  # the slow one, so its hold checks met a launch of one corner with a
-  # capture of the other. That cost the connection table about 190 ps at
-  # each of its 15,000 port endpoints, more than hold repair may buffer.
-  # A unit without registers keeps the port clock.
-  set reference [lindex [all_registers -clock_pins] 0]
-  if {$reference ne ""} {
-    set_input_delay  -min $io_min -clock clk -reference_pin $reference -add_delay $data_inputs
-    set_output_delay -min $io_min -clock clk -reference_pin $reference -add_delay [all_outputs]
-  } else {
-    set_input_delay  -min $io_min -clock clk_ports -add_delay $data_inputs
-    set_output_delay -min $io_min -clock clk_ports -add_delay [all_outputs]
-  }
+  set_input_delay  -min $io_min {*}$port_clock -add_delay $data_inputs
+  set_output_delay -min $io_min {*}$port_clock -add_delay [all_outputs]
 }
 
 if {[info exists ::env(VFW_SDC_UNIT)]} {
