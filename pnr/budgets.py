@@ -29,14 +29,15 @@ from cut_parts import port_name  # noqa: E402
 PERIOD = 1739
 HALF = 870
 
-# Wire and buffers that the estimate leaves out, from the routed units'
+# Wire and buffers that the estimate leaves out, fitted to the routed units'
 # port paths (pnr/calibrate.py). A register side has one border, from the
-# register to its pin or back, and a segment two, from pin to pin. Both
-# grow with the die side, since pins lie along the edge of the die.
-REGISTER_PS = 100
-REGISTER_PS_PER_UM = 1.0
+# register to its pin or back, and a segment two, from pin to pin. The time
+# left out showed no clear growth with the die side from 97 um to 311 um,
+# so the term in the side is small.
+REGISTER_PS = 120
+REGISTER_PS_PER_UM = 0.1
 SEGMENT_PS = 100
-SEGMENT_PS_PER_UM = 1.0
+SEGMENT_PS_PER_UM = 0.1
 
 # Weight of the far side of a port that faces no known unit (an engine port
 # or a neighbour that the crossings do not reach), a register and a few gates
