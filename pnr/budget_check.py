@@ -11,8 +11,10 @@ apply them, with 870 ps for a port that it does not list.
 
   budget_check.py CROSSINGS BUDGETS
 
-Prints the worst path through every segment and exits 1 if any path takes
-more than one period."""
+Prints the worst path through every segment, then by unit the segments,
+their largest delay estimate, their smallest budget and the largest sum
+over a path through one of them, and exits 1 if any path takes more than
+one period."""
 
 import re
 import sys
@@ -99,6 +101,14 @@ def main():
     print("%-20s %-72s %6s %7s %6s %6s" % ("Unit", "Segment", "Before", "Segment", "After", "Sum"))
     for row in rows:
         print("%-20s %-72s %6d %7d %6d %6d" % row)
+    print()
+    print("%-20s %8s %8s %8s %8s" % ("Unit", "Segments", "Estimate", "Smallest", "Worst"))
+    for unit in sorted({row[0] for row in rows}):
+        mine = [row for row in rows if row[0] == unit]
+        estimates = [graph.estimate[(source, sink)] for name, source, sink in set(graph.segments)
+                     if name == unit]
+        print("%-20s %8d %8d %8d %8d" % (unit, len(mine), max(estimates), min(row[3] for row in mine),
+                                         max(row[5] for row in mine)))
     print("budget_check.py: %d segments and %d wires, worst path %d ps of %d, %d over"
           % (len(rows), wires, max(row[5] for row in rows), PERIOD, len(over)))
     for row in over:
