@@ -411,28 +411,32 @@ without a register. The logic that a unit holds between its parts (the top
 level, the lookup core, the connection table and the miss tracker) is laid
 out as a unit of its own, so a path that passes it gains a segment there.
 
-The segments of one path share one clock period (1,739 ps), in proportion
-to their estimated delays. Each segment weighs its delay estimate plus 100
-ps for the wire and port buffers at its two borders. The side of a path in
-the unit of its start register weighs the delay from the registers to the
-port plus 50 ps, and the side in the unit of its end register the delay
-from the port to the registers plus 50 ps. If the heaviest chain from a
-register to a port weighs *a* and the heaviest chain from the port to a
-register weighs *b*, the port lies at a/(a + b) of the period. An input
-port takes that time as its input delay, and an output port takes the rest
-of the period as its output delay, both rounded up to the picosecond. A
-port on no chain of segments keeps the even split of 870 ps, and so does
-the port at the other end of its wire.
+The segments of one path share one clock period (1,739 ps), in proportion to
+their weights. Each segment weighs its delay estimate by cell delays plus an
+allowance for the wire and buffers between its two pins, 100 ps and 0.1 ps
+for each micrometre of the unit's core side. The side of a path in the unit
+of its start register weighs the delay from the registers to the port, and
+the side in the unit of its end register the delay from the port to the
+registers, each plus 120 ps and 0.1 ps for each micrometre of the core side
+for its one border. The allowances were fitted to the port paths of routed
+units (layout document, section 4). If the heaviest chain from a register to
+a port weighs *a* and the heaviest chain from the port to a register weighs
+*b*, the port lies at a/(a + b) of the period. An input port takes that time
+as its input delay, and an output port takes the rest of the period as its
+output delay, both rounded up to the picosecond. A port on no chain of
+segments keeps the even split of 870 ps, and so does the port at the other
+end of its wire.
 
-The place of a port never falls along a path. Across a border the
-receiver's place is at least the driver's, because the receiver's heaviest
-chain ahead is at least the driver's and its chain behind at most the
-driver's, and across a segment the place rises by the segment's share. The time given to a path is the source
-side (the period less the first output delay), each segment (the period
-less its input and output delays) and the sink side (the period less the
-last input delay). Along every path this sum is at most one period, so on
-every border the two sides together take at most one period. A chain whose
-estimate exceeds the period gives each of its parts less than its estimate.
+The place of a port never falls along a path. Across a border the receiver's
+place is at least the driver's, because the receiver's heaviest chain ahead
+is at least the driver's and its chain behind at most the driver's, and
+across a segment the place rises by the segment's share. The time given to a
+path is the source side (the period less the first output delay), each
+segment (the period less its input and output delays) and the sink side (the
+period less the last input delay). Along every path this sum is at most one
+period, so on every border the two sides together take at most one period. A
+chain whose weight exceeds the period gives each of its parts less than its
+weight, and can only be met by a register in the RTL.
 
 The delays are written by ``pnr/budgets.py`` into ``syn/vfw_budgets.sdc``
 from the paths that ``make pnr-crossings`` finds in the layout-size netlist,
