@@ -42,9 +42,11 @@ Most units are modules of the engine. Units that hold the logic between
 parts are laid out without those parts, which are units of their own. Each
 net between a part and the unit's own logic becomes a port of the unit,
 named after the part's pin, and nets that join parts alone are left out
-(``pnr/cut_parts.py``). For the equivalence proof the parts are put back,
-as synthesized, into the routed netlist, and the whole is compared with the
-RTL. The units with parts are given in the following table.
+(``pnr/cut_parts.py``). For the equivalence proof of the miss tracker, the
+connection table and the lookup core, the parts are put back, as
+synthesized, into the routed netlist, and the whole is compared with the
+RTL. The top level is proved with its parts as black boxes (section 2.1).
+The units with parts are given in the following table.
 
 ================ ================================================================
 Unit             Parts cut out
@@ -64,6 +66,34 @@ kept modules without optimization over their borders, so the logic between
 them is the logic that the RTL places there. The second parser and egress
 unit (port 1) are copies of port 0's and are not laid out again, and seven of
 the eight table banks are copies of the one laid out.
+
+2.1 Proof of the top level
+--------------------------
+
+The top level's proof compares its own logic alone. The routed netlist of
+the top level holds that logic, and each of its 20 unit instances is put
+back as a black box at its pins: the reset synchronizer, the two receive
+gates, parsers and egress units, the packet buffer, the flow control, the
+policy loader, the event unit, the rule counters, the lookup core, the
+ACL, the connection table, the eviction sequencer, the sweeper, the host
+multiplexer, the counters and the register block. The reference is the
+top level's RTL with the same instances as black boxes. The synthesis tool
+refuses a black box that takes type parameters, so the RTL is first
+elaborated with the hierarchy kept, which writes each unit once for every
+set of its parameters and with none left (the two parsers and the two
+egress units differ in their port number), and the reference is read from
+that text with those modules as boxes.
+
+The proof thus shows that every engine output and every input pin of
+every box is the same function, cycle by cycle, of the engine inputs and
+the output pins of the boxes in the routed netlist as in the RTL. It says
+nothing about the logic inside the boxes, which the proof of each unit's
+own layout covers (section 5), and it relies on the elaborated text
+reading as the RTL does. The units of port 1 and seven of the eight table
+banks are not laid out, so their boxes stand for netlists that no proof
+covers. The top level holds no register of its own, so the reset
+synchronizer, whose second register the earlier proof of the whole engine
+found no partner for, is proved alone as a unit.
 
 3. Macro pin access
 ===================
@@ -103,7 +133,7 @@ such violations, now route without a violation (section 5).
 
 A path between registers of different units is cut into segments, one in
 each laid-out unit that it passes, and each port on such a path is placed on
-the period by the estimated delay of the segments before and after it
+the period by the weights of the chains of segments before and after it
 (architecture document, section 6). Along every path the source side, the
 segments and the sink side then sum to at most one period (1,739 ps), and
 so do the two sides of every border. This holds for paths through the logic
@@ -113,6 +143,9 @@ pnr-crossings`` writes. The ports that a unit between parts gets from the
 cut of its parts are budgeted there like any other port. A port on no chain
 of segments takes the even split of 870 ps.
 
+4.1 Weights
+-----------
+
 The delay of each segment, and of the path between each port and its own
 unit's registers, is estimated by ``pnr/crossings.py`` on the layout-size
 netlist in which every unit is kept as a module. Each cell adds the delay of
@@ -120,19 +153,76 @@ its slowest arc in the slow-corner library tables, at an input slew of 20 ps
 and a load of 1 fF for each pin that it drives, counting at most eight pins,
 because the layout buffers a net of more fanout. A register side starts at
 the clock-to-output delay or ends with the setup time of the register or
-macro. Wires are not in the estimate, so each segment is given 100 ps more
-for the port buffers and the wire at its two borders, and each register
-side 50 ps more for its one border. A segment that is a bare wire through a
-unit thus weighs 100 ps, where one with deep logic can weigh 1 ns. The far
-side of a port that faces no laid-out unit, such as an engine port, weighs
-350 ps.
+macro.
 
-The same target then reads the delays back from ``syn/vfw_budgets.sdc`` and
-sums them along every path (``pnr/budget_check.py``, output in
-``build/pnr/crossings/budget_check.txt``). It fails if a path is given more
-than one period. On a copy of the budget file with the ACL's ``rsp`` output
-set 200 ps lower it exited 1 and named four wires over the period, as it
-should. Its figures on the RTL of commit 4d28b0c are given in the following
+Wires and the buffers that layout adds are not in the estimate, so each
+weight adds an allowance for them. A register side has one border to
+cross, from the register to its pin or back, and a segment has two, from
+pin to pin. The allowances are given in the following table, where *s* is
+the side of the unit's core in micrometres as ``pnr/floorplan.py`` sizes
+it (the larger of the side that the cell and macro area needs at the unit's
+utilization and the side that its port bits need at 20 pins per
+micrometre).
+
+============= ============== ============== ==============
+Weight        Allowance (ps) At 100 um (ps) At 300 um (ps)
+============= ============== ============== ==============
+Register side 120 + 0.1 *s*  130            150
+Segment       100 + 0.1 *s*  110            130
+============= ============== ============== ==============
+
+The far side of a port that faces no laid-out unit, such as an engine port,
+weighs 350 ps.
+
+4.2 Calibration
+---------------
+
+The allowances are fitted to routed units by ``pnr/calibrate.py``. For
+every port bus, ``pnr/unit_report.tcl`` writes the worst WC setup slack of
+the paths between the port and the unit's own registers and macros, and of
+the paths across the unit. The time that a path took is the time that its
+budgets gave it less its slack, and the time left out by the estimate is
+that time less the estimate. Layout repair stops once a path meets its budget, so only
+paths within 100 ps of failing are counted. The units of the following
+table were laid out under the earlier budgets and timed again, on their
+routed layouts, with the port delays of section 4.4. Side is that of the
+routed core. The figures are the count of port buses or paths taken, and
+the median, the 90th percentile and the largest time left out, in
+picoseconds.
+
+================= ========= ========== === === === ============ === === ===
+Unit              Side (um) Registers  p50 p90 Max Across units p50 p90 Max
+================= ========= ========== === === === ============ === === ===
+lookup_queues     97        6          21  48  48  4            79  90  90
+lookup_state      121       20         18  88  137 4            84  110 110
+conn_table_insert 137       10         60  108 108 0            -   -   -
+conn_table        307       1          50  50  50  8            36  84  84
+pkt_buf           311       0          -   -   -   0            -   -   -
+================= ========= ========== === === === ============ === === ===
+
+The time left out did not grow with the side between 97 um and 311 um. The
+packet buffer had no path within 100 ps of failing (worst WC slack 113 ps).
+The allowances cover the 90th percentile of every unit and every path
+counted but one register side of the lookup state unit (137 ps against 132
+ps), and keep a small term in the side for larger units such as the ACL
+(388 um), which was not timed again. The earlier allowances, 50 ps for a
+register side and 100 ps for a segment, had been set without routed
+evidence.
+
+4.3 Budget check
+----------------
+
+``make pnr-crossings`` then reads the delays back from
+``syn/vfw_budgets.sdc`` and sums them along every path
+(``pnr/budget_check.py``, output in ``build/pnr/crossings/budget_check.txt``).
+It fails if a path is given more than one period. On a copy of the budget
+file with the ACL's ``rsp`` output set 200 ps lower it exited 1 and named 28
+wires over the period, as it should. The same target writes every chain
+heavier than the period, with its segments and their weights, to
+``build/pnr/crossings/chains.txt``. Such a chain gives each of its parts
+less than its weight, and only a register in the RTL can meet it.
+
+Its figures on the RTL of commit cf3b7b0 are given in the following
 table, by the unit in which the segments lie, with the largest delay
 estimate of any of them, the smallest budget of any of them and the largest
 sum over a path through one of them. The check found 618 segments and 584
@@ -141,58 +231,56 @@ wires between units, and no path over the period.
 ================== ======== ============= ============= ===============
 Unit               Segments Estimate (ps) Smallest (ps) Worst sum (ps)
 ================== ======== ============= ============= ===============
-admission          2        340           568           1,738
-conn_table         351      931           173           1,737
-conn_table_evict   11       324           137           1,737
+admission          2        340           551           1,738
+conn_table         351      931           176           1,737
+conn_table_evict   11       324           126           1,737
 egress             2        87            246           1,737
-host_mux           2        294           304           1,738
+host_mux           2        189           284           1,738
 lookup             38       630           100           1,738
-lookup_queues      9        406           113           1,737
-lookup_read        4        257           134           1,737
-lookup_state       68       581           174           1,737
-miss_tracker       83       741           216           1,738
-miss_tracker_match 6        601           384           1,737
-parser             1        35            143           1,737
-pkt_buf            2        187           721           1,737
-policy_loader      2        290           530           1,737
-rx_gate            1        83            329           1,738
-sweeper            5        547           387           1,737
-sweeper_acl        20       319           126           1,737
-top                11       266           192           1,737
+lookup_queues      9        406           108           1,737
+lookup_read        4        257           126           1,737
+lookup_state       68       581           169           1,737
+miss_tracker       83       741           206           1,738
+miss_tracker_match 6        601           360           1,737
+parser             1        35            140           1,737
+pkt_buf            2        187           623           1,737
+policy_loader      2        290           417           1,737
+rx_gate            1        83            314           1,738
+sweeper            5        547           344           1,737
+sweeper_acl        20       319           115           1,737
+top                11       266           171           1,737
 ================== ======== ============= ============= ===============
 
-The sums fall short of 1,739 ps by the rounding of the delays. The
-heaviest chain is the eight-segment chain of the earlier budgets, from the
-lookup core's ``flushing`` register through the lookup queues, the eviction
-sequencer, the connection table, the lookup read unit, the connection table
-again and the lookup core's own logic to the sweeper. Its estimate is 2,320
-ps, so no split of the period meets it, and each of its parts gets about
-three quarters of its estimate. The connection table's ``insert_req`` to
-``lookup_ready`` (654 ps estimated) now gets 490 ps, where the count of
-segments gave it 216 ps, and the wire segments of the lookup core get as
-little as 100 ps.
+The sums fall short of 1,739 ps by the rounding of the delays. On that RTL,
+123 chains were heavier than the period, the heaviest at 2,580 ps.
 
-4.1 Hold at the ports
----------------------
+4.4 Port clock
+--------------
 
-The minimum delay of every port is 50 ps. The port clock follows the clock
-tree with one latency for both corners, the soonest arrival of the fast
-corner and the latest of the slow corner. A hold check at an input thus met
-a launch at the fast corner's latency with a capture at the slow corner's,
-and a hold check at an output the reverse. In the connection table's layout
-the two differed by 196 ps (254 ps and 450 ps), 15,644 endpoints missed
-hold before repair, and repair stopped at its buffer limit after 13,145
-buffers. This left the miss of 110 ps at WC on ``op_req`` and the misses of
-54 ps at BC on every registered ``lookup_rsp`` output.
+The port delays count from the clock pin of one of the unit's own
+registers (``-reference_pin`` in ``syn/vfw.sdc``), in the corner being
+timed, for the setup and the hold checks alike. The minimum delay of every
+port is 50 ps. A unit without registers, the top level, keeps a virtual
+port clock that the layout aligns with the clock tree.
 
-The minimum delays of a unit's ports therefore count from the clock pin of
-one of its own registers (``-reference_pin`` in ``syn/vfw.sdc``), so that
-launch and capture are taken in the same corner. The maximum delays keep
-the port clock. Timed again with these constraints, the same routed
-connection table had a worst hold slack of 56 ps at WC and 31 ps at BC and
-no hold miss, with unchanged setup slack. Neither the minimum delay of 50 ps
-nor the hold repair settings were changed, and the maximum delays, which
-synthesis and the setup checks use, are unchanged.
+The maximum delays counted from that virtual clock in the earlier runs. Its
+latency is one value for both corners, the soonest arrival of the fast
+corner and the latest of the slow corner, so a setup check from a register
+to an output met a launch at the slow corner's latency with a capture at
+the fast corner's, and a check from an input the reverse. Timed again on
+the same routed layouts with the port delays counted from a register, the
+worst setup slack of the lookup queues rose from -210 ps to -30 ps at WC
+and from -133 ps to 41 ps at BC, that of the insert unit from -275 ps to
+-31 ps at WC and from -28 ps to 65 ps at BC, that of the lookup state unit
+from -139 ps to -25 ps at WC, that of the connection table from -122 ps to
+-16 ps at WC and from -23 ps to 60 ps at BC, and that of the packet buffer
+from -129 ps to 113 ps at WC. Most of the 250 ps to 500 ps that the earlier
+runs seemed to need from a register to a pin was this difference of
+latencies. The minimum delays had been moved to a register clock pin
+before, for the same reason, when the connection table's hold checks at
+its ports lost about 190 ps each and hold repair stopped at its buffer
+limit after 13,145 buffers. Neither the minimum delay of 50 ps nor the
+hold repair settings were changed.
 
 5. Results
 ==========
