@@ -123,8 +123,11 @@ proc port_bus {name} {
   return $bus
 }
 
-proc worst_path {corner args} {
-  set found [find_timing_paths -path_delay max -corner $corner -group_path_count 1 {*}$args]
+proc worst_path {corner from to} {
+  if {[llength $from] == 0 || [llength $to] == 0} {
+    return {}
+  }
+  set found [find_timing_paths -path_delay max -corner $corner -group_path_count 1 -from $from -to $to]
   if {[llength $found] == 0} {
     return {}
   }
@@ -159,11 +162,11 @@ foreach corner $::env(CORNERS) {
   dict for {bus bits} $buses {
     set direction [get_property [lindex $bits 0] direction]
     if {$direction eq "input"} {
-      set own   [worst_path $corner -from $bits -to $own_ends]
-      set cross [worst_path $corner -from $bits -to [all_outputs]]
+      set own   [worst_path $corner $bits $own_ends]
+      set cross [worst_path $corner $bits [all_outputs]]
     } else {
-      set own   [worst_path $corner -from $own_starts -to $bits]
-      set cross [worst_path $corner -from $port_inputs -to $bits]
+      set own   [worst_path $corner $own_starts $bits]
+      set cross [worst_path $corner $port_inputs $bits]
     }
     foreach {kind found} [list own $own cross $cross] {
       if {$found ne {}} {
