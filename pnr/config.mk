@@ -55,13 +55,14 @@ export POST_PDN_TCL     = $(abspath $(PNR_DIR)/macro_pins.tcl)
 # A square die, sized by cell and macro area at the utilization below or by
 # the port bits along its edges, whichever needs more. Many units have
 # thousands of port bits, so pins go on two layer pairs, one track apart.
-PNR_UTILIZATION_DEFAULT := 45
-PNR_UTILIZATION_pkt_buf       := 30
-PNR_UTILIZATION_acl           := 30
-PNR_UTILIZATION_events        := 15
-PNR_UTILIZATION_counters      := 30
-PNR_UTILIZATION_rule_counters := 30
-PNR_UTILIZATION_conn_table_bank := 30
+PNR_UTILIZATION_DEFAULT           := 45
+PNR_UTILIZATION_conn_table_insert := 30
+PNR_UTILIZATION_pkt_buf           := 30
+PNR_UTILIZATION_acl               := 30
+PNR_UTILIZATION_events            := 15
+PNR_UTILIZATION_counters          := 30
+PNR_UTILIZATION_rule_counters     := 30
+PNR_UTILIZATION_conn_table_bank   := 30
 
 PNR_UTILIZATION  = $(or $(PNR_UTILIZATION_$(UNIT)),$(PNR_UTILIZATION_DEFAULT))
 PNR_PINS_PER_UM := 20

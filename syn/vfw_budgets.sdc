@@ -23,13 +23,13 @@ set unit_budgets {
   }
   conn_table {
     flush                                input  1124
-    insert_ready                         output  682
-    insert_req                           input  1290
-    insert_rsp                           output 1339
-    insert_rsp_retry                     output 1518
-    insert_rsp_valid                     output 1503
-    insert_valid                         input   934
-    lookup_ready                         output  767
+    insert_ready                         output  681
+    insert_req                           input  1288
+    insert_rsp                           output 1337
+    insert_rsp_retry                     output 1517
+    insert_rsp_valid                     output 1501
+    insert_valid                         input   932
+    lookup_ready                         output  766
     lookup_req                           input   272
     lookup_valid                         input   611
     occupancy                            output 1282
@@ -70,18 +70,18 @@ set unit_budgets {
     part_g_bank_7_u_bank_row_out         output  208
     part_g_bank_7_u_bank_wdata_out       output  256
     part_g_bank_7_u_bank_write_out       output  252
-    part_u_insert_load_out               output  515
-    part_u_insert_lock_bank_in           input   282
-    part_u_insert_lock_row_in            input   243
-    part_u_insert_lock_valid_in          input   324
-    part_u_insert_start_out              output  300
-    part_u_insert_waiting_bank_in        input   239
-    part_u_insert_waiting_in             input   280
-    part_u_insert_waiting_row_in         input   265
-    part_u_insert_write_busy_in          input   271
-    part_u_insert_write_data_in          input   895
-    part_u_insert_write_enable_in        input   654
-    part_u_insert_write_row_in           input   531
+    part_u_insert_load_out               output  516
+    part_u_insert_lock_bank_in           input   283
+    part_u_insert_lock_row_in            input   245
+    part_u_insert_lock_valid_in          input   326
+    part_u_insert_start_out              output  302
+    part_u_insert_waiting_bank_in        input   241
+    part_u_insert_waiting_in             input   282
+    part_u_insert_waiting_row_in         input   267
+    part_u_insert_write_busy_in          input   272
+    part_u_insert_write_data_in          input   897
+    part_u_insert_write_enable_in        input   657
+    part_u_insert_write_row_in           input   533
     ready                                output 1241
     spare                                output  797
   }
@@ -92,35 +92,35 @@ set unit_budgets {
     write                                input  1502
   }
   conn_table_evict {
-    in_ready                             output  529
-    in_req                               input   988
-    in_valid                             input   740
-    out_rsp                              output 1072
-    out_valid                            output 1168
-    table_ready                          input  1058
-    table_req                            output  450
-    table_rsp                            input   401
-    table_rsp_retry                      input   222
-    table_rsp_valid                      input   237
-    table_valid                          output  806
+    in_ready                             output  528
+    in_req                               input   986
+    in_valid                             input   739
+    out_rsp                              output 1071
+    out_valid                            output 1167
+    table_ready                          input  1059
+    table_req                            output  452
+    table_rsp                            input   403
+    table_rsp_retry                      input   223
+    table_rsp_valid                      input   239
+    table_valid                          output  808
   }
   conn_table_insert {
-    load                                 input  1225
-    lock_bank                            output 1458
-    lock_row                             output 1497
-    lock_valid                           output 1416
-    req                                  input  1290
-    rsp                                  output 1339
-    rsp_retry                            output 1518
-    rsp_valid                            output 1503
-    start                                input  1440
-    waiting                              output 1460
-    waiting_bank                         output 1501
-    waiting_row                          output 1475
-    write_busy                           output 1469
-    write_data                           output  845
-    write_enable                         output 1086
-    write_row                            output 1209
+    load                                 input  1224
+    lock_bank                            output 1457
+    lock_row                             output 1495
+    lock_valid                           output 1414
+    req                                  input  1288
+    rsp                                  output 1337
+    rsp_retry                            output 1517
+    rsp_valid                            output 1501
+    start                                input  1438
+    waiting                              output 1458
+    waiting_bank                         output 1499
+    waiting_row                          output 1473
+    write_busy                           output 1468
+    write_data                           output  843
+    write_enable                         output 1083
+    write_row                            output 1207
   }
   counters {
     half_irq                             output 1077
@@ -141,8 +141,8 @@ set unit_budgets {
     alloc_req                            input   938
     fate                                 output 1266
     host_cut                             output 1228
-    host_ready                           input   736
-    host_valid                           output 1397
+    host_ready                           input   745
+    host_valid                           output 1396
     lane_beat                            input   435
     lane_done_index                      input  1492
     lane_done_valid                      input  1375
@@ -156,9 +156,9 @@ set unit_budgets {
     table_ready                          input   674
   }
   host_mux {
-    host_tready                          input   470
-    in_ready                             output 1004
-    in_valid                             input   343
+    host_tready                          input   458
+    in_ready                             output  995
+    in_valid                             input   344
   }
   lookup {
     acl_req                              output  411
@@ -170,12 +170,12 @@ set unit_budgets {
     flushing                             output 1483
     in_desc                              input   298
     in_valid                             input   306
-    insert_ready                         input  1211
-    insert_req                           output  752
-    insert_rsp                           input   668
-    insert_rsp_valid                     input   572
-    insert_valid                         output 1000
-    lookup_ready                         input   973
+    insert_ready                         input  1212
+    insert_req                           output  754
+    insert_rsp                           input   669
+    insert_rsp_valid                     input   573
+    insert_valid                         output 1001
+    lookup_ready                         input   974
     lookup_req                           output 1468
     lookup_valid                         output 1129
     miss_cap                             input   272
@@ -256,16 +256,16 @@ set unit_budgets {
     acl_req_valid                        output 1474
     acl_rsp                              input   398
     acl_rsp_valid                        input   424
-    flushing                             input   390
+    flushing                             input   389
     insert_idle                          output 1055
-    insert_push                          input   350
-    insert_push_req                      input   574
-    insert_ready                         input  1211
-    insert_req                           output  752
-    insert_rsp                           input   668
-    insert_rsp_valid                     input   572
-    insert_valid                         output 1000
-    inserted                             output  808
+    insert_push                          input   349
+    insert_push_req                      input   573
+    insert_ready                         input  1212
+    insert_req                           output  754
+    insert_rsp                           input   669
+    insert_rsp_valid                     input   573
+    insert_valid                         output 1001
+    inserted                             output  807
     inserted_take                        input  1452
     inserted_valid                       output  715
     match_push                           input  1361
@@ -279,7 +279,7 @@ set unit_budgets {
     key_read                             output  509
     key_read_done                        input   280
     key_read_entry                       output  574
-    lookup_ready                         input   973
+    lookup_ready                         input   974
     lookup_req                           output 1468
     lookup_valid                         output 1129
     push                                 input  1288
@@ -304,9 +304,9 @@ set unit_budgets {
     cmd                                  output 1493
     decision_room                        input   344
     flushing                             input   257
-    insert_push                          output 1390
-    insert_push_req                      output 1166
-    inserted                             input   932
+    insert_push                          output 1391
+    insert_push_req                      output 1167
+    inserted                             input   933
     inserted_take                        output  288
     inserted_valid                       input  1025
     match_check                          input   957
@@ -508,7 +508,7 @@ set unit_budgets {
     sweep_rsp_valid                      output  815
   }
   top {
-    m_axis_host_tready                   input   470
+    m_axis_host_tready                   input   458
     part_g_port_0_u_egress_fate_in       input   795
     part_g_port_0_u_egress_host_cut_in   input   670
     part_g_port_1_u_egress_fate_in       input   795
