@@ -361,13 +361,11 @@ def delays(graph):
     """Input delay of an input port (the time ahead of it) and output delay
     of an output port (the time behind it). Each is rounded up, so that a
     border's two sides take at most one period. A port on no chain of
-    segments keeps the even split, as both ends of its wire then do."""
-    ahead, behind, chained = chains(graph)
+    segments is placed in the same way, by the register sides of its
+    wire."""
+    ahead, behind, _ = chains(graph)
     result = {}
     for node, direction in graph.direction.items():
-        if node not in chained:
-            result[node] = HALF
-            continue
         total = ahead[node] + behind[node]
         if direction == "input":
             result[node] = math.ceil(PERIOD * ahead[node] / total)

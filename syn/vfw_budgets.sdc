@@ -6,70 +6,102 @@
 # pnr-crossings); do not edit. Ports not listed take the even split.
 set unit_budgets {
   acl {
+    cmd                                  input   408
+    cmd_done                             output  520
+    cmd_ready                            output 1300
+    cmd_valid                            input   451
+    lookup_busy                          output  745
     req                                  input  1329
     req_ready                            output 1412
     req_valid                            input  1226
     rsp                                  output 1481
     rsp_valid                            output 1457
+    rst_n                                input   963
     search                               input  1208
     search_valid                         input   996
   }
   admission {
+    occupancy                            input   546
+    overflow                             input   934
+    random_threshold                     input   532
     req                                  input   235
     req_valid                            input   698
     rsp                                  output 1003
     rsp_valid                            output  480
+    rst_n                                input  1049
     tick                                 input  1244
+    token_burst                          input   397
+    token_rate                           input   365
   }
   conn_table {
+    evict_idle                           input  1063
     flush                                input  1124
+    flush_valid                          output 1184
+    flush_ways                           output 1042
     insert_ready                         output  681
     insert_req                           input  1288
+    insert_retry                         input   849
     insert_rsp                           output 1337
+    insert_rsp_places                    output  796
     insert_rsp_retry                     output 1517
+    insert_rsp_slot                      output  830
     insert_rsp_valid                     output 1501
+    insert_slot                          input   612
     insert_valid                         input   932
     lookup_ready                         output  766
     lookup_req                           input   272
+    lookup_rsp                           output 1419
+    lookup_rsp_valid                     output  656
     lookup_valid                         input   611
+    now                                  input  1059
     occupancy                            output 1282
     op_ready                             output  574
     op_req                               input   738
     op_rsp                               output 1537
     op_rsp_valid                         output 1366
     op_valid                             input   845
+    overflow                             input  1052
     part_g_bank_0_u_bank_enable_out      output  215
+    part_g_bank_0_u_bank_rdata_in        input   742
     part_g_bank_0_u_bank_row_out         output  212
     part_g_bank_0_u_bank_wdata_out       output  256
     part_g_bank_0_u_bank_write_out       output  244
     part_g_bank_1_u_bank_enable_out      output  213
+    part_g_bank_1_u_bank_rdata_in        input   742
     part_g_bank_1_u_bank_row_out         output  209
     part_g_bank_1_u_bank_wdata_out       output  252
     part_g_bank_1_u_bank_write_out       output  244
     part_g_bank_2_u_bank_enable_out      output  209
+    part_g_bank_2_u_bank_rdata_in        input   742
     part_g_bank_2_u_bank_row_out         output  211
     part_g_bank_2_u_bank_wdata_out       output  256
     part_g_bank_2_u_bank_write_out       output  258
     part_g_bank_3_u_bank_enable_out      output  207
+    part_g_bank_3_u_bank_rdata_in        input   742
     part_g_bank_3_u_bank_row_out         output  211
     part_g_bank_3_u_bank_wdata_out       output  252
     part_g_bank_3_u_bank_write_out       output  258
     part_g_bank_4_u_bank_enable_out      output  208
+    part_g_bank_4_u_bank_rdata_in        input   745
     part_g_bank_4_u_bank_row_out         output  209
     part_g_bank_4_u_bank_wdata_out       output  256
     part_g_bank_4_u_bank_write_out       output  244
     part_g_bank_5_u_bank_enable_out      output  213
+    part_g_bank_5_u_bank_rdata_in        input   745
     part_g_bank_5_u_bank_row_out         output  208
     part_g_bank_5_u_bank_wdata_out       output  252
     part_g_bank_5_u_bank_write_out       output  244
     part_g_bank_6_u_bank_enable_out      output  214
+    part_g_bank_6_u_bank_rdata_in        input   742
     part_g_bank_6_u_bank_row_out         output  209
     part_g_bank_6_u_bank_wdata_out       output  256
     part_g_bank_6_u_bank_write_out       output  238
     part_g_bank_7_u_bank_enable_out      output  206
+    part_g_bank_7_u_bank_rdata_in        input   742
     part_g_bank_7_u_bank_row_out         output  208
     part_g_bank_7_u_bank_wdata_out       output  256
     part_g_bank_7_u_bank_write_out       output  252
+    part_u_insert_busy_in                input   792
     part_u_insert_load_out               output  516
     part_u_insert_lock_bank_in           input   283
     part_u_insert_lock_row_in            input   245
@@ -81,38 +113,62 @@ set unit_budgets {
     part_u_insert_write_busy_in          input   272
     part_u_insert_write_data_in          input   897
     part_u_insert_write_enable_in        input   657
+    part_u_insert_write_pair_in          input   528
     part_u_insert_write_row_in           input   533
+    part_u_insert_write_valid_in         input   573
     ready                                output 1241
+    rst_n                                input   981
     spare                                output  797
   }
   conn_table_bank {
     enable                               input  1534
+    rdata                                output  998
     row                                  input  1532
     wdata                                input  1488
     write                                input  1502
   }
   conn_table_evict {
+    evict_ready                          input   932
+    evict_req                            output  831
+    evict_rsp                            input   863
+    evict_rsp_valid                      input   653
+    evict_valid                          output 1111
     in_ready                             output  528
     in_req                               input   986
     in_valid                             input   739
     out_rsp                              output 1071
     out_valid                            output 1167
+    rst_n                                input  1044
     table_ready                          input  1059
     table_req                            output  452
+    table_retry                          output  891
     table_rsp                            input   403
+    table_rsp_places                     input   944
     table_rsp_retry                      input   223
+    table_rsp_slot                       input   910
     table_rsp_valid                      input   239
+    table_slot                           output 1128
     table_valid                          output  808
   }
   conn_table_insert {
+    bank_rdata                           input   990
+    busy                                 output  948
+    evict_idle                           input  1063
     load                                 input  1224
     lock_bank                            output 1457
     lock_row                             output 1495
     lock_valid                           output 1414
+    now                                  input  1059
+    overflow                             input  1052
     req                                  input  1288
+    retry                                input   849
+    retry_slot                           input   612
     rsp                                  output 1337
+    rsp_places                           output  796
     rsp_retry                            output 1517
+    rsp_slot                             output  830
     rsp_valid                            output 1501
+    rst_n                                input  1018
     start                                input  1438
     waiting                              output 1458
     waiting_bank                         output 1499
@@ -120,45 +176,161 @@ set unit_budgets {
     write_busy                           output 1468
     write_data                           output  843
     write_enable                         output 1083
+    write_pair                           output 1212
     write_row                            output 1207
+    write_valid                          output 1167
   }
   counters {
+    eof                                  input   356
+    eof_valid                            input   349
+    fate                                 input   474
+    fate_valid                           input   311
     half_irq                             output 1077
+    host_cut                             input   512
+    rd_data                              output  365
+    rd_index                             input  1075
+    rd_port                              input  1051
+    rd_req                               input  1153
+    rd_valid                             output 1272
+    rst_n                                input  1046
+    window_full                          input   432
   }
   csr {
+    cnt_rd_data                          input  1375
+    cnt_rd_index                         output  665
+    cnt_rd_port                          output  689
+    cnt_rd_req                           output  587
+    cnt_rd_valid                         input   468
+    event_drops                          input   678
+    event_enable                         output 1514
+    evict_idle                           output 1442
+    fail_open                            output 1205
+    flush                                output  949
+    free_pages                           input   632
+    hash_key                             output  652
+    irq                                  output 1029
     irq_counter_half                     input  1055
+    irq_event_drop                       input   863
     irq_host_cut                         input  1055
     loader_reg_ready                     input  1319
     loader_reg_req                       output 1281
+    loader_reg_rsp                       input   801
+    loader_reg_rsp_valid                 input   412
+    loader_reg_valid                     output 1216
     miss_cap                             output 1468
+    occupancy                            input   664
+    overflow_policy                      output  806
+    random_limit                         output 1208
+    reserve_pages                        output 1468
     revalidate                           output 1023
+    rst_n                                input  1045
+    rule_cnt_reg_ready                   input   849
+    rule_cnt_reg_req                     output  932
+    rule_cnt_reg_rsp                     input   724
+    rule_cnt_reg_rsp_valid               input   413
+    rule_cnt_reg_valid                   output 1128
+    s_axil_araddr                        input  1087
+    s_axil_arprot                        input  1282
+    s_axil_arready                       output  928
+    s_axil_arvalid                       input   902
+    s_axil_awaddr                        input  1087
+    s_axil_awprot                        input  1282
+    s_axil_awready                       output  931
+    s_axil_awvalid                       input   902
+    s_axil_bready                        input  1082
+    s_axil_bresp                         output 1013
+    s_axil_bvalid                        output  979
+    s_axil_rdata                         output 1029
+    s_axil_rready                        input   947
+    s_axil_rresp                         output 1029
+    s_axil_rvalid                        output  909
+    s_axil_wdata                         input  1087
+    s_axil_wready                        output  931
+    s_axil_wstrb                         input  1087
+    s_axil_wvalid                        input   902
     table_empty                          input  1178
     table_ready                          input  1029
     tick_divider                         output 1471
+    timeout                              output 1502
+    token_burst                          output 1343
+    token_rate                           output 1375
+    zone_cfg                             output 1399
+    zone_map                             output 1366
   }
   egress {
     alloc_grant                          output  583
+    alloc_index                          output  667
     alloc_req                            input   938
+    decision                             input  1048
+    decision_valid                       input   800
+    eof                                  input   635
+    eof_valid                            input   647
     fate                                 output 1266
+    fate_valid                           output 1429
+    host_beat                            output  698
     host_cut                             output 1228
-    host_ready                           input   745
-    host_valid                           output 1396
+    host_ready                           input   736
+    host_user                            output  684
+    host_valid                           output 1397
     lane_beat                            input   435
+    lane_cmd                             output  880
+    lane_cmd_ready                       input   546
+    lane_cmd_valid                       output  996
     lane_done_index                      input  1492
     lane_done_valid                      input  1375
     lane_ready                           output  978
+    lane_valid                           input   653
+    rst_n                                input  1036
+    tx_beat                              output 1062
+    tx_ready                             input   716
+    tx_valid                             output  881
+  }
+  events {
+    drop                                 output  877
+    drop_count                           output 1062
+    event_in                             input   229
+    event_valid                          input   227
+    m_axis_event_tdata                   output  608
+    m_axis_event_tlast                   output  821
+    m_axis_event_tready                  input   671
+    m_axis_event_tvalid                  output  984
+    now                                  input  1034
+    rst_n                                input  1032
+    type_enable                          input   226
   }
   flow_ctrl {
+    busy_result                          input   407
+    busy_valid                           input   400
+    decision                             output  722
     decision_room                        output 1396
+    decision_valid                       output 1008
+    desc                                 input   268
     desc_valid                           input   369
+    fail_open                            input   535
+    generation                           input   601
+    generation_busy                      output  892
     lookup_desc                          output 1442
+    lookup_generation                    output  707
     lookup_valid                         output 1434
+    lookup_zone                          output  696
+    rst_n                                input  1043
+    state_result                         input   424
+    state_valid                          input   443
     table_ready                          input   674
+    zone_cfg                             input   341
   }
   host_mux {
-    host_tready                          input   458
-    in_ready                             output  995
-    in_valid                             input   344
+    host_tdata                           output 1063
+    host_tkeep                           output 1074
+    host_tlast                           output 1074
+    host_tready                          input   470
+    host_tuser                           output 1063
+    host_tvalid                          output 1005
+    in_beat                              input  1042
+    in_ready                             output 1004
+    in_user                              input  1056
+    in_valid                             input   343
+    rst_n                                input  1053
   }
   lookup {
     acl_req                              output  411
@@ -166,10 +338,21 @@ set unit_budgets {
     acl_req_valid                        output  514
     acl_rsp                              input   259
     acl_rsp_valid                        input   283
+    busy_result                          output 1333
+    busy_valid                           output 1340
     decision_room                        input   344
+    eof                                  input   267
+    eof_valid                            input   373
+    event_out                            output 1511
+    event_valid                          output 1513
+    fail_open                            input   930
+    flush                                input   791
     flushing                             output 1483
+    hash_key                             input  1088
     in_desc                              input   298
+    in_generation                        input  1033
     in_valid                             input   306
+    in_zone                              input  1044
     insert_ready                         input  1212
     insert_req                           output  754
     insert_rsp                           input   669
@@ -177,16 +360,22 @@ set unit_budgets {
     insert_valid                         output 1001
     lookup_ready                         input   974
     lookup_req                           output 1468
+    lookup_rsp                           input   321
+    lookup_rsp_valid                     input  1084
     lookup_valid                         output 1129
     miss_cap                             input   272
+    now                                  output 1503
+    occupancy                            input   546
     op_ready                             input  1166
     op_req                               output 1002
     op_rsp                               input   357
     op_rsp_valid                         input   374
     op_valid                             output  895
     open                                 output 1364
+    overflow                             input   934
     part_u_admission_rsp_in              input   737
     part_u_admission_tick_out            output  496
+    part_u_key_hash_key_out              output 1524
     part_u_key_in_desc_out               output  900
     part_u_key_in_valid_out              output  287
     part_u_key_out_valid_in              input   244
@@ -220,33 +409,54 @@ set unit_budgets {
     part_u_tracker_unlock_valid_out      output 1068
     part_u_tracker_waiter_first_in       input  1449
     part_u_tracker_writeback_ack_out     output  882
+    random_threshold                     input   532
+    released_handle                      input  1018
+    released_valid                       input   732
+    rst_n                                input  1021
     search                               output  532
     search_valid                         output  744
+    state_result                         output 1316
+    state_valid                          output 1297
     sweep_acl_ready                      output  707
     sweep_acl_req                        input   963
     sweep_acl_rsp                        output  826
     sweep_acl_rsp_valid                  output  815
+    sweep_acl_valid                      input  1115
     sweep_attach                         input  1033
     sweep_attach_doomed                  output  275
+    sweep_attach_ready                   output  836
     sweep_attach_valid                   input   510
+    sweep_lock_ready                     output 1031
     sweep_lock_req                       input   647
+    sweep_lock_rsp                       output 1233
+    sweep_lock_rsp_valid                 output 1301
     sweep_lock_valid                     input   977
+    sweep_op_ready                       output 1205
     sweep_op_req                         input   469
     sweep_op_rsp_valid                   output 1157
     sweep_op_valid                       input   593
     sweep_release_entry                  input   476
+    sweep_release_ready                  output 1168
     sweep_release_revalidated            input   622
     sweep_release_valid                  input   488
     table_flush                          output  616
+    table_now                            output 1002
+    table_ready                          input   989
     tick_divider                         input   269
+    token_burst                          input   397
+    token_rate                           input   365
     tracker_empty                        output  741
   }
   lookup_key {
+    hash_key                             input   216
     in_desc                              input   840
+    in_generation                        input  1033
     in_valid                             input  1453
+    in_zone                              input  1044
     out_req                              output 1416
     out_tag                              output 1483
     out_valid                            output 1496
+    rst_n                                input  1043
     search                               output 1193
     search_valid                         output 1288
   }
@@ -257,8 +467,10 @@ set unit_budgets {
     acl_rsp                              input   398
     acl_rsp_valid                        input   424
     flushing                             input   389
+    insert_count                         output  906
     insert_idle                          output 1055
     insert_push                          input   349
+    insert_push_info                     input   845
     insert_push_req                      input   573
     insert_ready                         input  1212
     insert_req                           output  754
@@ -268,19 +480,31 @@ set unit_budgets {
     inserted                             output  807
     inserted_take                        input  1452
     inserted_valid                       output  715
+    key_acl                              input  1064
+    key_generation                       input  1064
+    key_handle                           input  1064
+    key_upper                            input  1064
+    key_write                            input  1035
     match_push                           input  1361
+    match_wait                           input  1125
     open_push                            input   618
     open_wait                            input   599
     result                               output 1143
     result_take                          input  1448
     result_valid                         output 1113
+    rst_n                                input  1033
+    state_push                           input  1101
+    state_wait                           input  1121
   }
   lookup_read {
     key_read                             output  509
+    key_read_data                        input   991
     key_read_done                        input   280
     key_read_entry                       output  574
     lookup_ready                         input   974
     lookup_req                           output 1468
+    lookup_rsp                           input   321
+    lookup_rsp_valid                     input  1084
     lookup_valid                         output 1129
     push                                 input  1288
     push_read                            input  1375
@@ -288,9 +512,12 @@ set unit_budgets {
     resolve_take                         input  1361
     resolve_valid                        output 1314
     room                                 output 1464
+    rst_n                                input  1037
   }
   lookup_state {
     acl                                  input   597
+    acl_push                             output  639
+    acl_push_wait                        output  619
     acl_take                             output  292
     acl_valid                            input   627
     admit_ok                             input   892
@@ -298,13 +525,22 @@ set unit_budgets {
     admit_zone                           output 1515
     attach                               input  1033
     attach_doomed                        output  275
+    attach_ready                         output  836
     attach_valid                         input   510
     busy_entry                           output 1515
     busy_valid                           output 1462
     cmd                                  output 1493
+    decision                             output 1316
     decision_room                        input   344
+    decision_valid                       output 1297
+    eof                                  input   267
+    eof_valid                            input   373
+    event_out                            output 1511
+    event_valid                          output 1513
     flushing                             input   257
+    insert_count                         input   834
     insert_push                          output 1391
+    insert_push_info                     output  895
     insert_push_req                      output 1167
     inserted                             input   933
     inserted_take                        output  288
@@ -312,7 +548,9 @@ set unit_budgets {
     match_check                          input   957
     match_entry                          input  1294
     match_join                           input  1346
+    match_req                            input   656
     match_valid                          input   371
+    now                                  input   360
     op_ready                             input  1328
     op_req                               output 1182
     op_valid                             output 1393
@@ -321,6 +559,7 @@ set unit_budgets {
     open_wait                            output 1141
     pop_doomed                           input  1489
     pop_dropped                          input  1488
+    pop_entry                            input   571
     pop_first_generation                 input  1480
     pop_first_upper                      input  1480
     pop_handle                           input   288
@@ -329,13 +568,21 @@ set unit_budgets {
     pop_rule_valid                       input  1480
     pop_take                             output  497
     pop_valid                            input   316
+    released_handle                      input  1018
+    released_valid                       input   732
     resolve                              input   438
     resolve_take                         output  379
     resolve_valid                        input   426
+    rst_n                                input  1028
+    writeback_bank                       input   939
+    writeback_entry                      input   750
+    writeback_row                        input   939
     writeback_take                       output  128
     writeback_valid                      input   785
+    writeback_way                        input   939
   }
   miss_tracker {
+    attach_taken                         input  1236
     attach_taken_entry                   input  1572
     busy_entry                           input   225
     busy_valid                           input   278
@@ -343,10 +590,13 @@ set unit_budgets {
     empty                                output  828
     flushing                             input   259
     key_read                             input  1231
+    key_read_data                        output  749
     key_read_done                        output 1460
     key_read_entry                       input  1166
     lock_ready                           output  667
     lock_req                             input   349
+    lock_rsp                             output 1233
+    lock_rsp_valid                       output 1301
     lock_tag                             input   257
     lock_valid                           input   518
     match_alloc                          output  624
@@ -358,6 +608,7 @@ set unit_budgets {
     match_uncached                       output  724
     match_valid                          output 1369
     miss_cap                             input   272
+    miss_held_count                      output  652
     open_entry                           input   829
     open_valid                           input   884
     part_u_lists_cmd_pop_out             output 1210
@@ -365,6 +616,8 @@ set unit_budgets {
     part_u_lists_head_in                 input   341
     part_u_lists_head_upper_in           input   213
     part_u_lists_join_now_out            output  365
+    part_u_lists_waiting_out             output 1287
+    part_u_match_alloc_entry_out         output  472
     part_u_match_alloc_out               output  451
     part_u_match_cacheable_out           output 1098
     part_u_match_collide_in              input   832
@@ -375,9 +628,11 @@ set unit_budgets {
     part_u_match_hit_in                  input   791
     part_u_match_live_out                output 1437
     part_u_match_spill_room_in           input   784
+    part_u_match_spilled_in              input   471
     part_u_offer_ready_out               output 1183
     pop_doomed                           output  251
     pop_dropped                          output  252
+    pop_entry                            output 1169
     pop_first_generation                 output  260
     pop_first_upper                      output  260
     pop_handle                           output 1452
@@ -392,27 +647,41 @@ set unit_budgets {
     req_valid                            input   396
     reread_handle                        output  520
     reread_valid                         output  574
+    rst_n                                input  1035
     unlock_entry                         input   608
     unlock_ready                         output  214
     unlock_revalidated                   input   803
     unlock_valid                         input   672
     waiter_first                         output  291
     writeback_ack                        input   858
+    writeback_ack_entry                  input   585
+    writeback_bank                       output  801
+    writeback_entry                      output  990
+    writeback_row                        output  801
     writeback_take                       input  1612
     writeback_valid                      output  955
+    writeback_way                        output  801
   }
   miss_tracker_lists {
     append_now                           input  1172
+    cmd_entry                            input   368
     cmd_pop                              input   530
     head                                 output 1399
     head_generation                      output 1527
     head_upper                           output 1527
+    join_entry                           input   481
+    join_generation                      input   693
+    join_handle                          input   651
     join_now                             input  1375
+    join_upper                           input   710
     reread_entry                         input   938
     reread_pop                           input  1271
+    rst_n                                input  1041
+    waiting                              input   453
   }
   miss_tracker_match {
     alloc                                input  1289
+    alloc_entry                          input  1268
     cacheable                            input   642
     collide                              output  908
     compare                              input   946
@@ -421,71 +690,159 @@ set unit_budgets {
     hit                                  output  949
     hit_entry                            output 1379
     key_read                             input  1231
+    key_read_data                        output  749
     key_read_done                        output 1460
     key_read_entry                       input  1166
     live                                 input   303
+    rst_n                                input  1036
     spill_room                           output  956
+    spilled                              output 1269
     stage_key                            input   243
   }
   miss_tracker_offer {
+    head                                 input   689
     offer_entry                          output 1336
     offer_handle                         output 1452
     offer_valid                          output 1424
     ready                                input   557
+    rst_n                                input  1053
     take                                 input  1243
   }
   parser {
+    desc                                 output 1472
     desc_valid                           output 1371
     rst_n                                input   230
+    rx_beat                              input   360
+    rx_handle                            input   908
+    rx_sof                               input   587
+    rx_valid                             input   587
+    zone_map                             input   374
   }
   pkt_buf {
+    eof                                  output 1473
+    eof_valid                            output 1391
+    free_pages                           output 1108
     lane_beat                            output 1305
+    lane_cmd                             input   860
+    lane_cmd_ready                       output 1194
+    lane_cmd_valid                       input   744
     lane_done_index                      output  248
     lane_done_valid                      output  365
     lane_ready                           input   762
+    lane_valid                           output 1087
+    reserve_pages                        input   272
+    rst_n                                input   981
+    used_pages                           output  852
+    wr_beat                              input   379
+    wr_handle                            input   865
+    wr_sof                               input   895
+    wr_valid                             input   663
   }
   policy_loader {
+    acl_busy                             input   995
+    clear_ready                          input   959
+    clear_slot                           output  565
+    clear_valid                          output  574
+    cmd                                  output 1332
+    cmd_done                             input  1220
+    cmd_ready                            input   440
+    cmd_valid                            output 1289
     generation                           output 1317
+    generation_busy                      input   848
     live_members                         output 1400
     reg_ready                            output  421
     reg_req                              input   459
+    reg_rsp                              output  939
+    reg_rsp_valid                        output 1328
+    reg_valid                            input   524
     revalidate                           input   717
+    rst_n                                input  1029
     tables_ready                         output 1409
+    walk_done                            input   569
     walk_revalidate                      output  610
+    walk_start                           output  982
   }
   reset_sync {
     rst_n                                output 1510
+    rst_n_async                          input  1203
   }
   rule_counters {
+    clear_ready                          output  781
+    clear_slot                           input  1175
+    clear_valid                          input  1166
+    fate                                 input  1182
     fate_retired                         input  1333
+    fate_valid                           input   946
     half_irq                             output 1069
+    reg_ready                            output  891
+    reg_req                              input   808
+    reg_rsp                              output 1016
+    reg_rsp_valid                        output 1327
+    reg_valid                            input   612
+    rst_n                                input  1027
   }
   rx_gate {
     alloc_grant                          input  1157
+    alloc_index                          input  1073
     alloc_req                            output  802
+    out_beat                             output 1380
+    out_index                            output  875
+    out_sof                              output 1153
+    out_valid                            output 1153
+    rst_n                                input  1053
+    rx_tdata                             input  1113
+    rx_tkeep                             input  1113
+    rx_tlast                             input  1037
+    rx_tuser                             input  1113
     rx_tvalid                            input   529
+    window_full                          output 1308
   }
   sweeper {
     acl_ready                            input  1033
     acl_req                              output  777
     acl_rsp                              input   914
     acl_rsp_valid                        input   925
+    acl_valid                            output  625
     attach                               output  707
     attach_doomed                        input  1465
+    attach_ready                         input   904
     attach_valid                         output 1230
     bank_spare                           input   943
+    event_out                            output 1536
+    event_valid                          output 1516
+    evict_idle                           input   298
+    evict_ready                          output  808
+    evict_req                            input   909
+    evict_rsp                            output  877
+    evict_rsp_valid                      output 1087
+    evict_valid                          input   629
+    flush_valid                          input   556
+    flush_ways                           input   698
     flushing                             input   269
     generation                           input   423
+    lock_ready                           input   709
     lock_req                             output 1093
+    lock_rsp                             input   507
+    lock_rsp_valid                       input   439
     lock_valid                           output  763
     members                              input   340
+    no_match                             input   667
+    now                                  input   237
+    op_ready                             input   535
     op_req                               output 1271
+    op_rsp                               input   203
     op_rsp_valid                         input   583
     op_valid                             output 1147
     release_entry                        output 1264
+    release_ready                        input   572
     release_revalidated                  output 1118
     release_valid                        output 1252
+    rst_n                                input  1037
+    table_ready                          input   707
+    timeouts                             input   238
+    walk_done                            output 1171
     walk_revalidate                      input  1130
+    walk_start                           input   758
   }
   sweeper_acl {
     acl_ready                            input   328
@@ -500,15 +857,37 @@ set unit_budgets {
     path_rsp                             output 1342
     path_rsp_valid                       output 1316
     path_valid                           input   266
+    rst_n                                input  1053
     search                               output  532
     search_valid                         output  744
     sweep_ready                          output  707
     sweep_req                            input   963
     sweep_rsp                            output  826
     sweep_rsp_valid                      output  815
+    sweep_valid                          input  1115
   }
   top {
-    m_axis_host_tready                   input   458
+    irq                                  output 1029
+    m_axis_event_tdata                   output  608
+    m_axis_event_tlast                   output  821
+    m_axis_event_tready                  input   671
+    m_axis_event_tvalid                  output  984
+    m_axis_host_tdata                    output 1063
+    m_axis_host_tkeep                    output 1074
+    m_axis_host_tlast                    output 1074
+    m_axis_host_tready                   input   470
+    m_axis_host_tuser                    output 1063
+    m_axis_host_tvalid                   output 1005
+    m_axis_tx0_tdata                     output 1062
+    m_axis_tx0_tkeep                     output 1062
+    m_axis_tx0_tlast                     output 1062
+    m_axis_tx0_tready                    input   716
+    m_axis_tx0_tvalid                    output  881
+    m_axis_tx1_tdata                     output 1062
+    m_axis_tx1_tkeep                     output 1062
+    m_axis_tx1_tlast                     output 1062
+    m_axis_tx1_tready                    input   716
+    m_axis_tx1_tvalid                    output  881
     part_g_port_0_u_egress_fate_in       input   795
     part_g_port_0_u_egress_host_cut_in   input   670
     part_g_port_1_u_egress_fate_in       input   795
@@ -518,14 +897,44 @@ set unit_budgets {
     part_u_counters_half_irq_in          input   663
     part_u_csr_irq_counter_half_out      output  685
     part_u_csr_irq_host_cut_out          output  685
+    part_u_csr_occupancy_out             output 1375
     part_u_csr_table_empty_out           output  562
     part_u_csr_table_ready_out           output 1066
     part_u_lookup_open_in                input   376
     part_u_lookup_tracker_empty_in       input   999
+    part_u_pkt_buf_wr_handle_out         output 1129
     part_u_policy_loader_tables_ready_in input   331
     part_u_rule_counters_fate_retired_out output  407
     part_u_rule_counters_half_irq_in     input   671
+    rst_n                                input  1203
+    s_axil_araddr                        input  1087
+    s_axil_arprot                        input  1282
+    s_axil_arready                       output  928
+    s_axil_arvalid                       input   902
+    s_axil_awaddr                        input  1087
+    s_axil_awprot                        input  1282
+    s_axil_awready                       output  931
+    s_axil_awvalid                       input   902
+    s_axil_bready                        input  1082
+    s_axil_bresp                         output 1013
+    s_axil_bvalid                        output  979
+    s_axil_rdata                         output 1029
+    s_axil_rready                        input   947
+    s_axil_rresp                         output 1029
+    s_axil_rvalid                        output  909
+    s_axil_wdata                         input  1087
+    s_axil_wready                        output  931
+    s_axil_wstrb                         input  1087
+    s_axil_wvalid                        input   902
+    s_axis_rx0_tdata                     input  1113
+    s_axis_rx0_tkeep                     input  1113
+    s_axis_rx0_tlast                     input  1037
+    s_axis_rx0_tuser                     input  1113
     s_axis_rx0_tvalid                    input   529
+    s_axis_rx1_tdata                     input  1113
+    s_axis_rx1_tkeep                     input  1113
+    s_axis_rx1_tlast                     input  1037
+    s_axis_rx1_tuser                     input  1113
     s_axis_rx1_tvalid                    input   529
   }
 }
