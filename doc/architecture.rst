@@ -481,8 +481,8 @@ a port weighs *a* and the heaviest chain from the port to a register weighs
 *b*, the port lies at a/(a + b) of the period. An input port takes that time
 as its input delay, and an output port takes the rest of the period as its
 output delay, both rounded up to the picosecond. A port on no chain of
-segments keeps the even split of 870 ps, and so does the port at the other
-end of its wire.
+segments is placed in the same way, by the register sides at the two ends
+of its wire.
 
 The place of a port never falls along a path. Across a border the receiver's
 place is at least the driver's, because the receiver's heaviest chain ahead

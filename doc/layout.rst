@@ -141,7 +141,11 @@ between parts and for paths that cross units on two levels. The delays are
 set in ``syn/vfw.sdc`` from ``syn/vfw_budgets.sdc``, which ``make
 pnr-crossings`` writes. The ports that a unit between parts gets from the
 cut of its parts are budgeted there like any other port. A port on no chain
-of segments takes the even split of 870 ps.
+of segments is placed by the register sides at the two ends of its wire.
+The even split of 870 ps, which such ports took before, gave the ACL's
+``cmd`` input 869 ps where its broadcast to the slice register files took
+1,176 ps at WC, while the policy loader's register side of that wire weighs
+about 250 ps. A port that no wire of the crossings reaches keeps 870 ps.
 
 4.1 Weights
 -----------
@@ -217,42 +221,41 @@ evidence.
 (``pnr/budget_check.py``, output in ``build/pnr/crossings/budget_check.txt``).
 It fails if a path is given more than one period. On a copy of the budget
 file with the ACL's ``rsp`` output set 200 ps lower it exited 1 and named 28
-wires over the period, as it should. The same target writes every chain
+segments and wires over the period, as it should. The same target writes every chain
 heavier than the period, with its segments and their weights, to
 ``build/pnr/crossings/chains.txt``. Such a chain gives each of its parts
 less than its weight, and only a register in the RTL can meet it.
 
-Its figures on the RTL of commit cf3b7b0 are given in the following
+Its figures on the RTL of commit 410848b are given in the following
 table, by the unit in which the segments lie, with the largest delay
 estimate of any of them, the smallest budget of any of them and the largest
-sum over a path through one of them. The check found 618 segments and 584
+sum over a path through one of them. The check found 606 segments and 587
 wires between units, and no path over the period.
 
 ================== ======== ============= ============= ===============
 Unit               Segments Estimate (ps) Smallest (ps) Worst sum (ps)
 ================== ======== ============= ============= ===============
-admission          2        340           551           1,738
-conn_table         351      931           176           1,737
-conn_table_evict   11       324           126           1,737
-egress             2        87            246           1,737
-host_mux           2        189           284           1,738
-lookup             38       630           100           1,738
-lookup_queues      9        406           108           1,737
-lookup_read        4        257           126           1,737
-lookup_state       68       581           169           1,737
-miss_tracker       83       741           206           1,738
-miss_tracker_match 6        601           360           1,737
-parser             1        35            140           1,737
-pkt_buf            2        187           623           1,737
-policy_loader      2        290           417           1,737
-rx_gate            1        83            314           1,738
-sweeper            5        547           344           1,737
-sweeper_acl        20       319           115           1,737
-top                11       266           171           1,737
+admission          2        300           501           1,738
+conn_table         346      883           291           1,737
+conn_table_evict   8        321           152           1,737
+egress             2        87            218           1,737
+host_mux           2        196           265           1,738
+lookup             38       644           121           1,738
+lookup_queues      9        239           198           1,737
+lookup_read        3        232           330           1,737
+lookup_state       68       653           160           1,737
+miss_tracker       82       716           165           1,738
+miss_tracker_match 5        514           480           1,737
+parser             1        35            138           1,737
+pkt_buf            2        187           612           1,737
+policy_loader      2        290           412           1,737
+rx_gate            1        169           408           1,738
+sweeper            5        572           377           1,737
+sweeper_acl        19       305           138           1,737
+top                11       267           174           1,737
 ================== ======== ============= ============= ===============
 
-The sums fall short of 1,739 ps by the rounding of the delays. On that RTL,
-123 chains were heavier than the period, the heaviest at 2,580 ps.
+The sums fall short of 1,739 ps by the rounding of the delays.
 
 4.4 Port clock
 --------------
