@@ -5,17 +5,19 @@
 """Writes the port delays of every laid-out unit whose ports differ from the
 even split, from the crossings that pnr/crossings.py found.
 
-  budgets.py CROSSINGS OUT
+  budgets.py CROSSINGS OUT [CHAINS]
 
 Every path from a register to a register is cut into segments, one for each
 laid-out unit whose logic it passes: the source unit, every unit that it
 crosses without a register (the logic of a unit between its parts among
 them) and the sink unit. Each segment, and each path between a port and its
 unit's own registers, weighs its delay estimate from pnr/crossings.py plus
-BORDER_PS for every border that it meets. A port is placed on the period in
+an allowance for the wire and buffers that the estimate leaves out, which
+grows with the side of the unit's die. A port is placed on the period in
 proportion to the heaviest chains before and after it, and its delays follow
 from that place, so that the segments of any one path share at most one
-period and a border's two sides together take at most one period."""
+period and a border's two sides together take at most one period. CHAINS
+gets every chain heavier than the period, with its segments."""
 
 import math
 import re
@@ -27,12 +29,47 @@ from cut_parts import port_name  # noqa: E402
 PERIOD = 1739
 HALF = 870
 
-# Wire and port buffers of one unit border, half on each side of it
-BORDER_PS = 100
+# Wire and buffers that the estimate leaves out, fitted to the routed units'
+# port paths (pnr/calibrate.py). A register side has one border, from the
+# register to its pin or back, and a segment two, from pin to pin. The time
+# left out showed no clear growth with the die side from 97 um to 311 um,
+# so the term in the side is small.
+REGISTER_PS = 120
+REGISTER_PS_PER_UM = 0.1
+SEGMENT_PS = 100
+SEGMENT_PS_PER_UM = 0.1
 
 # Weight of the far side of a port that faces no known unit (an engine port
 # or a neighbour that the crossings do not reach), a register and a few gates
-UNKNOWN_SIDE_PS = 300
+UNKNOWN_SIDE_PS = 350
+
+# Die sides as the layout config sizes them (pnr/floorplan.py)
+CONFIG = __file__.rsplit("/", 1)[0] + "/config.mk"
+
+
+def layout_settings(path=CONFIG):
+    settings = {}
+    for line in open(path):
+        match = re.match(r"\s*(PNR_\w+)\s*:=\s*(\S+)\s*$", line)
+        if match:
+            settings[match.group(1)] = match.group(2)
+    return settings
+
+
+def die_side(unit, area, bits, settings):
+    """Core side in um of a unit with the given cell and macro area (um2)
+    and port bits, as pnr/floorplan.py works it out."""
+    utilization = float(settings.get("PNR_UTILIZATION_" + unit, settings["PNR_UTILIZATION_DEFAULT"])) / 100
+    return max(math.sqrt(area / utilization), bits / (4.0 * float(settings["PNR_PINS_PER_UM"])),
+               float(settings["PNR_MIN_SIDE_UM"]))
+
+
+def register_allowance(side):
+    return REGISTER_PS + REGISTER_PS_PER_UM * side
+
+
+def segment_allowance(side):
+    return SEGMENT_PS + SEGMENT_PS_PER_UM * side
 
 
 def unit_of(kind):
@@ -52,8 +89,10 @@ class Ports:
         self.direction = {}
         self.edges = {}
         self.segments = []
-        self.weight = {}
+        self.estimate = {}
+        self.unit = {}
         self.own = {}
+        self.side = {}
 
     def node(self, unit, port, direction):
         key = (unit, port)
@@ -67,13 +106,19 @@ class Ports:
         self.edges[source].append((sink, kind))
         if kind == "segment":
             self.segments.append((unit, source, sink))
-            weight = delay + BORDER_PS
-            self.weight[(source, sink)] = max(self.weight.get((source, sink), 0), weight)
+            self.estimate[(source, sink)] = max(self.estimate.get((source, sink), 0), delay)
+            self.unit[(source, sink)] = unit
 
     def own_side(self, node, delay):
         """Delay between a port and its own unit's registers, the longest of
         the estimates that name it."""
         self.own[node] = max(self.own.get(node, 0), delay)
+
+    def segment_weight(self, source, sink):
+        return self.estimate[(source, sink)] + segment_allowance(self.side.get(self.unit[(source, sink)], 0))
+
+    def own_weight(self, node):
+        return self.own.get(node, 0) + register_allowance(self.side.get(node[0], 0))
 
 
 def read_graph(path):
@@ -83,8 +128,11 @@ def read_graph(path):
     cuts = {}
     shares = {}
     estimate = {}
+    sizes = {}
     for words in lines:
-        if words[0] == "delay":
+        if words[0] == "size":
+            sizes[unit_of(words[1])] = (float(words[2]), int(words[3]))
+        elif words[0] == "delay":
             estimate[(unit_of(words[1]), words[2], words[3])] = int(words[4])
         elif words[0] == "instance":
             kinds[(unit_of(words[1]), words[2])] = unit_of(words[3])
@@ -93,6 +141,9 @@ def read_graph(path):
         elif words[0] == "shared":
             shares.setdefault(unit_of(words[1]), {})[words[2]] = words[3:]
     graph = Ports()
+    settings = layout_settings()
+    for unit, (area, bits) in sizes.items():
+        graph.side[unit] = die_side(unit, area, bits, settings)
 
     def pin(parent, name, direction):
         """A part's pin as the port of its unit, or a port of the parent."""
@@ -209,6 +260,18 @@ def port_order(graph, script):
     return incoming, order
 
 
+def side_weight(graph, node, direction, linked):
+    """Weight of a chain's end at a port: its own registers, or the far side
+    of a port that nothing reaches."""
+    if graph.direction[node] == direction:
+        return graph.own_weight(node)
+    return 0 if linked else UNKNOWN_SIDE_PS
+
+
+def step_weight(graph, source, sink, kind):
+    return graph.segment_weight(source, sink) if kind == "segment" else 0
+
+
 def chains(graph):
     """Heaviest chains before (ahead) and after (behind) each port, in ps of
     estimated delay. A chain starts and ends at a register side: an output's
@@ -216,43 +279,93 @@ def chains(graph):
     the far side of a port that nothing reaches, UNKNOWN_SIDE_PS. Also
     gives the ports from or to which a chain passes a segment."""
     incoming, order = port_order(graph, "budgets.py")
-
-    def side(node, direction, linked):
-        if graph.direction[node] == direction:
-            return graph.own.get(node, 0) + BORDER_PS // 2
-        return 0 if linked else UNKNOWN_SIDE_PS + BORDER_PS // 2
-
-    def step(source, sink, kind):
-        return graph.weight[(source, sink)] if kind == "segment" else 0
-
     ahead = {}
     on_chain = set()
     for node in order:
-        ahead[node] = max([side(node, "output", incoming[node])]
-                          + [ahead[s] + step(s, node, kind) for s, kind in incoming[node]])
+        ahead[node] = max([side_weight(graph, node, "output", incoming[node])]
+                          + [ahead[s] + step_weight(graph, s, node, kind) for s, kind in incoming[node]])
         if any(kind == "segment" or s in on_chain for s, kind in incoming[node]):
             on_chain.add(node)
     behind = {}
     after_chain = set()
     for node in reversed(order):
-        behind[node] = max([side(node, "input", graph.edges[node])]
-                           + [behind[s] + step(node, s, kind) for s, kind in graph.edges[node]])
+        behind[node] = max([side_weight(graph, node, "input", graph.edges[node])]
+                           + [behind[s] + step_weight(graph, node, s, kind) for s, kind in graph.edges[node]])
         if any(kind == "segment" or s in after_chain for s, kind in graph.edges[node]):
             after_chain.add(node)
     return ahead, behind, on_chain | after_chain
+
+
+def heaviest_chain(graph, incoming, ahead, behind, source, sink):
+    """The segments of the heaviest chain through one segment, in order,
+    with the port that the chain starts at and the port that it ends at."""
+    before = []
+    current = source
+    while True:
+        best = side_weight(graph, current, "output", incoming[current])
+        choice = None
+        for node, kind in incoming[current]:
+            value = ahead[node] + step_weight(graph, node, current, kind)
+            if value > best:
+                best, choice = value, (node, kind)
+        if choice is None:
+            break
+        if choice[1] == "segment":
+            before.insert(0, (choice[0], current))
+        current = choice[0]
+    start = current
+    after = []
+    current = sink
+    while True:
+        best = side_weight(graph, current, "input", graph.edges[current])
+        choice = None
+        for node, kind in graph.edges[current]:
+            value = behind[node] + step_weight(graph, current, node, kind)
+            if value > best:
+                best, choice = value, (node, kind)
+        if choice is None:
+            break
+        if choice[1] == "segment":
+            after.append((current, choice[0]))
+        current = choice[0]
+    return start, before + [(source, sink)] + after, current
+
+
+def write_chains(graph, ahead, behind, path):
+    """Every distinct chain heavier than the period, with its sides and
+    segments, heaviest first."""
+    incoming, _ = port_order(graph, "budgets.py")
+    found = {}
+    for unit, source, sink in set(graph.segments):
+        total = ahead[source] + step_weight(graph, source, sink, "segment") + behind[sink]
+        if total <= PERIOD:
+            continue
+        start, segments, end = heaviest_chain(graph, incoming, ahead, behind, source, sink)
+        found[tuple(segments)] = (total, start, end)
+    with open(path, "w") as out:
+        for segments, (total, start, end) in sorted(found.items(), key=lambda item: -item[1][0]):
+            out.write("chain %d ps, %d segments\n" % (total, len(segments)))
+            out.write("  %-20s registers to %-40s %5d\n" % (
+                start[0], start[1], side_weight(graph, start, "output", incoming[start])))
+            for source, sink in segments:
+                out.write("  %-20s %s to %s: %d + %d\n" % (
+                    graph.unit[(source, sink)], ".".join(source), ".".join(sink),
+                    graph.estimate[(source, sink)],
+                    step_weight(graph, source, sink, "segment") - graph.estimate[(source, sink)]))
+            out.write("  %-20s %-40s to registers %5d\n" % (
+                end[0], end[1], side_weight(graph, end, "input", graph.edges[end])))
+    return len(found)
 
 
 def delays(graph):
     """Input delay of an input port (the time ahead of it) and output delay
     of an output port (the time behind it). Each is rounded up, so that a
     border's two sides take at most one period. A port on no chain of
-    segments keeps the even split, as both ends of its wire then do."""
-    ahead, behind, chained = chains(graph)
+    segments is placed in the same way, by the register sides of its
+    wire."""
+    ahead, behind, _ = chains(graph)
     result = {}
     for node, direction in graph.direction.items():
-        if node not in chained:
-            result[node] = HALF
-            continue
         total = ahead[node] + behind[node]
         if direction == "input":
             result[node] = math.ceil(PERIOD * ahead[node] / total)
@@ -262,7 +375,7 @@ def delays(graph):
 
 
 def main():
-    if len(sys.argv) != 3:
+    if len(sys.argv) not in (3, 4):
         sys.exit(__doc__)
     graph = read_graph(sys.argv[1])
     result, ahead, behind = delays(graph)
@@ -286,6 +399,8 @@ def main():
         out.write("}\n")
     print("budgets.py: %d ports of %d units off the even split, %d segments, heaviest path %d ps"
           % (len(budgeted), len(units), len(set(graph.segments)), longest))
+    if len(sys.argv) == 4:
+        print("budgets.py: %d chains over the period" % write_chains(graph, ahead, behind, sys.argv[3]))
 
 
 if __name__ == "__main__":
