@@ -236,9 +236,8 @@ following table.
      - A hit refreshes the entry when its stored tick differs from the
        current tick, and the entry is written back as a state update is
        (section 7.8)
-     - No test in this tree checks the refresh. ``top-tcp-stateless``,
-       ``top-aging-states`` and ``top-hit-line-rate-64`` and ``-1518`` pass
-       with it
+     - ``top-stateless-busy`` (two flows busy for four timeouts, no delete
+       record while busy, each aged within a pass once quiet)
    * - L2
      - The walk and aging shared one bucket register, so a revalidating walk
        waiting for its ACL share under a flood held aging back for the whole
