@@ -13,6 +13,9 @@ module vfw_lookup_outcome
     parameter type cmd_t      = vfw_entry_cmd_t,
     parameter type decision_t = vfw_lookup_decision_t
 ) (
+    input logic clk,
+    input logic rst_n,
+
     // Operation in the step stage, its record, its entry's state copy and
     // the state the step started from
     input logic                                valid,
@@ -703,33 +706,49 @@ module vfw_lookup_outcome
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  always_comb begin
-    if (valid) begin
-      assert #0 (!verdict_valid || verdict.decision.action != ACT_DROP
-                 || verdict.decision.reason != DROP_NONE)
-      else $error("outcome: drop without a reason");
-      assert #0 (!(write_copy || to_acl || insert_now || pending_now) || op.has_entry)
-      else $error("outcome: entry change for an operation without an entry");
-      assert #0 (!insert_now || op.kind == OP_ACL)
-      else $error("outcome: insert from an operation other than an ACL answer");
-      assert #0 (!(verdict_valid && to_acl))
-      else $error("outcome: frame both decided and sent to the ACL");
-      // Section 7.7, rule 6: no frame decided after its connection was
-      // doomed leaves by that connection
-      assert #0 (!(verdict_valid && op.kind inside {OP_CHECK, OP_POP} && !op.pop_doomed
-                   && !flushing && !fresh && current.doomed)
-                 || (verdict.decision.action == ACT_DROP
-                     && verdict.decision.reason == (current.revalidated ? DROP_REVALIDATED
-                                                                         : DROP_NOT_READY)))
-      else $error("outcome: frame decided by a doomed connection");
-      assert #0 (!write_copy || copy_next == copy_planned)
-      else $error("outcome: copy key or rule fields differ from the operation's case");
-      // No write-back carries a doomed copy, which would rewrite the slot
-      // after its delete
-      assert #0 (!(writeback_now && current.doomed))
-      else $error("outcome: write-back of a doomed connection");
-    end
-  end
+  // The outcome holds no state. Its clock and reset only sample these checks
+  // and hold them off until the first reset, since a random start state can
+  // show a valid operation before then.
+  a_drop_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid |-> !verdict_valid || verdict.decision.action != ACT_DROP
+      || verdict.decision.reason != DROP_NONE)
+  else $error("outcome: drop without a reason");
+
+  a_change_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid |-> !(write_copy || to_acl || insert_now || pending_now) || op.has_entry)
+  else $error("outcome: entry change for an operation without an entry");
+
+  a_insert_acl :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> !insert_now || op.kind == OP_ACL)
+  else $error("outcome: insert from an operation other than an ACL answer");
+
+  a_decided_or_acl :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> !(verdict_valid && to_acl))
+  else $error("outcome: frame both decided and sent to the ACL");
+
+  // Section 7.7, rule 6: no frame decided after its connection was doomed
+  // leaves by that connection
+  a_doomed_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid |-> !(verdict_valid && op.kind inside {OP_CHECK, OP_POP} && !op.pop_doomed
+                  && !flushing && !fresh && current.doomed)
+      || (verdict.decision.action == ACT_DROP
+          && verdict.decision.reason == (current.revalidated ? DROP_REVALIDATED
+                                                              : DROP_NOT_READY)))
+  else $error("outcome: frame decided by a doomed connection");
+
+  a_copy_planned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid |-> !write_copy || copy_next == copy_planned)
+  else $error("outcome: copy key or rule fields differ from the operation's case");
+
+  // No write-back carries a doomed copy, which would rewrite the slot after
+  // its delete
+  a_writeback_live :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> !(writeback_now && current.doomed))
+  else $error("outcome: write-back of a doomed connection");
 `endif
 
 endmodule

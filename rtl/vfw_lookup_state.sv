@@ -358,6 +358,8 @@ module vfw_lookup_state
       .prep_t (vfw_tcp_prep_t),
       .state_t(vfw_tcp_state_t)
   ) u_step (
+      .clk      (clk),
+      .rst_n    (rst_n),
       .seg_valid(step_valid),
       .seg      (rec.seg),
       .state    (step_in),
@@ -395,6 +397,8 @@ module vfw_lookup_state
       .cmd_t     (cmd_t),
       .decision_t(decision_t)
   ) u_outcome (
+      .clk          (clk),
+      .rst_n        (rst_n),
       .valid        (read_valid_q),
       .op           (op),
       .rec          (rec),

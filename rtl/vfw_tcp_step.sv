@@ -9,6 +9,9 @@ module vfw_tcp_step
     parameter type prep_t  = vfw_tcp_prep_t,
     parameter type state_t = vfw_tcp_state_t
 ) (
+    input logic clk,
+    input logic rst_n,
+
     input logic   seg_valid,
     input prep_t  seg,
     input state_t state,
@@ -327,43 +330,65 @@ module vfw_tcp_step
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  always_comb begin
-    if (seg_valid) begin
-      assert #0 (state.state inside {TCP_NONE, TCP_SYN_SENT, TCP_SYN_RECV, TCP_ESTABLISHED,
-                                     TCP_FIN_WAIT, TCP_CLOSING, TCP_TIME_WAIT, TCP_CLOSED,
-                                     FLOW_NEW, FLOW_ESTABLISHED})
-      else $error("step: illegal state code %0d", state.state);
-      assert #0 ((seg.kind_bits == '0) == (seg.kind == SEG_OTHER))
-      else $error("step: class bits disagree with the class");
-      assert #0 ($countones(
-          {
-            shape_create,
-            shape_syn_again,
-            shape_respond,
-            shape_syn_ack_again,
-            shape_confirm,
-            shape_data,
-            shape_reopen,
-            shape_reset_early,
-            shape_reset
-          }
-      ) <= 1)
-      else $error("step: two rows hold for one segment");
-      assert #0 (accept || next == state)
-      else $error("step: rejected segment changed the state");
-      assert #0 (!reopen || (accept && next.state == TCP_SYN_SENT))
-      else $error("step: reopen without a new connection");
-      assert #0 (!accept || next.state != TCP_NONE)
-      else $error("step: accepted segment left no connection");
-      assert #0 (!(accept && seg.tcp) || next.state inside {TCP_SYN_SENT, TCP_SYN_RECV,
-                                                            TCP_ESTABLISHED, TCP_FIN_WAIT,
-                                                            TCP_CLOSING, TCP_TIME_WAIT,
-                                                            TCP_CLOSED})
-      else $error("step: TCP segment left a non-TCP state");
-      assert #0 (!accept || next.lower.scale <= MaxScale && next.upper.scale <= MaxScale)
-      else $error("step: window scale above the limit");
-    end
-  end
+  // The step holds no state. Its clock and reset only sample these checks and
+  // hold them off until the first reset, since a random start state can show
+  // a valid segment before then.
+  logic [8:0] rows_held;
+
+  assign rows_held = {
+    shape_create,
+    shape_syn_again,
+    shape_respond,
+    shape_syn_ack_again,
+    shape_confirm,
+    shape_data,
+    shape_reopen,
+    shape_reset_early,
+    shape_reset
+  };
+
+  a_state_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid |-> state.state inside {TCP_NONE, TCP_SYN_SENT, TCP_SYN_RECV, TCP_ESTABLISHED,
+                                        TCP_FIN_WAIT, TCP_CLOSING, TCP_TIME_WAIT, TCP_CLOSED,
+                                        FLOW_NEW, FLOW_ESTABLISHED})
+  else $error("step: illegal state code %0d", $sampled(state.state));
+
+  a_class_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid |-> (seg.kind_bits == '0) == (seg.kind == SEG_OTHER))
+  else $error("step: class bits disagree with the class");
+
+  a_one_row :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_valid |-> $countones(rows_held) <= 1)
+  else $error("step: two rows hold for one segment");
+
+  a_reject_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_valid |-> accept || next == state)
+  else $error("step: rejected segment changed the state");
+
+  a_reopen_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid |-> !reopen || (accept && next.state == TCP_SYN_SENT))
+  else $error("step: reopen without a new connection");
+
+  a_accept_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid |-> !accept || next.state != TCP_NONE)
+  else $error("step: accepted segment left no connection");
+
+  a_tcp_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid |-> !(accept && seg.tcp) || next.state inside {TCP_SYN_SENT, TCP_SYN_RECV,
+                                                               TCP_ESTABLISHED, TCP_FIN_WAIT,
+                                                               TCP_CLOSING, TCP_TIME_WAIT,
+                                                               TCP_CLOSED})
+  else $error("step: TCP segment left a non-TCP state");
+
+  a_scale_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid |-> !accept || next.lower.scale <= MaxScale && next.upper.scale <= MaxScale)
+  else $error("step: window scale above the limit");
 `endif
 
 endmodule

@@ -63,6 +63,8 @@ module tb_tcp;
   );
 
   vfw_tcp_step u_step (
+      .clk      (clk),
+      .rst_n    (rst_n),
       .seg_valid(step_valid),
       .seg      (prep_seg),
       .state    (state_q),

@@ -40,6 +40,8 @@ module tcp_step_timing
   end
 
   vfw_tcp_step u_step (
+      .clk      (clk),
+      .rst_n    (rst_n),
       .seg_valid(seg_valid_q),
       .seg      (seg_q),
       .state    (state),
