@@ -62,18 +62,6 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 The following checks fail and are run by ``make test-top-known-failing``,
 not by ``make ci``. ``make mutants-open`` has no entries.
 
-- ``top-random-init-102``, ``top-random-init-103``, ``top-random-init-112``
-  and ``top-random-init-118`` stop at simulation checks of the engine that
-  fire on the random start state before the first reset has taken hold,
-  and pass every check after reset. At time 0, before the testbench's
-  falling edge of ``rst_n`` at 0.2 ns, the TCP step reports an illegal state
-  code or class bits that disagree with the class, or the lookup outcome
-  reports an entry change for an operation without an entry. At seed 103
-  the assertion ``a_third_reach`` of port 1's parser (option walk behind the
-  third table) also fails at 2.61 ns, the second clock edge, with
-  ``rst_n`` low. The same seed without the random start passes. The
-  specification gives no behaviour before the first reset, and these checks
-  are not held off until it.
 - ``top-walk-reread-107`` and ``top-walk-reread-110`` fail the lookup
   tracker's assertion ``a_writeback_ack`` (write-back acknowledged that was
   not issued) and the merge checker's ``e_writeback`` in the same cycle,

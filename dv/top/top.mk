@@ -150,12 +150,18 @@ top-reset-access:
 top-random-init:
 	@$(call top_sim_random,random-init,9,smoke,smoke,)
 
-# Random starts that stop at a check before the first reset takes hold
-TOP_RANDOM_INIT_FAILING := top-random-init-102 top-random-init-103 top-random-init-112 \
-                           top-random-init-118
+# Further random starts. Twelve run in make ci, and the sweep runs all
+# thirty seeds from 101 to 130.
+TOP_RANDOM_INIT_SEEDS := 101 102 103 104 105 106 107 108 112 116 118 120
+TOP_RANDOM_INIT_CI    := $(addprefix top-random-init-,$(TOP_RANDOM_INIT_SEEDS))
+TOP_RANDOM_INIT_SWEEP := $(addprefix top-random-init-,101 102 103 104 105 106 107 108 109 110 \
+                           111 112 113 114 115 116 117 118 119 120 121 122 123 124 125 126 127 \
+                           128 129 130)
 
-$(TOP_RANDOM_INIT_FAILING): top-random-init-%:
+$(TOP_RANDOM_INIT_SWEEP): top-random-init-%:
 	@$(call top_sim_random,random-init-$*,$*,smoke,smoke,)
+
+top-random-init-sweep: $(TOP_RANDOM_INIT_SWEEP)
 
 $(TOP_RANDOM): top-random-%:
 	@$(call top_sim,random-$*,$*,random,random,)
@@ -255,7 +261,7 @@ top-verilator:
 	grep -q '^PASS: classify$$' $(TOP_VERILATOR)/classify.log
 
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_KNOWN_FAILING := $(TOP_RANDOM_INIT_FAILING)
+TOP_KNOWN_FAILING :=
 
 TOP_LOOKUP_PASSING := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_LOOKUP) $(TOP_LOOKUP_NEW))
 
@@ -268,7 +274,7 @@ test-top-known-failing: $(TOP_KNOWN_FAILING)
         top-first-cycle-short top-first-cycle-access top-registers top-random-init \
         top-layout-registers top-layout-classify top-reset-access \
         top-verilator test-top-known-failing $(TOP_LOOKUP) $(TOP_LINE_RATE) $(TOP_RANDOM) \
-        $(TOP_LOOKUP_NEW) $(TOP_RANDOM_INIT_FAILING)
+        $(TOP_LOOKUP_NEW) $(TOP_RANDOM_INIT_SWEEP) top-random-init-sweep
 
 TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-classify \
              top-vlan-zone top-parse-cases top-rx-error top-error-storm top-host-backpressure \
@@ -276,7 +282,7 @@ TOP_TESTS += top-selftest $(TOP_LINE_RATE) top-line-rate-mixed top-tx-pause top-
              top-overload top-reset-traffic top-reset-mid-frame top-reset-boundary top-first-cycle \
              top-first-cycle-short top-first-cycle-access top-registers \
              top-reset-access top-layout-registers top-layout-classify top-random-init \
-             $(TOP_RANDOM) $(TOP_LOOKUP_PASSING)
+             $(TOP_RANDOM_INIT_CI) $(TOP_RANDOM) $(TOP_LOOKUP_PASSING)
 
 # Further test groups, each with its own targets and known-failing list
 -include $(filter-out dv/top/top.mk,$(sort $(wildcard dv/top/*.mk)))
