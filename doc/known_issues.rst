@@ -124,6 +124,11 @@ not by ``make ci``. ``make mutants-open`` has no entries.
 - The testbench model accepts the new generation's decision for a frame of
   a doomed TCP connection after the walk's delete, but does not follow a
   connection that such a frame creates when that decision allows it.
+- The two checks of the sweeper's slot decisions (``a_confirmed_valid`` and
+  ``a_originator_looked_up`` in ``vfw_sweeper_slot``) cannot fail as the
+  module is written. A confirmation already requires the slot read again to
+  be valid, and the originator's direction is always among the directions
+  looked up. They only guard against later edits.
 - Mutants M12 and M30 survive and are waived as equivalent by argument,
   without a proof.
 - Faults applied to copies by hand before the mutant rows were drawn
