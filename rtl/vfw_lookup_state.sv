@@ -702,6 +702,13 @@ module vfw_lookup_state
       record_read && match_valid |-> pick.handle != match_req.handle)
   else $error("state: frame record read in the cycle it is written");
 
+  // The tracker counts each write-back and delete from its entry change
+  a_writeback_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writeback_push_q == (cmd.valid && cmd.writeback)
+      && (!writeback_push_q || cmd.entry == entry_t'(writeback_req_q.tag)))
+  else $error("state: write-back or delete pushed without the tracker's entry change");
+
 `endif
 
 endmodule

@@ -131,7 +131,7 @@ module vfw_miss_tracker
   count_t                               waiting_q         [Entries];
   logic                                 pop_busy_q        [Entries];
   logic                                 dirty_q           [Entries];
-  logic                                 writeback_q       [Entries];
+  logic             [              1:0] writeback_count_q [Entries];
   logic             [     BankBits-1:0] bank_q            [Entries];
   logic             [BucketRowBits-1:0] row_q             [Entries];
   logic             [      WayBits-1:0] way_q             [Entries];
@@ -150,6 +150,18 @@ module vfw_miss_tracker
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       live[e] = phase_q[e] != PHASE_FREE;
+    end
+  end
+
+  // Write-backs and deletes issued and not yet acknowledged. A doom can
+  // issue its delete while the entry's write-back is still on its way to
+  // the table, so the entry counts both, and it stays until both are
+  // answered.
+  logic writeback_open[Entries];
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      writeback_open[e] = writeback_count_q[e] != '0;
     end
   end
 
@@ -430,8 +442,8 @@ module vfw_miss_tracker
       // A flush lets dirty entries go without a write, since the walk follows
       writeback_ready[e] = !flushing && phase_q[e] == PHASE_RESIDENT && inflight_q[e] == '0
           && dirty_q[e]
-          && !writeback_q[e] && !busy[e];
-      release_ready[e] = inflight_q[e] == '0 && !busy[e] && !writeback_q[e]
+          && !writeback_open[e] && !busy[e];
+      release_ready[e] = inflight_q[e] == '0 && !busy[e] && !writeback_open[e]
           && !(attach_hold_q && attach_hold_entry_q == entry_t'(e))
           && !(join_now && hit_entry == entry_t'(e))
           && !(m1_lock_q && m1_lock_walk_q && hit && hit_entry == entry_t'(e))
@@ -439,7 +451,7 @@ module vfw_miss_tracker
               || (phase_q[e] == PHASE_RESIDENT
                   && ((!dirty_q[e] && (short_of_entries || spilled[e])) || flushing)));
       lingering[e] = phase_q[e] == PHASE_RESIDENT && inflight_q[e] == '0 && waiting_q[e] == '0
-          && !dirty_q[e] && !writeback_q[e] && !busy[e] && !release_ready[e]
+          && !dirty_q[e] && !writeback_open[e] && !busy[e] && !release_ready[e]
           && !(attach_hold_q && attach_hold_entry_q == entry_t'(e));
     end
   end
@@ -573,38 +585,43 @@ module vfw_miss_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int e = 0; e < Entries; e++) begin
-        phase_q[e]      <= PHASE_FREE;
-        drop_valid_q[e] <= 1'b0;
-        miss_held_q[e]  <= 1'b0;
-        inflight_q[e]   <= '0;
-        waiting_q[e]    <= '0;
-        pop_busy_q[e]   <= 1'b0;
-        dirty_q[e]      <= 1'b0;
-        writeback_q[e]  <= 1'b0;
+        phase_q[e]           <= PHASE_FREE;
+        drop_valid_q[e]      <= 1'b0;
+        miss_held_q[e]       <= 1'b0;
+        inflight_q[e]        <= '0;
+        waiting_q[e]         <= '0;
+        pop_busy_q[e]        <= 1'b0;
+        dirty_q[e]           <= 1'b0;
+        writeback_count_q[e] <= '0;
       end
     end else begin
       for (int e = 0; e < Entries; e++) begin
         logic   popped;
         logic   appended;
         logic   finished;
+        logic   issued;
+        logic   acknowledged;
         count_t waiting;
-        popped   = entry_popped[e];
-        appended = entry_appended[e];
-        finished = cmd.valid && cmd.done && cmd.entry == entry_t'(e);
-        waiting = waiting_q[e];
+        popped       = entry_popped[e];
+        appended     = entry_appended[e];
+        finished     = cmd.valid && cmd.done && cmd.entry == entry_t'(e);
+        issued       = cmd.valid && cmd.writeback && cmd.entry == entry_t'(e);
+        acknowledged = writeback_ack && writeback_ack_entry == entry_t'(e);
+        waiting      = waiting_q[e];
 
         if (alloc_now && free_entry == entry_t'(e)) begin
-          phase_q[e]      <= lock_grant ? PHASE_SWEEP : PHASE_READ;
-          drop_valid_q[e] <= 1'b0;
-          miss_held_q[e]  <= !lock_grant;
-          inflight_q[e]   <= count_t'(!lock_grant);
-          waiting_q[e]    <= '0;
-          pop_busy_q[e]   <= 1'b0;
-          dirty_q[e]      <= 1'b0;
-          writeback_q[e]  <= 1'b0;
+          phase_q[e]           <= lock_grant ? PHASE_SWEEP : PHASE_READ;
+          drop_valid_q[e]      <= 1'b0;
+          miss_held_q[e]       <= !lock_grant;
+          inflight_q[e]        <= count_t'(!lock_grant);
+          waiting_q[e]         <= '0;
+          pop_busy_q[e]        <= 1'b0;
+          dirty_q[e]           <= 1'b0;
+          writeback_count_q[e] <= '0;
         end else if (live[e]) begin
-          inflight_q[e] <= inflight_q[e] + count_t'(entry_joined[e]) - count_t'(finished);
-          waiting_q[e] <= waiting + count_t'(appended) - count_t'(popped);
+          inflight_q[e]        <= inflight_q[e] + count_t'(entry_joined[e]) - count_t'(finished);
+          waiting_q[e]         <= waiting + count_t'(appended) - count_t'(popped);
+          writeback_count_q[e] <= writeback_count_q[e] + 2'(issued) - 2'(acknowledged);
           if (pop_take && pop_entry == entry_t'(e)) begin
             pop_busy_q[e] <= 1'b1;
           end else if (popped) begin
@@ -619,13 +636,9 @@ module vfw_miss_tracker
             if (cmd.resolved_hit) miss_held_q[e] <= 1'b0;
             if (cmd.clean || cmd.writeback) dirty_q[e] <= 1'b0;
             if (cmd.changed) dirty_q[e] <= 1'b1;
-            if (cmd.writeback) writeback_q[e] <= 1'b1;
           end
           if (open_valid && open_entry == entry_t'(e)) begin
             phase_q[e] <= PHASE_ACL;
-          end
-          if (writeback_ack && writeback_ack_entry == entry_t'(e)) begin
-            writeback_q[e] <= 1'b0;
           end
           if (release_ready[e]) begin
             phase_q[e]     <= PHASE_FREE;
@@ -841,8 +854,14 @@ module vfw_miss_tracker
 
   a_writeback_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
-      writeback_ack |-> writeback_q[writeback_ack_entry])
+      writeback_ack |-> writeback_open[writeback_ack_entry])
   else $error("tracker: write-back acknowledged that was not issued");
+
+  // A write-back and the delete of a doom at most
+  a_writeback_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd.valid && cmd.writeback |-> writeback_count_q[cmd.entry] <= 2'd1)
+  else $error("tracker: third write-back issued on entry %0d", cmd.entry);
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry_check
     a_waiting_within_inflight :
@@ -851,7 +870,7 @@ module vfw_miss_tracker
 
     a_no_release_pending_write :
     assert property (@(posedge clk) disable iff (!rst_n)
-        release_ready[e] && live[e] |-> !writeback_q[e])
+        release_ready[e] && live[e] |-> !writeback_open[e])
     else $error("tracker: entry %0d released before its write-back was acknowledged", e);
 
     // Section 7.7, rule 6: a doomed entry only leaves, so its copy is never

@@ -78,7 +78,7 @@ bind vfw_miss_tracker vfw_miss_tracker_check #(
     .head_q             (list_head),
     .tail_q             (u_lists.tail_q),
     .pop_busy_q         (pop_busy_q),
-    .writeback_q        (writeback_q),
+    .writeback_q        (writeback_open),
     .link_q             (u_lists.link_q),
     .second_q           (u_lists.second_q),
     .cmd_advance_q      (u_lists.cmd_advance_q),
