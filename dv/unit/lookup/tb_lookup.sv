@@ -1422,6 +1422,19 @@ module tb_lookup
   int unsigned              watch_deletes;
   int unsigned              watch_late_writes;
 
+  // Write-back and delete answers of one watched tracker entry
+  bit                       entry_watch_on;
+  int unsigned              entry_watch;
+  int unsigned              entry_takes;
+  int unsigned              entry_writes;
+  int unsigned              entry_writes_answered;
+  bit                       entry_doom_behind_write;
+  bit                       entry_doomed;
+  bit                       entry_delete_answered;
+  longint                   entry_edge;
+  longint                   entry_answer_edge;
+  longint                   entry_release_edge;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_lookup.match_valid) begin
@@ -1438,6 +1451,38 @@ module tb_lookup
           && op_req.way == watch_way) begin
         if (op_req.op == BANK_DELETE) watch_deletes++;
         if (op_req.op == BANK_WRITE && watch_deletes != 0) watch_late_writes++;
+      end
+
+      // A doom issued while the entry's write-back has no answer yet, and the
+      // edges that take the delete's answer and free the entry. Flops are
+      // read here as they were before the edge.
+      if (entry_watch_on) begin
+        entry_edge++;
+        if (u_lookup.writeback_take && 32'(u_lookup.writeback_entry) == entry_watch) begin
+          entry_takes++;
+        end
+        if (u_lookup.cmd.valid && 32'(u_lookup.cmd.entry) == entry_watch
+            && u_lookup.cmd.writeback) begin
+          if (u_lookup.cmd.set_phase && u_lookup.cmd.phase == PHASE_DOOMED) begin
+            entry_doomed            = 1;
+            entry_doom_behind_write = entry_writes != entry_writes_answered;
+          end else begin
+            entry_writes++;
+          end
+        end
+        // The lookup core marks the sweeper's operations with the top tag bit
+        if (op_rsp_valid && !op_rsp.tag[BankTagBits-1] && 32'(op_rsp.tag[TrackerBits-1:0])
+            == entry_watch) begin
+          if (op_rsp.op == BANK_WRITE) entry_writes_answered++;
+          if (op_rsp.op == BANK_DELETE) begin
+            entry_delete_answered = 1;
+            entry_answer_edge     = entry_edge;
+          end
+        end
+        if (entry_doomed && entry_release_edge < 0
+            && u_lookup.u_tracker.phase_q[entry_watch] == PHASE_FREE) begin
+          entry_release_edge = entry_edge - 1;
+        end
       end
     end
   end
@@ -1662,6 +1707,113 @@ module tb_lookup
              watch_late_writes);
   endtask
 
+  // A revalidating walk's order that dooms an attached entry while the
+  // entry's own write-back has no answer yet. The entry must stay until the
+  // delete behind that write-back is answered as well, and the slot must be
+  // written once and then deleted once.
+  task automatic walk_doom_behind_writeback(walk_conn_t c, tb_frame f, string what);
+    vfw_lock_rsp_t     answer;
+    vfw_slot_t         slot;
+    vfw_slot_t         after;
+    vfw_slot_t         none;
+    vfw_decision_t     walk_verdict;
+    vfw_dir_decision_t denied;
+    vfw_attach_cmd_t   order;
+    int unsigned       orders_before;
+    int unsigned       waited;
+    tb_frame           one[$];
+    none = '0;
+
+    walk_read(c, what, slot);
+    walk_verdict = model.acl(c.first);
+    check(walk_verdict.action == ACT_DROP, $sformatf(
+          "%s: new generation allows the originator, case set up wrongly", what));
+    denied            = '0;
+    denied.valid      = 1'b1;
+    denied.action     = walk_verdict.action;
+    denied.rule_valid = walk_verdict.rule_valid;
+    denied.rule       = walk_verdict.rule;
+    denied.generation = 1'b1;
+    sweep_lock(c.key, 1'b1, answer);
+    check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
+          "%s: walk lock of a resident connection answered %s", what, answer.result.name()));
+
+    watch_bank              = c.bank;
+    watch_row               = c.row;
+    watch_way               = c.way;
+    watch_deletes           = 0;
+    watch_late_writes       = 0;
+    watch_on                = 1;
+    entry_watch             = c.entry;
+    entry_takes             = 0;
+    entry_writes            = 0;
+    entry_writes_answered   = 0;
+    entry_doom_behind_write = 0;
+    entry_doomed            = 0;
+    entry_delete_answered   = 0;
+    entry_edge              = 0;
+    entry_answer_edge       = -1;
+    entry_release_edge      = -1;
+    entry_watch_on          = 1;
+    orders_before           = doomed_orders;
+
+    // The frame is decided by the connection as it stands and changes it.
+    // The order is offered from the falling edge after the write-back was
+    // taken, since an order offered beside the write-back would go first.
+    one = '{f};
+    expect_in_order(one);
+    fork
+      send_group(one, '{0}, '{0});
+      begin
+        order                            = '0;
+        order.entry                      = TrackerBits'(c.entry);
+        order.doom                       = 1'b1;
+        order.generation                 = 1'b1;
+        order.seen_rule_valid            = slot.rule_valid;
+        order.seen_rule                  = slot.rule;
+        order.decisions_valid            = 1'b1;
+        order.decisions[slot.orig_upper] = denied;
+        waited                           = 0;
+        while (entry_takes == 0 && waited < 2000) begin
+          @(negedge clk);
+          waited++;
+        end
+        check(waited < 2000, $sformatf("%s: the frame's change was never written back", what));
+        attach       = order;
+        attach_valid = 1'b1;
+        while (!attach_ready) @(negedge clk);
+        @(negedge clk);
+        attach_valid = 1'b0;
+      end
+    join
+    forget(f.desc);
+    wait_idle();
+    repeat (4) @(posedge clk);
+
+    check(entry_doomed && entry_doom_behind_write, $sformatf(
+          "%s: doom not issued behind an unanswered write-back, case set up wrongly", what));
+    check(entry_delete_answered && entry_release_edge >= 0, $sformatf(
+          "%s: delete of the doomed entry not answered, or the entry never freed", what));
+    check(entry_release_edge > entry_answer_edge, $sformatf(
+          "%s: entry freed %0d cycles before the edge that takes its delete's answer", what,
+          entry_answer_edge - entry_release_edge));
+    check(doomed_orders - orders_before == 1, $sformatf(
+          "%s: %0d delete events for one order", what, doomed_orders - orders_before));
+    check(watch_deletes == 1, $sformatf("%s: %0d deletes of the slot", what, watch_deletes));
+    check(watch_late_writes == 0, $sformatf(
+          "%s: %0d writes of the slot after its delete", what, watch_late_writes));
+    entry_watch_on = 0;
+    watch_on       = 0;
+    sweep_table(BANK_READ, c, none, after);
+    check(!(after.valid && slot_key(after, '0) == c.key), $sformatf(
+          "%s: slot holds the connection after the walk's delete", what));
+    check(u_lookup.u_tracker.phase_q[c.entry] == PHASE_FREE, $sformatf(
+          "%s: doomed entry still live once idle", what));
+    $display("%s: walk order behind a write-back (%s): %0d write-backs, doom behind one %0d, %0d deletes, entry freed %0d cycles after the delete's answer",
+             NAME, what, entry_writes, entry_doom_behind_write, watch_deletes,
+             entry_release_edge - entry_answer_edge);
+  endtask
+
   // A fresh build of the next rule set into generation 1, made the one in
   // force while the lookup path is idle
   task automatic commit_generation(acl_rule set[$]);
@@ -1683,6 +1835,7 @@ module tb_lookup
     walk_conn_t    deleted;
     walk_conn_t    kept;
     walk_conn_t    aged;
+    walk_conn_t    written;
     vfw_lock_rsp_t answer;
     vfw_slot_t     slot;
     vfw_slot_t     retagged;
@@ -1691,7 +1844,7 @@ module tb_lookup
     tb_frame       f;
     acl_rule       set[$];
     acl_rule       r;
-    bit [31:0]     a[6];
+    bit [31:0]     a[7];
     longint        lookups_before;
     int unsigned   rereads_before;
     none = '0;
@@ -1720,6 +1873,12 @@ module tb_lookup
                     kept);
     open_connection('{directed(a[5], 16'd3000, a[5] + 1, 16'd1022, ProtoUdp, 8'h00, 32'd0, 32'd0)},
                     aged);
+    group = '{
+        directed(a[6], 16'd1090, a[6] + 1, 16'd1091, ProtoTcp, 8'h02, 32'd100, 32'd0),
+        directed(a[6] + 1, 16'd1091, a[6], 16'd1090, ProtoTcp, 8'h12, 32'd900, 32'd101),
+        directed(a[6], 16'd1090, a[6] + 1, 16'd1091, ProtoTcp, 8'h10, 32'd101, 32'd901)
+    };
+    open_connection(group, written);
 
     // The new generation denies every originator above except the kept
     // one's, and has no rule for the second TCP connection
@@ -1764,6 +1923,11 @@ module tb_lookup
     foreach (group[k]) group[k].desc.zone = StatelessZone;
     expect_in_order(group);
     send_group(group, '{0, 1}, '{4, 0});
+
+    // A FIN of an established connection, whose write-back is still on its
+    // way to the table when the walk's order dooms the entry
+    f = directed(a[6], 16'd1090, a[6] + 1, 16'd1091, ProtoTcp, 8'h11, 32'd101, 32'd901);
+    walk_doom_behind_writeback(written, f, "FIN");
 
     // Frames that wait for the walk's lock of a connection it deletes drop
     // as revalidated, and a later frame is a miss in the new generation
