@@ -227,6 +227,14 @@ order (retag or doom, with the revalidated decisions) and writes itself back
 as usual. The tracker must keep an entry that it answered as attached until
 that order has arrived, because the order names the entry.
 
+Each tracker entry counts the write-backs and deletes that it has issued and
+the table has not yet answered, and it is released only when the count is
+zero. A doom can issue its delete while the entry's write-back is still on
+its way to the table, for example when a walk's order arrives just after the
+write-back was taken, so the count reaches two. An acknowledge from the table
+only lowers the count, and one that comes in the cycle of a new write-back or
+delete leaves it unchanged.
+
 An ACL lookup is taken into request registers, which load in every cycle
 that ``req_ready`` is asserted, so the request reaches only flops at the
 unit's border and no RAM address. ``req_ready``, ``rsp_valid`` and ``rsp``

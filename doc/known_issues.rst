@@ -74,16 +74,6 @@ not by ``make ci``. ``make mutants-open`` has no entries.
   ``rst_n`` low. The same seed without the random start passes. The
   specification gives no behaviour before the first reset, and these checks
   are not held off until it.
-- ``top-walk-reread-107`` and ``top-walk-reread-110`` fail the lookup
-  tracker's assertion ``a_writeback_ack`` (write-back acknowledged that was
-  not issued) and the merge checker's ``e_writeback`` in the same cycle,
-  at cycles 23,212 and 19,315. Both lie inside the revalidating commit's
-  walk (the COMMIT write answered at cycle 17,434 or 17,426, the walk ended
-  by cycle 26,978 or 26,995), while both ports send bursts of a flagless
-  segment and two ACKs of the 24 TCP connections, 8 of which the walk
-  deletes. Every frame, delete record and ``OCCUPANCY`` still matched the
-  model. Both seeds fail in the same way before and after the connection
-  table's registered grants were merged. The cause was not traced.
 
 4. Weaknesses
 =============
@@ -351,7 +341,13 @@ not by ``make ci``. ``make mutants-open`` has no entries.
 - The sweeper unit testbench runs under Verilator at full size on seeds 1
   and 2 in the coverage runs only. Seeds 9 and 10, which showed its table
   refill fault, are in no regression.
-- The simulator binds the tracker merge checker into nine top-level tests
+- The merge proof lets the table acknowledge an entry's write-back only
+  while the tracker's own count shows one outstanding (``e_writeback``), so
+  it cannot find a write-back or delete that the tracker fails to count. A
+  delete issued in the cycle of the previous write-back's acknowledge went
+  uncounted in this way before the count was added. The simulation
+  assertion ``a_writeback_ack`` found it, and the proof did not.
+- The simulator binds the tracker merge checker into eleven top-level tests
   and the lookup unit testbench only, because it more than doubles a run's
   time. The top-level coverage builds leave it out for the same reason.
 
@@ -374,6 +370,13 @@ specification asks.
   waiting frame read the buckets again first, so ``top-walk-reread`` only
   makes such waits likely. It does not kill the mutant of the generation of
   a re-read frame, which ``dv/mutants/open.tsv`` keeps open with its reason.
+- A walk's doom that comes while the entry's write-back is unanswered is
+  reached at the top level only by chance. ``top-walk-reread`` reached it at
+  seeds 107 and 110 on the design in which the fault was found. Later
+  changes to other units of the lookup path altered those runs, and on the
+  present design both seeds passed even before the tracker counted its
+  write-backs. Whether any top-level test reaches the case now was not
+  measured. The lookup unit testbench places it exactly.
 - The walk's visit to an entry that a frame holds in the tracker is not
   shown at the ports either. ``top-stateless-keep`` reaches it at its seed,
   as the mutant of the keep order on a stateless copy shows.

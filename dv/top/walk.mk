@@ -4,7 +4,8 @@
 
 TOP_WALK := top-stateless-busy top-stateless-revalidate-reply \
             top-stateless-revalidate-forward top-stateless-keep top-evict-busy \
-            top-walk-reread top-walk-reread-udp top-reopen-walk top-walk-lock-wait
+            top-walk-reread top-walk-reread-107 top-walk-reread-110 top-walk-reread-udp \
+            top-reopen-walk top-walk-lock-wait
 
 # The layout build (512 buckets) keeps the sweeper's passes short
 top-stateless-busy:
@@ -33,17 +34,17 @@ top-reopen-walk:
 top-walk-lock-wait:
 	@$(call top_sim_check,walk-lock-wait,88,walk_lock_wait,walk_lock_wait,+WATCHDOG=400000)
 
-# Seeds at which the tracker sees a write-back acknowledged that it did not issue
-TOP_WALK_REREAD_FAILING := top-walk-reread-107 top-walk-reread-110
+# Further seeds, which first showed a walk's doom behind an unanswered write-back
+TOP_WALK_REREAD_SEEDS := top-walk-reread-107 top-walk-reread-110
 
-$(TOP_WALK_REREAD_FAILING): top-walk-reread-%:
+$(TOP_WALK_REREAD_SEEDS): top-walk-reread-%:
 	@$(call top_sim_check,walk-reread-$*,$*,walk_reread,walk_reread,)
 
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_WALK_KNOWN_FAILING := $(TOP_WALK_REREAD_FAILING)
+TOP_WALK_KNOWN_FAILING :=
 
 test-top-known-failing: $(TOP_WALK_KNOWN_FAILING)
 
-.PHONY: $(TOP_WALK) $(TOP_WALK_REREAD_FAILING)
+.PHONY: $(TOP_WALK) $(TOP_WALK_REREAD_SEEDS)
 
 TOP_TESTS += $(filter-out $(TOP_WALK_KNOWN_FAILING),$(TOP_WALK))
