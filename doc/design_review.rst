@@ -76,9 +76,9 @@ kept out of the suite, with its reason in the known-issues list
        entries, whatever the generation bit); ``top-commit-in-flight``,
        ``top-commit-revalidate`` and ``top-commit-flood`` (the flood's rate
        during the walk against the share of one lookup in 64);
-       ``top-reset-walk``; ``top-walk-reread`` and its seeds 107 and 110
-       (bursts of refused and accepted segments on both ports during a walk
-       that puts generation 1 in force);
+       ``top-reset-walk``; ``top-walk-reread`` and its seeds 102, 107, 108
+       and 110 (bursts of refused and accepted segments on both ports during
+       a walk that puts generation 1 in force);
        ``top-aging-walk-flood`` (idle deletes within
        their pass time while such a walk runs);
        ``top-drop-revalidated`` and its seeds 73 to 75 (four walks with

@@ -347,7 +347,7 @@ not by ``make ci``. ``make mutants-open`` has no entries.
   delete issued in the cycle of the previous write-back's acknowledge went
   uncounted in this way before the count was added. The simulation
   assertion ``a_writeback_ack`` found it, and the proof did not.
-- The simulator binds the tracker merge checker into eleven top-level tests
+- The simulator binds the tracker merge checker into thirteen top-level tests
   and the lookup unit testbench only, because it more than doubles a run's
   time. The top-level coverage builds leave it out for the same reason.
 
@@ -371,12 +371,20 @@ specification asks.
   makes such waits likely. It does not kill the mutant of the generation of
   a re-read frame, which ``dv/mutants/open.tsv`` keeps open with its reason.
 - A walk's doom that comes while the entry's write-back is unanswered is
-  reached at the top level only by chance. ``top-walk-reread`` reached it at
-  seeds 107 and 110 on the design in which the fault was found. Later
-  changes to other units of the lookup path altered those runs, and on the
-  present design both seeds passed even before the tracker counted its
-  write-backs. Whether any top-level test reaches the case now was not
-  measured. The lookup unit testbench places it exactly.
+  reached at the top level only by chance, and the ports do not show it.
+  ``top-walk-reread`` reached it at seeds 107 and 110 on the design in
+  which the fault was found. Later changes to other units of the lookup
+  path altered those runs, and on the present design both seeds passed
+  even without the tracker's count. A copy of the design that printed each
+  write-back or delete issued while another of its entry was unanswered
+  found one at each of seeds 102 and 108 of ``top-walk-reread``,
+  none at seeds 85, 101, 103 to 107 and 109 to 112, and none in
+  ``top-walk-reread-udp``, ``top-drop-revalidated``,
+  ``top-commit-revalidate``, ``top-walk-lock-wait``, ``top-reopen-walk``
+  and ``top-commit-flood``. Without the count, seeds 102 and 108 fail on
+  ``a_writeback_ack``, so they run as targets of their own, although a
+  change of timing can move the case off them as well. The lookup unit
+  testbench places it exactly.
 - The walk's visit to an entry that a frame holds in the tracker is not
   shown at the ports either. ``top-stateless-keep`` reaches it at its seed,
   as the mutant of the keep order on a stateless copy shows.

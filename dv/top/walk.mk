@@ -2,10 +2,16 @@
 # walk.mk : stateless walks, eviction, re-reads, reopens and walk locks
 # ============================================================================
 
+# Further seeds at which a walk's doom comes while the entry's write-back is
+# unanswered: 102 and 108 on the present design, 107 and 110 on the one in
+# which the case was found
+TOP_WALK_REREAD_SEEDS := top-walk-reread-102 top-walk-reread-107 top-walk-reread-108 \
+                         top-walk-reread-110
+
 TOP_WALK := top-stateless-busy top-stateless-revalidate-reply \
             top-stateless-revalidate-forward top-stateless-keep top-evict-busy \
-            top-walk-reread top-walk-reread-107 top-walk-reread-110 top-walk-reread-udp \
-            top-reopen-walk top-walk-lock-wait
+            top-walk-reread $(TOP_WALK_REREAD_SEEDS) top-walk-reread-udp top-reopen-walk \
+            top-walk-lock-wait
 
 # The layout build (512 buckets) keeps the sweeper's passes short
 top-stateless-busy:
@@ -33,9 +39,6 @@ top-reopen-walk:
 
 top-walk-lock-wait:
 	@$(call top_sim_check,walk-lock-wait,88,walk_lock_wait,walk_lock_wait,+WATCHDOG=400000)
-
-# Further seeds, which first showed a walk's doom behind an unanswered write-back
-TOP_WALK_REREAD_SEEDS := top-walk-reread-107 top-walk-reread-110
 
 $(TOP_WALK_REREAD_SEEDS): top-walk-reread-%:
 	@$(call top_sim_check,walk-reread-$*,$*,walk_reread,walk_reread,)
