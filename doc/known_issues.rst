@@ -59,19 +59,8 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 3. Failing checks kept out of make ci
 =====================================
 
-The following checks fail and are run by ``make test-top-known-failing``,
-not by ``make ci``. ``make mutants-open`` has no entries.
-
-- ``top-walk-reread-107`` and ``top-walk-reread-110`` fail the lookup
-  tracker's assertion ``a_writeback_ack`` (write-back acknowledged that was
-  not issued) and the merge checker's ``e_writeback`` in the same cycle,
-  at cycles 23,212 and 19,315. Both lie inside the revalidating commit's
-  walk (the COMMIT write answered at cycle 17,434 or 17,426, the walk ended
-  by cycle 26,978 or 26,995), while both ports send bursts of a flagless
-  segment and two ACKs of the 24 TCP connections, 8 of which the walk
-  deletes. Every frame, delete record and ``OCCUPANCY`` still matched the
-  model. Both seeds fail in the same way before and after the connection
-  table's registered grants were merged. The cause was not traced.
+No check is known to fail. ``make test-top-known-failing`` and ``make
+mutants-open`` have no entries.
 
 4. Weaknesses
 =============
@@ -344,7 +333,13 @@ not by ``make ci``. ``make mutants-open`` has no entries.
 - The sweeper unit testbench runs under Verilator at full size on seeds 1
   and 2 in the coverage runs only. Seeds 9 and 10, which showed its table
   refill fault, are in no regression.
-- The simulator binds the tracker merge checker into nine top-level tests
+- The merge proof lets the table acknowledge an entry's write-back only
+  while the tracker's own count shows one outstanding (``e_writeback``), so
+  it cannot find a write-back or delete that the tracker fails to count. A
+  delete issued in the cycle of the previous write-back's acknowledge went
+  uncounted in this way before the count was added. The simulation
+  assertion ``a_writeback_ack`` found it, and the proof did not.
+- The simulator binds the tracker merge checker into thirteen top-level tests
   and the lookup unit testbench only, because it more than doubles a run's
   time. The top-level coverage builds leave it out for the same reason.
 
@@ -367,6 +362,21 @@ specification asks.
   waiting frame read the buckets again first, so ``top-walk-reread`` only
   makes such waits likely. It does not kill the mutant of the generation of
   a re-read frame, which ``dv/mutants/open.tsv`` keeps open with its reason.
+- A walk's doom that comes while the entry's write-back is unanswered is
+  reached at the top level only by chance, and the ports do not show it.
+  ``top-walk-reread`` reached it at seeds 107 and 110 on the design in
+  which the fault was found. Later changes to other units of the lookup
+  path altered those runs, and on the present design both seeds passed
+  even without the tracker's count. A copy of the design that printed each
+  write-back or delete issued while another of its entry was unanswered
+  found one at each of seeds 102 and 108 of ``top-walk-reread``,
+  none at seeds 85, 101, 103 to 107 and 109 to 112, and none in
+  ``top-walk-reread-udp``, ``top-drop-revalidated``,
+  ``top-commit-revalidate``, ``top-walk-lock-wait``, ``top-reopen-walk``
+  and ``top-commit-flood``. Without the count, seeds 102 and 108 fail on
+  ``a_writeback_ack``, so they run as targets of their own, although a
+  change of timing can move the case off them as well. The lookup unit
+  testbench places it exactly.
 - The walk's visit to an entry that a frame holds in the tracker is not
   shown at the ports either. ``top-stateless-keep`` reaches it at its seed,
   as the mutant of the keep order on a stateless copy shows.
