@@ -69,7 +69,7 @@ mutants-open`` have no entries.
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
   less than a fifth of their register files.
-- The whole engine meets 575 MHz by the synthesis estimate with 43 ps
+- The whole engine meets 575 MHz by the synthesis estimate with 35 ps
   to spare (``make synth``), and the estimate has moved by tens of
   picoseconds with changes outside the path that sets it.
 - ``rtl/vfw_ram_1r1w_mask.sv`` repeats ``rtl/vfw_ram_1r1w.sv`` except for the
@@ -188,7 +188,7 @@ mutants-open`` have no entries.
   (``first_cycle``, one round). The X-start check samples the outputs at each
   falling clock edge of a zero-delay run, so it sees no glitch and no
   timing, and the RTL units' own assertions are not part of the netlist.
-- The layout build takes 363,699 standard cells against 395,843 at the full
+- The layout build takes 368,917 standard cells against 397,837 at the full
   size (``make synth-layout``, ``make synth``). Only the rule and bucket counts
   differ between the two sizes, and the miss tracker, the reorder windows
   and the packet buffer keep their full size.

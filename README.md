@@ -106,15 +106,15 @@ full configuration unless stated, on the present RTL unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency and rate | one every 4 cycles (latency budget 8 cycles) | 8 cycles, 0.2500 per cycle | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,222 cycles (all 255 committed by cycle 311,381) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 397,285 (79,206 flip-flops) | `make synth` |
+| Standard cells, whole engine | 400,000 | 397,837 (79,270 flip-flops) | `make synth` |
 | SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 43 ps | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 35 ps | `make synth` |
 | Standard cells and clock, ACL engine alone | (part of the cap) | 30,429 (4,196 flip-flops), met by 7 ps | `make synth-acl` |
 | Standard cells and clock, lookup core alone | 575 MHz | 135,809 (28,596 flip-flops), met by 20 ps | `make synth-lookup` |
 | Standard cells and clock, sweeper alone, before its one-entry lock rule | (part of the cap) | 25,285 (3,125 flip-flops), met by 28 ps | `make synth-sweeper` |
 | Clock, slow corner, TCP state step alone, earlier tree | 575 MHz | met by 26 ps | `make synth-tcp` |
 | Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | not met: every unit routed with no DRC violation and proved equal to its RTL but the top level (no answer); 10 of the 17 units run under the present budgets miss setup, by up to 382 ps (the ACL); see [doc/layout.rst](doc/layout.rst) | `make pnr-<unit>` |
-| Synthesized netlist at the layout size (363,699 cells), one top-level test | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
+| Synthesized netlist at the layout size (368,917 cells), one top-level test | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
 | Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known after both resets; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Mutants | killed, at most 2 waived | 47 rows: 44 killed, M12 and M30 waived, M29 proved equivalent, none open | `make mutants`, `make mutants-equiv` |
