@@ -11,6 +11,18 @@ RTL_F   := rtl/vfw.f
 MACRO_F := dv/macros/macros.f
 TOP     := vfw_top
 
+# Verilator's run-time library is compiled once for the Verilator builds of
+# the unit tests and copied into the others (dv/coverage/runtime_cache.py).
+# The folder is named by the Verilator version, so that an object never
+# outlives the installation that compiled it. The coverage builds set these
+# for their own folder.
+empty             :=
+space             := $(empty) $(empty)
+VERILATOR_VERSION := $(subst $(space),_,$(strip $(shell verilator --version)))
+export OBJCACHE              := $(abspath dv/coverage/runtime_cache.py)
+export VFW_RUNTIME_CACHE     := $(abspath $(BUILD)/verilator-runtime/$(VERILATOR_VERSION))
+export VFW_VERILATOR_INCLUDE := $(shell verilator --getenv VERILATOR_ROOT)/include
+
 include tools/flow.mk
 include tools/synth.mk
 include tools/gate_level.mk

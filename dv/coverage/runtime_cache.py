@@ -6,9 +6,10 @@
 
 A source of Verilator's own run-time library is compiled once per command
 line and the object is copied into every later build that compiles it with
-the same command. Every other compile runs as it is. The cache folder is
-emptied at the start of each coverage run, so an object never outlives the
-Verilator installation that it was compiled from.
+the same command. Every other compile runs as it is. The coverage run
+empties its cache folder at its start, and the folder of the unit tests'
+builds is named by the Verilator version (Makefile), so an object never
+outlives the Verilator installation that it was compiled from.
 """
 
 import fcntl
