@@ -54,7 +54,10 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   last minutes were a group of top-level tests that ended together, so the
   run is bound by the sum of its jobs rather than by one long job
   (``dv/coverage/README.rst``, section 9.5). An earlier run on eight cores
-  shared with four unit layouts took 2,986 s.
+  shared with four unit layouts took 2,986 s. Since the 1,815 s run, tests
+  added about 220 s of processor time and the changes of sections 9.6 and
+  9.8 of the same page took out about 1,490 s, which gives an estimated
+  1,650 s (section 9.9). No whole run has confirmed it.
 
 3. Failing checks kept out of make ci
 =====================================
