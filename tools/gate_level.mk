@@ -24,6 +24,10 @@ GATE_SIM_ARGS := $(foreach f,$(GATE_CELL_MODELS),-v $(f)) -nospecify +define+VFW
 # Threads of one netlist run
 GATE_THREADS ?= 2
 
+# The netlist runs keep the simulator's default build threads, since the
+# single build thread of the other runs was not timed on a netlist compile
+gate-level-test gate-level-xstart gate-level-xstart-fault: SIM_BUILD_THREADS :=
+
 # $(call gate_run,LOG,SEED,TEST,EXTRA,NETLIST): one test on a netlist, with
 # its figures, exit and run time printed
 gate_run = mkdir -p $(GATE_BUILD); \
