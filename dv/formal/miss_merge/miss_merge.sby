@@ -31,7 +31,7 @@ sweep_cover: mode cover
 sweep_cover: depth 12
 
 [engines]
-smtbmc yices
+smtbmc boolector
 
 [script]
 keys: read_slang -DFORMAL -DSYNTHESIS -DMERGE_PROOF_KEYS -G ENTRIES=8 -G INDEX_BITS=2 -G KEY_BITS=3 \
