@@ -392,34 +392,32 @@ spare (``make synth``).
 
 The standard cells of each unit are given in the following table, from a
 build that keeps the unit names in the netlist (``make synth-units``). Its
-total of 375,742 cells is 0.9 % above the flat build of ``make synth`` on
-the same tree (372,573), against the cap of 400,000. The table was not
-rebuilt after the sweeper was split into four modules, after which the flat
-build gives 373,196 cells, nor after the sweeper's second action stage was
-added. Synthesized alone at full size (``make synth-sweeper``), the sweeper
-takes 25,285 cells with 3,125 flip-flops with both stages, against 17,047
-cells with 2,026 flip-flops from the same target with one stage. Two units
-count both ports.
+total of 394,899 cells is 0.7 % below the flat build of ``make synth`` on
+the same tree (397,837), against the cap of 400,000. Two units count both
+ports. Without optimization across unit borders that build misses the
+clock estimate by 169 ps, on a path from the miss tracker's match part
+(``forward_q``) into the tracker's entry phase, one of the chains of
+section 6.
 
 =============================================== ============ ===============
 Unit                                            Cells        Flip-flops
 =============================================== ============ ===============
-Lookup path (``vfw_lookup``)                    103,283      25,357
-of which the miss tracker                       38,510       9,471
-Parsers                                         55,850       12,692
-Connection table                                39,447       7,884
-ACL                                             31,273       4,223
-Top level and logic across units                30,557       0
-Policy loader                                   28,840       5,004
-Egress units                                    17,117       5,326
-Sweeper                                         16,615       2,014
-Packet buffer                                   16,516       3,530
-Rule counters                                   16,394       2,406
-Flow controller                                 8,008        2,351
-Registers                                       5,703        1,673
-Per-port counters                               2,471        550
-RX gates, host multiplexer, events, reset       3,143        1,016
-Eviction sequencer                              525          238
+Lookup path (``vfw_lookup``)                    124,899      28,532
+of which the miss tracker                       49,551       10,163
+Parsers                                         55,782       12,692
+Connection table                                48,526       8,221
+ACL                                             32,430       4,174
+Policy loader                                   28,591       5,002
+Packet buffer                                   18,236       4,132
+Egress units                                    17,146       5,326
+Top level and logic across units                16,977       0
+Rule counters                                   16,417       2,406
+Sweeper                                         16,266       3,115
+Flow controller                                 8,031        2,351
+Registers                                       5,885        1,673
+Per-port counters                               2,464        550
+RX gates, host multiplexer, events, reset       3,110        1,016
+Eviction sequencer                              139          55
 =============================================== ============ ===============
 
 The arrays that stay in flops are given in the following table with the
