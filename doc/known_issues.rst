@@ -84,6 +84,14 @@ not by ``make ci``. ``make mutants-open`` has no entries.
   deletes. Every frame, delete record and ``OCCUPANCY`` still matched the
   model. Both seeds fail in the same way before and after the connection
   table's registered grants were merged. The cause was not traced.
+- ``top-commit-revalidate-327`` fails the same two checks,
+  ``a_writeback_ack`` and ``e_writeback``, in one cycle (cycle 30,701). The
+  revalidating COMMIT write was answered at cycle 25,624 and LOAD_STATUS
+  showed the walk ended at cycle 39,976, while both ports sent hits of the
+  test's 32 TCP and UDP flows, 8 of which the walk deletes. The first revalidate delete record
+  began one cycle before the failure. Every frame, delete record and
+  ``OCCUPANCY`` still matched the model, and the CI seed passes. The cause
+  was not traced.
 
 4. Weaknesses
 =============

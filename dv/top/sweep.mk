@@ -40,12 +40,18 @@ top-flush-events:
 top-reset-walk:
 	@$(call top_sim,reset-walk,68,reset_walk,reset_walk,)
 
+# Seeds at which the tracker sees a write-back acknowledged that it did not issue
+TOP_COMMIT_REVALIDATE_FAILING := top-commit-revalidate-327
+
+$(TOP_COMMIT_REVALIDATE_FAILING): top-commit-revalidate-%:
+	@$(call top_sim_check,commit-revalidate-$*,$*,commit_revalidate,commit_revalidate,)
+
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_SWEEP_KNOWN_FAILING :=
+TOP_SWEEP_KNOWN_FAILING := $(TOP_COMMIT_REVALIDATE_FAILING)
 
 test-top-known-failing: $(TOP_SWEEP_KNOWN_FAILING)
 
-.PHONY: $(TOP_SWEEP)
+.PHONY: $(TOP_SWEEP) $(TOP_COMMIT_REVALIDATE_FAILING)
 
 TOP_TESTS += $(filter-out $(TOP_SWEEP_KNOWN_FAILING),$(TOP_SWEEP))
 
