@@ -40,14 +40,20 @@ top-flush-events:
 top-reset-walk:
 	@$(call top_sim,reset-walk,68,reset_walk,reset_walk,)
 
+# A seed at which a walk delete met an unanswered write-back of its entry
+TOP_COMMIT_REVALIDATE_SEEDS := top-commit-revalidate-327
+
+$(TOP_COMMIT_REVALIDATE_SEEDS): top-commit-revalidate-%:
+	@$(call top_sim_check,commit-revalidate-$*,$*,commit_revalidate,commit_revalidate,)
+
 # Known failing, each with its reason in doc/known_issues.rst
 TOP_SWEEP_KNOWN_FAILING :=
 
 test-top-known-failing: $(TOP_SWEEP_KNOWN_FAILING)
 
-.PHONY: $(TOP_SWEEP)
+.PHONY: $(TOP_SWEEP) $(TOP_COMMIT_REVALIDATE_SEEDS)
 
-TOP_TESTS += $(filter-out $(TOP_SWEEP_KNOWN_FAILING),$(TOP_SWEEP))
+TOP_TESTS += $(filter-out $(TOP_SWEEP_KNOWN_FAILING),$(TOP_SWEEP)) $(TOP_COMMIT_REVALIDATE_SEEDS)
 
 # Case 2.5 fills the table, so it runs on the layout build (2,048 slots)
 top-flow-case-5: TOP_ARGS += +define+VFW_LAYOUT +WATCHDOG=600000
