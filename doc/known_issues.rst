@@ -490,6 +490,12 @@ specification asks.
   delete record, because the ports do not show the scheduled delete. Both
   tests of the walk deny every direction that sends, so the two outcomes
   are both drops.
+- OCCUPANCY falls a few cycles before the delete event of an idle
+  connection reaches the model, so a test that compares the two while aging
+  runs can see a delete in flight. ``top-token-bucket`` met this under
+  Verilator at seed 61 and now waits until no flow can be aged. The other
+  tests that check OCCUPANCY do not wait, and were not examined for the
+  same race.
 - The evict and random policies of ``top-table-full`` are checked only as
   possible refusals, and keep commits only as decisions. Aging, eviction
   and flush delete events are checked by the tests of ``dv/top/sweep.mk``

@@ -264,6 +264,30 @@ class vfw_sweep_tests extends vfw_lookup_tests;
     return longint'(timeout_ticks + PassTicks + 2) * sweep.tick_divider + 2000;
   endfunction
 
+  // Wait until no held connection can be aged within the next margin cycles.
+  // An idle delete lowers OCCUPANCY a few cycles before its event reaches the
+  // model, so a count taken while aging runs can differ by the deletes in
+  // flight.
+  task settle_aging(longint margin);
+    longint start = env.cif.cycle;
+    longint limit = 0;
+    foreach (sweep.conns[key]) begin
+      longint own = aging_limit(sweep.timeout[sweep.timeout_of(sweep.conns[key])]);
+      if (own > limit) limit = own;
+    end
+    forever begin
+      int due = 0;
+      foreach (sweep.conns[key]) if (sweep.may_have_aged(key, env.cif.cycle + margin)) due++;
+      if (due == 0) return;
+      if (env.cif.cycle - start > limit) begin
+        env.fail($sformatf("%0d connections past their timeouts not aged within %0d cycles", due,
+                           limit));
+        return;
+      end
+      env.cycles(16);
+    end
+  endtask
+
   // ==========================================================================
   // Token buckets (interface section 7.11)
   // ==========================================================================
@@ -322,6 +346,7 @@ class vfw_sweep_tests extends vfw_lookup_tests;
                flows[flows.size() - 1].first_cycle - flows[0].first_cycle);
     end
     finish_traffic();
+    settle_aging(256);
     check_occupancy("after the token buckets");
   endtask
 
