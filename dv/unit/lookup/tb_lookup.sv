@@ -1614,26 +1614,14 @@ module tb_lookup
     model.conns.delete(tb_lookup_model::key_of(d, upper));
   endfunction
 
-  // A revalidating walk's order that dooms an attached entry while a frame
-  // of its key is in the ACL through the entry (a reopening SYN, or the
-  // first frame of a decision entry's other direction). The frame drops as
-  // revalidated, the order gives one delete event and the state stage one
-  // delete, and nothing writes the slot after it.
-  task automatic walk_doom_in_acl(walk_conn_t c, tb_frame f, bit open_no_match, string what);
+  // Walk read, lookup in the new generation and lock of a connection that
+  // the new generation denies, and the doom order for its entry
+  task automatic walk_lock_denied(walk_conn_t c, string what, output vfw_slot_t slot,
+                                  output vfw_attach_cmd_t order);
     vfw_lock_rsp_t     answer;
-    vfw_slot_t         slot;
-    vfw_slot_t         after;
-    vfw_slot_t         none;
     vfw_decision_t     walk_verdict;
     vfw_dir_decision_t denied;
-    vfw_attach_cmd_t   order;
-    bit                in_acl;
-    int unsigned       orders_before;
-    int unsigned       waited;
-    none = '0;
 
-    // The walk reads the slot and looks its originator direction up in the
-    // new generation before it locks the key
     walk_read(c, what, slot);
     walk_verdict = model.acl(c.first);
     check(walk_verdict.action == ACT_DROP, $sformatf(
@@ -1647,6 +1635,52 @@ module tb_lookup
     sweep_lock(c.key, 1'b1, answer);
     check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
           "%s: walk lock of a resident connection answered %s", what, answer.result.name()));
+
+    order                            = '0;
+    order.entry                      = TrackerBits'(c.entry);
+    order.doom                       = 1'b1;
+    order.generation                 = 1'b1;
+    order.seen_rule_valid            = slot.rule_valid;
+    order.seen_rule                  = slot.rule;
+    order.decisions_valid            = 1'b1;
+    order.decisions[slot.orig_upper] = denied;
+  endtask
+
+  // One delete event, one delete and no later write of the doomed slot, and
+  // the entry free once idle
+  task automatic check_walk_delete(walk_conn_t c, string what, int unsigned orders_before);
+    vfw_slot_t after;
+    vfw_slot_t none;
+    none = '0;
+
+    check(doomed_orders - orders_before == 1, $sformatf(
+          "%s: %0d delete events for one order", what, doomed_orders - orders_before));
+    check(watch_deletes == 1, $sformatf("%s: %0d deletes of the slot", what, watch_deletes));
+    check(watch_late_writes == 0, $sformatf(
+          "%s: %0d writes of the slot after its delete", what, watch_late_writes));
+    watch_on = 0;
+    sweep_table(BANK_READ, c, none, after);
+    check(!(after.valid && slot_key(after, '0) == c.key), $sformatf(
+          "%s: slot holds the connection after the walk's delete", what));
+    check(u_lookup.u_tracker.phase_q[c.entry] == PHASE_FREE, $sformatf(
+          "%s: doomed entry still live once idle", what));
+  endtask
+
+  // A revalidating walk's order that dooms an attached entry while a frame
+  // of its key is in the ACL through the entry (a reopening SYN, or the
+  // first frame of a decision entry's other direction). The frame drops as
+  // revalidated, the order gives one delete event and the state stage one
+  // delete, and nothing writes the slot after it.
+  task automatic walk_doom_in_acl(walk_conn_t c, tb_frame f, bit open_no_match, string what);
+    vfw_slot_t       slot;
+    vfw_attach_cmd_t order;
+    bit              in_acl;
+    int unsigned     orders_before;
+    int unsigned     waited;
+
+    // The walk reads the slot and looks its originator direction up in the
+    // new generation before it locks the key
+    walk_lock_denied(c, what, slot, order);
 
     // A zone no-match action changed after the walk's lookup lets the frame
     // be allowed by its own
@@ -1677,31 +1711,13 @@ module tb_lookup
     end
     check(waited < 2000, $sformatf("%s: frame never went to the ACL through its entry", what));
 
-    order                         = '0;
-    order.entry                   = TrackerBits'(c.entry);
-    order.doom                    = 1'b1;
-    order.generation              = 1'b1;
-    order.seen_rule_valid         = slot.rule_valid;
-    order.seen_rule               = slot.rule;
-    order.decisions_valid         = 1'b1;
-    order.decisions[slot.orig_upper] = denied;
     sweep_order(order, in_acl);
     check(in_acl && !f.decided, $sformatf("%s: order not taken while the frame was in the ACL",
                                           what));
     forget(f.desc);
     wait_idle();
 
-    check(doomed_orders - orders_before == 1, $sformatf(
-          "%s: %0d delete events for one order", what, doomed_orders - orders_before));
-    check(watch_deletes == 1, $sformatf("%s: %0d deletes of the slot", what, watch_deletes));
-    check(watch_late_writes == 0, $sformatf(
-          "%s: %0d writes of the slot after its delete", what, watch_late_writes));
-    watch_on = 0;
-    sweep_table(BANK_READ, c, none, after);
-    check(!(after.valid && slot_key(after, '0) == c.key), $sformatf(
-          "%s: slot holds the connection after the walk's delete", what));
-    check(u_lookup.u_tracker.phase_q[c.entry] == PHASE_FREE, $sformatf(
-          "%s: doomed entry still live once idle", what));
+    check_walk_delete(c, what, orders_before);
     $display("%s: walk order in the ACL (%s): frame reason %0d, %0d delete events, %0d deletes, %0d later writes",
              NAME, what, f.got.reason, doomed_orders - orders_before, watch_deletes,
              watch_late_writes);
@@ -1712,31 +1728,13 @@ module tb_lookup
   // delete behind that write-back is answered as well, and the slot must be
   // written once and then deleted once.
   task automatic walk_doom_behind_writeback(walk_conn_t c, tb_frame f, string what);
-    vfw_lock_rsp_t     answer;
-    vfw_slot_t         slot;
-    vfw_slot_t         after;
-    vfw_slot_t         none;
-    vfw_decision_t     walk_verdict;
-    vfw_dir_decision_t denied;
-    vfw_attach_cmd_t   order;
-    int unsigned       orders_before;
-    int unsigned       waited;
-    tb_frame           one[$];
-    none = '0;
+    vfw_slot_t       slot;
+    vfw_attach_cmd_t order;
+    int unsigned     orders_before;
+    int unsigned     waited;
+    tb_frame         one[$];
 
-    walk_read(c, what, slot);
-    walk_verdict = model.acl(c.first);
-    check(walk_verdict.action == ACT_DROP, $sformatf(
-          "%s: new generation allows the originator, case set up wrongly", what));
-    denied            = '0;
-    denied.valid      = 1'b1;
-    denied.action     = walk_verdict.action;
-    denied.rule_valid = walk_verdict.rule_valid;
-    denied.rule       = walk_verdict.rule;
-    denied.generation = 1'b1;
-    sweep_lock(c.key, 1'b1, answer);
-    check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
-          "%s: walk lock of a resident connection answered %s", what, answer.result.name()));
+    walk_lock_denied(c, what, slot, order);
 
     watch_bank              = c.bank;
     watch_row               = c.row;
@@ -1765,15 +1763,7 @@ module tb_lookup
     fork
       send_group(one, '{0}, '{0});
       begin
-        order                            = '0;
-        order.entry                      = TrackerBits'(c.entry);
-        order.doom                       = 1'b1;
-        order.generation                 = 1'b1;
-        order.seen_rule_valid            = slot.rule_valid;
-        order.seen_rule                  = slot.rule;
-        order.decisions_valid            = 1'b1;
-        order.decisions[slot.orig_upper] = denied;
-        waited                           = 0;
+        waited = 0;
         while (entry_takes == 0 && waited < 2000) begin
           @(negedge clk);
           waited++;
@@ -1797,18 +1787,8 @@ module tb_lookup
     check(entry_release_edge > entry_answer_edge, $sformatf(
           "%s: entry freed %0d cycles before the edge that takes its delete's answer", what,
           entry_answer_edge - entry_release_edge));
-    check(doomed_orders - orders_before == 1, $sformatf(
-          "%s: %0d delete events for one order", what, doomed_orders - orders_before));
-    check(watch_deletes == 1, $sformatf("%s: %0d deletes of the slot", what, watch_deletes));
-    check(watch_late_writes == 0, $sformatf(
-          "%s: %0d writes of the slot after its delete", what, watch_late_writes));
     entry_watch_on = 0;
-    watch_on       = 0;
-    sweep_table(BANK_READ, c, none, after);
-    check(!(after.valid && slot_key(after, '0) == c.key), $sformatf(
-          "%s: slot holds the connection after the walk's delete", what));
-    check(u_lookup.u_tracker.phase_q[c.entry] == PHASE_FREE, $sformatf(
-          "%s: doomed entry still live once idle", what));
+    check_walk_delete(c, what, orders_before);
     $display("%s: walk order behind a write-back (%s): %0d write-backs, doom behind one %0d, %0d deletes, entry freed %0d cycles after the delete's answer",
              NAME, what, entry_writes, entry_doom_behind_write, watch_deletes,
              entry_release_edge - entry_answer_edge);
