@@ -493,7 +493,8 @@ segment (the period less its input and output delays) and the sink side (the
 period less the last input delay). Along every path this sum is at most one
 period, so on every border the two sides together take at most one period. A
 chain whose weight exceeds the period gives each of its parts less than its
-weight, and can only be met by a register in the RTL.
+weight, and is met only where the estimates are high or a register in the
+RTL shortens it.
 
 The delays are written by ``pnr/budgets.py`` into ``syn/vfw_budgets.sdc``
 from the paths that ``make pnr-crossings`` finds in the layout-size netlist,
@@ -579,26 +580,29 @@ sweeper_acl          search                         key_search, key_search_valid
 sweeper_acl          search_valid                   key_search_valid
 ==================== ============================== ============================================
 
-The heaviest chain that ``make pnr-crossings`` finds has three segments and
-an estimate of 2,130 ps. It starts at the tracker registers that drive the
-live flags of the match part, passes the match part (``live`` to
-``hit_entry``), the tracker's own logic (``hit_entry`` to ``match_check``)
-and the lookup state unit (``match_check`` to ``resolve_take``), and ends at
-the result queue of the lookup read unit. Its segments are given in the
-following table, with their estimates and the budgets that the split gives
-them.
+The heaviest chain that ``make pnr-crossings`` finds on the RTL of commit
+410848b has three segments and an estimate of 2,273 ps. It starts at the
+tracker registers that drive the live flags of the match part, passes the
+match part (``live`` to ``hit``), the tracker's own logic (``hit`` to
+``match_check``) and the lookup state unit (``match_check`` to
+``resolve_take``), and ends at the result queue of the lookup read unit.
+The target finds 54 chains over the period. The segments of the heaviest
+are given in the following table, with their estimates and the time that
+the committed budgets give them.
 
 =================== ======================================== ============= ===========
 Unit                Segment                                  Estimate (ps) Budget (ps)
 =================== ======================================== ============= ===========
-miss_tracker        registers to ``live``                    217           217
-miss_tracker_match  ``live`` to ``hit_entry``                478           390
-miss_tracker        ``hit_entry`` to ``match_check``         503           409
-lookup_state        ``match_check`` to ``resolve_take``      508           414
-lookup_read         ``resolve_take`` to registers            324           305
-=================== ======================================== ============= ====
-The budgets include the share of the border allowance. The layout document
-gives the budgets of every unit.
+miss_tracker        registers to ``live``                    375           302
+miss_tracker_match  ``live`` to ``hit``                      607           487
+miss_tracker        ``hit`` to ``match_check``               205           165
+lookup_state        ``match_check`` to ``resolve_take``      613           403
+lookup_read         ``resolve_take`` to registers            470           378
+=================== ======================================== ============= ===========
+
+The estimates and budgets include the border allowances. The budgets sum
+to 1,735 ps, and each of these units met its budget in layout (layout
+document, section 5). The layout document gives the budgets of every unit.
 
 7. References
 ==============

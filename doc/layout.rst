@@ -95,6 +95,11 @@ covers. The top level holds no register of its own, so the reset
 synchronizer, whose second register the earlier proof of the whole engine
 found no partner for, is proved alone as a unit.
 
+On the RTL of commit 410848b the proof passed in 6 s (``make pnr-top``).
+A copy of the routed top-level netlist with one AND gate changed to an OR
+gate, a deliberate test bug, was found not equal, and the checker named
+that gate and the register block's ``table_empty`` pin that it drives.
+
 3. Macro pin access
 ===================
 
@@ -224,13 +229,16 @@ file with the ACL's ``rsp`` output set 200 ps lower it exited 1 and named 28
 segments and wires over the period, as it should. The same target writes every chain
 heavier than the period, with its segments and their weights, to
 ``build/pnr/crossings/chains.txt``. Such a chain gives each of its parts
-less than its weight, and only a register in the RTL can meet it.
+less than its weight.
 
-Its figures on the RTL of commit 410848b are given in the following
-table, by the unit in which the segments lie, with the largest delay
-estimate of any of them, the smallest budget of any of them and the largest
-sum over a path through one of them. The check found 606 segments and 587
-wires between units, and no path over the period.
+The check was run on the committed budget file against the crossings that
+``make pnr-crossings`` found on the RTL of commit 410848b (``pnr/budget_check.py``
+called on that file, since the target checks the file that it has just
+written). Its figures are given in the following table, by the unit in
+which the segments lie, with the largest delay estimate of any of them, the
+smallest budget of any of them and the largest sum over a path through one
+of them. The check found 606 segments and 587 wires between units, and no
+path over the period.
 
 ================== ======== ============= ============= ===============
 Unit               Segments Estimate (ps) Smallest (ps) Worst sum (ps)
@@ -239,23 +247,32 @@ admission          2        300           501           1,738
 conn_table         346      883           291           1,737
 conn_table_evict   8        321           152           1,737
 egress             2        87            218           1,737
-host_mux           2        196           265           1,738
+host_mux           2        191           265           1,738
 lookup             38       644           121           1,738
 lookup_queues      9        239           198           1,737
 lookup_read        3        232           330           1,737
-lookup_state       68       653           160           1,737
+lookup_state       68       727           160           1,737
 miss_tracker       82       716           165           1,738
 miss_tracker_match 5        514           480           1,737
 parser             1        35            138           1,737
 pkt_buf            2        187           612           1,737
 policy_loader      2        290           412           1,737
-rx_gate            1        169           408           1,738
+rx_gate            1        175           408           1,738
 sweeper            5        572           377           1,737
 sweeper_acl        19       305           138           1,737
 top                11       267           174           1,737
 ================== ======== ============= ============= ===============
 
 The sums fall short of 1,739 ps by the rounding of the delays.
+
+The budgets that the target writes on the same RTL differ from the
+committed file. Its synthesis reads the top level's own port budgets from
+the file that it then writes again, so the estimates of each run depend on
+the budgets of the run before. Two runs in turn changed 309 and then 142 of
+the 872 budgeted ports, by up to 202 ps and 102 ps, and the check passed
+after each. The synthesis thread count did not change the output (two and
+three threads gave the same netlist). The committed file passes the check
+on the crossings of both runs, and the unit runs of section 5 took it.
 
 4.4 Port clock
 --------------
@@ -288,187 +305,125 @@ hold repair settings were changed.
 5. Results
 ==========
 
-The following table gives the figures of the runs of ``make pnr-<unit>``,
-as ``make pnr-table`` prints them from the build folder. The column RTL
-names the last commit of the RTL and the macro models when the run started.
-The RTL of every unit is unchanged since commit 4d28b0c, so every row
-holds the RTL of that commit. Cells leave out fill, decap and tap cells.
-Area is that of the cells and macros, and utilization is that area over
-the core. Slacks are worst and total negative slack in picoseconds, at the
-slow (WC) and fast (BC) corners. Time is the wall time of synthesis, layout
-and proof, with up to four units at a time on two cores each, on a machine
-shared with other work.
+The following table gives the figures of one run of ``make pnr-<unit>`` for
+every unit, as ``make pnr-table`` prints them from the build folder. The
+column RTL names the last commit of the RTL and the macro models when the
+unit's run started. Cells leave out fill, decap and tap cells. Area is that
+of the cells and macros, and utilization is that area over the core. Slacks
+are worst and total negative slack in picoseconds, at the slow (WC) and
+fast (BC) corners. Time is the wall time of synthesis, layout and proof,
+with three units at a time on two cores each, on a machine shared with
+other work.
 
-================== ======= ===== ====== ========== ===== ============== ======= ============== ======= ======== === =========== ======== =======
-Unit               RTL     Cells Macros Area (um2) Util. Setup WC       Hold WC Setup BC       Hold BC Unrouted DRC Equivalence Time (s) Verdict
-================== ======= ===== ====== ========== ===== ============== ======= ============== ======= ======== === =========== ======== =======
-reset_sync         4d28b0c 10    0      1          0%    38 / 0         34 / 0  119 / 0        32 / 0  0        0   equivalent  148      pass
-sweeper_acl        4d28b0c 1490  0      130        33%   66 / 0         46 / 0  90 / 0         39 / 0  0        0   equivalent  90       pass
-events             2d14ef4 3771  16     1969       20%   17 / 0         10 / 0  412 / 0        18 / 0  0        0   equivalent  503      pass
-rx_gate            4d28b0c 1541  0      185        47%   150 / 0        33 / 0  226 / 0        38 / 0  0        0   equivalent  83       pass
-host_mux           4d28b0c 1982  0      235        60%   153 / 0        30 / 0  216 / 0        38 / 0  0        0   equivalent  77       pass
-conn_table_bank    2d14ef4 5792  4      6702       32%   29 / 0         10 / 0  33 / 0         38 / 0  0        0   equivalent  479      pass
-counters           2d14ef4 2985  1      676        31%   88 / 0         39 / 0  458 / 0        16 / 0  0        0   equivalent  267      pass
-conn_table_evict   4d28b0c 6158  0      465        16%   22 / 0         37 / 0  79 / 0         40 / 0  0        0   equivalent  197      pass
-admission          2d14ef4 5110  0      627        49%   60 / 0         31 / 0  230 / 0        26 / 0  0        0   equivalent  287      pass
-csr                2d14ef4 9704  0      1320       51%   188 / 0        38 / 0  352 / 0        41 / 0  0        0   equivalent  330      pass
-lookup_key         2d14ef4 13224 0      1810       51%   51 / 0         23 / 0  183 / 0        22 / 0  0        0   equivalent  359      pass
-flow_ctrl          2d14ef4 12686 0      1739       52%   80 / 0         12 / 0  277 / 0        33 / 0  0        0   equivalent  459      pass
-egress             2d14ef4 13253 11     3470       48%   159 / 0        25 / 0  245 / 0        12 / 0  0        0   equivalent  434      pass
-lookup_read        4d28b0c 22860 2      3082       51%   12 / 0         25 / 0  86 / 0         22 / 0  0        0   equivalent  222      pass
-sweeper            4d28b0c 25750 0      3215       50%   -56 / -21947   37 / 0  68 / 0         35 / 0  0        0   equivalent  456      fail
-rule_counters      2d14ef4 17089 12     4586       31%   133 / 0        53 / 0  412 / 0        13 / 0  0        0   equivalent  401      pass
-lookup_queues      4d28b0c 22151 5      4508       48%   -210 / -108635 28 / 0  -133 / -40736  23 / 0  0        0   equivalent  378      fail
-pkt_buf            4d28b0c 27186 32     29637      31%   -129 / -48634  37 / 0  114 / 0        28 / 0  0        0   equivalent  962      fail
-acl                4d28b0c 52146 449    57014      32%   -382 / -331992 21 / 0  -330 / -351283 15 / 0  0        0   equivalent  2255     fail
-policy_loader      2d14ef4 23368 10     5909       47%   28 / 0         18 / 0  270 / 0        18 / 0  0        0   equivalent  380      pass
-lookup_state       4d28b0c 28465 25     6944       48%   -139 / -58776  40 / 0  19 / 0         15 / 0  0        0   equivalent  476      fail
-conn_table_insert  4d28b0c 39246 46     9308       50%   -275 / -261206 23 / 0  -28 / -687     28 / 0  0        0   equivalent  504      fail
-parser             2d14ef4 31771 0      4357       48%   181 / 0        30 / 0  428 / 0        16 / 0  0        0   equivalent  392      pass
-miss_tracker_offer 4d28b0c 1718  0      166        42%   12 / 0         53 / 0  143 / 0        52 / 0  0        0   equivalent  184      pass
-miss_tracker_lists 4d28b0c 15039 0      2036       48%   -53 / -6110    38 / 0  68 / 0         35 / 0  0        0   equivalent  380      fail
-miss_tracker_match 4d28b0c 16539 5      3296       48%   4 / 0          43 / 0  132 / 0        26 / 0  0        0   equivalent  291      pass
-miss_tracker       4d28b0c 29845 0      3801       49%   -63 / -20456   39 / 0  60 / 0         29 / 0  0        0   equivalent  610      fail
-conn_table         4d28b0c 56875 0      6348       7%    -122 / -115479 24 / 0  -23 / -23      28 / 0  0        0   equivalent  693      fail
-lookup             4d28b0c 6942  0      694        3%    -52 / -3287    33 / 0  8 / 0          33 / 0  0        0   equivalent  715      fail
-top                2d14ef4 66    0      5          1%    316 / 0        164 / 0 461 / 0        131 / 0 0        0   no answer   3285     fail
-================== ======= ===== ====== ========== ===== ============== ======= ============== ======= ======== === =========== ======== =======
+================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
+Unit               RTL     Cells Macros Area (um2) Util. Setup WC Hold WC Setup BC Hold BC Unrouted DRC Equivalence Time (s) Verdict
+================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
+reset_sync         410848b 10    0      1          0%    101 / 0  34 / 0  172 / 0  32 / 0  0        0   equivalent  83       pass
+sweeper_acl        410848b 1494  0      130        33%   70 / 0   46 / 0  106 / 0  40 / 0  0        0   equivalent  87       pass
+events             410848b 2472  16     1856       16%   336 / 0  29 / 0  536 / 0  39 / 0  0        0   equivalent  84       pass
+rx_gate            410848b 1545  0      186        47%   209 / 0  31 / 0  292 / 0  39 / 0  0        0   equivalent  82       pass
+host_mux           410848b 1981  0      235        60%   165 / 0  28 / 0  218 / 0  36 / 0  0        0   equivalent  89       pass
+conn_table_bank    410848b 3678  4      6512       31%   48 / 0   35 / 0  95 / 0   20 / 0  0        0   equivalent  126      pass
+counters           410848b 2863  1      665        30%   176 / 0  37 / 0  387 / 0  24 / 0  0        0   equivalent  82       pass
+conn_table_evict   410848b 6189  0      476        16%   18 / 0   42 / 0  105 / 0  41 / 0  0        0   equivalent  97       pass
+admission          410848b 4635  0      580        51%   49 / 0   42 / 0  294 / 0  26 / 0  0        0   equivalent  90       pass
+csr                410848b 9506  0      1304       53%   74 / 0   54 / 0  159 / 0  40 / 0  0        0   equivalent  89       pass
+lookup_key         410848b 11868 0      1693       49%   45 / 0   30 / 0  178 / 0  24 / 0  0        0   equivalent  91       pass
+flow_ctrl          410848b 11823 0      1627       50%   155 / 0  51 / 0  229 / 0  34 / 0  0        0   equivalent  81       pass
+egress             410848b 11474 11     3351       46%   106 / 0  31 / 0  168 / 0  31 / 0  0        0   equivalent  87       pass
+lookup_read        410848b 21965 2      3011       50%   7 / 0    34 / 0  187 / 0  26 / 0  0        0   equivalent  256      pass
+sweeper            410848b 27105 0      3278       52%   27 / 0   44 / 0  129 / 0  32 / 0  0        0   equivalent  158      pass
+rule_counters      410848b 17408 12     4590       31%   117 / 0  27 / 0  338 / 0  13 / 0  0        0   equivalent  135      pass
+lookup_queues      410848b 21967 5      4364       48%   0 / 0    28 / 0  137 / 0  26 / 0  0        0   equivalent  144      pass
+pkt_buf            410848b 26327 32     29521      31%   105 / 0  36 / 0  192 / 0  15 / 0  0        0   equivalent  263      pass
+acl                410848b 51798 449    56590      32%   70 / 0   44 / 0  175 / 0  15 / 0  0        0   equivalent  531      pass
+policy_loader      410848b 23796 10     5918       47%   21 / 0   76 / 0  180 / 0  15 / 0  0        0   equivalent  183      pass
+lookup_state       410848b 28988 25     6968       48%   2 / 0    51 / 0  105 / 0  29 / 0  0        0   equivalent  300      pass
+conn_table_insert  410848b 39379 46     9286       34%   24 / 0   29 / 0  156 / 0  28 / 0  0        0   equivalent  203      pass
+parser             410848b 31938 0      4352       46%   52 / 0   39 / 0  94 / 0   22 / 0  0        0   equivalent  165      pass
+miss_tracker_offer 410848b 1653  0      158        40%   45 / 0   50 / 0  224 / 0  50 / 0  0        0   equivalent  85       pass
+miss_tracker_lists 410848b 15652 0      2063       48%   61 / 0   36 / 0  140 / 0  34 / 0  0        0   equivalent  119      pass
+miss_tracker_match 410848b 16281 5      3269       48%   41 / 0   28 / 0  216 / 0  37 / 0  0        0   equivalent  108      pass
+miss_tracker       410848b 30860 0      3903       52%   35 / 0   36 / 0  110 / 0  25 / 0  0        0   equivalent  241      pass
+conn_table         410848b 56544 0      6302       7%    40 / 0   31 / 0  128 / 0  36 / 0  0        0   equivalent  345      pass
+lookup             410848b 9628  0      1114       5%    8 / 0    32 / 0  62 / 0   33 / 0  0        0   equivalent  323      pass
+top                410848b 66    0      5          1%    96 / 0   164 / 0 135 / 0  131 / 0 0        0   equivalent  128      pass
+================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
 
-The rows of commit 4d28b0c are runs under the port budgets and the hold
-constraints of section 4. Every other row is an earlier run under the
-budgets by the count of segments, with the hold checks at the ports taken
-from the port clock. The units run again are ``reset_sync``,
-``sweeper_acl``, ``rx_gate``, ``host_mux``, ``conn_table_evict``,
-``sweeper``, ``lookup_queues``, ``pkt_buf``, ``acl``, ``lookup_state``,
-``conn_table_insert``, ``miss_tracker_offer``, ``miss_tracker_lists``,
-``miss_tracker_match``, ``miss_tracker``, ``conn_table`` and ``lookup``.
+Every unit passes. Each is routed with no open net and no router
+violation, meets setup and hold at both corners, and is proved equal to its
+RTL, the top level with its parts as black boxes (section 2.1). Every row
+holds the RTL of commit 410848b and the committed budgets of section 4.3,
+and each unit was run once. The 30 runs took 4,855 s together and 32
+minutes from the first start to the last end. The ACL took the longest
+(531 s).
 
-Of the units run again, the connection table gained 211 ps of WC setup
-slack, the sweeper 76 ps, the miss tracker's logic 65 ps, its lists part 87
-ps, its match part 168 ps and its offer part 67 ps, and the eviction
-sequencer now meets setup by 21 ps where it missed by 2 ps. The match and
-offer parts and the eviction sequencer now pass. The connection table meets
-hold at both corners (24 ps at WC and 28 ps at BC), where it missed by 110
-ps and 54 ps, and its layout has 28,854 fewer cells, most of them hold
-buffers. The lookup state unit lost 8 ps, the lookup core's logic 23 ps, the
-ACL 39 ps, the packet buffer 54 ps, the insert unit 131 ps and the lookup
-queues 195 ps of WC setup slack, and the insert unit and the lookup queues
-now also miss at BC. The ACL misses at WC on ``rsp`` by more than before
-although that output's budget was lowered by 252 ps, and its BC miss grew
-from 170 ps to 330 ps, on its ``req`` input. The tighter units that passed
-before and ran again (the reset synchronizer, the sweeper's ACL port, the
-receive gate and the host multiplexer) still pass. No unit run again has an
-unrouted net or a router violation, and every routed netlist is proved equal
-to its RTL.
+The earlier table, of commits 4d28b0c and 2d14ef4, had ten units that
+missed setup at WC by 52 ps to 382 ps. Since then the connection table's
+grants, the ACL's request and response, and the lookup core's sweeper
+requests were moved onto registers, the state outcome changed, and the
+budgets were written again with ports on no chain placed by the register
+sides of their wire. Which of these changes made each unit pass was not
+separated.
 
-5.1 Failing paths
+5.1 Setup margins
 -----------------
 
-The paths that miss in the runs under the budgets of section 4 are given
-in the following table, by unit, check, start and end, with the worst
-slack of each group in picoseconds and the budget of the port on the path,
-before and after the change of budgets.
+No path fails in this run. The paths with the least WC setup slack are
+given in the following table, by unit, with start, end, slack in
+picoseconds and the port delays on the path. The time that the unit is
+given for the path is the period less those delays.
 
-================== ======== =============================== =========================== ===== ===================
-Unit               Check    Start                           End                         Slack Port budget (ps)
-================== ======== =============================== =========================== ===== ===================
-acl                WC setup ``u_match`` best rule           ``rsp``                     -382  output 1,392 > 1,140
-acl                WC setup ``u_match`` token register      ``req_ready``,              -381  output 1,160 > 1,438,
-                                                            ``rsp_valid``                     1,392 > 1,471
-acl                BC setup ``req``                         slice register file         -330  input 1,305 > 1,392
-                                                            ``raddr_in``
-conn_table         WC setup ``op_rsp`` registers            ``op_rsp``                  -122  output 1,160 > 1,598
-conn_table         BC setup ``lookup_valid``                ``op_ready``                -23   input 1,087 > 1,195,
-                                                                                              output 435 > 371
-conn_table_insert  WC setup ``s3_choice_q``                 ``write_bank``,             -275  output 1,450 > 1,508
-                                                            ``write_valid``                   and 1,516
-conn_table_insert  WC setup ``rsp_retry_q``, ``rsp_half_q`` ``rsp_retry``, ``rsp``      -265  output 1,392 > 1,591
-                                                                                              and 1,366
-conn_table_insert  BC setup ``rsp_retry_q``, ``s1_req_q``   ``rsp_retry``, ``lock_row`` -28   output 1,392 > 1,591
-lookup             WC setup ``flush_state_q``               ``flushing``                -52   output 1,522 > 1,562
-lookup             WC setup ``lock_walk_q``                 tracker part ``lock_req``   -31   output 1,305 > 1,575
-lookup             WC setup ``op_ready``                    ``sweep_op_ready``          -31   input 1,305 > 1,369,
-                                                                                              output 218 > 270
-lookup             WC setup tracker part ``reread_valid``   read part ``push_read``     -18   input 1,044 > 1,204,
-                                                                                              output 348 > 314
-lookup_queues      WC setup ``u_inserts.count_q``,          ``insert_req``              -210  output 1,305 > 1,391
-                            ``head_q``
-lookup_queues      BC setup ``flushing``                    ``insert_valid``            -133  input 218 > 178,
-                                                                                              output 1,305 > 1,448
-lookup_queues      BC setup ``acl_rsp``, ``acl_rsp_valid``  ``result``,                 -97   input 696 > 727, 776,
-                                                            ``result_valid``                  output 696 > 870, 823
-lookup_state       WC setup ``insert_push`` register        ``insert_push``             -139  output 1,522 > 1,614
-lookup_state       WC setup ``writeback_req_q``             ``insert_push_req``,        -119  output 1,522 > 1,548,
-                                                            ``busy_entry``                    1,305 > 1,542
-lookup_state       WC setup ``u_ops.head_q``                ``op_req``                  -108  output 1,392 > 1,300
-pkt_buf            WC setup lane ``lane_beat_q``            ``lane_beat``               -129  output 1,305 > 1,408
-sweeper            WC setup action stage ``op_valid``       ``op_valid``, ``op_req``    -56   output 1,491 > 1,426,
-                                                                                              1,392 > 1,348
-miss_tracker       WC setup ``phase_q``                     match part ``live``         -63   output 1,392 > 1,532
-miss_tracker       WC setup match part ``hit_entry``        ``match_check``             -62   input 696 > 593,
-                                                                                              output 696 > 729
-miss_tracker_lists WC setup ``head_upper_q``,               ``head_upper``,             -53   output 1,160 > 1,595
-                            ``head_generation_q``           ``head_generation``
-================== ======== =============================== =========================== ===== ===================
+================= =================================== ===================================== ===== ================== =========
+Unit              Start                               End                                   Slack Port delays (ps)   Time (ps)
+================= =================================== ===================================== ===== ================== =========
+lookup_queues     ``inserted_take``                   ``u_insert_answers.count_q``          0.2   input 1,452        287
+lookup_state      ``inserted_valid``                  ``acl_take``                          1.6   input 1,025,       422
+                                                                                                  output 292
+lookup_read       ``resolve_take``                    result queue output register          7.4   input 1,361        378
+lookup            tracker part ``reread_valid``       read part ``push``                    8.0   input 1,166,       121
+                                                                                                  output 452
+conn_table_evict  ``table_rsp``                       ``out_rsp``                           18.5  input 403,         265
+                                                                                                  output 1,071
+policy_loader     ``commits_q``                       ``live_members``                      20.8  output 1,400       339
+conn_table_insert ``rsp_half_q``                      ``rsp``                               24.2  output 1,337       402
+================= =================================== ===================================== ===== ================== =========
 
-Most of these paths start at a register and end at an output port, whose
-output delay the new split raised. The estimate of section 4 gives such a
-register side its clock-to-output delay and 50 ps (101 ps and 151 ps for
-the connection table's ``op_rsp``), where the routed layouts need 250 ps
-to 500 ps from the register to the pin. The other group is the bare
-crossings of the lookup queues, where the split gives 113 ps and 140 ps
-to segments that had 216 ps and 347 ps, and which take more than that at
-BC alone.
-
-The report lists the 20 worst endpoints of each corner and check, so a
-group may hold more paths than the table names.
+Each of these paths is a segment or a register side of a chain of
+crossings whose estimate exceeds the period (section 6), and each met its
+share in layout. The least hold slack is 27 ps at WC and 13 ps at BC, both
+in the rule counters, the second from ``in_slot_q`` to the write data of a
+queue register file. The least BC setup slack is 62 ps, on the lookup
+core's path from the tracker part's ``reread_valid`` to the read part's
+``push``.
 
 5.2 Rule counters
 -----------------
 
 The rule counters met 575 MHz by 2 ps in their synthesis estimate alone
-(``make synth-rule_counters``). Their unit layout meets setup by 133 ps at
-WC, on a register path from the bank slot select (``slot_q``) to a slot's
-byte count, and by 412 ps at BC.
+(``make synth-rule_counters``). Their unit layout meets setup by 117 ps at
+WC, on a register path from the look-ahead register ``ahead_q`` to a slot's
+byte count in bank 0, and by 338 ps at BC (``make pnr-rule_counters``).
 
 6. Open items
 =============
 
 The following items are open.
 
-- Under the budgets of section 4, the ACL, the connection table's own logic
-  and its insert unit, the lookup core's own logic, the lookup queues, the
-  lookup state unit, the packet buffer, the sweeper, the miss tracker's own
-  logic and its lists part miss setup at WC, by 52 ps to 382 ps, and the
-  ACL, the connection table, its insert unit and the lookup queues also at
-  BC (section 5.1).
-- The delay estimate leaves out wires. A register that drives an output
-  port is given its clock-to-output delay and 50 ps, where the routed units
-  need 250 ps to 500 ps, and a bare crossing is given 100 ps, where the
-  lookup queues need more than 140 ps at BC. Most misses of section 5.1
-  are of these two kinds. A larger allowance for register sides and
-  crossings, or one that grows with the unit's size, was not tried.
-- The heaviest chain, through the lookup queues, the eviction sequencer, the
-  connection table twice, the lookup read unit and the lookup core, is
-  estimated at 2,320 ps, over the period without wires. No split of the
-  period meets it, and it can only be met by shortening the chain in the
-  RTL.
-- The units that passed under the earlier budgets and whose budgets are now
-  tighter by more than 50 ps at a port were not run again: ``parser``,
-  ``top``, ``lookup_key``, ``flow_ctrl``, ``csr``, ``egress``,
-  ``policy_loader``, ``rule_counters``, ``conn_table_bank``, ``lookup_read``
-  and ``admission``. Their rows are those of the earlier budgets.
-- The hold checks at the ports now count from the clock pin of one of the
-  unit's registers. The connection table was timed again that way on its
-  earlier layout, and every unit run again met hold with it, but the units
-  not run again were not.
-- The top level's unit routes clean and meets timing, but its equivalence
-  proof of the whole engine, with every part put back, ended with no
-  answer after 43 minutes. The checker found the reset synchronizer's
-  second register without a partner of its own in the reference, and its
-  check of control signals stopped there. Turning that check off would
-  leave glitches on the reset unchecked, so the proof was not repeated
-  that way.
+- The units are laid out alone, and no layout of the whole engine exists.
+  The budgets place each port at its neighbour's pin, so the wires between
+  units and the clock skew between them are in no figure of section 5.
+- ``make pnr-crossings`` on the RTL of commit 410848b finds 54 chains of
+  segments heavier than the period. The heaviest, of 2,273 ps, runs from
+  the miss tracker's registers through its match part (``live`` to
+  ``hit``), its own logic (``hit`` to ``match_check``) and the lookup state
+  unit (``match_check`` to ``resolve_take``) into the lookup read unit's
+  result queue (architecture document, section 6). Every unit met its share
+  of these chains, so the estimates of these chains are high, but the units
+  on them keep the least margins (section 5.1, 0.2 ps to 8 ps).
+- The budgets that ``make pnr-crossings`` writes depend on the budgets
+  that it reads (section 4.3), so the committed file is not what the target
+  writes on the present RTL.
 - Crossings are found by bus, so a chain of segments can be longer than
   any path of single bits, and its segments are then budgeted tighter than
   they need be.
@@ -478,5 +433,10 @@ The following items are open.
   ``empty`` to the lookup core's ``table_flush``, and for the offer part's
   ``offer_entry`` to the miss tracker's ``pop_*`` outputs. The budgets
   count these paths as segments all the same.
+- The fast corner's library gives the two-input XOR and XNOR cells an
+  unconditional arc to ``Y`` from each input beside their conditional
+  arcs, which the slow corner's library lacks. The timer reports that it
+  passes the arc from ``A`` by at BC, because the linked cell has no such
+  arc, so BC paths through these cells are timed on their conditional arcs.
 - Each unit was run once under these settings, and no other setting was
-  tried on the units that miss.
+  tried.
