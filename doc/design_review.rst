@@ -76,9 +76,9 @@ kept out of the suite, with its reason in the known-issues list
        entries, whatever the generation bit); ``top-commit-in-flight``,
        ``top-commit-revalidate`` and ``top-commit-flood`` (the flood's rate
        during the walk against the share of one lookup in 64);
-       ``top-reset-walk``; ``top-walk-reread`` (bursts of refused and
-       accepted segments on both ports during a walk that puts generation 1
-       in force);
+       ``top-reset-walk``; ``top-walk-reread`` and its seeds 102, 107, 108
+       and 110 (bursts of refused and accepted segments on both ports during
+       a walk that puts generation 1 in force);
        ``top-aging-walk-flood`` (idle deletes within
        their pass time while such a walk runs);
        ``top-drop-revalidated`` and its seeds 73 to 75 (four walks with
@@ -87,7 +87,8 @@ kept out of the suite, with its reason in the known-issues list
        ``top-walk-lock-wait`` (traffic on deleted connections across the
        walk); ``top-reopen-walk`` (reopening SYNs across a walk that denies
        their connections); ``test-lookup`` (walk phase: an order during a
-       reopening SYN's ACL lookup, frames waiting on the walk's lock)
+       reopening SYN's ACL lookup, an order behind an unanswered write-back,
+       frames waiting on the walk's lock)
    * - R6
      - Both directions' first UDP frames merged into one lookup and shared
        its deny
@@ -236,9 +237,8 @@ following table.
      - A hit refreshes the entry when its stored tick differs from the
        current tick, and the entry is written back as a state update is
        (section 7.8)
-     - No test in this tree checks the refresh. ``top-tcp-stateless``,
-       ``top-aging-states`` and ``top-hit-line-rate-64`` and ``-1518`` pass
-       with it
+     - ``top-stateless-busy`` (two flows busy for four timeouts, no delete
+       record while busy, each aged within a pass once quiet)
    * - L2
      - The walk and aging shared one bucket register, so a revalidating walk
        waiting for its ACL share under a flood held aging back for the whole

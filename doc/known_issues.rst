@@ -30,36 +30,16 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   last minutes were a group of top-level tests that ended together, so the
   run is bound by the sum of its jobs rather than by one long job
   (``dv/coverage/README.rst``, section 9.5). An earlier run on eight cores
-  shared with four unit layouts took 2,986 s.
+  shared with four unit layouts took 2,986 s. Since the 1,815 s run, tests
+  added about 220 s of processor time and the changes of sections 9.6 and
+  9.8 of the same page took out about 1,490 s, which gives an estimated
+  1,650 s (section 9.9). No whole run has confirmed it.
 
 3. Failing checks kept out of make ci
 =====================================
 
-The following checks fail and are run by ``make test-top-known-failing``,
-not by ``make ci``. ``make mutants-open`` has no entries.
-
-- ``top-random-init-102``, ``top-random-init-103``, ``top-random-init-112``
-  and ``top-random-init-118`` stop at simulation checks of the engine that
-  fire on the random start state before the first reset has taken hold,
-  and pass every check after reset. At time 0, before the testbench's
-  falling edge of ``rst_n`` at 0.2 ns, the TCP step reports an illegal state
-  code or class bits that disagree with the class, or the lookup outcome
-  reports an entry change for an operation without an entry. At seed 103
-  the assertion ``a_third_reach`` of port 1's parser (option walk behind the
-  third table) also fails at 2.61 ns, the second clock edge, with
-  ``rst_n`` low. The same seed without the random start passes. The
-  specification gives no behaviour before the first reset, and these checks
-  are not held off until it.
-- ``top-walk-reread-107`` and ``top-walk-reread-110`` fail the lookup
-  tracker's assertion ``a_writeback_ack`` (write-back acknowledged that was
-  not issued) and the merge checker's ``e_writeback`` in the same cycle,
-  at cycles 23,212 and 19,315. Both lie inside the revalidating commit's
-  walk (the COMMIT write answered at cycle 17,434 or 17,426, the walk ended
-  by cycle 26,978 or 26,995), while both ports send bursts of a flagless
-  segment and two ACKs of the 24 TCP connections, 8 of which the walk
-  deletes. Every frame, delete record and ``OCCUPANCY`` still matched the
-  model. Both seeds fail in the same way before and after the connection
-  table's registered grants were merged. The cause was not traced.
+No check is known to fail. ``make test-top-known-failing`` and ``make
+mutants-open`` have no entries.
 
 4. Weaknesses
 =============
@@ -68,7 +48,7 @@ not by ``make ci``. ``make mutants-open`` has no entries.
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
   less than a fifth of their register files.
-- The whole engine meets 575 MHz by the synthesis estimate with 43 ps
+- The whole engine meets 575 MHz by the synthesis estimate with 35 ps
   to spare (``make synth``), and the estimate has moved by tens of
   picoseconds with changes outside the path that sets it.
 - ``rtl/vfw_ram_1r1w_mask.sv`` repeats ``rtl/vfw_ram_1r1w.sv`` except for the
@@ -112,6 +92,11 @@ not by ``make ci``. ``make mutants-open`` has no entries.
 - The testbench model accepts the new generation's decision for a frame of
   a doomed TCP connection after the walk's delete, but does not follow a
   connection that such a frame creates when that decision allows it.
+- The two checks of the sweeper's slot decisions (``a_confirmed_valid`` and
+  ``a_originator_looked_up`` in ``vfw_sweeper_slot``) cannot fail as the
+  module is written. A confirmation already requires the slot read again to
+  be valid, and the originator's direction is always among the directions
+  looked up. They only guard against later edits.
 - Mutants M12 and M30 survive and are waived as equivalent by argument,
   without a proof.
 - Faults applied to copies by hand before the mutant rows were drawn
@@ -196,7 +181,7 @@ not by ``make ci``. ``make mutants-open`` has no entries.
   (``first_cycle``, one round). The X-start check samples the outputs at each
   falling clock edge of a zero-delay run, so it sees no glitch and no
   timing, and the RTL units' own assertions are not part of the netlist.
-- The layout build takes 363,699 standard cells against 395,843 at the full
+- The layout build takes 368,917 standard cells against 397,837 at the full
   size (``make synth-layout``, ``make synth``). Only the rule and bucket counts
   differ between the two sizes, and the miss tracker, the reorder windows
   and the packet buffer keep their full size.
@@ -341,7 +326,13 @@ not by ``make ci``. ``make mutants-open`` has no entries.
 - The sweeper unit testbench runs under Verilator at full size on seeds 1
   and 2 in the coverage runs only. Seeds 9 and 10, which showed its table
   refill fault, are in no regression.
-- The simulator binds the tracker merge checker into nine top-level tests
+- The merge proof lets the table acknowledge an entry's write-back only
+  while the tracker's own count shows one outstanding (``e_writeback``), so
+  it cannot find a write-back or delete that the tracker fails to count. A
+  delete issued in the cycle of the previous write-back's acknowledge went
+  uncounted in this way before the count was added. The simulation
+  assertion ``a_writeback_ack`` found it, and the proof did not.
+- The simulator binds the tracker merge checker into thirteen top-level tests
   and the lookup unit testbench only, because it more than doubles a run's
   time. The top-level coverage builds leave it out for the same reason.
 
@@ -364,6 +355,21 @@ specification asks.
   waiting frame read the buckets again first, so ``top-walk-reread`` only
   makes such waits likely. It does not kill the mutant of the generation of
   a re-read frame, which ``dv/mutants/open.tsv`` keeps open with its reason.
+- A walk's doom that comes while the entry's write-back is unanswered is
+  reached at the top level only by chance, and the ports do not show it.
+  ``top-walk-reread`` reached it at seeds 107 and 110 on the design in
+  which the fault was found. Later changes to other units of the lookup
+  path altered those runs, and on the present design both seeds passed
+  even without the tracker's count. A copy of the design that printed each
+  write-back or delete issued while another of its entry was unanswered
+  found one at each of seeds 102 and 108 of ``top-walk-reread``,
+  none at seeds 85, 101, 103 to 107 and 109 to 112, and none in
+  ``top-walk-reread-udp``, ``top-drop-revalidated``,
+  ``top-commit-revalidate``, ``top-walk-lock-wait``, ``top-reopen-walk``
+  and ``top-commit-flood``. Without the count, seeds 102 and 108 fail on
+  ``a_writeback_ack``, so they run as targets of their own, although a
+  change of timing can move the case off them as well. The lookup unit
+  testbench places it exactly.
 - The walk's visit to an entry that a frame holds in the tracker is not
   shown at the ports either. ``top-stateless-keep`` reaches it at its seed,
   as the mutant of the keep order on a stateless copy shows.

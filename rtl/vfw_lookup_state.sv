@@ -358,6 +358,8 @@ module vfw_lookup_state
       .prep_t (vfw_tcp_prep_t),
       .state_t(vfw_tcp_state_t)
   ) u_step (
+      .clk      (clk),
+      .rst_n    (rst_n),
       .seg_valid(step_valid),
       .seg      (rec.seg),
       .state    (step_in),
@@ -395,6 +397,8 @@ module vfw_lookup_state
       .cmd_t     (cmd_t),
       .decision_t(decision_t)
   ) u_outcome (
+      .clk          (clk),
+      .rst_n        (rst_n),
       .valid        (read_valid_q),
       .op           (op),
       .rec          (rec),
@@ -701,6 +705,13 @@ module vfw_lookup_state
   assert property (@(posedge clk) disable iff (!rst_n)
       record_read && match_valid |-> pick.handle != match_req.handle)
   else $error("state: frame record read in the cycle it is written");
+
+  // The tracker counts each write-back and delete from its entry change
+  a_writeback_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writeback_push_q == (cmd.valid && cmd.writeback)
+      && (!writeback_push_q || cmd.entry == entry_t'(writeback_req_q.tag)))
+  else $error("state: write-back or delete pushed without the tracker's entry change");
 
 `endif
 

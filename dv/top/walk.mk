@@ -2,9 +2,16 @@
 # walk.mk : stateless walks, eviction, re-reads, reopens and walk locks
 # ============================================================================
 
+# Further seeds at which a walk's doom comes while the entry's write-back is
+# unanswered: 102 and 108 on the present design, 107 and 110 on the one in
+# which the case was found
+TOP_WALK_REREAD_SEEDS := top-walk-reread-102 top-walk-reread-107 top-walk-reread-108 \
+                         top-walk-reread-110
+
 TOP_WALK := top-stateless-busy top-stateless-revalidate-reply \
             top-stateless-revalidate-forward top-stateless-keep top-evict-busy \
-            top-walk-reread top-walk-reread-udp top-reopen-walk top-walk-lock-wait
+            top-walk-reread $(TOP_WALK_REREAD_SEEDS) top-walk-reread-udp top-reopen-walk \
+            top-walk-lock-wait
 
 # The layout build (512 buckets) keeps the sweeper's passes short
 top-stateless-busy:
@@ -33,17 +40,14 @@ top-reopen-walk:
 top-walk-lock-wait:
 	@$(call top_sim_check,walk-lock-wait,88,walk_lock_wait,walk_lock_wait,+WATCHDOG=400000)
 
-# Seeds at which the tracker sees a write-back acknowledged that it did not issue
-TOP_WALK_REREAD_FAILING := top-walk-reread-107 top-walk-reread-110
-
-$(TOP_WALK_REREAD_FAILING): top-walk-reread-%:
+$(TOP_WALK_REREAD_SEEDS): top-walk-reread-%:
 	@$(call top_sim_check,walk-reread-$*,$*,walk_reread,walk_reread,)
 
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_WALK_KNOWN_FAILING := $(TOP_WALK_REREAD_FAILING)
+TOP_WALK_KNOWN_FAILING :=
 
 test-top-known-failing: $(TOP_WALK_KNOWN_FAILING)
 
-.PHONY: $(TOP_WALK) $(TOP_WALK_REREAD_FAILING)
+.PHONY: $(TOP_WALK) $(TOP_WALK_REREAD_SEEDS)
 
 TOP_TESTS += $(filter-out $(TOP_WALK_KNOWN_FAILING),$(TOP_WALK))
