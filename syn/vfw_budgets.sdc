@@ -11,13 +11,13 @@ set unit_budgets {
     cmd_ready                            output 1300
     cmd_valid                            input   451
     lookup_busy                          output  745
-    req                                  input  1329
+    req                                  input  1314
     req_ready                            output 1412
     req_valid                            input  1226
     rsp                                  output 1481
     rsp_valid                            output 1457
     rst_n                                input   963
-    search                               input  1208
+    search                               input  1190
     search_valid                         input   996
   }
   admission {
@@ -25,9 +25,9 @@ set unit_budgets {
     overflow                             input   934
     random_threshold                     input   532
     req                                  input   235
-    req_valid                            input   698
-    rsp                                  output 1003
-    rsp_valid                            output  480
+    req_valid                            input   630
+    rsp                                  output  974
+    rsp_valid                            output  530
     rst_n                                input  1049
     tick                                 input  1244
     token_burst                          input   397
@@ -35,17 +35,17 @@ set unit_budgets {
   }
   conn_table {
     evict_idle                           input  1063
-    flush                                input  1124
+    flush                                input  1103
     flush_valid                          output 1184
     flush_ways                           output 1042
-    insert_ready                         output  681
+    insert_ready                         output  689
     insert_req                           input  1288
     insert_retry                         input   849
-    insert_rsp                           output 1337
+    insert_rsp                           output 1340
     insert_rsp_places                    output  796
-    insert_rsp_retry                     output 1517
+    insert_rsp_retry                     output 1518
     insert_rsp_slot                      output  830
-    insert_rsp_valid                     output 1501
+    insert_rsp_valid                     output 1503
     insert_slot                          input   612
     insert_valid                         input   932
     lookup_ready                         output  766
@@ -53,100 +53,100 @@ set unit_budgets {
     lookup_rsp                           output 1419
     lookup_rsp_valid                     output  656
     lookup_valid                         input   611
-    now                                  input  1059
+    now                                  input  1049
     occupancy                            output 1282
-    op_ready                             output  574
-    op_req                               input   738
-    op_rsp                               output 1537
-    op_rsp_valid                         output 1366
-    op_valid                             input   845
+    op_ready                             output  579
+    op_req                               input   729
+    op_rsp                               output 1535
+    op_rsp_valid                         output 1348
+    op_valid                             input   849
     overflow                             input  1052
-    part_g_bank_0_u_bank_enable_out      output  215
+    part_g_bank_0_u_bank_enable_out      output  208
     part_g_bank_0_u_bank_rdata_in        input   742
-    part_g_bank_0_u_bank_row_out         output  212
-    part_g_bank_0_u_bank_wdata_out       output  256
-    part_g_bank_0_u_bank_write_out       output  244
-    part_g_bank_1_u_bank_enable_out      output  213
+    part_g_bank_0_u_bank_row_out         output  205
+    part_g_bank_0_u_bank_wdata_out       output  259
+    part_g_bank_0_u_bank_write_out       output  247
+    part_g_bank_1_u_bank_enable_out      output  217
     part_g_bank_1_u_bank_rdata_in        input   742
-    part_g_bank_1_u_bank_row_out         output  209
-    part_g_bank_1_u_bank_wdata_out       output  252
-    part_g_bank_1_u_bank_write_out       output  244
-    part_g_bank_2_u_bank_enable_out      output  209
+    part_g_bank_1_u_bank_row_out         output  212
+    part_g_bank_1_u_bank_wdata_out       output  254
+    part_g_bank_1_u_bank_write_out       output  246
+    part_g_bank_2_u_bank_enable_out      output  220
     part_g_bank_2_u_bank_rdata_in        input   742
-    part_g_bank_2_u_bank_row_out         output  211
-    part_g_bank_2_u_bank_wdata_out       output  256
-    part_g_bank_2_u_bank_write_out       output  258
-    part_g_bank_3_u_bank_enable_out      output  207
+    part_g_bank_2_u_bank_row_out         output  221
+    part_g_bank_2_u_bank_wdata_out       output  259
+    part_g_bank_2_u_bank_write_out       output  261
+    part_g_bank_3_u_bank_enable_out      output  220
     part_g_bank_3_u_bank_rdata_in        input   742
-    part_g_bank_3_u_bank_row_out         output  211
-    part_g_bank_3_u_bank_wdata_out       output  252
-    part_g_bank_3_u_bank_write_out       output  258
-    part_g_bank_4_u_bank_enable_out      output  208
+    part_g_bank_3_u_bank_row_out         output  221
+    part_g_bank_3_u_bank_wdata_out       output  254
+    part_g_bank_3_u_bank_write_out       output  261
+    part_g_bank_4_u_bank_enable_out      output  219
     part_g_bank_4_u_bank_rdata_in        input   745
-    part_g_bank_4_u_bank_row_out         output  209
-    part_g_bank_4_u_bank_wdata_out       output  256
-    part_g_bank_4_u_bank_write_out       output  244
-    part_g_bank_5_u_bank_enable_out      output  213
+    part_g_bank_4_u_bank_row_out         output  218
+    part_g_bank_4_u_bank_wdata_out       output  259
+    part_g_bank_4_u_bank_write_out       output  246
+    part_g_bank_5_u_bank_enable_out      output  219
     part_g_bank_5_u_bank_rdata_in        input   745
-    part_g_bank_5_u_bank_row_out         output  208
-    part_g_bank_5_u_bank_wdata_out       output  252
-    part_g_bank_5_u_bank_write_out       output  244
-    part_g_bank_6_u_bank_enable_out      output  214
+    part_g_bank_5_u_bank_row_out         output  213
+    part_g_bank_5_u_bank_wdata_out       output  254
+    part_g_bank_5_u_bank_write_out       output  246
+    part_g_bank_6_u_bank_enable_out      output  222
     part_g_bank_6_u_bank_rdata_in        input   742
-    part_g_bank_6_u_bank_row_out         output  209
-    part_g_bank_6_u_bank_wdata_out       output  256
-    part_g_bank_6_u_bank_write_out       output  238
-    part_g_bank_7_u_bank_enable_out      output  206
+    part_g_bank_6_u_bank_row_out         output  213
+    part_g_bank_6_u_bank_wdata_out       output  259
+    part_g_bank_6_u_bank_write_out       output  240
+    part_g_bank_7_u_bank_enable_out      output  220
     part_g_bank_7_u_bank_rdata_in        input   742
-    part_g_bank_7_u_bank_row_out         output  208
-    part_g_bank_7_u_bank_wdata_out       output  256
-    part_g_bank_7_u_bank_write_out       output  252
+    part_g_bank_7_u_bank_row_out         output  221
+    part_g_bank_7_u_bank_wdata_out       output  259
+    part_g_bank_7_u_bank_write_out       output  254
     part_u_insert_busy_in                input   792
-    part_u_insert_load_out               output  516
+    part_u_insert_load_out               output  523
     part_u_insert_lock_bank_in           input   283
     part_u_insert_lock_row_in            input   245
     part_u_insert_lock_valid_in          input   326
-    part_u_insert_start_out              output  302
+    part_u_insert_start_out              output  307
     part_u_insert_waiting_bank_in        input   241
     part_u_insert_waiting_in             input   282
-    part_u_insert_waiting_row_in         input   267
-    part_u_insert_write_busy_in          input   272
+    part_u_insert_waiting_row_in         input   269
+    part_u_insert_write_busy_in          input   273
     part_u_insert_write_data_in          input   897
     part_u_insert_write_enable_in        input   657
     part_u_insert_write_pair_in          input   528
     part_u_insert_write_row_in           input   533
     part_u_insert_write_valid_in         input   573
-    ready                                output 1241
+    ready                                output 1236
     rst_n                                input   981
-    spare                                output  797
+    spare                                output  805
   }
   conn_table_bank {
-    enable                               input  1534
+    enable                               input  1532
     rdata                                output  998
-    row                                  input  1532
-    wdata                                input  1488
-    write                                input  1502
+    row                                  input  1535
+    wdata                                input  1486
+    write                                input  1500
   }
   conn_table_evict {
-    evict_ready                          input   932
+    evict_ready                          input   938
     evict_req                            output  831
     evict_rsp                            input   863
     evict_rsp_valid                      input   653
-    evict_valid                          output 1111
-    in_ready                             output  528
+    evict_valid                          output 1091
+    in_ready                             output  535
     in_req                               input   986
     in_valid                             input   739
-    out_rsp                              output 1071
-    out_valid                            output 1167
+    out_rsp                              output 1077
+    out_valid                            output 1168
     rst_n                                input  1044
-    table_ready                          input  1059
+    table_ready                          input  1051
     table_req                            output  452
     table_retry                          output  891
-    table_rsp                            input   403
+    table_rsp                            input   400
     table_rsp_places                     input   944
-    table_rsp_retry                      input   223
+    table_rsp_retry                      input   222
     table_rsp_slot                       input   910
-    table_rsp_valid                      input   239
+    table_rsp_valid                      input   237
     table_slot                           output 1128
     table_valid                          output  808
   }
@@ -154,26 +154,26 @@ set unit_budgets {
     bank_rdata                           input   990
     busy                                 output  948
     evict_idle                           input  1063
-    load                                 input  1224
+    load                                 input  1217
     lock_bank                            output 1457
     lock_row                             output 1495
     lock_valid                           output 1414
-    now                                  input  1059
+    now                                  input  1049
     overflow                             input  1052
     req                                  input  1288
     retry                                input   849
     retry_slot                           input   612
-    rsp                                  output 1337
+    rsp                                  output 1340
     rsp_places                           output  796
-    rsp_retry                            output 1517
+    rsp_retry                            output 1518
     rsp_slot                             output  830
-    rsp_valid                            output 1501
+    rsp_valid                            output 1503
     rst_n                                input  1018
-    start                                input  1438
+    start                                input  1433
     waiting                              output 1458
     waiting_bank                         output 1499
-    waiting_row                          output 1473
-    write_busy                           output 1468
+    waiting_row                          output 1471
+    write_busy                           output 1467
     write_data                           output  843
     write_enable                         output 1083
     write_pair                           output 1212
@@ -187,26 +187,26 @@ set unit_budgets {
     fate_valid                           input   311
     half_irq                             output 1077
     host_cut                             input   512
-    rd_data                              output  365
+    rd_data                              output  347
     rd_index                             input  1075
     rd_port                              input  1051
     rd_req                               input  1153
-    rd_valid                             output 1272
+    rd_valid                             output 1246
     rst_n                                input  1046
     window_full                          input   432
   }
   csr {
-    cnt_rd_data                          input  1375
+    cnt_rd_data                          input  1393
     cnt_rd_index                         output  665
     cnt_rd_port                          output  689
     cnt_rd_req                           output  587
-    cnt_rd_valid                         input   468
-    event_drops                          input   678
-    event_enable                         output 1514
-    evict_idle                           output 1442
+    cnt_rd_valid                         input   494
+    event_drops                          input   634
+    event_enable                         output 1515
+    evict_idle                           output 1433
     fail_open                            output 1205
-    flush                                output  949
-    free_pages                           input   632
+    flush                                output  961
+    free_pages                           input   660
     hash_key                             output  652
     irq                                  output 1029
     irq_counter_half                     input  1055
@@ -214,25 +214,25 @@ set unit_budgets {
     irq_host_cut                         input  1055
     loader_reg_ready                     input  1319
     loader_reg_req                       output 1281
-    loader_reg_rsp                       input   801
-    loader_reg_rsp_valid                 input   412
+    loader_reg_rsp                       input   812
+    loader_reg_rsp_valid                 input   434
     loader_reg_valid                     output 1216
-    miss_cap                             output 1468
-    occupancy                            input   664
+    miss_cap                             output 1461
+    occupancy                            input   646
     overflow_policy                      output  806
     random_limit                         output 1208
-    reserve_pages                        output 1468
+    reserve_pages                        output 1483
     revalidate                           output 1023
     rst_n                                input  1045
     rule_cnt_reg_ready                   input   849
-    rule_cnt_reg_req                     output  932
-    rule_cnt_reg_rsp                     input   724
-    rule_cnt_reg_rsp_valid               input   413
-    rule_cnt_reg_valid                   output 1128
+    rule_cnt_reg_req                     output  961
+    rule_cnt_reg_rsp                     input   752
+    rule_cnt_reg_rsp_valid               input   433
+    rule_cnt_reg_valid                   output  926
     s_axil_araddr                        input  1087
     s_axil_arprot                        input  1282
-    s_axil_arready                       output  928
-    s_axil_arvalid                       input   902
+    s_axil_arready                       output  917
+    s_axil_arvalid                       input   855
     s_axil_awaddr                        input  1087
     s_axil_awprot                        input  1282
     s_axil_awready                       output  931
@@ -241,69 +241,69 @@ set unit_budgets {
     s_axil_bresp                         output 1013
     s_axil_bvalid                        output  979
     s_axil_rdata                         output 1029
-    s_axil_rready                        input   947
+    s_axil_rready                        input   964
     s_axil_rresp                         output 1029
     s_axil_rvalid                        output  909
     s_axil_wdata                         input  1087
     s_axil_wready                        output  931
     s_axil_wstrb                         input  1087
     s_axil_wvalid                        input   902
-    table_empty                          input  1178
-    table_ready                          input  1029
-    tick_divider                         output 1471
-    timeout                              output 1502
+    table_empty                          input  1157
+    table_ready                          input  1055
+    tick_divider                         output 1484
+    timeout                              output 1500
     token_burst                          output 1343
     token_rate                           output 1375
     zone_cfg                             output 1399
     zone_map                             output 1366
   }
   egress {
-    alloc_grant                          output  583
+    alloc_grant                          output  558
     alloc_index                          output  667
-    alloc_req                            input   938
-    decision                             input  1048
+    alloc_req                            input   960
+    decision                             input  1044
     decision_valid                       input   800
-    eof                                  input   635
-    eof_valid                            input   647
+    eof                                  input   685
+    eof_valid                            input   721
     fate                                 output 1266
     fate_valid                           output 1429
-    host_beat                            output  698
+    host_beat                            output  754
     host_cut                             output 1228
-    host_ready                           input   736
-    host_user                            output  684
-    host_valid                           output 1397
-    lane_beat                            input   435
-    lane_cmd                             output  880
-    lane_cmd_ready                       input   546
-    lane_cmd_valid                       output  996
+    host_ready                           input   759
+    host_user                            output  694
+    host_valid                           output 1389
+    lane_beat                            input   433
+    lane_cmd                             output  896
+    lane_cmd_ready                       input   559
+    lane_cmd_valid                       output 1014
     lane_done_index                      input  1492
-    lane_done_valid                      input  1375
-    lane_ready                           output  978
-    lane_valid                           input   653
+    lane_done_valid                      input  1404
+    lane_ready                           output  980
+    lane_valid                           input   633
     rst_n                                input  1036
     tx_beat                              output 1062
-    tx_ready                             input   716
-    tx_valid                             output  881
+    tx_ready                             input   654
+    tx_valid                             output  886
   }
   events {
     drop                                 output  877
-    drop_count                           output 1062
-    event_in                             input   229
-    event_valid                          input   227
-    m_axis_event_tdata                   output  608
-    m_axis_event_tlast                   output  821
-    m_axis_event_tready                  input   671
+    drop_count                           output 1106
+    event_in                             input   228
+    event_valid                          input   226
+    m_axis_event_tdata                   output  619
+    m_axis_event_tlast                   output  812
+    m_axis_event_tready                  input   714
     m_axis_event_tvalid                  output  984
-    now                                  input  1034
+    now                                  input  1025
     rst_n                                input  1032
-    type_enable                          input   226
+    type_enable                          input   225
   }
   flow_ctrl {
     busy_result                          input   407
     busy_valid                           input   400
     decision                             output  722
-    decision_room                        output 1396
-    decision_valid                       output 1008
+    decision_room                        output 1414
+    decision_valid                       output 1012
     desc                                 input   268
     desc_valid                           input   369
     fail_open                            input   535
@@ -311,151 +311,151 @@ set unit_budgets {
     generation_busy                      output  892
     lookup_desc                          output 1442
     lookup_generation                    output  707
-    lookup_valid                         output 1434
+    lookup_valid                         output 1432
     lookup_zone                          output  696
     rst_n                                input  1043
     state_result                         input   424
     state_valid                          input   443
-    table_ready                          input   674
+    table_ready                          input   679
     zone_cfg                             input   341
   }
   host_mux {
     host_tdata                           output 1063
     host_tkeep                           output 1074
     host_tlast                           output 1074
-    host_tready                          input   470
+    host_tready                          input   467
     host_tuser                           output 1063
-    host_tvalid                          output 1005
-    in_beat                              input  1042
-    in_ready                             output 1004
-    in_user                              input  1056
-    in_valid                             input   343
+    host_tvalid                          output 1018
+    in_beat                              input   986
+    in_ready                             output  981
+    in_user                              input  1046
+    in_valid                             input   351
     rst_n                                input  1053
   }
   lookup {
-    acl_req                              output  411
+    acl_req                              output  426
     acl_req_ready                        input   328
     acl_req_valid                        output  514
     acl_rsp                              input   259
     acl_rsp_valid                        input   283
     busy_result                          output 1333
     busy_valid                           output 1340
-    decision_room                        input   344
-    eof                                  input   267
-    eof_valid                            input   373
-    event_out                            output 1511
-    event_valid                          output 1513
+    decision_room                        input   326
+    eof                                  input   299
+    eof_valid                            input   399
+    event_out                            output 1512
+    event_valid                          output 1514
     fail_open                            input   930
-    flush                                input   791
-    flushing                             output 1483
+    flush                                input   779
+    flushing                             output 1476
     hash_key                             input  1088
     in_desc                              input   298
     in_generation                        input  1033
-    in_valid                             input   306
+    in_valid                             input   308
     in_zone                              input  1044
-    insert_ready                         input  1212
+    insert_ready                         input  1205
     insert_req                           output  754
-    insert_rsp                           input   669
-    insert_rsp_valid                     input   573
+    insert_rsp                           input   663
+    insert_rsp_valid                     input   572
     insert_valid                         output 1001
     lookup_ready                         input   974
     lookup_req                           output 1468
     lookup_rsp                           input   321
     lookup_rsp_valid                     input  1084
     lookup_valid                         output 1129
-    miss_cap                             input   272
-    now                                  output 1503
+    miss_cap                             input   279
+    now                                  output 1507
     occupancy                            input   546
-    op_ready                             input  1166
-    op_req                               output 1002
-    op_rsp                               input   357
-    op_rsp_valid                         input   374
-    op_valid                             output  895
-    open                                 output 1364
+    op_ready                             input  1161
+    op_req                               output 1011
+    op_rsp                               input   374
+    op_rsp_valid                         input   392
+    op_valid                             output  891
+    open                                 output 1351
     overflow                             input   934
-    part_u_admission_rsp_in              input   737
+    part_u_admission_rsp_in              input   766
     part_u_admission_tick_out            output  496
     part_u_key_hash_key_out              output 1524
-    part_u_key_in_desc_out               output  900
-    part_u_key_in_valid_out              output  287
-    part_u_key_out_valid_in              input   244
+    part_u_key_in_desc_out               output  898
+    part_u_key_in_valid_out              output  277
+    part_u_key_out_valid_in              input   238
     part_u_key_search_valid_in           input   452
     part_u_queues_insert_idle_in         input   685
-    part_u_queues_match_push_out         output  379
-    part_u_read_push_out                 output  452
-    part_u_read_push_read_out            output  365
-    part_u_state_admit_ok_out            output  848
-    part_u_state_match_join_out          output  394
-    part_u_state_op_ready_out            output  412
-    part_u_state_op_req_in               input   558
-    part_u_state_op_valid_in             input   347
+    part_u_queues_match_push_out         output  382
+    part_u_read_push_out                 output  459
+    part_u_read_push_read_out            output  380
+    part_u_state_admit_ok_out            output  814
+    part_u_state_match_join_out          output  408
+    part_u_state_op_ready_out            output  416
+    part_u_state_op_req_in               input   548
+    part_u_state_op_valid_in             input   366
     part_u_sweep_acl_key_search_valid_out output 1006
     part_u_tracker_lock_req_out          output 1505
-    part_u_tracker_lock_valid_out        output 1222
-    part_u_tracker_match_alloc_in        input  1116
-    part_u_tracker_match_append_in       input  1182
-    part_u_tracker_match_busy_in         input  1503
-    part_u_tracker_match_check_in        input  1167
-    part_u_tracker_match_entry_in        input  1244
+    part_u_tracker_lock_valid_out        output 1223
+    part_u_tracker_match_alloc_in        input  1133
+    part_u_tracker_match_append_in       input  1132
+    part_u_tracker_match_busy_in         input  1505
+    part_u_tracker_match_check_in        input  1136
+    part_u_tracker_match_entry_in        input  1204
     part_u_tracker_match_req_in          input   508
-    part_u_tracker_match_uncached_in     input  1016
-    part_u_tracker_match_valid_in        input   470
-    part_u_tracker_req_valid_out         output 1344
-    part_u_tracker_reread_handle_in      input  1220
-    part_u_tracker_reread_valid_in       input  1166
-    part_u_tracker_unlock_entry_out      output 1132
-    part_u_tracker_unlock_ready_in       input  1526
-    part_u_tracker_unlock_revalidated_out output  937
-    part_u_tracker_unlock_valid_out      output 1068
-    part_u_tracker_waiter_first_in       input  1449
-    part_u_tracker_writeback_ack_out     output  882
+    part_u_tracker_match_uncached_in     input  1009
+    part_u_tracker_match_valid_in        input   493
+    part_u_tracker_req_valid_out         output 1354
+    part_u_tracker_reread_handle_in      input  1223
+    part_u_tracker_reread_valid_in       input  1157
+    part_u_tracker_unlock_entry_out      output 1119
+    part_u_tracker_unlock_ready_in       input  1523
+    part_u_tracker_unlock_revalidated_out output  935
+    part_u_tracker_unlock_valid_out      output 1069
+    part_u_tracker_waiter_first_in       input  1417
+    part_u_tracker_writeback_ack_out     output  943
     random_threshold                     input   532
     released_handle                      input  1018
-    released_valid                       input   732
+    released_valid                       input   728
     rst_n                                input  1021
-    search                               output  532
+    search                               output  550
     search_valid                         output  744
     state_result                         output 1316
     state_valid                          output 1297
     sweep_acl_ready                      output  707
-    sweep_acl_req                        input   963
+    sweep_acl_req                        input   938
     sweep_acl_rsp                        output  826
     sweep_acl_rsp_valid                  output  815
-    sweep_acl_valid                      input  1115
-    sweep_attach                         input  1033
-    sweep_attach_doomed                  output  275
-    sweep_attach_ready                   output  836
-    sweep_attach_valid                   input   510
-    sweep_lock_ready                     output 1031
-    sweep_lock_req                       input   647
-    sweep_lock_rsp                       output 1233
+    sweep_acl_valid                      input  1110
+    sweep_attach                         input  1006
+    sweep_attach_doomed                  output  280
+    sweep_attach_ready                   output  831
+    sweep_attach_valid                   input   471
+    sweep_lock_ready                     output 1033
+    sweep_lock_req                       input   649
+    sweep_lock_rsp                       output 1222
     sweep_lock_rsp_valid                 output 1301
-    sweep_lock_valid                     input   977
+    sweep_lock_valid                     input   947
     sweep_op_ready                       output 1205
-    sweep_op_req                         input   469
-    sweep_op_rsp_valid                   output 1157
-    sweep_op_valid                       input   593
-    sweep_release_entry                  input   476
-    sweep_release_ready                  output 1168
-    sweep_release_revalidated            input   622
+    sweep_op_req                         input   474
+    sweep_op_rsp_valid                   output 1129
+    sweep_op_valid                       input   599
+    sweep_release_entry                  input   483
+    sweep_release_ready                  output 1170
+    sweep_release_revalidated            input   624
     sweep_release_valid                  input   488
-    table_flush                          output  616
+    table_flush                          output  637
     table_now                            output 1002
-    table_ready                          input   989
-    tick_divider                         input   269
+    table_ready                          input   964
+    tick_divider                         input   256
     token_burst                          input   397
     token_rate                           input   365
-    tracker_empty                        output  741
+    tracker_empty                        output  769
   }
   lookup_key {
     hash_key                             input   216
-    in_desc                              input   840
+    in_desc                              input   842
     in_generation                        input  1033
-    in_valid                             input  1453
+    in_valid                             input  1463
     in_zone                              input  1044
-    out_req                              output 1416
-    out_tag                              output 1483
-    out_valid                            output 1496
+    out_req                              output 1417
+    out_tag                              output 1491
+    out_valid                            output 1502
     rst_n                                input  1043
     search                               output 1193
     search_valid                         output 1288
@@ -465,32 +465,32 @@ set unit_budgets {
     acl_req_ready                        input   567
     acl_req_valid                        output 1474
     acl_rsp                              input   398
-    acl_rsp_valid                        input   424
+    acl_rsp_valid                        input   425
     flushing                             input   389
-    insert_count                         output  906
+    insert_count                         output  925
     insert_idle                          output 1055
     insert_push                          input   349
     insert_push_info                     input   845
     insert_push_req                      input   573
-    insert_ready                         input  1212
+    insert_ready                         input  1205
     insert_req                           output  754
-    insert_rsp                           input   669
-    insert_rsp_valid                     input   573
+    insert_rsp                           input   663
+    insert_rsp_valid                     input   572
     insert_valid                         output 1001
-    inserted                             output  807
-    inserted_take                        input  1452
-    inserted_valid                       output  715
+    inserted                             output  814
+    inserted_take                        input  1477
+    inserted_valid                       output  716
     key_acl                              input  1064
     key_generation                       input  1064
     key_handle                           input  1064
     key_upper                            input  1064
-    key_write                            input  1035
-    match_push                           input  1361
+    key_write                            input  1063
+    match_push                           input  1358
     match_wait                           input  1125
     open_push                            input   618
     open_wait                            input   599
     result                               output 1143
-    result_take                          input  1448
+    result_take                          input  1483
     result_valid                         output 1113
     rst_n                                input  1033
     state_push                           input  1101
@@ -498,7 +498,7 @@ set unit_budgets {
   }
   lookup_read {
     key_read                             output  509
-    key_read_data                        input   991
+    key_read_data                        input   994
     key_read_done                        input   280
     key_read_entry                       output  574
     lookup_ready                         input   974
@@ -506,207 +506,208 @@ set unit_budgets {
     lookup_rsp                           input   321
     lookup_rsp_valid                     input  1084
     lookup_valid                         output 1129
-    push                                 input  1288
-    push_read                            input  1375
+    push                                 input  1281
+    push_read                            input  1360
     resolve                              output 1302
-    resolve_take                         input  1361
+    resolve_take                         input  1385
     resolve_valid                        output 1314
-    room                                 output 1464
+    room                                 output 1449
     rst_n                                input  1037
   }
   lookup_state {
     acl                                  input   597
     acl_push                             output  639
     acl_push_wait                        output  619
-    acl_take                             output  292
+    acl_take                             output  257
     acl_valid                            input   627
-    admit_ok                             input   892
-    admit_valid                          output 1042
+    admit_ok                             input   926
+    admit_valid                          output 1110
     admit_zone                           output 1515
-    attach                               input  1033
-    attach_doomed                        output  275
-    attach_ready                         output  836
-    attach_valid                         input   510
-    busy_entry                           output 1515
-    busy_valid                           output 1462
-    cmd                                  output 1493
+    attach                               input  1006
+    attach_doomed                        output  280
+    attach_ready                         output  831
+    attach_valid                         input   471
+    busy_entry                           output 1513
+    busy_valid                           output 1472
+    cmd                                  output 1495
     decision                             output 1316
-    decision_room                        input   344
+    decision_room                        input   326
     decision_valid                       output 1297
-    eof                                  input   267
-    eof_valid                            input   373
-    event_out                            output 1511
-    event_valid                          output 1513
-    flushing                             input   257
-    insert_count                         input   834
+    eof                                  input   299
+    eof_valid                            input   399
+    event_out                            output 1512
+    event_valid                          output 1514
+    flushing                             input   264
+    insert_count                         input   815
     insert_push                          output 1391
     insert_push_info                     output  895
     insert_push_req                      output 1167
-    inserted                             input   933
-    inserted_take                        output  288
-    inserted_valid                       input  1025
-    match_check                          input   957
-    match_entry                          input  1294
-    match_join                           input  1346
-    match_req                            input   656
-    match_valid                          input   371
-    now                                  input   360
-    op_ready                             input  1328
-    op_req                               output 1182
-    op_valid                             output 1393
-    open_entry                           output  911
+    inserted                             input   926
+    inserted_take                        output  263
+    inserted_valid                       input  1024
+    match_check                          input   877
+    match_entry                          input  1287
+    match_join                           input  1332
+    match_req                            input   616
+    match_valid                          input   344
+    now                                  input   353
+    op_ready                             input  1324
+    op_req                               output 1192
+    op_valid                             output 1374
+    open_entry                           output  929
     open_valid                           output 1122
     open_wait                            output 1141
-    pop_doomed                           input  1489
-    pop_dropped                          input  1488
-    pop_entry                            input   571
-    pop_first_generation                 input  1480
-    pop_first_upper                      input  1480
-    pop_handle                           input   288
-    pop_reason                           input  1480
-    pop_rule                             input  1486
-    pop_rule_valid                       input  1480
-    pop_take                             output  497
-    pop_valid                            input   316
+    pop_doomed                           input  1494
+    pop_dropped                          input  1492
+    pop_entry                            input   577
+    pop_first_generation                 input  1476
+    pop_first_upper                      input  1476
+    pop_handle                           input   263
+    pop_reason                           input  1476
+    pop_rule                             input  1476
+    pop_rule_valid                       input  1476
+    pop_take                             output  538
+    pop_valid                            input   285
     released_handle                      input  1018
-    released_valid                       input   732
+    released_valid                       input   728
     resolve                              input   438
-    resolve_take                         output  379
+    resolve_take                         output  355
     resolve_valid                        input   426
     rst_n                                input  1028
     writeback_bank                       input   939
-    writeback_entry                      input   750
+    writeback_entry                      input   747
     writeback_row                        input   939
-    writeback_take                       output  128
-    writeback_valid                      input   785
+    writeback_take                       output  116
+    writeback_valid                      input   781
     writeback_way                        input   939
   }
   miss_tracker {
-    attach_taken                         input  1236
-    attach_taken_entry                   input  1572
-    busy_entry                           input   225
-    busy_valid                           input   278
-    cmd                                  input   247
-    empty                                output  828
-    flushing                             input   259
+    attach_taken                         input  1241
+    attach_taken_entry                   input  1569
+    busy_entry                           input   227
+    busy_valid                           input   268
+    cmd                                  input   245
+    empty                                output  857
+    flushing                             input   265
     key_read                             input  1231
-    key_read_data                        output  749
+    key_read_data                        output  746
     key_read_done                        output 1460
     key_read_entry                       input  1166
-    lock_ready                           output  667
-    lock_req                             input   349
-    lock_rsp                             output 1233
+    lock_ready                           output  646
+    lock_req                             input   365
+    lock_rsp                             output 1222
     lock_rsp_valid                       output 1301
-    lock_tag                             input   257
-    lock_valid                           input   518
-    match_alloc                          output  624
-    match_append                         output  568
-    match_busy                           output  237
-    match_check                          output  783
-    match_entry                          output  496
-    match_req                            output 1497
-    match_uncached                       output  724
-    match_valid                          output 1369
-    miss_cap                             input   272
-    miss_held_count                      output  652
-    open_entry                           input   829
-    open_valid                           input   884
-    part_u_lists_cmd_pop_out             output 1210
-    part_u_lists_head_generation_in      input   213
-    part_u_lists_head_in                 input   341
-    part_u_lists_head_upper_in           input   213
-    part_u_lists_join_now_out            output  365
-    part_u_lists_waiting_out             output 1287
-    part_u_match_alloc_entry_out         output  472
-    part_u_match_alloc_out               output  451
-    part_u_match_cacheable_out           output 1098
-    part_u_match_collide_in              input   832
-    part_u_match_compare_key_out         output  997
-    part_u_match_compare_out             output  794
-    part_u_match_compare_tag_out         output 1136
-    part_u_match_hit_entry_in            input   361
-    part_u_match_hit_in                  input   791
-    part_u_match_live_out                output 1437
-    part_u_match_spill_room_in           input   784
-    part_u_match_spilled_in              input   471
-    part_u_offer_ready_out               output 1183
-    pop_doomed                           output  251
-    pop_dropped                          output  252
-    pop_entry                            output 1169
-    pop_first_generation                 output  260
-    pop_first_upper                      output  260
-    pop_handle                           output 1452
-    pop_reason                           output  260
-    pop_rule                             output  254
-    pop_rule_valid                       output  260
-    pop_take                             input  1243
-    pop_valid                            output 1424
-    read_room                            input   276
-    req                                  input   324
-    req_tag                              input   257
-    req_valid                            input   396
-    reread_handle                        output  520
-    reread_valid                         output  574
+    lock_tag                             input   249
+    lock_valid                           input   517
+    match_alloc                          output  607
+    match_append                         output  608
+    match_busy                           output  235
+    match_check                          output  863
+    match_entry                          output  536
+    match_req                            output 1519
+    match_uncached                       output  731
+    match_valid                          output 1396
+    miss_cap                             input   279
+    miss_held_count                      output  663
+    open_entry                           input   811
+    open_valid                           input   873
+    part_u_lists_cmd_pop_out             output 1234
+    part_u_lists_head_generation_in      input   214
+    part_u_lists_head_in                 input   343
+    part_u_lists_head_upper_in           input   212
+    part_u_lists_join_entry_out          output 1125
+    part_u_lists_join_now_out            output  373
+    part_u_lists_waiting_out             output 1318
+    part_u_match_alloc_entry_out         output  518
+    part_u_match_alloc_out               output  432
+    part_u_match_cacheable_out           output 1102
+    part_u_match_collide_in              input   825
+    part_u_match_compare_key_out         output  978
+    part_u_match_compare_out             output  790
+    part_u_match_compare_tag_out         output 1155
+    part_u_match_hit_entry_in            input   345
+    part_u_match_hit_in                  input   716
+    part_u_match_live_out                output 1459
+    part_u_match_spill_room_in           input   775
+    part_u_match_spilled_in              input   464
+    part_u_offer_ready_out               output 1170
+    pop_doomed                           output  246
+    pop_dropped                          output  248
+    pop_entry                            output 1163
+    pop_first_generation                 output  264
+    pop_first_upper                      output  264
+    pop_handle                           output 1477
+    pop_reason                           output  264
+    pop_rule                             output  264
+    pop_rule_valid                       output  264
+    pop_take                             input  1202
+    pop_valid                            output 1455
+    read_room                            input   291
+    req                                  input   323
+    req_tag                              input   249
+    req_valid                            input   386
+    reread_handle                        output  517
+    reread_valid                         output  583
     rst_n                                input  1035
-    unlock_entry                         input   608
-    unlock_ready                         output  214
-    unlock_revalidated                   input   803
-    unlock_valid                         input   672
-    waiter_first                         output  291
-    writeback_ack                        input   858
-    writeback_ack_entry                  input   585
+    unlock_entry                         input   621
+    unlock_ready                         output  217
+    unlock_revalidated                   input   805
+    unlock_valid                         input   671
+    waiter_first                         output  323
+    writeback_ack                        input   797
+    writeback_ack_entry                  input   558
     writeback_bank                       output  801
-    writeback_entry                      output  990
+    writeback_entry                      output  993
     writeback_row                        output  801
-    writeback_take                       input  1612
-    writeback_valid                      output  955
+    writeback_take                       input  1624
+    writeback_valid                      output  959
     writeback_way                        output  801
   }
   miss_tracker_lists {
-    append_now                           input  1172
-    cmd_entry                            input   368
-    cmd_pop                              input   530
-    head                                 output 1399
-    head_generation                      output 1527
-    head_upper                           output 1527
-    join_entry                           input   481
-    join_generation                      input   693
-    join_handle                          input   651
-    join_now                             input  1375
-    join_upper                           input   710
-    reread_entry                         input   938
-    reread_pop                           input  1271
+    append_now                           input  1144
+    cmd_entry                            input   350
+    cmd_pop                              input   506
+    head                                 output 1397
+    head_generation                      output 1526
+    head_upper                           output 1528
+    join_entry                           input   615
+    join_generation                      input   708
+    join_handle                          input   648
+    join_now                             input  1367
+    join_upper                           input   714
+    reread_entry                         input   952
+    reread_pop                           input  1264
     rst_n                                input  1041
-    waiting                              input   453
+    waiting                              input   422
   }
   miss_tracker_match {
-    alloc                                input  1289
-    alloc_entry                          input  1268
-    cacheable                            input   642
-    collide                              output  908
-    compare                              input   946
-    compare_key                          input   743
-    compare_tag                          input   604
-    hit                                  output  949
-    hit_entry                            output 1379
+    alloc                                input  1308
+    alloc_entry                          input  1222
+    cacheable                            input   638
+    collide                              output  915
+    compare                              input   950
+    compare_key                          input   762
+    compare_tag                          input   585
+    hit                                  output 1024
+    hit_entry                            output 1395
     key_read                             input  1231
-    key_read_data                        output  749
+    key_read_data                        output  746
     key_read_done                        output 1460
     key_read_entry                       input  1166
-    live                                 input   303
+    live                                 input   281
     rst_n                                input  1036
-    spill_room                           output  956
-    spilled                              output 1269
-    stage_key                            input   243
+    spill_room                           output  965
+    spilled                              output 1276
+    stage_key                            input   221
   }
   miss_tracker_offer {
-    head                                 input   689
-    offer_entry                          output 1336
-    offer_handle                         output 1452
-    offer_valid                          output 1424
-    ready                                input   557
+    head                                 input   667
+    offer_entry                          output 1341
+    offer_handle                         output 1477
+    offer_valid                          output 1455
+    ready                                input   570
     rst_n                                input  1053
-    take                                 input  1243
+    take                                 input  1202
   }
   parser {
     desc                                 output 1472
@@ -719,55 +720,55 @@ set unit_budgets {
     zone_map                             input   374
   }
   pkt_buf {
-    eof                                  output 1473
+    eof                                  output 1441
     eof_valid                            output 1391
-    free_pages                           output 1108
-    lane_beat                            output 1305
-    lane_cmd                             input   860
-    lane_cmd_ready                       output 1194
-    lane_cmd_valid                       input   744
+    free_pages                           output 1080
+    lane_beat                            output 1307
+    lane_cmd                             input   844
+    lane_cmd_ready                       output 1181
+    lane_cmd_valid                       input   726
     lane_done_index                      output  248
-    lane_done_valid                      output  365
-    lane_ready                           input   762
-    lane_valid                           output 1087
-    reserve_pages                        input   272
+    lane_done_valid                      output  336
+    lane_ready                           input   760
+    lane_valid                           output 1107
+    reserve_pages                        input   257
     rst_n                                input   981
     used_pages                           output  852
-    wr_beat                              input   379
+    wr_beat                              input   378
     wr_handle                            input   865
     wr_sof                               input   895
-    wr_valid                             input   663
+    wr_valid                             input   659
   }
   policy_loader {
     acl_busy                             input   995
-    clear_ready                          input   959
+    clear_ready                          input   935
     clear_slot                           output  565
     clear_valid                          output  574
     cmd                                  output 1332
     cmd_done                             input  1220
     cmd_ready                            input   440
     cmd_valid                            output 1289
-    generation                           output 1317
+    generation                           output 1329
     generation_busy                      input   848
-    live_members                         output 1400
+    live_members                         output 1406
     reg_ready                            output  421
     reg_req                              input   459
-    reg_rsp                              output  939
-    reg_rsp_valid                        output 1328
+    reg_rsp                              output  928
+    reg_rsp_valid                        output 1306
     reg_valid                            input   524
     revalidate                           input   717
     rst_n                                input  1029
     tables_ready                         output 1409
     walk_done                            input   569
     walk_revalidate                      output  610
-    walk_start                           output  982
+    walk_start                           output  988
   }
   reset_sync {
     rst_n                                output 1510
     rst_n_async                          input  1203
   }
   rule_counters {
-    clear_ready                          output  781
+    clear_ready                          output  805
     clear_slot                           input  1175
     clear_valid                          input  1166
     fate                                 input  1182
@@ -775,16 +776,16 @@ set unit_budgets {
     fate_valid                           input   946
     half_irq                             output 1069
     reg_ready                            output  891
-    reg_req                              input   808
-    reg_rsp                              output 1016
-    reg_rsp_valid                        output 1327
-    reg_valid                            input   612
+    reg_req                              input   779
+    reg_rsp                              output  988
+    reg_rsp_valid                        output 1307
+    reg_valid                            input   814
     rst_n                                input  1027
   }
   rx_gate {
-    alloc_grant                          input  1157
+    alloc_grant                          input  1182
     alloc_index                          input  1073
-    alloc_req                            output  802
+    alloc_req                            output  780
     out_beat                             output 1380
     out_index                            output  875
     out_sof                              output 1153
@@ -794,59 +795,59 @@ set unit_budgets {
     rx_tkeep                             input  1113
     rx_tlast                             input  1037
     rx_tuser                             input  1113
-    rx_tvalid                            input   529
+    rx_tvalid                            input   536
     window_full                          output 1308
   }
   sweeper {
     acl_ready                            input  1033
-    acl_req                              output  777
+    acl_req                              output  802
     acl_rsp                              input   914
     acl_rsp_valid                        input   925
-    acl_valid                            output  625
-    attach                               output  707
-    attach_doomed                        input  1465
-    attach_ready                         input   904
-    attach_valid                         output 1230
-    bank_spare                           input   943
-    event_out                            output 1536
-    event_valid                          output 1516
-    evict_idle                           input   298
-    evict_ready                          output  808
+    acl_valid                            output  630
+    attach                               output  734
+    attach_doomed                        input  1460
+    attach_ready                         input   909
+    attach_valid                         output 1269
+    bank_spare                           input   935
+    event_out                            output 1537
+    event_valid                          output 1517
+    evict_idle                           input   307
+    evict_ready                          output  802
     evict_req                            input   909
     evict_rsp                            output  877
     evict_rsp_valid                      output 1087
-    evict_valid                          input   629
+    evict_valid                          input   649
     flush_valid                          input   556
     flush_ways                           input   698
     flushing                             input   269
-    generation                           input   423
-    lock_ready                           input   709
-    lock_req                             output 1093
-    lock_rsp                             input   507
+    generation                           input   411
+    lock_ready                           input   707
+    lock_req                             output 1091
+    lock_rsp                             input   518
     lock_rsp_valid                       input   439
-    lock_valid                           output  763
-    members                              input   340
+    lock_valid                           output  793
+    members                              input   334
     no_match                             input   667
-    now                                  input   237
+    now                                  input   233
     op_ready                             input   535
-    op_req                               output 1271
-    op_rsp                               input   203
-    op_rsp_valid                         input   583
-    op_valid                             output 1147
-    release_entry                        output 1264
-    release_ready                        input   572
-    release_revalidated                  output 1118
+    op_req                               output 1266
+    op_rsp                               input   205
+    op_rsp_valid                         input   611
+    op_valid                             output 1141
+    release_entry                        output 1257
+    release_ready                        input   570
+    release_revalidated                  output 1116
     release_valid                        output 1252
     rst_n                                input  1037
-    table_ready                          input   707
-    timeouts                             input   238
+    table_ready                          input   709
+    timeouts                             input   240
     walk_done                            output 1171
     walk_revalidate                      input  1130
-    walk_start                           input   758
+    walk_start                           input   752
   }
   sweeper_acl {
     acl_ready                            input   328
-    acl_req                              output  411
+    acl_req                              output  426
     acl_rsp                              input   259
     acl_rsp_valid                        input   283
     acl_valid                            output  514
@@ -855,53 +856,53 @@ set unit_budgets {
     path_ready                           output 1173
     path_req                             input   694
     path_rsp                             output 1342
-    path_rsp_valid                       output 1316
+    path_rsp_valid                       output 1315
     path_valid                           input   266
     rst_n                                input  1053
-    search                               output  532
+    search                               output  550
     search_valid                         output  744
     sweep_ready                          output  707
-    sweep_req                            input   963
+    sweep_req                            input   938
     sweep_rsp                            output  826
     sweep_rsp_valid                      output  815
-    sweep_valid                          input  1115
+    sweep_valid                          input  1110
   }
   top {
     irq                                  output 1029
-    m_axis_event_tdata                   output  608
-    m_axis_event_tlast                   output  821
-    m_axis_event_tready                  input   671
+    m_axis_event_tdata                   output  619
+    m_axis_event_tlast                   output  812
+    m_axis_event_tready                  input   714
     m_axis_event_tvalid                  output  984
     m_axis_host_tdata                    output 1063
     m_axis_host_tkeep                    output 1074
     m_axis_host_tlast                    output 1074
-    m_axis_host_tready                   input   470
+    m_axis_host_tready                   input   467
     m_axis_host_tuser                    output 1063
-    m_axis_host_tvalid                   output 1005
+    m_axis_host_tvalid                   output 1018
     m_axis_tx0_tdata                     output 1062
     m_axis_tx0_tkeep                     output 1062
     m_axis_tx0_tlast                     output 1062
-    m_axis_tx0_tready                    input   716
-    m_axis_tx0_tvalid                    output  881
+    m_axis_tx0_tready                    input   654
+    m_axis_tx0_tvalid                    output  886
     m_axis_tx1_tdata                     output 1062
     m_axis_tx1_tkeep                     output 1062
     m_axis_tx1_tlast                     output 1062
-    m_axis_tx1_tready                    input   716
-    m_axis_tx1_tvalid                    output  881
+    m_axis_tx1_tready                    input   654
+    m_axis_tx1_tvalid                    output  886
     part_g_port_0_u_egress_fate_in       input   795
     part_g_port_0_u_egress_host_cut_in   input   670
     part_g_port_1_u_egress_fate_in       input   795
     part_g_port_1_u_egress_host_cut_in   input   670
     part_u_conn_table_occupancy_in       input   458
-    part_u_conn_table_ready_in           input   499
+    part_u_conn_table_ready_in           input   504
     part_u_counters_half_irq_in          input   663
     part_u_csr_irq_counter_half_out      output  685
     part_u_csr_irq_host_cut_out          output  685
-    part_u_csr_occupancy_out             output 1375
-    part_u_csr_table_empty_out           output  562
-    part_u_csr_table_ready_out           output 1066
-    part_u_lookup_open_in                input   376
-    part_u_lookup_tracker_empty_in       input   999
+    part_u_csr_occupancy_out             output 1388
+    part_u_csr_table_empty_out           output  583
+    part_u_csr_table_ready_out           output 1061
+    part_u_lookup_open_in                input   389
+    part_u_lookup_tracker_empty_in       input   971
     part_u_pkt_buf_wr_handle_out         output 1129
     part_u_policy_loader_tables_ready_in input   331
     part_u_rule_counters_fate_retired_out output  407
@@ -909,8 +910,8 @@ set unit_budgets {
     rst_n                                input  1203
     s_axil_araddr                        input  1087
     s_axil_arprot                        input  1282
-    s_axil_arready                       output  928
-    s_axil_arvalid                       input   902
+    s_axil_arready                       output  917
+    s_axil_arvalid                       input   855
     s_axil_awaddr                        input  1087
     s_axil_awprot                        input  1282
     s_axil_awready                       output  931
@@ -919,7 +920,7 @@ set unit_budgets {
     s_axil_bresp                         output 1013
     s_axil_bvalid                        output  979
     s_axil_rdata                         output 1029
-    s_axil_rready                        input   947
+    s_axil_rready                        input   964
     s_axil_rresp                         output 1029
     s_axil_rvalid                        output  909
     s_axil_wdata                         input  1087
@@ -930,11 +931,11 @@ set unit_budgets {
     s_axis_rx0_tkeep                     input  1113
     s_axis_rx0_tlast                     input  1037
     s_axis_rx0_tuser                     input  1113
-    s_axis_rx0_tvalid                    input   529
+    s_axis_rx0_tvalid                    input   536
     s_axis_rx1_tdata                     input  1113
     s_axis_rx1_tkeep                     input  1113
     s_axis_rx1_tlast                     input  1037
     s_axis_rx1_tuser                     input  1113
-    s_axis_rx1_tvalid                    input   529
+    s_axis_rx1_tvalid                    input   536
   }
 }
