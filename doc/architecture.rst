@@ -587,28 +587,28 @@ sweeper_acl          search_valid                   key_search_valid
 ==================== ============================== ============================================
 
 The heaviest chain that ``make pnr-crossings`` finds on the RTL of commit
-410848b has three segments and an estimate of 2,273 ps. It starts at the
+c7d342f has three segments and an estimate of 2,310 ps. It starts at the
 tracker registers that drive the live flags of the match part, passes the
 match part (``live`` to ``hit``), the tracker's own logic (``hit`` to
 ``match_check``) and the lookup state unit (``match_check`` to
 ``resolve_take``), and ends at the result queue of the lookup read unit.
-The target finds 54 chains over the period. The segments of the heaviest
+The target finds 49 chains over the period. The segments of the heaviest
 are given in the following table, with their estimates and the time that
-the committed budgets give them.
+the budgets give them.
 
 =================== ======================================== ============= ===========
 Unit                Segment                                  Estimate (ps) Budget (ps)
 =================== ======================================== ============= ===========
-miss_tracker        registers to ``live``                    375           302
-miss_tracker_match  ``live`` to ``hit``                      607           487
-miss_tracker        ``hit`` to ``match_check``               205           165
-lookup_state        ``match_check`` to ``resolve_take``      613           403
-lookup_read         ``resolve_take`` to registers            470           378
+miss_tracker        registers to ``live``                    372           280
+miss_tracker_match  ``live`` to ``hit``                      578           434
+miss_tracker        ``hit`` to ``match_check``               213           160
+lookup_state        ``match_check`` to ``resolve_take``      674           507
+lookup_read         ``resolve_take`` to registers            470           354
 =================== ======================================== ============= ===========
 
 The estimates and budgets include the border allowances. The budgets sum
-to 1,735 ps, and each of these units met its budget in layout (layout
-document, section 5). The layout document gives the budgets of every unit.
+to 1,735 ps, and the layout document gives whether each unit met its
+budget (section 5) and the budgets of every unit.
 
 7. References
 ==============

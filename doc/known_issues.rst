@@ -24,6 +24,18 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 2. Targets not met
 ==================
 
+- Two unit layouts miss setup at WC on the RTL of commit c7d342f under the
+  budgets written for it (``make pnr-lookup_read``,
+  ``make pnr-conn_table_insert``, ``doc/layout.rst`` section 5.1). The lookup
+  read unit misses by 20 ps (total 3,039 ps), from ``resolve_take`` to its
+  result queue's output register, at the end of the heaviest chain of
+  crossings (2,310 ps estimated, ``make pnr-crossings``). Its best of three
+  runs is that figure, and a run with setup repair aiming 40 ps past the
+  budget missed by 42 ps. The insert unit misses by 9 ps (total 18 ps),
+  from ``rsp_half_q`` to ``rsp``, in its one run under these budgets. Both
+  met setup under the budgets of the RTL of commit 410848b. Every other
+  unit passes, and every unit is routed with no violation and proved equal
+  to its RTL.
 - ``.ci/run`` took 1,815 s (30 minutes and 15 s) in a fresh clone with an
   empty HOME, with every step passing, on eight cores that other work used
   lightly (two unit builds at times), against the half hour aimed at. Its
@@ -105,17 +117,14 @@ mutants-open`` have no entries.
   sweeper lock compared in the same cycle as a lookup passed
   ``top-commit-revalidate``. The merge proof now catches both
   (``make formal-miss_merge-faults``), and the top tests still do not.
-- Every unit layout meets timing, but the units on the chains of crossings
-  that are estimated over the period keep the least margins: 0.2 ps at WC
-  in the lookup queues, 1.6 ps in the lookup state unit, 7.4 ps in the
-  lookup read unit and 8.0 ps in the lookup core's logic between parts
-  (``make pnr-<unit>``, ``doc/layout.rst`` section 5.1). The heaviest such
-  chain is estimated at 2,273 ps (``make pnr-crossings``).
+- The unit layouts that pass keep little margin on paths across units: 10
+  ps at WC in the lookup core's logic between parts, 15 ps in the lookup
+  queues and 21 ps in the miss tracker (``make pnr-<unit>``,
+  ``doc/layout.rst`` section 5.1).
 - ``make pnr-crossings`` reads the top level's port budgets from the file
   that it writes, so its output depends on the budgets before it. On the
-  same RTL, two runs in turn changed 309 and then 142 of 872 port budgets,
-  by up to 202 ps and 102 ps. The unit layouts used the committed budgets,
-  which pass the budget check on the crossings of both runs.
+  RTL of commit 410848b, two runs in turn changed 309 and then 142 of 872
+  port budgets, by up to 202 ps and 102 ps.
 - At BC the timer passes by the fast library's unconditional arc from
   ``A`` to ``Y`` of the two-input XOR and XNOR cells, which the slow
   library lacks, and times those cells on their conditional arcs alone.
@@ -208,7 +217,7 @@ mutants-open`` have no entries.
   which only a simulation assertion reports. Under a burst into one bank a
   rule counter read waits for the queued updates (85 cycles at most in
   ``make test-rule_counters-overload``).
-- The rule counters meet the clock by 133 ps at WC in their layout under
+- The rule counters meet the clock by 134 ps at WC in their layout under
   the present budgets (``make pnr-rule_counters``).
 - The event buffer takes 16 register-file macros (23,552 bits) for 10
   records of 337 bits, because each source writes whole records into a bank

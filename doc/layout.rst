@@ -95,7 +95,7 @@ covers. The top level holds no register of its own, so the reset
 synchronizer, whose second register the earlier proof of the whole engine
 found no partner for, is proved alone as a unit.
 
-On the RTL of commit 410848b the proof passed in 6 s (``make pnr-top``).
+On the RTL of commit c7d342f the proof passed in 6 s (``make pnr-top``).
 A copy of the routed top-level netlist with one AND gate changed to an OR
 gate, a deliberate test bug, was found not equal, and the checker named
 that gate and the register block's ``table_empty`` pin that it drives.
@@ -231,48 +231,51 @@ heavier than the period, with its segments and their weights, to
 ``build/pnr/crossings/chains.txt``. Such a chain gives each of its parts
 less than its weight.
 
-The check was run on the committed budget file against the crossings that
-``make pnr-crossings`` found on the RTL of commit 410848b (``pnr/budget_check.py``
-called on that file, since the target checks the file that it has just
-written). Its figures are given in the following table, by the unit in
-which the segments lie, with the largest delay estimate of any of them, the
-smallest budget of any of them and the largest sum over a path through one
-of them. The check found 606 segments and 587 wires between units, and no
-path over the period.
+Its figures on the RTL of commit c7d342f are given in the following table,
+by the unit in which the segments lie, with the largest delay estimate of
+any of them, the smallest budget of any of them and the largest sum over a
+path through one of them. The check found 607 segments and 588 wires
+between units, and no path over the period.
 
 ================== ======== ============= ============= ===============
 Unit               Segments Estimate (ps) Smallest (ps) Worst sum (ps)
 ================== ======== ============= ============= ===============
-admission          2        300           501           1,738
-conn_table         346      883           291           1,737
-conn_table_evict   8        321           152           1,737
-egress             2        87            218           1,737
-host_mux           2        191           265           1,738
-lookup             38       644           121           1,738
+admission          2        300           530           1,738
+conn_table         346      874           284           1,737
+conn_table_evict   8        321           153           1,737
+egress             2        87            221           1,737
+host_mux           2        191           291           1,738
+lookup             38       667           123           1,738
 lookup_queues      9        239           198           1,737
 lookup_read        3        232           330           1,737
-lookup_state       68       727           160           1,737
-miss_tracker       82       716           165           1,738
-miss_tracker_match 5        514           480           1,737
+lookup_state       68       725           160           1,737
+miss_tracker       83       743           160           1,738
+miss_tracker_match 5        552           434           1,737
 parser             1        35            138           1,737
-pkt_buf            2        187           612           1,737
+pkt_buf            2        187           643           1,737
 policy_loader      2        290           412           1,737
-rx_gate            1        175           408           1,738
-sweeper            5        572           377           1,737
+rx_gate            1        175           423           1,738
+sweeper            5        572           379           1,737
 sweeper_acl        19       305           138           1,737
 top                11       267           174           1,737
 ================== ======== ============= ============= ===============
 
 The sums fall short of 1,739 ps by the rounding of the delays.
 
-The budgets that the target writes on the same RTL differ from the
-committed file. Its synthesis reads the top level's own port budgets from
-the file that it then writes again, so the estimates of each run depend on
-the budgets of the run before. Two runs in turn changed 309 and then 142 of
-the 872 budgeted ports, by up to 202 ps and 102 ps, and the check passed
-after each. The synthesis thread count did not change the output (two and
-three threads gave the same netlist). The committed file passes the check
-on the crossings of both runs, and the unit runs of section 5 took it.
+The budgets written for the RTL of commit 410848b passed the same check
+on that RTL's crossings (606 segments and 587 wires), run by hand on the
+committed file. The miss tracker of commit
+c7d342f, which counts an entry's open write-backs, adds a segment from the
+match part's ``hit_entry`` through the tracker's logic to the lists part's
+``join_entry``. Those budgets gave the path through it 2,126 ps, and the
+check failed on it, so the budgets were written again.
+
+The target's synthesis reads the top level's own port budgets from the
+file that it then writes again, so the estimates of each run depend on the
+budgets of the run before. On the RTL of commit 410848b two runs in turn
+changed 309 and then 142 of the 872 budgeted ports, by up to 202 ps and
+102 ps, and the check passed after each. The synthesis thread count did
+not change the output (two and three threads gave the same netlist).
 
 4.4 Port clock
 --------------
@@ -305,105 +308,119 @@ hold repair settings were changed.
 5. Results
 ==========
 
-The following table gives the figures of one run of ``make pnr-<unit>`` for
-every unit, as ``make pnr-table`` prints them from the build folder. The
-column RTL names the last commit of the RTL and the macro models when the
-unit's run started. Cells leave out fill, decap and tap cells. Area is that
-of the cells and macros, and utilization is that area over the core. Slacks
-are worst and total negative slack in picoseconds, at the slow (WC) and
-fast (BC) corners. Time is the wall time of synthesis, layout and proof,
-with three units at a time on two cores each, on a machine shared with
+The following table gives the figures of the runs of ``make pnr-<unit>``,
+as ``make pnr-table`` prints them from the build folder. The column RTL
+names the last commit of the RTL and the macro models when the unit's run
+started. Cells leave out fill, decap and tap cells. Area is that of the
+cells and macros, and utilization is that area over the core. Slacks are
+worst and total negative slack in picoseconds, at the slow (WC) and fast
+(BC) corners. Time is the wall time of synthesis, layout and proof, with
+two or three units at a time on two cores each, on a machine shared with
 other work.
 
-================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
-Unit               RTL     Cells Macros Area (um2) Util. Setup WC Hold WC Setup BC Hold BC Unrouted DRC Equivalence Time (s) Verdict
-================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
-reset_sync         410848b 10    0      1          0%    101 / 0  34 / 0  172 / 0  32 / 0  0        0   equivalent  83       pass
-sweeper_acl        410848b 1494  0      130        33%   70 / 0   46 / 0  106 / 0  40 / 0  0        0   equivalent  87       pass
-events             410848b 2472  16     1856       16%   336 / 0  29 / 0  536 / 0  39 / 0  0        0   equivalent  84       pass
-rx_gate            410848b 1545  0      186        47%   209 / 0  31 / 0  292 / 0  39 / 0  0        0   equivalent  82       pass
-host_mux           410848b 1981  0      235        60%   165 / 0  28 / 0  218 / 0  36 / 0  0        0   equivalent  89       pass
-conn_table_bank    410848b 3678  4      6512       31%   48 / 0   35 / 0  95 / 0   20 / 0  0        0   equivalent  126      pass
-counters           410848b 2863  1      665        30%   176 / 0  37 / 0  387 / 0  24 / 0  0        0   equivalent  82       pass
-conn_table_evict   410848b 6189  0      476        16%   18 / 0   42 / 0  105 / 0  41 / 0  0        0   equivalent  97       pass
-admission          410848b 4635  0      580        51%   49 / 0   42 / 0  294 / 0  26 / 0  0        0   equivalent  90       pass
-csr                410848b 9506  0      1304       53%   74 / 0   54 / 0  159 / 0  40 / 0  0        0   equivalent  89       pass
-lookup_key         410848b 11868 0      1693       49%   45 / 0   30 / 0  178 / 0  24 / 0  0        0   equivalent  91       pass
-flow_ctrl          410848b 11823 0      1627       50%   155 / 0  51 / 0  229 / 0  34 / 0  0        0   equivalent  81       pass
-egress             410848b 11474 11     3351       46%   106 / 0  31 / 0  168 / 0  31 / 0  0        0   equivalent  87       pass
-lookup_read        410848b 21965 2      3011       50%   7 / 0    34 / 0  187 / 0  26 / 0  0        0   equivalent  256      pass
-sweeper            410848b 27105 0      3278       52%   27 / 0   44 / 0  129 / 0  32 / 0  0        0   equivalent  158      pass
-rule_counters      410848b 17408 12     4590       31%   117 / 0  27 / 0  338 / 0  13 / 0  0        0   equivalent  135      pass
-lookup_queues      410848b 21967 5      4364       48%   0 / 0    28 / 0  137 / 0  26 / 0  0        0   equivalent  144      pass
-pkt_buf            410848b 26327 32     29521      31%   105 / 0  36 / 0  192 / 0  15 / 0  0        0   equivalent  263      pass
-acl                410848b 51798 449    56590      32%   70 / 0   44 / 0  175 / 0  15 / 0  0        0   equivalent  531      pass
-policy_loader      410848b 23796 10     5918       47%   21 / 0   76 / 0  180 / 0  15 / 0  0        0   equivalent  183      pass
-lookup_state       410848b 28988 25     6968       48%   2 / 0    51 / 0  105 / 0  29 / 0  0        0   equivalent  300      pass
-conn_table_insert  410848b 39379 46     9286       34%   24 / 0   29 / 0  156 / 0  28 / 0  0        0   equivalent  203      pass
-parser             410848b 31938 0      4352       46%   52 / 0   39 / 0  94 / 0   22 / 0  0        0   equivalent  165      pass
-miss_tracker_offer 410848b 1653  0      158        40%   45 / 0   50 / 0  224 / 0  50 / 0  0        0   equivalent  85       pass
-miss_tracker_lists 410848b 15652 0      2063       48%   61 / 0   36 / 0  140 / 0  34 / 0  0        0   equivalent  119      pass
-miss_tracker_match 410848b 16281 5      3269       48%   41 / 0   28 / 0  216 / 0  37 / 0  0        0   equivalent  108      pass
-miss_tracker       410848b 30860 0      3903       52%   35 / 0   36 / 0  110 / 0  25 / 0  0        0   equivalent  241      pass
-conn_table         410848b 56544 0      6302       7%    40 / 0   31 / 0  128 / 0  36 / 0  0        0   equivalent  345      pass
-lookup             410848b 9628  0      1114       5%    8 / 0    32 / 0  62 / 0   33 / 0  0        0   equivalent  323      pass
-top                410848b 66    0      5          1%    96 / 0   164 / 0 135 / 0  131 / 0 0        0   equivalent  128      pass
-================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
+================== ======= ===== ====== ========== ===== =========== ======= ======== ======= ======== === =========== ======== =======
+Unit               RTL     Cells Macros Area (um2) Util. Setup WC    Hold WC Setup BC Hold BC Unrouted DRC Equivalence Time (s) Verdict
+================== ======= ===== ====== ========== ===== =========== ======= ======== ======= ======== === =========== ======== =======
+reset_sync         410848b 10    0      1          0%    101 / 0     34 / 0  172 / 0  32 / 0  0        0   equivalent  83       pass
+sweeper_acl        c7d342f 1494  0      130        33%   67 / 0      48 / 0  107 / 0  41 / 0  0        0   equivalent  66       pass
+events             c7d342f 2466  16     1856       16%   398 / 0     32 / 0  526 / 0  39 / 0  0        0   equivalent  79       pass
+rx_gate            c7d342f 1542  0      186        47%   217 / 0     34 / 0  292 / 0  38 / 0  0        0   equivalent  59       pass
+host_mux           c7d342f 1980  0      235        60%   173 / 0     29 / 0  233 / 0  38 / 0  0        0   equivalent  69       pass
+conn_table_bank    c7d342f 3184  4      6483       30%   48 / 0      35 / 0  82 / 0   18 / 0  0        0   equivalent  79       pass
+counters           410848b 2863  1      665        30%   176 / 0     37 / 0  387 / 0  24 / 0  0        0   equivalent  82       pass
+conn_table_evict   c7d342f 6192  0      476        16%   24 / 0      36 / 0  108 / 0  40 / 0  0        0   equivalent  67       pass
+admission          c7d342f 4199  0      533        50%   32 / 0      42 / 0  287 / 0  25 / 0  0        0   equivalent  71       pass
+csr                c7d342f 9460  0      1301       52%   66 / 0      52 / 0  152 / 0  40 / 0  0        0   equivalent  86       pass
+lookup_key         c7d342f 11783 0      1684       49%   42 / 0      33 / 0  172 / 0  25 / 0  0        0   equivalent  94       pass
+flow_ctrl          c7d342f 11889 0      1631       50%   145 / 0     30 / 0  225 / 0  34 / 0  0        0   equivalent  93       pass
+egress             c7d342f 11480 11     3350       46%   82 / 0      34 / 0  176 / 0  31 / 0  0        0   equivalent  80       pass
+lookup_read        c7d342f 21764 2      3022       50%   -20 / -3039 38 / 0  158 / 0  26 / 0  0        0   equivalent  179      fail
+sweeper            c7d342f 27054 0      3281       52%   31 / 0      41 / 0  122 / 0  35 / 0  0        0   equivalent  152      pass
+rule_counters      c7d342f 16900 12     4559       31%   134 / 0     27 / 0  336 / 0  11 / 0  0        0   equivalent  82       pass
+lookup_queues      c7d342f 21885 5      4375       48%   15 / 0      31 / 0  126 / 0  26 / 0  0        0   equivalent  131      pass
+pkt_buf            c7d342f 25526 32     29476      30%   114 / 0     33 / 0  221 / 0  23 / 0  0        0   equivalent  192      pass
+acl                410848b 51798 449    56590      32%   70 / 0      44 / 0  175 / 0  15 / 0  0        0   equivalent  531      pass
+policy_loader      c7d342f 23865 10     5909       47%   20 / 0      75 / 0  173 / 0  16 / 0  0        0   equivalent  149      pass
+lookup_state       c7d342f 28884 25     6965       48%   41 / 0      28 / 0  117 / 0  24 / 0  0        0   equivalent  159      pass
+conn_table_insert  c7d342f 39474 46     9317       34%   -9 / -18    26 / 0  116 / 0  27 / 0  0        0   equivalent  766      fail
+parser             410848b 31938 0      4352       46%   52 / 0      39 / 0  94 / 0   22 / 0  0        0   equivalent  165      pass
+miss_tracker_offer c7d342f 1627  0      156        40%   78 / 0      47 / 0  204 / 0  50 / 0  0        0   equivalent  70       pass
+miss_tracker_lists c7d342f 15818 0      2070       48%   60 / 0      45 / 0  140 / 0  38 / 0  0        0   equivalent  69       pass
+miss_tracker_match c7d342f 16347 5      3276       48%   41 / 0      40 / 0  210 / 0  36 / 0  0        0   equivalent  69       pass
+miss_tracker       c7d342f 30377 0      3880       50%   21 / 0      40 / 0  95 / 0   20 / 0  0        0   equivalent  136      pass
+conn_table         c7d342f 56583 0      6306       7%    47 / 0      34 / 0  127 / 0  34 / 0  0        0   equivalent  269      pass
+lookup             c7d342f 9595  0      1108       5%    10 / 0      28 / 0  67 / 0   25 / 0  0        0   equivalent  164      pass
+top                c7d342f 66    0      5          1%    97 / 0      164 / 0 136 / 0  131 / 0 0        0   equivalent  117      pass
+================== ======= ===== ====== ========== ===== =========== ======= ======== ======= ======== === =========== ======== =======
 
-Every unit passes. Each is routed with no open net and no router
-violation, meets setup and hold at both corners, and is proved equal to its
-RTL, the top level with its parts as black boxes (section 2.1). Every row
-holds the RTL of commit 410848b and the committed budgets of section 4.3,
-and each unit was run once. The 30 runs took 4,855 s together and 32
-minutes from the first start to the last end. The ACL took the longest
-(531 s).
+The rows of commit c7d342f were run under the budgets of section 4.3,
+written for that RTL. The rows of commit 410848b (the ACL, the counters,
+the parser and the reset synchronizer) were run under the budgets written
+for that RTL. Their RTL has not changed since, and no port delay of theirs
+rose with the new budgets, so their layouts also meet the new port delays,
+but they were not run again. The miss tracker, the lookup state unit, the
+lookup core's logic and the top level of commit c7d342f had also passed
+under the earlier budgets, which fail the check on that RTL.
 
-The earlier table, of commits 4d28b0c and 2d14ef4, had ten units that
-missed setup at WC by 52 ps to 382 ps. Since then the connection table's
-grants, the ACL's request and response, and the lookup core's sweeper
-requests were moved onto registers, the state outcome changed, and the
-budgets were written again with ports on no chain placed by the register
-sides of their wire. Which of these changes made each unit pass was not
-separated.
+Two units miss setup at WC under these budgets (section 5.1). The lookup
+read unit misses by 20 ps (total 3,039 ps) in three runs, and the
+connection table's insert unit by 9 ps (total 18 ps) in one run. Both met
+setup under the earlier budgets, by 7 ps and 24 ps. Every other unit
+passes. Each unit is routed with no open net and no router violation, and
+every unit, the failing ones included, is proved equal to
+its RTL, the top level with its parts as black boxes (section 2.1).
 
-5.1 Setup margins
------------------
+5.1 Failing paths and margins
+-----------------------------
 
-No path fails in this run. The paths with the least WC setup slack are
-given in the following table, by unit, with start, end, slack in
-picoseconds and the port delays on the path. The time that the unit is
-given for the path is the period less those delays.
+The lookup read unit misses setup at WC on one group of paths, from the
+input ``resolve_take`` to the output register of the result queue
+(``u_results.g_out_reg.out_q``), whose bits all load when the lookup state
+unit takes a result. The budget gives the path 354 ps (input delay 1,385
+ps), 24 ps less than the earlier budgets, under which it met setup by 7 ps.
+The worst of the 20 endpoints that the report lists misses by 20 ps, and
+the total of 3,039 ps is spread over the word. The path ends the heaviest
+chain of crossings (section 6). A second run, with setup repair aiming 40
+ps past the budget, missed by 42 ps, so that setting was dropped. A third
+run with the common settings gave the figures of the first, which the
+table holds.
+
+The insert unit misses setup at WC on four bits of its ``rsp`` output, from
+the register ``rsp_half_q``, by 9.3 ps at worst. The budget gives that
+register side 399 ps (output delay 1,340 ps), 3 ps less than the earlier
+budgets, under which the same path met setup by 24 ps. Its detailed route
+needed 766 s of the run against 203 s for the whole earlier run, so most
+of the loss is the layout's own variation. It was run once under these
+budgets, and there was no time for a second run.
+
+The paths of the other units with the least WC setup slack are given in
+the following table, by unit, with start, end, slack in picoseconds and
+the port delays on the path. The time that the unit is given for the path
+is the period less those delays.
 
 ================= =================================== ===================================== ===== ================== =========
 Unit              Start                               End                                   Slack Port delays (ps)   Time (ps)
 ================= =================================== ===================================== ===== ================== =========
-lookup_queues     ``inserted_take``                   ``u_insert_answers.count_q``          0.2   input 1,452        287
-lookup_state      ``inserted_valid``                  ``acl_take``                          1.6   input 1,025,       422
-                                                                                                  output 292
-lookup_read       ``resolve_take``                    result queue output register          7.4   input 1,361        378
-lookup            tracker part ``reread_valid``       read part ``push``                    8.0   input 1,166,       121
-                                                                                                  output 452
-conn_table_evict  ``table_rsp``                       ``out_rsp``                           18.5  input 403,         265
-                                                                                                  output 1,071
-policy_loader     ``commits_q``                       ``live_members``                      20.8  output 1,400       339
-conn_table_insert ``rsp_half_q``                      ``rsp``                               24.2  output 1,337       402
+lookup            tracker part ``reread_valid``       read part ``push_read``               10.5  input 1,157,       202
+                                                                                                  output 380
+lookup_queues     ``result_take``                     ``u_answers.count_q``                 15.2  input 1,483        256
+miss_tracker      ``req_valid``                       match part ``compare_tag``            20.9  input 386,         198
+                                                                                                  output 1,155
+conn_table_evict  ``table_rsp``                       ``out_rsp``                           24.3  input 400,         262
+                                                                                                  output 1,077
+sweeper           event register ``event_out``        ``event_out``                         31.2  output 1,537       202
 ================= =================================== ===================================== ===== ================== =========
 
-Each of these paths is a segment or a register side of a chain of
-crossings whose estimate exceeds the period (section 6), and each met its
-share in layout. The least hold slack is 27 ps at WC and 13 ps at BC, both
-in the rule counters, the second from ``in_slot_q`` to the write data of a
-queue register file. The least BC setup slack is 62 ps, on the lookup
-core's path from the tracker part's ``reread_valid`` to the read part's
-``push``.
+The least hold slack is 26 ps at WC, in the insert unit, and 11 ps at BC,
+in the rule counters.
 
 5.2 Rule counters
 -----------------
 
 The rule counters met 575 MHz by 2 ps in their synthesis estimate alone
-(``make synth-rule_counters``). Their unit layout meets setup by 117 ps at
-WC, on a register path from the look-ahead register ``ahead_q`` to a slot's
-byte count in bank 0, and by 338 ps at BC (``make pnr-rule_counters``).
+(``make synth-rule_counters``). Their unit layout meets setup by 134 ps at
+WC, on a register path from the bank slot select (``slot_q``) to a slot's
+byte count in bank 0, and by 336 ps at BC (``make pnr-rule_counters``).
 
 6. Open items
 =============
@@ -413,17 +430,18 @@ The following items are open.
 - The units are laid out alone, and no layout of the whole engine exists.
   The budgets place each port at its neighbour's pin, so the wires between
   units and the clock skew between them are in no figure of section 5.
-- ``make pnr-crossings`` on the RTL of commit 410848b finds 54 chains of
-  segments heavier than the period. The heaviest, of 2,273 ps, runs from
+- The lookup read unit misses setup at WC by 20 ps and the insert unit by
+  9 ps (section 5.1).
+- ``make pnr-crossings`` on the RTL of commit c7d342f finds 49 chains of
+  segments heavier than the period. The heaviest, of 2,310 ps, runs from
   the miss tracker's registers through its match part (``live`` to
   ``hit``), its own logic (``hit`` to ``match_check``) and the lookup state
   unit (``match_check`` to ``resolve_take``) into the lookup read unit's
-  result queue (architecture document, section 6). Every unit met its share
-  of these chains, so the estimates of these chains are high, but the units
-  on them keep the least margins (section 5.1, 0.2 ps to 8 ps).
+  result queue (architecture document, section 6), where the lookup read
+  unit misses its share.
 - The budgets that ``make pnr-crossings`` writes depend on the budgets
-  that it reads (section 4.3), so the committed file is not what the target
-  writes on the present RTL.
+  that it reads (section 4.3), so a second run of the target on the same
+  RTL writes other budgets.
 - Crossings are found by bus, so a chain of segments can be longer than
   any path of single bits, and its segments are then budgeted tighter than
   they need be.

@@ -113,7 +113,7 @@ full configuration unless stated, on the present RTL unless stated.
 | Standard cells and clock, lookup core alone | 575 MHz | 135,809 (28,596 flip-flops), met by 20 ps | `make synth-lookup` |
 | Standard cells and clock, sweeper alone, before its one-entry lock rule | (part of the cap) | 25,285 (3,125 flip-flops), met by 28 ps | `make synth-sweeper` |
 | Clock, slow corner, TCP state step alone, earlier tree | 575 MHz | met by 26 ps | `make synth-tcp` |
-| Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | met: all 30 units routed with no DRC violation or open net, no negative setup or hold slack at WC or BC (least setup slack 0.2 ps at WC, lookup queues), each proved equal to its RTL; see [doc/layout.rst](doc/layout.rst) | `make pnr-<unit>`, `make pnr-table` |
+| Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | not met: 28 of 30 units pass; the lookup read unit misses WC setup by 20 ps and the insert unit by 9 ps, both meet BC and hold; every unit routed with no DRC violation or open net and proved equal to its RTL; see [doc/layout.rst](doc/layout.rst) | `make pnr-<unit>`, `make pnr-table` |
 | Synthesized netlist at the layout size (368,917 cells), one top-level test | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
 | Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known after both resets; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, reads answered within 85 cycles | `make test-rule_counters-overload` |
