@@ -36,16 +36,6 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
   met setup under the budgets of the RTL of commit 410848b. Every other
   unit passes, and every unit is routed with no violation and proved equal
   to its RTL.
-- ``.ci/run`` took 1,815 s (30 minutes and 15 s) in a fresh clone with an
-  empty HOME, with every step passing, on eight cores that other work used
-  lightly (two unit builds at times), against the half hour aimed at. Its
-  last minutes were a group of top-level tests that ended together, so the
-  run is bound by the sum of its jobs rather than by one long job
-  (``dv/coverage/README.rst``, section 9.5). An earlier run on eight cores
-  shared with four unit layouts took 2,986 s. Since the 1,815 s run, tests
-  added about 220 s of processor time and the changes of sections 9.6 and
-  9.8 of the same page took out about 1,490 s, which gives an estimated
-  1,650 s (section 9.9). No whole run has confirmed it.
 
 3. Failing checks kept out of make ci
 =====================================
@@ -316,9 +306,9 @@ mutants-open`` have no entries.
   ``top-drop-revalidated`` and the matched record of the event check) now
   start empty. New handles in loops must be set on every path before they
   are read.
-- Line and branch coverage reach 99.8% of lines and 98.9% of branches with
+- Line and branch coverage reach 99.6% of lines and 98.9% of branches with
   no file below 90% (``make coverage``), but ``vfw_lookup_outcome.sv`` keeps
-  only 90.4% of its branches (94 of 104), and its ten branches not reached
+  only 91.5% of its branches (108 of 118), and its ten branches not reached
   were not looked into.
 - A full-size Verilator run of the sweeper unit testbench (seed 1 before
   the sweeper kept to one tracker entry, seeds 9 and 10 after it) failed a

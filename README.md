@@ -88,6 +88,18 @@ under the top-level testbench), `model` (flow-state protocol models, needs
 the Debian package `rumur`), and `test-top-known-failing`, `mutants-open` and
 `coverage-check-all` (the failing checks of the known-issues list).
 
+## Release
+
+This is release 1.0. It was cut on the RTL of commit c7d342f after the
+following runs of that RTL.
+
+| Run | Result |
+| --- | --- |
+| `.ci/run` in a fresh clone with an empty HOME (`make ci`) | every step passed |
+| `make pnr`, `make pnr-table` | 30 units routed with no DRC violation or open net, each proved equal to its RTL; 28 meet setup and hold at WC and BC, and two miss WC setup (the lookup read unit by 20 ps, the insert unit by 9 ps), listed in the known issues |
+| `make gate-level-test`, `make gate-level-xstart`, `make gate-level-xstart-fault` | passed |
+| `make synth` | within the cell and SRAM caps, 575 MHz met by the estimate |
+
 ## Measured results
 
 Each figure below was measured by the make target named beside it, at the
@@ -119,10 +131,10 @@ full configuration unless stated, on the present RTL unless stated.
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Mutants | killed, at most 2 waived | 47 rows: 44 killed, M12 and M30 waived, M29 proved equivalent, none open | `make mutants`, `make mutants-equiv` |
 | Miss merge proof with the sweeper's ports | proved at small sizes | every task passes, 7 of 7 deliberate faults caught | `make formal-miss_merge`, `make formal-miss_merge-faults` |
-| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 99.8% (2,975 of 2,982 lines), no file below 90% | `make coverage` |
-| Branch coverage of `rtl/`, same runs | 90% | 98.9% (1,825 of 1,845 branches), no file below 90% | `make coverage` |
+| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 99.6% (3,003 of 3,016 lines), no file below 90% | `make coverage` |
+| Branch coverage of `rtl/`, same runs | 90% | 98.9% (1,856 of 1,877 branches), no file below 90% | `make coverage` |
 | Test plan cover points at the top | every one reached | 41 of 41 reached (469 of 469 cover points in all) | `make coverage` |
-| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | not met by 15 s: 1,815 s with every step passing, on eight cores that other work used lightly (two unit builds at times); an earlier run on cores shared with four unit layouts took 2,986 s | `.ci/run` |
+| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | met: 1,387 s with every step passing, on eight cores shared with three unit layouts | `.ci/run` |
 
 Synthesis figures are estimates before placement. The gate-level runs take
 the layout-size netlist without delays. The targets not met, the checks
