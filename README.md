@@ -96,7 +96,7 @@ following runs of that RTL.
 | Run | Result |
 | --- | --- |
 | `.ci/run` in a fresh clone with an empty HOME (`make ci`) | every step passed |
-| `make pnr`, `make pnr-table` | 30 units routed with no DRC violation or open net, each proved equal to its RTL; 28 meet setup and hold at WC and BC, and two miss WC setup (the lookup read unit by 20 ps, the insert unit by 9 ps), listed in the known issues |
+| `make pnr`, `make pnr-table` | 30 units routed with no DRC violation or open net, each proved equal to its RTL; 28 meet setup and hold at WC and BC, and two miss WC setup (the lookup read unit by 20 ps, the insert unit by 9 ps), listed in the known issues; four units whose RTL is unchanged since commit 410848b were laid out on that commit |
 | `make gate-level-test`, `make gate-level-xstart`, `make gate-level-xstart-fault` | passed |
 | `make synth` | within the cell and SRAM caps, 575 MHz met by the estimate |
 
