@@ -22,7 +22,7 @@ import re
 import sys
 
 sys.path.insert(0, __file__.rsplit("/", 1)[0])
-from cut_parts import expand, instances, modules, port_name, port_widths  # noqa: E402
+from cut_parts import expand, instances, modules, own_logic, port_name, port_widths  # noqa: E402
 
 
 # ============================================================================
@@ -333,12 +333,7 @@ def cut_ports(body, parts):
     part inputs on nets that are output ports of the module already."""
     widths, top_directions = port_widths(body)
     boxes = instances(body, list(parts))
-    rest = body
-    for kind, name, start, end, _ in reversed(boxes):
-        rest = rest[:start] + rest[end:]
-    own = set()
-    for match in re.finditer(r"\.\w+\((.*?)\)(?=,\s*\n|\s*\n)", rest, re.S):
-        own.update(expand(match.group(1)))
+    _, own = own_logic(body, boxes)
     nets = {}
     shared = {}
     for kind, name, _, _, pins in boxes:
@@ -377,12 +372,7 @@ def cut_port_bits(body, parts):
     net between a part and the module's own logic."""
     widths, _ = port_widths(body)
     boxes = instances(body, list(parts))
-    rest = body
-    for kind, name, start, end, _ in reversed(boxes):
-        rest = rest[:start] + rest[end:]
-    own = set()
-    for match in re.finditer(r"\.\w+\((.*?)\)(?=,\s*\n|\s*\n)", rest, re.S):
-        own.update(expand(match.group(1)))
+    _, own = own_logic(body, boxes)
     nets = set()
     for kind, name, _, _, pins in boxes:
         for pin, expression in pins.items():

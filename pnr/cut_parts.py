@@ -87,6 +87,18 @@ def instances(body, kinds):
     return found
 
 
+def own_logic(body, boxes):
+    """A module's text without its part instances, and the nets read or
+    driven by its own cells."""
+    rest = body
+    for _, _, start, end, _ in reversed(boxes):
+        rest = rest[:start] + rest[end:]
+    own = set()
+    for match in re.finditer(r"\.\w+\((.*?)\)(?=,\s*\n|\s*\n)", rest, re.S):
+        own.update(expand(match.group(1)))
+    return rest, own
+
+
 def port_name(instance, pin):
     return "part_" + re.sub(r"[^A-Za-z0-9]+", "_", instance.lstrip("\\")).strip("_") + "_" + pin
 
@@ -112,13 +124,7 @@ def cut(netlist, top, map_path, out_path, parts):
     if not boxes:
         sys.exit("cut_parts.py: no part found in %s" % top)
 
-    # Nets read or driven by the unit's own cells
-    rest = body
-    for kind, name, start, end, _ in reversed(boxes):
-        rest = rest[:start] + rest[end:]
-    own = set()
-    for match in re.finditer(r"\.\w+\((.*?)\)(?=,\s*\n|\s*\n)", rest, re.S):
-        own.update(expand(match.group(1)))
+    rest, own = own_logic(body, boxes)
 
     def top_port(bit):
         return bit.split("[")[0].strip() in top_widths
