@@ -318,10 +318,6 @@ mutants-open`` have no entries.
   for the sweeper's locks, and ``a_write_locked_key`` asserts the invariant
   at the sweeper. The connection table has no such assertion, because it
   does not see the locked key.
-- Twelve random-start seeds of ``top-random-init`` (101 to 108, 112, 116,
-  118 and 120) run under the simulator only. They are listed in
-  ``dv/coverage/skipped.tsv`` to hold the time of ``make ci``, which is not
-  a limit of Verilator, and seed 9 runs under both.
 - ``make ci`` starts a hand-kept list of long targets (``CI_FIRST`` in the
   Makefile) and the coverage runs in the order of
   ``dv/coverage/run_times.tsv`` (``make coverage-run-times``). Both set only
