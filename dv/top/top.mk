@@ -22,34 +22,34 @@ top_seed = $(if $(TOP_SEED),$(TOP_SEED),$(1))
 top_log  = $(1)$(if $(TOP_SEED),-seed$(TOP_SEED))
 top_file = $(TOP_BUILD)/$(call top_log,$(1)).log
 
-# $(call top_sim,LOG,SEED,TEST,PASS_NAME,EXTRA): run one test, keep its log,
-# and pass only on a zero exit and the test's own PASS line.
-top_sim = mkdir -p $(TOP_BUILD); \
-  $(call sim_run,$(TOP_FILES),$(TOP_TB),$(call top_seed,$(2)),+TEST=$(3) $(5) $(TOP_ARGS)) \
-    > $(call top_file,$(1)) 2>&1; \
-  rc=$$?; grep -E $(TOP_FIGURES) $(call top_file,$(1)); \
-  echo "top $(call top_log,$(1)): exit $$rc, log $(call top_file,$(1))"; \
+# $(call top_finish,LOG,PASS_NAME): after a run whose exit is in rc, print
+# its exit and last lines, and pass only on a zero exit and the test's own
+# PASS line
+top_finish = echo "top $(call top_log,$(1)): exit $$rc, log $(call top_file,$(1))"; \
   tail -n 2 $(call top_file,$(1)); \
-  [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(call top_file,$(1))
+  [ $$rc -eq 0 ] && grep -q '^PASS: $(2)$$' $(call top_file,$(1))
+
+# $(call top_run,FILES,LOG,SEED,TEST,PASS_NAME,EXTRA): one test of a file
+# list, with its figures
+top_run = mkdir -p $(TOP_BUILD); \
+  $(call sim_run,$(1),$(TOP_TB),$(call top_seed,$(3)),+TEST=$(4) $(6) $(TOP_ARGS)) \
+    > $(call top_file,$(2)) 2>&1; \
+  rc=$$?; grep -E $(TOP_FIGURES) $(call top_file,$(2)); \
+  $(call top_finish,$(2),$(5))
+
+# $(call top_sim,LOG,SEED,TEST,PASS_NAME,EXTRA): run one test and keep its log
+top_sim = $(call top_run,$(TOP_FILES),$(1),$(2),$(3),$(4),$(5))
 
 # The same with the tracker merge checker bound in. Its properties cost more
 # than twice the simulation time of a top-level run, so the simulator binds
 # it only in the tests that drive the sweeper's lock, release and attach
 # ports hardest.
-top_sim_check = mkdir -p $(TOP_BUILD); \
-  $(call sim_run,$(TOP_CHECK),$(TOP_TB),$(call top_seed,$(2)),+TEST=$(3) $(5) $(TOP_ARGS)) \
-    > $(call top_file,$(1)) 2>&1; \
-  rc=$$?; grep -E $(TOP_FIGURES) $(call top_file,$(1)); \
-  echo "top $(call top_log,$(1)): exit $$rc, log $(call top_file,$(1))"; \
-  tail -n 2 $(call top_file,$(1)); \
-  [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(call top_file,$(1))
+top_sim_check = $(call top_run,$(TOP_CHECK),$(1),$(2),$(3),$(4),$(5))
 
 top_sim_random = mkdir -p $(TOP_BUILD); \
   $(call sim_run_random,$(TOP_FILES),$(TOP_TB),$(call top_seed,$(2)),vfw_top,+TEST=$(3) $(5)) \
     > $(call top_file,$(1)) 2>&1; \
-  rc=$$?; echo "top $(call top_log,$(1)): exit $$rc, log $(call top_file,$(1))"; \
-  tail -n 2 $(call top_file,$(1)); \
-  [ $$rc -eq 0 ] && grep -q '^PASS: $(4)$$' $(call top_file,$(1))
+  rc=$$?; $(call top_finish,$(1),$(4))
 
 # ============================================================================
 # Testbench self-check (no engine)
