@@ -424,6 +424,10 @@ module vfw_lookup_outcome
               copy_planned.slot.action = new_slot.action;
               copy_planned.slot.mirror = new_slot.mirror;
               copy_planned.slot.last_seen = now;
+              // A copy loaded by a bucket read holds the first way only, so
+              // the upper address bits come from the SYN's own key
+              copy_planned.lower_high = new_high.lower_high;
+              copy_planned.upper_high = new_high.upper_high;
               change.changed = 1'b1;
               verdict = connection_decision(op.handle, rec, copy_planned.slot,
                                             new_slot.rule_valid ? SRC_RULE : SRC_DEFAULT);
@@ -472,7 +476,9 @@ module vfw_lookup_outcome
               copy_planned      = '0;
               copy_planned.slot = new_slot;
               if (new_slot.ipv6) begin
-                copy_planned.lower_high = new_high.lower_high;
+                // A copy loaded by a bucket read holds the first way only, so
+              // the upper address bits come from the SYN's own key
+              copy_planned.lower_high = new_high.lower_high;
                 copy_planned.upper_high = new_high.upper_high;
               end
             end else begin

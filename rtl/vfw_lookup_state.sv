@@ -470,9 +470,10 @@ module vfw_lookup_state
 
   // Event fields are chosen by the operation and the ACL action, not by the
   // event kind, because a create waits for the step and the copy read. A
-  // deny only follows an ACL answer that drops, and a create never does.
-  // Every field of a create but the rule and generation of a reopen is that
-  // of the connection's copy, which the step leaves alone.
+  // deny only follows an ACL answer that drops, and a create never does. The
+  // only create at an ACL answer is a reopen's, whose key is the frame's own,
+  // so every ACL answer takes the fields of the frame's key. Every other
+  // create takes those of the connection's copy, which the step leaves alone.
   logic event_deny;
 
   assign event_deny = op.kind == OP_ACL
@@ -517,8 +518,8 @@ module vfw_lookup_state
 
     event_out                  <= '0;
     event_out.port             <= op.handle.port;
-    if (event_deny) begin
-      event_out.kind       <= EVENT_DENY;
+    event_out.kind             <= event_deny ? EVENT_DENY : EVENT_CREATE;
+    if (op.kind == OP_ACL) begin
       event_out.zone       <= new_slot.zone;
       event_out.protocol   <= new_slot.protocol;
       event_out.ipv6       <= new_slot.ipv6;
@@ -529,12 +530,11 @@ module vfw_lookup_state
       event_out.lower_port <= new_slot.lower_port;
       event_out.upper_port <= new_slot.upper_port;
     end else begin
-      event_out.kind <= EVENT_CREATE;
       event_out.zone <= current.slot.zone;
       event_out.protocol <= current.slot.protocol;
       event_out.ipv6 <= current.slot.ipv6;
-      event_out.rule <= (op.kind == OP_ACL) ? new_slot.rule : current.slot.rule;
-      event_out.generation <= (op.kind == OP_ACL) ? rec.generation : current.slot.generation;
+      event_out.rule <= current.slot.rule;
+      event_out.generation <= current.slot.generation;
       event_out.lower_addr <= mapped(
           current.slot.ipv6, current.slot.lower_addr, current.lower_high
       );
@@ -685,18 +685,30 @@ module vfw_lookup_state
       create_event || deny_event |-> event_deny == deny_event)
   else $error("state: event kind differs from the one its fields were chosen for");
 
+  // A create carries the key of the connection's new copy, with all of its
+  // address bits
+  vfw_slot_t      create_slot;
+  vfw_slot_high_t create_high;
+
+  always_comb begin
+    create_slot            = (op.kind == OP_ACL) ? new_slot : current.slot;
+    create_high            = '0;
+    create_high.lower_high = (op.kind == OP_ACL) ? new_high.lower_high : current.lower_high;
+    create_high.upper_high = (op.kind == OP_ACL) ? new_high.upper_high : current.upper_high;
+  end
+
   a_create_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      create_event |-> copy_next.slot.zone == current.slot.zone
-      && copy_next.slot.protocol == current.slot.protocol
-      && copy_next.slot.ipv6 == current.slot.ipv6
-      && copy_next.slot.lower_addr == current.slot.lower_addr
-      && copy_next.slot.upper_addr == current.slot.upper_addr
-      && copy_next.slot.lower_port == current.slot.lower_port
-      && copy_next.slot.upper_port == current.slot.upper_port
-      && copy_next.lower_high == current.lower_high
-      && copy_next.upper_high == current.upper_high
-      && copy_next.slot.rule == ((op.kind == OP_ACL) ? new_slot.rule : current.slot.rule)
+      create_event |-> copy_next.slot.zone == create_slot.zone
+      && copy_next.slot.protocol == create_slot.protocol
+      && copy_next.slot.ipv6 == create_slot.ipv6
+      && copy_next.slot.lower_addr == create_slot.lower_addr
+      && copy_next.slot.upper_addr == create_slot.upper_addr
+      && copy_next.slot.lower_port == create_slot.lower_port
+      && copy_next.slot.upper_port == create_slot.upper_port
+      && (!create_slot.ipv6 || (copy_next.lower_high == create_high.lower_high
+                                && copy_next.upper_high == create_high.upper_high))
+      && copy_next.slot.rule == create_slot.rule
       && copy_next.slot.generation
       == ((op.kind == OP_ACL) ? rec.generation : current.slot.generation))
   else $error("state: create event fields differ from the connection's new copy");

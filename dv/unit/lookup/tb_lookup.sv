@@ -316,6 +316,7 @@ module tb_lookup
   int unsigned    admission_count;
   int unsigned    created_events;
   int unsigned    deny_events;
+  vfw_event_t     create_log[$];
   int unsigned    max_queue;
   int unsigned    appended;
   int unsigned    popped;
@@ -437,6 +438,7 @@ module tb_lookup
         reopened_by_read++;
       if (event_valid) begin
         if (event_out.kind == EVENT_CREATE) created_events++;
+        if (event_out.kind == EVENT_CREATE) create_log.push_back(event_out);
         if (event_out.kind == EVENT_DENY) deny_events++;
       end
       for (int p = 0; p < Ports; p++) begin
@@ -1069,6 +1071,77 @@ module tb_lookup
       send_group(group[1:$], '{1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1},
                  '{2, 0, 2, 0, 2, 0, 2, 0, 2, 0, 2});
     end
+  endtask
+
+  // ==========================================================================
+  // Reopened connections
+  // ==========================================================================
+
+  function automatic bit [AddrBits-1:0] v6(bit [31:0] a);
+    return {16'hFD00, 16'h1234, 32'h5678_9ABC, 32'hDEF0_1357, a};
+  endfunction
+
+  function automatic tb_frame directed6(bit [31:0] src, bit [15:0] sport, bit [31:0] dst,
+                                        bit [15:0] dport, bit [7:0] flags, bit [31:0] seq,
+                                        bit [31:0] ack);
+    tb_frame f;
+    f = directed(src, sport, dst, dport, ProtoTcp, flags, seq, ack);
+    f.desc.ipv6 = 1;
+    f.desc.src_addr = v6(src);
+    f.desc.dst_addr = v6(dst);
+    return f;
+  endfunction
+
+  // One frame at a time, each decided by the model after the one before
+  task automatic send_one(tb_frame f, int port);
+    tb_frame one[$];
+    one = '{f};
+    expect_in_order(one);
+    send_group(one, '{port}, '{0});
+  endtask
+
+  // The create record of a frame's connection holds both endpoints of its
+  // key in full, the lower one first as section 7.1 orders them
+  function automatic void check_create(tb_frame f, vfw_event_t e, string what);
+    bit [143:0] src;
+    bit [143:0] dst;
+    bit [143:0] lower;
+    bit [143:0] upper;
+    src   = {f.desc.src_addr, f.desc.src_port};
+    dst   = {f.desc.dst_addr, f.desc.dst_port};
+    lower = (src > dst) ? dst : src;
+    upper = (src > dst) ? src : dst;
+    check(e.kind == EVENT_CREATE && e.ipv6 == f.desc.ipv6 && e.protocol == f.desc.protocol
+            && {e.lower_addr, e.lower_port} == lower && {e.upper_addr, e.upper_port} == upper,
+          $sformatf("%s: create record %h/%h to %h/%h, expected %h to %h", what, e.lower_addr,
+                    e.lower_port, e.upper_addr, e.upper_port, lower, upper));
+  endfunction
+
+  // An IPv6 connection taken to time_wait, released from the tracker and
+  // reopened by a SYN found by a bucket read
+  task automatic reopen_cases();
+    bit [31:0] a;
+    bit [31:0] b;
+    tb_frame   syn;
+    int        creates_before;
+    a = 32'h0A0C_0001;
+    b = 32'h0A0C_0002;
+    send_one(directed6(a, 16'd1052, b, 16'd1053, 8'h02, 32'd100, 32'd0), 0);
+    send_one(directed6(b, 16'd1053, a, 16'd1052, 8'h12, 32'd900, 32'd101), 1);
+    send_one(directed6(a, 16'd1052, b, 16'd1053, 8'h10, 32'd101, 32'd901), 0);
+    send_one(directed6(a, 16'd1052, b, 16'd1053, 8'h11, 32'd101, 32'd901), 0);
+    send_one(directed6(b, 16'd1053, a, 16'd1052, 8'h11, 32'd901, 32'd102), 1);
+    send_one(directed6(a, 16'd1052, b, 16'd1053, 8'h10, 32'd102, 32'd902), 0);
+    fill_tracker(8);
+
+    creates_before = create_log.size();
+    syn = directed6(a, 16'd1052, b, 16'd1053, 8'h02, 32'd100_102, 32'd0);
+    send_one(syn, 0);
+    check(syn.wanted.source == SRC_RULE && syn.wanted.action == ACT_FORWARD,
+          "IPv6 reopen: the model does not reopen the connection");
+    check(create_log.size() == creates_before + 1, $sformatf(
+          "IPv6 reopen: %0d create records", create_log.size() - creates_before));
+    if (create_log.size() > creates_before) check_create(syn, create_log[$], "IPv6 reopen");
   endtask
 
   // ==========================================================================
@@ -2088,6 +2161,8 @@ module tb_lookup
              NAME, spill_full_refused, lock_answers);
     $display("%s: phase stateless", NAME);
     stateless_cases();
+    $display("%s: phase reopen", NAME);
+    reopen_cases();
     $display("%s: phase random", NAME);
     random_phase(3000, 5, 5);
     wait_idle();
