@@ -334,8 +334,8 @@ Each port has a host buffer of 64 beats. TX never waits for the host. A copy
 whose next beat does not fit is cut short. Its last delivered beat carries
 ``tlast`` and the error flag, and the ``host_cut`` counter of its port
 increments once. A copy that cannot get even its first beat in is not sent
-at all and is also counted as ``host_cut``. A punted frame whose copy is cut
-still counts as having left.
+at all, and counts in ``host_frames`` and ``host_cut``. A punted frame whose
+copy is cut still counts as having left.
 
 ``m_axis_host_tuser`` carries the fields in the following table on the first
 beat of a copy. On later beats it is zero, except bit 0 on the last beat.
@@ -365,10 +365,10 @@ commit.
 7.1 Connection key
 ------------------
 
-The key of a frame is {zone, protocol, lower endpoint, upper endpoint}. An
-endpoint is {address, port} in IPv4-mapped form, and the lower endpoint is
-the one that compares lower as a 144-bit number {address, port}. Both
-directions of a flow therefore have one key. The direction of a frame is
+The key of a frame is {zone, protocol, IP version, lower endpoint, upper
+endpoint}. An endpoint is {address, port} in IPv4-mapped form, and the lower
+endpoint is the one that compares lower as a 144-bit number {address, port}.
+Both directions of a flow therefore have one key. The direction of a frame is
 ``upper`` when its source is the upper endpoint. A connection records the
 direction of the frame that created it (the originator).
 
@@ -414,14 +414,16 @@ matching, the zone's no-match action applies and the frame is decided as by
 a rule with source ``zone no-match`` and no rule slot.
 
 The first frame of a new connection is released as soon as its insert has
-chosen its way. The connection stays provisional until a frame of the
-originator direction commits without error (its last beat arrives without
-the error flag). When the last originator frame in flight ends in error and
-no such frame has committed, the slot is deleted again and no create event
-is sent. Frames already decided keep their decisions without updates, and a
-frame of that key that reaches it after the deletion has begun is dropped as
-``not_ready``. A create event is sent when the connection stops being
-provisional.
+chosen its way. A frame checked after the insert has chosen its way meets
+the provisional connection as the first frame's check left it, whether or
+not that frame's last beat has arrived. The connection stays provisional
+until a frame of the originator direction commits without error (its last
+beat arrives without the error flag). When the last originator frame in
+flight ends in error and no such frame has committed, the slot is deleted
+again and no create event is sent. Frames already decided keep their
+decisions without updates, and a frame of that key that reaches it after the
+deletion has begun is dropped as ``not_ready``. A create event is sent when
+the connection stops being provisional.
 
 7.5 Frames that meet on one flow
 --------------------------------
@@ -499,12 +501,13 @@ closed        Originator plain SYN beyond the edge   syn_sent      ``TIMEOUT_SYN
 ============= ====================================== ============= =================
 
 A SYN of either direction on an established connection is dropped as
-``tcp_invalid``, and so is a RST outside the window. The state of a frame is
-checked when its decision is made, against the state left by every frame
-decided before it. Its update is applied at its last beat, in the order of
-last beats, and only when the last beat carries no error flag and the frame
-was not dropped. A frame whose update is not applied still left with the
-check result it had.
+``tcp_invalid``, and so is a RST outside the window. A segment with RST set
+is judged by the RST rules alone (rule 11), whatever its SYN and FIN bits.
+The state of a frame is checked when its decision is made, against the state
+left by every frame decided before it. Its update is applied at its last
+beat, in the order of last beats, and only when the last beat carries no
+error flag and the frame was not dropped. A frame whose update is not
+applied still left with the check result it had.
 
 The table above is completed by the following rules.
 
@@ -543,8 +546,9 @@ The table above is completed by the following rules.
 10. An originator plain SYN whose sequence lies 1 to 2^31 - 1 past the
     originator's edge reopens a time_wait or closed connection. The
     connection restarts in syn_sent as rule 1 creates it, and the frame is
-    looked up in the ACL as a miss is (section 7.4). A SYN exactly 2^31 past
-    the edge does not reopen.
+    looked up in the ACL as a miss is (section 7.4). A reopen takes no token
+    and is not offered to random refusal. A SYN exactly 2^31 past the edge
+    does not reopen.
 11. A RST is in window when its end passes the sequence rule, and its
     acknowledgment is not checked. In syn_sent a responder RST is accepted
     only with ACK set and an acknowledgment equal to the originator's edge.
@@ -657,8 +661,8 @@ idle past its timeout when the current tick minus its last-seen tick, modulo
 2^16, is greater than the timeout. The timeout of each state is given in the
 table of section 7.6. A UDP connection in new or established takes
 ``TIMEOUT_UDP_NEW`` or ``TIMEOUT_UDP_EST``, and so does a connection of any
-protocol other than TCP and ICMP. An ICMP connection takes
-``TIMEOUT_ICMP`` in either, and a stateless entry takes
+protocol other than TCP, ICMP and ICMPv6. An ICMP or ICMPv6 connection
+takes ``TIMEOUT_ICMP`` in either, and a stateless entry takes
 ``TIMEOUT_STATELESS``. The last-seen tick is set by each frame whose update
 is applied (section 7.7, rule 4), so a dropped frame does not refresh it.
 A stateless entry is refreshed as section 7.8 states. The delete event of a
@@ -771,17 +775,19 @@ its outcome (section 7.5). Admission never stalls a lookup.
 The source field of a decision, reported in the host metadata, is set as
 follows on the lookup path. A frame decided by a connection, including a
 waiting frame checked against a connection, reports source 4 with the
-connection's rule. A frame decided by an ACL rule reports source 3 with that
-rule, and a waiting frame that shares a first frame's deny carries the first
+connection's rule. A connection hit reports source 4 also when the
+connection holds no rule, with rule valid clear (rule slot 1,023 when
+retired). A frame decided by an ACL rule reports source 3 with that rule,
+and a waiting frame that shares a first frame's deny carries the first
 frame's rule. A frame of a stateless zone that takes its direction's stored
 decision also reports source 3, with the rule of that decision, because a
-stateless entry caches rule decisions and holds no connection state. A frame
-that no rule matches reports source 5 with no rule, and so does a stored
-decision without a rule, one of the zone's no-match action or one that a
-keep commit retired (section 8.2). A
-frame dropped as ``not_ready`` (table not ready, flush, or a deleted
-provisional connection) or ``classifier_busy`` reports source 2. A reopened
-connection (section 7.6, rule 10) is provisional again, as a new one is.
+stateless entry caches rule decisions and holds no connection state. Source
+5 applies to the no-match action at a frame's own lookup and to a stateless
+stored decision without a rule (one of the zone's no-match action, or one
+that a keep commit retired, section 8.2), and reports no rule. A frame
+dropped as ``not_ready`` (table not ready, flush, or a deleted provisional
+connection) or ``classifier_busy`` reports source 2. A reopened connection
+(section 7.6, rule 10) is provisional again, as a new one is.
 
 8. Policy
 =========
@@ -841,7 +847,8 @@ unfragmented frame. A direction with no matching rule takes its zone's
 no-match action. A direction is denied when its action is drop. A revalidated
 connection that is not denied takes the new rule, action and mirror bit of
 its originator direction, and a stateless entry takes the new decision of
-each direction that held one. A walk that meets a flush waits for it and
+each direction that held one, and a direction that the new generation denies
+loses its decision (section 7.8). A walk that meets a flush waits for it and
 then ends over the emptied table.
 
 Frames keep flowing during loads and commits. Loader writes use only ACL
@@ -910,14 +917,15 @@ The following rules settle which frames raise records.
   decision entry is never provisional and raises its create record when it
   is inserted.
 * The rule field holds the decision's rule slot, and 0 when no rule matched.
-  The detail field is 0 in create and deny records. A record that finds the
-buffer full is dropped whole and counted in ``EVENT_DROPS``, and
-``IRQ_STATUS.event_drop`` is set. Events never hold up a frame. Events of a
-type masked off in ``EVENT_MASK`` are neither sent nor counted. When the
-lookup path and the sweeper raise events in one cycle and the buffer has room
-for one, the lookup path's event is kept. A record's buffer entry is free
-again in the cycle after its sixth beat is taken. Reset discards every record
-in the buffer, including one partly sent.
+  The detail field is 0 in create and deny records.
+
+A record that finds the buffer full is dropped whole and counted in
+``EVENT_DROPS``, and ``IRQ_STATUS.event_drop`` is set. Events never hold up
+a frame. Events of a type masked off in ``EVENT_MASK`` are neither sent nor
+counted. When the lookup path and the sweeper raise events in one cycle and
+the buffer has room for one, the lookup path's event is kept. A record's
+buffer entry is free again in the cycle after its sixth beat is taken. Reset
+discards every record in the buffer, including one partly sent.
 
 10. Registers and counters
 ==========================

@@ -376,8 +376,8 @@ specification asks.
   any frame on both ports, hits included, although it sees none of the
   first with the present eviction rule.
 - Deny records of a stateless direction that a revalidating walk denied are
-  not compared, because the specification leaves open whether such a
-  direction stores the denial or is looked up again (section 3.9).
+  not compared. The model does not follow the direction's loss of its
+  decision (interface section 8.2) to the deny records of its later frames.
 - The rule and generation of a hit on a connection older than the last
   commit are not compared, because the model's ``VfwTbWalkBuilt`` switch is
   still clear although the commit walk is now built. With it set, the model expects the retag once
@@ -391,10 +391,10 @@ specification asks.
   ``top-tcp-reopen-deny`` therefore sends nothing but further SYNs on the
   connection after such a denial.
 - The specification does not say whether a SYN in fin_wait or closing is
-  refused, whether a segment with both SYN and RST counts as a RST, or what
-  a waiting TCP segment other than a SYN does behind a first SYN that the
-  ACL denies. The model refuses the SYN and takes the SYN+RST as a RST, and
-  the TCP tests send none of the three.
+  refused, or what a waiting TCP segment other than a SYN does behind a
+  first SYN that the ACL denies. The model refuses the SYN, and the TCP
+  tests send neither. No TCP test sends a segment with both SYN and RST,
+  which the model judges by the RST rules as section 7.6 states.
 - An open outcome is offered for a frame's own verdict, but the model then
   follows only its main outcome. When the other outcome would leave a
   different state (a window taken or not), later frames are still judged

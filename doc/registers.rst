@@ -18,9 +18,10 @@ not checked.
 The slave holds one write and one read at a time, and a read and a write
 proceed independently. The address and data of a write are taken in either
 order, and each is taken at most once before the write response. The write
-is performed when both are held, and ``bvalid`` is asserted in the following
-cycle. ``rvalid`` is asserted in the second cycle after the read address is
-taken, or later for a counter (section 4.3). An access to a register window
+is performed when both are held. ``bvalid`` is asserted in the second cycle
+after the later of the address and data is taken, as ``rvalid`` is after a
+read address. ``rvalid`` is asserted in the second cycle after the read
+address is taken, or later for a counter (section 4.3). An access to a register window
 (section 3.12) waits for the answer of the unit that owns the window.
 
 The responses are given in the following table.
@@ -357,7 +358,8 @@ Index Counter                 Counts, for frames received on the port
 17    ``rx_bytes``            Bytes of the frames in ``rx_frames``
 18    ``tx_frames``           Frames sent on TX
 19    ``tx_bytes``            Bytes of the frames in ``tx_frames``
-20    ``host_frames``         Frames copied to the host, punted or mirrored
+20    ``host_frames``         Host copies due, punted or mirrored, including those
+                              cut or not sent
 21    ``host_cut``            Host copies cut short
 ===== ======================= ==========================================================
 
@@ -425,8 +427,9 @@ Each rule slot has a 64-bit packet counter and a 64-bit byte counter, and one
 further pair counts frames of connections whose rule was retired by a keep
 commit. A frame counts against the rule slot named by its decision (on a
 connection hit, the rule stored with the connection), whether it was
-forwarded or dropped. It is counted when its reorder window entry is retired,
-which is once its last beat has been received, the frame has been handed in
+forwarded or dropped. A frame refused by admission or as ``table_full``
+counts against the rule that allowed it. It is counted when its reorder
+window entry is retired, which is once its last beat has been received, the frame has been handed in
 full to the TX port's queue of four beats and to the host buffer, or
 discarded, and after every earlier frame of its port. A forwarded frame is
 therefore counted by the cycle its last beat leaves on TX. It can be
