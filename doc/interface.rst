@@ -425,6 +425,12 @@ decisions without updates, and a frame of that key that reaches it after the
 deletion has begun is dropped as ``not_ready``. A create event is sent when
 the connection stops being provisional.
 
+A reopened connection (section 7.6, rule 10) is never provisional. Its
+restart, with the rule of the reopening SYN's lookup, is that SYN's update
+and is applied at its last beat, when the create event is sent. A reopening
+SYN whose last beat carries the error flag leaves the connection exactly as
+it was, with no create and no delete event.
+
 7.5 Frames that meet on one flow
 --------------------------------
 
@@ -547,8 +553,11 @@ The table above is completed by the following rules.
     originator's edge reopens a time_wait or closed connection. The
     connection restarts in syn_sent as rule 1 creates it, and the frame is
     looked up in the ACL as a miss is (section 7.4). A reopen takes no token
-    and is not offered to random refusal. A SYN exactly 2^31 past the edge
-    does not reopen.
+    and is not offered to random refusal. The restart is applied at the
+    SYN's last beat (section 7.4), and frames checked before it meet the
+    connection as it was. A SYN whose last beat is still to come when the
+    commit walk reaches its connection does not reopen it. A SYN exactly
+    2^31 past the edge does not reopen.
 11. A RST is in window when its end passes the sequence rule, and its
     acknowledgment is not checked. In syn_sent a responder RST is accepted
     only with ACK set and an acknowledgment equal to the originator's edge.
@@ -787,7 +796,8 @@ stored decision without a rule (one of the zone's no-match action, or one
 that a keep commit retired, section 8.2), and reports no rule. A frame
 dropped as ``not_ready`` (table not ready, flush, or a deleted provisional
 connection) or ``classifier_busy`` reports source 2. A reopened connection
-(section 7.6, rule 10) is provisional again, as a new one is.
+(section 7.6, rule 10) is never provisional, so no frame of it is dropped as
+``not_ready`` for a deleted provisional connection.
 
 8. Policy
 =========

@@ -33,6 +33,8 @@ module vfw_lookup_outcome
     input logic            [TimestampBits-1:0] now,
     input logic                                admitted,
     input vfw_attach_cmd_t                     attach,
+    input logic                                reopen_held,
+    input vfw_reopen_t                         reopen_answer,
 
     output logic      verdict_valid,
     output decision_t verdict,
@@ -50,6 +52,7 @@ module vfw_lookup_outcome
     output logic      create_event,
     output logic      delete_event,
     output logic      doom,
+    output logic      reopen_hold,
 
     // New slot and its second way, for the insert and the events the stage
     // sends
@@ -148,7 +151,7 @@ module vfw_lookup_outcome
     new_high.upper_high = upper_addr[AddrBits-1:32];
   end
 
-  // First frame of a new or reopened connection. With its last beat in, the
+  // First frame of a new connection. With its last beat in, the
   // frame keeps the connection, or deletes it when errored. Otherwise it is
   // counted as the one originator in flight, and its last beat settles it.
   typedef struct packed {
@@ -175,6 +178,19 @@ module vfw_lookup_outcome
 
   assign inserted_slot = current.slot;
 
+  // A reopened connection: the state of a new one, the ACL's rule
+  vfw_slot_t reopened;
+
+  always_comb begin
+    reopened            = with_state(current.slot, step_next);
+    reopened.generation = rec.generation;
+    reopened.rule       = new_slot.rule;
+    reopened.rule_valid = new_slot.rule_valid;
+    reopened.action     = new_slot.action;
+    reopened.mirror     = new_slot.mirror;
+    reopened.last_seen  = now;
+  end
+
   always_comb begin
     vfw_slot_t checked;
     settle_t   settle;
@@ -199,6 +215,7 @@ module vfw_lookup_outcome
     create_event      = 1'b0;
     delete_event      = 1'b0;
     doom              = 1'b0;
+    reopen_hold       = 1'b0;
     originator        = rec.seg.upper == base.orig_upper;
     checked           = with_state(base, step_next);
     checked.last_seen = now;
@@ -411,28 +428,32 @@ module vfw_lookup_outcome
             change.done = 1'b1;
           end else if (!rec.stateless && op.acl.existing) begin
             // A reopening SYN: an allow restarts the connection in its slot
-            // with the new rule, a deny leaves it as it was
+            // with the new rule, a deny leaves it as it was. The restart is
+            // the SYN's update, so it needs a clean last beat, and the answer
+            // is held for a last beat still to come.
             verdict_valid    = 1'b1;
             change.set_phase = 1'b1;
             change.phase     = PHASE_RESIDENT;
             if (acl_allow) begin
-              write_copy = 1'b1;
-              copy_planned.slot = with_state(current.slot, step_next);
-              copy_planned.slot.generation = rec.generation;
-              copy_planned.slot.rule = new_slot.rule;
-              copy_planned.slot.rule_valid = new_slot.rule_valid;
-              copy_planned.slot.action = new_slot.action;
-              copy_planned.slot.mirror = new_slot.mirror;
-              copy_planned.slot.last_seen = now;
+              verdict = connection_decision(op.handle, rec, reopened,
+                                            new_slot.rule_valid ? SRC_RULE : SRC_DEFAULT);
               // A copy loaded by a bucket read holds the first way only, so
               // the upper address bits come from the SYN's own key
+              write_copy = !eof_in || !eof_error;
               copy_planned.lower_high = new_high.lower_high;
               copy_planned.upper_high = new_high.upper_high;
-              change.changed = 1'b1;
-              verdict = connection_decision(op.handle, rec, copy_planned.slot,
-                                            new_slot.rule_valid ? SRC_RULE : SRC_DEFAULT);
-              // Provisional again, as a new connection is
-              settle_now = 1'b1;
+              if (!eof_in) begin
+                reopen_hold = 1'b1;
+                pending_now = 1'b1;
+              end else begin
+                change.done = 1'b1;
+                if (!eof_error) begin
+                  copy_planned.slot        = reopened;
+                  copy_planned.provisional = 1'b0;
+                  change.changed           = 1'b1;
+                  create_event             = 1'b1;
+                end
+              end
             end else begin
               verdict = drop_decision(op.handle, rec, DROP_ACL_DENY,
                                       op.acl.rsp.hit ? SRC_RULE : SRC_DEFAULT);
@@ -570,12 +591,29 @@ module vfw_lookup_outcome
 
         OP_APPLY: begin
           change.done = 1'b1;
-          if (!current.doomed) begin
-            if (!op.apply_error && !op.apply_noop && step_accept) begin
+          if (reopen_held) begin
+            // Last beat of a reopening SYN after its ACL answer
+            if (!current.doomed && !op.apply_error && step_accept && step_reopen) begin
+              write_copy                   = 1'b1;
+              copy_planned.slot            = checked;
+              copy_planned.slot.generation = reopen_answer.generation;
+              copy_planned.slot.rule       = reopen_answer.rule;
+              copy_planned.slot.rule_valid = reopen_answer.rule_valid;
+              copy_planned.slot.action     = reopen_answer.action;
+              copy_planned.slot.mirror     = reopen_answer.mirror;
+              copy_planned.provisional     = 1'b0;
+              change.changed               = 1'b1;
+              create_event                 = 1'b1;
+            end
+          end else if (!current.doomed) begin
+            // A SYN that would only now reopen the connection has had no
+            // ACL lookup for it, and leaves the connection alone
+            if (!op.apply_error && !op.apply_noop && step_accept && !step_reopen) begin
               write_copy        = 1'b1;
               copy_planned.slot = checked;
             end
-            if (!op.apply_error && !op.apply_noop && step_accept && checked != base) begin
+            if (!op.apply_error && !op.apply_noop && step_accept && !step_reopen
+                && checked != base) begin
               change.changed = 1'b1;
             end
             if (current.provisional && originator) begin
@@ -612,7 +650,7 @@ module vfw_lookup_outcome
         end
       endcase
 
-      // Settle a new or reopened connection
+      // Settle a new connection
       if (settle_now) begin
         settle                   = settle_first(eof_in, eof_error);
         change.done              = settle.done;
@@ -644,8 +682,9 @@ module vfw_lookup_outcome
   // alone, because a copy is only used when it is written. The case above
   // picks them through the step's verdict and compares, which sit on the
   // path to the forwarding register. A new frame's copy holds no key, a
-  // reopen takes its rule from the ACL, and every other write keeps the
-  // key and rule of the slot that the operation started from.
+  // reopen takes its rule from the ACL answer or the held answer, and every
+  // other write keeps the key and rule of the slot that the operation
+  // started from.
   vfw_slot_t copy_source;
 
   always_comb begin
@@ -654,12 +693,22 @@ module vfw_lookup_outcome
       OP_CHECK, OP_POP: copy_source = fresh ? '0 : current.slot;
       OP_ACL: begin
         copy_source = op.acl.existing ? current.slot : new_slot;
-        if (op.acl.existing && !rec.stateless) begin
+        if (op.acl.existing && !rec.stateless && eof_in && !eof_error) begin
           copy_source.generation = rec.generation;
           copy_source.rule       = new_slot.rule;
           copy_source.rule_valid = new_slot.rule_valid;
           copy_source.action     = new_slot.action;
           copy_source.mirror     = new_slot.mirror;
+        end
+      end
+      OP_APPLY: begin
+        copy_source = current.slot;
+        if (reopen_held) begin
+          copy_source.generation = reopen_answer.generation;
+          copy_source.rule       = reopen_answer.rule;
+          copy_source.rule_valid = reopen_answer.rule_valid;
+          copy_source.action     = reopen_answer.action;
+          copy_source.mirror     = reopen_answer.mirror;
         end
       end
       OP_ATTACH:        copy_source = attach_write ? attach_slot : current.slot;
@@ -704,7 +753,9 @@ module vfw_lookup_outcome
     copy_source.state,
     copy_source.lower_dir,
     copy_source.upper_dir,
-    copy_source.spare
+    copy_source.spare,
+    reopen_answer.index,
+    reopen_answer.entry
   };
 
   // ==========================================================================

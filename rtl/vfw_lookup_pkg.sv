@@ -178,6 +178,18 @@ package vfw_lookup_pkg;
     vfw_slot_t                slot;
   } vfw_entry_copy_t;
 
+  // ACL answer of a reopening SYN whose last beat is still to come, held for
+  // the update at that beat
+  typedef struct packed {
+    logic [WindowBits-1:0]  index;
+    logic [TrackerBits-1:0] entry;
+    logic                   generation;
+    logic                   rule_valid;
+    logic [RuleBits-1:0]    rule;
+    vfw_action_e            action;
+    logic                   mirror;
+  } vfw_reopen_t;
+
   // Decision of one direction of a decision entry, in the place of that
   // direction's TCP fields
   typedef struct packed {

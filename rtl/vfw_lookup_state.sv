@@ -390,6 +390,48 @@ module vfw_lookup_state
   logic           delete_event;
   vfw_slot_t      new_slot;
   vfw_slot_high_t new_high;
+  logic           reopen_hold;
+  logic           reopen_held;
+  vfw_reopen_t    reopen_answer;
+
+  // A reopening SYN's answer waits here for its last beat. Only the frame
+  // that a port is still receiving can hold one, and the port's next frame
+  // reaches the ACL answers only after that last beat's update was taken,
+  // since updates go first, so one place a port is enough. A walk order to
+  // the entry cancels the reopen, because the answer may be of the
+  // generation that the walk has replaced.
+  logic        [Ports-1:0] reopen_valid_q;
+  vfw_reopen_t [Ports-1:0] reopen_q;
+
+  assign reopen_answer = reopen_q[op.handle.port];
+  assign reopen_held   = op.kind == OP_APPLY && reopen_valid_q[op.handle.port]
+      && reopen_answer.index == op.handle.index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reopen_valid_q <= '0;
+    end else if (read_valid_q) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (op.kind == OP_ATTACH && reopen_q[p].entry == op.entry) begin
+          reopen_valid_q[p] <= 1'b0;
+        end
+      end
+      if (reopen_held) reopen_valid_q[op.handle.port] <= 1'b0;
+      if (reopen_hold) reopen_valid_q[op.handle.port] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q && reopen_hold) begin
+      reopen_q[op.handle.port].index      <= op.handle.index;
+      reopen_q[op.handle.port].entry      <= op.entry;
+      reopen_q[op.handle.port].generation <= rec.generation;
+      reopen_q[op.handle.port].rule_valid <= new_slot.rule_valid;
+      reopen_q[op.handle.port].rule       <= new_slot.rule;
+      reopen_q[op.handle.port].action     <= new_slot.action;
+      reopen_q[op.handle.port].mirror     <= new_slot.mirror;
+    end
+  end
 
   vfw_lookup_outcome #(
       .op_t      (op_t),
@@ -414,6 +456,8 @@ module vfw_lookup_state
       .now          (now),
       .admitted     (admit_ok),
       .attach       (attach),
+      .reopen_held  (reopen_held),
+      .reopen_answer(reopen_answer),
       .verdict_valid(verdict_valid),
       .verdict      (verdict),
       .change       (change),
@@ -430,6 +474,7 @@ module vfw_lookup_state
       .create_event (create_event),
       .delete_event (delete_event),
       .doom         (doom),
+      .reopen_hold  (reopen_hold),
       .new_slot     (new_slot),
       .new_high     (new_high)
   );
@@ -473,7 +518,8 @@ module vfw_lookup_state
   // deny only follows an ACL answer that drops, and a create never does. The
   // only create at an ACL answer is a reopen's, whose key is the frame's own,
   // so every ACL answer takes the fields of the frame's key. Every other
-  // create takes those of the connection's copy, which the step leaves alone.
+  // create takes those of the connection's copy, which the step leaves alone,
+  // and the rule of the copy written, which is a held reopen's.
   logic event_deny;
 
   assign event_deny = op.kind == OP_ACL
@@ -533,8 +579,8 @@ module vfw_lookup_state
       event_out.zone <= current.slot.zone;
       event_out.protocol <= current.slot.protocol;
       event_out.ipv6 <= current.slot.ipv6;
-      event_out.rule <= current.slot.rule;
-      event_out.generation <= current.slot.generation;
+      event_out.rule <= copy_next.slot.rule;
+      event_out.generation <= copy_next.slot.generation;
       event_out.lower_addr <= mapped(
           current.slot.ipv6, current.slot.lower_addr, current.lower_high
       );
@@ -692,6 +738,10 @@ module vfw_lookup_state
 
   always_comb begin
     create_slot            = (op.kind == OP_ACL) ? new_slot : current.slot;
+    if (reopen_held) begin
+      create_slot.rule       = reopen_answer.rule;
+      create_slot.generation = reopen_answer.generation;
+    end
     create_high            = '0;
     create_high.lower_high = (op.kind == OP_ACL) ? new_high.lower_high : current.lower_high;
     create_high.upper_high = (op.kind == OP_ACL) ? new_high.upper_high : current.upper_high;
@@ -710,8 +760,13 @@ module vfw_lookup_state
                                 && copy_next.upper_high == create_high.upper_high))
       && copy_next.slot.rule == create_slot.rule
       && copy_next.slot.generation
-      == ((op.kind == OP_ACL) ? rec.generation : current.slot.generation))
+      == ((op.kind == OP_ACL) ? rec.generation : create_slot.generation))
   else $error("state: create event fields differ from the connection's new copy");
+
+  a_reopen_one_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid_q && reopen_hold |-> !reopen_valid_q[op.handle.port])
+  else $error("state: a second reopen held for port %0d", op.handle.port);
 
   a_record_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)

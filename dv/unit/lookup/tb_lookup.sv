@@ -1117,13 +1117,58 @@ module tb_lookup
                     e.lower_port, e.upper_addr, e.upper_port, lower, upper));
   endfunction
 
-  // An IPv6 connection taken to time_wait, released from the tracker and
-  // reopened by a SYN found by a bucket read
+  // A reopening SYN whose last beat carries the error flag, with its last
+  // beat in before the ACL answer (2 beats) or after it (70 beats), leaves
+  // the connection as it was, and the segment after it is checked by the
+  // connection
+  task automatic errored_reopen(tb_frame syn, int beats, tb_frame after, string what);
+    int unsigned occupancy_before;
+    int          creates_before;
+    occupancy_before = occupancy;
+    creates_before   = create_log.size();
+    syn.beats = beats;
+    syn.error = 1;
+    send_one(syn, 0);
+    check(syn.wanted.source == SRC_RULE && syn.wanted.action == ACT_FORWARD,
+          $sformatf("%s, %0d beats: the model does not take the SYN to the ACL", what, beats));
+    check(occupancy == occupancy_before, $sformatf(
+          "%s, %0d beats: occupancy %0d after the SYN, %0d before", what, beats, occupancy,
+          occupancy_before));
+    check(create_log.size() == creates_before, $sformatf(
+          "%s, %0d beats: %0d create records", what, beats, create_log.size() - creates_before));
+    send_one(after, 0);
+    check(after.wanted.source == SRC_CONN && after.wanted.action == ACT_FORWARD,
+          $sformatf("%s, %0d beats: the model does not forward the next segment", what, beats));
+  endtask
+
+  // An IPv4 connection closed by a RST and an IPv6 one taken to time_wait,
+  // each met by errored reopening SYNs. The IPv6 one is then released from
+  // the tracker and reopened by a SYN found by a bucket read.
   task automatic reopen_cases();
     bit [31:0] a;
     bit [31:0] b;
     tb_frame   syn;
     int        creates_before;
+    a = 32'h0A0C_0011;
+    b = 32'h0A0C_0012;
+    send_one(directed(a, 16'd1054, b, 16'd1055, ProtoTcp, 8'h02, 32'd100, 32'd0), 0);
+    send_one(directed(b, 16'd1055, a, 16'd1054, ProtoTcp, 8'h12, 32'd900, 32'd101), 1);
+    send_one(directed(a, 16'd1054, b, 16'd1055, ProtoTcp, 8'h10, 32'd101, 32'd901), 0);
+    send_one(directed(a, 16'd1054, b, 16'd1055, ProtoTcp, 8'h04, 32'd101, 32'd0), 0);
+    for (int k = 0; k < 2; k++) begin
+      if (k == 1) fill_tracker(9);
+      errored_reopen(directed(a, 16'd1054, b, 16'd1055, ProtoTcp, 8'h02, 32'd5000, 32'd0),
+                     k ? 70 : 2,
+                     directed(a, 16'd1054, b, 16'd1055, ProtoTcp, 8'h04, 32'd101, 32'd0),
+                     "SYN after a RST");
+    end
+    creates_before = create_log.size();
+    syn = directed(a, 16'd1054, b, 16'd1055, ProtoTcp, 8'h02, 32'd5000, 32'd0);
+    send_one(syn, 0);
+    check(create_log.size() == creates_before + 1, $sformatf(
+          "IPv4 reopen: %0d create records", create_log.size() - creates_before));
+    if (create_log.size() > creates_before) check_create(syn, create_log[$], "IPv4 reopen");
+
     a = 32'h0A0C_0001;
     b = 32'h0A0C_0002;
     send_one(directed6(a, 16'd1052, b, 16'd1053, 8'h02, 32'd100, 32'd0), 0);
@@ -1132,16 +1177,26 @@ module tb_lookup
     send_one(directed6(a, 16'd1052, b, 16'd1053, 8'h11, 32'd101, 32'd901), 0);
     send_one(directed6(b, 16'd1053, a, 16'd1052, 8'h11, 32'd901, 32'd102), 1);
     send_one(directed6(a, 16'd1052, b, 16'd1053, 8'h10, 32'd102, 32'd902), 0);
+    for (int k = 0; k < 2; k++) begin
+      errored_reopen(directed6(a, 16'd1052, b, 16'd1053, 8'h02, 32'd100_102, 32'd0),
+                     k ? 70 : 2, directed6(a, 16'd1052, b, 16'd1053, 8'h10, 32'd102, 32'd902),
+                     "SYN in time_wait");
+    end
     fill_tracker(8);
 
     creates_before = create_log.size();
     syn = directed6(a, 16'd1052, b, 16'd1053, 8'h02, 32'd100_102, 32'd0);
+    syn.beats = 70;
     send_one(syn, 0);
     check(syn.wanted.source == SRC_RULE && syn.wanted.action == ACT_FORWARD,
           "IPv6 reopen: the model does not reopen the connection");
     check(create_log.size() == creates_before + 1, $sformatf(
           "IPv6 reopen: %0d create records", create_log.size() - creates_before));
     if (create_log.size() > creates_before) check_create(syn, create_log[$], "IPv6 reopen");
+    syn = directed6(b, 16'd1053, a, 16'd1052, 8'h12, 32'd7000, 32'd100_103);
+    send_one(syn, 1);
+    check(syn.wanted.source == SRC_CONN && syn.wanted.action == ACT_FORWARD,
+          "IPv6 reopen: the model does not take the SYN+ACK");
   endtask
 
   // ==========================================================================

@@ -297,7 +297,9 @@ package tb_lookup_pkg;
         if (f.inserts) stateless_entries[key] = f.desc.ipv6;
         return;
       end
-      if (f.reopens && !f.creates) begin
+      if (f.reopens && (!f.creates || f.error)) begin
+        // A denied reopen, or one whose SYN ends in error, leaves the
+        // connection as it was
         return;
       end else if (f.creates && f.error) begin
         // A provisional connection whose only originator frame ended in
