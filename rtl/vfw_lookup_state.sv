@@ -731,36 +731,22 @@ module vfw_lookup_state
       create_event || deny_event |-> event_deny == deny_event)
   else $error("state: event kind differs from the one its fields were chosen for");
 
-  // A create carries the key of the connection's new copy, with all of its
-  // address bits
-  vfw_slot_t      create_slot;
-  vfw_slot_high_t create_high;
-
-  always_comb begin
-    create_slot            = (op.kind == OP_ACL) ? new_slot : current.slot;
-    if (reopen_held) begin
-      create_slot.rule       = reopen_answer.rule;
-      create_slot.generation = reopen_answer.generation;
-    end
-    create_high            = '0;
-    create_high.lower_high = (op.kind == OP_ACL) ? new_high.lower_high : current.lower_high;
-    create_high.upper_high = (op.kind == OP_ACL) ? new_high.upper_high : current.upper_high;
-  end
-
+  // A create record carries the key and rule of the connection's new copy,
+  // with every address bit
   a_create_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      create_event |-> copy_next.slot.zone == create_slot.zone
-      && copy_next.slot.protocol == create_slot.protocol
-      && copy_next.slot.ipv6 == create_slot.ipv6
-      && copy_next.slot.lower_addr == create_slot.lower_addr
-      && copy_next.slot.upper_addr == create_slot.upper_addr
-      && copy_next.slot.lower_port == create_slot.lower_port
-      && copy_next.slot.upper_port == create_slot.upper_port
-      && (!create_slot.ipv6 || (copy_next.lower_high == create_high.lower_high
-                                && copy_next.upper_high == create_high.upper_high))
-      && copy_next.slot.rule == create_slot.rule
-      && copy_next.slot.generation
-      == ((op.kind == OP_ACL) ? rec.generation : create_slot.generation))
+      create_event |=> event_out.kind == EVENT_CREATE
+      && event_out.zone == $past(copy_next.slot.zone)
+      && event_out.protocol == $past(copy_next.slot.protocol)
+      && event_out.ipv6 == $past(copy_next.slot.ipv6)
+      && event_out.lower_addr == $past(mapped(
+          copy_next.slot.ipv6, copy_next.slot.lower_addr, copy_next.lower_high))
+      && event_out.upper_addr == $past(mapped(
+          copy_next.slot.ipv6, copy_next.slot.upper_addr, copy_next.upper_high))
+      && event_out.lower_port == $past(copy_next.slot.lower_port)
+      && event_out.upper_port == $past(copy_next.slot.upper_port)
+      && event_out.rule == $past(copy_next.slot.rule)
+      && event_out.generation == $past(copy_next.slot.generation))
   else $error("state: create event fields differ from the connection's new copy");
 
   a_reopen_one_place :
