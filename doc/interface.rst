@@ -180,7 +180,8 @@ Layer 4 (skipped for non-first fragments):
   and a shift above 14 counts as 14.
 * For ICMP and ICMPv6 the source port is {type, code}. The destination port
   is the identifier for echo request and echo reply (ICMP types 8 and 0,
-  ICMPv6 types 128 and 129) and zero otherwise.
+  ICMPv6 types 128 and 129) and zero otherwise. The ACL sees these ports,
+  and the connection key takes the destination port alone (section 7.1).
 * Any other protocol has zero ports and status ok.
 * The TCP payload length is the IP payload length less the IPv6 extension
   headers and the TCP header. A negative result is malformed.
@@ -371,6 +372,15 @@ endpoint is the one that compares lower as a 144-bit number {address, port}.
 Both directions of a flow therefore have one key. The direction of a frame is
 ``upper`` when its source is the upper endpoint. A connection records the
 direction of the frame that created it (the originator).
+
+For ICMP and ICMPv6 (protocol 1 or 58) the port of both endpoints is the
+frame's destination port, which is the echo identifier or zero (section
+3.2). An echo request from A to B and its reply from B to A with the same
+identifier therefore have one key, and the reply is the other direction of
+the request's connection. The {type, code} of the frame that gave a
+direction its decision (for a connection, the originator's first frame) is
+kept with the entry, and the commit walk's lookup of that direction takes it
+as the source port (section 8.2).
 
 Non-first fragments are never looked up in the table. They go to the ACL
 with zero ports, and their decision is never cached.

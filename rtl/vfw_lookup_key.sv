@@ -65,8 +65,23 @@ module vfw_lookup_key
   assign src_words    = src_endpoint;
   assign dst_words    = dst_endpoint;
 
+  // An ICMP or ICMPv6 key takes the destination port (the echo identifier,
+  // or zero) as the port of both endpoints, so a request and its reply share
+  // one key. The source's word 0 terms are made both ways and picked after
+  // the adder, to keep the protocol compare off the carry chain.
+  logic        icmp;
+  logic [31:0] icmp_word;
+  logic [31:0] plain_sum;
+  logic [31:0] icmp_sum;
+
+  assign icmp      = in_desc.protocol == ProtoIcmp || in_desc.protocol == ProtoIcmpV6;
+  assign icmp_word = {src_words[0][31:L4PortBits], in_desc.dst_port};
+  assign plain_sum = src_words[0] + dst_words[0];
+  assign icmp_sum  = icmp_word + dst_words[0];
+
   logic                      s1_valid_q;
   desc_t                     s1_desc_q;
+  logic                      s1_icmp_q;
   logic                      s1_generation_q;
   vfw_zone_cfg_t             s1_zone_q;
   words_t                    s1_sum_q;
@@ -86,14 +101,19 @@ module vfw_lookup_key
   // because the valid bits alone mark a lookup
   always_ff @(posedge clk) begin
     s1_desc_q       <= in_desc;
+    s1_icmp_q       <= icmp;
     s1_generation_q <= in_generation;
     s1_zone_q       <= in_zone;
-    for (int w = 0; w < Words; w++) begin
+    for (int w = 1; w < Words; w++) begin
       s1_sum_q[w]   <= src_words[w] + dst_words[w];
       s1_mix_q[w]   <= src_words[w] ^ dst_words[w];
       s1_less_q[w]  <= src_words[w] < dst_words[w];
       s1_equal_q[w] <= src_words[w] == dst_words[w];
     end
+    s1_sum_q[0]   <= icmp ? icmp_sum : plain_sum;
+    s1_mix_q[0]   <= icmp ? icmp_word ^ dst_words[0] : src_words[0] ^ dst_words[0];
+    s1_less_q[0]  <= icmp ? icmp_word < dst_words[0] : src_words[0] < dst_words[0];
+    s1_equal_q[0] <= icmp ? icmp_word == dst_words[0] : src_words[0] == dst_words[0];
   end
 
   // Boundary search on every lookup, tagged with the frame handle
@@ -119,9 +139,12 @@ module vfw_lookup_key
 
   // The source is the lower endpoint when it compares below the destination
   // from the top word down, or equal to it.
-  logic      src_lower;
-  endpoint_t s1_src_endpoint;
-  endpoint_t s1_dst_endpoint;
+  logic                  src_lower;
+  logic [L4PortBits-1:0] s1_key_src_port;
+  endpoint_t             s1_src_endpoint;
+  endpoint_t             s1_dst_endpoint;
+
+  assign s1_key_src_port = s1_icmp_q ? s1_desc_q.dst_port : s1_desc_q.src_port;
 
   always_comb begin
     src_lower = 1'b1;
@@ -132,7 +155,7 @@ module vfw_lookup_key
     end
   end
 
-  assign s1_src_endpoint = endpoint_t'({s1_desc_q.src_addr, s1_desc_q.src_port});
+  assign s1_src_endpoint = endpoint_t'({s1_desc_q.src_addr, s1_key_src_port});
   assign s1_dst_endpoint = endpoint_t'({s1_desc_q.dst_addr, s1_desc_q.dst_port});
 
   logic [1:0][Words-1:0][31:0] round;
@@ -151,6 +174,7 @@ module vfw_lookup_key
 
   logic                                 s2_valid_q;
   desc_t                                s2_desc_q;
+  logic                                 s2_icmp_q;
   logic                                 s2_generation_q;
   vfw_zone_cfg_t                        s2_zone_q;
   logic                                 s2_upper_q;
@@ -168,6 +192,7 @@ module vfw_lookup_key
 
   always_ff @(posedge clk) begin
     s2_desc_q       <= s1_desc_q;
+    s2_icmp_q       <= s1_icmp_q;
     s2_generation_q <= s1_generation_q;
     s2_zone_q       <= s1_zone_q;
     s2_upper_q      <= !src_lower;
@@ -206,6 +231,7 @@ module vfw_lookup_key
 
   logic                              s3_valid_q;
   desc_t                             s3_desc_q;
+  logic                              s3_icmp_q;
   logic                              s3_generation_q;
   vfw_zone_cfg_t                     s3_zone_q;
   logic                              s3_upper_q;
@@ -221,6 +247,7 @@ module vfw_lookup_key
 
   always_ff @(posedge clk) begin
     s3_desc_q       <= s2_desc_q;
+    s3_icmp_q       <= s2_icmp_q;
     s3_generation_q <= s2_generation_q;
     s3_zone_q       <= s2_zone_q;
     s3_upper_q      <= s2_upper_q;
@@ -283,8 +310,11 @@ module vfw_lookup_key
     tag = {hash[0][HashBits-1-:TagHalf], hash[1][HashBits-1-:TagHalf]};
   end
 
-  vfw_key_t     key;
-  vfw_acl_key_t acl_key;
+  vfw_key_t              key;
+  vfw_acl_key_t          acl_key;
+  logic [L4PortBits-1:0] s3_key_src_port;
+
+  assign s3_key_src_port = s3_icmp_q ? s3_desc_q.dst_port : s3_desc_q.src_port;
 
   always_comb begin
     key                                    = '0;
@@ -293,8 +323,8 @@ module vfw_lookup_key
     key.ipv6                               = s3_desc_q.ipv6;
     key.lower_addr                         = s3_upper_q ? s3_desc_q.dst_addr : s3_desc_q.src_addr;
     key.upper_addr                         = s3_upper_q ? s3_desc_q.src_addr : s3_desc_q.dst_addr;
-    key.lower_port                         = s3_upper_q ? s3_desc_q.dst_port : s3_desc_q.src_port;
-    key.upper_port                         = s3_upper_q ? s3_desc_q.src_port : s3_desc_q.dst_port;
+    key.lower_port                         = s3_upper_q ? s3_desc_q.dst_port : s3_key_src_port;
+    key.upper_port                         = s3_upper_q ? s3_key_src_port : s3_desc_q.dst_port;
 
     acl_key                                = '0;
     acl_key.ternary.zone                   = s3_desc_q.zone;

@@ -89,10 +89,12 @@ module vfw_lookup_outcome
   // Decision of the frame's own direction in a decision entry, and the one an
   // ACL answer gives
   logic              slot_present;
+  logic              icmp;
   vfw_dir_decision_t direction;
   vfw_dir_decision_t acl_direction;
 
   always_comb begin
+    icmp                     = icmp_protocol(op.acl.acl_key.ternary.protocol);
     slot_present             = (op.kind == OP_RESOLVE) ? op.resolve.hit : current.slot.valid;
     direction                = vfw_dir_decision_t'(rec.seg.upper ? base.upper_dir : base.lower_dir);
     acl_direction            = '0;
@@ -102,6 +104,10 @@ module vfw_lookup_outcome
     acl_direction.rule_valid = op.acl.rsp.hit;
     acl_direction.rule       = op.acl.rsp.hit ? op.acl.rsp.rule : '0;
     acl_direction.generation = rec.generation;
+    if (icmp) begin
+      acl_direction = vfw_dir_decision_t'(with_icmp_source(vfw_dir_state_t'(acl_direction),
+                                                           op.acl.acl_key.src_port));
+    end
   end
 
   // New connection slot from the frame key, the ACL answer and the initial
@@ -114,8 +120,8 @@ module vfw_lookup_outcome
     logic [L4PortBits-1:0] upper_port;
     lower_addr = op.acl.upper ? op.acl.acl_key.ternary.dst_addr : op.acl.acl_key.ternary.src_addr;
     upper_addr = op.acl.upper ? op.acl.acl_key.ternary.src_addr : op.acl.acl_key.ternary.dst_addr;
-    lower_port = op.acl.upper ? op.acl.acl_key.dst_port : op.acl.acl_key.src_port;
-    upper_port = op.acl.upper ? op.acl.acl_key.src_port : op.acl.acl_key.dst_port;
+    lower_port = (op.acl.upper || icmp) ? op.acl.acl_key.dst_port : op.acl.acl_key.src_port;
+    upper_port = (op.acl.upper && !icmp) ? op.acl.acl_key.src_port : op.acl.acl_key.dst_port;
 
     new_slot = with_state('0, step_next);
     new_slot.valid = 1'b1;
@@ -134,6 +140,11 @@ module vfw_lookup_outcome
     new_slot.upper_addr = upper_addr[31:0];
     new_slot.lower_port = lower_port;
     new_slot.upper_port = upper_port;
+    if (icmp && op.acl.upper) begin
+      new_slot.upper_dir = with_icmp_source(new_slot.upper_dir, op.acl.acl_key.src_port);
+    end else if (icmp) begin
+      new_slot.lower_dir = with_icmp_source(new_slot.lower_dir, op.acl.acl_key.src_port);
+    end
     if (rec.stateless) begin
       new_slot.decision_entry = 1'b1;
       new_slot.state          = '0;

@@ -289,6 +289,22 @@ package vfw_lookup_pkg;
     return next;
   endfunction
 
+  // An ICMP connection's key holds the echo identifier as both ports, so the
+  // {type, code} of a direction's first frame is kept in that direction's
+  // window field for the commit walk's lookups. Only TCP uses the field
+  // otherwise, and in a decision it lies in the spare bits.
+  function automatic logic icmp_protocol(input logic [7:0] protocol);
+    return protocol == ProtoIcmp || protocol == ProtoIcmpV6;
+  endfunction
+
+  function automatic vfw_dir_state_t with_icmp_source(input vfw_dir_state_t dir,
+                                                      input logic [L4PortBits-1:0] source);
+    vfw_dir_state_t next;
+    next        = dir;
+    next.window = source;
+    return next;
+  endfunction
+
   function automatic logic [AddrBits-1:0] mapped(input logic ipv6, input logic [31:0] low,
                                                  input logic [HighAddrBits-1:0] high);
     return ipv6 ? {high, low} : {80'd0, 16'hFFFF, low};

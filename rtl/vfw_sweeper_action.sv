@@ -277,6 +277,19 @@ module vfw_sweeper_action
       .revalidated (revalidated)
   );
 
+  // A new decision of an ICMP direction keeps the {type, code} that its
+  // lookups take
+  vfw_dir_decision_t [1:0] icmp_source;
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      vfw_dir_state_t kept;
+      kept           = '0;
+      kept.window    = (d == 1) ? slot.upper_dir.window : slot.lower_dir.window;
+      icmp_source[d] = icmp_protocol(slot.protocol) ? vfw_dir_decision_t'(kept) : '0;
+    end
+  end
+
   // Revalidation lookups, one direction at a time
   logic acl_upper;
   logic acl_fire;
@@ -292,6 +305,9 @@ module vfw_sweeper_action
     acl_req.key        = direction_key(key, acl_upper);
     acl_req.generation = generation;
     acl_req.tag        = AclTagBits'(acl_upper);
+    if (icmp_protocol(slot.protocol)) begin
+      acl_req.key.src_port = acl_upper ? slot.upper_dir.window : slot.lower_dir.window;
+    end
   end
 
   // Orders and releases
@@ -531,7 +547,7 @@ module vfw_sweeper_action
       verdict_q[acl_answer_upper].rule_valid <= acl_rsp.hit;
       verdict_q[acl_answer_upper].rule       <= acl_rsp.hit ? acl_rsp.rule : '0;
       verdict_q[acl_answer_upper].generation <= generation;
-      verdict_q[acl_answer_upper].spare      <= '0;
+      verdict_q[acl_answer_upper].spare      <= icmp_source[acl_answer_upper].spare;
     end
 
     if (WALK && act_q == ACT_ACL_WAIT && acl_got_q == acl_need_q && locked_q) begin

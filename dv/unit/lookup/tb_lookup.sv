@@ -27,6 +27,7 @@ module tb_lookup
   localparam int unsigned StatefulZone = 0;
   localparam int unsigned StatelessZone = 1;
   localparam int unsigned BypassZone   = 2;
+  localparam int unsigned EchoZone     = 3;
   localparam int unsigned MissCap      = 24;
   localparam int unsigned KeepFree     = 16;
   // verilog_format: on
@@ -685,8 +686,10 @@ module tb_lookup
         if ($urandom_range(0, 99) < stray_percent) d.seq = d.seq + 32'h4000_0000;
       end
     end else if (flows[i].protocol == ProtoIcmp) begin
-      d.src_port = {8'd8, 8'd0};
-      d.dst_port = 16'd7;
+      // Echo requests from side 0, replies from side 1, as the parser gives
+      // them: {type, code} and the identifier
+      d.src_port = side ? 16'h0000 : 16'h0800;
+      d.dst_port = flows[i].port[0];
     end
     f.desc  = d;
     f.beats = ($urandom_range(0, 3) == 0) ? $urandom_range(6, 60) : $urandom_range(2, 3);
@@ -738,6 +741,15 @@ module tb_lookup
     r = rule_for(StatefulZone, ProtoTcp, 1061, 1100, ACT_FORWARD, 0);
     set.push_back(r);
     tcp_upper_rule = r;
+    // Echo requests alone, by their {type, code}
+    r = rule_for(EchoZone, ProtoIcmp, 0, 65535, ACT_FORWARD, 0);
+    r.lo[0] = 16'h0800;
+    r.hi[0] = 16'h08FF;
+    set.push_back(r);
+    r = rule_for(EchoZone, ProtoIcmpV6, 0, 65535, ACT_FORWARD, 0);
+    r.lo[0] = 16'h8000;
+    r.hi[0] = 16'h80FF;
+    set.push_back(r);
     rule_set = set;
     loader.init_tables();
     void'(loader.fresh_build(1'b0, set, slot_of));
@@ -1139,6 +1151,59 @@ module tb_lookup
     send_one(after, 0);
     check(after.wanted.source == SRC_CONN && after.wanted.action == ACT_FORWARD,
           $sformatf("%s, %0d beats: the model does not forward the next segment", what, beats));
+  endtask
+
+  // An echo request and its reply share one key (section 7.1) in a zone
+  // whose rules allow echo requests alone: the reply is forwarded by the
+  // request's connection and takes no way of its own. Another ICMP message
+  // of the same hosts has a key of its own and is denied.
+  task automatic echo_cases();
+    bit [31:0]   a;
+    bit [31:0]   b;
+    tb_frame     f;
+    int unsigned occupancy_before;
+    a = 32'h0A0F_0001;
+    b = 32'h0A0F_0002;
+    for (int v6 = 0; v6 < 2; v6++) begin
+      bit [7:0] protocol;
+      protocol = v6 ? ProtoIcmpV6 : ProtoIcmp;
+      f = directed(a, v6 ? 16'h8000 : 16'h0800, b, 16'h1234, protocol, 8'h00, 32'd0, 32'd0);
+      f.desc.zone = EchoZone;
+      if (v6) begin
+        f.desc.ipv6     = 1;
+        f.desc.src_addr = v6(a);
+        f.desc.dst_addr = v6(b);
+      end
+      send_one(f, 0);
+      check(f.wanted.source == SRC_RULE && f.wanted.action == ACT_FORWARD,
+            $sformatf("echo %0d: the model does not allow the request", v6));
+      occupancy_before = occupancy;
+
+      f = directed(b, v6 ? 16'h8100 : 16'h0000, a, 16'h1234, protocol, 8'h00, 32'd0, 32'd0);
+      f.desc.zone = EchoZone;
+      if (v6) begin
+        f.desc.ipv6     = 1;
+        f.desc.src_addr = v6(b);
+        f.desc.dst_addr = v6(a);
+      end
+      send_one(f, 1);
+      check(f.wanted.source == SRC_CONN && f.wanted.action == ACT_FORWARD,
+            $sformatf("echo %0d: the model does not forward the reply by the connection", v6));
+      check(occupancy == occupancy_before, $sformatf(
+            "echo %0d: occupancy %0d after the reply, %0d before", v6, occupancy,
+            occupancy_before));
+
+      f = directed(b, v6 ? 16'h0104 : 16'h0301, a, 16'h0000, protocol, 8'h00, 32'd0, 32'd0);
+      f.desc.zone = EchoZone;
+      if (v6) begin
+        f.desc.ipv6     = 1;
+        f.desc.src_addr = v6(b);
+        f.desc.dst_addr = v6(a);
+      end
+      send_one(f, 1);
+      check(f.wanted.reason == DROP_ACL_DENY,
+            $sformatf("echo %0d: the model does not deny the other message", v6));
+    end
   endtask
 
   // An IPv4 connection closed by a RST and an IPv6 one taken to time_wait,
@@ -2163,6 +2228,12 @@ module tb_lookup
         no_match_action: ACT_DROP,
         mirror: 1'b0
     };
+    zone_cfg[EchoZone] = '{
+        mode: ZONE_STATEFUL,
+        non_ip_action: ACT_DROP,
+        no_match_action: ACT_DROP,
+        mirror: 1'b0
+    };
     zone_cfg[StatelessZone] = '{
         mode: ZONE_STATELESS,
         non_ip_action: ACT_DROP,
@@ -2218,6 +2289,8 @@ module tb_lookup
     stateless_cases();
     $display("%s: phase reopen", NAME);
     reopen_cases();
+    $display("%s: phase echo", NAME);
+    echo_cases();
     $display("%s: phase random", NAME);
     random_phase(3000, 5, 5);
     wait_idle();

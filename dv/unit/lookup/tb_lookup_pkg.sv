@@ -105,10 +105,14 @@ package tb_lookup_pkg;
       f.inserts = 0;
     endfunction
 
+    // Section 7.1: an ICMP or ICMPv6 key takes the destination port as the
+    // port of both endpoints
     static function string key_of(vfw_desc_t d, output bit upper);
       bit [143:0] src;
       bit [143:0] dst;
-      src   = {d.src_addr, d.src_port};
+      bit         icmp;
+      icmp  = d.protocol inside {ProtoIcmp, ProtoIcmpV6};
+      src   = {d.src_addr, icmp ? d.dst_port : d.src_port};
       dst   = {d.dst_addr, d.dst_port};
       upper = src > dst;
       if (upper) return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, dst, src);

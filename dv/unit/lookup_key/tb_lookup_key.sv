@@ -12,6 +12,7 @@ module tb_lookup_key;
   localparam int unsigned Keys = 200;
   localparam int unsigned Variants = 5;
   localparam int unsigned WatchdogCycles = 20000;
+  localparam int unsigned EchoPairs = 40;
 
   // Bucket choices of one hash: four banks of Cfg.buckets / Banks rows
   localparam int unsigned Choices = 4 * (Cfg.buckets / Banks);
@@ -96,10 +97,12 @@ module tb_lookup_key;
   endfunction
 
   // Results in the order the requests leave
-  buckets_t results[$];
+  buckets_t        results[$];
+  vfw_lookup_req_t requests[$];
 
   always @(posedge clk) begin
     if (rst_n && out_valid) begin
+      requests.push_back(out_req);
       results.push_back('{
           bank1: out_req.rec.bank1,
           row1: out_req.rec.row1,
@@ -148,6 +151,7 @@ module tb_lookup_key;
     int        kept_protocol;
     int        kept_swapped;
     string     field;
+    vfw_desc_t echoes[$];
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("FIELD=%s", field)) field = "zone";
@@ -177,6 +181,9 @@ module tb_lookup_key;
       d.status   = PARSE_OK;
       d.zone     = ZoneBits'($urandom_range(Zones - 1));
       d.protocol = ($urandom_range(3) == 0) ? 8'($urandom()) : ($urandom_range(1) ? ProtoTcp : ProtoUdp);
+      // ICMP keys do not swap their ports with the direction, and are
+      // checked as echo pairs below
+      if (d.protocol inside {ProtoIcmp, ProtoIcmpV6}) d.protocol = ProtoUdp;
       d.l4_valid = 1'b1;
       d.src_addr = v4($urandom());
       d.dst_addr = v4($urandom());
@@ -234,6 +241,73 @@ module tb_lookup_key;
       check(kept_protocol <= KeptLimit, $sformatf(
             "%0d of %0d keys kept both buckets with a changed protocol, limit %0d", kept_protocol,
             Keys, KeptLimit));
+    end
+
+    // Echo requests and their replies, ICMP and ICMPv6: one key and one
+    // pair of buckets, with the identifier as both ports, while the ACL key
+    // keeps each frame's {type, code} as its source port (sections 3.2 and
+    // 7.1)
+    results.delete();
+    requests.delete();
+    for (int k = 0; k < EchoPairs; k++) begin
+      vfw_desc_t request;
+      vfw_desc_t reply;
+      bit        v6;
+      v6               = k % 2;
+      request          = bases[k];
+      request.protocol = v6 ? ProtoIcmpV6 : ProtoIcmp;
+      request.ipv6     = v6;
+      request.src_port = v6 ? 16'h8000 : 16'h0800;
+      request.dst_port = 16'($urandom());
+      reply            = request;
+      reply.src_addr   = request.dst_addr;
+      reply.dst_addr   = request.src_addr;
+      reply.src_port   = v6 ? 16'h8100 : 16'h0000;
+      @(negedge clk);
+      in_valid = 1'b1;
+      in_desc  = request;
+      @(negedge clk);
+      in_desc  = reply;
+      echoes.push_back(request);
+      echoes.push_back(reply);
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+    repeat (10) @(negedge clk);
+    check(requests.size() == 2 * EchoPairs, $sformatf(
+          "%0d results for %0d echo frames", requests.size(), 2 * EchoPairs));
+    if (requests.size() == 2 * EchoPairs) begin
+      for (int k = 0; k < EchoPairs; k++) begin
+        vfw_lookup_req_t request;
+        vfw_lookup_req_t reply;
+        bit [143:0]      source;
+        bit [143:0]      target;
+        bit [143:0]      lower;
+        bit [143:0]      upper;
+        request = requests[2*k];
+        reply   = requests[2*k+1];
+        source  = {echoes[2*k].src_addr, echoes[2*k].dst_port};
+        target  = {echoes[2*k].dst_addr, echoes[2*k].dst_port};
+        lower   = (source > target) ? target : source;
+        upper   = (source > target) ? source : target;
+        check(results[2*k+1] == results[2*k], $sformatf(
+              "echo %0d: reply in buckets %h, request in %h", k, results[2*k+1], results[2*k]));
+        check(request.key == reply.key, $sformatf("echo %0d: reply key %h, request key %h", k,
+                                                  reply.key, request.key));
+        check({request.key.lower_addr, request.key.lower_port} == lower
+                && {request.key.upper_addr, request.key.upper_port} == upper
+                && request.key.protocol == echoes[2*k].protocol
+                && request.upper == (source > target) && reply.upper != request.upper,
+              $sformatf("echo %0d: key %h, expected endpoints %h and %h", k, request.key, lower,
+                        upper));
+        for (int f = 0; f < 2; f++) begin
+          check(requests[2*k+f].acl_key.src_port == echoes[2*k+f].src_port
+                  && requests[2*k+f].acl_key.dst_port == echoes[2*k+f].dst_port,
+                $sformatf("echo %0d frame %0d: ACL ports %h/%h, frame ports %h/%h", k, f,
+                          requests[2*k+f].acl_key.src_port, requests[2*k+f].acl_key.dst_port,
+                          echoes[2*k+f].src_port, echoes[2*k+f].dst_port));
+        end
+      end
     end
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -208,7 +208,14 @@ module tb_sweeper;
     return rsp;
   endfunction
 
-  function automatic vfw_acl_key_t model_direction(input vfw_key_t key, input bit upper);
+  // An ICMP key holds the identifier as both ports, and a direction's
+  // lookup takes the {type, code} kept in that direction's window field
+  function automatic bit [15:0] icmp_source(input vfw_slot_t slot, input bit upper);
+    return upper ? slot.upper_dir.window : slot.lower_dir.window;
+  endfunction
+
+  function automatic vfw_acl_key_t model_direction(input vfw_slot_t slot, input vfw_key_t key,
+                                                   input bit upper);
     vfw_acl_key_t k;
     k                  = '0;
     k.ternary.zone     = key.zone;
@@ -218,14 +225,17 @@ module tb_sweeper;
     k.ternary.flags[0] = key.ipv6;
     k.src_port         = upper ? key.upper_port : key.lower_port;
     k.dst_port         = upper ? key.lower_port : key.upper_port;
+    if (key.protocol inside {ProtoIcmp, ProtoIcmpV6}) k.src_port = icmp_source(slot, upper);
     return k;
   endfunction
 
   // Decision of one direction in the generation in force
-  function automatic vfw_dir_decision_t model_verdict(input vfw_key_t key, input bit upper);
+  function automatic vfw_dir_decision_t model_verdict(input vfw_slot_t slot, input vfw_key_t key,
+                                                      input bit upper);
     vfw_acl_rsp_t      rsp;
     vfw_dir_decision_t d;
-    rsp          = oracle(model_direction(key, upper), generation);
+    vfw_dir_state_t    kept;
+    rsp          = oracle(model_direction(slot, key, upper), generation);
     d            = '0;
     d.valid      = 1'b1;
     d.action     = rsp.hit ? rsp.action : no_match[key.zone];
@@ -233,6 +243,14 @@ module tb_sweeper;
     d.rule_valid = rsp.hit;
     d.rule       = rsp.hit ? rsp.rule : '0;
     d.generation = generation;
+    // A new decision keeps the {type, code} of an ICMP direction
+    if (key.protocol inside {ProtoIcmp, ProtoIcmpV6}) begin
+      vfw_dir_decision_t held;
+      kept        = '0;
+      kept.window = icmp_source(slot, upper);
+      held        = vfw_dir_decision_t'(kept);
+      d.spare     = held.spare;
+    end
     return d;
   endfunction
 
@@ -244,7 +262,7 @@ module tb_sweeper;
     vfw_dir_decision_t origin;
     key    = model_key(slot, high);
     next   = slot;
-    origin = model_verdict(key, slot.orig_upper);
+    origin = model_verdict(slot, key, slot.orig_upper);
     denied = origin.action == ACT_DROP;
     next.generation = generation;
     if (slot.decision_entry) begin
@@ -253,9 +271,9 @@ module tb_sweeper;
       lower = vfw_dir_decision_t'(slot.lower_dir);
       upper = vfw_dir_decision_t'(slot.upper_dir);
       if (lower.valid || !slot.orig_upper)
-        next.lower_dir = vfw_dir_state_t'(model_verdict(key, 1'b0));
+        next.lower_dir = vfw_dir_state_t'(model_verdict(slot, key, 1'b0));
       if (upper.valid || slot.orig_upper)
-        next.upper_dir = vfw_dir_state_t'(model_verdict(key, 1'b1));
+        next.upper_dir = vfw_dir_state_t'(model_verdict(slot, key, 1'b1));
     end else begin
       next.rule_valid = origin.rule_valid;
       next.rule       = origin.rule;
@@ -447,6 +465,7 @@ module tb_sweeper;
   vfw_bank_rsp_t   rsp_stage;
   int              next_entry;
   int              spare_percent;
+  bit              icmp_apart;  // ICMP keys of the identifier, in their own phase
   int              ready_percent;
 
   task automatic env_reset();
@@ -951,10 +970,29 @@ module tb_sweeper;
     end else if (kind < 8) begin
       s.protocol = (kind == 6) ? ProtoUdp : (ipv6 ? ProtoIcmpV6 : ProtoIcmp);
       s.state    = 4'($urandom_range(8, 9));
+      // An ICMP connection keeps its originator's {type, code} in the
+      // window field. Outside the ICMP phase it is the originator's own key
+      // port, so that every lookup and draw stays as it was. In that phase
+      // the key takes the identifier as both ports, as section 7.1 has it.
+      if (kind == 7) begin
+        bit [15:0] source;
+        source = s.orig_upper ? s.upper_port : s.lower_port;
+        if (icmp_apart) begin
+          s.upper_port = s.lower_port;
+          source       = 16'($urandom);
+        end
+        if (s.orig_upper) s.upper_dir.window = source;
+        else s.lower_dir.window = source;
+      end
     end else begin
       vfw_dir_decision_t d;
+      vfw_dir_state_t    kept;
+      // Half the decision entries of the ICMP phase are ICMP, each deciding
+      // direction with a {type, code} of its own
       s.protocol       = ProtoUdp;
+      if (icmp_apart && $urandom_range(0, 1)) s.protocol = ipv6 ? ProtoIcmpV6 : ProtoIcmp;
       s.decision_entry = 1'b1;
+      if (s.protocol != ProtoUdp) s.upper_port = s.lower_port;
       for (int dir = 0; dir < 2; dir++) begin
         d            = '0;
         d.valid      = (dir == s.orig_upper) || $urandom_range(0, 1);
@@ -962,6 +1000,13 @@ module tb_sweeper;
         d.rule_valid = $urandom_range(0, 5) != 0;
         d.rule       = d.rule_valid ? RuleBits'($urandom_range(0, Rules - 1)) : '0;
         d.generation = generation;
+        if (d.valid && s.protocol != ProtoUdp) begin
+          vfw_dir_decision_t held;
+          kept        = '0;
+          kept.window = 16'($urandom);
+          held        = vfw_dir_decision_t'(kept);
+          d.spare     = held.spare;
+        end
         if (dir) s.upper_dir = vfw_dir_state_t'(d);
         else s.lower_dir = vfw_dir_state_t'(d);
       end
@@ -1358,6 +1403,7 @@ module tb_sweeper;
     evicts_done     = 0;
     evicts_refused  = 0;
     spare_percent   = 60;
+    icmp_apart      = 1'b0;
     ready_percent   = 80;
     errors          = 0;
     next_entry      = 0;
@@ -1402,6 +1448,11 @@ module tb_sweeper;
     if (walk_done) fail("walk done after reset");
     phase_walk(1'b0, 1'b0);
     phase_aging(1);
+
+    $display("phase walk revalidate with ICMP keys");
+    icmp_apart = 1'b1;
+    phase_walk(1'b1, 1'b0);
+    icmp_apart = 1'b0;
 
     if (deletes_idle == 0 || deletes_revalidate == 0 || race_refreshes == 0 || attach_count == 0
         || held_answers == 0) begin
