@@ -508,9 +508,7 @@ module vfw_lookup_outcome
               copy_planned      = '0;
               copy_planned.slot = new_slot;
               if (new_slot.ipv6) begin
-                // A copy loaded by a bucket read holds the first way only, so
-              // the upper address bits come from the SYN's own key
-              copy_planned.lower_high = new_high.lower_high;
+                copy_planned.lower_high = new_high.lower_high;
                 copy_planned.upper_high = new_high.upper_high;
               end
             end else begin
