@@ -489,3 +489,15 @@ specification asks.
   possible refusals, and keep commits only as decisions. Aging, eviction
   and flush delete events are checked by the tests of ``dv/top/sweep.mk``
   and ``dv/top/flood.mk``, not by those of ``dv/top/top.mk``.
+- An ICMP or ICMPv6 connection is keyed by the identifier alone (interface
+  section 7.1), so every message between two hosts that carries one
+  identifier, or none (error messages, whose port is zero), meets the
+  connection that the first of them opened, whatever its type. Such a
+  message is forwarded by that connection even where the ACL would deny it,
+  and an echo request from B to A with the identifier of A's request is
+  taken as A's reply. This follows from the key by reasoning, and no test
+  sends such frames.
+- A reopening SYN whose last beat is still to come when the commit walk
+  reaches its connection does not reopen it (interface section 7.6, rule
+  10), so its SYN+ACK is dropped as ``tcp_invalid`` and the client must send
+  its SYN again. ``test-lookup`` covers this for a keeping walk only.

@@ -2200,6 +2200,82 @@ module tb_lookup
           acl_starts - lookups_before));
     $display("%s: frames behind the sweeper's lock: %0d re-reads in all, aging delete reasons %0d and %0d",
              NAME, reread_count, group[0].got.reason, group[1].got.reason);
+
+    walk_cancels_reopen();
+  endtask
+
+  // A keeping walk's order to a connection whose reopening SYN holds its ACL
+  // answer for a last beat still to come: the SYN leaves by that answer but
+  // does not reopen the connection (section 7.6, rule 10), which stays
+  // closed, and a later SYN reopens it
+  task automatic walk_cancels_reopen();
+    walk_conn_t      c;
+    vfw_lock_rsp_t   answer;
+    vfw_slot_t       slot;
+    vfw_attach_cmd_t order;
+    tb_frame         syn;
+    tb_frame         group[$];
+    bit              in_acl;
+    bit              held;
+    int unsigned     waited;
+    int              creates_before;
+    bit [31:0]       a;
+    a = 32'h0A22_0001;
+    group = '{
+        directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h02, 32'd100, 32'd0),
+        directed(a + 1, 16'd1057, a, 16'd1056, ProtoTcp, 8'h12, 32'd900, 32'd101),
+        directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h10, 32'd101, 32'd901),
+        directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h04, 32'd101, 32'd0)
+    };
+    open_connection(group, c);
+    walk_read(c, "walk and held reopen", slot);
+
+    syn = directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h02, 32'd5000, 32'd0);
+    syn.beats = 120;
+    model.decide(syn);
+    syn.preset    = 1;
+    syn.committed = 1;
+    check(syn.reopens && syn.wanted.action == ACT_FORWARD,
+          "walk and held reopen: the model does not reopen, case set up wrongly");
+    creates_before = create_log.size();
+    fork
+      automatic tb_frame frame = syn;
+      send(frame, 0);
+    join_none
+    waited = 0;
+    while (!u_lookup.u_state.reopen_valid_q[0] && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 2000, "walk and held reopen: the SYN's answer was never held");
+    sweep_lock(c.key, 1'b1, answer);
+    check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
+          "walk and held reopen: walk lock answered %s", answer.result.name()));
+    order                 = '0;
+    order.entry           = TrackerBits'(c.entry);
+    order.generation      = 1'b1;
+    order.seen_rule_valid = slot.rule_valid;
+    order.seen_rule       = slot.rule;
+    held                  = u_lookup.u_state.reopen_valid_q[0];
+    sweep_order(order, in_acl);
+    check(held && !in_acl && !syn.eof_sent, $sformatf(
+          "walk and held reopen: order not taken while the answer was held (held %0d, in ACL %0d, last beat %0d)",
+          held, in_acl, syn.eof_sent));
+    wait_idle();
+    check(create_log.size() == creates_before, $sformatf(
+          "walk and held reopen: %0d create records", create_log.size() - creates_before));
+
+    group = '{directed(a + 1, 16'd1057, a, 16'd1056, ProtoTcp, 8'h12, 32'd7000, 32'd5001)};
+    expect_in_order(group);
+    check(group[0].wanted.reason == DROP_TCP_INVALID,
+          "walk and held reopen: the model does not refuse the SYN+ACK on the closed connection");
+    send_group(group, '{1}, '{0});
+    group = '{directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h02, 32'd9000, 32'd0)};
+    expect_in_order(group);
+    send_group(group, '{0}, '{0});
+    check(create_log.size() == creates_before + 1, $sformatf(
+          "walk and held reopen: %0d create records after the later SYN",
+          create_log.size() - creates_before));
   endtask
 
   // ==========================================================================
