@@ -66,14 +66,14 @@ module vfw_counters
           if (fate[p].reason != DROP_NONE) begin
             increment[p][fate[p].reason] = ByteDeltaBits'(1);
           end
-        end else begin
-          if (fate[p].to_tx) begin
-            increment[p][CntTxFrames] = ByteDeltaBits'(1);
-            increment[p][CntTxBytes]  = ByteDeltaBits'(fate[p].length);
-          end
-          if (fate[p].to_host) begin
-            increment[p][CntHostFrames] = ByteDeltaBits'(1);
-          end
+        end else if (fate[p].to_tx) begin
+          increment[p][CntTxFrames] = ByteDeltaBits'(1);
+          increment[p][CntTxBytes]  = ByteDeltaBits'(fate[p].length);
+        end
+
+        // Every copy due counts, also one ended by a tail drop
+        if (fate[p].to_host) begin
+          increment[p][CntHostFrames] = ByteDeltaBits'(1);
         end
       end
 

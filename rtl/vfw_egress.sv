@@ -43,6 +43,7 @@ module vfw_egress
     input  logic           host_ready,
     output vfw_beat_t      host_beat,
     output vfw_host_user_t host_user,
+    output logic           host_run,
 
     output logic  fate_valid,
     output fate_t fate,
@@ -127,11 +128,41 @@ module vfw_egress
   assign tx_take  = tx_valid && tx_ready;
 
   // ==========================================================================
+  // TX starts
+  // ==========================================================================
+
+  // First beats queued and not yet taken by the TX port. A mirror copy may
+  // take the host stream once this falls to zero, because TX then sends its
+  // frame to the end without a pause.
+  logic       tx_open_q;
+  logic [2:0] tx_starts_q;
+  logic       tx_start_in;
+  logic       tx_start_out;
+  logic       tx_waiting;
+
+  assign tx_start_in  = lane_take && lane_beat.to_tx && lane_beat.first;
+  assign tx_start_out = tx_take && !tx_open_q;
+  assign tx_waiting   = tx_starts_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_open_q   <= 1'b0;
+      tx_starts_q <= '0;
+    end else begin
+      if (tx_take) begin
+        tx_open_q <= !tx_beat.last;
+      end
+      tx_starts_q <= tx_starts_q + 3'(tx_start_in) - 3'(tx_start_out);
+    end
+  end
+
+  // ==========================================================================
   // Host copy
   // ==========================================================================
 
   logic      host_in_valid_q;
   logic      host_in_first_q;
+  logic      host_in_tx_q;
   vfw_beat_t host_in_beat_q;
   logic      host_cut_now;
 
@@ -139,9 +170,11 @@ module vfw_egress
     if (!rst_n) begin
       host_in_valid_q <= 1'b0;
       host_in_first_q <= 1'b0;
+      host_in_tx_q    <= 1'b0;
     end else begin
       host_in_valid_q <= lane_take && lane_beat.to_host;
       host_in_first_q <= lane_beat.first;
+      host_in_tx_q    <= lane_beat.to_tx;
     end
   end
 
@@ -157,17 +190,20 @@ module vfw_egress
   vfw_egress_host_fifo #(
       .DEPTH(CFG.host_fifo_beats)
   ) u_host_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (host_in_valid_q),
-      .in_first (host_in_first_q),
-      .in_beat  (host_in_beat_q),
-      .in_user  (copy_user),
-      .out_valid(host_valid),
-      .out_ready(host_ready),
-      .out_beat (host_beat),
-      .out_user (host_user),
-      .cut      (host_cut_now)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (host_in_valid_q),
+      .in_first  (host_in_first_q),
+      .in_tx     (host_in_tx_q),
+      .in_beat   (host_in_beat_q),
+      .in_user   (copy_user),
+      .tx_waiting(tx_waiting),
+      .out_valid (host_valid),
+      .out_ready (host_ready),
+      .out_beat  (host_beat),
+      .out_user  (host_user),
+      .out_run   (host_run),
+      .cut       (host_cut_now)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -193,22 +229,20 @@ module vfw_egress
 
 `ifndef SYNTHESIS
 
-  logic tx_open_q;
   logic lane_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_open_q   <= 1'b0;
       lane_open_q <= 1'b0;
     end else begin
-      if (tx_take) begin
-        tx_open_q <= !tx_beat.last;
-      end
       if (lane_take) begin
         lane_open_q <= !lane_beat.beat.last;
       end
     end
   end
+
+  a_tx_starts_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_starts_q <= 3'(TxDepth));
 
   a_tx_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n) tx_open_q |-> tx_valid);

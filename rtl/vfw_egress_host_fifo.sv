@@ -13,13 +13,16 @@ module vfw_egress_host_fifo
 
     input logic           in_valid,
     input logic           in_first,
+    input logic           in_tx,
     input vfw_beat_t      in_beat,
     input vfw_host_user_t in_user,
+    input logic           tx_waiting,
 
     output logic           out_valid,
     input  logic           out_ready,
     output vfw_beat_t      out_beat,
     output vfw_host_user_t out_user,
+    output logic           out_run,
 
     output logic cut
 );
@@ -83,11 +86,20 @@ module vfw_egress_host_fifo
     end
   end
 
+  logic copy_tx_q;
+  logic copy_next;
+  logic copy_tx_next;
+
+  assign copy_next    = in_valid ? (write && !write_word.beat.last) : copy_q;
+  assign copy_tx_next = (in_valid && in_first) ? in_tx : copy_tx_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_q <= 1'b0;
-    end else if (in_valid) begin
-      copy_q <= write && !write_word.beat.last;
+      copy_q    <= 1'b0;
+      copy_tx_q <= 1'b0;
+    end else begin
+      copy_q    <= copy_next;
+      copy_tx_q <= copy_tx_next;
     end
   end
 
@@ -166,6 +178,41 @@ module vfw_egress_host_fifo
   assign out_user  = hold_q[hold_read_q].user;
 
   // ==========================================================================
+  // Run flag
+  // ==========================================================================
+
+  // Copies enter in lane order, so only the copy being written can still
+  // wait for its TX port, and it is at the head exactly when no copy whose
+  // last beat is in the buffer lies ahead of it. The flag is registered to
+  // keep it off the multiplexer's ready path. tx_waiting comes from a
+  // register, so a copy may run one cycle after TX took its first beat.
+  localparam int unsigned ClosedBits = $clog2(DEPTH + 3);
+
+  logic [ClosedBits-1:0] closed_q;
+  logic                  closed_in;
+  logic                  closed_out;
+  logic [ClosedBits-1:0] closed_next;
+  logic                  waits_next;
+  logic                  run_q;
+
+  assign closed_in   = write && write_word.beat.last;
+  assign closed_out  = take && out_beat.last;
+  assign closed_next = closed_q + ClosedBits'(closed_in) - ClosedBits'(closed_out);
+  assign waits_next  = copy_next && copy_tx_next && tx_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q <= '0;
+      run_q    <= 1'b1;
+    end else begin
+      closed_q <= closed_next;
+      run_q    <= (closed_next != '0) || !waits_next;
+    end
+  end
+
+  assign out_run = run_q;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -184,6 +231,10 @@ module vfw_egress_host_fifo
 
   a_hold_bound :
   assert property (@(posedge clk) disable iff (!rst_n) hold_count_q + 2'(pending_q) <= 2'd2);
+
+  a_closed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(closed_q) <= 32'(used) + 32'(hold_count_q) + 32'(pending_q));
 
   a_copy_terminated :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_first |-> !copy_q);

@@ -206,13 +206,15 @@ module vfw_egress_window
     end
   end
 
+  // A host copy is due once its frame is released, also when a later tail
+  // drop ends it.
   always_ff @(posedge clk) begin
     if (retire_fire) begin
       fate_lost_q <= retire_lost;
       fate_no_buffer_q <= retire_no_buffer;
       fate_denied_q <= (retire_action != ACT_FORWARD) && (retire_action != ACT_PUNT);
       fate_to_tx_q <= !retire_lost && (retire_action == ACT_FORWARD);
-      fate_to_host_q   <= !retire_lost
+      fate_to_host_q   <= !retire_dropped
           && ((retire_action == ACT_PUNT)
               || ((retire_action == ACT_FORWARD) && retire_mirror));
     end

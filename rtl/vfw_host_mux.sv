@@ -12,6 +12,7 @@ module vfw_host_mux
     output logic           [Ports-1:0] in_ready,
     input  vfw_beat_t      [Ports-1:0] in_beat,
     input  vfw_host_user_t [Ports-1:0] in_user,
+    input  logic           [Ports-1:0] in_run,
 
     output logic                    host_tvalid,
     input  logic                    host_tready,
@@ -25,28 +26,31 @@ module vfw_host_mux
   // Arbitration
   // ==========================================================================
 
-  logic open_q;
-  logic owner_q;
-  logic last_q;
-  logic select;
-  logic advance;
-  logic take;
+  logic             open_q;
+  logic             owner_q;
+  logic             last_q;
+  logic [Ports-1:0] eligible;
+  logic             select;
+  logic             room;
+  logic             take;
 
-  // Inside a copy the owner keeps the stream. Between copies the port that
-  // did not go last wins when both wait.
+  // Inside a copy the owner keeps the stream. Between copies only a copy
+  // that can run is chosen, and the port that did not go last wins when
+  // both can.
+  assign eligible = in_valid & in_run;
+
   always_comb begin
     if (open_q) begin
       select = owner_q;
-    end else if (in_valid[!last_q]) begin
+    end else if (eligible[!last_q]) begin
       select = !last_q;
     end else begin
       select = last_q;
     end
   end
 
-  assign advance  = !host_tvalid || host_tready;
-  assign take     = in_valid[select] && advance;
-  assign in_ready = advance ? (Ports'(1) << select) : '0;
+  assign in_ready = (room && (open_q || in_run[select])) ? (Ports'(1) << select) : '0;
+  assign take     = in_valid[select] && in_ready[select];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,11 +67,26 @@ module vfw_host_mux
   end
 
   // ==========================================================================
-  // Output register
+  // Output buffer
   // ==========================================================================
+
+  // Two entries with registered pointers, so that host_tready only steers
+  // the pointer and flags and the ready to the egress units comes from a
+  // register. The stream runs one beat per cycle while tready is high.
+  typedef struct packed {
+    logic [BeatBits-1:0]     data;
+    logic [KeepBits-1:0]     keep;
+    logic                    last;
+    logic [HostUserBits-1:0] user;
+  } entry_t;
 
   vfw_beat_t      beat;
   vfw_host_user_t user;
+  entry_t         entry_q [2];
+  logic           write_q;
+  logic           read_q;
+  logic           full_q;
+  logic           pop;
 
   assign beat = in_beat[select];
 
@@ -76,22 +95,43 @@ module vfw_host_mux
     user.error = beat.last && beat.error;
   end
 
+  assign room = !full_q;
+  assign pop  = host_tvalid && host_tready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_tvalid <= 1'b0;
-    end else if (advance) begin
-      host_tvalid <= take;
+      full_q      <= 1'b0;
+      write_q     <= 1'b0;
+      read_q      <= 1'b0;
+    end else begin
+      if (take) begin
+        write_q <= !write_q;
+      end
+      if (pop) begin
+        read_q <= !read_q;
+      end
+      if (take && !pop) begin
+        host_tvalid <= 1'b1;
+        full_q      <= host_tvalid;
+      end else if (pop && !take) begin
+        host_tvalid <= full_q;
+        full_q      <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (take) begin
-      host_tdata <= beat.data;
-      host_tkeep <= beat.keep;
-      host_tlast <= beat.last;
-      host_tuser <= HostUserBits'(user);
+      entry_q[write_q] <= '{data: beat.data, keep: beat.keep, last: beat.last,
+                            user: HostUserBits'(user)};
     end
   end
+
+  assign host_tdata = entry_q[read_q].data;
+  assign host_tkeep = entry_q[read_q].keep;
+  assign host_tlast = entry_q[read_q].last;
+  assign host_tuser = entry_q[read_q].user;
 
   // ==========================================================================
   // Assertions
@@ -114,6 +154,12 @@ module vfw_host_mux
 
   a_one_ready :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(in_ready));
+
+  a_full_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) full_q |-> host_tvalid);
+
+  a_start_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) take && !open_q |-> in_run[select]);
 
   a_owner_kept :
   assert property (@(posedge clk) disable iff (!rst_n) open_q |-> in_ready[!owner_q] == 1'b0);

@@ -12,6 +12,17 @@ package tb_egress_pkg;
   localparam int TrafficEnd = 40000;
   localparam int Watchdog = 200000;
 
+  // TX pause case: port 1's TX holds tready low between frames over these
+  // cycles while port 0 sends short copies and punts
+  localparam int PauseStart = 60;
+  localparam int PauseEnd = 3060;
+  localparam int PauseCopies = 20;
+  localparam int PausePunts = 20;
+
+  function automatic bit pause_case();
+    return $test$plusargs("PAUSE");
+  endfunction
+
   // ==========================================================================
   // Frame record
   // ==========================================================================
@@ -56,6 +67,9 @@ package tb_egress_pkg;
     bit                         fated;
     int                         host_in;
     bit                         host_settled;
+    int                         tx_first_cycle    = -1;
+    int                         host_last_cycle   = -1;
+    int                         host_done_cycle   = -1;
 
     function new(int id, bit port);
       this.id   = id;

@@ -36,6 +36,10 @@ module tb_egress_port
     input vfw_fate_t fate,
     input logic      host_cut,
 
+    input logic      host_in_valid,
+    input logic      host_in_ready,
+    input vfw_beat_t host_in_beat,
+
     input logic                    host_tvalid,
     input logic                    host_tready,
     input logic [    BeatBits-1:0] host_tdata,
@@ -77,6 +81,47 @@ module tb_egress_port
     if (roll < 80) return $urandom_range(129, 512);
     if (roll < 97) return $urandom_range(513, 1514);
     return $urandom_range(1515, MaxFrameBytes);
+  endfunction
+
+  function automatic tb_frame pause_frame(int start, int length, vfw_action_e action, bit mirror);
+    tb_frame frame;
+    frame        = new(frames.size(), PORT);
+    frame.length = length;
+    frame.beats  = (length + BeatBytes - 1) / BeatBytes;
+    frame.data   = new[frame.beats];
+    for (int j = 0; j < frame.beats; j++) begin
+      for (int w = 0; w < BeatBits / 32; w++) begin
+        frame.data[j][w*32+:32] = $urandom();
+      end
+    end
+    frame.data[0][31:0] = {PORT, 7'd0, 24'(frame.id)};
+    frame.start         = start;
+    frame.write_lag     = 2;
+    frame.eof_time      = start + frame.beats + frame.write_lag;
+    frame.decision_time = start + 8;
+    frame.action        = action;
+    frame.mirror        = mirror;
+    frame.reason        = DROP_NONE;
+    frame.source        = SRC_BYPASS;
+    frame.zone          = ZoneBits'(PORT);
+    return frame;
+  endfunction
+
+  // Port 1 has one long mirrored frame queued on its paused TX. Port 0 then
+  // sends short mirrored frames and punts at line rate to a ready TX.
+  function automatic void generate_pause_frames();
+    if (PORT == 1'b1) begin
+      frames.push_back(pause_frame(100, 1500, ACT_FORWARD, 1'b1));
+      return;
+    end
+    for (int k = 0; k < PauseCopies + PausePunts; k++) begin
+      frames.push_back(pause_frame(300 + 10 * k, 200, (k < PauseCopies) ? ACT_FORWARD : ACT_PUNT,
+                                   k < PauseCopies));
+    end
+  endfunction
+
+  function automatic bit keeping_up();
+    return pause_case() || now < QuietEnd;
   endfunction
 
   function automatic void generate_frames();
@@ -216,6 +261,8 @@ module tb_egress_port
   int             host_discarded;
   int             fewest_held;
   int             early_done;
+  bit             host_in_open;
+  int             host_starts;
 
   // ==========================================================================
   // Checks on observed events
@@ -300,7 +347,7 @@ module tb_egress_port
     check(fate.reason == frame.drop_reason(), $sformatf(
           "fate reason %0d, expected %0d", fate.reason, frame.drop_reason()));
     check(fate.to_tx == (frame.to_tx && !frame.lost()), "fate to_tx");
-    check(fate.to_host == (frame.to_host && !frame.lost()), "fate to_host");
+    check(fate.to_host == frame.to_host, $sformatf("fate to_host of frame %0d", frame.id));
     check(fate.rule_valid == frame.rule_valid && fate.rule == frame.rule, "fate rule");
     check(fate.length == FrameLenBits'(frame.length), "fate length");
     frame.fated = 1'b1;
@@ -314,8 +361,9 @@ module tb_egress_port
         check(1'b0, "TX frame not expected");
         return;
       end
-      tx_frame      = tx_expect.pop_front();
-      tx_beat_index = 0;
+      tx_frame                = tx_expect.pop_front();
+      tx_frame.tx_first_cycle = now;
+      tx_beat_index           = 0;
     end
     expected = tx_frame.out_beat(tx_beat_index);
     check(tx_beat == expected, $sformatf(
@@ -345,7 +393,7 @@ module tb_egress_port
                          : (host_beats[0].data[31:0] == {PORT, 7'd0, 24'(frame.id)})) begin
         found = 1'b1;
       end else begin
-        check(now >= QuietEnd, "host copy dropped while the host was keeping up");
+        check(!keeping_up(), "host copy dropped while the host was keeping up");
         host_drops_seen++;
         settle(frame, 0);
       end
@@ -369,8 +417,9 @@ module tb_egress_port
       user.error = expected.last && expected.error;
       check(host_users[j] == user, $sformatf("host tuser beat %0d of frame %0d", j, frame.id));
     end
+    frame.host_done_cycle = now;
     if (beats < frame.out_beats()) begin
-      check(now >= QuietEnd, "host copy cut while the host was keeping up");
+      check(!keeping_up(), "host copy cut while the host was keeping up");
       host_cuts_seen++;
       settle(frame, beats);
     end else begin
@@ -393,7 +442,7 @@ module tb_egress_port
     int held;
     held = host_entered - host_left - host_discarded;
     host_cut_pulses++;
-    if (now < QuietEnd) quiet_cuts++;
+    if (keeping_up()) quiet_cuts++;
     check(held >= 66, $sformatf("host copy cut with at most %0d beats queued", held));
     if (held < fewest_held) fewest_held = held;
   endfunction
@@ -419,6 +468,27 @@ module tb_egress_port
     end
     host_open = !host_tlast;
     if (host_tlast && host_mine) on_host_copy();
+  endfunction
+
+  // A copy may take the host stream only when it cannot stall on TX: a punt,
+  // a copy whose TX frame has started, or one whose last beat entered the
+  // host buffer. A copy of the lone zero beat of a tail drop is one beat.
+  function automatic void on_host_in();
+    tb_frame frame;
+    int      id;
+    if (!host_in_open && !(host_in_beat.last && host_in_beat.data == '0)) begin
+      id = int'(host_in_beat.data[23:0]);
+      if (id >= frames.size() || host_in_beat.data[31:24] != {PORT, 7'd0}) begin
+        check(1'b0, "copy start of no frame at the multiplexer");
+      end else begin
+        frame = frames[id];
+        host_starts++;
+        check(!frame.to_tx || (frame.tx_first_cycle >= 0 && frame.tx_first_cycle < now)
+              || (frame.host_last_cycle >= 0 && frame.host_last_cycle < now), $sformatf(
+              "copy of frame %0d given the host stream while it can stall on TX", id));
+      end
+    end
+    host_in_open = !host_in_beat.last;
   endfunction
 
   // ==========================================================================
@@ -482,6 +552,7 @@ module tb_egress_port
       host_entered++;
       lane_frame.host_in++;
     end
+    if (lane_beat.to_host && lane_beat.beat.last) lane_frame.host_last_cycle = now;
     lane_beat_index++;
     if (lane_beat.beat.last) begin
       schedule_done(lane_frame, now + $urandom_range(0, 2));
@@ -544,6 +615,7 @@ module tb_egress_port
         tx_pending_beats--;
       end
       if (host_tvalid && host_tready) on_host_beat();
+      if (host_in_valid && host_in_ready) on_host_in();
 
       now++;
 
@@ -598,7 +670,9 @@ module tb_egress_port
       lane_drive();
 
       // TX sink drops tready only between frames
-      if (tx_valid && tx_ready) begin
+      if (pause_case()) begin
+        if (!tx_open) tx_ready <= (PORT == 1'b0) || now < PauseStart || now >= PauseEnd;
+      end else if (tx_valid && tx_ready) begin
         tx_ready <= !tx_beat.last || ($urandom_range(99) < 70);
       end else if (!tx_open) begin
         tx_ready <= $urandom_range(99) < 70;
@@ -630,7 +704,13 @@ module tb_egress_port
     host_left      = 0;
     host_discarded = 0;
     fewest_held    = 1 << 30;
-    generate_frames();
+    host_in_open   = 1'b0;
+    host_starts    = 0;
+    if (pause_case()) begin
+      generate_pause_frames();
+    end else begin
+      generate_frames();
+    end
     wait (now > TrafficEnd && next_frame == frames.size() && unfated.size() == 0
           && tx_expect.size() == 0 && !tx_open);
     repeat (3000) @(posedge clk);
@@ -646,13 +726,26 @@ module tb_egress_port
           host_drops_seen
           ));
     check(quiet_cuts == 0, "host_cut while the host was keeping up");
-    check(refused > 0, "window never filled");
-    check(host_cuts_seen > 0 && host_drops_seen > 0, "host cutting never exercised");
+    check(host_starts > 0, "no copy start seen at the multiplexer");
     foreach (frames[i]) begin
       if (frames[i].command_cycle >= 0) check(frames[i].fated, "frame without fate");
       if (frames[i].command_cycle >= 0 && frames[i].done_cycle < frames[i].eof_cycle) early_done++;
     end
-    check(early_done > 0, "lane never finished a frame before its eof");
+    if (pause_case()) begin
+      check(host_full == frames.size(), $sformatf(
+            "%0d of %0d copies whole with the host ready", host_full, frames.size()));
+      foreach (frames[i]) begin
+        if (PORT == 1'b0) begin
+          check(frames[i].host_done_cycle >= 0 && frames[i].host_done_cycle < PauseEnd, $sformatf(
+                "copy of frame %0d ended at cycle %0d, behind the other port's paused TX",
+                i, frames[i].host_done_cycle));
+        end
+      end
+    end else begin
+      check(refused > 0, "window never filled");
+      check(host_cuts_seen > 0 && host_drops_seen > 0, "host cutting never exercised");
+      check(early_done > 0, "lane never finished a frame before its eof");
+    end
     $display(
         "port %0d: %0d frames, %0d granted, %0d refused, %0d host copies whole, %0d cut, %0d dropped",
         PORT, frames.size(), granted, refused, host_full, host_cuts_seen, host_drops_seen);

@@ -17,3 +17,6 @@ test-egress:
 	set -o pipefail; $(call sim_run_random,$(EGRESS_FILES),tb_egress,7,vfw_egress,) 2>&1 \
 	  | tee $(EGRESS_BUILD)/sim_random_7.log
 	grep -q "^PASS: test-egress" $(EGRESS_BUILD)/sim_random_7.log
+	set -o pipefail; $(call sim_run,$(EGRESS_FILES),tb_egress,1,+PAUSE) 2>&1 \
+	  | tee $(EGRESS_BUILD)/sim_pause.log
+	grep -q "^PASS: test-egress" $(EGRESS_BUILD)/sim_pause.log
