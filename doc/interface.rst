@@ -288,8 +288,9 @@ Index Reason                  Cause
 
 A frame refused with ``window_full`` is not counted in ``rx_frames`` or
 ``rx_bytes``. Every other received frame is counted there once, at its last
-beat. ``host_frames`` counts every copy started towards the host, including
-copies later cut, and ``host_cut`` counts the cut ones.
+beat. ``host_frames`` counts every host copy that is due (section 6),
+including copies later cut and copies not sent at all, and ``host_cut``
+counts the cut and unsent ones.
 
 4.4 Buffer space
 ----------------
@@ -326,9 +327,19 @@ A frame is never started that cannot be finished at one beat per cycle.
 6. Host channel
 ===============
 
-Punted frames and mirror copies go to the host stream. Both ports' copies
-share the stream and are interleaved only at frame boundaries. Each copy
-carries the whole frame with the same ``tkeep`` as the received frame.
+Punted frames and mirror copies go to the host stream. A copy is due for
+every frame that the window releases as a punt, or as a forward in a zone
+with the mirror bit set, unless the frame is dropped at its release
+(section 4.2). Both ports' copies share the stream and are interleaved only
+at frame boundaries. Each copy carries the whole frame with the same
+``tkeep`` as the received frame.
+
+A mirror copy leaves the buffer as its TX port takes the frame, so a copy is
+given the stream only when it cannot stall on TX. That is the case for a
+punt, for a copy whose TX frame has taken its first beat, and for a copy
+whose last beat is already in the host buffer. While one port's copy waits
+for its TX port, the other port's copies and punts take the stream. A TX
+port that pauses therefore never holds the other port's copies.
 
 Each port has a host buffer of 64 beats. TX never waits for the host. A copy
 whose next beat does not fit is cut short. Its last delivered beat carries
@@ -336,6 +347,11 @@ whose next beat does not fit is cut short. Its last delivered beat carries
 increments once. A copy that cannot get even its first beat in is not sent
 at all, and counts in ``host_frames`` and ``host_cut``. A punted frame whose
 copy is cut still counts as having left.
+
+A copy of a frame that is tail-dropped as ``no_buffer`` after its copy
+started ends as its TX frame does (section 4.4), with the zero beat that
+carries the error flag. It counts in ``host_frames`` and not in
+``host_cut``.
 
 ``m_axis_host_tuser`` carries the fields in the following table on the first
 beat of a copy. On later beats it is zero, except bit 0 on the last beat.
@@ -953,8 +969,9 @@ Decisions reaching a window out of   The window releases in arrival order.
 order
 Errored last beat and release of     Section 4.2. Either outcome is correct for a
 the same frame                       frame longer than 128 bytes.
-Both ports' host copies ready        Alternate at frame boundaries. The order
-                                     between ports is free.
+Both ports' host copies ready        Alternate at frame boundaries among the
+                                     copies that can take the stream (section 6).
+                                     The order between ports is free.
 Host stream full and a TX frame      TX is never held. The copy is cut (section 6).
 Page request by both ports when one  Each port's reserve is its own. Which port takes
 shared page is left                  the last shared page is free.

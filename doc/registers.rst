@@ -365,7 +365,8 @@ Index Counter                 Counts, for frames received on the port
 
 The drop reason codes are those of the drop reason table in the interface
 specification. A frame that is not dropped counts in ``tx_frames`` when it was
-sent on TX and in ``host_frames`` when it was copied to the host. A frame
+sent on TX. A frame counts in ``host_frames`` when a host copy of it is due
+(interface specification, section 6), also when a tail drop ends it. A frame
 refused for a full reorder window counts in reason 1 at the cycle it is
 refused. Counters wrap at 2^64.
 
