@@ -43,7 +43,6 @@ module vfw_egress
     input  logic           host_ready,
     output vfw_beat_t      host_beat,
     output vfw_host_user_t host_user,
-    output logic           host_run,
 
     output logic  fate_valid,
     output fate_t fate,
@@ -202,7 +201,6 @@ module vfw_egress
       .out_ready (host_ready),
       .out_beat  (host_beat),
       .out_user  (host_user),
-      .out_run   (host_run),
       .cut       (host_cut_now)
   );
 

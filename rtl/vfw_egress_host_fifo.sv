@@ -22,7 +22,6 @@ module vfw_egress_host_fifo
     input  logic           out_ready,
     output vfw_beat_t      out_beat,
     output vfw_host_user_t out_user,
-    output logic           out_run,
 
     output logic cut
 );
@@ -173,18 +172,18 @@ module vfw_egress_host_fifo
     end
   end
 
-  assign out_valid = hold_count_q != '0;
-  assign out_beat  = hold_q[hold_read_q].beat;
-  assign out_user  = hold_q[hold_read_q].user;
+  assign out_beat = hold_q[hold_read_q].beat;
+  assign out_user = hold_q[hold_read_q].user;
 
   // ==========================================================================
   // Run flag
   // ==========================================================================
 
+  // A copy is offered to the multiplexer only once it cannot stall on TX.
   // Copies enter in lane order, so only the copy being written can still
   // wait for its TX port, and it is at the head exactly when no copy whose
-  // last beat is in the buffer lies ahead of it. The flag is registered to
-  // keep it off the multiplexer's ready path. tx_waiting comes from a
+  // last beat is in the buffer lies ahead of it. Once a head copy may run it
+  // stays so, and the offer is never withdrawn. tx_waiting comes from a
   // register, so a copy may run one cycle after TX took its first beat.
   localparam int unsigned ClosedBits = $clog2(DEPTH + 3);
 
@@ -194,6 +193,7 @@ module vfw_egress_host_fifo
   logic [ClosedBits-1:0] closed_next;
   logic                  waits_next;
   logic                  run_q;
+  logic                  out_open_q;
 
   assign closed_in   = write && write_word.beat.last;
   assign closed_out  = take && out_beat.last;
@@ -202,15 +202,19 @@ module vfw_egress_host_fifo
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      closed_q <= '0;
-      run_q    <= 1'b1;
+      closed_q   <= '0;
+      run_q      <= 1'b1;
+      out_open_q <= 1'b0;
     end else begin
       closed_q <= closed_next;
       run_q    <= (closed_next != '0) || !waits_next;
+      if (take) begin
+        out_open_q <= !out_beat.last;
+      end
     end
   end
 
-  assign out_run = run_q;
+  assign out_valid = (hold_count_q != '0) && (out_open_q || run_q);
 
   // ==========================================================================
   // Assertions

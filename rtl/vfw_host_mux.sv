@@ -12,7 +12,6 @@ module vfw_host_mux
     output logic           [Ports-1:0] in_ready,
     input  vfw_beat_t      [Ports-1:0] in_beat,
     input  vfw_host_user_t [Ports-1:0] in_user,
-    input  logic           [Ports-1:0] in_run,
 
     output logic                    host_tvalid,
     input  logic                    host_tready,
@@ -26,31 +25,28 @@ module vfw_host_mux
   // Arbitration
   // ==========================================================================
 
-  logic             open_q;
-  logic             owner_q;
-  logic             last_q;
-  logic [Ports-1:0] eligible;
-  logic             select;
-  logic             room;
-  logic             take;
+  logic open_q;
+  logic owner_q;
+  logic last_q;
+  logic select;
+  logic room;
+  logic take;
 
-  // Inside a copy the owner keeps the stream. Between copies only a copy
-  // that can run is chosen, and the port that did not go last wins when
-  // both can.
-  assign eligible = in_valid & in_run;
-
+  // Inside a copy the owner keeps the stream. Between copies the port that
+  // did not go last wins when both wait. An egress unit offers a copy only
+  // once it cannot stall on its TX port.
   always_comb begin
     if (open_q) begin
       select = owner_q;
-    end else if (eligible[!last_q]) begin
+    end else if (in_valid[!last_q]) begin
       select = !last_q;
     end else begin
       select = last_q;
     end
   end
 
-  assign in_ready = (room && (open_q || in_run[select])) ? (Ports'(1) << select) : '0;
-  assign take     = in_valid[select] && in_ready[select];
+  assign in_ready = room ? (Ports'(1) << select) : '0;
+  assign take     = in_valid[select] && room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,9 +153,6 @@ module vfw_host_mux
 
   a_full_valid :
   assert property (@(posedge clk) disable iff (!rst_n) full_q |-> host_tvalid);
-
-  a_start_runs :
-  assert property (@(posedge clk) disable iff (!rst_n) take && !open_q |-> in_run[select]);
 
   a_owner_kept :
   assert property (@(posedge clk) disable iff (!rst_n) open_q |-> in_ready[!owner_q] == 1'b0);

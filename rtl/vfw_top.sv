@@ -138,7 +138,6 @@ module vfw_top
   logic                 [         Ports-1:0]                 host_ready;
   vfw_beat_t            [         Ports-1:0]                 host_beat;
   vfw_host_user_t       [         Ports-1:0]                 host_user;
-  logic                 [         Ports-1:0]                 host_run;
   logic                 [         Ports-1:0]                 fate_valid;
   vfw_fate_t            [         Ports-1:0]                 fate;
   logic                 [         Ports-1:0]                 host_cut;
@@ -397,7 +396,6 @@ module vfw_top
         .host_ready     (host_ready[p]),
         .host_beat      (host_beat[p]),
         .host_user      (host_user[p]),
-        .host_run       (host_run[p]),
         .fate_valid     (fate_valid[p]),
         .fate           (fate[p]),
         .host_cut       (host_cut[p])
@@ -806,7 +804,6 @@ module vfw_top
       .in_ready   (host_ready),
       .in_beat    (host_beat),
       .in_user    (host_user),
-      .in_run     (host_run),
       .host_tvalid(m_axis_host_tvalid),
       .host_tready(m_axis_host_tready),
       .host_tdata (m_axis_host_tdata),

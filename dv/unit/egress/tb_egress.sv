@@ -50,7 +50,6 @@ module tb_egress;
   logic           [       Ports-1:0]                 host_ready;
   vfw_beat_t      [       Ports-1:0]                 host_beat;
   vfw_host_user_t [       Ports-1:0]                 host_user;
-  logic           [       Ports-1:0]                 host_run;
   logic           [       Ports-1:0]                 fate_valid;
   vfw_fate_t      [       Ports-1:0]                 fate;
   logic           [       Ports-1:0]                 host_cut;
@@ -100,7 +99,6 @@ module tb_egress;
         .host_ready     (host_ready[p]),
         .host_beat      (host_beat[p]),
         .host_user      (host_user[p]),
-        .host_run       (host_run[p]),
         .fate_valid     (fate_valid[p]),
         .fate           (fate[p]),
         .host_cut       (host_cut[p])
@@ -155,7 +153,6 @@ module tb_egress;
       .in_ready   (host_ready),
       .in_beat    (host_beat),
       .in_user    (host_user),
-      .in_run     (host_run),
       .host_tvalid(host_tvalid),
       .host_tready(host_tready),
       .host_tdata (host_tdata),
@@ -211,8 +208,7 @@ module tb_egress;
     end
   end
 
-  // Round robin at copy boundaries among the copies that may run, seen at
-  // the multiplexer inputs
+  // Round robin at copy boundaries, seen at the multiplexer inputs
   int   turn_checks;
   int   turn_errors;
   logic turn_open;
@@ -227,8 +223,7 @@ module tb_egress;
       for (int p = 0; p < Ports; p++) begin
         if (host_valid[p] && host_ready[p]) begin
           turn_checks++;
-          if (turn_open ? (p != turn_owner)
-                        : (host_valid[1-p] && host_run[1-p] && p == int'(turn_last))) begin
+          if (turn_open ? (p != turn_owner) : (&host_valid && p == int'(turn_last))) begin
             turn_errors++;
             $error("cycle %0d: host multiplexer took port %0d out of turn", cycle, p);
           end
