@@ -215,13 +215,12 @@ module tb_csr;
       if (fate_valid[p]) begin
         if (fate[p].dropped) begin
           if (fate[p].reason != DROP_NONE) counters.add(p, int'(fate[p].reason), 1);
-        end else begin
-          if (fate[p].to_tx) begin
-            counters.add(p, 18, 1);
-            counters.add(p, 19, longint'(fate[p].length));
-          end
-          if (fate[p].to_host) counters.add(p, 20, 1);
+        end else if (fate[p].to_tx) begin
+          counters.add(p, 18, 1);
+          counters.add(p, 19, longint'(fate[p].length));
         end
+        // A host copy due counts also when its frame was tail-dropped
+        if (fate[p].to_host) counters.add(p, 20, 1);
       end
       if (window_full[p]) counters.add(p, 1, 1);
       if (eof_valid[p]) begin
