@@ -48,6 +48,7 @@ module vfw_pkt_buf
   typedef struct packed {
     logic [PageIndexBits-1:0] head;
     logic [PageIndexBits-1:0] second;
+    logic [PageIndexBits-1:0] tail;
     logic [1:0]               start;
     logic [BeatCountBits-1:0] written;
     logic                     done;
@@ -100,6 +101,9 @@ module vfw_pkt_buf
   logic    [        Ports-1:0][     BeatBits-1:0]                 lane_data;
   logic    [        Ports-1:0]                                    lane_link;
   logic    [        Ports-1:0][PageIndexBits-1:0]                 lane_link_addr;
+  logic    [        Ports-1:0]                                    lane_splice;
+  logic    [        Ports-1:0][PageIndexBits-1:0]                 lane_splice_addr;
+  logic    [        Ports-1:0][PageIndexBits-1:0]                 lane_splice_data;
   logic    [PageIndexBits-1:0]                                    link_rdata;
   logic    [        Ports-1:0]                                    free_valid;
   logic    [        Ports-1:0][PageIndexBits-1:0]                 free_page;
@@ -185,6 +189,9 @@ module vfw_pkt_buf
         .link_read         (lane_link[p]),
         .link_addr         (lane_link_addr[p]),
         .link_data         (link_rdata),
+        .link_write        (lane_splice[p]),
+        .link_write_addr   (lane_splice_addr[p]),
+        .link_write_data   (lane_splice_data[p]),
         .free_valid        (free_valid[p]),
         .free_page         (free_page[p]),
         .lane_valid        (lane_valid[p]),
@@ -381,7 +388,8 @@ module vfw_pkt_buf
   // ==========================================================================
 
   // Writer p links at its slot-0 cycle and lane p reads links in the same
-  // cycle, so a same-address read takes the written value from a bypass.
+  // cycle, so a same-address read takes the written value from a bypass. The
+  // lanes splice discarded pages in the two other cycles.
   logic                     link_write;
   logic [PageIndexBits-1:0] link_waddr;
   logic [PageIndexBits-1:0] link_wdata;
@@ -391,9 +399,18 @@ module vfw_pkt_buf
   logic                     link_bypass_q;
   logic [PageIndexBits-1:0] link_bypass_data_q;
 
-  assign link_write = |writer_link;
-  assign link_waddr = writer_link[1] ? writer_link_addr[1] : writer_link_addr[0];
-  assign link_wdata = writer_link[1] ? writer_link_data[1] : writer_link_data[0];
+  always_comb begin
+    link_waddr = '0;
+    link_wdata = '0;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      link_waddr |= {PageIndexBits{writer_link[p]}} & writer_link_addr[p];
+      link_wdata |= {PageIndexBits{writer_link[p]}} & writer_link_data[p];
+      link_waddr |= {PageIndexBits{lane_splice[p]}} & lane_splice_addr[p];
+      link_wdata |= {PageIndexBits{lane_splice[p]}} & lane_splice_data[p];
+    end
+  end
+
+  assign link_write = |{writer_link, lane_splice};
   assign link_read  = |lane_link;
   assign link_raddr = lane_link[1] ? lane_link_addr[1] : lane_link_addr[0];
 
@@ -449,7 +466,7 @@ module vfw_pkt_buf
   else $error("stream outside its phase");
 
   a_one_link_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(&writer_link))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({writer_link, lane_splice}))
   else $error("two link writes in one cycle");
 
   a_one_link_read :
@@ -512,6 +529,13 @@ module vfw_pkt_buf
     assert property (@(posedge clk) disable iff (!rst_n)
         writer_write[p] |-> (owned_q[writer_addr[p]] || (page_grant[p] && writer_addr[p] == page_new[p])))
     else $error("beat written to a page the writer does not own");
+
+    a_splice_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_splice[p] |-> (owned_q[lane_splice_addr[p]] && owned_q[lane_splice_data[p]]
+                            && (owner_port_q[lane_splice_addr[p]] == 1'(p))
+                            && (owner_port_q[lane_splice_data[p]] == 1'(p))))
+    else $error("lane linked a page it does not hold");
 
     a_link_read_owned :
     assert property (@(posedge clk) disable iff (!rst_n)

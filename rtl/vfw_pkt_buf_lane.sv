@@ -32,6 +32,9 @@ module vfw_pkt_buf_lane
     output logic                                           link_read,
     output logic       [PageIndexBits-1:0]                 link_addr,
     input  logic       [PageIndexBits-1:0]                 link_data,
+    output logic                                           link_write,
+    output logic       [PageIndexBits-1:0]                 link_write_addr,
+    output logic       [PageIndexBits-1:0]                 link_write_data,
     output logic                                           free_valid,
     output logic       [PageIndexBits-1:0]                 free_page,
     output logic                                           lane_valid,
@@ -54,10 +57,20 @@ module vfw_pkt_buf_lane
   localparam int unsigned OutBits = $clog2(OutDepth + 1);
   localparam int unsigned OutIndexBits = $clog2(OutDepth);
   localparam int unsigned OutStoreDepth = 2 ** OutIndexBits;
-  localparam int unsigned PageCountBits = BeatCountBits;
+
+  // The writers link at cycles 0 and 3 and the lanes read links for their
+  // frames at cycles 0 and 3, so the chain of discarded pages reads and
+  // splices in the two cycles left, lane 0 reading in cycle 1 and lane 1 in
+  // cycle 2.
+  localparam logic [1:0] ChainReadCycle = 2'(PHASE - 1);
+  localparam logic [1:0] ChainSpliceCycle = 2'(4 - PHASE);
 
   if (OutDepth < 6) begin : g_config_check
     $error("vfw_pkt_buf_lane: %0d output entries, fewer than a restart needs", OutDepth);
+  end
+
+  if (PHASE != 2 && PHASE != 3) begin : g_phase_check
+    $error("vfw_pkt_buf_lane: phase %0d, a lane takes phase 2 or 3", PHASE);
   end
 
   // ==========================================================================
@@ -131,6 +144,7 @@ module vfw_pkt_buf_lane
   logic                     first_page_q;
   logic [PageIndexBits-1:0] link_q;
   logic                     link_read_q;
+  logic                     forward_link;
 
   assign lane_bank  = cycle + 2'(PHASE);
   assign room       = (32'(out_count_q) + 32'(stage_valid_q)) < OutDepth;
@@ -163,39 +177,36 @@ module vfw_pkt_buf_lane
   // Discard
   // ==========================================================================
 
-  logic                     discard;
-  logic                     walk_q;
-  logic                     link_armed_q;
-  logic [PageCountBits-1:0] pages_left_q;
-  logic [PageCountBits-1:0] pages_total;
-  logic                     output_empty;
-  logic                     discard_start;
-  logic                     discard_step;
-  logic                     discard_last;
-  logic                     discard_end;
-  logic                     close_done;
-
+  // A discarded frame frees its head page at once and hands the rest over to
+  // the chain below, so the lane goes on with later frames while they are
+  // freed.
+  logic discard;
+  logic discard_ready;
+  logic hand_over;
+  logic discard_free;
+  logic output_empty;
+  logic close_done;
   logic lane_valid_q;
+  logic forward_free;
+  logic chain_offer;
+  logic chain_load;
+  logic chain_splice;
 
-  assign discard = act_valid_q && act_cmd_q.discard && !closing_q;
-  assign output_empty = (out_count_q == '0) && !stage_valid_q && !lane_valid_q;
+  assign discard       = act_valid_q && act_cmd_q.discard && !closing_q;
+  assign discard_ready = discard && rec_started_q && rec_q.done;
+  assign output_empty  = (out_count_q == '0) && !stage_valid_q && !lane_valid_q;
+  assign chain_offer   = discard_ready && (rec_q.written != '0) && (rec_q.head != rec_q.tail);
+  assign hand_over     = discard_ready && (!chain_offer || chain_load || chain_splice);
+  assign discard_free  = hand_over && (rec_q.written != '0);
 
-  // Pages held are those of the beats written, from the start slot on
-  assign pages_total = (rec_q.written == '0) ? '0
-                     : PageCountBits'((32'(rec_q.start) + 32'(rec_q.written) + 3) >> 2);
-
-  assign discard_start = discard && !walk_q && rec_started_q && rec_q.done;
-  assign discard_last = discard && walk_q && (pages_left_q == PageCountBits'(1));
-  assign discard_step = discard && walk_q && !discard_last && (lane_bank == 2'd0) && link_armed_q;
-  assign discard_end = (discard_start && (pages_total <= PageCountBits'(1))) || discard_last;
   // A discarded or truncated frame is done once its beats have left and the
   // writer has reported its end, so the window never sees lane_done first.
-  assign close_done = (discard_end && output_empty) || (closing_q && rec_q.done && output_empty);
+  assign close_done = (hand_over && output_empty) || (closing_q && rec_q.done && output_empty);
 
   assign act_end = forward_end || close_done;
 
   // ==========================================================================
-  // Walk state
+  // Frame state
   // ==========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -206,14 +217,11 @@ module vfw_pkt_buf_lane
       first_page_q <= 1'b1;
       link_q       <= '0;
       link_read_q  <= 1'b0;
-      link_armed_q <= 1'b0;
-      walk_q       <= 1'b0;
       closing_q    <= 1'b0;
-      pages_left_q <= '0;
     end else begin
       // The link store's output is shared with the other lane, so only an
       // answer to this lane's own read is taken.
-      link_read_q <= link_read;
+      link_read_q <= forward_link;
       if (lane_bank == 2'd3 && link_read_q) begin
         link_q <= link_data;
       end
@@ -221,8 +229,6 @@ module vfw_pkt_buf_lane
       if (promote) begin
         beat_q       <= '0;
         first_page_q <= 1'b1;
-        link_armed_q <= 1'b0;
-        walk_q       <= 1'b0;
         closing_q    <= 1'b0;
       end else begin
         if (read_now) begin
@@ -233,49 +239,95 @@ module vfw_pkt_buf_lane
             first_page_q <= 1'b0;
           end
         end
-
-        if (discard_start) begin
-          page_q       <= rec_q.second;
-          pages_left_q <= pages_total - 1'b1;
-          walk_q       <= pages_total > PageCountBits'(1);
-          link_armed_q <= 1'b0;
-        end else if (discard_step) begin
-          page_q       <= link_q;
-          pages_left_q <= pages_left_q - 1'b1;
-          link_armed_q <= 1'b0;
-        end else if (walk_q && lane_bank == 2'd2) begin
-          link_armed_q <= 1'b1;
-        end
-
-        closing_q <= closing_q ? !close_done : ((discard_end && !close_done) || truncate_now);
+        closing_q <= closing_q ? !close_done : ((hand_over && !close_done) || truncate_now);
       end
     end
   end
+
+  // ==========================================================================
+  // Chain of discarded pages
+  // ==========================================================================
+
+  // The chain runs from chain_page_q to chain_tail_q over the page links and
+  // frees one page per rotation in cycles the lane does not free one. The
+  // pages after the head of a frame discarded while the chain runs are
+  // spliced behind its tail with one link write, which never meets this
+  // lane's link read.
+  logic                     chain_busy_q;
+  logic [PageIndexBits-1:0] chain_page_q;
+  logic [PageIndexBits-1:0] chain_tail_q;
+  logic [PageIndexBits-1:0] chain_next_q;
+  logic                     chain_armed_q;
+  logic                     chain_read_q;
+  logic                     chain_last;
+  logic                     chain_step;
+  logic                     chain_read;
+
+  assign chain_last   = chain_page_q == chain_tail_q;
+  assign chain_step   = chain_busy_q && (chain_last || chain_armed_q) && !forward_free
+                     && !discard_free;
+  assign chain_read   = chain_busy_q && !chain_last && !chain_armed_q && (cycle == ChainReadCycle);
+  assign chain_load   = chain_offer && !chain_busy_q;
+  assign chain_splice = chain_offer && chain_busy_q && (cycle == ChainSpliceCycle);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_busy_q  <= 1'b0;
+      chain_page_q  <= '0;
+      chain_tail_q  <= '0;
+      chain_next_q  <= '0;
+      chain_armed_q <= 1'b0;
+      chain_read_q  <= 1'b0;
+    end else begin
+      chain_read_q <= chain_read;
+      if (chain_load) begin
+        chain_busy_q  <= 1'b1;
+        chain_page_q  <= rec_q.second;
+        chain_tail_q  <= rec_q.tail;
+        chain_armed_q <= 1'b0;
+      end else begin
+        if (chain_step) begin
+          chain_busy_q  <= !chain_last;
+          chain_page_q  <= chain_next_q;
+          chain_armed_q <= 1'b0;
+        end else if (chain_read_q) begin
+          chain_next_q  <= link_data;
+          chain_armed_q <= 1'b1;
+        end
+        if (chain_splice) begin
+          chain_tail_q <= rec_q.tail;
+        end
+      end
+    end
+  end
+
+  assign link_write      = chain_splice;
+  assign link_write_addr = chain_tail_q;
+  assign link_write_data = rec_q.second;
 
   // A page is returned as soon as its last slot has been read, and may be
   // taken and linked again by a writer while the lane waits for room. Its
   // link is therefore read only while the lane still holds it. The read in
   // the cycle before the last slot's read always sees the link, because the
   // writer links a page one cycle after writing its last slot.
-  assign link_read = (lane_bank == 2'd2)
-      && ((forward && !first_page_q && (slot_q != 2'd0)) || (discard && walk_q));
-  assign link_addr = page_q;
+  assign forward_link = (lane_bank == 2'd2) && forward && !first_page_q && (slot_q != 2'd0);
+  assign link_read    = forward_link || chain_read;
+  assign link_addr    = (cycle == ChainReadCycle) ? chain_page_q : page_q;
 
   // ==========================================================================
   // Page returns and record release
   // ==========================================================================
 
+  assign forward_free = read_now && (slot == 2'd3 || is_last);
+  assign free_valid   = forward_free || discard_free || chain_step;
+
   always_comb begin
-    free_valid = 1'b0;
-    free_page  = page_q;
-    if (read_now && (slot == 2'd3 || is_last)) begin
-      free_valid = 1'b1;
-      free_page  = read_page;
-    end else if (discard_start && pages_total != '0) begin
-      free_valid = 1'b1;
-      free_page  = rec_q.head;
-    end else if (discard_last || discard_step) begin
-      free_valid = 1'b1;
+    if (forward_free) begin
+      free_page = read_page;
+    end else if (discard_free) begin
+      free_page = rec_q.head;
+    end else begin
+      free_page = chain_page_q;
     end
   end
 
@@ -524,9 +576,13 @@ module vfw_pkt_buf_lane
   assert property (@(posedge clk) disable iff (!rst_n) read_now |-> (bank == cycle + 2'(PHASE)))
   else $error("lane read outside its phase");
 
-  a_discard_waits_eof :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid && discard |-> rec_q.done)
-  else $error("discard freed pages of an unfinished frame");
+  a_free_while_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) !(forward_free && discard_free))
+  else $error("frame read and discarded in one cycle");
+
+  a_splice_keeps_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_splice |-> !chain_step)
+  else $error("chain tail freed while a frame is spliced behind it");
 
 `endif
 

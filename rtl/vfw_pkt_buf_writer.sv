@@ -189,6 +189,7 @@ module vfw_pkt_buf_writer
     record_data            = '0;
     record_data.head       = sof ? page_new : head_page_q;
     record_data.second     = (!sof && page_need && one_page_q) ? page_new : second_page_q;
+    record_data.tail       = page_grant ? page_new : page_q;
     record_data.start      = sof ? write_bank : start_q;
     record_data.written    = written_next;
     record_data.done       = head.last;

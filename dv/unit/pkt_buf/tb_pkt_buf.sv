@@ -87,6 +87,10 @@ module tb_pkt_buf;
   bit          strict_flow   [Ports];
   int          pause_at      [Ports] [$];
   int unsigned sweep_next    [Ports];
+  int unsigned script_length [Ports] [$];
+  bit          script_discard[Ports] [$];
+  int unsigned latency_limit [Ports];
+  int unsigned latency_worst [Ports];
 
   int unsigned errors;
   int unsigned sent_frames   [Ports];
@@ -147,6 +151,7 @@ module tb_pkt_buf;
     function automatic int unsigned pick_length();
       int unsigned roll;
       int unsigned length;
+      if (script_length[p].size() > 0) return script_length[p].pop_front();
       if (len_mode[p] == LEN_FIXED) return len_fixed[p];
       if (len_mode[p] == LEN_EDGES) return EdgeLengths[$urandom_range(3)];
       // Port 0 sweeps up and port 1 down, so every length meets many others
@@ -198,13 +203,15 @@ module tb_pkt_buf;
           end
           if (start) begin
             int unsigned length;
-            length = pick_length();
+            bit          scripted;
+            scripted = script_discard[p].size() > 0;
+            length   = pick_length();
             frame =
                 new(p, free_index[p].pop_front(), length, $urandom_range(99) < error_percent[p]);
             frame.sof_cycle = cycle;
             frame.decision_delay = ($urandom_range(2) == 0) ? 0 :
                 $urandom_range(0, decision_max[p]);
-            frame.want_discard = $urandom_range(1);
+            frame.want_discard = scripted ? script_discard[p].pop_front() : 1'($urandom_range(1));
             frame.to_tx = $urandom_range(1);
             frame.to_host = !frame.to_tx || ($urandom_range(3) == 0);
             eof_order[p].push_back(frame);
@@ -404,6 +411,15 @@ module tb_pkt_buf;
           end else begin
             tb_frame f;
             f = out_order[p][0];
+            if (out_beat[p] == 0 && latency_limit[p] != 0) begin
+              int unsigned latency;
+              latency = cycle - f.sof_cycle;
+              if (latency > latency_worst[p]) latency_worst[p] = latency;
+              if (latency > latency_limit[p]) begin
+                fail($sformatf("port %0d: frame %0d left %0d cycles after its first beat", p,
+                               f.index, latency));
+              end
+            end
             if (got.first != (out_beat[p] == 0)) begin
               fail($sformatf(
                    "port %0d: first flag %0b at beat %0d of frame %0d",
@@ -489,6 +505,16 @@ module tb_pkt_buf;
     end
   end
 
+  // Discarded pages spliced behind a chain still being freed
+  int unsigned splices[Ports];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      splices[0] <= splices[0] + int'(u_dut.g_port[0].u_lane.link_write);
+      splices[1] <= splices[1] + int'(u_dut.g_port[1].u_lane.link_write);
+    end
+  end
+
   // Largest number of frames waiting in one phase
   int unsigned max_pending[Ports];
 
@@ -556,7 +582,18 @@ module tb_pkt_buf;
     repeat (8) @(posedge clk);
   endtask
 
+  // The pages of a discarded frame may still be on their way back after its
+  // lane_done, at one page per four cycles
   task automatic check_pages(string name);
+    int unsigned held;
+    int unsigned drain_limit;
+    int          drain_start;
+    held        = (used_pages[0] > used_pages[1]) ? 32'(used_pages[0]) : 32'(used_pages[1]);
+    drain_limit = 4 * held + 8;
+    drain_start = cycle;
+    while ((used_pages[0] != '0 || used_pages[1] != '0) && cycle - drain_start < drain_limit) begin
+      @(posedge clk);
+    end
     if (free_pages != CountBits'(CFG.pages) || used_pages[0] != '0 || used_pages[1] != '0) begin
       fail($sformatf(
            "%s: pages not returned when idle (free %0d, used %0d/%0d)",
@@ -593,7 +630,12 @@ module tb_pkt_buf;
     reset_model();
     for (int p = 0; p < Ports; p++) begin
       pause_at[p].delete();
-      max_pending[p] = 0;
+      script_length[p].delete();
+      script_discard[p].delete();
+      max_pending[p]   = 0;
+      splices[p]       = 0;
+      latency_limit[p] = 0;
+      latency_worst[p] = 0;
     end
   endtask
 
@@ -733,6 +775,42 @@ module tb_pkt_buf;
     wait_idle("line_rate_discard_mixed", WatchdogCycles);
     if (no_buffer_eofs[0] + no_buffer_eofs[1] != 0) fail("frames lost at line rate");
     finish_phase("line_rate_discard_mixed", errors_before);
+
+    // Short frames at line rate right behind long discarded frames, and
+    // behind a short discarded frame that follows a long one. Each short
+    // frame must leave within 64 cycles of its first beat (interface
+    // section 4.5).
+    errors_before = errors;
+    start_phase();
+    for (int p = 0; p < Ports; p++) begin
+      int unsigned lengths[$];
+      bit          discards[$];
+      lengths  = '{9212, 9212, 300, 1000, 9212, 9212, 600};
+      discards = '{1, 1, 1, 1, 1, 1, 1};
+      for (int k = 0; k < lengths.size(); k++) begin
+        script_length[p].push_back(lengths[k]);
+        script_discard[p].push_back(discards[k]);
+        if (k == 0 || k == 3 || k == lengths.size() - 1) begin
+          for (int n = 0; n < 100; n++) begin
+            script_length[p].push_back(60);
+            script_discard[p].push_back(1'b0);
+          end
+        end
+      end
+      set_traffic(p, LEN_FIXED, 60, 60, GAP_LINE_RATE, CMD_RANDOM, READY_HIGH,
+                  script_length[p].size(), 0, 1);
+      latency_limit[p] = 64;
+    end
+    wait_idle("discard_long_then_short", WatchdogCycles);
+    if (no_buffer_eofs[0] + no_buffer_eofs[1] != 0) fail("frames lost at line rate");
+    for (int p = 0; p < Ports; p++) begin
+      $display(
+          "discard_long_then_short: port %0d forwarded %0d, discarded %0d, spliced %0d, worst latency %0d",
+          p, forwarded[p], discarded[p], splices[p], latency_worst[p]);
+      if (forwarded[p] != 300 || discarded[p] != 7) fail("scripted frames not all handled");
+      if (splices[p] == 0) fail("no discarded frame met a chain still being freed");
+    end
+    finish_phase("discard_long_then_short", errors_before);
 
     // 64-byte frames every 4 or 5 cycles, four 100-cycle pauses
     errors_before = errors;
