@@ -305,10 +305,26 @@ new frame therefore starts in the bank after the previous frame's last beat,
 and a lane can read a run of frames without waiting for any start bank. After
 an RX gap the writer waits at most three cycles for its next bank.
 
-Frame records are indexed by handle and hold the head page, the start bank,
-the beats written, the length and the error and tail-drop flags. A lane
-follows the writer of the frame it reads and never overtakes it, so a
-forwarded frame streams out at one beat per cycle from its first TX beat.
+Frame records are indexed by handle and hold the head, second and last
+pages, the start bank, the beats written, the length and the error and
+tail-drop flags. A lane follows the writer of the frame it reads and never
+overtakes it, so a forwarded frame streams out at one beat per cycle from
+its first TX beat.
+
+A lane frees the pages of a discarded frame without waiting for them. It
+frees the head page when the frame's last beat is in and hands the pages
+from the second to the last over to a chain of its own, and goes on with
+the next frame. The chain follows the page links from its
+first page to its last page. It reads one link per rotation, in a cycle in
+which no writer writes a link and no lane reads one for a frame (cycle 1 for
+lane 0 and cycle 2 for lane 1), and frees that page in a cycle in which the
+lane frees none. A frame discarded while the chain runs is joined behind the
+chain's last page by a link write in the other free cycle, so one chain
+serves any number of discards and a discard waits at most three cycles for
+the chain. The chain frees up to one page per four cycles. The line-rate
+discard phases of ``make test-pkt_buf`` check that this keeps up with a port
+that discards every frame, and a port's discarded pages count against its
+reserve until the chain frees them.
 
 Each lane keeps its beats in a small output FIFO whose entries sit in a
 register file, with the head in flops or in the file's read register. The
@@ -368,7 +384,7 @@ for everything else.
 Array                                           Macro bits   Macros
 =============================================== ============ ===============
 Free page list, 2 x 256 x 9                     32,768       4 of 128 x 64
-Packet buffer frame records, 2 x 64 x 37        5,888        4 of 32 x 46
+Packet buffer frame records, 2 x 64 x 46        5,888        4 of 32 x 46
 Packet buffer lane outputs, 2 x 8 x 274         17,664       12 of 32 x 46
 Egress window stores, 2 x 64 x (15, 14, 19)     17,664       12 of 32 x 46
 Event records, 2 banks of 16 x 337              23,552       16 of 32 x 46

@@ -304,6 +304,12 @@ was already being sent, the TX frame ends at once with one extra beat whose
 set, and the frame still counts as ``no_buffer``. Such a TX frame may consist
 of that beat alone. It is not counted in ``tx_frames``.
 
+A dropped frame's first page returns to the free list at its release, and
+its further pages follow at up to one page every four cycles, after those of
+the port's earlier dropped frames. The port's later frames are not held
+meanwhile. A page counts against its port's reserve until it is back, and
+``BUF_FREE`` counts it from then on.
+
 After reset the free list is built in 256 cycles. A frame that needs a page
 before then may be tail-dropped.
 
