@@ -580,9 +580,10 @@ module vfw_pkt_buf_lane
   assert property (@(posedge clk) disable iff (!rst_n) !(forward_free && discard_free))
   else $error("frame read and discarded in one cycle");
 
-  a_splice_keeps_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) chain_splice |-> !chain_step)
-  else $error("chain tail freed while a frame is spliced behind it");
+  a_chain_answer_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chain_read_q |-> !(chain_step || chain_load))
+  else $error("chain link answer arrived while the chain moved");
 
 `endif
 
