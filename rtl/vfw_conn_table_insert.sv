@@ -67,6 +67,7 @@ module vfw_conn_table_insert
 
   // Bucket 0 is the preferred one, bucket 1 the other
   localparam int unsigned Buckets = 2;
+  localparam int unsigned CountBits = $clog2(Ways + 1);
   localparam int unsigned HalfBanks = Banks / 2;
 
   typedef struct packed {
@@ -142,6 +143,23 @@ module vfw_conn_table_insert
       end
     end
     return choice;
+  endfunction
+
+  // Free ways for IPv4, free aligned pairs for IPv6
+  function automatic logic [CountBits-1:0] free_count(input bucket_summary_t ways,
+                                                      input logic pair);
+    logic [CountBits-1:0] count;
+    count = '0;
+    if (pair) begin
+      for (int p = 0; p < Ways / 2; p++) begin
+        count += CountBits'(!ways[2*p].valid && !ways[2*p+1].valid);
+      end
+    end else begin
+      for (int w = 0; w < Ways; w++) begin
+        count += CountBits'(!ways[w].valid);
+      end
+    end
+    return count;
   endfunction
 
   // The older of two candidates, the first one on a tie
@@ -265,8 +283,8 @@ module vfw_conn_table_insert
   // data stays there until the slot comes round again, so an insert that
   // waits for an eviction can run again from it. New inserts pass over the
   // slot of that insert. The caller keeps fewer inserts open than the ring
-  // holds. The data is read in stage 2, the buckets are written in stage 1
-  // and read in stage 3.
+  // holds. The buckets are written in stage 1, and both RAMs are read in
+  // stage 2.
   localparam int unsigned RingDepth = 2 ** InsertSlotBits;
   localparam int unsigned DataBits = 2 * SlotBits;
 
@@ -329,8 +347,8 @@ module vfw_conn_table_insert
         .FORCE_MACRO(1'b1)
     ) u_bucket (
         .clk  (clk),
-        .read (s3_valid_q),
-        .raddr(s3_ring_q),
+        .read (s2_valid_q),
+        .raddr(s2_ring_q),
         .rdata(held_bucket[h]),
         .write(s1_valid_q),
         .waddr(s1_ring_q),
@@ -371,11 +389,12 @@ module vfw_conn_table_insert
     end
   end
 
-  choice_t [Buckets-1:0]           s2_choice;
-  age_t    [Buckets-1:0][Ways-1:0] s2_age;
-  logic    [Buckets-1:0][Ways-1:0] s2_occupant;
-  logic    [Buckets-1:0][Ways-1:0] s2_idle;
-  logic    [Buckets-1:0][Ways-1:0] s2_victim_pair;
+  choice_t [Buckets-1:0]                s2_choice;
+  logic    [Buckets-1:0][CountBits-1:0] s2_free;
+  age_t    [Buckets-1:0][     Ways-1:0] s2_age;
+  logic    [Buckets-1:0][     Ways-1:0] s2_occupant;
+  logic    [Buckets-1:0][     Ways-1:0] s2_idle;
+  logic    [Buckets-1:0][     Ways-1:0] s2_victim_pair;
 
   // The idle test is made here so that stage 3 holds only the age compares
   // of the candidate choice
@@ -383,6 +402,7 @@ module vfw_conn_table_insert
     summary_t slot;
     for (int k = 0; k < Buckets; k++) begin
       s2_choice[k] = free_choice(s2_bucket_q[k], s2_req_q.pair);
+      s2_free[k]   = free_count(s2_bucket_q[k], s2_req_q.pair);
       for (int w = 0; w < Ways; w++) begin
         slot                 = s2_bucket_q[k][w];
         s2_age[k][w]         = now_q - slot.last_seen;
@@ -396,24 +416,20 @@ module vfw_conn_table_insert
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The way taken is decided here, so that the write leaves stage 3 from
-  // flops and the table's grants see the written bank from a register
-  choice_t [Buckets-1:0] s2_ordered;
-  place_t  [Buckets-1:0] s2_place;
-  logic                  s2_written;
-  logic                  s2_target;
-  logic    [WayBits-1:0] s2_way;
+  // flops and the table's grants see the written bank from a register. The
+  // bucket with more room is taken, the one in banks 0 to 3 on a tie.
+  place_t [Buckets-1:0] s2_place;
+  logic                 s2_written;
+  logic                 s2_upper_taken;
+  logic                 s2_target;
+  logic   [WayBits-1:0] s2_way;
 
-  always_comb begin
-    for (int k = 0; k < Buckets; k++) begin
-      s2_ordered[k] = s2_choice[k^32'(s2_upper_first_q)];
-    end
-  end
-
-  assign s2_place[0] = '{bank: s2_req_q.bank, row: s2_req_q.row[RowBits-1:0]};
-  assign s2_place[1] = '{bank: s2_req_q.other_bank, row: s2_req_q.other_row[RowBits-1:0]};
-  assign s2_written  = s2_ordered[0].found || s2_ordered[1].found;
-  assign s2_target   = !s2_ordered[0].found;
-  assign s2_way      = s2_ordered[s2_target].way;
+  assign s2_place[0]    = '{bank: s2_req_q.bank, row: s2_req_q.row[RowBits-1:0]};
+  assign s2_place[1]    = '{bank: s2_req_q.other_bank, row: s2_req_q.other_row[RowBits-1:0]};
+  assign s2_written     = s2_choice[0].found || s2_choice[1].found;
+  assign s2_upper_taken = s2_free[1] > s2_free[0];
+  assign s2_target      = s2_upper_taken ^ s2_upper_first_q;
+  assign s2_way         = s2_choice[s2_upper_taken].way;
 
   // ==========================================================================
   // Stage 3: way taken and written, eviction candidate, result
@@ -547,15 +563,27 @@ module vfw_conn_table_insert
     end
   end
 
-  // The ways come from the held bucket of the chosen half, read in stage 3
-  // and kept by the RAM until the next insert's read
+  // The answer leaves from flops alone, because its output budget leaves no
+  // room for the half select. The held buckets are read in stage 2 for this.
+  logic                                   s3_answer_half;
+
+  always_comb begin
+    if (s3_written_q) begin
+      s3_answer_half = s3_target_q ^ s3_upper_first_q;
+    end else if (s3_evict) begin
+      s3_answer_half = s3_victim ^ s3_upper_first_q;
+    end else begin
+      s3_answer_half = s3_upper_first_q;
+    end
+  end
+
   vfw_insert_result_e                     rsp_result_q;
   logic               [     BankBits-1:0] rsp_bank_q;
   logic               [BucketRowBits-1:0] rsp_row_q;
   logic               [      WayBits-1:0] rsp_way_q;
   logic                                   rsp_pair_q;
   logic               [  BankTagBits-1:0] rsp_tag_q;
-  logic                                   rsp_half_q;
+  bucket_t                                rsp_ways_q;
   logic               [     RingBits-1:0] rsp_slot_q;
   logic                                   rsp_retry_q;
   places_t                                rsp_places_q;
@@ -565,6 +593,7 @@ module vfw_conn_table_insert
       rsp_tag_q <= s3_req_q.tag;
       rsp_slot_q <= s3_ring_q;
       rsp_retry_q <= s3_retry_q;
+      rsp_ways_q <= held_bucket[s3_answer_half];
       rsp_places_q <= '{
           bank: s3_place[0].bank,
           row: BucketRowBits'(s3_place[0].row),
@@ -578,21 +607,18 @@ module vfw_conn_table_insert
         rsp_row_q    <= BucketRowBits'(s3_write_row_q);
         rsp_way_q    <= s3_way_q;
         rsp_pair_q   <= s3_req_q.pair;
-        rsp_half_q   <= s3_target_q ^ s3_upper_first_q;
       end else if (s3_evict) begin
         rsp_result_q <= INSERT_EVICT;
         rsp_bank_q   <= s3_place[s3_victim].bank;
         rsp_row_q    <= BucketRowBits'(s3_place[s3_victim].row);
         rsp_way_q    <= s3_victim_way;
         rsp_pair_q   <= s3_victim_pair;
-        rsp_half_q   <= s3_victim ^ s3_upper_first_q;
       end else begin
         rsp_result_q <= INSERT_FULL;
         rsp_bank_q   <= s3_place[0].bank;
         rsp_row_q    <= BucketRowBits'(s3_place[0].row);
         rsp_way_q    <= '0;
         rsp_pair_q   <= s3_req_q.pair;
-        rsp_half_q   <= s3_upper_first_q;
       end
     end
   end
@@ -604,7 +630,7 @@ module vfw_conn_table_insert
     rsp.row    = rsp_row_q;
     rsp.way    = rsp_way_q;
     rsp.pair   = rsp_pair_q;
-    rsp.ways   = held_bucket[rsp_half_q];
+    rsp.ways   = rsp_ways_q;
     rsp.tag    = rsp_tag_q;
   end
 
@@ -694,7 +720,7 @@ module vfw_conn_table_insert
 
   a_held_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(s1_valid_q && s3_valid_q && (s1_ring_q == s3_ring_q))
+      !(s1_valid_q && s2_valid_q && (s1_ring_q == s2_ring_q))
       && !(s2_valid_q && load && !retry && (s2_ring_q == ring_q)))
   else $error("holding RAM read meets a write of its own slot");
 

@@ -23,6 +23,16 @@ module tb_conn_table;
   localparam int unsigned IdleTimeout = 50_000;
   localparam int unsigned RunLimit = 4_000_000;
 
+  // Occupancy band of the refusal count, in percent of the ways
+`ifdef VFW_LAYOUT
+  localparam int unsigned BandLowPercent = 50;
+`else
+  localparam int unsigned BandLowPercent = 60;
+`endif
+  localparam int unsigned BandHighPercent = 80;
+  localparam int unsigned RefusedMaxPercent = 5;
+  localparam int unsigned RateFills = 4;
+
   logic clk;
   logic rst_n;
   int   cycle = 0;
@@ -162,6 +172,14 @@ module tb_conn_table;
   int unsigned                       fires_lookup;
   int unsigned                       fires_insert;
   int unsigned                       fires_op;
+
+  // Last insert answer, and the refusal count of the occupancy band
+  vfw_insert_rsp_t                   last_insert_rsp;
+  int unsigned                       band_low;
+  int unsigned                       band_high;
+  bit                                insert_in_band    [     $];
+  int unsigned                       band_offered;
+  int unsigned                       band_refused;
 
   function automatic logic [BankTagBits-1:0] take_tag();
     next_tag = next_tag + 1'b1;
@@ -461,6 +479,7 @@ module tb_conn_table;
         fires_op++;
       end
       if (insert_valid && insert_ready) begin
+        insert_in_band.push_back(model.used_slots >= band_low && model.used_slots < band_high);
         insert_expect.push_back(model.insert(insert_req, overflow, now, evict_idle));
         insert_sent.push_back(insert_req);
         insert_tries_sent.push_back(insert_tries);
@@ -518,9 +537,14 @@ module tb_conn_table;
           vfw_insert_rsp_t expected;
           vfw_insert_req_t sent;
           int unsigned     tries;
-          expected = insert_expect.pop_front();
-          sent     = insert_sent.pop_front();
-          tries    = insert_tries_sent.pop_front();
+          expected        = insert_expect.pop_front();
+          sent            = insert_sent.pop_front();
+          tries           = insert_tries_sent.pop_front();
+          last_insert_rsp = insert_rsp;
+          if (insert_in_band.pop_front()) begin
+            band_offered++;
+            if (insert_rsp.result == INSERT_FULL) band_refused++;
+          end
           if (insert_rsp !== expected) begin
             fail($sformatf(
                  "insert tag %0d: got %s bank %0d row %0d way %0d pair %0d, model %s bank %0d row %0d way %0d pair %0d",
@@ -617,6 +641,8 @@ module tb_conn_table;
     age_min = 0;
     age_max = 4000;
     hot_bank_mask = 8'hFF;
+    band_low = Capacity + 1;
+    band_high = Capacity + 1;
     $display("phase %s", name);
   endtask
 
@@ -669,6 +695,7 @@ module tb_conn_table;
     end
     insert_q.delete();
     insert_expect.delete();
+    insert_in_band.delete();
     insert_sent.delete();
     insert_tries_q.delete();
     insert_tries_sent.delete();
@@ -729,6 +756,18 @@ module tb_conn_table;
       fail("flush event for a way that holds no connection");
     end
   end
+
+  task automatic expect_written(string name, int unsigned bank, int unsigned row,
+                                int unsigned way);
+    if (last_insert_rsp.result != INSERT_WRITTEN || last_insert_rsp.bank != BankBits'(bank)
+        || last_insert_rsp.row != BucketRowBits'(row) || last_insert_rsp.way != WayBits'(way))
+    begin
+      fail($sformatf(
+           "%s: insert answered %s bank %0d row %0d way %0d, expected written at %0d %0d %0d",
+           name, last_insert_rsp.result.name(), last_insert_rsp.bank, last_insert_rsp.row,
+           last_insert_rsp.way, bank, row, way));
+    end
+  endtask
 
   // ==========================================================================
   // Tests
@@ -1048,6 +1087,69 @@ module tb_conn_table;
       sweep(name);
       finish_phase(name);
     end
+
+    // Bucket with more room. Rows 3 of banks 1 and 5 are filled first, so
+    // that inserts paired with them land in the other bucket.
+    start_phase("two_choice");
+    do_flush("two_choice", Rows);
+    overflow = OVERFLOW_REFUSE;
+    for (int i = 0; i < 8; i++) offer_insert(make_insert(1, 3, 5, 3, 1'b0, 100));
+    wait_idle("two_choice");
+    for (int i = 0; i < 3; i++) offer_insert(make_insert(0, 3, 5, 3, 1'b0, 100));
+    offer_insert(make_insert(1, 3, 4, 3, 1'b0, 100));
+    wait_idle("two_choice");
+
+    // One free way in the preferred bucket, three in the other
+    offer_insert(make_insert(0, 3, 4, 3, 1'b0, 100));
+    wait_idle("two_choice");
+    expect_written("two_choice", 4, 3, 1);
+
+    // IPv6 with one free pair in each bucket, the other bucket in banks 0 to
+    // 3 holding fewer free ways
+    for (int i = 0; i < 2; i++) offer_insert(make_insert(2, 3, 5, 3, 1'b0, 100));
+    offer_insert(make_insert(1, 3, 6, 3, 1'b0, 100));
+    wait_idle("two_choice");
+    offer_insert(make_insert(6, 3, 2, 3, 1'b1, 100));
+    wait_idle("two_choice");
+    expect_written("two_choice", 2, 3, 2);
+
+    // Two empty buckets, the preferred one in banks 4 to 7
+    offer_insert(make_insert(6, 7, 2, 7, 1'b0, 100));
+    wait_idle("two_choice");
+    expect_written("two_choice", 2, 7, 0);
+    sweep("two_choice");
+    finish_phase("two_choice");
+
+    // Refusals of random IPv4 keys while the occupancy rises through the
+    // band. The share of one fill varies by about 0.4 points at full size,
+    // so the limit is checked on the sum of several fills.
+    start_phase("two_choice_rate");
+    overflow = OVERFLOW_REFUSE;
+    band_low = Capacity * BandLowPercent / 100;
+    band_high = Capacity * BandHighPercent / 100;
+    band_offered = 0;
+    band_refused = 0;
+    for (int fill = 0; fill < RateFills; fill++) begin
+      do_flush("two_choice_rate", Rows);
+      while (model.used_slots < band_high) begin
+        if (insert_q.size() < 2) begin
+          int unsigned first;
+          first = $urandom_range(1);
+          offer_insert(make_insert(pick_bank(first), pick_row(), pick_bank(1 - first),
+                                   pick_row(), 1'b0, 100));
+        end
+        @(negedge clk);
+      end
+      wait_idle("two_choice_rate");
+    end
+    $display("two_choice_rate: %0d of %0d inserts refused from %0d%% to %0d%% of the ways, %0d fills",
+             band_refused, band_offered, BandLowPercent, BandHighPercent, RateFills);
+    if (band_offered == 0 || band_refused * 100 > band_offered * RefusedMaxPercent) begin
+      fail($sformatf("two_choice_rate: %0d of %0d inserts refused, limit %0d%%", band_refused,
+                     band_offered, RefusedMaxPercent));
+    end
+    sweep("two_choice_rate");
+    finish_phase("two_choice_rate");
 
     // Reset in the middle of traffic
     for (int run = 0; run < 3; run++) begin

@@ -146,6 +146,8 @@ package tb_conn_table_pkg;
       int unsigned     best_way;
       bit              best_pair;
       int unsigned     best_age;
+      int unsigned     room        [2];
+      int unsigned     taken;
       bank[0] = req.bank;
       row[0]  = req.row;
       bank[1] = req.other_bank;
@@ -155,32 +157,46 @@ package tb_conn_table_pkg;
       rsp.tag = req.tag;
       found = 0;
 
-      // Free way, preferred bucket first
-      for (int k = 0; k < 2 && !found; k++) begin
-        if (req.pair) begin
-          for (int p = 0; p < 2 && !found; p++) begin
-            if (!slot_valid(ways[k][2*p]) && !slot_valid(ways[k][2*p+1])) begin
-              found = 1;
-              rsp.way = WayBits'(2 * p);
-              rsp.bank = BankBits'(bank[k]);
-              rsp.row = BucketRowBits'(row[k]);
-              rsp.ways = ways[k];
-            end
+      // Room in each bucket, in free ways for IPv4 and free aligned pairs
+      // for IPv6. The bucket with more room is tried alone, and on a tie the
+      // one in banks 0 to 3.
+      for (int k = 0; k < 2; k++) begin
+        room[k] = 0;
+        for (int w = 0; w < Ways; w += req.pair ? 2 : 1) begin
+          if (!slot_valid(ways[k][w]) && (!req.pair || !slot_valid(ways[k][w+1]))) room[k]++;
+        end
+      end
+      if (room[0] == room[1]) begin
+        taken = (bank[0] < Banks / 2) ? 0 : 1;
+      end else begin
+        taken = (room[0] > room[1]) ? 0 : 1;
+      end
+
+      // Way within the bucket taken, IPv4 first beside a used way
+      if (req.pair) begin
+        for (int p = 0; p < 2 && !found; p++) begin
+          if (!slot_valid(ways[taken][2*p]) && !slot_valid(ways[taken][2*p+1])) begin
+            found = 1;
+            rsp.way = WayBits'(2 * p);
+            rsp.bank = BankBits'(bank[taken]);
+            rsp.row = BucketRowBits'(row[taken]);
+            rsp.ways = ways[taken];
           end
-        end else begin
-          for (int pass = 0; pass < 2 && !found; pass++) begin
-            for (int w = 0; w < Ways && !found; w++) begin
-              if (!slot_valid(ways[k][w]) && (pass == 1 || slot_valid(ways[k][w^1]))) begin
-                found = 1;
-                rsp.way = WayBits'(w);
-                rsp.bank = BankBits'(bank[k]);
-                rsp.row = BucketRowBits'(row[k]);
-                rsp.ways = ways[k];
-              end
+        end
+      end else begin
+        for (int pass = 0; pass < 2 && !found; pass++) begin
+          for (int w = 0; w < Ways && !found; w++) begin
+            if (!slot_valid(ways[taken][w]) && (pass == 1 || slot_valid(ways[taken][w^1]))) begin
+              found = 1;
+              rsp.way = WayBits'(w);
+              rsp.bank = BankBits'(bank[taken]);
+              rsp.row = BucketRowBits'(row[taken]);
+              rsp.ways = ways[taken];
             end
           end
         end
       end
+
       if (found) begin
         rsp.result = INSERT_WRITTEN;
         rsp.pair   = req.pair;
