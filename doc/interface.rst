@@ -384,10 +384,11 @@ to 7. Both directions of a flow choose the same buckets. Keys that differ
 only by bits swapped between their two endpoints are spread by the hash key
 as other keys are, because each hash also takes a keyed term of the lower
 endpoint. An IPv4 connection takes one way, and an IPv6 connection takes an
-aligned pair (ways 0 and 1, or 2 and 3). The hash keys may be written only
-while the table and the miss tracker are empty (``STATUS.table_empty``), as
-they are from reset on and once a flush has ended. A key never has two
-entries.
+aligned pair (ways 0 and 1, or 2 and 3). An insert takes the bucket with
+more free ways (for IPv6, more free aligned pairs), and the one in banks 0
+to 3 on a tie. The hash keys may be written only while the table and the
+miss tracker are empty (``STATUS.table_empty``), as they are from reset on
+and once a flush has ended. A key never has two entries.
 
 7.3 Hits
 --------

@@ -16,8 +16,8 @@ package vfw_conn_pkg;
     INSERT_EVICT   = 2'd2
   } vfw_insert_result_e;
 
-  // The preferred bucket is tried first. Both buckets lie in opposite halves
-  // of the banks, so the two reads issue in one cycle.
+  // Both buckets lie in opposite halves of the banks, so the two reads issue
+  // in one cycle. The bank and row fields name the preferred bucket.
   typedef struct packed {
     logic [BankBits-1:0]      bank;
     logic [BucketRowBits-1:0] row;
