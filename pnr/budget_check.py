@@ -7,7 +7,9 @@ time that the unit layouts are given: the source side (period less the
 output delay of the first port), each segment (period less its input and
 output delays) and the sink side (period less the input delay of the last
 port). The delays are read back from the budget file as the constraints
-apply them, with 870 ps for a port that it does not list.
+apply them, with 870 ps for a port that it does not list. A path that starts
+or ends at an engine port takes the engine's port delay from syn/vfw.sdc
+there, whatever the budget file gives that port.
 
   budget_check.py CROSSINGS BUDGETS
 
@@ -61,6 +63,9 @@ def main():
 
     incoming, order = port_order(graph, "budget_check.py")
 
+    def far_side(node):
+        return graph.engine.get(node, delay(node))
+
     # Time taken from the first register up to each port, and from each
     # port to the last register
     before = {}
@@ -68,7 +73,7 @@ def main():
         if graph.direction[node] == "output":
             times = [PERIOD - delay(node)]
         else:
-            times = [] if incoming[node] else [delay(node)]
+            times = [] if incoming[node] else [far_side(node)]
         for source, kind in incoming[node]:
             times.append(before[source] + (segment(source, node) if kind == "segment" else 0))
         before[node] = max(times)
@@ -77,7 +82,7 @@ def main():
         if graph.direction[node] == "input":
             times = [PERIOD - delay(node)]
         else:
-            times = [] if graph.edges[node] else [delay(node)]
+            times = [] if graph.edges[node] else [far_side(node)]
         for sink, kind in graph.edges[node]:
             times.append(after[sink] + (segment(node, sink) if kind == "segment" else 0))
         after[node] = max(times)

@@ -16,8 +16,10 @@ an allowance for the wire and buffers that the estimate leaves out, which
 grows with the side of the unit's die. A port is placed on the period in
 proportion to the heaviest chains before and after it, and its delays follow
 from that place, so that the segments of any one path share at most one
-period and a border's two sides together take at most one period. CHAINS
-gets every chain heavier than the period, with its segments."""
+period and a border's two sides together take at most one period. The far
+side of an engine port takes the engine's own port delay from syn/vfw.sdc
+as a fixed time, and the units on its chains share the rest of the period.
+CHAINS gets every chain heavier than the period, with its segments."""
 
 import math
 import re
@@ -39,12 +41,34 @@ REGISTER_PS_PER_UM = 0.1
 SEGMENT_PS = 100
 SEGMENT_PS_PER_UM = 0.1
 
-# Weight of the far side of a port that faces no known unit (an engine port
-# or a neighbour that the crossings do not reach), a register and a few gates
+# Weight of the far side of a port that faces neither a known unit nor an
+# engine constraint (a neighbour that the crossings do not reach), a register
+# and a few gates
 UNKNOWN_SIDE_PS = 350
 
 # Die sides as the layout config sizes them (pnr/floorplan.py)
 CONFIG = __file__.rsplit("/", 1)[0] + "/config.mk"
+
+# Engine constraints, whose port delays fix the far side of every engine port
+ENGINE_SDC = __file__.rsplit("/", 1)[0] + "/../syn/vfw.sdc"
+
+
+def engine_constraints(path=ENGINE_SDC):
+    """Maximum input and output delay of the engine's data ports, and the
+    ports under a false path, as the engine constraints set them."""
+    text = open(path).read()
+    body = re.search(r"proc\s+vfw_engine_ports\s*\{[^}]*\}\s*\{(.*?)\n\}", text, re.S)
+    if not body:
+        sys.exit("%s: no proc vfw_engine_ports" % path)
+    found = {}
+    for direction in ("input", "output"):
+        values = set(re.findall(r"set_%s_delay\s+-max\s+(\d+)" % direction, body.group(1)))
+        if len(values) != 1:
+            sys.exit("%s: expected one maximum %s delay in vfw_engine_ports, found %s"
+                     % (path, direction, sorted(values) or "none"))
+        found[direction] = int(values.pop())
+    false_paths = set(re.findall(r"set_false_path\s+-from\s+\[get_ports\s+(\w+)\]", body.group(1)))
+    return found, false_paths
 
 
 def layout_settings(path=CONFIG):
@@ -93,6 +117,8 @@ class Ports:
         self.unit = {}
         self.own = {}
         self.side = {}
+        self.engine = {}
+        self.engine_delay = {}
 
     def node(self, unit, port, direction):
         key = (unit, port)
@@ -230,6 +256,15 @@ def read_graph(path):
     for (parent, name), nodes in pins_in.items():
         for node in nodes:
             graph.own_side(node, estimate.get((parent, "@reg", name), 0))
+
+    # Engine ports: the top module's own ports, less the cut's and those
+    # under a false path
+    delay, false_paths = engine_constraints()
+    graph.engine_delay = delay
+    tops = {parent for parent, _ in kinds} - set(kinds.values())
+    for (unit, port), direction in graph.direction.items():
+        if unit in tops and port not in cuts.get(unit, {}) and port not in false_paths:
+            graph.engine[(unit, port)] = delay[direction]
     return graph
 
 
@@ -260,36 +295,43 @@ def port_order(graph, script):
     return incoming, order
 
 
-def side_weight(graph, node, direction, linked):
+def side_weight(graph, node, direction, linked, engine=True):
     """Weight of a chain's end at a port: its own registers, or the far side
-    of a port that nothing reaches."""
+    of a port that nothing reaches, which for an engine port is the engine's
+    port delay (nothing when ENGINE is false)."""
     if graph.direction[node] == direction:
         return graph.own_weight(node)
-    return 0 if linked else UNKNOWN_SIDE_PS
+    if linked:
+        return 0
+    if node in graph.engine:
+        return graph.engine[node] if engine else 0
+    return UNKNOWN_SIDE_PS
 
 
 def step_weight(graph, source, sink, kind):
     return graph.segment_weight(source, sink) if kind == "segment" else 0
 
 
-def chains(graph):
+def chains(graph, engine=True):
     """Heaviest chains before (ahead) and after (behind) each port, in ps of
     estimated delay. A chain starts and ends at a register side: an output's
-    own registers ahead of it, an input's own registers behind it, and on
-    the far side of a port that nothing reaches, UNKNOWN_SIDE_PS. Also
-    gives the ports from or to which a chain passes a segment."""
+    own registers ahead of it, an input's own registers behind it, on the
+    far side of an engine port the engine's port delay (or nothing, when
+    ENGINE is false), and on the far side of any other port that nothing
+    reaches, UNKNOWN_SIDE_PS. Also gives the ports from or to which a chain
+    passes a segment."""
     incoming, order = port_order(graph, "budgets.py")
     ahead = {}
     on_chain = set()
     for node in order:
-        ahead[node] = max([side_weight(graph, node, "output", incoming[node])]
+        ahead[node] = max([side_weight(graph, node, "output", incoming[node], engine)]
                           + [ahead[s] + step_weight(graph, s, node, kind) for s, kind in incoming[node]])
         if any(kind == "segment" or s in on_chain for s, kind in incoming[node]):
             on_chain.add(node)
     behind = {}
     after_chain = set()
     for node in reversed(order):
-        behind[node] = max([side_weight(graph, node, "input", graph.edges[node])]
+        behind[node] = max([side_weight(graph, node, "input", graph.edges[node], engine)]
                            + [behind[s] + step_weight(graph, node, s, kind) for s, kind in graph.edges[node]])
         if any(kind == "segment" or s in after_chain for s, kind in graph.edges[node]):
             after_chain.add(node)
@@ -357,20 +399,49 @@ def write_chains(graph, ahead, behind, path):
     return len(found)
 
 
+def engine_reach(graph):
+    """Ports that an engine input reaches through segments and wires, and
+    ports that reach an engine output."""
+    incoming, order = port_order(graph, "budgets.py")
+    after_input = set()
+    for node in order:
+        if (node in graph.engine and graph.direction[node] == "input") or \
+                any(source in after_input for source, _ in incoming[node]):
+            after_input.add(node)
+    before_output = set()
+    for node in reversed(order):
+        if (node in graph.engine and graph.direction[node] == "output") or \
+                any(sink in before_output for sink, _ in graph.edges[node]):
+            before_output.add(node)
+    return after_input, before_output
+
+
 def delays(graph):
     """Input delay of an input port (the time ahead of it) and output delay
-    of an output port (the time behind it). Each is rounded up, so that a
-    border's two sides take at most one period. A port on no chain of
+    of an output port (the time behind it). A port's place on the period is
+    its share of the heaviest chain through it. The engine's port delays
+    are fixed times at the ends of the period: an engine port takes exactly
+    that delay, and a port that an engine input reaches, or that reaches an
+    engine output, is placed on the rest of the period by the weights of
+    its chains without the engine's side. Each delay is rounded up, so that
+    a border's two sides take at most one period. A port on no chain of
     segments is placed in the same way, by the register sides of its
     wire."""
     ahead, behind, _ = chains(graph)
+    own_ahead, own_behind, _ = chains(graph, engine=False)
+    after_input, before_output = engine_reach(graph)
     result = {}
     for node, direction in graph.direction.items():
-        total = ahead[node] + behind[node]
-        if direction == "input":
-            result[node] = math.ceil(PERIOD * ahead[node] / total)
+        start = graph.engine_delay["input"] if node in after_input else 0
+        end = PERIOD - graph.engine_delay["output"] if node in before_output else PERIOD
+        total = own_ahead[node] + own_behind[node]
+        place = start + (end - start) * (own_ahead[node] / total if total else 0)
+        if node in graph.engine:
+            result[node] = graph.engine[node]
+        elif direction == "input":
+            result[node] = math.ceil(place)
         else:
-            result[node] = math.ceil(PERIOD * behind[node] / total)
+            result[node] = math.ceil(PERIOD - place)
     return result, ahead, behind
 
 
@@ -399,6 +470,9 @@ def main():
         out.write("}\n")
     print("budgets.py: %d ports of %d units off the even split, %d segments, heaviest path %d ps"
           % (len(budgeted), len(units), len(set(graph.segments)), longest))
+    if graph.engine:
+        weight, port = max((ahead[node] + behind[node], node[1]) for node in graph.engine)
+        print("budgets.py: heaviest chain through an engine port %d ps (%s)" % (weight, port))
     if len(sys.argv) == 4:
         print("budgets.py: %d chains over the period" % write_chains(graph, ahead, behind, sys.argv[3]))
 

@@ -11,13 +11,13 @@ set unit_budgets {
     cmd_ready                            output 1300
     cmd_valid                            input   451
     lookup_busy                          output  745
-    req                                  input  1314
+    req                                  input  1317
     req_ready                            output 1412
     req_valid                            input  1226
     rsp                                  output 1481
     rsp_valid                            output 1457
     rst_n                                input   963
-    search                               input  1190
+    search                               input  1194
     search_valid                         input   996
   }
   admission {
@@ -57,9 +57,9 @@ set unit_budgets {
     occupancy                            output 1282
     op_ready                             output  579
     op_req                               input   729
-    op_rsp                               output 1535
-    op_rsp_valid                         output 1348
-    op_valid                             input   849
+    op_rsp                               output 1533
+    op_rsp_valid                         output 1355
+    op_valid                             input   845
     overflow                             input  1052
     part_g_bank_0_u_bank_enable_out      output  208
     part_g_bank_0_u_bank_rdata_in        input   742
@@ -128,11 +128,11 @@ set unit_budgets {
     write                                input  1500
   }
   conn_table_evict {
-    evict_ready                          input   938
+    evict_ready                          input   926
     evict_req                            output  831
     evict_rsp                            input   863
     evict_rsp_valid                      input   653
-    evict_valid                          output 1091
+    evict_valid                          output 1113
     in_ready                             output  535
     in_req                               input   986
     in_valid                             input   739
@@ -189,78 +189,78 @@ set unit_budgets {
     host_cut                             input   512
     rd_data                              output  347
     rd_index                             input  1075
-    rd_port                              input  1051
-    rd_req                               input  1153
-    rd_valid                             output 1246
+    rd_port                              input  1059
+    rd_req                               input  1154
+    rd_valid                             output 1313
     rst_n                                input  1046
     window_full                          input   432
   }
   csr {
     cnt_rd_data                          input  1393
     cnt_rd_index                         output  665
-    cnt_rd_port                          output  689
-    cnt_rd_req                           output  587
-    cnt_rd_valid                         input   494
-    event_drops                          input   634
-    event_enable                         output 1515
-    evict_idle                           output 1433
+    cnt_rd_port                          output  681
+    cnt_rd_req                           output  586
+    cnt_rd_valid                         input   427
+    event_drops                          input   659
+    event_enable                         output 1521
+    evict_idle                           output 1436
     fail_open                            output 1205
     flush                                output  961
-    free_pages                           input   660
+    free_pages                           input   641
     hash_key                             output  652
-    irq                                  output 1029
+    irq                                  output  580
     irq_counter_half                     input  1055
     irq_event_drop                       input   863
     irq_host_cut                         input  1055
     loader_reg_ready                     input  1319
     loader_reg_req                       output 1281
-    loader_reg_rsp                       input   812
-    loader_reg_rsp_valid                 input   434
+    loader_reg_rsp                       input   782
+    loader_reg_rsp_valid                 input   378
     loader_reg_valid                     output 1216
     miss_cap                             output 1461
-    occupancy                            input   646
+    occupancy                            input   645
     overflow_policy                      output  806
     random_limit                         output 1208
-    reserve_pages                        output 1483
+    reserve_pages                        output 1470
     revalidate                           output 1023
     rst_n                                input  1045
     rule_cnt_reg_ready                   input   849
     rule_cnt_reg_req                     output  961
     rule_cnt_reg_rsp                     input   752
-    rule_cnt_reg_rsp_valid               input   433
-    rule_cnt_reg_valid                   output  926
-    s_axil_araddr                        input  1087
-    s_axil_arprot                        input  1282
-    s_axil_arready                       output  917
-    s_axil_arvalid                       input   855
-    s_axil_awaddr                        input  1087
-    s_axil_awprot                        input  1282
-    s_axil_awready                       output  931
-    s_axil_awvalid                       input   902
-    s_axil_bready                        input  1082
-    s_axil_bresp                         output 1013
-    s_axil_bvalid                        output  979
-    s_axil_rdata                         output 1029
-    s_axil_rready                        input   964
-    s_axil_rresp                         output 1029
-    s_axil_rvalid                        output  909
-    s_axil_wdata                         input  1087
-    s_axil_wready                        output  931
-    s_axil_wstrb                         input  1087
-    s_axil_wvalid                        input   902
+    rule_cnt_reg_rsp_valid               input   377
+    rule_cnt_reg_valid                   output  950
+    s_axil_araddr                        input   580
+    s_axil_arprot                        input   580
+    s_axil_arready                       output  580
+    s_axil_arvalid                       input   580
+    s_axil_awaddr                        input   580
+    s_axil_awprot                        input   580
+    s_axil_awready                       output  580
+    s_axil_awvalid                       input   580
+    s_axil_bready                        input   580
+    s_axil_bresp                         output  580
+    s_axil_bvalid                        output  580
+    s_axil_rdata                         output  580
+    s_axil_rready                        input   580
+    s_axil_rresp                         output  580
+    s_axil_rvalid                        output  580
+    s_axil_wdata                         input   580
+    s_axil_wready                        output  580
+    s_axil_wstrb                         input   580
+    s_axil_wvalid                        input   580
     table_empty                          input  1157
-    table_ready                          input  1055
-    tick_divider                         output 1484
-    timeout                              output 1500
+    table_ready                          input  1110
+    tick_divider                         output 1478
+    timeout                              output 1498
     token_burst                          output 1343
     token_rate                           output 1375
     zone_cfg                             output 1399
     zone_map                             output 1366
   }
   egress {
-    alloc_grant                          output  558
-    alloc_index                          output  667
-    alloc_req                            input   960
+    alloc_grant                          output  406
+    alloc_index                          output  676
+    alloc_req                            input  1099
     decision                             input  1044
     decision_valid                       input   800
     eof                                  input   685
@@ -269,34 +269,34 @@ set unit_budgets {
     fate_valid                           output 1429
     host_beat                            output  754
     host_cut                             output 1228
-    host_ready                           input   759
+    host_ready                           input  1078
     host_user                            output  694
     host_valid                           output 1389
-    lane_beat                            input   433
+    lane_beat                            input   435
     lane_cmd                             output  896
-    lane_cmd_ready                       input   559
-    lane_cmd_valid                       output 1014
+    lane_cmd_ready                       input   569
+    lane_cmd_valid                       output 1009
     lane_done_index                      input  1492
-    lane_done_valid                      input  1404
-    lane_ready                           output  980
-    lane_valid                           input   633
+    lane_done_valid                      input  1393
+    lane_ready                           output  978
+    lane_valid                           input   659
     rst_n                                input  1036
-    tx_beat                              output 1062
-    tx_ready                             input   654
-    tx_valid                             output  886
+    tx_beat                              output  580
+    tx_ready                             input   580
+    tx_valid                             output  580
   }
   events {
     drop                                 output  877
-    drop_count                           output 1106
+    drop_count                           output 1081
     event_in                             input   228
     event_valid                          input   226
-    m_axis_event_tdata                   output  619
-    m_axis_event_tlast                   output  812
-    m_axis_event_tready                  input   714
-    m_axis_event_tvalid                  output  984
+    m_axis_event_tdata                   output  580
+    m_axis_event_tlast                   output  580
+    m_axis_event_tready                  input   580
+    m_axis_event_tvalid                  output  580
     now                                  input  1025
     rst_n                                input  1032
-    type_enable                          input   225
+    type_enable                          input   219
   }
   flow_ctrl {
     busy_result                          input   407
@@ -320,20 +320,20 @@ set unit_budgets {
     zone_cfg                             input   341
   }
   host_mux {
-    host_tdata                           output 1063
-    host_tkeep                           output 1074
-    host_tlast                           output 1074
-    host_tready                          input   467
-    host_tuser                           output 1063
-    host_tvalid                          output 1018
+    host_tdata                           output  580
+    host_tkeep                           output  580
+    host_tlast                           output  580
+    host_tready                          input   580
+    host_tuser                           output  580
+    host_tvalid                          output  580
     in_beat                              input   986
-    in_ready                             output  981
+    in_ready                             output  662
     in_user                              input  1046
     in_valid                             input   351
     rst_n                                input  1053
   }
   lookup {
-    acl_req                              output  426
+    acl_req                              output  423
     acl_req_ready                        input   328
     acl_req_valid                        output  514
     acl_rsp                              input   259
@@ -364,20 +364,20 @@ set unit_budgets {
     lookup_rsp_valid                     input  1084
     lookup_valid                         output 1129
     miss_cap                             input   279
-    now                                  output 1507
+    now                                  output 1503
     occupancy                            input   546
     op_ready                             input  1161
     op_req                               output 1011
-    op_rsp                               input   374
-    op_rsp_valid                         input   392
-    op_valid                             output  891
+    op_rsp                               input   366
+    op_rsp_valid                         input   385
+    op_valid                             output  895
     open                                 output 1351
     overflow                             input   934
     part_u_admission_rsp_in              input   766
     part_u_admission_tick_out            output  496
     part_u_key_hash_key_out              output 1524
-    part_u_key_in_desc_out               output  898
-    part_u_key_in_valid_out              output  277
+    part_u_key_in_desc_out               output  900
+    part_u_key_in_valid_out              output  278
     part_u_key_out_valid_in              input   238
     part_u_key_search_valid_in           input   452
     part_u_queues_insert_idle_in         input   685
@@ -401,57 +401,57 @@ set unit_budgets {
     part_u_tracker_match_uncached_in     input  1009
     part_u_tracker_match_valid_in        input   493
     part_u_tracker_req_valid_out         output 1354
-    part_u_tracker_reread_handle_in      input  1223
+    part_u_tracker_reread_handle_in      input  1225
     part_u_tracker_reread_valid_in       input  1157
-    part_u_tracker_unlock_entry_out      output 1119
+    part_u_tracker_unlock_entry_out      output 1116
     part_u_tracker_unlock_ready_in       input  1523
     part_u_tracker_unlock_revalidated_out output  935
-    part_u_tracker_unlock_valid_out      output 1069
+    part_u_tracker_unlock_valid_out      output 1051
     part_u_tracker_waiter_first_in       input  1417
     part_u_tracker_writeback_ack_out     output  943
     random_threshold                     input   532
     released_handle                      input  1018
     released_valid                       input   728
     rst_n                                input  1021
-    search                               output  550
+    search                               output  546
     search_valid                         output  744
     state_result                         output 1316
     state_valid                          output 1297
     sweep_acl_ready                      output  707
-    sweep_acl_req                        input   938
+    sweep_acl_req                        input   944
     sweep_acl_rsp                        output  826
     sweep_acl_rsp_valid                  output  815
     sweep_acl_valid                      input  1110
-    sweep_attach                         input  1006
-    sweep_attach_doomed                  output  280
+    sweep_attach                         input  1012
+    sweep_attach_doomed                  output  286
     sweep_attach_ready                   output  831
     sweep_attach_valid                   input   471
-    sweep_lock_ready                     output 1033
-    sweep_lock_req                       input   649
-    sweep_lock_rsp                       output 1222
+    sweep_lock_ready                     output 1031
+    sweep_lock_req                       input   647
+    sweep_lock_rsp                       output 1233
     sweep_lock_rsp_valid                 output 1301
-    sweep_lock_valid                     input   947
+    sweep_lock_valid                     input   945
     sweep_op_ready                       output 1205
-    sweep_op_req                         input   474
-    sweep_op_rsp_valid                   output 1129
-    sweep_op_valid                       input   599
-    sweep_release_entry                  input   483
-    sweep_release_ready                  output 1170
-    sweep_release_revalidated            input   624
-    sweep_release_valid                  input   488
+    sweep_op_req                         input   469
+    sweep_op_rsp_valid                   output 1141
+    sweep_op_valid                       input   593
+    sweep_release_entry                  input   486
+    sweep_release_ready                  output 1168
+    sweep_release_revalidated            input   623
+    sweep_release_valid                  input   509
     table_flush                          output  637
     table_now                            output 1002
     table_ready                          input   964
-    tick_divider                         input   256
+    tick_divider                         input   262
     token_burst                          input   397
     token_rate                           input   365
     tracker_empty                        output  769
   }
   lookup_key {
     hash_key                             input   216
-    in_desc                              input   842
+    in_desc                              input   840
     in_generation                        input  1033
-    in_valid                             input  1463
+    in_valid                             input  1462
     in_zone                              input  1044
     out_req                              output 1417
     out_tag                              output 1491
@@ -523,8 +523,8 @@ set unit_budgets {
     admit_ok                             input   926
     admit_valid                          output 1110
     admit_zone                           output 1515
-    attach                               input  1006
-    attach_doomed                        output  280
+    attach                               input  1012
+    attach_doomed                        output  286
     attach_ready                         output  831
     attach_valid                         input   471
     busy_entry                           output 1513
@@ -583,7 +583,7 @@ set unit_budgets {
   }
   miss_tracker {
     attach_taken                         input  1241
-    attach_taken_entry                   input  1569
+    attach_taken_entry                   input  1572
     busy_entry                           input   227
     busy_valid                           input   268
     cmd                                  input   245
@@ -595,7 +595,7 @@ set unit_budgets {
     key_read_entry                       input  1166
     lock_ready                           output  646
     lock_req                             input   365
-    lock_rsp                             output 1222
+    lock_rsp                             output 1233
     lock_rsp_valid                       output 1301
     lock_tag                             input   249
     lock_valid                           input   517
@@ -646,13 +646,13 @@ set unit_budgets {
     req                                  input   323
     req_tag                              input   249
     req_valid                            input   386
-    reread_handle                        output  517
+    reread_handle                        output  515
     reread_valid                         output  583
     rst_n                                input  1035
-    unlock_entry                         input   621
+    unlock_entry                         input   624
     unlock_ready                         output  217
     unlock_revalidated                   input   805
-    unlock_valid                         input   671
+    unlock_valid                         input   689
     waiter_first                         output  323
     writeback_ack                        input   797
     writeback_ack_entry                  input   558
@@ -675,7 +675,7 @@ set unit_budgets {
     join_handle                          input   648
     join_now                             input  1367
     join_upper                           input   714
-    reread_entry                         input   952
+    reread_entry                         input   956
     reread_pop                           input  1264
     rst_n                                input  1041
     waiting                              input   422
@@ -722,22 +722,22 @@ set unit_budgets {
   pkt_buf {
     eof                                  output 1441
     eof_valid                            output 1391
-    free_pages                           output 1080
-    lane_beat                            output 1307
+    free_pages                           output 1099
+    lane_beat                            output 1305
     lane_cmd                             input   844
-    lane_cmd_ready                       output 1181
-    lane_cmd_valid                       input   726
+    lane_cmd_ready                       output 1171
+    lane_cmd_valid                       input   731
     lane_done_index                      output  248
-    lane_done_valid                      output  336
-    lane_ready                           input   760
-    lane_valid                           output 1107
-    reserve_pages                        input   257
+    lane_done_valid                      output  347
+    lane_ready                           input   762
+    lane_valid                           output 1081
+    reserve_pages                        input   270
     rst_n                                input   981
     used_pages                           output  852
-    wr_beat                              input   378
+    wr_beat                              input   379
     wr_handle                            input   865
     wr_sof                               input   895
-    wr_valid                             input   659
+    wr_valid                             input   663
   }
   policy_loader {
     acl_busy                             input   995
@@ -753,8 +753,8 @@ set unit_budgets {
     live_members                         output 1406
     reg_ready                            output  421
     reg_req                              input   459
-    reg_rsp                              output  928
-    reg_rsp_valid                        output 1306
+    reg_rsp                              output  958
+    reg_rsp_valid                        output 1362
     reg_valid                            input   524
     revalidate                           input   717
     rst_n                                input  1029
@@ -778,76 +778,76 @@ set unit_budgets {
     reg_ready                            output  891
     reg_req                              input   779
     reg_rsp                              output  988
-    reg_rsp_valid                        output 1307
-    reg_valid                            input   814
+    reg_rsp_valid                        output 1363
+    reg_valid                            input   790
     rst_n                                input  1027
   }
   rx_gate {
-    alloc_grant                          input  1182
-    alloc_index                          input  1073
-    alloc_req                            output  780
+    alloc_grant                          input  1334
+    alloc_index                          input  1064
+    alloc_req                            output  641
     out_beat                             output 1380
     out_index                            output  875
     out_sof                              output 1153
     out_valid                            output 1153
     rst_n                                input  1053
-    rx_tdata                             input  1113
-    rx_tkeep                             input  1113
-    rx_tlast                             input  1037
-    rx_tuser                             input  1113
-    rx_tvalid                            input   536
+    rx_tdata                             input   580
+    rx_tkeep                             input   580
+    rx_tlast                             input   580
+    rx_tuser                             input   580
+    rx_tvalid                            input   580
     window_full                          output 1308
   }
   sweeper {
     acl_ready                            input  1033
-    acl_req                              output  802
+    acl_req                              output  796
     acl_rsp                              input   914
     acl_rsp_valid                        input   925
     acl_valid                            output  630
-    attach                               output  734
-    attach_doomed                        input  1460
+    attach                               output  728
+    attach_doomed                        input  1454
     attach_ready                         input   909
     attach_valid                         output 1269
     bank_spare                           input   935
     event_out                            output 1537
     event_valid                          output 1517
-    evict_idle                           input   307
-    evict_ready                          output  802
+    evict_idle                           input   304
+    evict_ready                          output  814
     evict_req                            input   909
     evict_rsp                            output  877
     evict_rsp_valid                      output 1087
-    evict_valid                          input   649
+    evict_valid                          input   627
     flush_valid                          input   556
     flush_ways                           input   698
     flushing                             input   269
     generation                           input   411
-    lock_ready                           input   707
-    lock_req                             output 1091
-    lock_rsp                             input   518
+    lock_ready                           input   709
+    lock_req                             output 1093
+    lock_rsp                             input   507
     lock_rsp_valid                       input   439
-    lock_valid                           output  793
+    lock_valid                           output  795
     members                              input   334
     no_match                             input   667
-    now                                  input   233
+    now                                  input   237
     op_ready                             input   535
-    op_req                               output 1266
-    op_rsp                               input   205
-    op_rsp_valid                         input   611
-    op_valid                             output 1141
-    release_entry                        output 1257
-    release_ready                        input   570
-    release_revalidated                  output 1116
-    release_valid                        output 1252
+    op_req                               output 1271
+    op_rsp                               input   207
+    op_rsp_valid                         input   599
+    op_valid                             output 1147
+    release_entry                        output 1254
+    release_ready                        input   572
+    release_revalidated                  output 1117
+    release_valid                        output 1231
     rst_n                                input  1037
     table_ready                          input   709
-    timeouts                             input   240
+    timeouts                             input   242
     walk_done                            output 1171
     walk_revalidate                      input  1130
     walk_start                           input   752
   }
   sweeper_acl {
     acl_ready                            input   328
-    acl_req                              output  426
+    acl_req                              output  423
     acl_rsp                              input   259
     acl_rsp_valid                        input   283
     acl_valid                            output  514
@@ -859,36 +859,36 @@ set unit_budgets {
     path_rsp_valid                       output 1315
     path_valid                           input   266
     rst_n                                input  1053
-    search                               output  550
+    search                               output  546
     search_valid                         output  744
     sweep_ready                          output  707
-    sweep_req                            input   938
+    sweep_req                            input   944
     sweep_rsp                            output  826
     sweep_rsp_valid                      output  815
     sweep_valid                          input  1110
   }
   top {
-    irq                                  output 1029
-    m_axis_event_tdata                   output  619
-    m_axis_event_tlast                   output  812
-    m_axis_event_tready                  input   714
-    m_axis_event_tvalid                  output  984
-    m_axis_host_tdata                    output 1063
-    m_axis_host_tkeep                    output 1074
-    m_axis_host_tlast                    output 1074
-    m_axis_host_tready                   input   467
-    m_axis_host_tuser                    output 1063
-    m_axis_host_tvalid                   output 1018
-    m_axis_tx0_tdata                     output 1062
-    m_axis_tx0_tkeep                     output 1062
-    m_axis_tx0_tlast                     output 1062
-    m_axis_tx0_tready                    input   654
-    m_axis_tx0_tvalid                    output  886
-    m_axis_tx1_tdata                     output 1062
-    m_axis_tx1_tkeep                     output 1062
-    m_axis_tx1_tlast                     output 1062
-    m_axis_tx1_tready                    input   654
-    m_axis_tx1_tvalid                    output  886
+    irq                                  output  580
+    m_axis_event_tdata                   output  580
+    m_axis_event_tlast                   output  580
+    m_axis_event_tready                  input   580
+    m_axis_event_tvalid                  output  580
+    m_axis_host_tdata                    output  580
+    m_axis_host_tkeep                    output  580
+    m_axis_host_tlast                    output  580
+    m_axis_host_tready                   input   580
+    m_axis_host_tuser                    output  580
+    m_axis_host_tvalid                   output  580
+    m_axis_tx0_tdata                     output  580
+    m_axis_tx0_tkeep                     output  580
+    m_axis_tx0_tlast                     output  580
+    m_axis_tx0_tready                    input   580
+    m_axis_tx0_tvalid                    output  580
+    m_axis_tx1_tdata                     output  580
+    m_axis_tx1_tkeep                     output  580
+    m_axis_tx1_tlast                     output  580
+    m_axis_tx1_tready                    input   580
+    m_axis_tx1_tvalid                    output  580
     part_g_port_0_u_egress_fate_in       input   795
     part_g_port_0_u_egress_host_cut_in   input   670
     part_g_port_1_u_egress_fate_in       input   795
@@ -898,7 +898,7 @@ set unit_budgets {
     part_u_counters_half_irq_in          input   663
     part_u_csr_irq_counter_half_out      output  685
     part_u_csr_irq_host_cut_out          output  685
-    part_u_csr_occupancy_out             output 1388
+    part_u_csr_occupancy_out             output 1389
     part_u_csr_table_empty_out           output  583
     part_u_csr_table_ready_out           output 1061
     part_u_lookup_open_in                input   389
@@ -908,34 +908,34 @@ set unit_budgets {
     part_u_rule_counters_fate_retired_out output  407
     part_u_rule_counters_half_irq_in     input   671
     rst_n                                input  1203
-    s_axil_araddr                        input  1087
-    s_axil_arprot                        input  1282
-    s_axil_arready                       output  917
-    s_axil_arvalid                       input   855
-    s_axil_awaddr                        input  1087
-    s_axil_awprot                        input  1282
-    s_axil_awready                       output  931
-    s_axil_awvalid                       input   902
-    s_axil_bready                        input  1082
-    s_axil_bresp                         output 1013
-    s_axil_bvalid                        output  979
-    s_axil_rdata                         output 1029
-    s_axil_rready                        input   964
-    s_axil_rresp                         output 1029
-    s_axil_rvalid                        output  909
-    s_axil_wdata                         input  1087
-    s_axil_wready                        output  931
-    s_axil_wstrb                         input  1087
-    s_axil_wvalid                        input   902
-    s_axis_rx0_tdata                     input  1113
-    s_axis_rx0_tkeep                     input  1113
-    s_axis_rx0_tlast                     input  1037
-    s_axis_rx0_tuser                     input  1113
-    s_axis_rx0_tvalid                    input   536
-    s_axis_rx1_tdata                     input  1113
-    s_axis_rx1_tkeep                     input  1113
-    s_axis_rx1_tlast                     input  1037
-    s_axis_rx1_tuser                     input  1113
-    s_axis_rx1_tvalid                    input   536
+    s_axil_araddr                        input   580
+    s_axil_arprot                        input   580
+    s_axil_arready                       output  580
+    s_axil_arvalid                       input   580
+    s_axil_awaddr                        input   580
+    s_axil_awprot                        input   580
+    s_axil_awready                       output  580
+    s_axil_awvalid                       input   580
+    s_axil_bready                        input   580
+    s_axil_bresp                         output  580
+    s_axil_bvalid                        output  580
+    s_axil_rdata                         output  580
+    s_axil_rready                        input   580
+    s_axil_rresp                         output  580
+    s_axil_rvalid                        output  580
+    s_axil_wdata                         input   580
+    s_axil_wready                        output  580
+    s_axil_wstrb                         input   580
+    s_axil_wvalid                        input   580
+    s_axis_rx0_tdata                     input   580
+    s_axis_rx0_tkeep                     input   580
+    s_axis_rx0_tlast                     input   580
+    s_axis_rx0_tuser                     input   580
+    s_axis_rx0_tvalid                    input   580
+    s_axis_rx1_tdata                     input   580
+    s_axis_rx1_tkeep                     input   580
+    s_axis_rx1_tlast                     input   580
+    s_axis_rx1_tuser                     input   580
+    s_axis_rx1_tvalid                    input   580
   }
 }
