@@ -32,21 +32,40 @@ module vfw_rx_gate
 
   // The MAC has no tready, so a frame may already be under way when reset
   // ends. The port is taken as at a frame boundary once it has been idle or
-  // has ended a frame. The boundary sample runs through reset as well, so a
-  // frame that starts in the first cycle after reset is accepted when the
-  // port was at a boundary in the last cycle of reset.
-  logic boundary_q;
+  // has ended a frame. A frame that starts in the first cycle after reset is
+  // accepted when the port was at a boundary in the last cycle of reset.
   logic synced_q;
   logic in_frame_q;
   logic accepted_q;
+  logic start_ok_q;
+  logic at_end;
   logic first_beat;
+  logic in_frame_next;
 
-  always_ff @(posedge clk) begin
-    boundary_q <= !rx_tvalid || rx_tlast;
+  assign at_end     = !rx_tvalid || rx_tlast;
+  assign first_beat = rx_tvalid && start_ok_q;
+  assign alloc_req  = first_beat;
+
+  always_comb begin
+    in_frame_next = in_frame_q;
+    if (first_beat) begin
+      in_frame_next = !rx_tlast;
+    end else if (rx_tvalid && rx_tlast) begin
+      in_frame_next = 1'b0;
+    end
   end
 
-  assign first_beat = rx_tvalid && !in_frame_q && (synced_q || boundary_q);
-  assign alloc_req  = first_beat;
+  // Whether a beat in the next cycle starts a frame, held in one register so
+  // that rx_tvalid meets a single gate on its way to the window. It has no
+  // reset because it samples the port through reset, and takes rst_n as data
+  // to do so.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_ok_q <= at_end;
+    end else begin
+      start_ok_q <= !in_frame_next && (synced_q || at_end);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,15 +73,14 @@ module vfw_rx_gate
       in_frame_q <= 1'b0;
       accepted_q <= 1'b0;
     end else begin
-      if (!rx_tvalid || rx_tlast) begin
+      if (at_end) begin
         synced_q <= 1'b1;
       end
 
+      in_frame_q <= in_frame_next;
+
       if (first_beat) begin
-        in_frame_q <= !rx_tlast;
         accepted_q <= alloc_grant;
-      end else if (rx_tvalid && rx_tlast) begin
-        in_frame_q <= 1'b0;
       end
     end
   end
@@ -87,13 +105,14 @@ module vfw_rx_gate
     end
   end
 
+  // The beat register loads in every cycle and out_valid qualifies it. An
+  // enable from pass would put the window's grant, which comes back from the
+  // egress unit in the same cycle as rx_tvalid, in front of every data bit.
   always_ff @(posedge clk) begin
-    if (pass) begin
-      out_beat.data  <= rx_tdata;
-      out_beat.keep  <= rx_tkeep;
-      out_beat.last  <= rx_tlast;
-      out_beat.error <= rx_tlast && rx_tuser;
-    end
+    out_beat.data  <= rx_tdata;
+    out_beat.keep  <= rx_tkeep;
+    out_beat.last  <= rx_tlast;
+    out_beat.error <= rx_tlast && rx_tuser;
     if (first_beat) begin
       out_index <= alloc_index;
     end

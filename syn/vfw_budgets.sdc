@@ -8,30 +8,30 @@ set unit_budgets {
   acl {
     cmd                                  input   408
     cmd_done                             output  520
-    cmd_ready                            output 1300
-    cmd_valid                            input   451
+    cmd_ready                            output 1296
+    cmd_valid                            input   430
     lookup_busy                          output  745
-    req                                  input  1317
+    req                                  input  1305
     req_ready                            output 1412
     req_valid                            input  1226
-    rsp                                  output 1481
-    rsp_valid                            output 1457
+    rsp                                  output 1484
+    rsp_valid                            output 1460
     rst_n                                input   963
-    search                               input  1194
+    search                               input  1180
     search_valid                         input   996
   }
   admission {
-    occupancy                            input   546
-    overflow                             input   934
-    random_threshold                     input   532
-    req                                  input   235
-    req_valid                            input   630
-    rsp                                  output  974
+    occupancy                            input   542
+    overflow                             input   804
+    random_threshold                     input   564
+    req                                  input   231
+    req_valid                            input   635
+    rsp                                  output 1013
     rsp_valid                            output  530
     rst_n                                input  1049
-    tick                                 input  1244
-    token_burst                          input   397
-    token_rate                           input   365
+    tick                                 input  1238
+    token_burst                          input   398
+    token_rate                           input   363
   }
   conn_table {
     evict_idle                           input  1063
@@ -41,11 +41,11 @@ set unit_budgets {
     insert_ready                         output  689
     insert_req                           input  1288
     insert_retry                         input   849
-    insert_rsp                           output 1340
+    insert_rsp                           output 1349
     insert_rsp_places                    output  796
-    insert_rsp_retry                     output 1518
+    insert_rsp_retry                     output 1524
     insert_rsp_slot                      output  830
-    insert_rsp_valid                     output 1503
+    insert_rsp_valid                     output 1509
     insert_slot                          input   612
     insert_valid                         input   932
     lookup_ready                         output  766
@@ -55,52 +55,52 @@ set unit_budgets {
     lookup_valid                         input   611
     now                                  input  1049
     occupancy                            output 1282
-    op_ready                             output  579
-    op_req                               input   729
-    op_rsp                               output 1533
-    op_rsp_valid                         output 1355
-    op_valid                             input   845
+    op_ready                             output  584
+    op_req                               input   721
+    op_rsp                               output 1538
+    op_rsp_valid                         output 1356
+    op_valid                             input   843
     overflow                             input  1052
     part_g_bank_0_u_bank_enable_out      output  208
     part_g_bank_0_u_bank_rdata_in        input   742
     part_g_bank_0_u_bank_row_out         output  205
-    part_g_bank_0_u_bank_wdata_out       output  259
-    part_g_bank_0_u_bank_write_out       output  247
+    part_g_bank_0_u_bank_wdata_out       output  262
+    part_g_bank_0_u_bank_write_out       output  249
     part_g_bank_1_u_bank_enable_out      output  217
     part_g_bank_1_u_bank_rdata_in        input   742
     part_g_bank_1_u_bank_row_out         output  212
-    part_g_bank_1_u_bank_wdata_out       output  254
-    part_g_bank_1_u_bank_write_out       output  246
-    part_g_bank_2_u_bank_enable_out      output  220
+    part_g_bank_1_u_bank_wdata_out       output  257
+    part_g_bank_1_u_bank_write_out       output  248
+    part_g_bank_2_u_bank_enable_out      output  221
     part_g_bank_2_u_bank_rdata_in        input   742
-    part_g_bank_2_u_bank_row_out         output  221
-    part_g_bank_2_u_bank_wdata_out       output  259
-    part_g_bank_2_u_bank_write_out       output  261
-    part_g_bank_3_u_bank_enable_out      output  220
+    part_g_bank_2_u_bank_row_out         output  223
+    part_g_bank_2_u_bank_wdata_out       output  262
+    part_g_bank_2_u_bank_write_out       output  263
+    part_g_bank_3_u_bank_enable_out      output  222
     part_g_bank_3_u_bank_rdata_in        input   742
-    part_g_bank_3_u_bank_row_out         output  221
-    part_g_bank_3_u_bank_wdata_out       output  254
-    part_g_bank_3_u_bank_write_out       output  261
+    part_g_bank_3_u_bank_row_out         output  223
+    part_g_bank_3_u_bank_wdata_out       output  257
+    part_g_bank_3_u_bank_write_out       output  263
     part_g_bank_4_u_bank_enable_out      output  219
     part_g_bank_4_u_bank_rdata_in        input   745
-    part_g_bank_4_u_bank_row_out         output  218
-    part_g_bank_4_u_bank_wdata_out       output  259
-    part_g_bank_4_u_bank_write_out       output  246
+    part_g_bank_4_u_bank_row_out         output  220
+    part_g_bank_4_u_bank_wdata_out       output  262
+    part_g_bank_4_u_bank_write_out       output  248
     part_g_bank_5_u_bank_enable_out      output  219
     part_g_bank_5_u_bank_rdata_in        input   745
     part_g_bank_5_u_bank_row_out         output  213
-    part_g_bank_5_u_bank_wdata_out       output  254
-    part_g_bank_5_u_bank_write_out       output  246
-    part_g_bank_6_u_bank_enable_out      output  222
+    part_g_bank_5_u_bank_wdata_out       output  257
+    part_g_bank_5_u_bank_write_out       output  248
+    part_g_bank_6_u_bank_enable_out      output  223
     part_g_bank_6_u_bank_rdata_in        input   742
-    part_g_bank_6_u_bank_row_out         output  213
-    part_g_bank_6_u_bank_wdata_out       output  259
-    part_g_bank_6_u_bank_write_out       output  240
-    part_g_bank_7_u_bank_enable_out      output  220
+    part_g_bank_6_u_bank_row_out         output  214
+    part_g_bank_6_u_bank_wdata_out       output  262
+    part_g_bank_6_u_bank_write_out       output  242
+    part_g_bank_7_u_bank_enable_out      output  222
     part_g_bank_7_u_bank_rdata_in        input   742
-    part_g_bank_7_u_bank_row_out         output  221
-    part_g_bank_7_u_bank_wdata_out       output  259
-    part_g_bank_7_u_bank_write_out       output  254
+    part_g_bank_7_u_bank_row_out         output  223
+    part_g_bank_7_u_bank_wdata_out       output  262
+    part_g_bank_7_u_bank_write_out       output  256
     part_u_insert_busy_in                input   792
     part_u_insert_load_out               output  523
     part_u_insert_lock_bank_in           input   283
@@ -116,16 +116,16 @@ set unit_budgets {
     part_u_insert_write_pair_in          input   528
     part_u_insert_write_row_in           input   533
     part_u_insert_write_valid_in         input   573
-    ready                                output 1236
+    ready                                output 1241
     rst_n                                input   981
-    spare                                output  805
+    spare                                output  800
   }
   conn_table_bank {
     enable                               input  1532
     rdata                                output  998
     row                                  input  1535
-    wdata                                input  1486
-    write                                input  1500
+    wdata                                input  1483
+    write                                input  1498
   }
   conn_table_evict {
     evict_ready                          input   926
@@ -136,17 +136,17 @@ set unit_budgets {
     in_ready                             output  535
     in_req                               input   986
     in_valid                             input   739
-    out_rsp                              output 1077
-    out_valid                            output 1168
+    out_rsp                              output 1091
+    out_valid                            output 1174
     rst_n                                input  1044
     table_ready                          input  1051
     table_req                            output  452
     table_retry                          output  891
-    table_rsp                            input   400
+    table_rsp                            input   391
     table_rsp_places                     input   944
-    table_rsp_retry                      input   222
+    table_rsp_retry                      input   216
     table_rsp_slot                       input   910
-    table_rsp_valid                      input   237
+    table_rsp_valid                      input   231
     table_slot                           output 1128
     table_valid                          output  808
   }
@@ -163,11 +163,11 @@ set unit_budgets {
     req                                  input  1288
     retry                                input   849
     retry_slot                           input   612
-    rsp                                  output 1340
+    rsp                                  output 1349
     rsp_places                           output  796
-    rsp_retry                            output 1518
+    rsp_retry                            output 1524
     rsp_slot                             output  830
-    rsp_valid                            output 1503
+    rsp_valid                            output 1509
     rst_n                                input  1018
     start                                input  1433
     waiting                              output 1458
@@ -181,54 +181,54 @@ set unit_budgets {
     write_valid                          output 1167
   }
   counters {
-    eof                                  input   356
-    eof_valid                            input   349
+    eof                                  input   372
+    eof_valid                            input   366
     fate                                 input   474
-    fate_valid                           input   311
+    fate_valid                           input   308
     half_irq                             output 1077
     host_cut                             input   512
     rd_data                              output  347
     rd_index                             input  1075
-    rd_port                              input  1059
-    rd_req                               input  1154
-    rd_valid                             output 1313
+    rd_port                              input  1051
+    rd_req                               input  1184
+    rd_valid                             output 1312
     rst_n                                input  1046
-    window_full                          input   432
+    window_full                          input   441
   }
   csr {
     cnt_rd_data                          input  1393
     cnt_rd_index                         output  665
-    cnt_rd_port                          output  681
-    cnt_rd_req                           output  586
-    cnt_rd_valid                         input   427
-    event_drops                          input   659
-    event_enable                         output 1521
-    evict_idle                           output 1436
-    fail_open                            output 1205
+    cnt_rd_port                          output  689
+    cnt_rd_req                           output  556
+    cnt_rd_valid                         input   428
+    event_drops                          input   670
+    event_enable                         output 1515
+    evict_idle                           output 1424
+    fail_open                            output 1187
     flush                                output  961
-    free_pages                           input   641
+    free_pages                           input   657
     hash_key                             output  652
     irq                                  output  580
     irq_counter_half                     input  1055
     irq_event_drop                       input   863
     irq_host_cut                         input  1055
     loader_reg_ready                     input  1319
-    loader_reg_req                       output 1281
-    loader_reg_rsp                       input   782
-    loader_reg_rsp_valid                 input   378
-    loader_reg_valid                     output 1216
-    miss_cap                             output 1461
-    occupancy                            input   645
-    overflow_policy                      output  806
-    random_limit                         output 1208
+    loader_reg_req                       output 1290
+    loader_reg_rsp                       input   812
+    loader_reg_rsp_valid                 input   372
+    loader_reg_valid                     output 1260
+    miss_cap                             output 1454
+    occupancy                            input   664
+    overflow_policy                      output  936
+    random_limit                         output 1176
     reserve_pages                        output 1470
-    revalidate                           output 1023
+    revalidate                           output 1021
     rst_n                                input  1045
     rule_cnt_reg_ready                   input   849
-    rule_cnt_reg_req                     output  961
+    rule_cnt_reg_req                     output  932
     rule_cnt_reg_rsp                     input   752
-    rule_cnt_reg_rsp_valid               input   377
-    rule_cnt_reg_valid                   output  950
+    rule_cnt_reg_rsp_valid               input   371
+    rule_cnt_reg_valid                   output 1134
     s_axil_araddr                        input   580
     s_axil_arprot                        input   580
     s_axil_arready                       output  580
@@ -249,37 +249,37 @@ set unit_budgets {
     s_axil_wstrb                         input   580
     s_axil_wvalid                        input   580
     table_empty                          input  1157
-    table_ready                          input  1110
+    table_ready                          input  1084
     tick_divider                         output 1478
-    timeout                              output 1498
-    token_burst                          output 1343
-    token_rate                           output 1375
-    zone_cfg                             output 1399
-    zone_map                             output 1366
+    timeout                              output 1500
+    token_burst                          output 1342
+    token_rate                           output 1377
+    zone_cfg                             output 1403
+    zone_map                             output 1367
   }
   egress {
-    alloc_grant                          output  406
-    alloc_index                          output  676
-    alloc_req                            input  1099
-    decision                             input  1044
-    decision_valid                       input   800
-    eof                                  input   685
+    alloc_grant                          output  355
+    alloc_index                          output  667
+    alloc_req                            input  1073
+    decision                             input  1062
+    decision_valid                       input   806
+    eof                                  input   682
     eof_valid                            input   721
     fate                                 output 1266
-    fate_valid                           output 1429
-    host_beat                            output  754
+    fate_valid                           output 1432
+    host_beat                            output  832
     host_cut                             output 1228
-    host_ready                           input  1078
-    host_user                            output  694
-    host_valid                           output 1389
-    lane_beat                            input   435
-    lane_cmd                             output  896
-    lane_cmd_ready                       input   569
-    lane_cmd_valid                       output 1009
-    lane_done_index                      input  1492
-    lane_done_valid                      input  1393
-    lane_ready                           output  978
-    lane_valid                           input   659
+    host_ready                           input  1170
+    host_user                            output  684
+    host_valid                           output 1390
+    lane_beat                            input   436
+    lane_cmd                             output  900
+    lane_cmd_ready                       input   538
+    lane_cmd_valid                       output  996
+    lane_done_index                      input  1488
+    lane_done_valid                      input  1330
+    lane_ready                           output  991
+    lane_valid                           input   641
     rst_n                                input  1036
     tx_beat                              output  580
     tx_ready                             input   580
@@ -287,7 +287,7 @@ set unit_budgets {
   }
   events {
     drop                                 output  877
-    drop_count                           output 1081
+    drop_count                           output 1070
     event_in                             input   228
     event_valid                          input   226
     m_axis_event_tdata                   output  580
@@ -296,28 +296,28 @@ set unit_budgets {
     m_axis_event_tvalid                  output  580
     now                                  input  1025
     rst_n                                input  1032
-    type_enable                          input   219
+    type_enable                          input   225
   }
   flow_ctrl {
-    busy_result                          input   407
-    busy_valid                           input   400
-    decision                             output  722
-    decision_room                        output 1414
-    decision_valid                       output 1012
-    desc                                 input   268
-    desc_valid                           input   369
-    fail_open                            input   535
-    generation                           input   601
+    busy_result                          input   408
+    busy_valid                           input   401
+    decision                             output  703
+    decision_room                        output 1397
+    decision_valid                       output 1010
+    desc                                 input   280
+    desc_valid                           input   378
+    fail_open                            input   553
+    generation                           input   602
     generation_busy                      output  892
     lookup_desc                          output 1442
     lookup_generation                    output  707
     lookup_valid                         output 1432
-    lookup_zone                          output  696
+    lookup_zone                          output  707
     rst_n                                input  1043
-    state_result                         input   424
-    state_valid                          input   443
-    table_ready                          input   679
-    zone_cfg                             input   341
+    state_result                         input   435
+    state_valid                          input   454
+    table_ready                          input   671
+    zone_cfg                             input   337
   }
   host_mux {
     host_tdata                           output  580
@@ -326,23 +326,23 @@ set unit_budgets {
     host_tready                          input   580
     host_tuser                           output  580
     host_tvalid                          output  580
-    in_beat                              input   986
-    in_ready                             output  662
-    in_user                              input  1046
-    in_valid                             input   351
+    in_beat                              input   908
+    in_ready                             output  570
+    in_user                              input  1056
+    in_valid                             input   350
     rst_n                                input  1053
   }
   lookup {
-    acl_req                              output  423
+    acl_req                              output  435
     acl_req_ready                        input   328
     acl_req_valid                        output  514
-    acl_rsp                              input   259
-    acl_rsp_valid                        input   283
-    busy_result                          output 1333
-    busy_valid                           output 1340
-    decision_room                        input   326
-    eof                                  input   299
-    eof_valid                            input   399
+    acl_rsp                              input   256
+    acl_rsp_valid                        input   280
+    busy_result                          output 1332
+    busy_valid                           output 1339
+    decision_room                        input   343
+    eof                                  input   282
+    eof_valid                            input   374
     event_out                            output 1512
     event_valid                          output 1514
     fail_open                            input   930
@@ -352,29 +352,29 @@ set unit_budgets {
     in_desc                              input   298
     in_generation                        input  1033
     in_valid                             input   308
-    in_zone                              input  1044
+    in_zone                              input  1033
     insert_ready                         input  1205
     insert_req                           output  754
-    insert_rsp                           input   663
-    insert_rsp_valid                     input   572
+    insert_rsp                           input   649
+    insert_rsp_valid                     input   566
     insert_valid                         output 1001
     lookup_ready                         input   974
     lookup_req                           output 1468
     lookup_rsp                           input   321
     lookup_rsp_valid                     input  1084
     lookup_valid                         output 1129
-    miss_cap                             input   279
-    now                                  output 1503
-    occupancy                            input   546
-    op_ready                             input  1161
-    op_req                               output 1011
+    miss_cap                             input   286
+    now                                  output 1508
+    occupancy                            input   542
+    op_ready                             input  1156
+    op_req                               output 1019
     op_rsp                               input   366
-    op_rsp_valid                         input   385
-    op_valid                             output  895
-    open                                 output 1351
-    overflow                             input   934
-    part_u_admission_rsp_in              input   766
-    part_u_admission_tick_out            output  496
+    op_rsp_valid                         input   384
+    op_valid                             output  897
+    open                                 output 1356
+    overflow                             input   804
+    part_u_admission_rsp_in              input   727
+    part_u_admission_tick_out            output  502
     part_u_key_hash_key_out              output 1524
     part_u_key_in_desc_out               output  900
     part_u_key_in_valid_out              output  278
@@ -384,67 +384,67 @@ set unit_budgets {
     part_u_queues_match_push_out         output  382
     part_u_read_push_out                 output  459
     part_u_read_push_read_out            output  380
-    part_u_state_admit_ok_out            output  814
-    part_u_state_match_join_out          output  408
-    part_u_state_op_ready_out            output  416
-    part_u_state_op_req_in               input   548
-    part_u_state_op_valid_in             input   366
+    part_u_state_admit_ok_out            output  865
+    part_u_state_match_join_out          output  391
+    part_u_state_op_ready_out            output  419
+    part_u_state_op_req_in               input   539
+    part_u_state_op_valid_in             input   359
     part_u_sweep_acl_key_search_valid_out output 1006
-    part_u_tracker_lock_req_out          output 1505
+    part_u_tracker_lock_req_out          output 1509
     part_u_tracker_lock_valid_out        output 1223
     part_u_tracker_match_alloc_in        input  1133
-    part_u_tracker_match_append_in       input  1132
+    part_u_tracker_match_append_in       input  1148
     part_u_tracker_match_busy_in         input  1505
-    part_u_tracker_match_check_in        input  1136
+    part_u_tracker_match_check_in        input  1151
     part_u_tracker_match_entry_in        input  1204
     part_u_tracker_match_req_in          input   508
     part_u_tracker_match_uncached_in     input  1009
     part_u_tracker_match_valid_in        input   493
     part_u_tracker_req_valid_out         output 1354
-    part_u_tracker_reread_handle_in      input  1225
+    part_u_tracker_reread_handle_in      input  1222
     part_u_tracker_reread_valid_in       input  1157
-    part_u_tracker_unlock_entry_out      output 1116
+    part_u_tracker_unlock_entry_out      output 1121
     part_u_tracker_unlock_ready_in       input  1523
-    part_u_tracker_unlock_revalidated_out output  935
-    part_u_tracker_unlock_valid_out      output 1051
+    part_u_tracker_unlock_revalidated_out output  941
+    part_u_tracker_unlock_valid_out      output 1071
     part_u_tracker_waiter_first_in       input  1417
     part_u_tracker_writeback_ack_out     output  943
-    random_threshold                     input   532
-    released_handle                      input  1018
-    released_valid                       input   728
+    random_threshold                     input   564
+    released_handle                      input  1037
+    released_valid                       input   730
     rst_n                                input  1021
-    search                               output  546
+    search                               output  560
     search_valid                         output  744
-    state_result                         output 1316
-    state_valid                          output 1297
+    state_result                         output 1305
+    state_valid                          output 1286
     sweep_acl_ready                      output  707
-    sweep_acl_req                        input   944
+    sweep_acl_req                        input   922
     sweep_acl_rsp                        output  826
     sweep_acl_rsp_valid                  output  815
     sweep_acl_valid                      input  1110
-    sweep_attach                         input  1012
-    sweep_attach_doomed                  output  286
-    sweep_attach_ready                   output  831
-    sweep_attach_valid                   input   471
+    sweep_attach                         input   982
+    sweep_attach_doomed                  output  298
+    sweep_attach_ready                   output  856
+    sweep_attach_valid                   input   502
     sweep_lock_ready                     output 1031
     sweep_lock_req                       input   647
-    sweep_lock_rsp                       output 1233
-    sweep_lock_rsp_valid                 output 1301
+    sweep_lock_rsp                       output 1241
+    sweep_lock_rsp_valid                 output 1320
     sweep_lock_valid                     input   945
-    sweep_op_ready                       output 1205
-    sweep_op_req                         input   469
+    sweep_op_ready                       output 1202
+    sweep_op_req                         input   466
     sweep_op_rsp_valid                   output 1141
-    sweep_op_valid                       input   593
-    sweep_release_entry                  input   486
-    sweep_release_ready                  output 1168
-    sweep_release_revalidated            input   623
-    sweep_release_valid                  input   509
+    sweep_op_valid                       input   590
+    sweep_release_entry                  input   480
+    sweep_release_ready                  output 1195
+    sweep_release_revalidated            input   616
+    sweep_release_valid                  input   486
     table_flush                          output  637
     table_now                            output 1002
     table_ready                          input   964
     tick_divider                         input   262
-    token_burst                          input   397
-    token_rate                           input   365
+    token_burst                          input   398
+    token_rate                           input   363
     tracker_empty                        output  769
   }
   lookup_key {
@@ -452,7 +452,7 @@ set unit_budgets {
     in_desc                              input   840
     in_generation                        input  1033
     in_valid                             input  1462
-    in_zone                              input  1044
+    in_zone                              input  1033
     out_req                              output 1417
     out_tag                              output 1491
     out_valid                            output 1502
@@ -464,22 +464,22 @@ set unit_budgets {
     acl_req                              output 1046
     acl_req_ready                        input   567
     acl_req_valid                        output 1474
-    acl_rsp                              input   398
-    acl_rsp_valid                        input   425
+    acl_rsp                              input   393
+    acl_rsp_valid                        input   421
     flushing                             input   389
-    insert_count                         output  925
+    insert_count                         output  934
     insert_idle                          output 1055
     insert_push                          input   349
     insert_push_info                     input   845
     insert_push_req                      input   573
     insert_ready                         input  1205
     insert_req                           output  754
-    insert_rsp                           input   663
-    insert_rsp_valid                     input   572
+    insert_rsp                           input   649
+    insert_rsp_valid                     input   566
     insert_valid                         output 1001
-    inserted                             output  814
-    inserted_take                        input  1477
-    inserted_valid                       output  716
+    inserted                             output  835
+    inserted_take                        input  1459
+    inserted_valid                       output  726
     key_acl                              input  1064
     key_generation                       input  1064
     key_handle                           input  1064
@@ -489,9 +489,9 @@ set unit_budgets {
     match_wait                           input  1125
     open_push                            input   618
     open_wait                            input   599
-    result                               output 1143
-    result_take                          input  1483
-    result_valid                         output 1113
+    result                               output 1150
+    result_take                          input  1459
+    result_valid                         output 1119
     rst_n                                input  1033
     state_push                           input  1101
     state_wait                           input  1121
@@ -509,105 +509,105 @@ set unit_budgets {
     push                                 input  1281
     push_read                            input  1360
     resolve                              output 1302
-    resolve_take                         input  1385
+    resolve_take                         input  1361
     resolve_valid                        output 1314
     room                                 output 1449
     rst_n                                input  1037
   }
   lookup_state {
-    acl                                  input   597
+    acl                                  input   590
     acl_push                             output  639
     acl_push_wait                        output  619
-    acl_take                             output  257
-    acl_valid                            input   627
-    admit_ok                             input   926
-    admit_valid                          output 1110
-    admit_zone                           output 1515
-    attach                               input  1012
-    attach_doomed                        output  286
-    attach_ready                         output  831
-    attach_valid                         input   471
+    acl_take                             output  281
+    acl_valid                            input   621
+    admit_ok                             input   875
+    admit_valid                          output 1105
+    admit_zone                           output 1518
+    attach                               input   982
+    attach_doomed                        output  298
+    attach_ready                         output  856
+    attach_valid                         input   502
     busy_entry                           output 1513
-    busy_valid                           output 1472
+    busy_valid                           output 1463
     cmd                                  output 1495
-    decision                             output 1316
-    decision_room                        input   326
-    decision_valid                       output 1297
-    eof                                  input   299
-    eof_valid                            input   399
+    decision                             output 1305
+    decision_room                        input   343
+    decision_valid                       output 1286
+    eof                                  input   282
+    eof_valid                            input   374
     event_out                            output 1512
     event_valid                          output 1514
     flushing                             input   264
-    insert_count                         input   815
+    insert_count                         input   806
     insert_push                          output 1391
     insert_push_info                     output  895
     insert_push_req                      output 1167
-    inserted                             input   926
-    inserted_take                        output  263
-    inserted_valid                       input  1024
-    match_check                          input   877
-    match_entry                          input  1287
-    match_join                           input  1332
-    match_req                            input   616
-    match_valid                          input   344
-    now                                  input   353
-    op_ready                             input  1324
-    op_req                               output 1192
-    op_valid                             output 1374
+    inserted                             input   905
+    inserted_take                        output  281
+    inserted_valid                       input  1014
+    match_check                          input   936
+    match_entry                          input  1291
+    match_join                           input  1349
+    match_req                            input   635
+    match_valid                          input   383
+    now                                  input   380
+    op_ready                             input  1321
+    op_req                               output 1201
+    op_valid                             output 1381
     open_entry                           output  929
     open_valid                           output 1122
     open_wait                            output 1141
     pop_doomed                           input  1494
     pop_dropped                          input  1492
-    pop_entry                            input   577
+    pop_entry                            input   558
     pop_first_generation                 input  1476
     pop_first_upper                      input  1476
-    pop_handle                           input   263
+    pop_handle                           input   279
     pop_reason                           input  1476
     pop_rule                             input  1476
     pop_rule_valid                       input  1476
-    pop_take                             output  538
-    pop_valid                            input   285
-    released_handle                      input  1018
-    released_valid                       input   728
+    pop_take                             output  525
+    pop_valid                            input   303
+    released_handle                      input  1037
+    released_valid                       input   730
     resolve                              input   438
-    resolve_take                         output  355
+    resolve_take                         output  379
     resolve_valid                        input   426
     rst_n                                input  1028
     writeback_bank                       input   939
-    writeback_entry                      input   747
+    writeback_entry                      input   755
     writeback_row                        input   939
-    writeback_take                       output  116
-    writeback_valid                      input   781
+    writeback_take                       output  131
+    writeback_valid                      input   774
     writeback_way                        input   939
   }
   miss_tracker {
-    attach_taken                         input  1241
-    attach_taken_entry                   input  1572
+    attach_taken                         input  1220
+    attach_taken_entry                   input  1567
     busy_entry                           input   227
-    busy_valid                           input   268
+    busy_valid                           input   277
     cmd                                  input   245
     empty                                output  857
-    flushing                             input   265
+    flushing                             input   269
     key_read                             input  1231
     key_read_data                        output  746
     key_read_done                        output 1460
     key_read_entry                       input  1166
     lock_ready                           output  646
     lock_req                             input   365
-    lock_rsp                             output 1233
-    lock_rsp_valid                       output 1301
+    lock_rsp                             output 1241
+    lock_rsp_valid                       output 1320
     lock_tag                             input   249
     lock_valid                           input   517
     match_alloc                          output  607
-    match_append                         output  608
+    match_append                         output  596
     match_busy                           output  235
-    match_check                          output  863
+    match_check                          output  804
     match_entry                          output  536
-    match_req                            output 1519
+    match_req                            output 1504
     match_uncached                       output  731
-    match_valid                          output 1396
-    miss_cap                             input   279
+    match_valid                          output 1357
+    miss_cap                             input   286
     miss_held_count                      output  663
     open_entry                           input   811
     open_valid                           input   873
@@ -625,42 +625,42 @@ set unit_budgets {
     part_u_match_compare_key_out         output  978
     part_u_match_compare_out             output  790
     part_u_match_compare_tag_out         output 1155
-    part_u_match_hit_entry_in            input   345
-    part_u_match_hit_in                  input   716
-    part_u_match_live_out                output 1459
+    part_u_match_hit_entry_in            input   370
+    part_u_match_hit_in                  input   764
+    part_u_match_live_out                output 1440
     part_u_match_spill_room_in           input   775
     part_u_match_spilled_in              input   464
     part_u_offer_ready_out               output 1170
     pop_doomed                           output  246
     pop_dropped                          output  248
-    pop_entry                            output 1163
+    pop_entry                            output 1182
     pop_first_generation                 output  264
     pop_first_upper                      output  264
-    pop_handle                           output 1477
+    pop_handle                           output 1461
     pop_reason                           output  264
     pop_rule                             output  264
     pop_rule_valid                       output  264
-    pop_take                             input  1202
-    pop_valid                            output 1455
+    pop_take                             input  1215
+    pop_valid                            output 1437
     read_room                            input   291
     req                                  input   323
     req_tag                              input   249
     req_valid                            input   386
-    reread_handle                        output  515
+    reread_handle                        output  518
     reread_valid                         output  583
     rst_n                                input  1035
-    unlock_entry                         input   624
+    unlock_entry                         input   619
     unlock_ready                         output  217
-    unlock_revalidated                   input   805
-    unlock_valid                         input   689
+    unlock_revalidated                   input   799
+    unlock_valid                         input   669
     waiter_first                         output  323
     writeback_ack                        input   797
     writeback_ack_entry                  input   558
     writeback_bank                       output  801
-    writeback_entry                      output  993
+    writeback_entry                      output  985
     writeback_row                        output  801
-    writeback_take                       input  1624
-    writeback_valid                      output  959
+    writeback_take                       input  1609
+    writeback_valid                      output  966
     writeback_way                        output  801
   }
   miss_tracker_lists {
@@ -675,7 +675,7 @@ set unit_budgets {
     join_handle                          input   648
     join_now                             input  1367
     join_upper                           input   714
-    reread_entry                         input   956
+    reread_entry                         input   950
     reread_pop                           input  1264
     rst_n                                input  1041
     waiting                              input   422
@@ -688,49 +688,49 @@ set unit_budgets {
     compare                              input   950
     compare_key                          input   762
     compare_tag                          input   585
-    hit                                  output 1024
-    hit_entry                            output 1395
+    hit                                  output  976
+    hit_entry                            output 1370
     key_read                             input  1231
     key_read_data                        output  746
     key_read_done                        output 1460
     key_read_entry                       input  1166
-    live                                 input   281
+    live                                 input   300
     rst_n                                input  1036
     spill_room                           output  965
     spilled                              output 1276
-    stage_key                            input   221
+    stage_key                            input   236
   }
   miss_tracker_offer {
     head                                 input   667
     offer_entry                          output 1341
-    offer_handle                         output 1477
-    offer_valid                          output 1455
+    offer_handle                         output 1461
+    offer_valid                          output 1437
     ready                                input   570
     rst_n                                input  1053
-    take                                 input  1202
+    take                                 input  1215
   }
   parser {
-    desc                                 output 1472
-    desc_valid                           output 1371
-    rst_n                                input   230
-    rx_beat                              input   360
+    desc                                 output 1460
+    desc_valid                           output 1362
+    rst_n                                input   236
+    rx_beat                              input   327
     rx_handle                            input   908
-    rx_sof                               input   587
-    rx_valid                             input   587
-    zone_map                             input   374
+    rx_sof                               input   536
+    rx_valid                             input   536
+    zone_map                             input   373
   }
   pkt_buf {
-    eof                                  output 1441
-    eof_valid                            output 1391
-    free_pages                           output 1099
-    lane_beat                            output 1305
-    lane_cmd                             input   844
-    lane_cmd_ready                       output 1171
-    lane_cmd_valid                       input   731
-    lane_done_index                      output  248
-    lane_done_valid                      output  347
-    lane_ready                           input   762
-    lane_valid                           output 1081
+    eof                                  output 1458
+    eof_valid                            output 1374
+    free_pages                           output 1083
+    lane_beat                            output 1304
+    lane_cmd                             input   840
+    lane_cmd_ready                       output 1202
+    lane_cmd_valid                       input   744
+    lane_done_index                      output  252
+    lane_done_valid                      output  410
+    lane_ready                           input   749
+    lane_valid                           output 1099
     reserve_pages                        input   270
     rst_n                                input   981
     used_pages                           output  852
@@ -741,77 +741,77 @@ set unit_budgets {
   }
   policy_loader {
     acl_busy                             input   995
-    clear_ready                          input   935
-    clear_slot                           output  565
-    clear_valid                          output  574
+    clear_ready                          input   939
+    clear_slot                           output  572
+    clear_valid                          output  572
     cmd                                  output 1332
     cmd_done                             input  1220
-    cmd_ready                            input   440
-    cmd_valid                            output 1289
-    generation                           output 1329
+    cmd_ready                            input   444
+    cmd_valid                            output 1310
+    generation                           output 1340
     generation_busy                      input   848
-    live_members                         output 1406
+    live_members                         output 1410
     reg_ready                            output  421
-    reg_req                              input   459
-    reg_rsp                              output  958
-    reg_rsp_valid                        output 1362
-    reg_valid                            input   524
-    revalidate                           input   717
+    reg_req                              input   450
+    reg_rsp                              output  928
+    reg_rsp_valid                        output 1368
+    reg_valid                            input   480
+    revalidate                           input   719
     rst_n                                input  1029
-    tables_ready                         output 1409
+    tables_ready                         output 1413
     walk_done                            input   569
-    walk_revalidate                      output  610
-    walk_start                           output  988
+    walk_revalidate                      output  609
+    walk_start                           output  982
   }
   reset_sync {
-    rst_n                                output 1510
+    rst_n                                output 1504
     rst_n_async                          input  1203
   }
   rule_counters {
-    clear_ready                          output  805
-    clear_slot                           input  1175
-    clear_valid                          input  1166
+    clear_ready                          output  801
+    clear_slot                           input  1168
+    clear_valid                          input  1168
     fate                                 input  1182
     fate_retired                         input  1333
-    fate_valid                           input   946
+    fate_valid                           input   940
     half_irq                             output 1069
     reg_ready                            output  891
-    reg_req                              input   779
+    reg_req                              input   808
     reg_rsp                              output  988
-    reg_rsp_valid                        output 1363
-    reg_valid                            input   790
+    reg_rsp_valid                        output 1369
+    reg_valid                            input   606
     rst_n                                input  1027
   }
   rx_gate {
-    alloc_grant                          input  1334
-    alloc_index                          input  1064
-    alloc_req                            output  641
-    out_beat                             output 1380
+    alloc_grant                          input  1385
+    alloc_index                          input  1073
+    alloc_req                            output  667
+    out_beat                             output 1413
     out_index                            output  875
-    out_sof                              output 1153
-    out_valid                            output 1153
-    rst_n                                input  1053
+    out_sof                              output 1204
+    out_valid                            output 1204
+    rst_n                                input   918
     rx_tdata                             input   580
     rx_tkeep                             input   580
     rx_tlast                             input   580
     rx_tuser                             input   580
     rx_tvalid                            input   580
-    window_full                          output 1308
+    window_full                          output 1299
   }
   sweeper {
     acl_ready                            input  1033
-    acl_req                              output  796
+    acl_req                              output  818
     acl_rsp                              input   914
     acl_rsp_valid                        input   925
     acl_valid                            output  630
-    attach                               output  728
-    attach_doomed                        input  1454
-    attach_ready                         input   909
-    attach_valid                         output 1269
-    bank_spare                           input   935
+    attach                               output  758
+    attach_doomed                        input  1442
+    attach_ready                         input   884
+    attach_valid                         output 1238
+    bank_spare                           input   940
     event_out                            output 1537
     event_valid                          output 1517
-    evict_idle                           input   304
+    evict_idle                           input   316
     evict_ready                          output  814
     evict_req                            input   909
     evict_rsp                            output  877
@@ -820,49 +820,49 @@ set unit_budgets {
     flush_valid                          input   556
     flush_ways                           input   698
     flushing                             input   269
-    generation                           input   411
+    generation                           input   400
     lock_ready                           input   709
     lock_req                             output 1093
-    lock_rsp                             input   507
-    lock_rsp_valid                       input   439
+    lock_rsp                             input   499
+    lock_rsp_valid                       input   420
     lock_valid                           output  795
-    members                              input   334
+    members                              input   330
     no_match                             input   667
-    now                                  input   237
-    op_ready                             input   535
-    op_req                               output 1271
-    op_rsp                               input   207
+    now                                  input   232
+    op_ready                             input   538
+    op_req                               output 1274
+    op_rsp                               input   202
     op_rsp_valid                         input   599
-    op_valid                             output 1147
-    release_entry                        output 1254
-    release_ready                        input   572
-    release_revalidated                  output 1117
-    release_valid                        output 1231
+    op_valid                             output 1150
+    release_entry                        output 1260
+    release_ready                        input   545
+    release_revalidated                  output 1124
+    release_valid                        output 1254
     rst_n                                input  1037
-    table_ready                          input   709
-    timeouts                             input   242
+    table_ready                          input   713
+    timeouts                             input   240
     walk_done                            output 1171
-    walk_revalidate                      input  1130
-    walk_start                           input   752
+    walk_revalidate                      input  1131
+    walk_start                           input   758
   }
   sweeper_acl {
     acl_ready                            input   328
-    acl_req                              output  423
-    acl_rsp                              input   259
-    acl_rsp_valid                        input   283
+    acl_req                              output  435
+    acl_rsp                              input   256
+    acl_rsp_valid                        input   280
     acl_valid                            output  514
     key_search                           input   547
     key_search_valid                     input   734
     path_ready                           output 1173
     path_req                             input   694
-    path_rsp                             output 1342
-    path_rsp_valid                       output 1315
+    path_rsp                             output 1347
+    path_rsp_valid                       output 1319
     path_valid                           input   266
     rst_n                                input  1053
-    search                               output  546
+    search                               output  560
     search_valid                         output  744
     sweep_ready                          output  707
-    sweep_req                            input   944
+    sweep_req                            input   922
     sweep_rsp                            output  826
     sweep_rsp_valid                      output  815
     sweep_valid                          input  1110
@@ -894,17 +894,17 @@ set unit_budgets {
     part_g_port_1_u_egress_fate_in       input   795
     part_g_port_1_u_egress_host_cut_in   input   670
     part_u_conn_table_occupancy_in       input   458
-    part_u_conn_table_ready_in           input   504
+    part_u_conn_table_ready_in           input   499
     part_u_counters_half_irq_in          input   663
     part_u_csr_irq_counter_half_out      output  685
     part_u_csr_irq_host_cut_out          output  685
-    part_u_csr_occupancy_out             output 1389
+    part_u_csr_occupancy_out             output 1376
     part_u_csr_table_empty_out           output  583
-    part_u_csr_table_ready_out           output 1061
-    part_u_lookup_open_in                input   389
+    part_u_csr_table_ready_out           output 1069
+    part_u_lookup_open_in                input   384
     part_u_lookup_tracker_empty_in       input   971
     part_u_pkt_buf_wr_handle_out         output 1129
-    part_u_policy_loader_tables_ready_in input   331
+    part_u_policy_loader_tables_ready_in input   327
     part_u_rule_counters_fate_retired_out output  407
     part_u_rule_counters_half_irq_in     input   671
     rst_n                                input  1203
