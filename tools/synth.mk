@@ -34,9 +34,11 @@ synth_engine = mkdir -p $(1) && \
 
 .PHONY: synth synth-layout synth-units synth-acl synth-lookup synth-tcp synth-events synth-rule_counters \
         synth-csr synth-counters synth-sweeper
+# Cell and SRAM caps, then the clock
 synth:
 	$(call synth_engine,$(SYNTH_BUILD),flat)
 	python3 syn/area_report.py $(SYNTH_BUILD)/counts.txt --netlist $(SYNTH_BUILD)/$(TOP).v
+	python3 tools/synth_clock.py $(SYNTH_BUILD)/synth.log
 
 # The layout size (256 rules, 2,048 slots), whose netlist the gate-level runs
 # take. The caps of the requirements hold for the full size and are not
@@ -64,6 +66,7 @@ synth-acl:
 	$(GATESYN) counts $(SYNTH_LIB_ARGS) --top vfw_acl -o $(SYNTH_BUILD)/acl/counts.txt \
 	  $(SYNTH_BUILD)/acl/vfw_acl.v > $(SYNTH_BUILD)/acl/counts.log 2>&1
 	python3 syn/area_report.py $(SYNTH_BUILD)/acl/counts.txt
+	python3 tools/synth_clock.py $(SYNTH_BUILD)/acl/synth.log
 
 # One unit alone at full size, from its own file list, with its area report:
 # $(call synth_alone,TOP,FILELIST)
@@ -75,7 +78,8 @@ synth_alone = mkdir -p $(SYNTH_BUILD)/$(1) && \
   grep "\[FLOW-040\]" $(SYNTH_BUILD)/$(1)/synth.log && \
   $(GATESYN) counts $(SYNTH_LIB_ARGS) --top $(1) -o $(SYNTH_BUILD)/$(1)/counts.txt \
     $(SYNTH_BUILD)/$(1)/$(1).v > $(SYNTH_BUILD)/$(1)/counts.log 2>&1 && \
-  python3 syn/area_report.py $(SYNTH_BUILD)/$(1)/counts.txt
+  python3 syn/area_report.py $(SYNTH_BUILD)/$(1)/counts.txt && \
+  python3 tools/synth_clock.py $(SYNTH_BUILD)/$(1)/synth.log
 
 synth-events:
 	$(call synth_alone,vfw_events,rtl/vfw_events.f)
@@ -105,6 +109,7 @@ synth-lookup:
 	$(GATESYN) counts $(SYNTH_LIB_ARGS) --top vfw_lookup -o $(SYNTH_BUILD)/lookup/counts.txt \
 	  $(SYNTH_BUILD)/lookup/vfw_lookup.v > $(SYNTH_BUILD)/lookup/counts.log 2>&1
 	python3 syn/area_report.py $(SYNTH_BUILD)/lookup/counts.txt
+	python3 tools/synth_clock.py $(SYNTH_BUILD)/lookup/synth.log
 
 # TCP step between its registers, as the forwarded state stage holds it. Both
 # slacks must be met: the estimate of the layout (FLOW-040) and the worst
