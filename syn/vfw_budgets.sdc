@@ -191,7 +191,7 @@ set unit_budgets {
     rd_index                             input  1075
     rd_port                              input  1051
     rd_req                               input  1184
-    rd_valid                             output 1312
+    rd_valid                             output 1341
     rst_n                                input  1046
     window_full                          input   441
   }
@@ -200,13 +200,13 @@ set unit_budgets {
     cnt_rd_index                         output  665
     cnt_rd_port                          output  689
     cnt_rd_req                           output  556
-    cnt_rd_valid                         input   428
-    event_drops                          input   670
-    event_enable                         output 1515
+    cnt_rd_valid                         input   399
+    event_drops                          input   678
+    event_enable                         output 1521
     evict_idle                           output 1424
     fail_open                            output 1187
     flush                                output  961
-    free_pages                           input   657
+    free_pages                           input   648
     hash_key                             output  652
     irq                                  output  580
     irq_counter_half                     input  1055
@@ -214,20 +214,20 @@ set unit_budgets {
     irq_host_cut                         input  1055
     loader_reg_ready                     input  1319
     loader_reg_req                       output 1290
-    loader_reg_rsp                       input   812
-    loader_reg_rsp_valid                 input   372
+    loader_reg_rsp                       input   782
+    loader_reg_rsp_valid                 input   353
     loader_reg_valid                     output 1260
-    miss_cap                             output 1454
+    miss_cap                             output 1461
     occupancy                            input   664
     overflow_policy                      output  936
     random_limit                         output 1176
-    reserve_pages                        output 1470
+    reserve_pages                        output 1479
     revalidate                           output 1021
     rst_n                                input  1045
     rule_cnt_reg_ready                   input   849
     rule_cnt_reg_req                     output  932
     rule_cnt_reg_rsp                     input   752
-    rule_cnt_reg_rsp_valid               input   371
+    rule_cnt_reg_rsp_valid               input   352
     rule_cnt_reg_valid                   output 1134
     s_axil_araddr                        input   580
     s_axil_arprot                        input   580
@@ -249,7 +249,7 @@ set unit_budgets {
     s_axil_wstrb                         input   580
     s_axil_wvalid                        input   580
     table_empty                          input  1157
-    table_ready                          input  1084
+    table_ready                          input  1064
     tick_divider                         output 1478
     timeout                              output 1500
     token_burst                          output 1342
@@ -262,7 +262,7 @@ set unit_budgets {
     alloc_index                          output  667
     alloc_req                            input  1073
     decision                             input  1062
-    decision_valid                       input   806
+    decision_valid                       input   802
     eof                                  input   682
     eof_valid                            input   721
     fate                                 output 1266
@@ -272,14 +272,14 @@ set unit_budgets {
     host_ready                           input  1170
     host_user                            output  684
     host_valid                           output 1390
-    lane_beat                            input   436
+    lane_beat                            input   419
     lane_cmd                             output  900
-    lane_cmd_ready                       input   538
+    lane_cmd_ready                       input   520
     lane_cmd_valid                       output  996
     lane_done_index                      input  1488
-    lane_done_valid                      input  1330
-    lane_ready                           output  991
-    lane_valid                           input   641
+    lane_done_valid                      input  1316
+    lane_ready                           output 1028
+    lane_valid                           input   647
     rst_n                                input  1036
     tx_beat                              output  580
     tx_ready                             input   580
@@ -287,7 +287,7 @@ set unit_budgets {
   }
   events {
     drop                                 output  877
-    drop_count                           output 1070
+    drop_count                           output 1062
     event_in                             input   228
     event_valid                          input   226
     m_axis_event_tdata                   output  580
@@ -296,7 +296,7 @@ set unit_budgets {
     m_axis_event_tvalid                  output  580
     now                                  input  1025
     rst_n                                input  1032
-    type_enable                          input   225
+    type_enable                          input   219
   }
   flow_ctrl {
     busy_result                          input   408
@@ -363,7 +363,7 @@ set unit_budgets {
     lookup_rsp                           input   321
     lookup_rsp_valid                     input  1084
     lookup_valid                         output 1129
-    miss_cap                             input   286
+    miss_cap                             input   279
     now                                  output 1508
     occupancy                            input   542
     op_ready                             input  1156
@@ -607,7 +607,7 @@ set unit_budgets {
     match_req                            output 1504
     match_uncached                       output  731
     match_valid                          output 1357
-    miss_cap                             input   286
+    miss_cap                             input   279
     miss_held_count                      output  663
     open_entry                           input   811
     open_valid                           input   873
@@ -722,22 +722,22 @@ set unit_budgets {
   pkt_buf {
     eof                                  output 1458
     eof_valid                            output 1374
-    free_pages                           output 1083
-    lane_beat                            output 1304
+    free_pages                           output 1092
+    lane_beat                            output 1321
     lane_cmd                             input   840
-    lane_cmd_ready                       output 1202
+    lane_cmd_ready                       output 1220
     lane_cmd_valid                       input   744
     lane_done_index                      output  252
-    lane_done_valid                      output  410
-    lane_ready                           input   749
-    lane_valid                           output 1099
-    reserve_pages                        input   270
+    lane_done_valid                      output  424
+    lane_ready                           input   712
+    lane_valid                           output 1093
+    reserve_pages                        input   261
     rst_n                                input   981
-    used_pages                           output  852
+    used_pages                           output  859
     wr_beat                              input   379
     wr_handle                            input   865
     wr_sof                               input   895
-    wr_valid                             input   663
+    wr_valid                             input   640
   }
   policy_loader {
     acl_busy                             input   995
@@ -753,8 +753,8 @@ set unit_budgets {
     live_members                         output 1410
     reg_ready                            output  421
     reg_req                              input   450
-    reg_rsp                              output  928
-    reg_rsp_valid                        output 1368
+    reg_rsp                              output  958
+    reg_rsp_valid                        output 1387
     reg_valid                            input   480
     revalidate                           input   719
     rst_n                                input  1029
@@ -778,7 +778,7 @@ set unit_budgets {
     reg_ready                            output  891
     reg_req                              input   808
     reg_rsp                              output  988
-    reg_rsp_valid                        output 1369
+    reg_rsp_valid                        output 1388
     reg_valid                            input   606
     rst_n                                input  1027
   }
@@ -898,7 +898,7 @@ set unit_budgets {
     part_u_counters_half_irq_in          input   663
     part_u_csr_irq_counter_half_out      output  685
     part_u_csr_irq_host_cut_out          output  685
-    part_u_csr_occupancy_out             output 1376
+    part_u_csr_occupancy_out             output 1375
     part_u_csr_table_empty_out           output  583
     part_u_csr_table_ready_out           output 1069
     part_u_lookup_open_in                input   384
