@@ -506,6 +506,14 @@ output delay, both rounded up to the picosecond. A port on no chain of
 segments is placed in the same way, by the register sides at the two ends
 of its wire.
 
+The engine constraints give every engine data port 580 ps of external
+delay, and that time is fixed at the ends of the period. An engine port
+takes exactly 580 ps as its delay. A port that an engine input reaches
+through segments and wires lies at least 580 ps into the period, and a port
+that reaches an engine output at most 1,159 ps into it. Between these ends
+it lies at a/(a + b) of the time that is left, where *a* and *b* are weighed
+without the engine's side. Neither end falls along a path.
+
 The place of a port never falls along a path. Across a border the receiver's
 place is at least the driver's, because the receiver's heaviest chain ahead
 is at least the driver's and its chain behind at most the driver's, and

@@ -180,7 +180,13 @@ Register side 120 + 0.1 *s*  130            150
 Segment       100 + 0.1 *s*  110            130
 ============= ============== ============== ==============
 
-The far side of a port that faces no laid-out unit, such as an engine port,
+The far side of an engine port is the engine constraint's port delay of
+580 ps, which ``pnr/budgets.py`` reads from ``syn/vfw.sdc``. It is a fixed
+time and is not scaled with the chain. An engine port takes exactly that
+delay, and a port that an engine input reaches, or that reaches an engine
+output, is placed on the rest of the period (architecture document, section
+6). The reset input is under a false path there and is no engine port in
+this sense. The far side of any other port that faces no laid-out unit
 weighs 350 ps.
 
 4.2 Calibration
@@ -224,9 +230,13 @@ evidence.
 ``make pnr-crossings`` then reads the delays back from
 ``syn/vfw_budgets.sdc`` and sums them along every path
 (``pnr/budget_check.py``, output in ``build/pnr/crossings/budget_check.txt``).
-It fails if a path is given more than one period. On a copy of the budget
-file with the ACL's ``rsp`` output set 200 ps lower it exited 1 and named 28
-segments and wires over the period, as it should. The same target writes every chain
+It fails if a path is given more than one period. A path that starts or
+ends at an engine port is summed with the engine's 580 ps there, whatever
+the budget file gives that port. On a copy of the budget file with the ACL's
+``rsp`` output set 200 ps lower it exited 1 and named 28 segments and wires
+over the period, as it should. On a copy with the RX gate's ``rx_tvalid``
+input set to 570 ps, both deliberate test inputs, it exited 1 and named the
+8 segments and wires of the RX valid chain. The same target writes every chain
 heavier than the period, with its segments and their weights, to
 ``build/pnr/crossings/chains.txt``. Such a chain gives each of its parts
 less than its weight.
