@@ -489,3 +489,14 @@ specification asks.
   possible refusals, and keep commits only as decisions. Aging, eviction
   and flush delete events are checked by the tests of ``dv/top/sweep.mk``
   and ``dv/top/flood.mk``, not by those of ``dv/top/top.mk``.
+- The top-level scoreboard still accepts any ``host_frames`` between the
+  whole copies and the whole, cut and unsent copies together, as the
+  interface specification did before it stated that every copy due is
+  counted. Only ``top-host-tail-drop`` checks the exact count.
+- ``top-host-pause`` checks that port 1's copy arrives whole but not when,
+  since a copy may take the stream once its last beat is in the host
+  buffer, before its TX port takes the frame.
+- ``top-bucket-choice`` compares the engine's keyed hashes with uniformly
+  random bucket choices. A hash that is not uniform on random IPv4 tuples
+  shows as a higher share too, and the test cannot tell the two causes
+  apart.

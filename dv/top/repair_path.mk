@@ -6,7 +6,8 @@ TOP_DISCARD_KINDS   := non-ip acl-deny mixed
 TOP_DISCARD_LATENCY := $(addprefix top-discard-latency-,$(TOP_DISCARD_KINDS))
 TOP_FLOOD_CAPS      := 24 16 32
 TOP_HIT_FLOOD       := $(addprefix top-hit-behind-flood-,$(TOP_FLOOD_CAPS))
-TOP_REPAIR_PATH     := $(TOP_DISCARD_LATENCY) $(TOP_HIT_FLOOD) top-host-pause top-host-pause-punt \
+TOP_REPAIR_PATH     := $(TOP_DISCARD_LATENCY) $(TOP_HIT_FLOOD) top-hit-behind-flood-layout \
+                       top-host-pause top-host-pause-punt \
                        top-host-tail-drop top-bucket-choice top-bucket-choice-layout
 
 # Bypass frames behind a 9,212-byte frame dropped without a lookup
@@ -17,6 +18,9 @@ $(TOP_DISCARD_LATENCY): top-discard-latency-%:
 # Port 0 hits behind its own SYNs with a SYN flood on port 1, at each MISS_CAP
 $(TOP_HIT_FLOOD): top-hit-behind-flood-%:
 	@$(call top_sim,hit-behind-flood-$*,82,hit_behind_flood,hit_behind_flood_$*,+MISS_CAP=$* +WATCHDOG=400000)
+
+top-hit-behind-flood-layout:
+	@$(call top_sim,hit-behind-flood-layout,82,hit_behind_flood,hit_behind_flood_24,+define+VFW_LAYOUT +MISS_CAP=24 +WATCHDOG=400000)
 
 top-host-pause:
 	@$(call top_sim,host-pause,83,host_pause,host_pause,+WATCHDOG=50000)

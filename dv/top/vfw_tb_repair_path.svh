@@ -58,7 +58,8 @@ class vfw_repair_path_tests extends vfw_sweep_tests;
     return pkt.build(port);
   endfunction
 
-  // Worst first-beat latency of the port's forwarded frames of one source
+  // Worst first-beat latency of the port's forwarded frames of one source.
+  // Frames that the scoreboard allowed to be dropped need not leave.
   function longint worst_latency(int port, int from, vfw_source_e source, output int count,
                                  output real mean);
     longint worst = 0;
@@ -69,7 +70,7 @@ class vfw_repair_path_tests extends vfw_sweep_tests;
       longint     cycles;
       if (e.decision.source != source || e.decision.action != ACT_FORWARD) continue;
       if (!e.tx_seen) begin
-        env.fail($sformatf("%s did not leave", e.frame.describe()));
+        if (!e.may_drop) env.fail($sformatf("%s did not leave", e.frame.describe()));
         continue;
       end
       cycles = e.tx_cycle - e.frame.first_cycle;
@@ -174,6 +175,7 @@ class vfw_repair_path_tests extends vfw_sweep_tests;
     flows.delete();
     for (int i = 0; i < 24; i++) flows.push_back(new_flow(0, 0, 0, i));
     open_flows(flows);
+    env.model.settle(env.cif.cycle);
     foreach (flows[i])
       if (!established(flows[i])) begin
         env.fail($sformatf("flow %0d not established in the model", i));
@@ -207,7 +209,8 @@ class vfw_repair_path_tests extends vfw_sweep_tests;
     end
 
     // Port 1: random-tuple SYNs at line rate for as long as port 0 sends
-    repeat (int'(wire_time / vfw_wire_millicycles(60)) + 64)
+    // (none with +FLOOD=0, to compare)
+    if (plusarg_int("FLOOD", 1) != 0) repeat (int'(wire_time / vfw_wire_millicycles(60)) + 64)
       env.send(1, tcp(1, $urandom(), $urandom(), 16'($urandom()), 16'($urandom()), 8'h02,
                       $urandom(), 0));
     env.drain();
@@ -215,9 +218,10 @@ class vfw_repair_path_tests extends vfw_sweep_tests;
 
     worst = worst_latency(0, from, SRC_CONN, count, mean);
     syn_worst = worst_latency(0, from, SRC_RULE, syn_count, syn_mean);
-    $display("LATENCY: hits behind SYNs, SYN flood on port 1, MISS_CAP %0d, port 0 hits %0d max %0d mean %0.1f cycles",
-             cap, count, worst, mean);
-    $display("LATENCY: new flows' SYNs on port 0, MISS_CAP %0d, %0d SYNs (%0d runs of three) max %0d mean %0.1f cycles",
+    $display("LATENCY: hits behind SYNs, %s, MISS_CAP %0d, port 0 hits %0d max %0d mean %0.1f cycles",
+             plusarg_int("FLOOD", 1) != 0 ? "SYN flood on port 1" : "port 1 idle", cap, count,
+             worst, mean);
+    $display("LATENCY: new flows' SYNs on port 0, MISS_CAP %0d, %0d SYNs forwarded (%0d runs of three sent) max %0d mean %0.1f cycles",
              cap, syn_count, runs, syn_worst, syn_mean);
     if (count < frames / 2) env.fail($sformatf("only %0d hits measured", count));
     if (runs == 0) env.fail("no run of three SYNs was sent");
