@@ -36,6 +36,18 @@ typedef struct {
 } vfw_tb_decision_t;
 
 // ============================================================================
+// Connection key fields
+// ============================================================================
+
+// An ICMP or ICMPv6 key takes the destination port field (the echo
+// identifier, or zero) as the port of both endpoints, so that an echo
+// request and its reply share one key. The ACL still sees {type, code}.
+function automatic vfw_tb_desc_t vfw_tb_key_fields(vfw_tb_desc_t d);
+  if (d.protocol inside {ProtoIcmp, ProtoIcmpV6}) d.src_port = d.dst_port;
+  return d;
+endfunction
+
+// ============================================================================
 // Rules and connections
 // ============================================================================
 
@@ -117,6 +129,9 @@ class vfw_conn;
   // Stateless entries: the new decision of each direction that held one
   bit                 reval_dir_valid[2];
   vfw_tb_decision_t   reval_dir[2];
+  // The connection as it was before a reopening SYN, restored when every
+  // originator frame of the reopen ends in error
+  vfw_conn            before_reopen;
 
   function vfw_conn clone();
     vfw_conn other = new();
@@ -373,8 +388,9 @@ class vfw_model;
   // ==========================================================================
 
   function string key_of(vfw_tb_desc_t d, output bit upper);
-    bit [143:0] src = {d.src_addr, d.src_port};
-    bit [143:0] dst = {d.dst_addr, d.dst_port};
+    vfw_tb_desc_t k = vfw_tb_key_fields(d);
+    bit [143:0]   src = {k.src_addr, k.src_port};
+    bit [143:0]   dst = {k.dst_addr, k.dst_port};
     upper = (src > dst);
     if (upper) return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, dst, src);
     return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, src, dst);
@@ -797,8 +813,14 @@ class vfw_model;
       if (cm.originator && c.provisional) begin
         c.originators_in_flight--;
         if (!cm.error) begin
-          c.provisional = 0;
+          c.provisional   = 0;
+          c.before_reopen = null;
           if (stats != null) stats.created(cm.key, c, cm.port, cm.at);
+        end
+        else if (c.originators_in_flight == 0 && c.before_reopen != null) begin
+          conns[cm.key] = c.before_reopen;
+          if (reopen_creates > 0) reopen_creates--;
+          continue;
         end
         else if (c.originators_in_flight == 0) begin
           forget(cm.key);
@@ -874,6 +896,7 @@ class vfw_model;
       r = acl(d, zone_cfg[d.zone]);
       if (stats != null && r.action == ACT_DROP) stats.denied(f, d, r, 1);
       if (r.action == ACT_DROP) return r;
+      if (!c.provisional) c.before_reopen = c.clone();
       c.rule       = r.rule;
       c.rule_valid = r.rule_valid;
       c.generation = r.generation;
@@ -988,6 +1011,10 @@ class vfw_model;
       if (commits[i].key != key) continue;
       if (commits[i].originator && c.provisional) begin
         in_flight--;
+        if (commits[i].error && in_flight == 0 && c.before_reopen != null) begin
+          offer(restored_decision(c.before_reopen, d, upper, r));
+          return;
+        end
         if (commits[i].error && in_flight == 0) begin
           offer(deleted_decision(r));
           return;
@@ -1009,6 +1036,24 @@ class vfw_model;
         offered = 1;
       end
     end
+  endfunction
+
+  // A frame checked against a connection whose reopen ended in error, as the
+  // restored connection decides it
+  function vfw_tb_decision_t restored_decision(vfw_conn old, vfw_tb_desc_t d, bit upper,
+                                               vfw_tb_decision_t r);
+    vfw_tb_decision_t kept = r;
+    kept.action     = old.action;
+    kept.mirror     = old.mirror;
+    kept.rule       = old.rule;
+    kept.rule_valid = old.rule_valid;
+    kept.generation = old.generation;
+    if (!tcp_step(old.clone(), d, upper)) begin
+      kept.action = ACT_DROP;
+      kept.reason = DROP_TCP_INVALID;
+      kept.mirror = 0;
+    end
+    return kept;
   endfunction
 
   // A frame that reaches a provisional connection after its delete has begun

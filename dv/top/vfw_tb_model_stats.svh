@@ -45,10 +45,11 @@ class vfw_tb_event;
   bit         matched;
 
   function void set_key(vfw_tb_desc_t d);
-    bit [143:0] src = {d.src_addr, d.src_port};
-    bit [143:0] dst = {d.dst_addr, d.dst_port};
-    bit [143:0] low = (src > dst) ? dst : src;
-    bit [143:0] high = (src > dst) ? src : dst;
+    vfw_tb_desc_t k = vfw_tb_key_fields(d);
+    bit [143:0]   src = {k.src_addr, k.src_port};
+    bit [143:0]   dst = {k.dst_addr, k.dst_port};
+    bit [143:0]   low = (src > dst) ? dst : src;
+    bit [143:0]   high = (src > dst) ? src : dst;
     zone       = d.zone;
     protocol   = d.protocol;
     ipv6       = d.ipv6;

@@ -22,5 +22,6 @@ package vfw_tb_pkg;
   `include "vfw_tb_sweep.svh"
   `include "vfw_tb_walk.svh"
   `include "vfw_tb_flood.svh"
+  `include "vfw_tb_repair_state.svh"
   `include "vfw_tb_select.svh"
 endpackage

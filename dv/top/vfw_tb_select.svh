@@ -10,6 +10,7 @@ function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   vfw_sweep_tests  sweep;
   vfw_walk_tests   walk;
   vfw_flood_tests  flood;
+  vfw_repair_state_tests repair_state;
   if (name inside {"rule_counters", "rule_counter_burst", "rule_counter_reuse",
                    "rule_counter_retired", "event_fields", "event_mask", "event_flood",
                    "event_delete", "control", "reset_stats", "drop_reasons",
@@ -24,6 +25,10 @@ function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   if (vfw_walk_tests::owns_walk(name)) begin
     walk = new(env);
     return walk;
+  end
+  if (vfw_repair_state_tests::owns(name)) begin
+    repair_state = new(env);
+    return repair_state;
   end
   if (vfw_flood_tests::owns(name)) begin
     flood = new(env);

@@ -820,8 +820,7 @@ class vfw_tcp_tests extends vfw_lookup_tests;
     if (env.sb.creates != creates + 1)
       env.fail($sformatf("%0d create events for the long SYN's connection", env.sb.creates - creates));
 
-    // A reopening SYN in error: the reopened connection is provisional and
-    // is deleted with it
+    // A reopening SYN in error leaves the connection in time_wait as it was
     a_port = 16'd37043;
     begin
       bit [31:0] a, b;
@@ -829,9 +828,8 @@ class vfw_tcp_tests extends vfw_lookup_tests;
       f = seg(1, 8'h02, a + 100, 0);
       f.error = 1;
       send_ok(f, "reopening SYN in error", 200);
-      expected++;
-      if (conn_exists()) env.fail("the model keeps the connection after the errored reopen");
-      send_drop(seg(0, 8'h11, b - 1, a), DROP_TCP_NO_CONN, "B FIN repeated after the errored reopen");
+      expect_state(TCP_TIME_WAIT, "after the errored reopen");
+      send_ok(seg(0, 8'h11, b - 1, a), "B FIN repeated after the errored reopen");
       send_ok(seg(1, 8'h02, a + 100, 0), "SYN after the errored reopen");
     end
     finish_traffic();
