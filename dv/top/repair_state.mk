@@ -3,7 +3,7 @@
 # ============================================================================
 
 TOP_REPAIR_STATE := top-icmp-echo-reply top-reopen-create-v6 top-reopen-error top-flush-walk \
-                    top-flush-aging
+                    top-flush-walk-layout top-flush-aging
 
 $(TOP_REPAIR_STATE): TOP_FIGURES := '^(STATE|OCCUPANCY|EVENTS|TABLE):'
 
@@ -19,8 +19,13 @@ top-reopen-error:
 top-flush-walk:
 	@$(call top_sim,flush-walk,94,flush_walk,flush_walk,+WATCHDOG=400000)
 
+top-flush-walk-layout:
+	@$(call top_sim,flush-walk-layout,94,flush_walk,flush_walk,+define+VFW_LAYOUT +WATCHDOG=400000)
+
+# The layout build's 512 buckets make the aging deletes dense enough that
+# some of the 24 flushes meet the aging stage at work
 top-flush-aging:
-	@$(call top_sim,flush-aging,95,flush_aging,flush_aging,+WATCHDOG=600000)
+	@$(call top_sim,flush-aging,95,flush_aging,flush_aging,+define+VFW_LAYOUT +WATCHDOG=600000)
 
 .PHONY: $(TOP_REPAIR_STATE)
 

@@ -410,7 +410,7 @@ class vfw_repair_state_tests extends vfw_sweep_tests;
   // ==========================================================================
 
   // UDP flows from port 0, every fourth one to port 53
-  task open_flush_flows(int round, output string keys[$]);
+  task open_flush_flows(int round, output string keys[$], input int period = 8);
     int from = env.sb.items[0].size();
     keys.delete();
     for (int i = 0; i < FlushFlows; i++) begin
@@ -423,7 +423,7 @@ class vfw_repair_state_tests extends vfw_sweep_tests;
       pkt.dst_port  = (i % 4 == 0) ? 16'd53 : 16'd5000;
       pkt.frame_len = 60;
       f = pkt.build(0);
-      f.min_period = 8;
+      f.min_period = period;
       env.send(0, f);
       keys.push_back(frame_key(f));
     end
@@ -539,32 +539,43 @@ class vfw_repair_state_tests extends vfw_sweep_tests;
     finish_traffic();
   endtask
 
-  // Rounds of flows left to age out, each flushed a little later after its
-  // first idle delete record
+  function int deletes_since(longint from);
+    int count = 0;
+    foreach (sweep.deleted[i]) if (sweep.deleted[i].cycle >= from) count++;
+    return count;
+  endfunction
+
+  // Rounds of flows sent one every 8 cycles, which age out at about that
+  // rate once the first has passed its timeout. Each round is flushed a few
+  // cycles later than the last after its first idle delete record, while
+  // aging deletes the rest.
   task flush_aging();
     bit      ok;
     vfw_rule rules[$];
-    int      rounds = plusarg_int("ROUNDS", 4);
+    int      rounds = plusarg_int("ROUNDS", 24);
+    int      step = plusarg_int("STEP", 1);
     rules.push_back(proto_rule(ProtoUdp));
     state_start(rules, ok);
     if (!ok) return;
     set_tick(8);
     set_all_timeouts(TimeoutMax);
-    set_timeout(TIMEOUT_UDP_NEW, 300);
+    set_timeout(TIMEOUT_UDP_NEW, 400);
     for (int round = 0; round < rounds; round++) begin
       string  keys[$];
       longint from = env.cif.cycle;
       longint asked;
       int     first = sweep.deleted.size();
       open_flush_flows(round, keys);
+      while (env.cif.cycle < env.sb.items[0][$].frame.first_cycle + 402 * 8) env.cycles(8);
+      first = sweep.deleted.size();
       while (sweep.deleted.size() == first && env.cif.cycle - from < 40000) env.cycles(1);
       if (sweep.deleted.size() == first) begin
         env.fail($sformatf("round %0d: no idle delete record", round));
         return;
       end
-      env.cycles(24 * round);
-      $display("STATE: round %0d: flush %0d cycles after the first idle delete record", round,
-               env.cif.cycle - sweep.deleted[first].cycle);
+      env.cycles(step * round);
+      $display("STATE: round %0d: flush %0d cycles after an idle delete record, %0d idle delete records before it",
+               round, env.cif.cycle - sweep.deleted[first].cycle, deletes_since(from));
       flush_now(asked);
       env.drain(400);
       sweep.flush_done();
