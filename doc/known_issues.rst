@@ -489,3 +489,25 @@ specification asks.
   possible refusals, and keep commits only as decisions. Aging, eviction
   and flush delete events are checked by the tests of ``dv/top/sweep.mk``
   and ``dv/top/flood.mk``, not by those of ``dv/top/top.mk``.
+- The reply that makes an ICMP connection established is not shown at the
+  ports, because both ICMP pseudo-states take ``TIMEOUT_ICMP``.
+  ``top-icmp-echo-reply`` checks the reply's source 4 on its host copy,
+  its event records and ``OCCUPANCY``, and the state only in the model.
+- The model gives the deny record of an ICMP frame the connection key, with
+  the identifier (or zero) as the port of both endpoints, because section 9
+  fills the record's beats from the key's endpoints. The specification
+  does not state this for ICMP.
+- The revalidating walk looks a connection up with its key (section 8.2).
+  The key of an ICMP connection carries the identifier at both endpoints,
+  not {type, code}, and the specification does not say which ports the
+  walk gives the ACL. The model revalidates with the originator frame's own
+  fields, and no test revalidates an ICMP connection.
+- ``top-flush-aging`` meets the aging stage at work only by timing that the
+  ports do not show. Of its 24 flushes at the layout size, 5 tripped the
+  engine's flush assertion on the design in which the fault was found, and
+  a run of 10 at the full size tripped it once. A failed engine assertion
+  is seen only in the simulator's exit, so ``top-flush-walk`` and
+  ``top-flush-aging`` still print their PASS line when one fails.
+- The model restores a connection whose reopening SYN ends in error at
+  that SYN's last beat. A frame checked between the SYN's check and its
+  last beat may meet either state, and no test sends one.

@@ -464,12 +464,11 @@ class vfw_repair_state_tests extends vfw_sweep_tests;
   endtask
 
   // Flush request, then the table not ready and ready again
-  task flush_now(output longint asked);
+  task flush_now();
     bit [31:0] status;
     int        waited = 0;
     bit        ready;
     sweep.flushing = 1;
-    asked = env.cif.cycle;
     env.set_ctrl(0, sweep.revalidate, OVERFLOW_REFUSE, 1);
     do begin
       env.read(RegStatus, status);
@@ -489,7 +488,6 @@ class vfw_repair_state_tests extends vfw_sweep_tests;
     vfw_rule          deny = proto_rule(ProtoUdp);
     vfw_load_status_t st;
     string            keys[$];
-    longint           asked;
     rules.push_back(proto_rule(ProtoUdp));
     state_start(rules, ok);
     if (!ok) return;
@@ -519,7 +517,7 @@ class vfw_repair_state_tests extends vfw_sweep_tests;
     end
     if (!caught) env.fail("LOAD_STATUS never showed the commit draining");
     $display("STATE: flush at cycle %0d with LOAD_STATUS %08h", env.cif.cycle, word);
-    flush_now(asked);
+    flush_now();
 
     // The walk ends over the emptied table
     loader.poll(st, 1);
@@ -563,7 +561,6 @@ class vfw_repair_state_tests extends vfw_sweep_tests;
     for (int round = 0; round < rounds; round++) begin
       string  keys[$];
       longint from = env.cif.cycle;
-      longint asked;
       int     first = sweep.deleted.size();
       open_flush_flows(round, keys);
       while (env.cif.cycle < env.sb.items[0][$].frame.first_cycle + 402 * 8) env.cycles(8);
@@ -576,7 +573,7 @@ class vfw_repair_state_tests extends vfw_sweep_tests;
       env.cycles(step * round);
       $display("STATE: round %0d: flush %0d cycles after an idle delete record, %0d idle delete records before it",
                round, env.cif.cycle - sweep.deleted[first].cycle, deletes_since(from));
-      flush_now(asked);
+      flush_now();
       env.drain(400);
       sweep.flush_done();
       check_flushed(keys, from, $sformatf("flush in aging, round %0d", round));
