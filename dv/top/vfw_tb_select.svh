@@ -10,7 +10,8 @@ function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   vfw_sweep_tests  sweep;
   vfw_walk_tests   walk;
   vfw_flood_tests  flood;
-  vfw_repair_path_tests repair;
+  vfw_repair_path_tests  repair;
+  vfw_repair_state_tests repair_state;
   if (name inside {"rule_counters", "rule_counter_burst", "rule_counter_reuse",
                    "rule_counter_retired", "event_fields", "event_mask", "event_flood",
                    "event_delete", "control", "reset_stats", "drop_reasons",
@@ -29,6 +30,10 @@ function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   if (vfw_repair_path_tests::owns(name)) begin
     repair = new(env);
     return repair;
+  end
+  if (vfw_repair_state_tests::owns(name)) begin
+    repair_state = new(env);
+    return repair_state;
   end
   if (vfw_flood_tests::owns(name)) begin
     flood = new(env);
