@@ -242,13 +242,17 @@ class vfw_env;
       read_counter(p, CntTxFrames, value);
       if (value != sb.left_tx[p])
         fail($sformatf("port %0d tx_frames %0d, expected %0d", p, value, sb.left_tx[p]));
-      // Whether a cut copy, or one that was not sent at all, counts in
-      // host_frames is not stated, so either count is taken.
+      // Copies of tail-dropped frames count as their copies started. The
+      // cut and unsent copies are known only as a bound, so host_frames is
+      // held between the copies seen and every copy that may have been due.
       read_counter(p, CntHostFrames, value);
-      if (value < sb.host_whole[p] ||
-          value > sb.host_whole[p] + sb.host_partial[p] + sb.host_unsent[p])
-        fail($sformatf("port %0d host_frames %0d, expected %0d whole, %0d cut, %0d unsent", p,
-                       value, sb.host_whole[p], sb.host_partial[p], sb.host_unsent[p]));
+      if (value < sb.host_whole[p] + sb.host_tail[p] ||
+          value > sb.host_whole[p] + sb.host_partial[p] + sb.host_unsent[p] + sb.host_tail[p] +
+                  sb.host_tail_open[p])
+        fail($sformatf({"port %0d host_frames %0d, expected %0d whole, %0d cut, %0d unsent, ",
+                        "%0d tail-dropped and %0d more that may have started"}, p, value,
+                       sb.host_whole[p], sb.host_partial[p], sb.host_unsent[p], sb.host_tail[p],
+                       sb.host_tail_open[p]));
       read_counter(p, CntTxBytes, value);
       if (value != sb.left_tx_bytes[p])
         fail($sformatf("port %0d tx_bytes %0d, expected %0d", p, value, sb.left_tx_bytes[p]));

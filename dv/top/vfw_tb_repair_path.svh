@@ -249,7 +249,14 @@ class vfw_repair_path_tests extends vfw_sweep_tests;
     vfw_sb_item held;
     env.test_name = punt ? "host_pause_punt" : "host_pause";
     start_clean();
-    zones_all(ZONE_BYPASS, punt ? ACT_PUNT : ACT_FORWARD, 1);
+    zones_all(ZONE_BYPASS, ACT_FORWARD, 1);
+
+    // A bypass zone forwards non-IP frames, so port 0's punts take a
+    // stateless zone of their own
+    if (punt) begin
+      env.set_zone(1, ZONE_STATELESS, ACT_PUNT, 1);
+      env.set_zone_defaults(0, 4'd1, 4'd1);
+    end
     env.cycles(20);
 
     env.tx[0].add_pause(env.cif.cycle + 5, 3000);

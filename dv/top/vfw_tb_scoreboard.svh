@@ -390,6 +390,8 @@ class vfw_scoreboard;
   int host_whole[Ports];
   int host_partial[Ports];
   int host_unsent[Ports];
+  int host_tail[Ports];
+  int host_tail_open[Ports];
   longint lost_bytes[Ports];
 
   function void add_flexible(int p, int buckets[$]);
@@ -412,6 +414,8 @@ class vfw_scoreboard;
       host_whole[p]     = 0;
       host_partial[p]   = 0;
       host_unsent[p]    = 0;
+      host_tail[p]      = 0;
+      host_tail_open[p] = 0;
       lost_bytes[p]     = 0;
     end
     for (int p = 0; p < Ports; p++) begin
@@ -430,6 +434,8 @@ class vfw_scoreboard;
         foreach (e.drop_alts[k]) alt.push_back(e.drop_alts[k]);
         if (e.tx_truncated || e.host_truncated) begin
           definite[p][DROP_NO_BUFFER]++;
+          if (e.host_seen) host_tail[p]++;
+          else if (e.to_host) host_tail_open[p]++;
           continue;
         end
         if (e.tx_seen) begin
