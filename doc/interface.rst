@@ -289,8 +289,9 @@ Index Reason                  Cause
 
 A frame refused with ``window_full`` is not counted in ``rx_frames`` or
 ``rx_bytes``. Every other received frame is counted there once, at its last
-beat. ``host_frames`` counts every copy started towards the host, including
-copies later cut, and ``host_cut`` counts the cut ones.
+beat. ``host_frames`` counts every host copy that is due (section 6),
+including copies later cut and copies not sent at all, and ``host_cut``
+counts the cut and unsent ones.
 
 4.4 Buffer space
 ----------------
@@ -304,6 +305,12 @@ was already being sent, the TX frame ends at once with one extra beat whose
 ``tkeep`` is all ones, whose data is zero and whose ``tuser`` error flag is
 set, and the frame still counts as ``no_buffer``. Such a TX frame may consist
 of that beat alone. It is not counted in ``tx_frames``.
+
+A dropped frame's first page returns to the free list at its release, and
+its further pages follow at up to one page every four cycles, after those of
+the port's earlier dropped frames. The port's later frames are not held
+meanwhile. A page counts against its port's reserve until it is back, and
+``BUF_FREE`` counts it from then on.
 
 After reset the free list is built in 256 cycles. A frame that needs a page
 before then may be tail-dropped.
@@ -327,9 +334,19 @@ A frame is never started that cannot be finished at one beat per cycle.
 6. Host channel
 ===============
 
-Punted frames and mirror copies go to the host stream. Both ports' copies
-share the stream and are interleaved only at frame boundaries. Each copy
-carries the whole frame with the same ``tkeep`` as the received frame.
+Punted frames and mirror copies go to the host stream. A copy is due for
+every frame that the window releases as a punt, or as a forward in a zone
+with the mirror bit set, unless the frame is dropped at its release
+(section 4.2). Both ports' copies share the stream and are interleaved only
+at frame boundaries. Each copy carries the whole frame with the same
+``tkeep`` as the received frame.
+
+A mirror copy leaves the buffer as its TX port takes the frame, so a copy is
+given the stream only when it cannot stall on TX. That is the case for a
+punt, for a copy whose TX frame has taken its first beat, and for a copy
+whose last beat is already in the host buffer. While one port's copy waits
+for its TX port, the other port's copies and punts take the stream. A TX
+port that pauses therefore never holds the other port's copies.
 
 Each port has a host buffer of 64 beats. TX never waits for the host. A copy
 whose next beat does not fit is cut short. Its last delivered beat carries
@@ -337,6 +354,11 @@ whose next beat does not fit is cut short. Its last delivered beat carries
 increments once. A copy that cannot get even its first beat in is not sent
 at all, and counts in ``host_frames`` and ``host_cut``. A punted frame whose
 copy is cut still counts as having left.
+
+A copy of a frame that is tail-dropped as ``no_buffer`` after its copy
+started ends as its TX frame does (section 4.4), with the zero beat that
+carries the error flag. It counts in ``host_frames`` and not in
+``host_cut``.
 
 ``m_axis_host_tuser`` carries the fields in the following table on the first
 beat of a copy. On later beats it is zero, except bit 0 on the last beat.
@@ -394,10 +416,11 @@ to 7. Both directions of a flow choose the same buckets. Keys that differ
 only by bits swapped between their two endpoints are spread by the hash key
 as other keys are, because each hash also takes a keyed term of the lower
 endpoint. An IPv4 connection takes one way, and an IPv6 connection takes an
-aligned pair (ways 0 and 1, or 2 and 3). The hash keys may be written only
-while the table and the miss tracker are empty (``STATUS.table_empty``), as
-they are from reset on and once a flush has ended. A key never has two
-entries.
+aligned pair (ways 0 and 1, or 2 and 3). An insert takes the bucket with
+more free ways (for IPv6, more free aligned pairs), and the one in banks 0
+to 3 on a tie. The hash keys may be written only while the table and the
+miss tracker are empty (``STATUS.table_empty``), as they are from reset on
+and once a flush has ended. A key never has two entries.
 
 7.3 Hits
 --------
@@ -973,8 +996,9 @@ Decisions reaching a window out of   The window releases in arrival order.
 order
 Errored last beat and release of     Section 4.2. Either outcome is correct for a
 the same frame                       frame longer than 128 bytes.
-Both ports' host copies ready        Alternate at frame boundaries. The order
-                                     between ports is free.
+Both ports' host copies ready        Alternate at frame boundaries among the
+                                     copies that can take the stream (section 6).
+                                     The order between ports is free.
 Host stream full and a TX frame      TX is never held. The copy is cut (section 6).
 Page request by both ports when one  Each port's reserve is its own. Which port takes
 shared page is left                  the last shared page is free.

@@ -501,3 +501,36 @@ specification asks.
   reaches its connection does not reopen it (interface section 7.6, rule
   10), so its SYN+ACK is dropped as ``tcp_invalid`` and the client must send
   its SYN again. ``test-lookup`` covers this for a keeping walk only.
+- The top-level scoreboard still accepts any ``host_frames`` between the
+  whole copies and the whole, cut and unsent copies together, as the
+  interface specification did before it stated that every copy due is
+  counted. Only ``top-host-tail-drop`` checks the exact count.
+- ``top-host-pause`` checks that port 1's copy arrives whole but not when,
+  since a copy may take the stream once its last beat is in the host
+  buffer, before its TX port takes the frame.
+- ``top-bucket-choice`` compares the engine's keyed hashes with uniformly
+  random bucket choices. A hash that is not uniform on random IPv4 tuples
+  shows as a higher share too, and the test cannot tell the two causes
+  apart.
+- The reply that makes an ICMP connection established is not shown at the
+  ports, because both ICMP pseudo-states take ``TIMEOUT_ICMP``.
+  ``top-icmp-echo-reply`` checks the reply's source 4 on its host copy,
+  its event records and ``OCCUPANCY``, and the state only in the model.
+- The model gives the deny record of an ICMP frame the connection key, with
+  the identifier (or zero) as the port of both endpoints, because section 9
+  fills the record's beats from the key's endpoints. The specification
+  does not state this for ICMP.
+- The revalidating walk looks an ICMP connection up with the {type, code}
+  kept for its originator as source port (interface section 7.1), and the
+  model revalidates with the originator frame's own fields. No top-level
+  test revalidates an ICMP connection, and ``test-sweeper`` checks the walk
+  alone.
+- ``top-flush-aging`` meets the aging stage at work only by timing that the
+  ports do not show. Of its 24 flushes at the layout size, 5 tripped the
+  engine's flush assertion on the design in which the fault was found, and
+  a run of 10 at the full size tripped it once. A failed engine assertion
+  is seen only in the simulator's exit, so ``top-flush-walk`` and
+  ``top-flush-aging`` still print their PASS line when one fails.
+- The model restores a connection whose reopening SYN ends in error at
+  that SYN's last beat. A frame checked between the SYN's check and its
+  last beat may meet either state, and no test sends one.

@@ -130,6 +130,9 @@ module tb_egress;
         .fate_valid     (fate_valid[p]),
         .fate           (fate[p]),
         .host_cut       (host_cut[p]),
+        .host_in_valid  (host_valid[p]),
+        .host_in_ready  (host_ready[p]),
+        .host_in_beat   (host_beat[p]),
         .host_tvalid    (host_tvalid),
         .host_tready    (host_tready),
         .host_tdata     (host_tdata),
@@ -163,11 +166,11 @@ module tb_egress;
   // ==========================================================================
 
   // Always ready while the host keeps up, then random, then mostly stalled,
-  // then ready again to drain.
+  // then ready again to drain. The TX pause case keeps the host ready.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_tready <= 1'b0;
-    end else if (cycle < QuietEnd || cycle > TrafficEnd + 1000) begin
+    end else if (pause_case() || cycle < QuietEnd || cycle > TrafficEnd + 1000) begin
       host_tready <= 1'b1;
     end else if (cycle < MixedEnd) begin
       host_tready <= $urandom_range(99) < 60;
