@@ -955,10 +955,10 @@ The following rules settle which frames raise records.
   is a miss, a non-first fragment or a stateless direction without a
   decision. A frame that shares another frame's deny (section 7.5) raises
   none, and an admission refusal raises none.
-* A connection raises its create record when it stops being provisional, a
-  reopened TCP connection (section 7.6, rule 10) included. A stateless
-  decision entry is never provisional and raises its create record when it
-  is inserted.
+* A connection raises its create record when it stops being provisional,
+  and a reopened TCP connection when its reopening SYN's update is applied
+  (section 7.4). A stateless decision entry is never provisional and raises
+  its create record when it is inserted.
 * The rule field holds the decision's rule slot, and 0 when no rule matched.
   The detail field is 0 in create and deny records.
 
