@@ -60,24 +60,16 @@ module vfw_lookup_key
   words_t    src_words;
   words_t    dst_words;
 
-  assign src_endpoint = endpoint_t'({in_desc.src_addr, in_desc.src_port});
+  // An ICMP or ICMPv6 key takes the destination port (the echo identifier,
+  // or zero) as the port of both endpoints, so a request and its reply share
+  // one key
+  logic icmp;
+
+  assign icmp         = in_desc.protocol == ProtoIcmp || in_desc.protocol == ProtoIcmpV6;
+  assign src_endpoint = endpoint_t'({in_desc.src_addr, icmp ? in_desc.dst_port : in_desc.src_port});
   assign dst_endpoint = endpoint_t'({in_desc.dst_addr, in_desc.dst_port});
   assign src_words    = src_endpoint;
   assign dst_words    = dst_endpoint;
-
-  // An ICMP or ICMPv6 key takes the destination port (the echo identifier,
-  // or zero) as the port of both endpoints, so a request and its reply share
-  // one key. The source's word 0 terms are made both ways and picked after
-  // the adder, to keep the protocol compare off the carry chain.
-  logic        icmp;
-  logic [31:0] icmp_word;
-  logic [31:0] plain_sum;
-  logic [31:0] icmp_sum;
-
-  assign icmp      = in_desc.protocol == ProtoIcmp || in_desc.protocol == ProtoIcmpV6;
-  assign icmp_word = {src_words[0][31:L4PortBits], in_desc.dst_port};
-  assign plain_sum = src_words[0] + dst_words[0];
-  assign icmp_sum  = icmp_word + dst_words[0];
 
   logic                      s1_valid_q;
   desc_t                     s1_desc_q;
@@ -104,16 +96,12 @@ module vfw_lookup_key
     s1_icmp_q       <= icmp;
     s1_generation_q <= in_generation;
     s1_zone_q       <= in_zone;
-    for (int w = 1; w < Words; w++) begin
+    for (int w = 0; w < Words; w++) begin
       s1_sum_q[w]   <= src_words[w] + dst_words[w];
       s1_mix_q[w]   <= src_words[w] ^ dst_words[w];
       s1_less_q[w]  <= src_words[w] < dst_words[w];
       s1_equal_q[w] <= src_words[w] == dst_words[w];
     end
-    s1_sum_q[0]   <= icmp ? icmp_sum : plain_sum;
-    s1_mix_q[0]   <= icmp ? icmp_word ^ dst_words[0] : src_words[0] ^ dst_words[0];
-    s1_less_q[0]  <= icmp ? icmp_word < dst_words[0] : src_words[0] < dst_words[0];
-    s1_equal_q[0] <= icmp ? icmp_word == dst_words[0] : src_words[0] == dst_words[0];
   end
 
   // Boundary search on every lookup, tagged with the frame handle
