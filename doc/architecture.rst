@@ -459,8 +459,15 @@ Window release                      3
 Lane phase and RAM read             6
 Lane output register                1
 Output                              2
-Bank contention reserve             21
+ACL request wait                    4
+Bank contention reserve             17
 =================================== ======
+
+A hit is released in order behind the misses of its own port, so it also
+waits for their ACL decisions. The lookup queues keep a credit balance
+between the ports (interface specification, section 11), so a miss of a port
+that floods no lookups waits at most 4 cycles at the head of its queue, one
+ACL slot. That wait is taken from the bank contention reserve.
 
 6. Port budgets
 ===============

@@ -981,6 +981,13 @@ Commit and lookups in flight         Lookups begun before the commit use the old
                                      generation (section 8.2).
 Loader write and lookup on the ACL   The lookup wins. The write waits for an idle
                                      cycle, indefinitely under a flood.
+Frame lookups of both ports on the   A port gains a credit at each lookup given to
+ACL                                  the other port and spends one at each of its
+                                     own, up to 4 either way. When both ports
+                                     wait, the port in credit goes first, and at
+                                     zero they alternate. A miss at the head of
+                                     its queue on a port in credit is taken within
+                                     4 cycles.
 Walk lookup and frame lookups on     The frames win, except that every 64th slot
 the ACL                              goes to a waiting walk lookup (section 8.2).
 Loader command while a command      The new command is refused with result
@@ -1015,7 +1022,9 @@ New connections                                     143.75 million per second
 =================================================== =========================
 
 Under a random-tuple SYN flood on one port, the ACL keeps its rate and the
-other port keeps line rate with zero loss. Misses beyond the ACL rate are
+other port keeps line rate with zero loss. A connection hit of the other port
+keeps the 64-cycle target also when it is queued behind SYNs of new flows of
+its own port. Misses beyond the ACL rate are
 dropped as ``classifier_busy`` in fail-closed mode. The misses of one port
 hold at most ``MISS_CAP`` (24 after reset) lookup-tracker entries, so the
 other port's hits always find room. An entry counts against its port's cap

@@ -203,9 +203,19 @@ module vfw_lookup_queues
   // Request issue
   // ==========================================================================
 
-  // Round robin between the ports. The pick reads the frame key, and the
-  // request register holds it until the ACL takes it.
+  // A port gains a credit at every pick of the other and spends one at each
+  // of its own, within -Credits and +Credits. When both ports wait, the one
+  // in credit goes first, and they alternate at zero. A port with a few
+  // misses behind a flood on the other thus finds up to Credits picks owed
+  // to it, while two floods share the ACL evenly. The pick reads the frame
+  // key, and the request register holds it until the ACL takes it.
+  localparam int unsigned Credits = 4;
+  localparam int unsigned BalanceBits = $clog2(Credits + 1) + 1;
+
+  typedef logic signed [BalanceBits-1:0] balance_t;
+
   logic                           last_port_q;
+  balance_t                       balance_q;
   logic                           pick_port;
   logic                           pick;
   logic                           read_valid_q;
@@ -219,9 +229,16 @@ module vfw_lookup_queues
   assign req_fire = req_valid_q && acl_req_ready;
   assign outstanding_room = 32'(flight_count) + 32'(req_valid_q) + 32'(read_valid_q) < Flights;
 
+  // Balance above zero favours port 0
   always_comb begin
     if (wait_valid[0] && wait_valid[1]) begin
-      pick_port = !last_port_q;
+      if (balance_q > 0) begin
+        pick_port = 1'b0;
+      end else if (balance_q < 0) begin
+        pick_port = 1'b1;
+      end else begin
+        pick_port = !last_port_q;
+      end
     end else begin
       pick_port = wait_valid[1];
     end
@@ -231,15 +248,20 @@ module vfw_lookup_queues
     end
   end
 
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_port_q  <= 1'b1;
+      balance_q    <= '0;
       read_valid_q <= 1'b0;
       req_valid_q  <= 1'b0;
     end else begin
       if (pick) begin
         last_port_q <= pick_port;
+        if (pick_port && balance_q != balance_t'(Credits)) begin
+          balance_q <= balance_q + balance_t'(1);
+        end else if (!pick_port && balance_q != -balance_t'(Credits)) begin
+          balance_q <= balance_q - balance_t'(1);
+        end
       end
       read_valid_q <= pick;
       if (read_valid_q) begin
@@ -610,6 +632,28 @@ module vfw_lookup_queues
   assert property (@(posedge clk) disable iff (!rst_n)
       key_read && key_write |-> key_raddr != HandleBits'(key_handle))
   else $error("queues: frame key read in the cycle it is written");
+
+  // A port that waits is passed over at most Credits times in a row
+  logic [Ports-1:0][3:0] passed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_q <= '0;
+    end else if (pick) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (pick_port == 1'(p) || !wait_valid[p]) begin
+          passed_q[p] <= '0;
+        end else if (passed_q[p] != '1) begin
+          passed_q[p] <= passed_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_pass_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(passed_q[0]) <= Credits && 32'(passed_q[1]) <= Credits)
+  else $error("queues: a waiting port passed over more than %0d times", Credits);
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

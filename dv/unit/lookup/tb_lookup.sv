@@ -1357,6 +1357,126 @@ module tb_lookup
   endtask
 
   // ==========================================================================
+  // ACL request choice
+  // ==========================================================================
+
+  // A few misses on port 0 beside a SYN flood on port 1 must each be picked
+  // for the ACL within 4 cycles of reaching the head of their queue, that is
+  // at the next pick. With both ports flooding, each port must still get a
+  // fair share of the lookups.
+  localparam int unsigned ChoiceWaitLimit = 4;
+
+  bit          choice_measure;
+  longint      choice_pushed  [$];
+  longint      choice_last_pick;
+  longint      choice_wait_max;
+  longint      choice_queued_max;
+  int unsigned choice_waits;
+  int unsigned choice_picks   [Ports];
+
+  always @(posedge clk) begin
+    if (choice_measure) begin
+      for (int b = 0; b < 3; b++) begin
+        if (u_lookup.u_queues.g_queue[0].push[b]) choice_pushed.push_back(cycle);
+      end
+      for (int p = 0; p < Ports; p++) begin
+        if (u_lookup.u_queues.wait_pop[p]) choice_picks[p]++;
+      end
+      if (u_lookup.u_queues.wait_pop[0] && choice_pushed.size() != 0) begin
+        longint pushed;
+        longint head_since;
+        pushed = choice_pushed.pop_front();
+        head_since = (choice_last_pick + 1 > pushed) ? choice_last_pick + 1 : pushed;
+        if (cycle - head_since > choice_wait_max) choice_wait_max = cycle - head_since;
+        if (cycle - pushed > choice_queued_max) choice_queued_max = cycle - pushed;
+        choice_waits++;
+      end
+    end
+    if (u_lookup.u_queues.wait_pop[0]) choice_last_pick = cycle;
+  end
+
+  function automatic tb_frame flood_syn();
+    tb_frame f;
+    f = directed($urandom, 16'($urandom_range(1000, 1060)),
+                 32'h0A04_0000 | 32'($urandom_range(0, 255)),
+                 16'($urandom_range(1000, 1060)), ProtoTcp, 8'h02, $urandom, 32'd0);
+    f.beats = 3;
+    return f;
+  endfunction
+
+  task automatic flood_port(int port, ref bit running);
+    while (running) begin
+      tb_frame f;
+      f = flood_syn();
+      fork
+        automatic tb_frame frame = f;
+        automatic int send_port = port;
+        send(frame, send_port);
+      join_none
+      repeat (3) @(posedge clk);
+      if ($urandom_range(0, 1) == 0) @(posedge clk);
+    end
+  endtask
+
+  task automatic acl_choice_phase(int runs);
+    bit flooding;
+    choice_pushed.delete();
+    choice_wait_max   = 0;
+    choice_queued_max = 0;
+    choice_waits      = 0;
+    choice_picks      = '{0, 0};
+    flooding          = 1;
+    fork
+      flood_port(1, flooding);
+      begin
+        repeat (200) @(posedge clk);
+        choice_measure = 1;
+        for (int r = 0; r < runs; r++) begin
+          int count;
+          count = $urandom_range(1, 3);
+          for (int k = 0; k < count; k++) send(flood_syn(), 0);
+          repeat ($urandom_range(30, 60)) @(posedge clk);
+        end
+        choice_measure = 0;
+        flooding = 0;
+      end
+    join
+    wait_idle();
+    $display(
+        "%s: misses on port 0 beside a flood on port 1, %0d picked, at most %0d cycles at the head, %0d queued",
+        NAME, choice_waits, choice_wait_max, choice_queued_max);
+    check(choice_waits != 0 && choice_waits == choice_picks[0],
+          "port 0 misses not all picked while measured");
+    check(choice_wait_max <= ChoiceWaitLimit, $sformatf(
+          "a port 0 miss waited %0d cycles at its queue head beside a flood, limit %0d",
+          choice_wait_max, ChoiceWaitLimit));
+
+    acl_starts     = 0;
+    load_start     = cycle;
+    choice_picks   = '{0, 0};
+    choice_measure = 1;
+    flooding       = 1;
+    fork
+      flood_port(0, flooding);
+      flood_port(1, flooding);
+      begin
+        repeat (3000) @(posedge clk);
+        flooding = 0;
+      end
+    join
+    choice_measure = 0;
+    acl_rate = real'(acl_starts) / real'(cycle - load_start);
+    choice_pushed.delete();
+    wait_idle();
+    $display("%s: floods on both ports, %0d and %0d lookups picked, %0.3f ACL lookups per cycle",
+             NAME, choice_picks[0], choice_picks[1], acl_rate);
+    check(acl_rate > 0.24, "ACL below one lookup every four cycles under two floods");
+    check(choice_picks[0] * 5 >= (choice_picks[0] + choice_picks[1]) * 2
+          && choice_picks[1] * 5 >= (choice_picks[0] + choice_picks[1]) * 2,
+          "one port got less than 40% of the lookups under two floods");
+  endtask
+
+  // ==========================================================================
   // Flush
   // ==========================================================================
 
@@ -2127,6 +2247,8 @@ module tb_lookup
         "%s: hits on port 0 beside a flood on port 1, worst decision latency %0d cycles, %0.3f ACL lookups per cycle",
         NAME, latency_max[0], acl_rate);
     check(acl_rate > 0.24, "ACL below one lookup every four cycles under the flood");
+    $display("%s: phase acl choice", NAME);
+    acl_choice_phase(60);
     $display("%s: phase bypass and fragments", NAME);
     bypass_phase(40);
     fragment_phase(40);
