@@ -28,28 +28,14 @@ module vfw_lookup_fifo #(
   // Storage
   // ==========================================================================
 
-  // Writes of one cycle land in port order behind the tail
-  data_t                 mem_q   [DEPTH];
-  logic  [IndexBits-1:0] head_q;
-  logic  [IndexBits-1:0] tail_q;
   logic  [CountBits-1:0] count_q;
-
-  function automatic logic [IndexBits-1:0] advance(input logic [IndexBits-1:0] index,
-                                                   input logic [IndexBits:0] steps);
-    logic [IndexBits:0] next;
-    next = (IndexBits + 1)'(index) + steps;
-    if (32'(next) >= DEPTH) begin
-      next = next - (IndexBits + 1)'(DEPTH);
-    end
-    return IndexBits'(next);
-  endfunction
 
   // An empty queue with BYPASS hands its first push out in the same cycle,
   // and that push is stored only if it is not taken
-  logic  [WRITES-1:0] first;
-  logic  [WRITES-1:0] store;
-  logic               pop_stored;
-  data_t              first_data;
+  logic  [   WRITES-1:0] first;
+  logic  [   WRITES-1:0] store;
+  logic                  pop_stored;
+  data_t                 first_data;
 
   always_comb begin
     logic earlier_push;
@@ -70,67 +56,125 @@ module vfw_lookup_fifo #(
     end
   end
 
-  logic [   WRITES-1:0][IndexBits-1:0] slot;
-  logic [CountBits-1:0]                pushes;
+  logic [CountBits-1:0] pushes;
 
-  always_comb begin
-    int unsigned earlier;
-    earlier = 0;
-    for (int w = 0; w < WRITES; w++) begin
-      slot[w] = advance(tail_q, (IndexBits + 1)'(earlier));
-      earlier += 32'(store[w]);
-    end
-    pushes = CountBits'(earlier);
-  end
-
-  always_ff @(posedge clk) begin
-    for (int w = 0; w < WRITES; w++) begin
-      if (store[w]) begin
-        mem_q[slot[w]] <= push_data[w];
-      end
-    end
-  end
+  assign pushes = CountBits'($countones(store));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q  <= '0;
-      tail_q  <= '0;
       count_q <= '0;
     end else begin
-      tail_q  <= advance(tail_q, (IndexBits + 1)'(pushes));
-      head_q  <= advance(head_q, (IndexBits + 1)'(pop_stored));
       count_q <= count_q + pushes - CountBits'(pop_stored);
     end
   end
 
   assign count = count_q;
 
-  // Head data from flops, loaded with the entry that becomes the head, so
-  // that the read mux sits before the register
+  function automatic logic [IndexBits-1:0] advance(
+      input logic [IndexBits-1:0] index, input logic [IndexBits:0] steps, input int unsigned size);
+    logic [IndexBits:0] next;
+    next = (IndexBits + 1)'(index) + steps;
+    if (32'(next) >= size) begin
+      next = next - (IndexBits + 1)'(size);
+    end
+    return IndexBits'(next);
+  endfunction
+
   data_t head_data;
 
-  if (OUT_REG) begin : g_out_reg
-    logic  [IndexBits-1:0] next_head;
-    data_t                 next_out;
-    data_t                 out_q;
+  if (!OUT_REG) begin : g_ring
+    // Writes of one cycle land in port order behind the tail
+    data_t                                mem_q  [DEPTH];
+    logic  [IndexBits-1:0]                head_q;
+    logic  [IndexBits-1:0]                tail_q;
+    logic  [   WRITES-1:0][IndexBits-1:0] slot;
 
     always_comb begin
-      next_head = advance(head_q, (IndexBits + 1)'(pop_stored));
-      next_out  = mem_q[next_head];
+      int unsigned earlier;
+      earlier = 0;
       for (int w = 0; w < WRITES; w++) begin
-        if (store[w] && slot[w] == next_head) begin
-          next_out = push_data[w];
-        end
+        slot[w] = advance(tail_q, (IndexBits + 1)'(earlier), DEPTH);
+        earlier += 32'(store[w]);
       end
     end
 
     always_ff @(posedge clk) begin
-      out_q <= next_out;
+      for (int w = 0; w < WRITES; w++) begin
+        if (store[w]) begin
+          mem_q[slot[w]] <= push_data[w];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q <= '0;
+        tail_q <= '0;
+      end else begin
+        tail_q <= advance(tail_q, (IndexBits + 1)'(pushes), DEPTH);
+        head_q <= advance(head_q, (IndexBits + 1)'(pop_stored), DEPTH);
+      end
+    end
+
+    assign head_data = mem_q[head_q];
+  end else begin : g_out_reg
+    // The head and the entry behind it sit in flops, and the rest in a ring
+    // of DEPTH - 2 entries. A pop only selects between words that are ready
+    // early in the cycle, so no pointer arithmetic lies between the pop and
+    // the output registers. A push goes to the ring whenever two entries are
+    // stored, since a ring slot that the count leaves free is never read.
+    localparam int unsigned Rest = DEPTH - 2;
+    localparam int unsigned RestBits = (Rest > 1) ? $clog2(Rest) : 1;
+
+    data_t                rest_q      [Rest];
+    logic  [RestBits-1:0] rest_head_q;
+    logic  [RestBits-1:0] rest_tail_q;
+    logic                 rest_push;
+    logic                 rest_pop;
+    data_t                out_q;
+    data_t                second_q;
+    data_t                out_keep;
+    data_t                out_next;
+    data_t                second_keep;
+    data_t                second_next;
+
+    function automatic logic [RestBits-1:0] step(input logic [RestBits-1:0] index);
+      return (32'(index) == Rest - 1) ? '0 : index + 1'b1;
+    endfunction
+
+    assign out_keep    = (count_q == CountBits'(0)) ? push_data[0] : out_q;
+    assign out_next    = (count_q == CountBits'(1)) ? push_data[0] : second_q;
+    assign second_keep = (count_q == CountBits'(1)) ? push_data[0] : second_q;
+    assign second_next = (count_q == CountBits'(2)) ? push_data[0] : rest_q[rest_head_q];
+    assign rest_push   = push[0] && (pop ? 32'(count_q) >= 3 : 32'(count_q) >= 2);
+    assign rest_pop    = pop && 32'(count_q) >= 3;
+
+    always_ff @(posedge clk) begin
+      out_q    <= pop ? out_next : out_keep;
+      second_q <= pop ? second_next : second_keep;
+      if (push[0] && 32'(count_q) >= 2) begin
+        rest_q[rest_tail_q] <= push_data[0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rest_head_q <= '0;
+        rest_tail_q <= '0;
+      end else begin
+        if (rest_push) rest_tail_q <= step(rest_tail_q);
+        if (rest_pop) rest_head_q <= step(rest_head_q);
+      end
     end
 
     assign head_data = out_q;
-  end else begin : g_out_mem
-    assign head_data = mem_q[head_q];
+
+`ifndef SYNTHESIS
+    initial begin
+      assert (WRITES == 1 && DEPTH >= 3)
+      else $error("fifo: output registers need one write port and three entries");
+    end
+`endif
   end
 
   if (BYPASS) begin : g_bypass
