@@ -408,10 +408,31 @@ module vfw_sweeper
 
 `ifndef SYNTHESIS
 
+  // A stage may still be busy at a flush event, since a flush cancels it
+  // only at its lock step. It must hold no tracker entry, and no delete of
+  // its own may meet the event, neither in that cycle nor held from the one
+  // before.
+  logic sweeper_delete;
+  logic both_deleted_q;
+
+  assign sweeper_delete = (stage_write_done[Age] && stage_write_delete[Age])
+      || (stage_write_done[Walk] && stage_write_delete[Walk])
+      || (attach_valid && attach_ready && attach_doomed);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      both_deleted_q <= 1'b0;
+    end else begin
+      both_deleted_q <= stage_write_done[Age] && stage_write_delete[Age]
+          && ((stage_write_done[Walk] && stage_write_delete[Walk])
+          || (attach_valid && attach_ready && attach_doomed));
+    end
+  end
+
   a_flush_event_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flush_valid |-> age_idle && walk_idle && !attach_valid)
-  else $error("flush event while the sweeper works");
+      flush_valid |-> lock_held_q == '0 && !sweeper_delete && !both_deleted_q)
+  else $error("flush event while a sweeper stage holds an entry or deletes");
 
   a_one_entry_held :
   assert property (@(posedge clk) disable iff (!rst_n) lock_held_q != 2'b11)

@@ -91,6 +91,8 @@ module tb_sweeper;
   vfw_evict_rsp_t                                         evict_rsp;
   logic                                                   event_valid;
   vfw_event_t                                             event_out;
+  logic                                                   flush_valid;
+  logic            [              1:0][     SlotBits-1:0] flush_ways;
 
   vfw_sweeper #(
       .CFG         (Cfg),
@@ -138,8 +140,8 @@ module tb_sweeper;
       .acl_req        (acl_req),
       .acl_rsp_valid  (acl_rsp_valid),
       .acl_rsp        (acl_rsp),
-      .flush_valid    (1'b0),
-      .flush_ways     ('0),
+      .flush_valid    (flush_valid),
+      .flush_ways     (flush_ways),
       .event_valid    (event_valid),
       .event_out      (event_out)
   );
@@ -320,6 +322,7 @@ module tb_sweeper;
   longint unsigned max_read_gap;
   longint unsigned age_read_zero;
   bit              acl_slow;
+  bit              acl_hold;
   longint unsigned tick_cycles;
 
   task automatic fail(input string text);
@@ -419,6 +422,7 @@ module tb_sweeper;
     int         idle_reason;
     bit         may_revalidate;
     bit         may_evict;
+    bit         may_flush;
   } event_expect_t;
 
 
@@ -878,7 +882,12 @@ module tb_sweeper;
           if (event_out.rule != e.rule || event_out.generation != e.gen)
             fail("delete event rule or generation differs");
           if (event_out.port != 1'b0) fail("sweeper delete event names an ingress port");
-          if (event_out.detail == 4'd2) begin
+          if (event_out.detail == 4'(DELETE_FLUSH)) begin
+            if (!e.may_flush) fail("flush event for a slot the flush did not delete");
+            flush_events++;
+          end else if (e.may_flush) begin
+            fail($sformatf("flush delete reported with reason %0d", event_out.detail));
+          end else if (event_out.detail == 4'd2) begin
             if (!e.may_evict) fail("evict event for a slot that was not an eviction victim");
           end else if (event_out.detail == 4'd3) begin
             if (!e.may_revalidate) fail("revalidate event for a slot not denied");
@@ -893,6 +902,7 @@ module tb_sweeper;
       end
 
       if (walk_done) walk_done_count++;
+      if (flush_valid && !(u_dut.age_idle && u_dut.walk_idle)) flush_beside_busy++;
 
       bank_spare <= '0;
       for (int b = 0; b < Banks; b++) bank_spare[b] <= $urandom_range(0, 99) < spare_percent;
@@ -902,7 +912,8 @@ module tb_sweeper;
       // A slow walk gets one ACL slot in 64, as under a SYN flood. The layout
       // size has an eighth of the connections, so its share is cut as much
       // to keep the walk running through the measured passes.
-      acl_ready    <= acl_slow ? $urandom_range(0, SlowAclShare - 1) == 0
+      acl_ready    <= acl_hold ? 1'b0
+                    : acl_slow ? $urandom_range(0, SlowAclShare - 1) == 0
                                : $urandom_range(0, 3) != 0;
     end
   end
@@ -1125,6 +1136,40 @@ module tb_sweeper;
     tick_cycles = 8;
   endtask
 
+  // Delete event of every connection, as the table's flush walk passes them
+  // through the sweeper, one a cycle with random gaps. The port changes just
+  // after an edge, as in the reset, so that no simulator sees a race.
+  int unsigned flush_events;
+  int unsigned flush_beside_busy;
+
+  task automatic flush_walk();
+    @(posedge clk);
+    #1;
+    for (int i = 0; i < Buckets; i++) begin
+      for (int w = 0; w < Ways; w++) begin
+        vfw_slot_t     slot;
+        event_expect_t e;
+        slot = slot_at(i, w);
+        if (slot.valid && !slot.second_half) begin
+          e = '{key: model_key(slot, high_at(i, w)), rule: slot.rule, gen: slot.generation,
+                may_idle: 1'b0, idle_reason: 0, may_revalidate: 1'b0, may_evict: 1'b0,
+                may_flush: 1'b1};
+          events_expected.push_back(e);
+          flush_valid   = 1'b1;
+          flush_ways[0] = table_mem[i][w];
+          flush_ways[1] = table_mem[i][w|1];
+          @(posedge clk);
+          #1;
+          flush_valid = 1'b0;
+          repeat ($urandom_range(0, 2)) begin
+            @(posedge clk);
+            #1;
+          end
+        end
+      end
+    end
+  endtask
+
   // Commit walk with frames holding connections
   task automatic phase_walk(input bit revalidate, input bit with_flush);
     int              present;
@@ -1166,13 +1211,22 @@ module tb_sweeper;
     done_before        = walk_done_count;
     if (with_flush) begin
       for (int i = 0; i < Buckets / 2; i++) @(posedge clk);
-      // Flush: no new locks, the held ones finish, then the table is walked
+      // Flush: no new locks, the held ones finish, then the table is walked.
+      // The ACL takes no request until the walk ends, so that the walk stage
+      // waits in its lookup before its lock and the flush events meet a busy
+      // stage that holds no entry.
+      acl_hold = 1'b1;
+      for (int i = 0; i < 20000 && !acl_valid; i++) @(posedge clk);
+      if (!acl_valid) fail("no walk lookup before the flush");
       flushing       = 1'b1;
       frames_enabled = 1'b0;
       while (sweeper_lock_entry.num() != 0 || free_frame() < 0 || frames_busy()) @(posedge clk);
       table_ready = 1'b0;
+      repeat (2) @(posedge clk);
+      flush_walk();
       for (int i = 0; i < Buckets / Banks; i++) @(posedge clk);
       for (int i = 0; i < Buckets; i++) for (int w = 0; w < Ways; w++) table_mem[i][w] = '0;
+      acl_hold = 1'b0;
       table_ready = 1'b1;
       @(posedge clk);
       flushing = 1'b0;
@@ -1343,12 +1397,17 @@ module tb_sweeper;
     members         = '1;
     table_ready     = 1'b1;
     flushing        = 1'b0;
+    flush_valid     = 1'b0;
+    flush_ways      = '0;
+    flush_events    = 0;
+    flush_beside_busy = 0;
     walk_start      = 1'b0;
     walk_revalidate = 1'b0;
     walk_running    = 1'b0;
     frames_enabled  = 1'b0;
     frame_rate      = 0;
     acl_slow        = 1'b0;
+    acl_hold        = 1'b0;
     age_read_zero   = 0;
     own_held_answers = 0;
     evict_valid     = 1'b0;
@@ -1385,6 +1444,10 @@ module tb_sweeper;
 
     $display("phase walk with flush");
     phase_walk(1'b1, 1'b1);
+    $display("flush: %0d delete events, %0d of them beside a busy sweeper stage", flush_events,
+             flush_beside_busy);
+    if (flush_events == 0 || flush_beside_busy == 0)
+      fail("no flush event met a busy sweeper stage");
 
     $display("phase reset in mid-walk");
     fill(50, 1'b1);

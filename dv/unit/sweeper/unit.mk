@@ -37,3 +37,22 @@ test-sweeper:
 	  echo "sweeper under Verilator, seed $$seed"; \
 	  $(call sweeper_check,$(SWEEPER_VERILATOR)/run_$$seed.log) || exit 1; \
 	done
+
+# The sweeper's flush assertion must fire on a copy of the testbench with the
+# deliberate bug of flush_fault.patch. The run stops at its first error, which
+# must be that assertion.
+SWEEPER_FAULT := $(SWEEPER_BUILD)/flush_fault
+
+.PHONY: test-sweeper-flush-fault
+test-sweeper-flush-fault: SIM_STOP_ON_ERROR = 1
+test-sweeper-flush-fault:
+	@rm -rf $(SWEEPER_FAULT)
+	@mkdir -p $(SWEEPER_FAULT)/dv/unit/sweeper
+	cp -r rtl $(SWEEPER_FAULT)/
+	cp $(SWEEPER_FILES) $(SWEEPER_FAULT)/dv/unit/sweeper/
+	patch -s -o $(SWEEPER_FAULT)/dv/unit/sweeper/tb_sweeper.sv dv/unit/sweeper/tb_sweeper.sv \
+	  < dv/unit/sweeper/flush_fault.patch
+	-cd $(SWEEPER_FAULT) && $(call sim_run,$(SWEEPER_FILES),tb_sweeper,3,-D VFW_LAYOUT) \
+	  > run.log 2>&1
+	grep -A1 "^ERROR" $(SWEEPER_FAULT)/run.log | head -n 2
+	grep -A1 "^ERROR" $(SWEEPER_FAULT)/run.log | head -n 2 | grep -q "a_flush_event_alone"
