@@ -985,9 +985,9 @@ Frame lookups of both ports on the   A port gains a credit at each lookup given 
 ACL                                  the other port and spends one at each of its
                                      own, up to 4 either way. When both ports
                                      wait, the port in credit goes first, and at
-                                     zero they alternate. A miss at the head of
-                                     its queue on a port in credit is taken within
-                                     4 cycles.
+                                     zero they alternate. On a port in credit, a
+                                     miss at the head of its queue is picked as
+                                     the next ACL request within 4 cycles.
 Walk lookup and frame lookups on     The frames win, except that every 64th slot
 the ACL                              goes to a waiting walk lookup (section 8.2).
 Loader command while a command      The new command is refused with result
