@@ -7,204 +7,204 @@
 set unit_budgets {
   acl {
     cmd                                  input   408
-    cmd_done                             output  520
-    cmd_ready                            output 1296
-    cmd_valid                            input   430
-    lookup_busy                          output  745
-    req                                  input  1305
-    req_ready                            output 1412
-    req_valid                            input  1226
-    rsp                                  output 1484
-    rsp_valid                            output 1460
+    cmd_done                             output  512
+    cmd_ready                            output 1292
+    cmd_valid                            input   457
+    lookup_busy                          output  764
+    req                                  input  1414
+    req_ready                            output 1409
+    req_valid                            input  1179
+    rsp                                  output 1487
+    rsp_valid                            output 1471
     rst_n                                input   963
-    search                               input  1180
-    search_valid                         input   996
+    search                               input  1301
+    search_valid                         input   988
   }
   admission {
-    occupancy                            input   542
-    overflow                             input   804
-    random_threshold                     input   564
-    req                                  input   231
-    req_valid                            input   635
-    rsp                                  output 1013
-    rsp_valid                            output  530
+    occupancy                            input   568
+    overflow                             input   934
+    random_threshold                     input   566
+    req                                  input   229
+    req_valid                            input   650
+    rsp                                  output  965
+    rsp_valid                            output  523
     rst_n                                input  1049
-    tick                                 input  1238
-    token_burst                          input   398
-    token_rate                           input   363
+    tick                                 input  1256
+    token_burst                          input   401
+    token_rate                           input   357
   }
   conn_table {
-    evict_idle                           input  1063
-    flush                                input  1103
-    flush_valid                          output 1184
-    flush_ways                           output 1042
-    insert_ready                         output  689
-    insert_req                           input  1288
-    insert_retry                         input   849
-    insert_rsp                           output 1349
-    insert_rsp_places                    output  796
-    insert_rsp_retry                     output 1524
-    insert_rsp_slot                      output  830
-    insert_rsp_valid                     output 1509
-    insert_slot                          input   612
-    insert_valid                         input   932
-    lookup_ready                         output  766
-    lookup_req                           input   272
-    lookup_rsp                           output 1419
-    lookup_rsp_valid                     output  656
-    lookup_valid                         input   611
-    now                                  input  1049
-    occupancy                            output 1282
-    op_ready                             output  584
-    op_req                               input   721
-    op_rsp                               output 1538
-    op_rsp_valid                         output 1356
-    op_valid                             input   843
-    overflow                             input  1052
-    part_g_bank_0_u_bank_enable_out      output  208
-    part_g_bank_0_u_bank_rdata_in        input   742
-    part_g_bank_0_u_bank_row_out         output  205
-    part_g_bank_0_u_bank_wdata_out       output  262
-    part_g_bank_0_u_bank_write_out       output  249
-    part_g_bank_1_u_bank_enable_out      output  217
-    part_g_bank_1_u_bank_rdata_in        input   742
-    part_g_bank_1_u_bank_row_out         output  212
-    part_g_bank_1_u_bank_wdata_out       output  257
-    part_g_bank_1_u_bank_write_out       output  248
-    part_g_bank_2_u_bank_enable_out      output  221
-    part_g_bank_2_u_bank_rdata_in        input   742
-    part_g_bank_2_u_bank_row_out         output  223
-    part_g_bank_2_u_bank_wdata_out       output  262
-    part_g_bank_2_u_bank_write_out       output  263
-    part_g_bank_3_u_bank_enable_out      output  222
-    part_g_bank_3_u_bank_rdata_in        input   742
-    part_g_bank_3_u_bank_row_out         output  223
-    part_g_bank_3_u_bank_wdata_out       output  257
-    part_g_bank_3_u_bank_write_out       output  263
-    part_g_bank_4_u_bank_enable_out      output  219
-    part_g_bank_4_u_bank_rdata_in        input   745
-    part_g_bank_4_u_bank_row_out         output  220
-    part_g_bank_4_u_bank_wdata_out       output  262
-    part_g_bank_4_u_bank_write_out       output  248
-    part_g_bank_5_u_bank_enable_out      output  219
-    part_g_bank_5_u_bank_rdata_in        input   745
-    part_g_bank_5_u_bank_row_out         output  213
-    part_g_bank_5_u_bank_wdata_out       output  257
-    part_g_bank_5_u_bank_write_out       output  248
-    part_g_bank_6_u_bank_enable_out      output  223
-    part_g_bank_6_u_bank_rdata_in        input   742
-    part_g_bank_6_u_bank_row_out         output  214
-    part_g_bank_6_u_bank_wdata_out       output  262
-    part_g_bank_6_u_bank_write_out       output  242
-    part_g_bank_7_u_bank_enable_out      output  222
-    part_g_bank_7_u_bank_rdata_in        input   742
-    part_g_bank_7_u_bank_row_out         output  223
-    part_g_bank_7_u_bank_wdata_out       output  262
-    part_g_bank_7_u_bank_write_out       output  256
-    part_u_insert_busy_in                input   792
-    part_u_insert_load_out               output  523
-    part_u_insert_lock_bank_in           input   283
+    evict_idle                           input  1062
+    flush                                input  1094
+    flush_valid                          output 1195
+    flush_ways                           output 1047
+    insert_ready                         output  704
+    insert_req                           input  1299
+    insert_retry                         input   837
+    insert_rsp                           output 1504
+    insert_rsp_places                    output  814
+    insert_rsp_retry                     output 1526
+    insert_rsp_slot                      output  835
+    insert_rsp_valid                     output 1505
+    insert_slot                          input   653
+    insert_valid                         input   922
+    lookup_ready                         output  733
+    lookup_req                           input   284
+    lookup_rsp                           output 1432
+    lookup_rsp_valid                     output  655
+    lookup_valid                         input   631
+    now                                  input  1062
+    occupancy                            output 1292
+    op_ready                             output  559
+    op_req                               input   740
+    op_rsp                               output 1519
+    op_rsp_valid                         output 1384
+    op_valid                             input   874
+    overflow                             input  1051
+    part_g_bank_0_u_bank_enable_out      output  216
+    part_g_bank_0_u_bank_rdata_in        input   729
+    part_g_bank_0_u_bank_row_out         output  210
+    part_g_bank_0_u_bank_wdata_out       output  260
+    part_g_bank_0_u_bank_write_out       output  247
+    part_g_bank_1_u_bank_enable_out      output  209
+    part_g_bank_1_u_bank_rdata_in        input   726
+    part_g_bank_1_u_bank_row_out         output  203
+    part_g_bank_1_u_bank_wdata_out       output  255
+    part_g_bank_1_u_bank_write_out       output  261
+    part_g_bank_2_u_bank_enable_out      output  211
+    part_g_bank_2_u_bank_rdata_in        input   726
+    part_g_bank_2_u_bank_row_out         output  216
+    part_g_bank_2_u_bank_wdata_out       output  260
+    part_g_bank_2_u_bank_write_out       output  261
+    part_g_bank_3_u_bank_enable_out      output  212
+    part_g_bank_3_u_bank_rdata_in        input   726
+    part_g_bank_3_u_bank_row_out         output  216
+    part_g_bank_3_u_bank_wdata_out       output  255
+    part_g_bank_3_u_bank_write_out       output  261
+    part_g_bank_4_u_bank_enable_out      output  213
+    part_g_bank_4_u_bank_rdata_in        input   729
+    part_g_bank_4_u_bank_row_out         output  217
+    part_g_bank_4_u_bank_wdata_out       output  260
+    part_g_bank_4_u_bank_write_out       output  247
+    part_g_bank_5_u_bank_enable_out      output  208
+    part_g_bank_5_u_bank_rdata_in        input   726
+    part_g_bank_5_u_bank_row_out         output  211
+    part_g_bank_5_u_bank_wdata_out       output  255
+    part_g_bank_5_u_bank_write_out       output  261
+    part_g_bank_6_u_bank_enable_out      output  222
+    part_g_bank_6_u_bank_rdata_in        input   726
+    part_g_bank_6_u_bank_row_out         output  213
+    part_g_bank_6_u_bank_wdata_out       output  260
+    part_g_bank_6_u_bank_write_out       output  241
+    part_g_bank_7_u_bank_enable_out      output  211
+    part_g_bank_7_u_bank_rdata_in        input   726
+    part_g_bank_7_u_bank_row_out         output  213
+    part_g_bank_7_u_bank_wdata_out       output  260
+    part_g_bank_7_u_bank_write_out       output  255
+    part_u_insert_busy_in                input   818
+    part_u_insert_load_out               output  519
+    part_u_insert_lock_bank_in           input   286
     part_u_insert_lock_row_in            input   245
-    part_u_insert_lock_valid_in          input   326
-    part_u_insert_start_out              output  307
-    part_u_insert_waiting_bank_in        input   241
-    part_u_insert_waiting_in             input   282
-    part_u_insert_waiting_row_in         input   269
-    part_u_insert_write_busy_in          input   273
-    part_u_insert_write_data_in          input   897
-    part_u_insert_write_enable_in        input   657
-    part_u_insert_write_pair_in          input   528
-    part_u_insert_write_row_in           input   533
-    part_u_insert_write_valid_in         input   573
-    ready                                output 1241
+    part_u_insert_lock_valid_in          input   347
+    part_u_insert_start_out              output  304
+    part_u_insert_waiting_bank_in        input   237
+    part_u_insert_waiting_in             input   284
+    part_u_insert_waiting_row_in         input   252
+    part_u_insert_write_busy_in          input   285
+    part_u_insert_write_data_in          input   880
+    part_u_insert_write_enable_in        input   658
+    part_u_insert_write_pair_in          input   487
+    part_u_insert_write_row_in           input   545
+    part_u_insert_write_valid_in         input   559
+    ready                                output 1233
     rst_n                                input   981
-    spare                                output  800
+    spare                                output  758
   }
   conn_table_bank {
     enable                               input  1532
-    rdata                                output  998
-    row                                  input  1535
-    wdata                                input  1483
-    write                                input  1498
+    rdata                                output 1014
+    row                                  input  1537
+    wdata                                input  1485
+    write                                input  1499
   }
   conn_table_evict {
-    evict_ready                          input   926
+    evict_ready                          input   927
     evict_req                            output  831
-    evict_rsp                            input   863
-    evict_rsp_valid                      input   653
-    evict_valid                          output 1113
-    in_ready                             output  535
-    in_req                               input   986
-    in_valid                             input   739
-    out_rsp                              output 1091
-    out_valid                            output 1174
+    evict_rsp                            input   864
+    evict_rsp_valid                      input   654
+    evict_valid                          output 1116
+    in_ready                             output  553
+    in_req                               input   972
+    in_valid                             input   726
+    out_rsp                              output 1145
+    out_valid                            output 1242
     rst_n                                input  1044
-    table_ready                          input  1051
-    table_req                            output  452
-    table_retry                          output  891
-    table_rsp                            input   391
-    table_rsp_places                     input   944
-    table_rsp_retry                      input   216
-    table_rsp_slot                       input   910
-    table_rsp_valid                      input   231
-    table_slot                           output 1128
-    table_valid                          output  808
+    table_ready                          input  1036
+    table_req                            output  441
+    table_retry                          output  903
+    table_rsp                            input   236
+    table_rsp_places                     input   926
+    table_rsp_retry                      input   214
+    table_rsp_slot                       input   905
+    table_rsp_valid                      input   235
+    table_slot                           output 1087
+    table_valid                          output  818
   }
   conn_table_insert {
-    bank_rdata                           input   990
-    busy                                 output  948
-    evict_idle                           input  1063
-    load                                 input  1217
-    lock_bank                            output 1457
+    bank_rdata                           input   988
+    busy                                 output  922
+    evict_idle                           input  1062
+    load                                 input  1221
+    lock_bank                            output 1454
     lock_row                             output 1495
-    lock_valid                           output 1414
-    now                                  input  1049
-    overflow                             input  1052
-    req                                  input  1288
-    retry                                input   849
-    retry_slot                           input   612
-    rsp                                  output 1349
-    rsp_places                           output  796
-    rsp_retry                            output 1524
-    rsp_slot                             output  830
-    rsp_valid                            output 1509
-    rst_n                                input  1018
-    start                                input  1433
-    waiting                              output 1458
-    waiting_bank                         output 1499
-    waiting_row                          output 1471
-    write_busy                           output 1467
-    write_data                           output  843
-    write_enable                         output 1083
-    write_pair                           output 1212
-    write_row                            output 1207
-    write_valid                          output 1167
+    lock_valid                           output 1393
+    now                                  input  1062
+    overflow                             input  1051
+    req                                  input  1299
+    retry                                input   837
+    retry_slot                           input   653
+    rsp                                  output 1504
+    rsp_places                           output  814
+    rsp_retry                            output 1526
+    rsp_slot                             output  835
+    rsp_valid                            output 1505
+    rst_n                                input  1017
+    start                                input  1436
+    waiting                              output 1456
+    waiting_bank                         output 1503
+    waiting_row                          output 1488
+    write_busy                           output 1455
+    write_data                           output  860
+    write_enable                         output 1082
+    write_pair                           output 1253
+    write_row                            output 1195
+    write_valid                          output 1181
   }
   counters {
-    eof                                  input   372
-    eof_valid                            input   366
-    fate                                 input   474
-    fate_valid                           input   308
+    eof                                  input   351
+    eof_valid                            input   345
+    fate                                 input   472
+    fate_valid                           input   305
     half_irq                             output 1077
     host_cut                             input   512
-    rd_data                              output  347
+    rd_data                              output  350
     rd_index                             input  1075
     rd_port                              input  1051
-    rd_req                               input  1184
+    rd_req                               input  1153
     rd_valid                             output 1341
     rst_n                                input  1046
-    window_full                          input   441
+    window_full                          input   442
   }
   csr {
-    cnt_rd_data                          input  1393
+    cnt_rd_data                          input  1390
     cnt_rd_index                         output  665
     cnt_rd_port                          output  689
-    cnt_rd_req                           output  556
+    cnt_rd_req                           output  587
     cnt_rd_valid                         input   399
     event_drops                          input   678
     event_enable                         output 1521
-    evict_idle                           output 1424
-    fail_open                            output 1187
+    evict_idle                           output 1385
+    fail_open                            output 1143
     flush                                output  961
     free_pages                           input   648
     hash_key                             output  652
@@ -212,17 +212,17 @@ set unit_budgets {
     irq_counter_half                     input  1055
     irq_event_drop                       input   863
     irq_host_cut                         input  1055
-    loader_reg_ready                     input  1319
-    loader_reg_req                       output 1290
+    loader_reg_ready                     input  1328
+    loader_reg_req                       output 1268
     loader_reg_rsp                       input   782
     loader_reg_rsp_valid                 input   353
-    loader_reg_valid                     output 1260
-    miss_cap                             output 1461
-    occupancy                            input   664
-    overflow_policy                      output  936
-    random_limit                         output 1176
-    reserve_pages                        output 1479
-    revalidate                           output 1021
+    loader_reg_valid                     output 1210
+    miss_cap                             output 1459
+    occupancy                            input   653
+    overflow_policy                      output  806
+    random_limit                         output 1174
+    reserve_pages                        output 1466
+    revalidate                           output 1022
     rst_n                                input  1045
     rule_cnt_reg_ready                   input   849
     rule_cnt_reg_req                     output  932
@@ -248,38 +248,38 @@ set unit_budgets {
     s_axil_wready                        output  580
     s_axil_wstrb                         input   580
     s_axil_wvalid                        input   580
-    table_empty                          input  1157
-    table_ready                          input  1064
-    tick_divider                         output 1478
-    timeout                              output 1500
-    token_burst                          output 1342
-    token_rate                           output 1377
-    zone_cfg                             output 1403
+    table_empty                          input  1148
+    table_ready                          input  1054
+    tick_divider                         output 1459
+    timeout                              output 1478
+    token_burst                          output 1339
+    token_rate                           output 1383
+    zone_cfg                             output 1411
     zone_map                             output 1367
   }
   egress {
     alloc_grant                          output  355
     alloc_index                          output  667
-    alloc_req                            input  1073
-    decision                             input  1062
-    decision_valid                       input   802
-    eof                                  input   682
+    alloc_req                            input  1075
+    decision                             input  1057
+    decision_valid                       input   822
+    eof                                  input   668
     eof_valid                            input   721
-    fate                                 output 1266
-    fate_valid                           output 1432
-    host_beat                            output  832
+    fate                                 output 1268
+    fate_valid                           output 1435
+    host_beat                            output  775
     host_cut                             output 1228
-    host_ready                           input  1170
-    host_user                            output  684
-    host_valid                           output 1390
+    host_ready                           input   889
+    host_user                            output  759
+    host_valid                           output 1349
     lane_beat                            input   419
-    lane_cmd                             output  900
-    lane_cmd_ready                       input   520
+    lane_cmd                             output  880
+    lane_cmd_ready                       input   559
     lane_cmd_valid                       output  996
     lane_done_index                      input  1488
-    lane_done_valid                      input  1316
+    lane_done_valid                      input  1326
     lane_ready                           output 1028
-    lane_valid                           input   647
+    lane_valid                           input   648
     rst_n                                input  1036
     tx_beat                              output  580
     tx_ready                             input   580
@@ -294,30 +294,30 @@ set unit_budgets {
     m_axis_event_tlast                   output  580
     m_axis_event_tready                  input   580
     m_axis_event_tvalid                  output  580
-    now                                  input  1025
+    now                                  input  1039
     rst_n                                input  1032
     type_enable                          input   219
   }
   flow_ctrl {
-    busy_result                          input   408
-    busy_valid                           input   401
-    decision                             output  703
-    decision_room                        output 1397
-    decision_valid                       output 1010
-    desc                                 input   280
-    desc_valid                           input   378
-    fail_open                            input   553
-    generation                           input   602
+    busy_result                          input   437
+    busy_valid                           input   414
+    decision                             output  749
+    decision_room                        output 1415
+    decision_valid                       output 1000
+    desc                                 input   261
+    desc_valid                           input   361
+    fail_open                            input   597
+    generation                           input   611
     generation_busy                      output  892
-    lookup_desc                          output 1442
+    lookup_desc                          output 1460
     lookup_generation                    output  707
-    lookup_valid                         output 1432
-    lookup_zone                          output  707
+    lookup_valid                         output 1455
+    lookup_zone                          output  696
     rst_n                                input  1043
-    state_result                         input   435
-    state_valid                          input   454
-    table_ready                          input   671
-    zone_cfg                             input   337
+    state_result                         input   428
+    state_valid                          input   450
+    table_ready                          input   688
+    zone_cfg                             input   329
   }
   host_mux {
     host_tdata                           output  580
@@ -326,393 +326,393 @@ set unit_budgets {
     host_tready                          input   580
     host_tuser                           output  580
     host_tvalid                          output  580
-    in_beat                              input   908
-    in_ready                             output  570
-    in_user                              input  1056
-    in_valid                             input   350
-    rst_n                                input  1053
+    in_beat                              input   965
+    in_ready                             output  851
+    in_user                              input   981
+    in_valid                             input   391
+    rst_n                                input  1050
   }
   lookup {
-    acl_req                              output  435
-    acl_req_ready                        input   328
-    acl_req_valid                        output  514
-    acl_rsp                              input   256
-    acl_rsp_valid                        input   280
-    busy_result                          output 1332
-    busy_valid                           output 1339
-    decision_room                        input   343
-    eof                                  input   282
-    eof_valid                            input   374
+    acl_req                              output  326
+    acl_req_ready                        input   331
+    acl_req_valid                        output  561
+    acl_rsp                              input   253
+    acl_rsp_valid                        input   269
+    busy_result                          output 1303
+    busy_valid                           output 1326
+    decision_room                        input   325
+    eof                                  input   316
+    eof_valid                            input   368
     event_out                            output 1512
     event_valid                          output 1514
     fail_open                            input   930
     flush                                input   779
-    flushing                             output 1476
+    flushing                             output 1480
     hash_key                             input  1088
-    in_desc                              input   298
+    in_desc                              input   280
     in_generation                        input  1033
-    in_valid                             input   308
-    in_zone                              input  1033
-    insert_ready                         input  1205
-    insert_req                           output  754
-    insert_rsp                           input   649
-    insert_rsp_valid                     input   566
-    insert_valid                         output 1001
-    lookup_ready                         input   974
-    lookup_req                           output 1468
-    lookup_rsp                           input   321
-    lookup_rsp_valid                     input  1084
-    lookup_valid                         output 1129
-    miss_cap                             input   279
-    now                                  output 1508
-    occupancy                            input   542
-    op_ready                             input  1156
-    op_req                               output 1019
-    op_rsp                               input   366
-    op_rsp_valid                         input   384
-    op_valid                             output  897
-    open                                 output 1356
-    overflow                             input   804
-    part_u_admission_rsp_in              input   727
-    part_u_admission_tick_out            output  502
-    part_u_key_hash_key_out              output 1524
-    part_u_key_in_desc_out               output  900
-    part_u_key_in_valid_out              output  278
-    part_u_key_out_valid_in              input   238
-    part_u_key_search_valid_in           input   452
-    part_u_queues_insert_idle_in         input   685
-    part_u_queues_match_push_out         output  382
-    part_u_read_push_out                 output  459
-    part_u_read_push_read_out            output  380
-    part_u_state_admit_ok_out            output  865
-    part_u_state_match_join_out          output  391
-    part_u_state_op_ready_out            output  419
-    part_u_state_op_req_in               input   539
+    in_valid                             input   285
+    in_zone                              input  1044
+    insert_ready                         input  1187
+    insert_req                           output  768
+    insert_rsp                           input   595
+    insert_rsp_valid                     input   498
+    insert_valid                         output 1014
+    lookup_ready                         input  1007
+    lookup_req                           output 1456
+    lookup_rsp                           input   308
+    lookup_rsp_valid                     input  1085
+    lookup_valid                         output 1109
+    miss_cap                             input   281
+    now                                  output 1487
+    occupancy                            input   568
+    op_ready                             input  1181
+    op_req                               output 1000
+    op_rsp                               input   343
+    op_rsp_valid                         input   356
+    op_valid                             output  866
+    open                                 output 1353
+    overflow                             input   934
+    part_u_admission_rsp_in              input   775
+    part_u_admission_tick_out            output  484
+    part_u_key_hash_key_out              output 1521
+    part_u_key_in_desc_out               output  926
+    part_u_key_in_valid_out              output  281
+    part_u_key_out_valid_in              input   240
+    part_u_key_search_valid_in           input   449
+    part_u_queues_insert_idle_in         input   699
+    part_u_queues_match_push_out         output  374
+    part_u_read_push_out                 output  437
+    part_u_read_push_read_out            output  375
+    part_u_state_admit_ok_out            output  813
+    part_u_state_match_join_out          output  376
+    part_u_state_op_ready_out            output  393
+    part_u_state_op_req_in               input   548
     part_u_state_op_valid_in             input   359
-    part_u_sweep_acl_key_search_valid_out output 1006
-    part_u_tracker_lock_req_out          output 1509
-    part_u_tracker_lock_valid_out        output 1223
-    part_u_tracker_match_alloc_in        input  1133
-    part_u_tracker_match_append_in       input  1148
-    part_u_tracker_match_busy_in         input  1505
-    part_u_tracker_match_check_in        input  1151
-    part_u_tracker_match_entry_in        input  1204
-    part_u_tracker_match_req_in          input   508
-    part_u_tracker_match_uncached_in     input  1009
-    part_u_tracker_match_valid_in        input   493
-    part_u_tracker_req_valid_out         output 1354
-    part_u_tracker_reread_handle_in      input  1222
-    part_u_tracker_reread_valid_in       input  1157
-    part_u_tracker_unlock_entry_out      output 1121
-    part_u_tracker_unlock_ready_in       input  1523
-    part_u_tracker_unlock_revalidated_out output  941
-    part_u_tracker_unlock_valid_out      output 1071
-    part_u_tracker_waiter_first_in       input  1417
-    part_u_tracker_writeback_ack_out     output  943
-    random_threshold                     input   564
-    released_handle                      input  1037
-    released_valid                       input   730
+    part_u_sweep_acl_key_search_valid_out output 1012
+    part_u_tracker_lock_req_out          output 1511
+    part_u_tracker_lock_valid_out        output 1215
+    part_u_tracker_match_alloc_in        input  1120
+    part_u_tracker_match_append_in       input  1183
+    part_u_tracker_match_busy_in         input  1507
+    part_u_tracker_match_check_in        input  1190
+    part_u_tracker_match_entry_in        input  1234
+    part_u_tracker_match_req_in          input   502
+    part_u_tracker_match_uncached_in     input  1024
+    part_u_tracker_match_valid_in        input   488
+    part_u_tracker_req_valid_out         output 1350
+    part_u_tracker_reread_handle_in      input  1189
+    part_u_tracker_reread_valid_in       input  1156
+    part_u_tracker_unlock_entry_out      output 1120
+    part_u_tracker_unlock_ready_in       input  1516
+    part_u_tracker_unlock_revalidated_out output  935
+    part_u_tracker_unlock_valid_out      output 1068
+    part_u_tracker_waiter_first_in       input  1401
+    part_u_tracker_writeback_ack_out     output  952
+    random_threshold                     input   566
+    released_handle                      input   991
+    released_valid                       input   740
     rst_n                                input  1021
-    search                               output  560
-    search_valid                         output  744
-    state_result                         output 1305
-    state_valid                          output 1286
-    sweep_acl_ready                      output  707
-    sweep_acl_req                        input   922
-    sweep_acl_rsp                        output  826
-    sweep_acl_rsp_valid                  output  815
-    sweep_acl_valid                      input  1110
-    sweep_attach                         input   982
-    sweep_attach_doomed                  output  298
-    sweep_attach_ready                   output  856
-    sweep_attach_valid                   input   502
-    sweep_lock_ready                     output 1031
-    sweep_lock_req                       input   647
-    sweep_lock_rsp                       output 1241
-    sweep_lock_rsp_valid                 output 1320
-    sweep_lock_valid                     input   945
-    sweep_op_ready                       output 1202
-    sweep_op_req                         input   466
-    sweep_op_rsp_valid                   output 1141
-    sweep_op_valid                       input   590
-    sweep_release_entry                  input   480
-    sweep_release_ready                  output 1195
-    sweep_release_revalidated            input   616
-    sweep_release_valid                  input   486
-    table_flush                          output  637
+    search                               output  439
+    search_valid                         output  752
+    state_result                         output 1312
+    state_valid                          output 1290
+    sweep_acl_ready                      output  709
+    sweep_acl_req                        input  1105
+    sweep_acl_rsp                        output  861
+    sweep_acl_rsp_valid                  output  898
+    sweep_acl_valid                      input  1124
+    sweep_attach                         input   951
+    sweep_attach_doomed                  output  319
+    sweep_attach_ready                   output  741
+    sweep_attach_valid                   input   460
+    sweep_lock_ready                     output 1044
+    sweep_lock_req                       input   629
+    sweep_lock_rsp                       output 1211
+    sweep_lock_rsp_valid                 output 1285
+    sweep_lock_valid                     input   940
+    sweep_op_ready                       output 1222
+    sweep_op_req                         input   486
+    sweep_op_rsp_valid                   output 1186
+    sweep_op_valid                       input   592
+    sweep_release_entry                  input   483
+    sweep_release_ready                  output 1147
+    sweep_release_revalidated            input   624
+    sweep_release_valid                  input   489
+    table_flush                          output  646
     table_now                            output 1002
-    table_ready                          input   964
-    tick_divider                         input   262
-    token_burst                          input   398
-    token_rate                           input   363
-    tracker_empty                        output  769
+    table_ready                          input   946
+    tick_divider                         input   281
+    token_burst                          input   401
+    token_rate                           input   357
+    tracker_empty                        output  781
   }
   lookup_key {
-    hash_key                             input   216
-    in_desc                              input   840
+    hash_key                             input   219
+    in_desc                              input   814
     in_generation                        input  1033
-    in_valid                             input  1462
-    in_zone                              input  1033
-    out_req                              output 1417
-    out_tag                              output 1491
-    out_valid                            output 1502
-    rst_n                                input  1043
-    search                               output 1193
-    search_valid                         output 1288
+    in_valid                             input  1459
+    in_zone                              input  1044
+    out_req                              output 1428
+    out_tag                              output 1489
+    out_valid                            output 1500
+    rst_n                                input  1042
+    search                               output 1181
+    search_valid                         output 1291
   }
   lookup_queues {
     acl_req                              output 1046
-    acl_req_ready                        input   567
-    acl_req_valid                        output 1474
-    acl_rsp                              input   393
-    acl_rsp_valid                        input   421
-    flushing                             input   389
-    insert_count                         output  934
-    insert_idle                          output 1055
-    insert_push                          input   349
-    insert_push_info                     input   845
-    insert_push_req                      input   573
-    insert_ready                         input  1205
-    insert_req                           output  754
-    insert_rsp                           input   649
-    insert_rsp_valid                     input   566
-    insert_valid                         output 1001
-    inserted                             output  835
-    inserted_take                        input  1459
-    inserted_valid                       output  726
+    acl_req_ready                        input   596
+    acl_req_valid                        output 1440
+    acl_rsp                              input   390
+    acl_rsp_valid                        input   404
+    flushing                             input   393
+    insert_count                         output  832
+    insert_idle                          output 1041
+    insert_push                          input   355
+    insert_push_info                     input   829
+    insert_push_req                      input   588
+    insert_ready                         input  1187
+    insert_req                           output  768
+    insert_rsp                           input   595
+    insert_rsp_valid                     input   498
+    insert_valid                         output 1014
+    inserted                             output  826
+    inserted_take                        input  1486
+    inserted_valid                       output  674
     key_acl                              input  1064
     key_generation                       input  1064
     key_handle                           input  1064
     key_upper                            input  1064
-    key_write                            input  1063
-    match_push                           input  1358
+    key_write                            input  1035
+    match_push                           input  1366
     match_wait                           input  1125
-    open_push                            input   618
-    open_wait                            input   599
-    result                               output 1150
-    result_take                          input  1459
-    result_valid                         output 1119
+    open_push                            input   625
+    open_wait                            input   591
+    result                               output 1178
+    result_take                          input  1482
+    result_valid                         output 1078
     rst_n                                input  1033
     state_push                           input  1101
-    state_wait                           input  1121
+    state_wait                           input  1106
   }
   lookup_read {
-    key_read                             output  509
+    key_read                             output  553
     key_read_data                        input   994
-    key_read_done                        input   280
-    key_read_entry                       output  574
-    lookup_ready                         input   974
-    lookup_req                           output 1468
-    lookup_rsp                           input   321
-    lookup_rsp_valid                     input  1084
-    lookup_valid                         output 1129
-    push                                 input  1281
-    push_read                            input  1360
-    resolve                              output 1302
-    resolve_take                         input  1361
-    resolve_valid                        output 1314
-    room                                 output 1449
-    rst_n                                input  1037
+    key_read_done                        input   284
+    key_read_entry                       output  580
+    lookup_ready                         input  1007
+    lookup_req                           output 1456
+    lookup_rsp                           input   308
+    lookup_rsp_valid                     input  1085
+    lookup_valid                         output 1109
+    push                                 input  1303
+    push_read                            input  1365
+    resolve                              output 1309
+    resolve_take                         input  1450
+    resolve_valid                        output 1298
+    room                                 output 1446
+    rst_n                                input  1038
   }
   lookup_state {
-    acl                                  input   590
+    acl                                  input   562
     acl_push                             output  639
-    acl_push_wait                        output  619
-    acl_take                             output  281
-    acl_valid                            input   621
-    admit_ok                             input   875
-    admit_valid                          output 1105
-    admit_zone                           output 1518
-    attach                               input   982
-    attach_doomed                        output  298
-    attach_ready                         output  856
-    attach_valid                         input   502
-    busy_entry                           output 1513
-    busy_valid                           output 1463
-    cmd                                  output 1495
-    decision                             output 1305
-    decision_room                        input   343
-    decision_valid                       output 1286
-    eof                                  input   282
-    eof_valid                            input   374
+    acl_push_wait                        output  634
+    acl_take                             output  258
+    acl_valid                            input   662
+    admit_ok                             input   927
+    admit_valid                          output 1090
+    admit_zone                           output 1517
+    attach                               input   951
+    attach_doomed                        output  319
+    attach_ready                         output  741
+    attach_valid                         input   460
+    busy_entry                           output 1510
+    busy_valid                           output 1442
+    cmd                                  output 1487
+    decision                             output 1312
+    decision_room                        input   325
+    decision_valid                       output 1290
+    eof                                  input   316
+    eof_valid                            input   368
     event_out                            output 1512
     event_valid                          output 1514
-    flushing                             input   264
-    insert_count                         input   806
-    insert_push                          output 1391
-    insert_push_info                     output  895
-    insert_push_req                      output 1167
-    inserted                             input   905
-    inserted_take                        output  281
-    inserted_valid                       input  1014
-    match_check                          input   936
-    match_entry                          input  1291
-    match_join                           input  1349
-    match_req                            input   635
-    match_valid                          input   383
-    now                                  input   380
-    op_ready                             input  1321
-    op_req                               output 1201
+    flushing                             input   274
+    insert_count                         input   908
+    insert_push                          output 1385
+    insert_push_info                     output  911
+    insert_push_req                      output 1152
+    inserted                             input   914
+    inserted_take                        output  254
+    inserted_valid                       input  1066
+    match_check                          input   924
+    match_entry                          input  1316
+    match_join                           input  1364
+    match_req                            input   581
+    match_valid                          input   353
+    now                                  input   322
+    op_ready                             input  1347
+    op_req                               output 1192
     op_valid                             output 1381
-    open_entry                           output  929
-    open_valid                           output 1122
-    open_wait                            output 1141
-    pop_doomed                           input  1494
-    pop_dropped                          input  1492
-    pop_entry                            input   558
-    pop_first_generation                 input  1476
-    pop_first_upper                      input  1476
-    pop_handle                           input   279
-    pop_reason                           input  1476
-    pop_rule                             input  1476
-    pop_rule_valid                       input  1476
-    pop_take                             output  525
-    pop_valid                            input   303
-    released_handle                      input  1037
-    released_valid                       input   730
-    resolve                              input   438
-    resolve_take                         output  379
-    resolve_valid                        input   426
+    open_entry                           output  955
+    open_valid                           output 1115
+    open_wait                            output 1149
+    pop_doomed                           input  1496
+    pop_dropped                          input  1498
+    pop_entry                            input   595
+    pop_first_generation                 input  1482
+    pop_first_upper                      input  1482
+    pop_handle                           input   259
+    pop_reason                           input  1482
+    pop_rule                             input  1482
+    pop_rule_valid                       input  1482
+    pop_take                             output  523
+    pop_valid                            input   283
+    released_handle                      input   991
+    released_valid                       input   740
+    resolve                              input   431
+    resolve_take                         output  290
+    resolve_valid                        input   442
     rst_n                                input  1028
     writeback_bank                       input   939
-    writeback_entry                      input   755
+    writeback_entry                      input   719
     writeback_row                        input   939
-    writeback_take                       output  131
-    writeback_valid                      input   774
+    writeback_take                       output  125
+    writeback_valid                      input   819
     writeback_way                        input   939
   }
   miss_tracker {
-    attach_taken                         input  1220
-    attach_taken_entry                   input  1567
-    busy_entry                           input   227
-    busy_valid                           input   277
-    cmd                                  input   245
-    empty                                output  857
-    flushing                             input   269
-    key_read                             input  1231
+    attach_taken                         input  1318
+    attach_taken_entry                   input  1570
+    busy_entry                           input   230
+    busy_valid                           input   298
+    cmd                                  input   253
+    empty                                output  868
+    flushing                             input   275
+    key_read                             input  1187
     key_read_data                        output  746
-    key_read_done                        output 1460
-    key_read_entry                       input  1166
-    lock_ready                           output  646
-    lock_req                             input   365
-    lock_rsp                             output 1241
-    lock_rsp_valid                       output 1320
-    lock_tag                             input   249
-    lock_valid                           input   517
-    match_alloc                          output  607
-    match_append                         output  596
-    match_busy                           output  235
-    match_check                          output  804
-    match_entry                          output  536
-    match_req                            output 1504
-    match_uncached                       output  731
-    match_valid                          output 1357
-    miss_cap                             input   279
-    miss_held_count                      output  663
-    open_entry                           input   811
-    open_valid                           input   873
-    part_u_lists_cmd_pop_out             output 1234
-    part_u_lists_head_generation_in      input   214
-    part_u_lists_head_in                 input   343
-    part_u_lists_head_upper_in           input   212
-    part_u_lists_join_entry_out          output 1125
-    part_u_lists_join_now_out            output  373
-    part_u_lists_waiting_out             output 1318
-    part_u_match_alloc_entry_out         output  518
-    part_u_match_alloc_out               output  432
-    part_u_match_cacheable_out           output 1102
-    part_u_match_collide_in              input   825
-    part_u_match_compare_key_out         output  978
-    part_u_match_compare_out             output  790
-    part_u_match_compare_tag_out         output 1155
-    part_u_match_hit_entry_in            input   370
-    part_u_match_hit_in                  input   764
-    part_u_match_live_out                output 1440
-    part_u_match_spill_room_in           input   775
-    part_u_match_spilled_in              input   464
-    part_u_offer_ready_out               output 1170
-    pop_doomed                           output  246
-    pop_dropped                          output  248
-    pop_entry                            output 1182
-    pop_first_generation                 output  264
-    pop_first_upper                      output  264
-    pop_handle                           output 1461
-    pop_reason                           output  264
-    pop_rule                             output  264
-    pop_rule_valid                       output  264
-    pop_take                             input  1215
-    pop_valid                            output 1437
-    read_room                            input   291
-    req                                  input   323
-    req_tag                              input   249
-    req_valid                            input   386
-    reread_handle                        output  518
-    reread_valid                         output  583
+    key_read_done                        output 1456
+    key_read_entry                       input  1160
+    lock_ready                           output  673
+    lock_req                             input   383
+    lock_rsp                             output 1211
+    lock_rsp_valid                       output 1285
+    lock_tag                             input   251
+    lock_valid                           input   525
+    match_alloc                          output  620
+    match_append                         output  584
+    match_busy                           output  233
+    match_check                          output  816
+    match_entry                          output  506
+    match_req                            output 1509
+    match_uncached                       output  716
+    match_valid                          output 1387
+    miss_cap                             input   281
+    miss_held_count                      output  662
+    open_entry                           input   785
+    open_valid                           input   831
+    part_u_lists_cmd_pop_out             output 1199
+    part_u_lists_head_generation_in      input   215
+    part_u_lists_head_in                 input   352
+    part_u_lists_head_upper_in           input   217
+    part_u_lists_join_entry_out          output 1109
+    part_u_lists_join_now_out            output  399
+    part_u_lists_waiting_out             output 1298
+    part_u_match_alloc_entry_out         output  490
+    part_u_match_alloc_out               output  469
+    part_u_match_cacheable_out           output 1126
+    part_u_match_collide_in              input   847
+    part_u_match_compare_key_out         output  940
+    part_u_match_compare_out             output  775
+    part_u_match_compare_tag_out         output 1135
+    part_u_match_hit_entry_in            input   354
+    part_u_match_hit_in                  input   758
+    part_u_match_live_out                output 1448
+    part_u_match_spill_room_in           input   802
+    part_u_match_spilled_in              input   463
+    part_u_offer_ready_out               output 1163
+    pop_doomed                           output  244
+    pop_dropped                          output  242
+    pop_entry                            output 1145
+    pop_first_generation                 output  258
+    pop_first_upper                      output  258
+    pop_handle                           output 1481
+    pop_reason                           output  258
+    pop_rule                             output  258
+    pop_rule_valid                       output  258
+    pop_take                             input  1217
+    pop_valid                            output 1457
+    read_room                            input   294
+    req                                  input   312
+    req_tag                              input   251
+    req_valid                            input   390
+    reread_handle                        output  551
+    reread_valid                         output  584
     rst_n                                input  1035
-    unlock_entry                         input   619
-    unlock_ready                         output  217
-    unlock_revalidated                   input   799
-    unlock_valid                         input   669
-    waiter_first                         output  323
-    writeback_ack                        input   797
-    writeback_ack_entry                  input   558
+    unlock_entry                         input   620
+    unlock_ready                         output  224
+    unlock_revalidated                   input   805
+    unlock_valid                         input   672
+    waiter_first                         output  339
+    writeback_ack                        input   788
+    writeback_ack_entry                  input   553
     writeback_bank                       output  801
-    writeback_entry                      output  985
+    writeback_entry                      output 1021
     writeback_row                        output  801
-    writeback_take                       input  1609
-    writeback_valid                      output  966
+    writeback_take                       input  1615
+    writeback_valid                      output  921
     writeback_way                        output  801
   }
   miss_tracker_lists {
-    append_now                           input  1144
-    cmd_entry                            input   350
-    cmd_pop                              input   506
-    head                                 output 1397
-    head_generation                      output 1526
-    head_upper                           output 1528
-    join_entry                           input   615
-    join_generation                      input   708
-    join_handle                          input   648
-    join_now                             input  1367
-    join_upper                           input   714
-    reread_entry                         input   950
-    reread_pop                           input  1264
+    append_now                           input  1156
+    cmd_entry                            input   384
+    cmd_pop                              input   541
+    head                                 output 1388
+    head_generation                      output 1525
+    head_upper                           output 1523
+    join_entry                           input   631
+    join_generation                      input   693
+    join_handle                          input   635
+    join_now                             input  1341
+    join_upper                           input   715
+    reread_entry                         input   955
+    reread_pop                           input  1266
     rst_n                                input  1041
-    waiting                              input   422
+    waiting                              input   442
   }
   miss_tracker_match {
-    alloc                                input  1308
-    alloc_entry                          input  1222
-    cacheable                            input   638
-    collide                              output  915
-    compare                              input   950
-    compare_key                          input   762
-    compare_tag                          input   585
-    hit                                  output  976
-    hit_entry                            output 1370
-    key_read                             input  1231
+    alloc                                input  1271
+    alloc_entry                          input  1250
+    cacheable                            input   614
+    collide                              output  893
+    compare                              input   965
+    compare_key                          input   800
+    compare_tag                          input   605
+    hit                                  output  982
+    hit_entry                            output 1386
+    key_read                             input  1187
     key_read_data                        output  746
-    key_read_done                        output 1460
-    key_read_entry                       input  1166
-    live                                 input   300
+    key_read_done                        output 1456
+    key_read_entry                       input  1160
+    live                                 input   292
     rst_n                                input  1036
-    spill_room                           output  965
-    spilled                              output 1276
-    stage_key                            input   236
+    spill_room                           output  938
+    spilled                              output 1277
+    stage_key                            input   231
   }
   miss_tracker_offer {
-    head                                 input   667
-    offer_entry                          output 1341
-    offer_handle                         output 1461
-    offer_valid                          output 1437
-    ready                                input   570
+    head                                 input   676
+    offer_entry                          output 1339
+    offer_handle                         output 1481
+    offer_valid                          output 1457
+    ready                                input   577
     rst_n                                input  1053
-    take                                 input  1215
+    take                                 input  1217
   }
   parser {
-    desc                                 output 1460
-    desc_valid                           output 1362
-    rst_n                                input   236
+    desc                                 output 1479
+    desc_valid                           output 1379
+    rst_n                                input   225
     rx_beat                              input   327
     rx_handle                            input   908
     rx_sof                               input   536
@@ -720,60 +720,60 @@ set unit_budgets {
     zone_map                             input   373
   }
   pkt_buf {
-    eof                                  output 1458
-    eof_valid                            output 1374
+    eof                                  output 1424
+    eof_valid                            output 1395
     free_pages                           output 1092
     lane_beat                            output 1321
-    lane_cmd                             input   840
-    lane_cmd_ready                       output 1220
+    lane_cmd                             input   860
+    lane_cmd_ready                       output 1181
     lane_cmd_valid                       input   744
     lane_done_index                      output  252
-    lane_done_valid                      output  424
+    lane_done_valid                      output  414
     lane_ready                           input   712
-    lane_valid                           output 1093
-    reserve_pages                        input   261
+    lane_valid                           output 1092
+    reserve_pages                        input   274
     rst_n                                input   981
     used_pages                           output  859
-    wr_beat                              input   379
+    wr_beat                              input   350
     wr_handle                            input   865
     wr_sof                               input   895
-    wr_valid                             input   640
+    wr_valid                             input   656
   }
   policy_loader {
-    acl_busy                             input   995
-    clear_ready                          input   939
+    acl_busy                             input   976
+    clear_ready                          input   942
     clear_slot                           output  572
-    clear_valid                          output  572
+    clear_valid                          output  562
     cmd                                  output 1332
-    cmd_done                             input  1220
-    cmd_ready                            input   444
-    cmd_valid                            output 1310
-    generation                           output 1340
+    cmd_done                             input  1228
+    cmd_ready                            input   448
+    cmd_valid                            output 1283
+    generation                           output 1365
     generation_busy                      input   848
-    live_members                         output 1410
-    reg_ready                            output  421
-    reg_req                              input   450
+    live_members                         output 1408
+    reg_ready                            output  412
+    reg_req                              input   472
     reg_rsp                              output  958
     reg_rsp_valid                        output 1387
-    reg_valid                            input   480
-    revalidate                           input   719
+    reg_valid                            input   530
+    revalidate                           input   718
     rst_n                                input  1029
-    tables_ready                         output 1413
+    tables_ready                         output 1407
     walk_done                            input   569
-    walk_revalidate                      output  609
-    walk_start                           output  982
+    walk_revalidate                      output  610
+    walk_start                           output  935
   }
   reset_sync {
-    rst_n                                output 1504
+    rst_n                                output 1515
     rst_n_async                          input  1203
   }
   rule_counters {
-    clear_ready                          output  801
+    clear_ready                          output  798
     clear_slot                           input  1168
-    clear_valid                          input  1168
+    clear_valid                          input  1178
     fate                                 input  1182
     fate_retired                         input  1333
-    fate_valid                           input   940
+    fate_valid                           input   946
     half_irq                             output 1069
     reg_ready                            output  891
     reg_req                              input   808
@@ -785,7 +785,7 @@ set unit_budgets {
   rx_gate {
     alloc_grant                          input  1385
     alloc_index                          input  1073
-    alloc_req                            output  667
+    alloc_req                            output  665
     out_beat                             output 1413
     out_index                            output  875
     out_sof                              output 1204
@@ -796,76 +796,76 @@ set unit_budgets {
     rx_tlast                             input   580
     rx_tuser                             input   580
     rx_tvalid                            input   580
-    window_full                          output 1299
+    window_full                          output 1298
   }
   sweeper {
-    acl_ready                            input  1033
-    acl_req                              output  818
-    acl_rsp                              input   914
-    acl_rsp_valid                        input   925
-    acl_valid                            output  630
-    attach                               output  758
-    attach_doomed                        input  1442
-    attach_ready                         input   884
-    attach_valid                         output 1238
-    bank_spare                           input   940
+    acl_ready                            input  1031
+    acl_req                              output  635
+    acl_rsp                              input   879
+    acl_rsp_valid                        input   842
+    acl_valid                            output  616
+    attach                               output  789
+    attach_doomed                        input  1421
+    attach_ready                         input   999
+    attach_valid                         output 1280
+    bank_spare                           input   982
     event_out                            output 1537
     event_valid                          output 1517
-    evict_idle                           input   316
-    evict_ready                          output  814
+    evict_idle                           input   355
+    evict_ready                          output  813
     evict_req                            input   909
-    evict_rsp                            output  877
-    evict_rsp_valid                      output 1087
-    evict_valid                          input   627
-    flush_valid                          input   556
-    flush_ways                           input   698
-    flushing                             input   269
-    generation                           input   400
-    lock_ready                           input   709
-    lock_req                             output 1093
-    lock_rsp                             input   499
-    lock_rsp_valid                       input   420
-    lock_valid                           output  795
-    members                              input   330
+    evict_rsp                            output  876
+    evict_rsp_valid                      output 1086
+    evict_valid                          input   624
+    flush_valid                          input   545
+    flush_ways                           input   693
+    flushing                             input   260
+    generation                           input   375
+    lock_ready                           input   696
+    lock_req                             output 1111
+    lock_rsp                             input   529
+    lock_rsp_valid                       input   455
+    lock_valid                           output  800
+    members                              input   332
     no_match                             input   667
-    now                                  input   232
-    op_ready                             input   538
-    op_req                               output 1274
-    op_rsp                               input   202
-    op_rsp_valid                         input   599
-    op_valid                             output 1150
-    release_entry                        output 1260
-    release_ready                        input   545
-    release_revalidated                  output 1124
-    release_valid                        output 1254
+    now                                  input   253
+    op_ready                             input   518
+    op_req                               output 1254
+    op_rsp                               input   221
+    op_rsp_valid                         input   554
+    op_valid                             output 1148
+    release_entry                        output 1257
+    release_ready                        input   593
+    release_revalidated                  output 1116
+    release_valid                        output 1251
     rst_n                                input  1037
-    table_ready                          input   713
-    timeouts                             input   240
+    table_ready                          input   723
+    timeouts                             input   262
     walk_done                            output 1171
-    walk_revalidate                      input  1131
-    walk_start                           input   758
+    walk_revalidate                      input  1130
+    walk_start                           input   805
   }
   sweeper_acl {
-    acl_ready                            input   328
-    acl_req                              output  435
-    acl_rsp                              input   256
-    acl_rsp_valid                        input   280
-    acl_valid                            output  514
-    key_search                           input   547
-    key_search_valid                     input   734
-    path_ready                           output 1173
+    acl_ready                            input   331
+    acl_req                              output  326
+    acl_rsp                              input   253
+    acl_rsp_valid                        input   269
+    acl_valid                            output  561
+    key_search                           input   559
+    key_search_valid                     input   728
+    path_ready                           output 1144
     path_req                             input   694
-    path_rsp                             output 1347
-    path_rsp_valid                       output 1319
-    path_valid                           input   266
+    path_rsp                             output 1350
+    path_rsp_valid                       output 1336
+    path_valid                           input   300
     rst_n                                input  1053
-    search                               output  560
-    search_valid                         output  744
-    sweep_ready                          output  707
-    sweep_req                            input   922
-    sweep_rsp                            output  826
-    sweep_rsp_valid                      output  815
-    sweep_valid                          input  1110
+    search                               output  439
+    search_valid                         output  752
+    sweep_ready                          output  709
+    sweep_req                            input  1105
+    sweep_rsp                            output  861
+    sweep_rsp_valid                      output  898
+    sweep_valid                          input  1124
   }
   top {
     irq                                  output  580
@@ -893,18 +893,18 @@ set unit_budgets {
     part_g_port_0_u_egress_host_cut_in   input   670
     part_g_port_1_u_egress_fate_in       input   795
     part_g_port_1_u_egress_host_cut_in   input   670
-    part_u_conn_table_occupancy_in       input   458
-    part_u_conn_table_ready_in           input   499
+    part_u_conn_table_occupancy_in       input   448
+    part_u_conn_table_ready_in           input   507
     part_u_counters_half_irq_in          input   663
     part_u_csr_irq_counter_half_out      output  685
     part_u_csr_irq_host_cut_out          output  685
     part_u_csr_occupancy_out             output 1375
-    part_u_csr_table_empty_out           output  583
-    part_u_csr_table_ready_out           output 1069
-    part_u_lookup_open_in                input   384
-    part_u_lookup_tracker_empty_in       input   971
+    part_u_csr_table_empty_out           output  592
+    part_u_csr_table_ready_out           output 1052
+    part_u_lookup_open_in                input   387
+    part_u_lookup_tracker_empty_in       input   959
     part_u_pkt_buf_wr_handle_out         output 1129
-    part_u_policy_loader_tables_ready_in input   327
+    part_u_policy_loader_tables_ready_in input   333
     part_u_rule_counters_fate_retired_out output  407
     part_u_rule_counters_half_irq_in     input   671
     rst_n                                input  1203
