@@ -56,15 +56,24 @@ module vfw_lookup_fifo #(
     end
   end
 
+  // The pop arrives late in the cycle, so every sum is formed without it
+  // and the pop only selects. A pop that takes a bypassed push stores one
+  // push fewer, which leaves the count as a stored pop would.
   logic [CountBits-1:0] pushes;
+  logic [CountBits-1:0] pushes_all;
+  logic [CountBits-1:0] count_kept;
+  logic [CountBits-1:0] count_popped;
 
-  assign pushes = CountBits'($countones(store));
+  assign pushes_all      = CountBits'($countones(push));
+  assign pushes          = CountBits'($countones(store));
+  assign count_kept      = count_q + pushes_all;
+  assign count_popped    = count_kept - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
     end else begin
-      count_q <= count_q + pushes - CountBits'(pop_stored);
+      count_q <= pop ? count_popped : count_kept;
     end
   end
 
@@ -106,13 +115,24 @@ module vfw_lookup_fifo #(
       end
     end
 
+    logic [CountBits-1:0] pushes_bypassed;
+    logic [IndexBits-1:0] tail_kept;
+    logic [IndexBits-1:0] tail_bypassed;
+    logic [IndexBits-1:0] head_next;
+
+    assign pushes_bypassed = (BYPASS && count_q == '0) ? pushes_all - CountBits'(push != '0)
+                                                        : pushes_all;
+    assign tail_kept     = advance(tail_q, (IndexBits + 1)'(pushes_all), DEPTH);
+    assign tail_bypassed = advance(tail_q, (IndexBits + 1)'(pushes_bypassed), DEPTH);
+    assign head_next     = advance(head_q, (IndexBits + 1)'(1), DEPTH);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         head_q <= '0;
         tail_q <= '0;
       end else begin
-        tail_q <= advance(tail_q, (IndexBits + 1)'(pushes), DEPTH);
-        head_q <= advance(head_q, (IndexBits + 1)'(pop_stored), DEPTH);
+        tail_q <= pop ? tail_bypassed : tail_kept;
+        if (pop_stored) head_q <= head_next;
       end
     end
 
@@ -198,6 +218,11 @@ module vfw_lookup_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(count_q) + 32'(pushes) - 32'(pop_stored) <= DEPTH)
   else $error("fifo: overflow");
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> count_q == $past(count_q + pushes - CountBits'(pop_stored)))
+  else $error("fifo: count out of step with the stored pushes and pops");
 
   initial begin
     assert (WRITES >= 1 && WRITES <= DEPTH)
