@@ -85,8 +85,8 @@ module vfw_sweeper_events
   assign walk_reason = walk_write_done ? walk_write_reason : DELETE_REVALIDATE;
 
   // A walk delete in the cycle of an aging delete is sent one cycle later.
-  // Neither stage deletes in two cycles running, and the flush walk starts
-  // only with both stages idle, so one held record suffices.
+  // Neither stage deletes in two cycles running, and no sweeper delete
+  // meets a flush event, so one held record suffices.
   logic   held_q;
   event_t held_event_q;
 
