@@ -209,8 +209,18 @@ module vfw_lookup_queues
   // misses behind a flood on the other thus finds up to Credits picks owed
   // to it, while two floods share the ACL evenly. The pick reads the frame
   // key, and the request register holds it until the ACL takes it.
-  localparam int unsigned Credits = 4;
+  //
+  // The balance is cleared after IdleCycles with no frame waiting. Credit
+  // that a port gained while the other ran alone must not put it ahead when
+  // it later floods.
+  //
+  // The ACL takes a request at most once in 4 cycles, so the pick is made
+  // two cycles after the last request was taken, in time for the next slot.
+  // A miss that comes in those two cycles still gets that slot.
+  localparam int unsigned Credits = 6;
   localparam int unsigned BalanceBits = $clog2(Credits + 1) + 1;
+  localparam int unsigned IdleCycles = 16;
+  localparam int unsigned IdleBits = $clog2(IdleCycles + 1);
 
   typedef logic signed [BalanceBits-1:0] balance_t;
 
@@ -225,6 +235,8 @@ module vfw_lookup_queues
   logic          [FlightBits-1:0] flight_count;
   logic                           req_fire;
   logic                           outstanding_room;
+  logic                           slot_near_q;
+  logic          [IdleBits-1:0]   idle_q;
 
   assign req_fire = req_valid_q && acl_req_ready;
   assign outstanding_room = 32'(flight_count) + 32'(req_valid_q) + 32'(read_valid_q) < Flights;
@@ -242,7 +254,7 @@ module vfw_lookup_queues
     end else begin
       pick_port = wait_valid[1];
     end
-    pick = (|wait_valid) && outstanding_room && !read_valid_q && (!req_valid_q || req_fire);
+    pick = (|wait_valid) && outstanding_room && !read_valid_q && !req_valid_q && slot_near_q;
     for (int p = 0; p < Ports; p++) begin
       wait_pop[p] = pick && pick_port == 1'(p);
     end
@@ -254,7 +266,21 @@ module vfw_lookup_queues
       balance_q    <= '0;
       read_valid_q <= 1'b0;
       req_valid_q  <= 1'b0;
+      slot_near_q  <= 1'b1;
+      idle_q       <= '0;
     end else begin
+      slot_near_q <= !req_fire;
+
+      if (|wait_valid) begin
+        idle_q <= '0;
+      end else if (32'(idle_q) < IdleCycles) begin
+        idle_q <= idle_q + 1'b1;
+      end
+
+      if (!(|wait_valid) && 32'(idle_q) == IdleCycles - 1) begin
+        balance_q <= '0;
+      end
+
       if (pick) begin
         last_port_q <= pick_port;
         if (pick_port && balance_q != balance_t'(Credits)) begin
