@@ -483,7 +483,11 @@ A hit is released in order behind the misses of its own port, so it also
 waits for their ACL decisions. The lookup queues keep a credit balance
 between the ports (interface specification, section 11), so a miss of a port
 that floods no lookups waits at most 4 cycles at the head of its queue, one
-ACL slot. That wait is taken from the bank contention reserve.
+ACL slot. After the other port has used the ACL alone, the port is six
+credits ahead, enough for a run of six misses. That wait is taken from the
+bank contention reserve. The queues pick a request two cycles after the ACL
+took the last one, so a miss that arrives in those two cycles still gets the
+next slot.
 
 6. Port budgets
 ===============

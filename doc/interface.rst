@@ -1035,11 +1035,13 @@ Loader write and lookup on the ACL   The lookup wins. The write waits for an idl
                                      cycle, indefinitely under a flood.
 Frame lookups of both ports on the   A port gains a credit at each lookup given to
 ACL                                  the other port and spends one at each of its
-                                     own, up to 4 either way. When both ports
+                                     own, up to 6 either way. When both ports
                                      wait, the port in credit goes first, and at
-                                     zero they alternate. On a port in credit, a
-                                     miss at the head of its queue is picked as
-                                     the next ACL request within 4 cycles.
+                                     zero they alternate. The balance returns to
+                                     zero after 16 cycles in which no lookup
+                                     waits. On a port in credit, a miss at the
+                                     head of its queue is picked as the next ACL
+                                     request within 4 cycles.
 Walk lookup and frame lookups on     The frames win, except that every 64th slot
 the ACL                              goes to a waiting walk lookup (section 8.2).
 Loader command while a command      The new command is refused with result
