@@ -1669,6 +1669,71 @@ module tb_lookup
           "one port got less than 40% of the lookups under two floods");
   endtask
 
+  // Runs of six misses on port 0 once a flood on port 1 has run alone, then
+  // single misses as a flood starts right after port 0 used the ACL alone.
+  // Every port 0 miss must still be picked within 4 cycles at its head.
+  task automatic acl_credit_phase(int runs);
+    bit     flooding;
+    longint run_wait_max;
+
+    choice_pushed.delete();
+    choice_wait_max = 0;
+    choice_waits    = 0;
+    choice_picks    = '{0, 0};
+    flooding        = 1;
+    fork
+      flood_port(1, flooding);
+      begin
+        repeat (200) @(posedge clk);
+        choice_measure = 1;
+        for (int r = 0; r < runs; r++) begin
+          for (int k = 0; k < 6; k++) send(flood_syn(), 0);
+          repeat ($urandom_range(80, 120)) @(posedge clk);
+        end
+        choice_measure = 0;
+        flooding = 0;
+      end
+    join
+    wait_idle();
+    run_wait_max = choice_wait_max;
+    $display("%s: runs of six port 0 misses beside a flood on port 1, %0d picked, at most %0d cycles at the head",
+             NAME, choice_waits, run_wait_max);
+    check(choice_waits == runs * 6 && choice_waits == choice_picks[0],
+          "port 0 misses of the runs not all picked while measured");
+    check(run_wait_max <= ChoiceWaitLimit, $sformatf(
+          "a port 0 miss of a run of six waited %0d cycles at its queue head, limit %0d",
+          run_wait_max, ChoiceWaitLimit));
+
+    choice_pushed.delete();
+    choice_wait_max = 0;
+    choice_waits    = 0;
+    choice_picks    = '{0, 0};
+    for (int r = 0; r < runs; r++) begin
+      for (int k = 0; k < 8; k++) send(flood_syn(), 0);
+      wait_idle();
+      choice_measure = 1;
+      flooding       = 1;
+      fork
+        flood_port(1, flooding);
+        begin
+          repeat ($urandom_range(0, 8)) @(posedge clk);
+          send(flood_syn(), 0);
+          repeat (60) @(posedge clk);
+          flooding = 0;
+        end
+      join
+      choice_measure = 0;
+      wait_idle();
+    end
+    $display("%s: port 0 misses as a flood starts on port 1 after port 0 ran alone, %0d picked, at most %0d cycles at the head",
+             NAME, choice_waits, choice_wait_max);
+    check(choice_waits == runs && choice_waits == choice_picks[0],
+          "port 0 misses at the flood's start not all picked while measured");
+    check(choice_wait_max <= ChoiceWaitLimit, $sformatf(
+          "a port 0 miss at the flood's start waited %0d cycles at its queue head, limit %0d",
+          choice_wait_max, ChoiceWaitLimit));
+  endtask
+
   // ==========================================================================
   // Flush
   // ==========================================================================
@@ -2528,6 +2593,7 @@ module tb_lookup
     check(acl_rate > 0.24, "ACL below one lookup every four cycles under the flood");
     $display("%s: phase acl choice", NAME);
     acl_choice_phase(60);
+    acl_credit_phase(20);
     $display("%s: phase bypass and fragments", NAME);
     bypass_phase(40);
     fragment_phase(40);
