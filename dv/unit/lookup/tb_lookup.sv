@@ -1164,45 +1164,45 @@ module tb_lookup
     int unsigned occupancy_before;
     a = 32'h0A0F_0001;
     b = 32'h0A0F_0002;
-    for (int v6 = 0; v6 < 2; v6++) begin
+    for (int family = 0; family < 2; family++) begin
       bit [7:0] protocol;
-      protocol = v6 ? ProtoIcmpV6 : ProtoIcmp;
-      f = directed(a, v6 ? 16'h8000 : 16'h0800, b, 16'h1234, protocol, 8'h00, 32'd0, 32'd0);
+      protocol = family ? ProtoIcmpV6 : ProtoIcmp;
+      f = directed(a, family ? 16'h8000 : 16'h0800, b, 16'h1234, protocol, 8'h00, 32'd0, 32'd0);
       f.desc.zone = EchoZone;
-      if (v6) begin
+      if (family) begin
         f.desc.ipv6     = 1;
         f.desc.src_addr = v6(a);
         f.desc.dst_addr = v6(b);
       end
       send_one(f, 0);
       check(f.wanted.source == SRC_RULE && f.wanted.action == ACT_FORWARD,
-            $sformatf("echo %0d: the model does not allow the request", v6));
+            $sformatf("echo %0d: the model does not allow the request", family));
       occupancy_before = occupancy;
 
-      f = directed(b, v6 ? 16'h8100 : 16'h0000, a, 16'h1234, protocol, 8'h00, 32'd0, 32'd0);
+      f = directed(b, family ? 16'h8100 : 16'h0000, a, 16'h1234, protocol, 8'h00, 32'd0, 32'd0);
       f.desc.zone = EchoZone;
-      if (v6) begin
+      if (family) begin
         f.desc.ipv6     = 1;
         f.desc.src_addr = v6(b);
         f.desc.dst_addr = v6(a);
       end
       send_one(f, 1);
       check(f.wanted.source == SRC_CONN && f.wanted.action == ACT_FORWARD,
-            $sformatf("echo %0d: the model does not forward the reply by the connection", v6));
+            $sformatf("echo %0d: the model does not forward the reply by the connection", family));
       check(occupancy == occupancy_before, $sformatf(
-            "echo %0d: occupancy %0d after the reply, %0d before", v6, occupancy,
+            "echo %0d: occupancy %0d after the reply, %0d before", family, occupancy,
             occupancy_before));
 
-      f = directed(b, v6 ? 16'h0104 : 16'h0301, a, 16'h0000, protocol, 8'h00, 32'd0, 32'd0);
+      f = directed(b, family ? 16'h0104 : 16'h0301, a, 16'h0000, protocol, 8'h00, 32'd0, 32'd0);
       f.desc.zone = EchoZone;
-      if (v6) begin
+      if (family) begin
         f.desc.ipv6     = 1;
         f.desc.src_addr = v6(b);
         f.desc.dst_addr = v6(a);
       end
       send_one(f, 1);
       check(f.wanted.reason == DROP_ACL_DENY,
-            $sformatf("echo %0d: the model does not deny the other message", v6));
+            $sformatf("echo %0d: the model does not deny the other message", family));
     end
   endtask
 
