@@ -7,178 +7,176 @@
 set unit_budgets {
   acl {
     cmd                                  input   408
-    cmd_done                             output  512
-    cmd_ready                            output 1292
-    cmd_valid                            input   457
-    lookup_busy                          output  764
-    req                                  input  1414
-    req_ready                            output 1409
-    req_valid                            input  1179
-    rsp                                  output 1487
-    rsp_valid                            output 1471
+    cmd_done                             output  522
+    cmd_ready                            output 1303
+    cmd_valid                            input   468
+    lookup_busy                          output  748
+    req                                  input  1409
+    req_ready                            output 1208
+    req_valid                            input  1167
+    rsp                                  output 1494
+    rsp_valid                            output 1459
     rst_n                                input   963
-    search                               input  1301
+    search                               input  1296
     search_valid                         input   988
   }
   admission {
-    occupancy                            input   568
-    overflow                             input   934
-    random_threshold                     input   566
-    req                                  input   229
-    req_valid                            input   650
-    rsp                                  output  965
-    rsp_valid                            output  523
+    occupancy                            input   576
+    overflow                             input   778
+    random_threshold                     input   573
+    req                                  input   232
+    req_valid                            input   628
+    rsp                                  output 1014
+    rsp_valid                            output  540
     rst_n                                input  1049
-    tick                                 input  1256
-    token_burst                          input   401
-    token_rate                           input   357
+    tick                                 input  1242
+    token_burst                          input   395
+    token_rate                           input   360
   }
   conn_table {
     evict_idle                           input  1062
-    flush                                input  1094
-    flush_valid                          output 1195
-    flush_ways                           output 1047
-    insert_ready                         output  704
-    insert_req                           input  1299
-    insert_retry                         input   837
-    insert_rsp                           output 1504
+    flush                                input  1113
+    flush_valid                          output 1194
+    flush_ways                           output 1041
+    insert_ready                         output  684
+    insert_req                           input  1327
+    insert_retry                         input   816
+    insert_rsp                           output 1502
     insert_rsp_places                    output  814
     insert_rsp_retry                     output 1526
     insert_rsp_slot                      output  835
     insert_rsp_valid                     output 1505
     insert_slot                          input   653
-    insert_valid                         input   922
-    lookup_ready                         output  733
-    lookup_req                           input   284
-    lookup_rsp                           output 1432
+    lookup_ready                         output  761
+    lookup_req                           input   301
+    lookup_rsp                           output 1422
     lookup_rsp_valid                     output  655
-    lookup_valid                         input   631
-    now                                  input  1062
+    lookup_valid                         input   616
+    now                                  input  1069
     occupancy                            output 1292
-    op_ready                             output  559
-    op_req                               input   740
-    op_rsp                               output 1519
-    op_rsp_valid                         output 1384
-    op_valid                             input   874
+    op_ready                             output  547
+    op_req                               input   716
+    op_rsp                               output 1518
+    op_rsp_valid                         output 1355
+    op_valid                             input   880
     overflow                             input  1051
-    part_g_bank_0_u_bank_enable_out      output  216
+    part_g_bank_0_u_bank_enable_out      output  214
     part_g_bank_0_u_bank_rdata_in        input   729
-    part_g_bank_0_u_bank_row_out         output  210
-    part_g_bank_0_u_bank_wdata_out       output  260
-    part_g_bank_0_u_bank_write_out       output  247
-    part_g_bank_1_u_bank_enable_out      output  209
-    part_g_bank_1_u_bank_rdata_in        input   726
-    part_g_bank_1_u_bank_row_out         output  203
-    part_g_bank_1_u_bank_wdata_out       output  255
-    part_g_bank_1_u_bank_write_out       output  261
-    part_g_bank_2_u_bank_enable_out      output  211
-    part_g_bank_2_u_bank_rdata_in        input   726
-    part_g_bank_2_u_bank_row_out         output  216
-    part_g_bank_2_u_bank_wdata_out       output  260
-    part_g_bank_2_u_bank_write_out       output  261
-    part_g_bank_3_u_bank_enable_out      output  212
-    part_g_bank_3_u_bank_rdata_in        input   726
-    part_g_bank_3_u_bank_row_out         output  216
-    part_g_bank_3_u_bank_wdata_out       output  255
-    part_g_bank_3_u_bank_write_out       output  261
-    part_g_bank_4_u_bank_enable_out      output  213
+    part_g_bank_0_u_bank_row_out         output  212
+    part_g_bank_0_u_bank_wdata_out       output  258
+    part_g_bank_0_u_bank_write_out       output  240
+    part_g_bank_1_u_bank_enable_out      output  214
+    part_g_bank_1_u_bank_rdata_in        input   729
+    part_g_bank_1_u_bank_row_out         output  210
+    part_g_bank_1_u_bank_wdata_out       output  253
+    part_g_bank_1_u_bank_write_out       output  254
+    part_g_bank_2_u_bank_enable_out      output  214
+    part_g_bank_2_u_bank_rdata_in        input   729
+    part_g_bank_2_u_bank_row_out         output  215
+    part_g_bank_2_u_bank_wdata_out       output  258
+    part_g_bank_2_u_bank_write_out       output  254
+    part_g_bank_3_u_bank_enable_out      output  214
+    part_g_bank_3_u_bank_rdata_in        input   729
+    part_g_bank_3_u_bank_row_out         output  215
+    part_g_bank_3_u_bank_wdata_out       output  253
+    part_g_bank_3_u_bank_write_out       output  254
+    part_g_bank_4_u_bank_enable_out      output  215
     part_g_bank_4_u_bank_rdata_in        input   729
-    part_g_bank_4_u_bank_row_out         output  217
-    part_g_bank_4_u_bank_wdata_out       output  260
-    part_g_bank_4_u_bank_write_out       output  247
-    part_g_bank_5_u_bank_enable_out      output  208
+    part_g_bank_4_u_bank_row_out         output  212
+    part_g_bank_4_u_bank_wdata_out       output  258
+    part_g_bank_4_u_bank_write_out       output  240
+    part_g_bank_5_u_bank_enable_out      output  211
     part_g_bank_5_u_bank_rdata_in        input   726
-    part_g_bank_5_u_bank_row_out         output  211
-    part_g_bank_5_u_bank_wdata_out       output  255
-    part_g_bank_5_u_bank_write_out       output  261
-    part_g_bank_6_u_bank_enable_out      output  222
+    part_g_bank_5_u_bank_row_out         output  214
+    part_g_bank_5_u_bank_wdata_out       output  253
+    part_g_bank_5_u_bank_write_out       output  254
+    part_g_bank_6_u_bank_enable_out      output  216
     part_g_bank_6_u_bank_rdata_in        input   726
-    part_g_bank_6_u_bank_row_out         output  213
-    part_g_bank_6_u_bank_wdata_out       output  260
-    part_g_bank_6_u_bank_write_out       output  241
-    part_g_bank_7_u_bank_enable_out      output  211
+    part_g_bank_6_u_bank_row_out         output  207
+    part_g_bank_6_u_bank_wdata_out       output  258
+    part_g_bank_6_u_bank_write_out       output  234
+    part_g_bank_7_u_bank_enable_out      output  214
     part_g_bank_7_u_bank_rdata_in        input   726
-    part_g_bank_7_u_bank_row_out         output  213
-    part_g_bank_7_u_bank_wdata_out       output  260
-    part_g_bank_7_u_bank_write_out       output  255
-    part_u_insert_busy_in                input   818
-    part_u_insert_load_out               output  519
-    part_u_insert_lock_bank_in           input   286
-    part_u_insert_lock_row_in            input   245
-    part_u_insert_lock_valid_in          input   347
-    part_u_insert_start_out              output  304
-    part_u_insert_waiting_bank_in        input   237
-    part_u_insert_waiting_in             input   284
-    part_u_insert_waiting_row_in         input   252
-    part_u_insert_write_busy_in          input   285
+    part_g_bank_7_u_bank_row_out         output  215
+    part_g_bank_7_u_bank_wdata_out       output  258
+    part_g_bank_7_u_bank_write_out       output  247
+    part_u_insert_busy_in                input   783
+    part_u_insert_load_out               output  546
+    part_u_insert_lock_bank_in           input   293
+    part_u_insert_lock_row_in            input   250
+    part_u_insert_lock_valid_in          input   333
+    part_u_insert_start_out              output  306
+    part_u_insert_waiting_bank_in        input   245
+    part_u_insert_waiting_in             input   293
+    part_u_insert_waiting_row_in         input   262
+    part_u_insert_write_busy_in          input   298
     part_u_insert_write_data_in          input   880
     part_u_insert_write_enable_in        input   658
-    part_u_insert_write_pair_in          input   487
-    part_u_insert_write_row_in           input   545
-    part_u_insert_write_valid_in         input   559
-    ready                                output 1233
+    part_u_insert_write_pair_in          input   509
+    part_u_insert_write_row_in           input   539
+    part_u_insert_write_valid_in         input   575
+    ready                                output 1250
     rst_n                                input   981
-    spare                                output  758
+    spare                                output  772
   }
   conn_table_bank {
-    enable                               input  1532
+    enable                               input  1529
     rdata                                output 1014
-    row                                  input  1537
-    wdata                                input  1485
-    write                                input  1499
+    row                                  input  1533
+    wdata                                input  1487
+    write                                input  1506
   }
   conn_table_evict {
     evict_ready                          input   927
     evict_req                            output  831
     evict_rsp                            input   864
     evict_rsp_valid                      input   654
-    evict_valid                          output 1116
-    in_ready                             output  553
-    in_req                               input   972
-    in_valid                             input   726
-    out_rsp                              output 1145
-    out_valid                            output 1242
+    evict_valid                          output 1096
+    in_ready                             output  530
+    in_req                               input  1021
+    in_valid                             input   671
+    out_rsp                              output 1129
+    out_valid                            output 1225
     rst_n                                input  1044
-    table_ready                          input  1036
-    table_req                            output  441
-    table_retry                          output  903
-    table_rsp                            input   236
+    table_ready                          input  1056
+    table_req                            output  413
+    table_retry                          output  924
+    table_rsp                            input   238
     table_rsp_places                     input   926
     table_rsp_retry                      input   214
     table_rsp_slot                       input   905
     table_rsp_valid                      input   235
     table_slot                           output 1087
-    table_valid                          output  818
   }
   conn_table_insert {
-    bank_rdata                           input   988
-    busy                                 output  922
+    bank_rdata                           input   989
+    busy                                 output  957
     evict_idle                           input  1062
-    load                                 input  1221
-    lock_bank                            output 1454
-    lock_row                             output 1495
-    lock_valid                           output 1393
-    now                                  input  1062
+    load                                 input  1194
+    lock_bank                            output 1447
+    lock_row                             output 1490
+    lock_valid                           output 1407
+    now                                  input  1069
     overflow                             input  1051
-    req                                  input  1299
-    retry                                input   837
+    req                                  input  1327
+    retry                                input   816
     retry_slot                           input   653
-    rsp                                  output 1504
+    rsp                                  output 1502
     rsp_places                           output  814
     rsp_retry                            output 1526
     rsp_slot                             output  835
     rsp_valid                            output 1505
     rst_n                                input  1017
-    start                                input  1436
-    waiting                              output 1456
-    waiting_bank                         output 1503
-    waiting_row                          output 1488
-    write_busy                           output 1455
+    start                                input  1434
+    waiting                              output 1447
+    waiting_bank                         output 1495
+    waiting_row                          output 1478
+    write_busy                           output 1442
     write_data                           output  860
     write_enable                         output 1082
-    write_pair                           output 1253
-    write_row                            output 1195
-    write_valid                          output 1181
+    write_pair                           output 1231
+    write_row                            output 1201
+    write_valid                          output 1165
   }
   counters {
     eof                                  input   351
@@ -204,7 +202,7 @@ set unit_budgets {
     event_drops                          input   678
     event_enable                         output 1521
     evict_idle                           output 1385
-    fail_open                            output 1143
+    fail_open                            output 1209
     flush                                output  961
     free_pages                           input   648
     hash_key                             output  652
@@ -217,10 +215,10 @@ set unit_budgets {
     loader_reg_rsp                       input   782
     loader_reg_rsp_valid                 input   353
     loader_reg_valid                     output 1210
-    miss_cap                             output 1459
+    miss_cap                             output 1452
     occupancy                            input   653
-    overflow_policy                      output  806
-    random_limit                         output 1174
+    overflow_policy                      output  962
+    random_limit                         output 1167
     reserve_pages                        output 1466
     revalidate                           output 1022
     rst_n                                input  1045
@@ -248,38 +246,38 @@ set unit_budgets {
     s_axil_wready                        output  580
     s_axil_wstrb                         input   580
     s_axil_wvalid                        input   580
-    table_empty                          input  1148
+    table_empty                          input  1168
     table_ready                          input  1054
-    tick_divider                         output 1459
-    timeout                              output 1478
-    token_burst                          output 1339
-    token_rate                           output 1383
-    zone_cfg                             output 1411
+    tick_divider                         output 1458
+    timeout                              output 1476
+    token_burst                          output 1345
+    token_rate                           output 1380
+    zone_cfg                             output 1403
     zone_map                             output 1367
   }
   egress {
     alloc_grant                          output  355
     alloc_index                          output  667
-    alloc_req                            input  1075
-    decision                             input  1057
-    decision_valid                       input   822
-    eof                                  input   668
+    alloc_req                            input  1056
+    decision                             input  1076
+    decision_valid                       input   879
+    eof                                  input   685
     eof_valid                            input   721
     fate                                 output 1268
     fate_valid                           output 1435
-    host_beat                            output  775
+    host_beat                            output  786
     host_cut                             output 1228
-    host_ready                           input   889
-    host_user                            output  759
-    host_valid                           output 1349
+    host_ready                           input   864
+    host_user                            output  770
+    host_valid                           output 1360
     lane_beat                            input   419
-    lane_cmd                             output  880
-    lane_cmd_ready                       input   559
-    lane_cmd_valid                       output  996
+    lane_cmd                             output  896
+    lane_cmd_ready                       input   563
+    lane_cmd_valid                       output 1009
     lane_done_index                      input  1488
-    lane_done_valid                      input  1326
+    lane_done_valid                      input  1345
     lane_ready                           output 1028
-    lane_valid                           input   648
+    lane_valid                           input   635
     rst_n                                input  1036
     tx_beat                              output  580
     tx_ready                             input   580
@@ -289,35 +287,35 @@ set unit_budgets {
     drop                                 output  877
     drop_count                           output 1062
     event_in                             input   228
-    event_valid                          input   226
+    event_valid                          input   223
     m_axis_event_tdata                   output  580
     m_axis_event_tlast                   output  580
     m_axis_event_tready                  input   580
     m_axis_event_tvalid                  output  580
-    now                                  input  1039
+    now                                  input  1045
     rst_n                                input  1032
     type_enable                          input   219
   }
   flow_ctrl {
-    busy_result                          input   437
-    busy_valid                           input   414
-    decision                             output  749
-    decision_room                        output 1415
-    decision_valid                       output 1000
-    desc                                 input   261
-    desc_valid                           input   361
-    fail_open                            input   597
-    generation                           input   611
+    busy_result                          input   401
+    busy_valid                           input   380
+    decision                             output  724
+    decision_room                        output 1432
+    decision_valid                       output  981
+    desc                                 input   276
+    desc_valid                           input   379
+    fail_open                            input   531
+    generation                           input   599
     generation_busy                      output  892
-    lookup_desc                          output 1460
+    lookup_desc                          output 1452
     lookup_generation                    output  707
-    lookup_valid                         output 1455
+    lookup_valid                         output 1454
     lookup_zone                          output  696
     rst_n                                input  1043
     state_result                         input   428
-    state_valid                          input   450
-    table_ready                          input   688
-    zone_cfg                             input   329
+    state_valid                          input   454
+    table_ready                          input   665
+    zone_cfg                             input   337
   }
   host_mux {
     host_tdata                           output  580
@@ -326,393 +324,392 @@ set unit_budgets {
     host_tready                          input   580
     host_tuser                           output  580
     host_tvalid                          output  580
-    in_beat                              input   965
-    in_ready                             output  851
-    in_user                              input   981
-    in_valid                             input   391
+    in_beat                              input   954
+    in_ready                             output  876
+    in_user                              input   970
+    in_valid                             input   380
     rst_n                                input  1050
   }
   lookup {
-    acl_req                              output  326
-    acl_req_ready                        input   331
-    acl_req_valid                        output  561
-    acl_rsp                              input   253
-    acl_rsp_valid                        input   269
-    busy_result                          output 1303
-    busy_valid                           output 1326
-    decision_room                        input   325
-    eof                                  input   316
-    eof_valid                            input   368
+    acl_req                              output  331
+    acl_req_ready                        input   532
+    acl_req_valid                        output  573
+    acl_rsp                              input   246
+    acl_rsp_valid                        input   281
+    busy_result                          output 1339
+    busy_valid                           output 1360
+    decision_room                        input   308
+    eof                                  input   311
+    eof_valid                            input   398
     event_out                            output 1512
-    event_valid                          output 1514
+    event_valid                          output 1517
     fail_open                            input   930
     flush                                input   779
-    flushing                             output 1480
+    flushing                             output 1484
     hash_key                             input  1088
-    in_desc                              input   280
+    in_desc                              input   288
     in_generation                        input  1033
-    in_valid                             input   285
+    in_valid                             input   286
     in_zone                              input  1044
-    insert_ready                         input  1187
-    insert_req                           output  768
-    insert_rsp                           input   595
-    insert_rsp_valid                     input   498
-    insert_valid                         output 1014
-    lookup_ready                         input  1007
-    lookup_req                           output 1456
-    lookup_rsp                           input   308
+    insert_ready                         input  1210
+    insert_req                           output  719
+    insert_rsp                           input   611
+    insert_rsp_valid                     input   515
+    insert_valid                         output 1069
+    lookup_ready                         input   979
+    lookup_req                           output 1439
+    lookup_rsp                           input   318
     lookup_rsp_valid                     input  1085
-    lookup_valid                         output 1109
-    miss_cap                             input   281
-    now                                  output 1487
-    occupancy                            input   568
-    op_ready                             input  1181
-    op_req                               output 1000
-    op_rsp                               input   343
-    op_rsp_valid                         input   356
-    op_valid                             output  866
-    open                                 output 1353
-    overflow                             input   934
-    part_u_admission_rsp_in              input   775
-    part_u_admission_tick_out            output  484
+    lookup_valid                         output 1124
+    miss_cap                             input   288
+    now                                  output 1480
+    occupancy                            input   576
+    op_ready                             input  1193
+    op_req                               output 1024
+    op_rsp                               input   366
+    op_rsp_valid                         input   385
+    op_valid                             output  860
+    open                                 output 1354
+    overflow                             input   778
+    part_u_admission_rsp_in              input   726
+    part_u_admission_tick_out            output  498
     part_u_key_hash_key_out              output 1521
-    part_u_key_in_desc_out               output  926
-    part_u_key_in_valid_out              output  281
-    part_u_key_out_valid_in              input   240
+    part_u_key_in_desc_out               output  923
+    part_u_key_in_valid_out              output  276
+    part_u_key_out_valid_in              input   233
     part_u_key_search_valid_in           input   449
-    part_u_queues_insert_idle_in         input   699
+    part_u_queues_insert_idle_in         input   679
     part_u_queues_match_push_out         output  374
-    part_u_read_push_out                 output  437
-    part_u_read_push_read_out            output  375
-    part_u_state_admit_ok_out            output  813
-    part_u_state_match_join_out          output  376
-    part_u_state_op_ready_out            output  393
-    part_u_state_op_req_in               input   548
-    part_u_state_op_valid_in             input   359
+    part_u_read_push_out                 output  454
+    part_u_read_push_read_out            output  352
+    part_u_state_admit_ok_out            output  863
+    part_u_state_match_join_out          output  373
+    part_u_state_op_ready_out            output  386
+    part_u_state_op_req_in               input   510
+    part_u_state_op_valid_in             input   345
     part_u_sweep_acl_key_search_valid_out output 1012
-    part_u_tracker_lock_req_out          output 1511
-    part_u_tracker_lock_valid_out        output 1215
-    part_u_tracker_match_alloc_in        input  1120
-    part_u_tracker_match_append_in       input  1183
-    part_u_tracker_match_busy_in         input  1507
-    part_u_tracker_match_check_in        input  1190
-    part_u_tracker_match_entry_in        input  1234
-    part_u_tracker_match_req_in          input   502
+    part_u_tracker_lock_req_out          output 1508
+    part_u_tracker_lock_valid_out        output 1246
+    part_u_tracker_match_alloc_in        input  1119
+    part_u_tracker_match_append_in       input  1196
+    part_u_tracker_match_busy_in         input  1516
+    part_u_tracker_match_check_in        input  1189
+    part_u_tracker_match_entry_in        input  1259
+    part_u_tracker_match_req_in          input   525
     part_u_tracker_match_uncached_in     input  1024
-    part_u_tracker_match_valid_in        input   488
-    part_u_tracker_req_valid_out         output 1350
-    part_u_tracker_reread_handle_in      input  1189
-    part_u_tracker_reread_valid_in       input  1156
-    part_u_tracker_unlock_entry_out      output 1120
-    part_u_tracker_unlock_ready_in       input  1516
+    part_u_tracker_match_valid_in        input   471
+    part_u_tracker_req_valid_out         output 1362
+    part_u_tracker_reread_handle_in      input  1214
+    part_u_tracker_reread_valid_in       input  1164
+    part_u_tracker_unlock_entry_out      output 1127
+    part_u_tracker_unlock_ready_in       input  1513
     part_u_tracker_unlock_revalidated_out output  935
     part_u_tracker_unlock_valid_out      output 1068
-    part_u_tracker_waiter_first_in       input  1401
-    part_u_tracker_writeback_ack_out     output  952
-    random_threshold                     input   566
-    released_handle                      input   991
-    released_valid                       input   740
+    part_u_tracker_waiter_first_in       input  1439
+    part_u_tracker_writeback_ack_out     output  943
+    random_threshold                     input   573
+    released_handle                      input  1016
+    released_valid                       input   759
     rst_n                                input  1021
-    search                               output  439
+    search                               output  444
     search_valid                         output  752
     state_result                         output 1312
-    state_valid                          output 1290
-    sweep_acl_ready                      output  709
-    sweep_acl_req                        input  1105
+    state_valid                          output 1286
+    sweep_acl_ready                      output  694
+    sweep_acl_req                        input  1097
     sweep_acl_rsp                        output  861
     sweep_acl_rsp_valid                  output  898
     sweep_acl_valid                      input  1124
-    sweep_attach                         input   951
-    sweep_attach_doomed                  output  319
-    sweep_attach_ready                   output  741
-    sweep_attach_valid                   input   460
-    sweep_lock_ready                     output 1044
-    sweep_lock_req                       input   629
+    sweep_attach                         input   961
+    sweep_attach_doomed                  output  322
+    sweep_attach_ready                   output  687
+    sweep_attach_valid                   input   454
+    sweep_lock_ready                     output 1063
+    sweep_lock_req                       input   633
     sweep_lock_rsp                       output 1211
-    sweep_lock_rsp_valid                 output 1285
-    sweep_lock_valid                     input   940
-    sweep_op_ready                       output 1222
-    sweep_op_req                         input   486
-    sweep_op_rsp_valid                   output 1186
-    sweep_op_valid                       input   592
-    sweep_release_entry                  input   483
-    sweep_release_ready                  output 1147
+    sweep_lock_rsp_valid                 output 1296
+    sweep_lock_valid                     input   956
+    sweep_op_ready                       output 1205
+    sweep_op_req                         input   470
+    sweep_op_rsp_valid                   output 1141
+    sweep_op_valid                       input   583
+    sweep_release_entry                  input   478
+    sweep_release_ready                  output 1163
     sweep_release_revalidated            input   624
-    sweep_release_valid                  input   489
-    table_flush                          output  646
+    sweep_release_valid                  input   488
+    table_flush                          output  627
     table_now                            output 1002
-    table_ready                          input   946
-    tick_divider                         input   281
-    token_burst                          input   401
-    token_rate                           input   357
-    tracker_empty                        output  781
+    table_ready                          input   958
+    tick_divider                         input   282
+    token_burst                          input   395
+    token_rate                           input   360
+    tracker_empty                        output  755
   }
   lookup_key {
     hash_key                             input   219
-    in_desc                              input   814
+    in_desc                              input   817
     in_generation                        input  1033
-    in_valid                             input  1459
+    in_valid                             input  1464
     in_zone                              input  1044
-    out_req                              output 1428
-    out_tag                              output 1489
-    out_valid                            output 1500
+    out_req                              output 1437
+    out_tag                              output 1500
+    out_valid                            output 1507
     rst_n                                input  1042
     search                               output 1181
     search_valid                         output 1291
   }
   lookup_queues {
-    acl_req                              output 1046
-    acl_req_ready                        input   596
-    acl_req_valid                        output 1440
-    acl_rsp                              input   390
-    acl_rsp_valid                        input   404
-    flushing                             input   393
-    insert_count                         output  832
-    insert_idle                          output 1041
-    insert_push                          input   355
+    acl_req                              output 1036
+    acl_req_ready                        input   898
+    acl_req_valid                        output 1298
+    acl_rsp                              input   378
+    acl_rsp_valid                        input   422
+    flushing                             input   383
+    insert_count                         output  877
+    insert_idle                          output 1061
+    insert_push                          input   366
     insert_push_info                     input   829
     insert_push_req                      input   588
-    insert_ready                         input  1187
-    insert_req                           output  768
-    insert_rsp                           input   595
-    insert_rsp_valid                     input   498
-    insert_valid                         output 1014
-    inserted                             output  826
-    inserted_take                        input  1486
-    inserted_valid                       output  674
-    key_acl                              input  1064
-    key_generation                       input  1064
-    key_handle                           input  1064
-    key_upper                            input  1064
+    insert_ready                         input  1210
+    insert_req                           output  719
+    insert_rsp                           input   611
+    insert_rsp_valid                     input   515
+    insert_valid                         output 1069
+    inserted                             output  817
+    inserted_take                        input  1504
+    inserted_valid                       output  700
+    key_acl                              input  1077
+    key_generation                       input  1077
+    key_handle                           input  1077
+    key_upper                            input  1077
     key_write                            input  1035
     match_push                           input  1366
-    match_wait                           input  1125
-    open_push                            input   625
-    open_wait                            input   591
-    result                               output 1178
-    result_take                          input  1482
-    result_valid                         output 1078
+    match_wait                           input  1137
+    open_push                            input   643
+    open_wait                            input   607
+    result                               output 1136
+    result_take                          input  1518
+    result_valid                         output 1117
     rst_n                                input  1033
     state_push                           input  1101
     state_wait                           input  1106
   }
   lookup_read {
-    key_read                             output  553
+    key_read                             output  513
     key_read_data                        input   994
     key_read_done                        input   284
-    key_read_entry                       output  580
-    lookup_ready                         input  1007
-    lookup_req                           output 1456
-    lookup_rsp                           input   308
+    key_read_entry                       output  579
+    lookup_ready                         input   979
+    lookup_req                           output 1439
+    lookup_rsp                           input   318
     lookup_rsp_valid                     input  1085
-    lookup_valid                         output 1109
-    push                                 input  1303
-    push_read                            input  1365
-    resolve                              output 1309
-    resolve_take                         input  1450
-    resolve_valid                        output 1298
-    room                                 output 1446
+    lookup_valid                         output 1124
+    push                                 input  1286
+    push_read                            input  1388
+    resolve                              output 1300
+    resolve_take                         input  1469
+    resolve_valid                        output 1313
+    room                                 output 1439
     rst_n                                input  1038
   }
   lookup_state {
-    acl                                  input   562
+    acl                                  input   604
     acl_push                             output  639
     acl_push_wait                        output  634
-    acl_take                             output  258
-    acl_valid                            input   662
-    admit_ok                             input   927
-    admit_valid                          output 1090
-    admit_zone                           output 1517
-    attach                               input   951
-    attach_doomed                        output  319
-    attach_ready                         output  741
-    attach_valid                         input   460
-    busy_entry                           output 1510
-    busy_valid                           output 1442
-    cmd                                  output 1487
+    acl_take                             output  222
+    acl_valid                            input   623
+    admit_ok                             input   877
+    admit_valid                          output 1112
+    admit_zone                           output 1514
+    attach                               input   961
+    attach_doomed                        output  322
+    attach_ready                         output  687
+    attach_valid                         input   454
+    busy_entry                           output 1497
+    busy_valid                           output 1463
+    cmd                                  output 1488
     decision                             output 1312
-    decision_room                        input   325
-    decision_valid                       output 1290
-    eof                                  input   316
-    eof_valid                            input   368
+    decision_room                        input   308
+    decision_valid                       output 1286
+    eof                                  input   311
+    eof_valid                            input   398
     event_out                            output 1512
-    event_valid                          output 1514
-    flushing                             input   274
-    insert_count                         input   908
-    insert_push                          output 1385
+    event_valid                          output 1517
+    flushing                             input   278
+    insert_count                         input   863
+    insert_push                          output 1374
     insert_push_info                     output  911
     insert_push_req                      output 1152
-    inserted                             input   914
-    inserted_take                        output  254
-    inserted_valid                       input  1066
-    match_check                          input   924
-    match_entry                          input  1316
-    match_join                           input  1364
-    match_req                            input   581
-    match_valid                          input   353
-    now                                  input   322
-    op_ready                             input  1347
-    op_req                               output 1192
-    op_valid                             output 1381
-    open_entry                           output  955
-    open_valid                           output 1115
-    open_wait                            output 1149
-    pop_doomed                           input  1496
-    pop_dropped                          input  1498
-    pop_entry                            input   595
-    pop_first_generation                 input  1482
-    pop_first_upper                      input  1482
-    pop_handle                           input   259
-    pop_reason                           input  1482
-    pop_rule                             input  1482
-    pop_rule_valid                       input  1482
-    pop_take                             output  523
-    pop_valid                            input   283
-    released_handle                      input   991
-    released_valid                       input   740
-    resolve                              input   431
-    resolve_take                         output  290
-    resolve_valid                        input   442
+    inserted                             input   923
+    inserted_take                        output  236
+    inserted_valid                       input  1040
+    match_check                          input   903
+    match_entry                          input  1329
+    match_join                           input  1367
+    match_req                            input   608
+    match_valid                          input   334
+    now                                  input   353
+    op_ready                             input  1354
+    op_req                               output 1230
+    op_valid                             output 1395
+    open_entry                           output  958
+    open_valid                           output 1097
+    open_wait                            output 1133
+    pop_doomed                           input  1480
+    pop_dropped                          input  1481
+    pop_entry                            input   601
+    pop_first_generation                 input  1468
+    pop_first_upper                      input  1478
+    pop_handle                           input   247
+    pop_reason                           input  1480
+    pop_rule                             input  1479
+    pop_rule_valid                       input  1468
+    pop_take                             output  511
+    pop_valid                            input   269
+    released_handle                      input  1016
+    released_valid                       input   759
+    resolve                              input   440
+    resolve_take                         output  271
+    resolve_valid                        input   427
     rst_n                                input  1028
     writeback_bank                       input   939
-    writeback_entry                      input   719
+    writeback_entry                      input   708
     writeback_row                        input   939
-    writeback_take                       output  125
-    writeback_valid                      input   819
+    writeback_take                       output  119
+    writeback_valid                      input   807
     writeback_way                        input   939
   }
   miss_tracker {
-    attach_taken                         input  1318
-    attach_taken_entry                   input  1570
-    busy_entry                           input   230
-    busy_valid                           input   298
-    cmd                                  input   253
-    empty                                output  868
-    flushing                             input   275
-    key_read                             input  1187
+    attach_taken                         input  1319
+    attach_taken_entry                   input  1568
+    busy_entry                           input   243
+    busy_valid                           input   277
+    cmd                                  input   252
+    empty                                output  842
+    flushing                             input   269
+    key_read                             input  1227
     key_read_data                        output  746
     key_read_done                        output 1456
-    key_read_entry                       input  1160
-    lock_ready                           output  673
-    lock_req                             input   383
+    key_read_entry                       input  1161
+    lock_ready                           output  644
+    lock_req                             input   326
     lock_rsp                             output 1211
-    lock_rsp_valid                       output 1285
-    lock_tag                             input   251
-    lock_valid                           input   525
-    match_alloc                          output  620
-    match_append                         output  584
-    match_busy                           output  233
-    match_check                          output  816
-    match_entry                          output  506
-    match_req                            output 1509
+    lock_rsp_valid                       output 1296
+    lock_tag                             input   240
+    lock_valid                           input   494
+    match_alloc                          output  621
+    match_append                         output  554
+    match_busy                           output  224
+    match_check                          output  837
+    match_entry                          output  481
+    match_req                            output 1511
     match_uncached                       output  716
-    match_valid                          output 1387
-    miss_cap                             input   281
+    match_valid                          output 1406
+    miss_cap                             input   288
     miss_held_count                      output  662
-    open_entry                           input   785
-    open_valid                           input   831
-    part_u_lists_cmd_pop_out             output 1199
-    part_u_lists_head_generation_in      input   215
-    part_u_lists_head_in                 input   352
-    part_u_lists_head_upper_in           input   217
-    part_u_lists_join_entry_out          output 1109
-    part_u_lists_join_now_out            output  399
-    part_u_lists_waiting_out             output 1298
-    part_u_match_alloc_entry_out         output  490
-    part_u_match_alloc_out               output  469
-    part_u_match_cacheable_out           output 1126
-    part_u_match_collide_in              input   847
-    part_u_match_compare_key_out         output  940
-    part_u_match_compare_out             output  775
-    part_u_match_compare_tag_out         output 1135
-    part_u_match_hit_entry_in            input   354
-    part_u_match_hit_in                  input   758
-    part_u_match_live_out                output 1448
-    part_u_match_spill_room_in           input   802
-    part_u_match_spilled_in              input   463
+    open_entry                           input   782
+    open_valid                           input   862
+    part_u_lists_cmd_pop_out             output 1216
+    part_u_lists_head_generation_in      input   217
+    part_u_lists_head_in                 input   344
+    part_u_lists_head_upper_in           input   215
+    part_u_lists_join_now_out            output  386
+    part_u_lists_waiting_out             output 1288
+    part_u_match_alloc_entry_out         output  460
+    part_u_match_alloc_out               output  431
+    part_u_match_cacheable_out           output 1138
+    part_u_match_collide_in              input   879
+    part_u_match_compare_key_out         output 1054
+    part_u_match_compare_out             output  829
+    part_u_match_compare_tag_out         output 1170
+    part_u_match_hit_entry_in            input   343
+    part_u_match_hit_in                  input   733
+    part_u_match_live_out                output 1447
+    part_u_match_spill_room_in           input   809
+    part_u_match_spilled_in              input   455
     part_u_offer_ready_out               output 1163
-    pop_doomed                           output  244
-    pop_dropped                          output  242
-    pop_entry                            output 1145
-    pop_first_generation                 output  258
-    pop_first_upper                      output  258
-    pop_handle                           output 1481
-    pop_reason                           output  258
-    pop_rule                             output  258
-    pop_rule_valid                       output  258
-    pop_take                             input  1217
-    pop_valid                            output 1457
-    read_room                            input   294
-    req                                  input   312
-    req_tag                              input   251
-    req_valid                            input   390
-    reread_handle                        output  551
-    reread_valid                         output  584
+    pop_doomed                           output  260
+    pop_dropped                          output  259
+    pop_entry                            output 1139
+    pop_first_generation                 output  272
+    pop_first_upper                      output  262
+    pop_handle                           output 1493
+    pop_reason                           output  260
+    pop_rule                             output  261
+    pop_rule_valid                       output  272
+    pop_take                             input  1229
+    pop_valid                            output 1471
+    read_room                            input   301
+    req                                  input   303
+    req_tag                              input   240
+    req_valid                            input   378
+    reread_handle                        output  526
+    reread_valid                         output  576
     rst_n                                input  1035
-    unlock_entry                         input   620
-    unlock_ready                         output  224
+    unlock_entry                         input   613
+    unlock_ready                         output  227
     unlock_revalidated                   input   805
     unlock_valid                         input   672
-    waiter_first                         output  339
-    writeback_ack                        input   788
-    writeback_ack_entry                  input   553
+    waiter_first                         output  301
+    writeback_ack                        input   797
+    writeback_ack_entry                  input   558
     writeback_bank                       output  801
-    writeback_entry                      output 1021
+    writeback_entry                      output 1032
     writeback_row                        output  801
-    writeback_take                       input  1615
-    writeback_valid                      output  921
+    writeback_take                       input  1621
+    writeback_valid                      output  933
     writeback_way                        output  801
   }
   miss_tracker_lists {
-    append_now                           input  1156
-    cmd_entry                            input   384
-    cmd_pop                              input   541
-    head                                 output 1388
-    head_generation                      output 1525
-    head_upper                           output 1523
-    join_entry                           input   631
-    join_generation                      input   693
-    join_handle                          input   635
-    join_now                             input  1341
-    join_upper                           input   715
-    reread_entry                         input   955
-    reread_pop                           input  1266
+    append_now                           input  1186
+    cmd_entry                            input   372
+    cmd_pop                              input   524
+    head                                 output 1396
+    head_generation                      output 1523
+    head_upper                           output 1525
+    join_entry                           input   487
+    join_generation                      input   699
+    join_handle                          input   647
+    join_now                             input  1354
+    join_upper                           input   695
+    reread_entry                         input   945
+    reread_pop                           input  1273
     rst_n                                input  1041
-    waiting                              input   442
+    waiting                              input   452
   }
   miss_tracker_match {
-    alloc                                input  1271
-    alloc_entry                          input  1250
-    cacheable                            input   614
-    collide                              output  893
-    compare                              input   965
-    compare_key                          input   800
-    compare_tag                          input   605
-    hit                                  output  982
-    hit_entry                            output 1386
-    key_read                             input  1187
+    alloc                                input  1309
+    alloc_entry                          input  1280
+    cacheable                            input   602
+    collide                              output  861
+    compare                              input   911
+    compare_key                          input   686
+    compare_tag                          input   570
+    hit                                  output 1007
+    hit_entry                            output 1397
+    key_read                             input  1227
     key_read_data                        output  746
     key_read_done                        output 1456
-    key_read_entry                       input  1160
-    live                                 input   292
+    key_read_entry                       input  1161
+    live                                 input   293
     rst_n                                input  1036
-    spill_room                           output  938
-    spilled                              output 1277
-    stage_key                            input   231
+    spill_room                           output  931
+    spilled                              output 1285
+    stage_key                            input   229
   }
   miss_tracker_offer {
     head                                 input   676
-    offer_entry                          output 1339
-    offer_handle                         output 1481
-    offer_valid                          output 1457
+    offer_entry                          output 1310
+    offer_handle                         output 1493
+    offer_valid                          output 1471
     ready                                input   577
     rst_n                                input  1053
-    take                                 input  1217
+    take                                 input  1229
   }
   parser {
-    desc                                 output 1479
-    desc_valid                           output 1379
-    rst_n                                input   225
+    desc                                 output 1464
+    desc_valid                           output 1361
+    rst_n                                input   236
     rx_beat                              input   327
     rx_handle                            input   908
     rx_sof                               input   536
@@ -720,17 +717,17 @@ set unit_budgets {
     zone_map                             input   373
   }
   pkt_buf {
-    eof                                  output 1424
+    eof                                  output 1429
     eof_valid                            output 1395
     free_pages                           output 1092
     lane_beat                            output 1321
-    lane_cmd                             input   860
-    lane_cmd_ready                       output 1181
-    lane_cmd_valid                       input   744
+    lane_cmd                             input   844
+    lane_cmd_ready                       output 1177
+    lane_cmd_valid                       input   731
     lane_done_index                      output  252
-    lane_done_valid                      output  414
+    lane_done_valid                      output  395
     lane_ready                           input   712
-    lane_valid                           output 1092
+    lane_valid                           output 1105
     reserve_pages                        input   274
     rst_n                                input   981
     used_pages                           output  859
@@ -740,17 +737,17 @@ set unit_budgets {
     wr_valid                             input   656
   }
   policy_loader {
-    acl_busy                             input   976
+    acl_busy                             input   992
     clear_ready                          input   942
     clear_slot                           output  572
     clear_valid                          output  562
     cmd                                  output 1332
-    cmd_done                             input  1228
-    cmd_ready                            input   448
-    cmd_valid                            output 1283
-    generation                           output 1365
+    cmd_done                             input  1218
+    cmd_ready                            input   437
+    cmd_valid                            output 1272
+    generation                           output 1356
     generation_busy                      input   848
-    live_members                         output 1408
+    live_members                         output 1403
     reg_ready                            output  412
     reg_req                              input   472
     reg_rsp                              output  958
@@ -758,13 +755,13 @@ set unit_budgets {
     reg_valid                            input   530
     revalidate                           input   718
     rst_n                                input  1029
-    tables_ready                         output 1407
+    tables_ready                         output 1419
     walk_done                            input   569
-    walk_revalidate                      output  610
-    walk_start                           output  935
+    walk_revalidate                      output  609
+    walk_start                           output  937
   }
   reset_sync {
-    rst_n                                output 1515
+    rst_n                                output 1504
     rst_n_async                          input  1203
   }
   rule_counters {
@@ -785,7 +782,7 @@ set unit_budgets {
   rx_gate {
     alloc_grant                          input  1385
     alloc_index                          input  1073
-    alloc_req                            output  665
+    alloc_req                            output  684
     out_beat                             output 1413
     out_index                            output  875
     out_sof                              output 1204
@@ -799,16 +796,16 @@ set unit_budgets {
     window_full                          output 1298
   }
   sweeper {
-    acl_ready                            input  1031
-    acl_req                              output  635
+    acl_ready                            input  1046
+    acl_req                              output  643
     acl_rsp                              input   879
     acl_rsp_valid                        input   842
     acl_valid                            output  616
-    attach                               output  789
-    attach_doomed                        input  1421
-    attach_ready                         input   999
-    attach_valid                         output 1280
-    bank_spare                           input   982
+    attach                               output  779
+    attach_doomed                        input  1418
+    attach_ready                         input  1053
+    attach_valid                         output 1286
+    bank_spare                           input   968
     event_out                            output 1537
     event_valid                          output 1517
     evict_idle                           input   355
@@ -816,53 +813,53 @@ set unit_budgets {
     evict_req                            input   909
     evict_rsp                            output  876
     evict_rsp_valid                      output 1086
-    evict_valid                          input   624
-    flush_valid                          input   545
-    flush_ways                           input   693
-    flushing                             input   260
-    generation                           input   375
-    lock_ready                           input   696
-    lock_req                             output 1111
+    evict_valid                          input   644
+    flush_valid                          input   546
+    flush_ways                           input   699
+    flushing                             input   256
+    generation                           input   384
+    lock_ready                           input   677
+    lock_req                             output 1107
     lock_rsp                             input   529
-    lock_rsp_valid                       input   455
-    lock_valid                           output  800
-    members                              input   332
+    lock_rsp_valid                       input   444
+    lock_valid                           output  784
+    members                              input   337
     no_match                             input   667
-    now                                  input   253
-    op_ready                             input   518
-    op_req                               output 1254
-    op_rsp                               input   221
-    op_rsp_valid                         input   554
-    op_valid                             output 1148
-    release_entry                        output 1257
-    release_ready                        input   593
+    now                                  input   260
+    op_ready                             input   535
+    op_req                               output 1270
+    op_rsp                               input   222
+    op_rsp_valid                         input   599
+    op_valid                             output 1157
+    release_entry                        output 1262
+    release_ready                        input   577
     release_revalidated                  output 1116
-    release_valid                        output 1251
+    release_valid                        output 1252
     rst_n                                input  1037
-    table_ready                          input   723
-    timeouts                             input   262
+    table_ready                          input   764
+    timeouts                             input   264
     walk_done                            output 1171
-    walk_revalidate                      input  1130
-    walk_start                           input   805
+    walk_revalidate                      input  1131
+    walk_start                           input   803
   }
   sweeper_acl {
-    acl_ready                            input   331
-    acl_req                              output  326
-    acl_rsp                              input   253
-    acl_rsp_valid                        input   269
-    acl_valid                            output  561
+    acl_ready                            input   532
+    acl_req                              output  331
+    acl_rsp                              input   246
+    acl_rsp_valid                        input   281
+    acl_valid                            output  573
     key_search                           input   559
     key_search_valid                     input   728
-    path_ready                           output 1144
-    path_req                             input   694
-    path_rsp                             output 1350
-    path_rsp_valid                       output 1336
-    path_valid                           input   300
+    path_ready                           output  842
+    path_req                             input   704
+    path_rsp                             output 1362
+    path_rsp_valid                       output 1318
+    path_valid                           input   442
     rst_n                                input  1053
-    search                               output  439
+    search                               output  444
     search_valid                         output  752
-    sweep_ready                          output  709
-    sweep_req                            input  1105
+    sweep_ready                          output  694
+    sweep_req                            input  1097
     sweep_rsp                            output  861
     sweep_rsp_valid                      output  898
     sweep_valid                          input  1124
@@ -894,17 +891,17 @@ set unit_budgets {
     part_g_port_1_u_egress_fate_in       input   795
     part_g_port_1_u_egress_host_cut_in   input   670
     part_u_conn_table_occupancy_in       input   448
-    part_u_conn_table_ready_in           input   507
+    part_u_conn_table_ready_in           input   490
     part_u_counters_half_irq_in          input   663
     part_u_csr_irq_counter_half_out      output  685
     part_u_csr_irq_host_cut_out          output  685
     part_u_csr_occupancy_out             output 1375
-    part_u_csr_table_empty_out           output  592
-    part_u_csr_table_ready_out           output 1052
-    part_u_lookup_open_in                input   387
-    part_u_lookup_tracker_empty_in       input   959
+    part_u_csr_table_empty_out           output  572
+    part_u_csr_table_ready_out           output 1075
+    part_u_lookup_open_in                input   386
+    part_u_lookup_tracker_empty_in       input   985
     part_u_pkt_buf_wr_handle_out         output 1129
-    part_u_policy_loader_tables_ready_in input   333
+    part_u_policy_loader_tables_ready_in input   321
     part_u_rule_counters_fate_retired_out output  407
     part_u_rule_counters_half_irq_in     input   671
     rst_n                                input  1203
