@@ -22,7 +22,7 @@ package vfw_tb_pkg;
   `include "vfw_tb_sweep.svh"
   `include "vfw_tb_walk.svh"
   `include "vfw_tb_flood.svh"
-  `include "vfw_tb_repair_path.svh"
-  `include "vfw_tb_repair_state.svh"
+  `include "vfw_tb_datapath.svh"
+  `include "vfw_tb_state.svh"
   `include "vfw_tb_select.svh"
 endpackage

@@ -4,14 +4,14 @@
 
 // Each test class answers for its own names and hands the rest to its parent
 function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
-  vfw_lookup_tests lookup;
-  vfw_stats_tests  stats;
-  vfw_tcp_tests    tcp;
-  vfw_sweep_tests  sweep;
-  vfw_walk_tests   walk;
-  vfw_flood_tests  flood;
-  vfw_repair_path_tests  repair;
-  vfw_repair_state_tests repair_state;
+  vfw_lookup_tests   lookup;
+  vfw_stats_tests    stats;
+  vfw_tcp_tests      tcp;
+  vfw_sweep_tests    sweep;
+  vfw_walk_tests     walk;
+  vfw_flood_tests    flood;
+  vfw_datapath_tests datapath;
+  vfw_state_tests    state;
   if (name inside {"rule_counters", "rule_counter_burst", "rule_counter_reuse",
                    "rule_counter_retired", "event_fields", "event_mask", "event_flood",
                    "event_delete", "control", "reset_stats", "drop_reasons",
@@ -27,13 +27,13 @@ function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
     walk = new(env);
     return walk;
   end
-  if (vfw_repair_path_tests::owns(name)) begin
-    repair = new(env);
-    return repair;
+  if (vfw_datapath_tests::owns(name)) begin
+    datapath = new(env);
+    return datapath;
   end
-  if (vfw_repair_state_tests::owns(name)) begin
-    repair_state = new(env);
-    return repair_state;
+  if (vfw_state_tests::owns(name)) begin
+    state = new(env);
+    return state;
   end
   if (vfw_flood_tests::owns(name)) begin
     flood = new(env);

@@ -1,8 +1,8 @@
 // ============================================================================
-// vfw_tb_repair_state.svh : ICMP keys, reopens in error and flushes
+// vfw_tb_state.svh : ICMP keys, reopens in error and flushes
 // ============================================================================
 
-class vfw_repair_state_tests extends vfw_sweep_tests;
+class vfw_state_tests extends vfw_sweep_tests;
   vfw_stats_model stats;
 
   // ICMP hosts of the echo cases, A on port 0 and B on port 1

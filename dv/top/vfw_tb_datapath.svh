@@ -1,8 +1,8 @@
 // ============================================================================
-// vfw_tb_repair_path.svh : discard latency, ACL choice, host copies, buckets
+// vfw_tb_datapath.svh : discard latency, ACL choice, host copies, buckets
 // ============================================================================
 
-class vfw_repair_path_tests extends vfw_sweep_tests;
+class vfw_datapath_tests extends vfw_sweep_tests;
   // Release limit of a frame decided without a lookup, and of a hit
   localparam int LatencyLimit = 64;
   // Distance of the allowed refusal share from the model's mean, in

@@ -1,5 +1,5 @@
 # ============================================================================
-# repair_path.mk : discard latency, ACL choice, host copies, buckets
+# datapath.mk : discard latency, ACL choice, host copies, buckets
 # ============================================================================
 
 TOP_DISCARD_KINDS   := non-ip acl-deny mixed

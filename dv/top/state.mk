@@ -1,5 +1,5 @@
 # ============================================================================
-# repair_state.mk : ICMP keys, errored reopens and flushes
+# state.mk : ICMP keys, errored reopens and flushes
 # ============================================================================
 
 TOP_REPAIR_STATE := top-icmp-echo-reply top-reopen-create-v6 top-reopen-error top-flush-walk \
