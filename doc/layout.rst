@@ -95,10 +95,11 @@ covers. The top level holds no register of its own, so the reset
 synchronizer, whose second register the earlier proof of the whole engine
 found no partner for, is proved alone as a unit.
 
-On the RTL of commit c7d342f the proof passed in 6 s (``make pnr-top``).
-A copy of the routed top-level netlist with one AND gate changed to an OR
-gate, a deliberate test bug, was found not equal, and the checker named
-that gate and the register block's ``table_empty`` pin that it drives.
+On the RTL of commit c70aa02 the proof passed in 3 s (``make pnr-top``).
+On the routed top-level netlist of commit c7d342f, a copy with one AND gate
+changed to an OR gate, a deliberate test bug, was found not equal, and the
+checker named that gate and the register block's ``table_empty`` pin that
+it drives.
 
 3. Macro pin access
 ===================
@@ -241,44 +242,36 @@ heavier than the period, with its segments and their weights, to
 ``build/pnr/crossings/chains.txt``. Such a chain gives each of its parts
 less than its weight.
 
-Its figures on the RTL of commit c7d342f are given in the following table,
+Its figures on the RTL of commit c70aa02 are given in the following table,
 by the unit in which the segments lie, with the largest delay estimate of
 any of them, the smallest budget of any of them and the largest sum over a
-path through one of them. The check found 607 segments and 588 wires
-between units, and no path over the period.
+path through one of them. The check found 605 segments and 587 wires between
+units, and no path over the period.
 
 ================== ======== ============= ============= ===============
 Unit               Segments Estimate (ps) Smallest (ps) Worst sum (ps)
 ================== ======== ============= ============= ===============
-admission          2        300           530           1,738
-conn_table         346      874           284           1,737
-conn_table_evict   8        321           153           1,737
-egress             2        87            221           1,737
-host_mux           2        191           291           1,738
-lookup             38       667           123           1,738
-lookup_queues      9        239           198           1,737
-lookup_read        3        232           330           1,737
-lookup_state       68       725           160           1,737
-miss_tracker       83       743           160           1,738
-miss_tracker_match 5        552           434           1,737
-parser             1        35            138           1,737
-pkt_buf            2        187           643           1,737
-policy_loader      2        290           412           1,737
-rx_gate            1        175           423           1,738
-sweeper            5        572           379           1,737
-sweeper_acl        19       305           138           1,737
+admission          2        304           493           1,738
+conn_table         346      871           323           1,737
+conn_table_evict   8        318           153           1,737
+egress             2        73            292           1,737
+host_mux           1        297           483           1,737
+lookup             38       652           121           1,738
+lookup_queues      9        352           200           1,737
+lookup_read        3        226           331           1,737
+lookup_state       68       845           166           1,737
+miss_tracker       82       669           169           1,738
+miss_tracker_match 5        548           439           1,737
+parser             1        35            142           1,737
+pkt_buf            2        187           632           1,737
+policy_loader      2        313           412           1,737
+rx_gate            1        145           475           1,738
+sweeper            5        561           376           1,737
+sweeper_acl        19       245           131           1,737
 top                11       267           174           1,737
 ================== ======== ============= ============= ===============
 
 The sums fall short of 1,739 ps by the rounding of the delays.
-
-The budgets written for the RTL of commit 410848b passed the same check
-on that RTL's crossings (606 segments and 587 wires), run by hand on the
-committed file. The miss tracker of commit
-c7d342f, which counts an entry's open write-backs, adds a segment from the
-match part's ``hit_entry`` through the tracker's logic to the lists part's
-``join_entry``. Those budgets gave the path through it 2,126 ps, and the
-check failed on it, so the budgets were written again.
 
 The target's synthesis reads the top level's own port budgets from the
 file that it then writes again, so the estimates of each run depend on the
@@ -325,112 +318,79 @@ started. Cells leave out fill, decap and tap cells. Area is that of the
 cells and macros, and utilization is that area over the core. Slacks are
 worst and total negative slack in picoseconds, at the slow (WC) and fast
 (BC) corners. Time is the wall time of synthesis, layout and proof, with
-two or three units at a time on two cores each, on a machine shared with
-other work.
+three units at a time on three cores each, on a machine shared with other
+work.
 
-================== ======= ===== ====== ========== ===== =========== ======= ======== ======= ======== === =========== ======== =======
-Unit               RTL     Cells Macros Area (um2) Util. Setup WC    Hold WC Setup BC Hold BC Unrouted DRC Equivalence Time (s) Verdict
-================== ======= ===== ====== ========== ===== =========== ======= ======== ======= ======== === =========== ======== =======
-reset_sync         410848b 10    0      1          0%    101 / 0     34 / 0  172 / 0  32 / 0  0        0   equivalent  83       pass
-sweeper_acl        c7d342f 1494  0      130        33%   67 / 0      48 / 0  107 / 0  41 / 0  0        0   equivalent  66       pass
-events             c7d342f 2466  16     1856       16%   398 / 0     32 / 0  526 / 0  39 / 0  0        0   equivalent  79       pass
-rx_gate            c7d342f 1542  0      186        47%   217 / 0     34 / 0  292 / 0  38 / 0  0        0   equivalent  59       pass
-host_mux           c7d342f 1980  0      235        60%   173 / 0     29 / 0  233 / 0  38 / 0  0        0   equivalent  69       pass
-conn_table_bank    c7d342f 3184  4      6483       30%   48 / 0      35 / 0  82 / 0   18 / 0  0        0   equivalent  79       pass
-counters           410848b 2863  1      665        30%   176 / 0     37 / 0  387 / 0  24 / 0  0        0   equivalent  82       pass
-conn_table_evict   c7d342f 6192  0      476        16%   24 / 0      36 / 0  108 / 0  40 / 0  0        0   equivalent  67       pass
-admission          c7d342f 4199  0      533        50%   32 / 0      42 / 0  287 / 0  25 / 0  0        0   equivalent  71       pass
-csr                c7d342f 9460  0      1301       52%   66 / 0      52 / 0  152 / 0  40 / 0  0        0   equivalent  86       pass
-lookup_key         c7d342f 11783 0      1684       49%   42 / 0      33 / 0  172 / 0  25 / 0  0        0   equivalent  94       pass
-flow_ctrl          c7d342f 11889 0      1631       50%   145 / 0     30 / 0  225 / 0  34 / 0  0        0   equivalent  93       pass
-egress             c7d342f 11480 11     3350       46%   82 / 0      34 / 0  176 / 0  31 / 0  0        0   equivalent  80       pass
-lookup_read        c7d342f 21764 2      3022       50%   -20 / -3039 38 / 0  158 / 0  26 / 0  0        0   equivalent  179      fail
-sweeper            c7d342f 27054 0      3281       52%   31 / 0      41 / 0  122 / 0  35 / 0  0        0   equivalent  152      pass
-rule_counters      c7d342f 16900 12     4559       31%   134 / 0     27 / 0  336 / 0  11 / 0  0        0   equivalent  82       pass
-lookup_queues      c7d342f 21885 5      4375       48%   15 / 0      31 / 0  126 / 0  26 / 0  0        0   equivalent  131      pass
-pkt_buf            c7d342f 25526 32     29476      30%   114 / 0     33 / 0  221 / 0  23 / 0  0        0   equivalent  192      pass
-acl                410848b 51798 449    56590      32%   70 / 0      44 / 0  175 / 0  15 / 0  0        0   equivalent  531      pass
-policy_loader      c7d342f 23865 10     5909       47%   20 / 0      75 / 0  173 / 0  16 / 0  0        0   equivalent  149      pass
-lookup_state       c7d342f 28884 25     6965       48%   41 / 0      28 / 0  117 / 0  24 / 0  0        0   equivalent  159      pass
-conn_table_insert  c7d342f 39474 46     9317       34%   -9 / -18    26 / 0  116 / 0  27 / 0  0        0   equivalent  766      fail
-parser             410848b 31938 0      4352       46%   52 / 0      39 / 0  94 / 0   22 / 0  0        0   equivalent  165      pass
-miss_tracker_offer c7d342f 1627  0      156        40%   78 / 0      47 / 0  204 / 0  50 / 0  0        0   equivalent  70       pass
-miss_tracker_lists c7d342f 15818 0      2070       48%   60 / 0      45 / 0  140 / 0  38 / 0  0        0   equivalent  69       pass
-miss_tracker_match c7d342f 16347 5      3276       48%   41 / 0      40 / 0  210 / 0  36 / 0  0        0   equivalent  69       pass
-miss_tracker       c7d342f 30377 0      3880       50%   21 / 0      40 / 0  95 / 0   20 / 0  0        0   equivalent  136      pass
-conn_table         c7d342f 56583 0      6306       7%    47 / 0      34 / 0  127 / 0  34 / 0  0        0   equivalent  269      pass
-lookup             c7d342f 9595  0      1108       5%    10 / 0      28 / 0  67 / 0   25 / 0  0        0   equivalent  164      pass
-top                c7d342f 66    0      5          1%    97 / 0      164 / 0 136 / 0  131 / 0 0        0   equivalent  117      pass
-================== ======= ===== ====== ========== ===== =========== ======= ======== ======= ======== === =========== ======== =======
+================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
+Unit               RTL     Cells Macros Area (um2) Util. Setup WC Hold WC Setup BC Hold BC Unrouted DRC Equivalence Time (s) Verdict
+================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
+reset_sync         c70aa02 10    0      1          0%    107 / 0  33 / 0  178 / 0  32 / 0  0        0   equivalent  26       pass
+sweeper_acl        c70aa02 1492  0      130        33%   68 / 0   47 / 0  105 / 0  46 / 0  0        0   equivalent  29       pass
+events             c70aa02 2468  16     1855       16%   287 / 0  65 / 0  549 / 0  40 / 0  0        0   equivalent  35       pass
+rx_gate            c70aa02 1234  0      150        38%   196 / 0  35 / 0  266 / 0  37 / 0  0        0   equivalent  28       pass
+host_mux           c70aa02 3640  0      448        54%   296 / 0  34 / 0  393 / 0  41 / 0  0        0   equivalent  31       pass
+conn_table_bank    c70aa02 3203  4      6481       30%   70 / 0   31 / 0  96 / 0   20 / 0  0        0   equivalent  47       pass
+counters           c70aa02 2882  1      668        30%   222 / 0  26 / 0  315 / 0  30 / 0  0        0   equivalent  32       pass
+conn_table_evict   c70aa02 6132  0      459        16%   64 / 0   41 / 0  108 / 0  40 / 0  0        0   equivalent  32       pass
+admission          c70aa02 4243  0      537        50%   32 / 0   42 / 0  299 / 0  26 / 0  0        0   equivalent  36       pass
+csr                c70aa02 9506  0      1300       52%   66 / 0   40 / 0  146 / 0  41 / 0  0        0   equivalent  39       pass
+lookup_key         c70aa02 11945 0      1705       49%   66 / 0   30 / 0  171 / 0  24 / 0  0        0   equivalent  39       pass
+flow_ctrl          c70aa02 11858 0      1626       50%   124 / 0  30 / 0  217 / 0  34 / 0  0        0   equivalent  44       pass
+egress             c70aa02 11540 11     3361       47%   137 / 0  26 / 0  230 / 0  21 / 0  0        0   equivalent  42       pass
+lookup_read        c70aa02 20936 2      2875       50%   39 / 0   28 / 0  146 / 0  21 / 0  0        0   equivalent  66       pass
+sweeper            c70aa02 27486 0      3320       51%   37 / 0   52 / 0  125 / 0  35 / 0  0        0   equivalent  84       pass
+rule_counters      c70aa02 17234 12     4585       31%   144 / 0  29 / 0  280 / 0  9 / 0   0        0   equivalent  52       pass
+lookup_queues      c70aa02 21967 5      4368       48%   5 / 0    26 / 0  118 / 0  25 / 0  0        0   equivalent  101      pass
+pkt_buf            c70aa02 26145 32     29527      30%   134 / 0  41 / 0  246 / 0  13 / 0  0        0   equivalent  175      pass
+acl                c70aa02 48899 449    56439      31%   89 / 0   37 / 0  170 / 0  14 / 0  0        0   equivalent  352      pass
+policy_loader      c70aa02 23091 10     5882       47%   8 / 0    61 / 0  177 / 0  14 / 0  0        0   equivalent  88       pass
+lookup_state       c70aa02 29378 25     7043       47%   20 / 0   28 / 0  123 / 0  31 / 0  0        0   equivalent  154      pass
+conn_table_insert  c70aa02 43575 46     9808       34%   52 / 0   19 / 0  148 / 0  28 / 0  0        0   equivalent  234      pass
+parser             c70aa02 31639 0      4353       46%   55 / 0   37 / 0  98 / 0   20 / 0  0        0   equivalent  126      pass
+miss_tracker_offer c70aa02 1642  0      157        40%   39 / 0   53 / 0  188 / 0  52 / 0  0        0   equivalent  31       pass
+miss_tracker_lists c70aa02 15931 0      2056       49%   57 / 0   24 / 0  142 / 0  34 / 0  0        0   equivalent  48       pass
+miss_tracker_match c70aa02 16339 5      3279       48%   46 / 0   47 / 0  205 / 0  37 / 0  0        0   equivalent  45       pass
+miss_tracker       c70aa02 30945 0      3945       51%   31 / 0   39 / 0  100 / 0  26 / 0  0        0   equivalent  124      pass
+conn_table         c70aa02 57534 0      6375       7%    46 / 0   44 / 0  121 / 0  28 / 0  0        0   equivalent  314      pass
+lookup             c70aa02 9579  0      1109       5%    11 / 0   26 / 0  70 / 0   30 / 0  0        0   equivalent  173      pass
+top                c70aa02 66    0      5          1%    96 / 0   164 / 0 135 / 0  131 / 0 0        0   equivalent  53       pass
+================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
 
-The rows of commit c7d342f were run under the budgets of section 4.3,
-written for that RTL. The rows of commit 410848b (the ACL, the counters,
-the parser and the reset synchronizer) were run under the budgets written
-for that RTL. Their RTL has not changed since, and no port delay of theirs
-rose with the new budgets, so their layouts also meet the new port delays,
-but they were not run again. The miss tracker, the lookup state unit, the
-lookup core's logic and the top level of commit c7d342f had also passed
-under the earlier budgets, which fail the check on that RTL.
+Every unit was laid out on the RTL of commit c70aa02 under the budgets of
+section 4.3, written for that RTL, and every unit passes. Each is routed
+with no open net and no router violation, meets setup and hold at WC and BC,
+and is proved equal to its RTL, the top level with its parts as black boxes
+(section 2.1).
 
-Two units miss setup at WC under these budgets (section 5.1). The lookup
-read unit misses by 20 ps (total 3,039 ps) in three runs, and the
-connection table's insert unit by 9 ps (total 18 ps) in one run. Both met
-setup under the earlier budgets, by 7 ps and 24 ps. Every other unit
-passes. Each unit is routed with no open net and no router violation, and
-every unit, the failing ones included, is proved equal to
-its RTL, the top level with its parts as black boxes (section 2.1).
+5.1 Margins
+-----------
 
-5.1 Failing paths and margins
------------------------------
+The paths of the units with the least WC setup slack are given in the
+following table, by unit, with start, end, slack in picoseconds and the
+port delays on the path. The time that the unit is given for the path is
+the period less those delays.
 
-The lookup read unit misses setup at WC on one group of paths, from the
-input ``resolve_take`` to the output register of the result queue
-(``u_results.g_out_reg.out_q``), whose bits all load when the lookup state
-unit takes a result. The budget gives the path 354 ps (input delay 1,385
-ps), 24 ps less than the earlier budgets, under which it met setup by 7 ps.
-The worst of the 20 endpoints that the report lists misses by 20 ps, and
-the total of 3,039 ps is spread over the word. The path ends the heaviest
-chain of crossings (section 6). A second run, with setup repair aiming 40
-ps past the budget, missed by 42 ps, so that setting was dropped. A third
-run with the common settings gave the figures of the first, which the
-table holds.
+============= ============================== ====================================== ===== ================ =========
+Unit          Start                          End                                    Slack Port delays (ps) Time (ps)
+============= ============================== ====================================== ===== ================ =========
+lookup_queues ``inserted_take``              ``u_insert_answers.count_q``           4.8   input 1,504      235
+policy_loader ``commits_q``                  ``live_members``                       8.1   output 1,403     336
+lookup        ``sweep_release_entry``        tracker part ``unlock_entry``          10.9  input 478,       134
+                                                                                          output 1,127
+lookup_state  ``match_entry``                record RAM read address                19.7  input 1,329      410
+miss_tracker  ``req_valid``                  match part ``compare_tag``             30.9  input 378,       191
+                                                                                          output 1,170
+============= ============================== ====================================== ===== ================ =========
 
-The insert unit misses setup at WC on four bits of its ``rsp`` output, from
-the register ``rsp_half_q``, by 9.3 ps at worst. The budget gives that
-register side 399 ps (output delay 1,340 ps), 3 ps less than the earlier
-budgets, under which the same path met setup by 24 ps. Its detailed route
-needed 766 s of the run against 203 s for the whole earlier run, so most
-of the loss is the layout's own variation. It was run once under these
-budgets, and there was no time for a second run.
-
-The paths of the other units with the least WC setup slack are given in
-the following table, by unit, with start, end, slack in picoseconds and
-the port delays on the path. The time that the unit is given for the path
-is the period less those delays.
-
-================= =================================== ===================================== ===== ================== =========
-Unit              Start                               End                                   Slack Port delays (ps)   Time (ps)
-================= =================================== ===================================== ===== ================== =========
-lookup            tracker part ``reread_valid``       read part ``push_read``               10.5  input 1,157,       202
-                                                                                                  output 380
-lookup_queues     ``result_take``                     ``u_answers.count_q``                 15.2  input 1,483        256
-miss_tracker      ``req_valid``                       match part ``compare_tag``            20.9  input 386,         198
-                                                                                                  output 1,155
-conn_table_evict  ``table_rsp``                       ``out_rsp``                           24.3  input 400,         262
-                                                                                                  output 1,077
-sweeper           event register ``event_out``        ``event_out``                         31.2  output 1,537       202
-================= =================================== ===================================== ===== ================== =========
-
-The least hold slack is 26 ps at WC, in the insert unit, and 11 ps at BC,
-in the rule counters.
+The least hold slack is 18.7 ps at WC, in the insert unit, and 9.0 ps at
+BC, in the rule counters.
 
 5.2 Rule counters
 -----------------
 
 The rule counters met 575 MHz by 2 ps in their synthesis estimate alone
-(``make synth-rule_counters``). Their unit layout meets setup by 134 ps at
-WC, on a register path from the bank slot select (``slot_q``) to a slot's
-byte count in bank 0, and by 336 ps at BC (``make pnr-rule_counters``).
+(``make synth-rule_counters``). Their unit layout meets setup by 144 ps at
+WC and by 280 ps at BC (``make pnr-rule_counters``).
 
 6. Open items
 =============
@@ -440,15 +400,13 @@ The following items are open.
 - The units are laid out alone, and no layout of the whole engine exists.
   The budgets place each port at its neighbour's pin, so the wires between
   units and the clock skew between them are in no figure of section 5.
-- The lookup read unit misses setup at WC by 20 ps and the insert unit by
-  9 ps (section 5.1).
-- ``make pnr-crossings`` on the RTL of commit c7d342f finds 49 chains of
-  segments heavier than the period. The heaviest, of 2,310 ps, runs from
+- ``make pnr-crossings`` on the RTL of commit c70aa02 finds 44 chains of
+  segments heavier than the period. The heaviest, of 2,314 ps, runs from
   the miss tracker's registers through its match part (``live`` to
   ``hit``), its own logic (``hit`` to ``match_check``) and the lookup state
   unit (``match_check`` to ``resolve_take``) into the lookup read unit's
-  result queue (architecture document, section 6), where the lookup read
-  unit misses its share.
+  result queue (architecture document, section 6). Its units meet their
+  shares with 20 ps to 46 ps to spare at WC.
 - The budgets that ``make pnr-crossings`` writes depend on the budgets
   that it reads (section 4.3), so a second run of the target on the same
   RTL writes other budgets.
