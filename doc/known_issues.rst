@@ -24,18 +24,9 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 2. Targets not met
 ==================
 
-- Two unit layouts miss setup at WC on the RTL of commit c7d342f under the
-  budgets written for it (``make pnr-lookup_read``,
-  ``make pnr-conn_table_insert``, ``doc/layout.rst`` section 5.1). The lookup
-  read unit misses by 20 ps (total 3,039 ps), from ``resolve_take`` to its
-  result queue's output register, at the end of the heaviest chain of
-  crossings (2,310 ps estimated, ``make pnr-crossings``). Its best of three
-  runs is that figure, and a run with setup repair aiming 40 ps past the
-  budget missed by 42 ps. The insert unit misses by 9 ps (total 18 ps),
-  from ``rsp_half_q`` to ``rsp``, in its one run under these budgets. Both
-  met setup under the budgets of the RTL of commit 410848b. Every other
-  unit passes, and every unit is routed with no violation and proved equal
-  to its RTL.
+No target of the requirements is known to be missed. Every unit layout
+meets setup and hold at both corners on the RTL of commit c70aa02 (``make
+pnr-table``), with the margins of ``doc/layout.rst`` section 5.1.
 
 3. Failing checks kept out of make ci
 =====================================
@@ -50,9 +41,12 @@ mutants-open`` have no entries.
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
   less than a fifth of their register files.
-- The whole engine meets 575 MHz by the synthesis estimate with 35 ps
-  to spare (``make synth``), and the estimate has moved by tens of
-  picoseconds with changes outside the path that sets it.
+- The whole engine meets 575 MHz by the synthesis estimate with 0 ps to
+  spare (``make synth``), on a path of the lookup key unit's hash stage
+  (``hash_key_q`` to ``s2_round_q``), and the estimate has moved by tens
+  of picoseconds with changes outside the path that sets it. The lookup
+  key unit's own layout meets setup by 66 ps at WC (``make
+  pnr-lookup_key``).
 - ``rtl/vfw_ram_1r1w_mask.sv`` repeats ``rtl/vfw_ram_1r1w.sv`` except for the
   write mask. Making the second a wrapper of the first passed the whole
   regression but synthesized to 3,080 more cells (``make synth``), so the
@@ -81,9 +75,37 @@ mutants-open`` have no entries.
   walk's delete was reproduced and its fix tested by the lookup unit
   testbench, which places the walk's order exactly.
 - A hit queued behind new flows' SYNs while the other port floods SYNs
-  takes 63 cycles at worst against the limit of 64 (``make
-  top-hit-behind-syn``), since the packet buffer lane's output register
-  added a cycle. Any further cycle on the hit path would miss the target.
+  takes 61 to 63 cycles at worst against the limit of 64 (``make
+  top-hit-behind-flood-N`` at ``MISS_CAP`` 24, 16 and 32, and 62 in ``make
+  top-hit-behind-syn``). At line rate a frame's wait is passed on to every
+  later frame of its port, so the worst SYN decision sets the hits' latency.
+  The ACL request choice no longer adds a wait beyond the next ACL slot, but
+  the bank reads, the result take and the insert answer each still add 0 to
+  3 cycles behind the flood's work. Any further cycle on the miss path
+  would miss the target.
+- The credit rule of the ACL request choice (interface section 11), the
+  discarded frame's page chain (section 4.4) and the host copy rule
+  (section 6) change the architecture. They were checked by the unit and
+  top-level tests named in the top-level testbench's README, not by a
+  separate design review of the plan.
+- A discarded frame's pages come back at up to one every four cycles, in
+  the cycles that the lane frees none of its own. That the chain keeps up at
+  line rate rests on the line-rate discard phases of ``test-pkt_buf`` and
+  on reasoning, not on a proof for every mix of frame lengths.
+- The lookup FIFO's count and pointers now take the pop as a last select.
+  The new form is checked by its assertion ``a_count_step`` in every
+  simulation and by the tests, and no equivalence run compared it with the
+  earlier form. A bounded comparison of the output-register form of the
+  FIFO with its earlier form passed to 16 steps at four entries and to 24
+  steps at three, and was undecided after 6 steps with three write ports.
+- ``make test-sweeper-flush-fault`` applies a deliberate bug to a copy of the
+  sweeper and checks that ``a_flush_event_alone`` fires. It is not part of
+  ``make ci``.
+- ``top-bucket-choice`` refused 6.36% of the keys in its band at the full
+  size, against the two-choice model's 5.47% (standard deviation 0.29%) and
+  the test's limit of 6.65%. The layout-size run refused 3.46% against the
+  model's 3.81%. The cause of the higher share at the full size was not
+  traced.
 - The lookup unit testbench switches to generation 1 itself while its
   lookup path is idle, without a drain, and plays the walk's cursor, scan
   and ACL lookups itself instead of running the sweeper.
@@ -107,9 +129,9 @@ mutants-open`` have no entries.
   sweeper lock compared in the same cycle as a lookup passed
   ``top-commit-revalidate``. The merge proof now catches both
   (``make formal-miss_merge-faults``), and the top tests still do not.
-- The unit layouts that pass keep little margin on paths across units: 10
-  ps at WC in the lookup core's logic between parts, 15 ps in the lookup
-  queues and 21 ps in the miss tracker (``make pnr-<unit>``,
+- The unit layouts keep little margin on paths across units: 4.8 ps at
+  WC in the lookup queues, 8.1 ps in the policy loader and 10.9 ps in the
+  lookup core's logic between parts (``make pnr-<unit>``,
   ``doc/layout.rst`` section 5.1).
 - ``make pnr-crossings`` reads the top level's port budgets from the file
   that it writes, so its output depends on the budgets before it. On the
@@ -180,7 +202,7 @@ mutants-open`` have no entries.
   (``first_cycle``, one round). The X-start check samples the outputs at each
   falling clock edge of a zero-delay run, so it sees no glitch and no
   timing, and the RTL units' own assertions are not part of the netlist.
-- The layout build takes 368,917 standard cells against 397,837 at the full
+- The layout build takes 367,254 standard cells against 392,714 at the full
   size (``make synth-layout``, ``make synth``). Only the rule and bucket counts
   differ between the two sizes, and the miss tracker, the reorder windows
   and the packet buffer keep their full size.
@@ -207,7 +229,7 @@ mutants-open`` have no entries.
   which only a simulation assertion reports. Under a burst into one bank a
   rule counter read waits for the queued updates (85 cycles at most in
   ``make test-rule_counters-overload``).
-- The rule counters meet the clock by 134 ps at WC in their layout under
+- The rule counters meet the clock by 144 ps at WC in their layout under
   the present budgets (``make pnr-rule_counters``).
 - The event buffer takes 16 register-file macros (23,552 bits) for 10
   records of 337 bits, because each source writes whole records into a bank
@@ -223,7 +245,7 @@ mutants-open`` have no entries.
   equivalence run.
 - The TCP step sits inside the lookup state unit, and its logic keeps no
   names of its own in the netlist, so its paths cannot be told apart in
-  that unit's layout, which misses on a port crossing (section 2).
+  that unit's layout.
 - One snapshot register serves every per-port counter, so a high word read
   after another counter's low word returns that other counter's high word.
   The per-rule counter window keeps a snapshot of its own.
