@@ -408,32 +408,31 @@ spare (``make synth``).
 
 The standard cells of each unit are given in the following table, from a
 build that keeps the unit names in the netlist (``make synth-units``). Its
-total of 394,899 cells is 0.7 % below the flat build of ``make synth`` on
-the same tree (397,837), against the cap of 400,000. Two units count both
+total of 397,773 cells is 1.3 % above the flat build of ``make synth`` on
+the same RTL (392,714), against the cap of 400,000. Two units count both
 ports. Without optimization across unit borders that build misses the
-clock estimate by 169 ps, on a path from the miss tracker's match part
-(``forward_q``) into the tracker's entry phase, one of the chains of
-section 6.
+clock estimate by 75 ps, on a path inside the miss tracker's entry phase
+(``phase_q``).
 
 =============================================== ============ ===============
 Unit                                            Cells        Flip-flops
 =============================================== ============ ===============
-Lookup path (``vfw_lookup``)                    124,899      28,532
-of which the miss tracker                       49,551       10,163
-Parsers                                         55,782       12,692
-Connection table                                48,526       8,221
-ACL                                             32,430       4,174
-Policy loader                                   28,591       5,002
-Packet buffer                                   18,236       4,132
-Egress units                                    17,146       5,326
-Top level and logic across units                16,977       0
-Rule counters                                   16,417       2,406
-Sweeper                                         16,266       3,115
-Flow controller                                 8,031        2,351
-Registers                                       5,885        1,673
-Per-port counters                               2,464        550
-RX gates, host multiplexer, events, reset       3,110        1,016
-Eviction sequencer                              139          55
+Lookup path (``vfw_lookup``)                    127,104      28,323
+of which the miss tracker                       50,042       10,163
+Parsers                                         55,850       12,692
+Connection table                                48,034       8,221
+ACL                                             33,446       4,174
+Policy loader                                   27,198       5,002
+Packet buffer                                   19,067       4,206
+Egress units                                    17,778       5,356
+Top level and logic across units                16,073       0
+Sweeper                                         16,931       3,147
+Rule counters                                   16,579       2,406
+Flow controller                                 8,064        2,351
+Registers                                       5,741        1,673
+Per-port counters                               2,509        550
+RX gates, host multiplexer, events, reset       3,255        1,335
+Eviction sequencer                              144          55
 =============================================== ============ ===============
 
 The arrays that stay in flops are given in the following table with the
@@ -622,23 +621,23 @@ sweeper_acl          search_valid                   key_search_valid
 ==================== ============================== ============================================
 
 The heaviest chain that ``make pnr-crossings`` finds on the RTL of commit
-c7d342f has three segments and an estimate of 2,310 ps. It starts at the
+c70aa02 has three segments and an estimate of 2,314 ps. It starts at the
 tracker registers that drive the live flags of the match part, passes the
 match part (``live`` to ``hit``), the tracker's own logic (``hit`` to
 ``match_check``) and the lookup state unit (``match_check`` to
 ``resolve_take``), and ends at the result queue of the lookup read unit.
-The target finds 49 chains over the period. The segments of the heaviest
+The target finds 44 chains over the period. The segments of the heaviest
 are given in the following table, with their estimates and the time that
 the budgets give them.
 
 =================== ======================================== ============= ===========
 Unit                Segment                                  Estimate (ps) Budget (ps)
 =================== ======================================== ============= ===========
-miss_tracker        registers to ``live``                    372           280
-miss_tracker_match  ``live`` to ``hit``                      578           434
-miss_tracker        ``hit`` to ``match_check``               213           160
-lookup_state        ``match_check`` to ``resolve_take``      674           507
-lookup_read         ``resolve_take`` to registers            470           354
+miss_tracker        registers to ``live``                    388           292
+miss_tracker_match  ``live`` to ``hit``                      586           439
+miss_tracker        ``hit`` to ``match_check``               226           169
+lookup_state        ``match_check`` to ``resolve_take``      753           565
+lookup_read         ``resolve_take`` to registers            359           270
 =================== ======================================== ============= ===========
 
 The estimates and budgets include the border allowances. The budgets sum
