@@ -565,7 +565,7 @@ conn_table_evict     table_req                      in_req
 conn_table_evict     table_valid                    in_valid
 egress               alloc_grant                    alloc_req
 egress               lane_ready                     lane_beat
-host_mux             in_ready                       host_tready, in_valid
+host_mux             in_ready                       in_valid
 lookup               op_req                         sweep_op_req
 lookup               op_valid                       sweep_op_valid
 lookup               sweep_op_rsp_valid             op_rsp, op_rsp_valid
