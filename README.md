@@ -88,17 +88,20 @@ under the top-level testbench), `model` (flow-state protocol models, needs
 the Debian package `rumur`), and `test-top-known-failing`, `mutants-open` and
 `coverage-check-all` (the failing checks of the known-issues list).
 
-## Release
+## Sign-off
 
-This is release 1.0. It was cut on the RTL of commit c7d342f after the
-following runs of that RTL.
+Release 1.0 was cut on the RTL of commit c7d342f (tag `v1.0`). The present
+RTL, of commit c70aa02, was signed off by the following runs of that RTL.
 
 | Run | Result |
 | --- | --- |
 | `.ci/run` in a fresh clone with an empty HOME (`make ci`) | every step passed |
-| `make pnr`, `make pnr-table` | 30 units routed with no DRC violation or open net, each proved equal to its RTL; 28 meet setup and hold at WC and BC, and two miss WC setup (the lookup read unit by 20 ps, the insert unit by 9 ps), listed in the known issues; four units whose RTL is unchanged since commit 410848b were laid out on that commit |
+| `make pnr-crossings` | 605 segments and 587 wires, no path over the period |
+| `make pnr`, `make pnr-table` | 30 of 30 units routed with no DRC violation or open net, setup and hold met at WC and BC, each proved equal to its RTL |
 | `make gate-level-test`, `make gate-level-xstart`, `make gate-level-xstart-fault` | passed |
 | `make synth` | within the cell and SRAM caps, 575 MHz met by the estimate |
+
+No ECO or metal change was made to these layouts.
 
 ## Measured results
 
@@ -110,7 +113,10 @@ full configuration unless stated, on the present RTL unless stated.
 | Line rate, both ports, 64, 66, 129, 153, 1,518 and 9,216-byte frames, bypass zones | 100 Gb/s, zero loss | 100.00 Gb/s, zero loss | `make top-line-rate-<size>` |
 | Line rate, both ports, every frame a connection hit, same sizes | 100 Gb/s, zero loss | 100.00 Gb/s, zero loss | `make top-hit-line-rate-<size>` |
 | Connection hit, first beat in to first beat out, under that load | 64 cycles or fewer | 35 cycles worst | `make top-hit-line-rate-<size>` |
-| Hit queued behind new flows' SYNs, without and with a SYN flood on the other port | 64 cycles or fewer | 60 and 63 cycles worst | `make top-hit-behind-syn` |
+| Hit queued behind new flows' SYNs, without and with a SYN flood on the other port | 64 cycles or fewer | 60 and 62 cycles worst | `make top-hit-behind-syn` |
+| Hit behind its own port's SYNs of new flows (15% of its frames) while the other port floods SYNs, `MISS_CAP` 24, 16 and 32, and at the layout size | 64 cycles or fewer | 61, 63, 61 and 59 cycles worst | `make top-hit-behind-flood-<N>` |
+| Frame decided without a lookup, behind a discarded 9,212-byte frame | 64 cycles or fewer (interface section 4.5) | 26 cycles worst | `make top-discard-latency-<kind>` |
+| New IPv4 keys refused as `table_full` while the table fills from 60% to 80% of its ways (50% at the layout size), random tuples | two-choice hashing | 6.36% (model of two-choice placement 5.47%), layout size 3.46% (model 3.81%) | `make top-bucket-choice`, `make top-bucket-choice-layout` |
 | ACL lookups under a random-tuple SYN flood, rule load waiting | one every 4 cycles (143.75 M/s) | 0.2511 per cycle (144.4 M/s), other port zero loss | `make top-syn-flood` |
 | ACL lookups under a SYN flood of three times the table over a full table, layout size, refuse, random and evict policies | one every 4 cycles | 0.2523, 0.2525 and 0.2522 per cycle, other port zero loss, hits 45 cycles worst | `make top-flood-table-<policy>` |
 | The same at the full size (16,384 ways), outside CI | one every 4 cycles | 0.2503 per cycle under each policy | `make top-flood-table-<policy>-full` |
@@ -118,15 +124,15 @@ full configuration unless stated, on the present RTL unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency and rate | one every 4 cycles (latency budget 8 cycles) | 8 cycles, 0.2500 per cycle | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,222 cycles (all 255 committed by cycle 311,381) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 397,837 (79,270 flip-flops) | `make synth` |
+| Standard cells, whole engine | 400,000 | 392,714 (79,501 flip-flops) | `make synth` |
 | SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 35 ps | `make synth` |
-| Standard cells and clock, ACL engine alone | (part of the cap) | 30,429 (4,196 flip-flops), met by 7 ps | `make synth-acl` |
-| Standard cells and clock, lookup core alone | 575 MHz | 135,809 (28,596 flip-flops), met by 20 ps | `make synth-lookup` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 0 ps | `make synth` |
+| Standard cells and clock, ACL engine alone, earlier tree with the same ACL RTL | (part of the cap) | 30,429 (4,196 flip-flops), met by 7 ps | `make synth-acl` |
+| Standard cells and clock, lookup core alone | 575 MHz | 134,986 (28,443 flip-flops), met by 43 ps | `make synth-lookup` |
 | Standard cells and clock, sweeper alone, before its one-entry lock rule | (part of the cap) | 25,285 (3,125 flip-flops), met by 28 ps | `make synth-sweeper` |
 | Clock, slow corner, TCP state step alone, earlier tree | 575 MHz | met by 26 ps | `make synth-tcp` |
-| Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | not met: 28 of 30 units pass; the lookup read unit misses WC setup by 20 ps and the insert unit by 9 ps, both meet BC and hold; every unit routed with no DRC violation or open net and proved equal to its RTL; see [doc/layout.rst](doc/layout.rst) | `make pnr-<unit>`, `make pnr-table` |
-| Synthesized netlist at the layout size (368,917 cells), one top-level test | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
+| Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | 30 of 30 units pass, least WC setup slack 4.8 ps, least hold slack 9.0 ps; see [doc/layout.rst](doc/layout.rst) | `make pnr-<unit>`, `make pnr-table` |
+| Synthesized netlist at the layout size (367,254 cells), one top-level test | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
 | Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known after both resets; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Mutants | killed, at most 2 waived | 47 rows: 44 killed, M12 and M30 waived, M29 proved equivalent, none open | `make mutants`, `make mutants-equiv` |
