@@ -83,18 +83,24 @@ module tb_egress_port
     return $urandom_range(1515, MaxFrameBytes);
   endfunction
 
-  function automatic tb_frame pause_frame(int start, int length, vfw_action_e action, bit mirror);
-    tb_frame frame;
-    frame        = new(frames.size(), PORT);
-    frame.length = length;
-    frame.beats  = (length + BeatBytes - 1) / BeatBytes;
-    frame.data   = new[frame.beats];
+  // Beats of random data for the frame's length, the first word naming the
+  // port and the frame
+  function automatic void fill_data(tb_frame frame);
+    frame.beats = (frame.length + BeatBytes - 1) / BeatBytes;
+    frame.data  = new[frame.beats];
     for (int j = 0; j < frame.beats; j++) begin
       for (int w = 0; w < BeatBits / 32; w++) begin
         frame.data[j][w*32+:32] = $urandom();
       end
     end
     frame.data[0][31:0] = {PORT, 7'd0, 24'(frame.id)};
+  endfunction
+
+  function automatic tb_frame pause_frame(int start, int length, vfw_action_e action, bit mirror);
+    tb_frame frame;
+    frame        = new(frames.size(), PORT);
+    frame.length = length;
+    fill_data(frame);
     frame.start         = start;
     frame.write_lag     = 2;
     frame.eof_time      = start + frame.beats + frame.write_lag;
@@ -137,14 +143,7 @@ module tb_egress_port
       frame        = new(frames.size(), PORT);
       phase        = (time_now < QuietEnd) ? 0 : (time_now < MixedEnd) ? 1 : 2;
       frame.length = pick_length();
-      frame.beats  = (frame.length + BeatBytes - 1) / BeatBytes;
-      frame.data   = new[frame.beats];
-      for (int j = 0; j < frame.beats; j++) begin
-        for (int w = 0; w < BeatBits / 32; w++) begin
-          frame.data[j][w*32+:32] = $urandom();
-        end
-      end
-      frame.data[0][31:0] = {PORT, 7'd0, 24'(frame.id)};
+      fill_data(frame);
       frame.rx_error      = $urandom_range(99) < 8;
       frame.no_buffer     = $urandom_range(99) < 7;
       frame.cut_beat      = $urandom_range(frame.beats - 1);

@@ -1157,6 +1157,22 @@ module tb_lookup
   // whose rules allow echo requests alone: the reply is forwarded by the
   // request's connection and takes no way of its own. Another ICMP message
   // of the same hosts has a key of its own and is denied.
+  // An ICMP (family 0) or ICMPv6 (family 1) message of the echo zone, with
+  // {type, code} in the source port and the identifier in the destination port
+  function automatic tb_frame echo_frame(int family, bit [31:0] src, bit [15:0] type_code,
+                                         bit [31:0] dst, bit [15:0] ident);
+    tb_frame f;
+    f = directed(src, type_code, dst, ident, family ? ProtoIcmpV6 : ProtoIcmp, 8'h00, 32'd0,
+                 32'd0);
+    f.desc.zone = EchoZone;
+    if (family) begin
+      f.desc.ipv6     = 1;
+      f.desc.src_addr = v6(src);
+      f.desc.dst_addr = v6(dst);
+    end
+    return f;
+  endfunction
+
   task automatic echo_cases();
     bit [31:0]   a;
     bit [31:0]   b;
@@ -1165,27 +1181,13 @@ module tb_lookup
     a = 32'h0A0F_0001;
     b = 32'h0A0F_0002;
     for (int family = 0; family < 2; family++) begin
-      bit [7:0] protocol;
-      protocol = family ? ProtoIcmpV6 : ProtoIcmp;
-      f = directed(a, family ? 16'h8000 : 16'h0800, b, 16'h1234, protocol, 8'h00, 32'd0, 32'd0);
-      f.desc.zone = EchoZone;
-      if (family) begin
-        f.desc.ipv6     = 1;
-        f.desc.src_addr = v6(a);
-        f.desc.dst_addr = v6(b);
-      end
+      f = echo_frame(family, a, family ? 16'h8000 : 16'h0800, b, 16'h1234);
       send_one(f, 0);
       check(f.wanted.source == SRC_RULE && f.wanted.action == ACT_FORWARD,
             $sformatf("echo %0d: the model does not allow the request", family));
       occupancy_before = occupancy;
 
-      f = directed(b, family ? 16'h8100 : 16'h0000, a, 16'h1234, protocol, 8'h00, 32'd0, 32'd0);
-      f.desc.zone = EchoZone;
-      if (family) begin
-        f.desc.ipv6     = 1;
-        f.desc.src_addr = v6(b);
-        f.desc.dst_addr = v6(a);
-      end
+      f = echo_frame(family, b, family ? 16'h8100 : 16'h0000, a, 16'h1234);
       send_one(f, 1);
       check(f.wanted.source == SRC_CONN && f.wanted.action == ACT_FORWARD,
             $sformatf("echo %0d: the model does not forward the reply by the connection", family));
@@ -1193,13 +1195,7 @@ module tb_lookup
             "echo %0d: occupancy %0d after the reply, %0d before", family, occupancy,
             occupancy_before));
 
-      f = directed(b, family ? 16'h0104 : 16'h0301, a, 16'h0000, protocol, 8'h00, 32'd0, 32'd0);
-      f.desc.zone = EchoZone;
-      if (family) begin
-        f.desc.ipv6     = 1;
-        f.desc.src_addr = v6(b);
-        f.desc.dst_addr = v6(a);
-      end
+      f = echo_frame(family, b, family ? 16'h0104 : 16'h0301, a, 16'h0000);
       send_one(f, 1);
       check(f.wanted.reason == DROP_ACL_DENY,
             $sformatf("echo %0d: the model does not deny the other message", family));
