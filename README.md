@@ -118,7 +118,7 @@ full configuration unless stated, on the present RTL unless stated.
 | Frame decided without a lookup, behind a discarded 9,212-byte frame | 64 cycles or fewer (interface section 4.5) | 26 cycles worst | `make top-discard-latency-<kind>` |
 | New IPv4 keys refused as `table_full` while the table fills from 60% to 80% of its ways (50% at the layout size), random tuples | two-choice hashing | 6.36% (model of two-choice placement 5.47%), layout size 3.46% (model 3.81%) | `make top-bucket-choice`, `make top-bucket-choice-layout` |
 | ACL lookups under a random-tuple SYN flood, rule load waiting | one every 4 cycles (143.75 M/s) | 0.2511 per cycle (144.4 M/s), other port zero loss | `make top-syn-flood` |
-| ACL lookups under a SYN flood of three times the table over a full table, layout size, refuse, random and evict policies | one every 4 cycles | 0.2523, 0.2525 and 0.2522 per cycle, other port zero loss, hits 45 cycles worst | `make top-flood-table-<policy>` |
+| ACL lookups under a SYN flood of three times the table over a full table, layout size, refuse, random and evict policies | one every 4 cycles | 0.2522, 0.2525 and 0.2522 per cycle, other port zero loss, hits 45 cycles worst | `make top-flood-table-<policy>` |
 | The same at the full size (16,384 ways), outside CI | one every 4 cycles | 0.2503 per cycle under each policy | `make top-flood-table-<policy>-full` |
 | Idle deletes while a revalidating walk runs under a SYN flood | within the aging pass time | 512 of 512 in time | `make top-aging-walk-flood` |
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
@@ -135,12 +135,12 @@ full configuration unless stated, on the present RTL unless stated.
 | Synthesized netlist at the layout size (367,254 cells), one top-level test | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
 | Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known after both resets; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, reads answered within 85 cycles | `make test-rule_counters-overload` |
-| Mutants | killed, at most 2 waived | 47 rows: 44 killed, M12 and M30 waived, M29 proved equivalent, none open | `make mutants`, `make mutants-equiv` |
+| Mutants | killed, at most 2 waived | 46 rows: 43 killed, M12 and M30 waived, M29 proved equivalent, none open | `make mutants`, `make mutants-equiv` |
 | Miss merge proof with the sweeper's ports | proved at small sizes | every task passes, 7 of 7 deliberate faults caught | `make formal-miss_merge`, `make formal-miss_merge-faults` |
-| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 99.6% (3,005 of 3,016 lines), no file below 90% | `make coverage` |
-| Branch coverage of `rtl/`, same runs | 90% | 98.9% (1,856 of 1,877 branches), no file below 90% | `make coverage` |
+| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 99.5% (3,061 of 3,075 lines), no file below 90% | `make coverage` |
+| Branch coverage of `rtl/`, same runs | 90% | 98.9% (1,946 of 1,967 branches), no file below 90% | `make coverage` |
 | Test plan cover points at the top | every one reached | 41 of 41 reached (469 of 469 cover points in all) | `make coverage` |
-| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | met: 946 s with every step passing on eight free cores, and 1,387 s on eight cores shared with three unit layouts | `.ci/run` |
+| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | met: 811 s with every step passing on eight cores | `.ci/run` |
 
 Synthesis figures are estimates before placement. The gate-level runs take
 the layout-size netlist without delays. The targets not met, the checks
