@@ -127,10 +127,10 @@ full configuration unless stated, on the present RTL unless stated.
 | Standard cells, whole engine | 400,000 | 392,714 (79,501 flip-flops) | `make synth` |
 | SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
 | Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 0 ps | `make synth` |
-| Standard cells and clock, ACL engine alone, earlier tree with the same ACL RTL | (part of the cap) | 30,429 (4,196 flip-flops), met by 7 ps | `make synth-acl` |
+| Standard cells and clock, ACL engine alone | (part of the cap) | 30,110 (4,196 flip-flops), met by 7 ps | `make synth-acl` |
 | Standard cells and clock, lookup core alone | 575 MHz | 134,986 (28,443 flip-flops), met by 43 ps | `make synth-lookup` |
-| Standard cells and clock, sweeper alone, before its one-entry lock rule | (part of the cap) | 25,285 (3,125 flip-flops), met by 28 ps | `make synth-sweeper` |
-| Clock, slow corner, TCP state step alone, earlier tree | 575 MHz | met by 26 ps | `make synth-tcp` |
+| Standard cells and clock, sweeper alone | (part of the cap) | 25,693 (3,159 flip-flops), met by 3 ps | `make synth-sweeper` |
+| Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps (worst slack before repair 14.9 ps) | `make synth-tcp` |
 | Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | 30 of 30 units pass, least WC setup slack 4.8 ps, least hold slack 9.0 ps; see [doc/layout.rst](doc/layout.rst) | `make pnr-<unit>`, `make pnr-table` |
 | Synthesized netlist at the layout size (367,254 cells), one top-level test | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
 | Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known after both resets; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
