@@ -102,10 +102,16 @@ mutants-open`` have no entries.
   sweeper and checks that ``a_flush_event_alone`` fires. It is not part of
   ``make ci``.
 - ``top-bucket-choice`` refused 6.36% of the keys in its band at the full
-  size, against the two-choice model's 5.47% (standard deviation 0.29%) and
-  the test's limit of 6.65%. The layout-size run refused 3.46% against the
-  model's 3.81%. The cause of the higher share at the full size was not
-  traced.
+  size (seed 85, the one in ``make ci``), against the two-choice model's
+  5.47% (standard deviation 0.29% over 24 model trials) and the test's limit
+  of 6.65%. Seeds 86 to 89 (``make top-bucket-choice TOP_SEED=N``) refused
+  5.86%, 5.53%, 5.58% and 5.58% against models of 5.61%, 5.65%, 5.64% and
+  5.47% (standard deviations 0.32% to 0.48%), so seed 85 is read as the
+  spread of one fill, not a fault of the rule. That reading rests on five
+  seeds; no more were run. The layout-size run refused 3.46% against the
+  model's 3.81%. The model draws each key's two buckets uniformly, and the
+  spread of the engine's keyed hash over the buckets was not measured
+  apart.
 - The lookup unit testbench switches to generation 1 itself while its
   lookup path is idle, without a drain, and plays the walk's cursor, scan
   and ACL lookups itself instead of running the sweeper.

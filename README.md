@@ -116,7 +116,7 @@ full configuration unless stated, on the present RTL unless stated.
 | Hit queued behind new flows' SYNs, without and with a SYN flood on the other port | 64 cycles or fewer | 60 and 62 cycles worst | `make top-hit-behind-syn` |
 | Hit behind its own port's SYNs of new flows (15% of its frames) while the other port floods SYNs, `MISS_CAP` 24, 16 and 32, and at the layout size | 64 cycles or fewer | 61, 63, 61 and 59 cycles worst | `make top-hit-behind-flood-<N>` |
 | Frame decided without a lookup, behind a discarded 9,212-byte frame | 64 cycles or fewer (interface section 4.5) | 26 cycles worst | `make top-discard-latency-<kind>` |
-| New IPv4 keys refused as `table_full` while the table fills from 60% to 80% of its ways (50% at the layout size), random tuples | two-choice hashing | 6.36% (model of two-choice placement 5.47%), layout size 3.46% (model 3.81%) | `make top-bucket-choice`, `make top-bucket-choice-layout` |
+| New IPv4 keys refused as `table_full` while the table fills from 60% to 80% of its ways (50% at the layout size), random tuples | two-choice hashing | 6.36% (model of two-choice placement 5.47%), 5.53% to 5.86% at four more seeds (models 5.47% to 5.65%), layout size 3.46% (model 3.81%) | `make top-bucket-choice`, `make top-bucket-choice TOP_SEED=86` to `89`, `make top-bucket-choice-layout` |
 | ACL lookups under a random-tuple SYN flood, rule load waiting | one every 4 cycles (143.75 M/s) | 0.2511 per cycle (144.4 M/s), other port zero loss | `make top-syn-flood` |
 | ACL lookups under a SYN flood of three times the table over a full table, layout size, refuse, random and evict policies | one every 4 cycles | 0.2522, 0.2525 and 0.2522 per cycle, other port zero loss, hits 45 cycles worst | `make top-flood-table-<policy>` |
 | The same at the full size (16,384 ways), outside CI | one every 4 cycles | 0.2503 per cycle under each policy | `make top-flood-table-<policy>-full` |
