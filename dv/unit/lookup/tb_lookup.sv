@@ -1153,10 +1153,6 @@ module tb_lookup
           $sformatf("%s, %0d beats: the model does not forward the next segment", what, beats));
   endtask
 
-  // An echo request and its reply share one key (section 7.1) in a zone
-  // whose rules allow echo requests alone: the reply is forwarded by the
-  // request's connection and takes no way of its own. Another ICMP message
-  // of the same hosts has a key of its own and is denied.
   // An ICMP (family 0) or ICMPv6 (family 1) message of the echo zone, with
   // {type, code} in the source port and the identifier in the destination port
   function automatic tb_frame echo_frame(int family, bit [31:0] src, bit [15:0] type_code,
@@ -1173,6 +1169,10 @@ module tb_lookup
     return f;
   endfunction
 
+  // An echo request and its reply share one key (section 7.1) in a zone
+  // whose rules allow echo requests alone: the reply is forwarded by the
+  // request's connection and takes no way of its own. Another ICMP message
+  // of the same hosts has a key of its own and is denied.
   task automatic echo_cases();
     bit [31:0]   a;
     bit [31:0]   b;
