@@ -181,7 +181,7 @@ Layer 4 (skipped for non-first fragments):
 * For ICMP and ICMPv6 the source port is {type, code}. The destination port
   is the identifier for echo request and echo reply (ICMP types 8 and 0,
   ICMPv6 types 128 and 129) and zero otherwise. The ACL sees these ports,
-  and the connection key takes the destination port alone (section 7.1).
+  and section 7.1 gives the ports that the connection key takes.
 * Any other protocol has zero ports and status ok.
 * The TCP payload length is the IP payload length less the IPv6 extension
   headers and the TCP header. A negative result is malformed.
@@ -395,14 +395,24 @@ Both directions of a flow therefore have one key. The direction of a frame is
 ``upper`` when its source is the upper endpoint. A connection records the
 direction of the frame that created it (the originator).
 
-For ICMP and ICMPv6 (protocol 1 or 58) the port of both endpoints is the
-frame's destination port, which is the echo identifier or zero (section
-3.2). An echo request from A to B and its reply from B to A with the same
-identifier therefore have one key, and the reply is the other direction of
-the request's connection. The {type, code} of the frame that gave a
-direction its decision (for a connection, the originator's first frame) is
-kept with the entry, and the commit walk's lookup of that direction takes it
-as the source port (section 8.2).
+An echo message (protocol 1 with ICMP type 8 or 0, protocol 58 with type
+128 or 129) is keyed by its exchange. The lower endpoint is the requester,
+which is the source of a request and the destination of a reply, with the
+port {request type, 0} (0x0800 for protocol 1, 0x8000 for protocol 58). The
+upper endpoint is the responder, with the identifier as its port. This order
+holds whatever the two endpoints compare. A request from A to B and its
+reply from B to A with the same identifier therefore have one key, in which
+the request has direction lower and the reply direction upper, and a
+request from B to A with that identifier has another key. Every other ICMP
+or ICMPv6 message is keyed with the ports of section 3.2, {type, code} and
+zero, as any other protocol is, so a message of another type or code, or
+from the other host, has another key.
+
+The {type, code} of the frame that gave a direction its decision (for a
+connection, the originator's first frame) is kept with the entry. The
+commit walk's lookup of that direction takes it as the source port, and as
+the destination port the identifier for an echo key and zero for any other
+ICMP key (section 8.2).
 
 Non-first fragments are never looked up in the table. They go to the ACL
 with zero ports, and their decision is never cached.
@@ -588,9 +598,8 @@ The table above is completed by the following rules.
     looked up in the ACL as a miss is (section 7.4). A reopen takes no token
     and is not offered to random refusal. The restart is applied at the
     SYN's last beat (section 7.4), and frames checked before it meet the
-    connection as it was. A SYN whose last beat is still to come when the
-    commit walk reaches its connection does not reopen it. A SYN exactly
-    2^31 past the edge does not reopen.
+    connection as it was. A SYN exactly 2^31 past the edge does not
+    reopen.
 11. A RST is in window when its end passes the sequence rule, and its
     acknowledgment is not checked. In syn_sent a responder RST is accepted
     only with ACK set and an acknowledgment equal to the originator's edge.
@@ -862,8 +871,9 @@ new boundary of an edit build takes a row that neither generation uses.
 
 A commit makes the new generation the one in force between two lookups.
 Lookups begun before the commit finish in the old generation. The old
-generation has drained when no frame tagged with it is on the lookup path
-and the ACL holds none of its port searches or lookups. Its slots and tables
+generation has drained when no frame tagged with it is on the lookup path,
+no reopening SYN decided in it waits for its last beat (section 7.6, rule
+10), and the ACL holds none of its port searches or lookups. Its slots and tables
 are changed only after that. After the old generation has drained, the
 sweeper walks every connection. In keep mode it retags each connection with
 the new generation, and a connection whose rule is no longer a member counts
@@ -908,7 +918,12 @@ it is changed in the tracker's copy: keep mode retags the copy, and
 revalidate mode dooms it or gives it the new decisions. The copy is then
 written back or deleted as usual. The order is skipped when the copy's rule
 is no longer the one the walk read, which happens only when a reopening SYN
-looked the connection up again in the new generation. When revalidate mode
+looked the connection up again in the new generation. A reopening SYN whose
+restart waits for its last beat when the walk reaches its connection still
+restarts it at a clean last beat, and the restart takes the walk's order.
+In keep mode it carries the new generation. In revalidate mode it takes the
+new rule, action and mirror bit of the originator direction, and when that
+direction is now denied the connection is deleted and not restarted. When revalidate mode
 dooms a copy while a frame's ACL lookup through it is under way (a reopening
 SYN, or the first frame of a decision entry's other direction), that frame is
 dropped as ``revalidated`` whatever its own lookup answers, and the copy is
