@@ -395,18 +395,19 @@ Both directions of a flow therefore have one key. The direction of a frame is
 ``upper`` when its source is the upper endpoint. A connection records the
 direction of the frame that created it (the originator).
 
-An echo message (protocol 1 with ICMP type 8 or 0, protocol 58 with type
-128 or 129) is keyed by its exchange. The lower endpoint is the requester,
-which is the source of a request and the destination of a reply, with the
-port {request type, 0} (0x0800 for protocol 1, 0x8000 for protocol 58). The
-upper endpoint is the responder, with the identifier as its port. This order
-holds whatever the two endpoints compare. A request from A to B and its
-reply from B to A with the same identifier therefore have one key, in which
-the request has direction lower and the reply direction upper, and a
-request from B to A with that identifier has another key. Every other ICMP
-or ICMPv6 message is keyed with the ports of section 3.2, {type, code} and
-zero, as any other protocol is, so a message of another type or code, or
-from the other host, has another key.
+ICMP and ICMPv6 keys (protocol 1 or 58) do not compare their endpoints. An
+echo message (protocol 1 with ICMP type 8 or 0, protocol 58 with type 128 or
+129) is keyed by its exchange. The lower endpoint is the requester, which is
+the source of a request and the destination of a reply, with the port
+{request type, code} (type 8 for protocol 1, 128 for protocol 58, and the
+frame's own code). The upper endpoint is the responder, with the identifier
+as its port. A request from A to B and its reply from B to A with the same
+identifier and code therefore have one key, in which the request has
+direction lower and the reply direction upper, and a request from B to A
+with that identifier has another key. Every other ICMP or ICMPv6 message
+has its source as the lower endpoint, with the port {type, code}, and its
+destination as the upper endpoint, with port zero, so a message of another
+type or code, or from the other host, has another key.
 
 The {type, code} of the frame that gave a direction its decision (for a
 connection, the originator's first frame) is kept with the entry. The
@@ -921,9 +922,12 @@ is no longer the one the walk read, which happens only when a reopening SYN
 looked the connection up again in the new generation. A reopening SYN whose
 restart waits for its last beat when the walk reaches its connection still
 restarts it at a clean last beat, and the restart takes the walk's order.
-In keep mode it carries the new generation. In revalidate mode it takes the
-new rule, action and mirror bit of the originator direction, and when that
-direction is now denied the connection is deleted and not restarted. When revalidate mode
+In keep mode it carries the new generation and its own rule. In revalidate
+mode it takes the new rule, action and mirror bit of the originator
+direction, and when that direction is now denied the connection is deleted
+and not restarted. The order changes the connection at once, so a
+reopening SYN that then ends in error leaves the connection as the walk
+left it. When revalidate mode
 dooms a copy while a frame's ACL lookup through it is under way (a reopening
 SYN, or the first frame of a decision entry's other direction), that frame is
 dropped as ``revalidated`` whatever its own lookup answers, and the copy is
