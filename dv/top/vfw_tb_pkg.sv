@@ -21,6 +21,7 @@ package vfw_tb_pkg;
   `include "vfw_tb_tcp.svh"
   `include "vfw_tb_sweep.svh"
   `include "vfw_tb_walk.svh"
+  `include "vfw_tb_walk_order.svh"
   `include "vfw_tb_flood.svh"
   `include "vfw_tb_datapath.svh"
   `include "vfw_tb_state.svh"

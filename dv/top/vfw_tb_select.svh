@@ -4,14 +4,15 @@
 
 // Each test class answers for its own names and hands the rest to its parent
 function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
-  vfw_lookup_tests   lookup;
-  vfw_stats_tests    stats;
-  vfw_tcp_tests      tcp;
-  vfw_sweep_tests    sweep;
-  vfw_walk_tests     walk;
-  vfw_flood_tests    flood;
-  vfw_datapath_tests datapath;
-  vfw_state_tests    state;
+  vfw_lookup_tests     lookup;
+  vfw_stats_tests      stats;
+  vfw_tcp_tests        tcp;
+  vfw_sweep_tests      sweep;
+  vfw_walk_tests       walk;
+  vfw_walk_order_tests order;
+  vfw_flood_tests      flood;
+  vfw_datapath_tests   datapath;
+  vfw_state_tests      state;
   if (name inside {"rule_counters", "rule_counter_burst", "rule_counter_reuse",
                    "rule_counter_retired", "event_fields", "event_mask", "event_flood",
                    "event_delete", "control", "reset_stats", "drop_reasons",
@@ -22,6 +23,10 @@ function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   if (name.substr(0, 3) == "tcp_") begin
     tcp = new(env);
     return tcp;
+  end
+  if (vfw_walk_order_tests::owns_order(name)) begin
+    order = new(env);
+    return order;
   end
   if (vfw_walk_tests::owns_walk(name)) begin
     walk = new(env);

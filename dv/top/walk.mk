@@ -8,10 +8,17 @@
 TOP_WALK_REREAD_SEEDS := top-walk-reread-102 top-walk-reread-107 top-walk-reread-108 \
                          top-walk-reread-110
 
+# Denied stateless directions and long reopening SYNs met by a walk
+TOP_WALK_ORDER := top-stateless-revalidate-deny top-stateless-revalidate-deny-layout \
+                  top-reopen-walk-data top-reopen-walk-data-layout \
+                  top-reopen-walk-data-revalidate
+
 TOP_WALK := top-stateless-busy top-stateless-revalidate-reply \
             top-stateless-revalidate-forward top-stateless-keep top-evict-busy \
             top-walk-reread $(TOP_WALK_REREAD_SEEDS) top-walk-reread-udp top-reopen-walk \
-            top-walk-lock-wait
+            top-walk-lock-wait $(TOP_WALK_ORDER)
+
+$(TOP_WALK_ORDER): TOP_FIGURES := '^(COMMIT|OCCUPANCY|EVENTS|TABLE):'
 
 # The layout build (512 buckets) keeps the sweeper's passes short
 top-stateless-busy:
@@ -40,14 +47,29 @@ top-reopen-walk:
 top-walk-lock-wait:
 	@$(call top_sim_check,walk-lock-wait,88,walk_lock_wait,walk_lock_wait,+WATCHDOG=400000)
 
+top-stateless-revalidate-deny:
+	@$(call top_sim,stateless-revalidate-deny,89,stateless_revalidate_deny,stateless_revalidate_deny,)
+
+top-stateless-revalidate-deny-layout:
+	@$(call top_sim,stateless-revalidate-deny-layout,89,stateless_revalidate_deny,stateless_revalidate_deny,+define+VFW_LAYOUT)
+
+top-reopen-walk-data:
+	@$(call top_sim,reopen-walk-data,90,reopen_walk_data,reopen_walk_data,+WATCHDOG=1000000)
+
+top-reopen-walk-data-layout:
+	@$(call top_sim,reopen-walk-data-layout,90,reopen_walk_data,reopen_walk_data,+define+VFW_LAYOUT +WATCHDOG=1000000)
+
+top-reopen-walk-data-revalidate:
+	@$(call top_sim,reopen-walk-data-revalidate,96,reopen_walk_data,reopen_walk_data_revalidate,+define+VFW_LAYOUT +REVALIDATE=1 +WATCHDOG=1000000)
+
 $(TOP_WALK_REREAD_SEEDS): top-walk-reread-%:
 	@$(call top_sim_check,walk-reread-$*,$*,walk_reread,walk_reread,)
 
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_WALK_KNOWN_FAILING :=
+TOP_WALK_KNOWN_FAILING := $(TOP_WALK_ORDER)
 
 test-top-known-failing: $(TOP_WALK_KNOWN_FAILING)
 
-.PHONY: $(TOP_WALK) $(TOP_WALK_REREAD_SEEDS)
+.PHONY: $(TOP_WALK) $(TOP_WALK_REREAD_SEEDS) $(TOP_WALK_ORDER)
 
 TOP_TESTS += $(filter-out $(TOP_WALK_KNOWN_FAILING),$(TOP_WALK))
