@@ -416,7 +416,9 @@ the destination port the identifier for an echo key and zero for any other
 ICMP key (section 8.2).
 
 Non-first fragments are never looked up in the table. They go to the ACL
-with zero ports, and their decision is never cached.
+with zero ports, and their decision is never cached. A non-first fragment
+carries no ICMP header, so it is never an echo message, and its key (which
+its deny record carries) follows the rule for other ICMP messages.
 
 7.2 Table
 ---------
