@@ -133,6 +133,9 @@ module vfw_lookup
     output logic   event_valid,
     output event_t event_out,
 
+    // Generations with a reopening SYN that waits for its last beat
+    output logic [1:0] reopen_busy,
+
     output logic tracker_empty
 );
 
@@ -807,7 +810,8 @@ module vfw_lookup
       .attach_valid        (sweep_attach_valid),
       .attach_ready        (sweep_attach_ready),
       .attach              (sweep_attach),
-      .attach_doomed       (sweep_attach_doomed)
+      .attach_doomed       (sweep_attach_doomed),
+      .reopen_busy         (reopen_busy)
   );
 
   // ==========================================================================

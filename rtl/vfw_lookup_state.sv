@@ -114,7 +114,10 @@ module vfw_lookup_state
     input  logic            attach_valid,
     output logic            attach_ready,
     input  vfw_attach_cmd_t attach,
-    output logic            attach_doomed
+    output logic            attach_doomed,
+
+    // Generations with a reopening SYN's answer held for its last beat
+    output logic [1:0] reopen_busy
 );
 
   typedef logic [EntryBits-1:0] entry_t;
@@ -418,6 +421,21 @@ module vfw_lookup_state
       end
       if (reopen_held) reopen_valid_q[op.handle.port] <= 1'b0;
       if (reopen_hold) reopen_valid_q[op.handle.port] <= 1'b1;
+    end
+  end
+
+  // Set a cycle after the hold, in the cycle that the flow controller stops
+  // counting the SYN, so that the drain sees its generation busy throughout
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reopen_busy <= '0;
+    end else begin
+      for (int g = 0; g < 2; g++) begin
+        reopen_busy[g] <= 1'b0;
+        for (int p = 0; p < Ports; p++) begin
+          if (reopen_valid_q[p] && reopen_q[p].generation == 1'(g)) reopen_busy[g] <= 1'b1;
+        end
+      end
     end
   end
 

@@ -164,6 +164,8 @@ module vfw_top
   logic                                                      table_ready;
   logic                                                      generation;
   logic                 [               1:0]                 generation_busy;
+  logic                 [               1:0]                 flight_busy;
+  logic                 [               1:0]                 reopen_busy;
   logic                 [               1:0]                 acl_busy;
   logic                                                      lookup_valid;
   vfw_desc_t                                                 lookup_desc;
@@ -455,7 +457,7 @@ module vfw_top
       .busy_result      (busy_result),
       .state_valid      (state_valid),
       .state_result     (state_result),
-      .generation_busy  (generation_busy),
+      .generation_busy  (flight_busy),
       .decision_room    (decision_room),
       .decision_valid   (decision_valid),
       .decision         (decision)
@@ -468,6 +470,10 @@ module vfw_top
   // ==========================================================================
   // Rule loader
   // ==========================================================================
+
+  // A generation is busy while it has frames in flight or reopening SYNs
+  // waiting for their last beat
+  assign generation_busy = flight_busy | reopen_busy;
 
   vfw_policy_loader #(
       .CFG      (CFG),
@@ -653,6 +659,7 @@ module vfw_top
       .state_result             (state_result),
       .event_valid              (event_valid),
       .event_out                (event_out),
+      .reopen_busy              (reopen_busy),
       .tracker_empty            (tracker_empty)
   );
 
