@@ -52,6 +52,7 @@ module vfw_lookup_outcome
     output logic      create_event,
     output logic      delete_event,
     output logic      doom,
+    output logic      attach_taken,
     output logic      reopen_hold,
 
     // New slot and its second way, for the insert and the events the stage
@@ -72,6 +73,8 @@ module vfw_lookup_outcome
       .write (attach_write),
       .next  (attach_slot)
   );
+
+  assign attach_taken = valid && op.kind == OP_ATTACH && !current.doomed && attach_write;
 
   logic originator;
   logic acl_allow;

@@ -400,11 +400,14 @@ module vfw_lookup_state
   // A reopening SYN's answer waits here for its last beat. Only the frame
   // that a port is still receiving can hold one, and the port's next frame
   // reaches the ACL answers only after that last beat's update was taken,
-  // since updates go first, so one place a port is enough. A walk order to
-  // the entry cancels the reopen, because the answer may be of the
-  // generation that the walk has replaced.
-  logic        [Ports-1:0] reopen_valid_q;
-  vfw_reopen_t [Ports-1:0] reopen_q;
+  // since updates go first, so one place a port is enough. A walk order that
+  // the entry's copy takes is taken by the held answer as well, so that the
+  // restart carries it. An order that dooms the copy leaves the answer, and
+  // the doomed copy refuses the restart at the last beat.
+  logic              [Ports-1:0] reopen_valid_q;
+  vfw_reopen_t       [Ports-1:0] reopen_q;
+  logic                          attach_taken;
+  vfw_dir_decision_t             reopen_order;
 
   assign reopen_answer = reopen_q[op.handle.port];
   assign reopen_held   = op.kind == OP_APPLY && reopen_valid_q[op.handle.port]
@@ -414,11 +417,6 @@ module vfw_lookup_state
     if (!rst_n) begin
       reopen_valid_q <= '0;
     end else if (read_valid_q) begin
-      for (int p = 0; p < Ports; p++) begin
-        if (op.kind == OP_ATTACH && reopen_q[p].entry == op.entry) begin
-          reopen_valid_q[p] <= 1'b0;
-        end
-      end
       if (reopen_held) reopen_valid_q[op.handle.port] <= 1'b0;
       if (reopen_hold) reopen_valid_q[op.handle.port] <= 1'b1;
     end
@@ -449,7 +447,22 @@ module vfw_lookup_state
       reopen_q[op.handle.port].action     <= new_slot.action;
       reopen_q[op.handle.port].mirror     <= new_slot.mirror;
     end
+
+    // Walk order: the generation, and a revalidated originator decision
+    for (int p = 0; p < Ports; p++) begin
+      if (attach_taken && reopen_valid_q[p] && reopen_q[p].entry == op.entry) begin
+        reopen_q[p].generation <= attach.generation;
+        if (attach.decisions_valid) begin
+          reopen_q[p].rule_valid <= reopen_order.rule_valid;
+          reopen_q[p].rule       <= reopen_order.rule;
+          reopen_q[p].action     <= reopen_order.action;
+          reopen_q[p].mirror     <= reopen_order.mirror;
+        end
+      end
+    end
   end
+
+  assign reopen_order = attach.decisions[current.slot.orig_upper];
 
   vfw_lookup_outcome #(
       .op_t      (op_t),
@@ -492,6 +505,7 @@ module vfw_lookup_state
       .create_event (create_event),
       .delete_event (delete_event),
       .doom         (doom),
+      .attach_taken (attach_taken),
       .reopen_hold  (reopen_hold),
       .new_slot     (new_slot),
       .new_high     (new_high)
@@ -699,10 +713,18 @@ module vfw_lookup_state
   // ==========================================================================
 
   // A checked lookup brings its record, and the rest of the request is used
-  // by the tracker and the queues
+  // by the tracker and the queues. A held answer takes the rule and action
+  // of the walk's decision, and its generation from the order.
   logic unused_fields;
 
-  assign unused_fields = ^{match_req.key, match_req.acl_key, match_req.upper};
+  assign unused_fields = ^{
+    match_req.key,
+    match_req.acl_key,
+    match_req.upper,
+    reopen_order.valid,
+    reopen_order.generation,
+    reopen_order.spare
+  };
 
   // ==========================================================================
   // Assertions
@@ -771,6 +793,23 @@ module vfw_lookup_state
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid_q && reopen_hold |-> !reopen_valid_q[op.handle.port])
   else $error("state: a second reopen held for port %0d", op.handle.port);
+
+  // The old generation drains only once none of its answers is held, so a
+  // walk's order meets held answers of its own generation alone, and a
+  // keeping order needs no retired-rule test on them
+  for (genvar p = 0; p < Ports; p++) begin : g_reopen_order
+    a_reopen_order_generation :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_valid_q && op.kind == OP_ATTACH && reopen_valid_q[p] && reopen_q[p].entry == op.entry
+        |-> reopen_q[p].generation == attach.generation)
+    else
+      $error(
+          "state: walk order of generation %0d meets a reopen of port %0d held in generation %0d",
+          attach.generation,
+          p,
+          reopen_q[p].generation
+      );
+  end
 
   a_record_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)
