@@ -55,6 +55,7 @@ module tb_lookup
   logic                                   lookup_path_open;
   logic                 [Ports-1:0]       decision_room;
   logic                 [      1:0]       generation_busy;
+  logic                 [      1:0]       reopen_busy;
   logic                 [      3:0][31:0] hash_key;
 
   logic                                   lookup_valid;
@@ -232,6 +233,7 @@ module tb_lookup
       .state_result    (state_result),
       .event_valid     (event_valid),
       .event_out       (event_out),
+      .reopen_busy     (reopen_busy),
       .tracker_empty   (tracker_empty)
   );
 
@@ -2382,43 +2384,33 @@ module tb_lookup
     $display("%s: frames behind the sweeper's lock: %0d re-reads in all, aging delete reasons %0d and %0d",
              NAME, reread_count, group[0].got.reason, group[1].got.reason);
 
-    walk_cancels_reopen();
+    walk_reopen_cases();
   endtask
 
-  // A keeping walk's order to a connection whose reopening SYN holds its ACL
-  // answer for a last beat still to come: the SYN leaves by that answer but
-  // does not reopen the connection (section 7.6, rule 10), which stays
-  // closed, and a later SYN reopens it
-  task automatic walk_cancels_reopen();
-    walk_conn_t      c;
-    vfw_lock_rsp_t   answer;
-    vfw_slot_t       slot;
-    vfw_attach_cmd_t order;
-    tb_frame         syn;
-    tb_frame         group[$];
-    bit              in_acl;
-    bit              held;
-    int unsigned     waited;
-    int              creates_before;
-    bit [31:0]       a;
-    a = 32'h0A22_0001;
+  // A connection opened and closed by an in-window RST, which a plain SYN
+  // 4,900 past the originator's edge reopens
+  task automatic close_for_reopen(bit [31:0] a, bit [15:0] port, output walk_conn_t c);
+    tb_frame group[$];
     group = '{
-        directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h02, 32'd100, 32'd0),
-        directed(a + 1, 16'd1057, a, 16'd1056, ProtoTcp, 8'h12, 32'd900, 32'd101),
-        directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h10, 32'd101, 32'd901),
-        directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h04, 32'd101, 32'd0)
+        directed(a, port, a + 1, port + 1, ProtoTcp, 8'h02, 32'd100, 32'd0),
+        directed(a + 1, port + 1, a, port, ProtoTcp, 8'h12, 32'd900, 32'd101),
+        directed(a, port, a + 1, port + 1, ProtoTcp, 8'h10, 32'd101, 32'd901),
+        directed(a, port, a + 1, port + 1, ProtoTcp, 8'h04, 32'd101, 32'd0)
     };
     open_connection(group, c);
-    walk_read(c, "walk and held reopen", slot);
+  endtask
 
-    syn = directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h02, 32'd5000, 32'd0);
+  // A reopening SYN of 120 beats on port 0, decided by the model as it is
+  // sent, whose ACL answer is then held for its last beat. The model takes
+  // its effect from the case.
+  task automatic send_held_reopen(tb_frame syn, string what);
+    int unsigned waited;
     syn.beats = 120;
     model.decide(syn);
     syn.preset    = 1;
     syn.committed = 1;
-    check(syn.reopens && syn.wanted.action == ACT_FORWARD,
-          "walk and held reopen: the model does not reopen, case set up wrongly");
-    creates_before = create_log.size();
+    check(syn.reopens && syn.wanted.action != ACT_DROP, $sformatf(
+          "%s: the model does not reopen, case set up wrongly", what));
     fork
       automatic tb_frame frame = syn;
       send(frame, 0);
@@ -2428,35 +2420,252 @@ module tb_lookup
       @(posedge clk);
       waited++;
     end
-    check(waited < 2000, "walk and held reopen: the SYN's answer was never held");
+    check(waited < 2000, $sformatf("%s: the SYN's answer was never held", what));
+  endtask
+
+  // The walk's order, given while the SYN's answer is held and its last
+  // beat is still to come
+  task automatic order_held_reopen(vfw_attach_cmd_t order, tb_frame syn, string what);
+    bit in_acl;
+    bit held;
+    held = u_lookup.u_state.reopen_valid_q[0];
+    sweep_order(order, in_acl);
+    check(held && !in_acl && !syn.eof_sent, $sformatf(
+          "%s: order not taken while the answer was held (held %0d, in ACL %0d, last beat %0d)",
+          what, held, in_acl, syn.eof_sent));
+  endtask
+
+  // The walk's decision of a direction as the order carries it
+  function automatic vfw_dir_decision_t order_decision(vfw_decision_t d);
+    vfw_dir_decision_t result;
+    result            = '0;
+    result.valid      = 1'b1;
+    result.action     = d.action;
+    result.mirror     = d.mirror;
+    result.rule_valid = d.rule_valid;
+    result.rule       = d.rule;
+    result.generation = d.generation;
+    return result;
+  endfunction
+
+  // The zone no-match action in the design and the model
+  task automatic set_no_match(vfw_action_e action);
+    @(negedge clk);
+    zone_cfg[StatefulZone].no_match_action = action;
+    model.zone_cfg[StatefulZone].no_match_action = action;
+  endtask
+
+  task automatic walk_reopen_cases();
+    walk_keeps_reopen();
+    walk_revalidates_reopen(1'b0);
+    walk_revalidates_reopen(1'b1);
+    reopen_drain();
+  endtask
+
+  // A keeping walk's order to a connection whose reopening SYN holds its ACL
+  // answer for a last beat still to come. The restart is applied at that
+  // last beat in the walk's generation, with one create record, and the
+  // SYN+ACK and ACK that follow are forwarded by the connection.
+  task automatic walk_keeps_reopen();
+    walk_conn_t      c;
+    vfw_lock_rsp_t   answer;
+    vfw_slot_t       slot;
+    vfw_attach_cmd_t order;
+    vfw_decision_t   none;
+    tb_frame         syn;
+    tb_frame         reply;
+    int              creates_before;
+    bit [31:0]       a;
+    a    = 32'h0A22_0001;
+    none = '0;
+    close_for_reopen(a, 16'd1056, c);
+    walk_read(c, "keep and held reopen", slot);
+
+    syn = directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h02, 32'd5000, 32'd0);
+    creates_before = create_log.size();
+    send_held_reopen(syn, "keep and held reopen");
     sweep_lock(c.key, 1'b1, answer);
     check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
-          "walk and held reopen: walk lock answered %s", answer.result.name()));
+          "keep and held reopen: walk lock answered %s", answer.result.name()));
     order                 = '0;
     order.entry           = TrackerBits'(c.entry);
     order.generation      = 1'b1;
     order.seen_rule_valid = slot.rule_valid;
     order.seen_rule       = slot.rule;
-    held                  = u_lookup.u_state.reopen_valid_q[0];
-    sweep_order(order, in_acl);
-    check(held && !in_acl && !syn.eof_sent, $sformatf(
-          "walk and held reopen: order not taken while the answer was held (held %0d, in ACL %0d, last beat %0d)",
-          held, in_acl, syn.eof_sent));
+    order_held_reopen(order, syn, "keep and held reopen");
     wait_idle();
-    check(create_log.size() == creates_before, $sformatf(
-          "walk and held reopen: %0d create records", create_log.size() - creates_before));
+    model.walked_restart(syn, 1'b1, 1'b0, none);
 
-    group = '{directed(a + 1, 16'd1057, a, 16'd1056, ProtoTcp, 8'h12, 32'd7000, 32'd5001)};
-    expect_in_order(group);
-    check(group[0].wanted.reason == DROP_TCP_INVALID,
-          "walk and held reopen: the model does not refuse the SYN+ACK on the closed connection");
-    send_group(group, '{1}, '{0});
-    group = '{directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h02, 32'd9000, 32'd0)};
-    expect_in_order(group);
-    send_group(group, '{0}, '{0});
     check(create_log.size() == creates_before + 1, $sformatf(
-          "walk and held reopen: %0d create records after the later SYN",
-          create_log.size() - creates_before));
+          "keep and held reopen: %0d create records", create_log.size() - creates_before));
+    if (create_log.size() > creates_before) begin
+      check_create(syn, create_log[$], "keep and held reopen");
+      check(create_log[$].generation == 1'b1 && create_log[$].rule == syn.wanted.rule, $sformatf(
+            "keep and held reopen: create record of rule %0d in generation %0d",
+            create_log[$].rule, create_log[$].generation));
+    end
+    reply = directed(a + 1, 16'd1057, a, 16'd1056, ProtoTcp, 8'h12, 32'd7000, 32'd5001);
+    send_one(reply, 1);
+    check(reply.wanted.source == SRC_CONN && reply.wanted.action == ACT_FORWARD,
+          "keep and held reopen: the model does not take the SYN+ACK");
+    send_one(directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h10, 32'd5001, 32'd7001), 0);
+  endtask
+
+  // A revalidating walk's order to a connection whose reopening SYN holds
+  // its ACL answer for a last beat still to come. Neither lookup meets a
+  // rule, so the walk's decision and the SYN's own answer are the zone's
+  // no-match action as each found it. The walk's lookup is made first, the
+  // action is changed, and the SYN is then looked up. An allowing walk
+  // (forward, against the SYN's punt) restarts the connection with its own
+  // decision at the last beat, and the SYN+ACK is forwarded. A denying walk
+  // (drop, against the SYN's forward) deletes the connection, which is not
+  // restarted, and the SYN+ACK finds no connection.
+  task automatic walk_revalidates_reopen(bit deny);
+    walk_conn_t      c;
+    vfw_lock_rsp_t   answer;
+    vfw_slot_t       slot;
+    vfw_attach_cmd_t order;
+    vfw_decision_t   walk;
+    tb_frame         syn;
+    tb_frame         reply;
+    tb_frame         later;
+    int              creates_before;
+    int unsigned     orders_before;
+    string           what;
+    bit [31:0]       a;
+    bit [15:0]       port;
+    what = deny ? "revalidate deny and held reopen" : "revalidate allow and held reopen";
+    a    = deny ? 32'h0A24_0001 : 32'h0A23_0001;
+    port = 16'd1080;
+
+    set_no_match(ACT_FORWARD);
+    close_for_reopen(a, port, c);
+    if (deny) begin
+      set_no_match(ACT_DROP);
+      walk_lock_denied(c, what, slot, order);
+      walk = model.acl(c.first);
+      set_no_match(ACT_FORWARD);
+    end else begin
+      walk_read(c, what, slot);
+      walk = model.acl(c.first);
+      check(walk.action == ACT_FORWARD && !walk.rule_valid, $sformatf(
+            "%s: the walk's lookup does not take the no-match forward, case set up wrongly",
+            what));
+      sweep_lock(c.key, 1'b1, answer);
+      check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
+            "%s: walk lock answered %s", what, answer.result.name()));
+      order                            = '0;
+      order.entry                      = TrackerBits'(c.entry);
+      order.generation                 = 1'b1;
+      order.seen_rule_valid            = slot.rule_valid;
+      order.seen_rule                  = slot.rule;
+      order.decisions_valid            = 1'b1;
+      order.decisions[slot.orig_upper] = order_decision(walk);
+      set_no_match(ACT_PUNT);
+    end
+
+    watch_bank        = c.bank;
+    watch_row         = c.row;
+    watch_way         = c.way;
+    watch_deletes     = 0;
+    watch_late_writes = 0;
+    watch_on          = deny;
+    orders_before     = doomed_orders;
+    creates_before    = create_log.size();
+    syn = directed(a, port, a + 1, port + 1, ProtoTcp, 8'h02, 32'd5000, 32'd0);
+    send_held_reopen(syn, what);
+    check(syn.wanted.action == (deny ? ACT_FORWARD : ACT_PUNT), $sformatf(
+          "%s: the SYN's own lookup gives %s, case set up wrongly", what, syn.wanted.action.name()));
+    order_held_reopen(order, syn, what);
+    wait_idle();
+    set_no_match(ACT_DROP);
+    model.walked_restart(syn, 1'b1, 1'b1, walk);
+
+    if (deny) begin
+      check_walk_delete(c, what, orders_before);
+      check(create_log.size() == creates_before, $sformatf(
+            "%s: %0d create records", what, create_log.size() - creates_before));
+    end else begin
+      check(create_log.size() == creates_before + 1, $sformatf(
+            "%s: %0d create records", what, create_log.size() - creates_before));
+      if (create_log.size() > creates_before) begin
+        check_create(syn, create_log[$], what);
+        check(create_log[$].generation == 1'b1 && create_log[$].rule == walk.rule, $sformatf(
+              "%s: create record of rule %0d in generation %0d", what, create_log[$].rule,
+              create_log[$].generation));
+      end
+    end
+
+    reply = directed(a + 1, port + 1, a, port, ProtoTcp, 8'h12, 32'd7000, 32'd5001);
+    send_one(reply, 1);
+    if (deny) begin
+      check(reply.wanted.reason == DROP_TCP_NO_CONN, $sformatf(
+            "%s: the model keeps the connection, case set up wrongly", what));
+      later = directed(a, port, a + 1, port + 1, ProtoTcp, 8'h02, 32'd9000, 32'd0);
+      send_one(later, 0);
+      check(later.wanted.reason == DROP_ACL_DENY, $sformatf(
+            "%s: the model does not deny the later SYN", what));
+    end else begin
+      check(reply.wanted.source == SRC_CONN && reply.wanted.action == ACT_FORWARD, $sformatf(
+            "%s: the model does not forward the SYN+ACK by the connection", what));
+      send_one(directed(a, port, a + 1, port + 1, ProtoTcp, 8'h10, 32'd5001, 32'd7001), 0);
+    end
+    $display("%s: %s: SYN %s, SYN+ACK %s", NAME, what, show(syn.got), show(reply.got));
+  endtask
+
+  // A commit while a reopening SYN answered in the generation in force waits
+  // for its last beat. The old generation must stay busy, in the flow
+  // controller's count or in the held answer, until that last beat has
+  // restarted the connection, so that the loader cannot start the walk
+  // before it. The commit here is a switch back to generation 0, whose
+  // tables are still loaded.
+  task automatic reopen_drain();
+    walk_conn_t  c;
+    tb_frame     syn;
+    tb_frame     reply;
+    int          creates_before;
+    int unsigned waited;
+    int unsigned held_alone;
+    bit [31:0]   a;
+    a = 32'h0A25_0001;
+    close_for_reopen(a, 16'd1058, c);
+
+    creates_before = create_log.size();
+    syn = directed(a, 16'd1058, a + 1, 16'd1059, ProtoTcp, 8'h02, 32'd5000, 32'd0);
+    send_held_reopen(syn, "drain and held reopen");
+    @(negedge clk);
+    generation_in_force = 1'b0;
+    model.generation    = 0;
+
+    // The loader's drain of generation 1
+    waited     = 0;
+    held_alone = 0;
+    while ((generation_busy[1] || reopen_busy[1]) && waited < 2000) begin
+      if (!generation_busy[1]) held_alone++;
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 2000, "drain and held reopen: generation 1 never drained");
+    check(syn.eof_sent && !u_lookup.u_state.reopen_valid_q[0], $sformatf(
+          "drain and held reopen: generation 1 drained %0d cycles before the SYN's last beat",
+          syn.eof_cycle - cycle));
+    check(held_alone != 0,
+          "drain and held reopen: the flow controller counted the SYN to the end, case set up wrongly");
+    $display("%s: drain and held reopen: generation 1 busy for %0d cycles by the held answer alone",
+             NAME, held_alone);
+    wait_idle();
+    @(negedge clk);
+    generation_in_force = 1'b1;
+    model.generation    = 1;
+    model.commit(syn);
+
+    check(create_log.size() == creates_before + 1, $sformatf(
+          "drain and held reopen: %0d create records", create_log.size() - creates_before));
+    reply = directed(a + 1, 16'd1059, a, 16'd1058, ProtoTcp, 8'h12, 32'd7000, 32'd5001);
+    send_one(reply, 1);
+    check(reply.wanted.source == SRC_CONN && reply.wanted.action == ACT_FORWARD
+            && reply.wanted.generation == 1'b1,
+          "drain and held reopen: the model does not take the SYN+ACK");
   endtask
 
   // ==========================================================================

@@ -287,6 +287,31 @@ package tb_lookup_pkg;
       f.wanted = r;
     endfunction
 
+    // Effect of a clean reopening SYN whose restart waited for its last beat
+    // when the commit walk reached its connection (section 8.2). The restart
+    // takes the walk's generation and, from a revalidating walk, the
+    // originator direction's new decision. A denied direction deletes the
+    // connection, which is not restarted.
+    function void walked_restart(tb_frame f, bit walk_generation, bit revalidate,
+                                 vfw_decision_t walk);
+      string key;
+      bit    upper;
+      key = key_of(f.desc, upper);
+      if (revalidate && walk.action == ACT_DROP) begin
+        conns.delete(key);
+        return;
+      end
+      commit(f);
+      if (!conns.exists(key)) return;
+      conns[key].generation = walk_generation;
+      if (revalidate) begin
+        conns[key].rule_valid = walk.rule_valid;
+        conns[key].rule       = walk.rule;
+        conns[key].action     = walk.action;
+        conns[key].mirror     = walk.rule_valid && walk.action == ACT_FORWARD && walk.mirror;
+      end
+    endfunction
+
     // Effect of a decided frame whose last beat is in
     function void commit(tb_frame f);
       string  key;
