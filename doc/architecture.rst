@@ -274,13 +274,19 @@ frame uses, and an assertion checks that no lookup reads a row store entry
 whose search met a table write of its own generation.
 
 The loader's drain after a commit waits until the old generation is idle in
-two counts. The flow controller counts frames from the tag to the decision,
-and the ACL reports its searches and lookups per generation, with the
-generation carried beside each search through the levels and beside each
-lookup from the accept to the response. A frame tagged in the cycle before
-the flip is counted in the first cycle of the drain. From the end of the
-drain to the next flip, the loader asserts that neither count shows the
-generation it rewrites.
+three places. The flow controller counts frames from the tag to the
+decision. The lookup core flags each generation in which a reopening SYN's
+ACL answer is held for the SYN's last beat, from a register that is set in
+the cycle that the flow controller stops counting the SYN, and the top level
+ORs the flags into the flow controller's count. The ACL reports its searches
+and lookups per generation, with the generation carried beside each search
+through the levels and beside each lookup from the accept to the response.
+A frame tagged in the cycle before the flip is counted in the first cycle of
+the drain. From the end of the drain to the next flip, the loader asserts
+that none of them shows the generation it rewrites. A held answer therefore
+always belongs to the generation of the walk that meets it, and a walk
+order that the entry's copy takes changes the held answer as it changes the
+copy.
 
 3. Frame path
 =============
