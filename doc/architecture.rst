@@ -224,8 +224,11 @@ them reads the buckets again through the lookup path's read queue, or, after
 a revalidation delete, all of them are dropped as revalidated. Aging skips a held, attached or
 full key. The walk tries again after 8 cycles. An attached entry receives an
 order (retag or doom, with the revalidated decisions) and writes itself back
-as usual. The tracker must keep an entry that it answered as attached until
-that order has arrived, because the order names the entry.
+as usual. A decision entry keeps a revalidated direction's decision only when
+it allows, in a slot that the walk writes and in an attached copy alike, so a
+denied direction is looked up again at its next frame. The tracker must keep
+an entry that it answered as attached until that order has arrived, because
+the order names the entry.
 
 Each tracker entry counts the write-backs and deletes that it has issued and
 the table has not yet answered, and it is released only when the count is

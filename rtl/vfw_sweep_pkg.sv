@@ -143,6 +143,15 @@ package vfw_sweep_pkg;
     return result;
   endfunction
 
+  // A revalidated direction's new decision, stored only when it allows, so
+  // that a denied direction is looked up again at its next frame
+  function automatic vfw_dir_decision_t stored_decision(input vfw_dir_decision_t decision);
+    vfw_dir_decision_t result;
+    result       = decision;
+    result.valid = decision.valid && decision.action != ACT_DROP;
+    return result;
+  endfunction
+
   // ==========================================================================
   // Helpers
   // ==========================================================================

@@ -40,8 +40,10 @@ module vfw_sweeper_attach
     // Revalidated decisions
     if (attach.decisions_valid) begin
       if (slot.decision_entry) begin
-        if (attach.decisions[0].valid) next.lower_dir = vfw_dir_state_t'(attach.decisions[0]);
-        if (attach.decisions[1].valid) next.upper_dir = vfw_dir_state_t'(attach.decisions[1]);
+        if (attach.decisions[0].valid)
+          next.lower_dir = vfw_dir_state_t'(stored_decision(attach.decisions[0]));
+        if (attach.decisions[1].valid)
+          next.upper_dir = vfw_dir_state_t'(stored_decision(attach.decisions[1]));
       end else begin
         next.rule_valid = attach.decisions[slot.orig_upper].rule_valid;
         next.rule       = attach.decisions[slot.orig_upper].rule;

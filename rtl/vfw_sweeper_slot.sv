@@ -125,8 +125,8 @@ module vfw_sweeper_slot
     revalidated = first;
     revalidated.generation = generation;
     if (first.decision_entry) begin
-      if (acl_need[0]) revalidated.lower_dir = vfw_dir_state_t'(verdicts[0]);
-      if (acl_need[1]) revalidated.upper_dir = vfw_dir_state_t'(verdicts[1]);
+      if (acl_need[0]) revalidated.lower_dir = vfw_dir_state_t'(stored_decision(verdicts[0]));
+      if (acl_need[1]) revalidated.upper_dir = vfw_dir_state_t'(stored_decision(verdicts[1]));
     end else begin
       revalidated.rule_valid = origin_verdict.rule_valid;
       revalidated.rule       = origin_verdict.rule;
