@@ -256,6 +256,13 @@ module tb_sweeper;
     return d;
   endfunction
 
+  // A direction stores a new decision only when it allows (section 7.8), so
+  // a denied direction is left with its valid bit clear
+  function automatic vfw_dir_decision_t model_stored(input vfw_dir_decision_t d);
+    if (d.action == ACT_DROP) d.valid = 1'b0;
+    return d;
+  endfunction
+
   // Slot after a revalidating walk; denied when the originator now drops
   function automatic vfw_slot_t model_revalidated(input vfw_slot_t slot, input vfw_slot_high_t high,
                                                   output bit denied);
@@ -273,9 +280,9 @@ module tb_sweeper;
       lower = vfw_dir_decision_t'(slot.lower_dir);
       upper = vfw_dir_decision_t'(slot.upper_dir);
       if (lower.valid || !slot.orig_upper)
-        next.lower_dir = vfw_dir_state_t'(model_verdict(slot, key, 1'b0));
+        next.lower_dir = vfw_dir_state_t'(model_stored(model_verdict(slot, key, 1'b0)));
       if (upper.valid || slot.orig_upper)
-        next.upper_dir = vfw_dir_state_t'(model_verdict(slot, key, 1'b1));
+        next.upper_dir = vfw_dir_state_t'(model_stored(model_verdict(slot, key, 1'b1)));
     end else begin
       next.rule_valid = origin.rule_valid;
       next.rule       = origin.rule;
@@ -715,9 +722,9 @@ module tb_sweeper;
         // The order carries both directions; apply what a tracker would
         if (frames[f].copy.decision_entry) begin
           if (attach.decisions[0].valid)
-            frames[f].copy.lower_dir = vfw_dir_state_t'(attach.decisions[0]);
+            frames[f].copy.lower_dir = vfw_dir_state_t'(model_stored(attach.decisions[0]));
           if (attach.decisions[1].valid)
-            frames[f].copy.upper_dir = vfw_dir_state_t'(attach.decisions[1]);
+            frames[f].copy.upper_dir = vfw_dir_state_t'(model_stored(attach.decisions[1]));
         end else begin
           vfw_dir_decision_t origin;
           origin                    = attach.decisions[frames[f].copy.orig_upper];
@@ -1322,6 +1329,95 @@ module tb_sweeper;
     end
   endtask
 
+  // Revalidating walk over decision entries whose reply direction holds a
+  // decision that the new generation denies, while it allows the
+  // originator. Every written slot must keep no decision for the reply and
+  // carry the originator's new one.
+  task automatic phase_walk_denied_reply(input int entries);
+    int locations[$];
+    int done_before;
+    timeouts = {TimeoutCount{16'h7FFF}};
+    while (sweeper_lock_entry.num() != 0) @(posedge clk);
+    for (int i = 0; i < Buckets; i++) for (int w = 0; w < Ways; w++) table_mem[i][w] = '0;
+    generation = !generation;
+
+    // Entries the oracle splits that way, at random free ways
+    while (locations.size() < entries) begin
+      vfw_slot_t         s;
+      vfw_key_t          key;
+      vfw_dir_decision_t lower;
+      vfw_dir_decision_t upper;
+      int                loc;
+      s = random_slot(1'b0, 1'b1);
+      if (!s.decision_entry) continue;
+      lower            = vfw_dir_decision_t'(s.lower_dir);
+      upper            = vfw_dir_decision_t'(s.upper_dir);
+      lower.valid      = 1'b1;
+      upper.valid      = 1'b1;
+      lower.generation = !generation;
+      upper.generation = !generation;
+      s.lower_dir      = vfw_dir_state_t'(lower);
+      s.upper_dir      = vfw_dir_state_t'(upper);
+      s.generation     = !generation;
+      key = model_key(s, '0);
+      if (model_verdict(s, key, s.orig_upper).action == ACT_DROP
+          || model_verdict(s, key, !s.orig_upper).action != ACT_DROP)
+        continue;
+      loc = $urandom_range(0, Buckets * Ways - 1);
+      if (slot_at(loc / Ways, loc % Ways).valid) continue;
+      table_mem[loc/Ways][loc%Ways] = SlotBits'(s);
+      locations.push_back(loc);
+    end
+
+    walk_expect.delete();
+    walk_denied.delete();
+    foreach (locations[k]) begin
+      int loc;
+      bit denied;
+      loc = locations[k];
+      walk_expect[loc] = model_revalidated(slot_at(loc / Ways, loc % Ways),
+                                           high_at(loc / Ways, loc % Ways), denied);
+      walk_denied[loc] = denied;
+    end
+
+    frames_enabled     = 1'b0;
+    walk_running       = 1'b1;
+    walk_is_revalidate = 1'b1;
+    walk_revalidate    = 1'b1;
+    walk_start         = 1'b1;
+    done_before        = walk_done_count;
+    while (walk_done_count == done_before) @(posedge clk);
+    walk_start = 1'b0;
+    drain_frames();
+    walk_running = 1'b0;
+    if (walk_done_count != done_before + 1) fail("walk done more than once");
+
+    foreach (locations[k]) begin
+      int                loc;
+      vfw_slot_t         s;
+      vfw_slot_t         want;
+      vfw_dir_decision_t reply;
+      vfw_dir_decision_t origin;
+      loc    = locations[k];
+      s      = slot_at(loc / Ways, loc % Ways);
+      want   = walk_expect[loc];
+      reply  = vfw_dir_decision_t'(want.orig_upper ? s.lower_dir : s.upper_dir);
+      origin = vfw_dir_decision_t'(want.orig_upper ? s.upper_dir : s.lower_dir);
+      if (!s.valid) begin
+        fail($sformatf("denied reply: entry at bucket %0d way %0d lost", loc / Ways, loc % Ways));
+      end else if (reply.valid) begin
+        fail($sformatf(
+             "denied reply: bucket %0d way %0d keeps a reply decision (rule %0d/%0d action %0d)",
+             loc / Ways, loc % Ways, reply.rule_valid, reply.rule, reply.action));
+      end else if (origin != vfw_dir_decision_t'(want.orig_upper ? want.upper_dir : want.lower_dir)
+                   || !walk_fields_equal(s, want)) begin
+        fail($sformatf("denied reply: entry at bucket %0d way %0d differs from the model",
+                       loc / Ways, loc % Ways));
+      end
+    end
+    $display("walk: denied reply, %0d decision entries checked", locations.size());
+  endtask
+
   // Aging pass time while a revalidating walk waits for a scarce ACL. UDP
   // and ICMP connections time out after 20 ticks, so aging also deletes
   // during the walk.
@@ -1484,6 +1580,9 @@ module tb_sweeper;
 
     $display("phase walk revalidate");
     phase_walk(1'b1, 1'b0);
+
+    $display("phase walk denied reply");
+    phase_walk_denied_reply(16);
 
     $display("phase slow walk");
     phase_walk_pass();
