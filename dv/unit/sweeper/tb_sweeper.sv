@@ -1268,6 +1268,10 @@ module tb_sweeper;
       // waits in its lookup before its lock and the flush events meet a busy
       // stage that holds no entry.
       acl_hold = 1'b1;
+      // A ready registered before the hold can still take a lookup, after
+      // which the stage would finish its slot and go idle under the flush,
+      // so the wait starts once every registered ready holds it off
+      repeat (2) @(posedge clk);
       for (int i = 0; i < 20000 && !acl_valid; i++) @(posedge clk);
       if (!acl_valid) fail("no walk lookup before the flush");
       flushing       = 1'b1;
