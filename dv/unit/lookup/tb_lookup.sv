@@ -318,6 +318,7 @@ module tb_lookup
   int unsigned    created_events;
   int unsigned    deny_events;
   vfw_event_t     create_log[$];
+  vfw_event_t     deny_log[$];
   int unsigned    max_queue;
   int unsigned    appended;
   int unsigned    popped;
@@ -441,6 +442,7 @@ module tb_lookup
         if (event_out.kind == EVENT_CREATE) created_events++;
         if (event_out.kind == EVENT_CREATE) create_log.push_back(event_out);
         if (event_out.kind == EVENT_DENY) deny_events++;
+        if (event_out.kind == EVENT_DENY) deny_log.push_back(event_out);
       end
       for (int p = 0; p < Ports; p++) begin
         if (32'(u_flow_ctrl.queue_count[p]) > max_queue)
@@ -2168,17 +2170,23 @@ module tb_lookup
              entry_release_edge - entry_answer_edge);
   endtask
 
-  // A fresh build of the next rule set into generation 1, made the one in
-  // force while the lookup path is idle
-  task automatic commit_generation(acl_rule set[$]);
+  // A fresh build of the next rule set into a generation, generation 1
+  // unless named, made the one in force while the lookup path is idle
+  task automatic commit_generation(acl_rule set[$], bit generation = 1'b1);
     int unsigned slot_of[$];
     wait_idle();
-    check(loader.fresh_build(1'b1, set, slot_of) == BUILD_OK, "generation 1 build refused");
-    foreach (slot_of[k]) model.next_rules[slot_of[k]] = set[k];
+    check(loader.fresh_build(generation, set, slot_of) == BUILD_OK, $sformatf(
+          "generation %0d build refused", generation));
+    if (generation) model.next_rules.delete();
+    else model.rules.delete();
+    foreach (slot_of[k]) begin
+      if (generation) model.next_rules[slot_of[k]] = set[k];
+      else model.rules[slot_of[k]] = set[k];
+    end
     send_commands();
     @(negedge clk);
-    generation_in_force = 1'b1;
-    model.generation    = 1;
+    generation_in_force = generation;
+    model.generation    = generation;
     repeat (4) @(posedge clk);
   endtask
 
@@ -2383,6 +2391,7 @@ module tb_lookup
              NAME, reread_count, group[0].got.reason, group[1].got.reason);
 
     walk_cancels_reopen();
+    walk_denied_direction();
   endtask
 
   // A keeping walk's order to a connection whose reopening SYN holds its ACL
@@ -2457,6 +2466,133 @@ module tb_lookup
     check(create_log.size() == creates_before + 1, $sformatf(
           "walk and held reopen: %0d create records after the later SYN",
           create_log.size() - creates_before));
+  endtask
+
+  // Decision of a direction that the walk looks up in the generation in force
+  function automatic vfw_dir_decision_t walk_verdict(vfw_desc_t d);
+    vfw_decision_t     answer;
+    vfw_dir_decision_t verdict;
+    answer             = model.acl(d);
+    verdict            = '0;
+    verdict.valid      = 1'b1;
+    verdict.action     = answer.action;
+    verdict.mirror     = answer.mirror;
+    verdict.rule_valid = answer.rule_valid;
+    verdict.rule       = answer.rule;
+    verdict.generation = model.generation;
+    return verdict;
+  endfunction
+
+  // A reply of the stateless flow, with its ACL lookups and deny record
+  task automatic reply_frame(bit [31:0] a, int lookups, string what);
+    tb_frame     f;
+    int unsigned denies_before;
+    f = directed(a + 1, 16'd3000, a, 16'd1001, ProtoUdp, 8'h00, 32'd0, 32'd0);
+    denies_before = deny_log.size();
+    stateless_frame(f, 1, lookups, what);
+    if (f.wanted.action == ACT_DROP) begin
+      check(deny_log.size() == denies_before + 1, $sformatf(
+            "%s: %0d deny records", what, deny_log.size() - denies_before));
+      if (deny_log.size() > denies_before) begin
+        check(deny_log[$].rule == f.wanted.rule && deny_log[$].generation == f.wanted.generation,
+              $sformatf("%s: deny record of rule %0d gen %0d, expected rule %0d gen %0d", what,
+                        deny_log[$].rule, deny_log[$].generation, f.wanted.rule,
+                        f.wanted.generation));
+      end
+    end else begin
+      check(deny_log.size() == denies_before, $sformatf(
+            "%s: %0d deny records", what, deny_log.size() - denies_before));
+    end
+  endtask
+
+  // A revalidating walk's order to a decision entry held in the tracker,
+  // whose reply direction the new generation denies. The reply loses its
+  // decision, so each of its frames is looked up and raises a deny record.
+  // After a later keeping walk the reply is looked up in the generation then
+  // in force, which forwards it.
+  task automatic walk_denied_direction();
+    walk_conn_t        c;
+    vfw_lock_rsp_t     answer;
+    vfw_slot_t         slot;
+    vfw_attach_cmd_t   order;
+    vfw_dir_decision_t verdict[2];
+    vfw_dir_decision_t reply_dir;
+    tb_frame           group[$];
+    acl_rule           set[$];
+    bit                in_acl;
+    bit                reply_upper;
+    bit [31:0]         a;
+    a = 32'h0A24_0001;
+
+    // Both directions decided in the generation in force
+    flush_table();
+    group = '{
+        directed(a, 16'd1001, a + 1, 16'd3000, ProtoUdp, 8'h00, 32'd0, 32'd0),
+        directed(a + 1, 16'd3000, a, 16'd1001, ProtoUdp, 8'h00, 32'd0, 32'd0)
+    };
+    foreach (group[k]) group[k].desc.zone = StatelessZone;
+    open_connection(group, c);
+    walk_read(c, "denied reply", slot);
+    reply_upper = !slot.orig_upper;
+    check(vfw_dir_decision_t'(slot.lower_dir).valid && vfw_dir_decision_t'(slot.upper_dir).valid,
+          "denied reply: entry does not hold both decisions, case set up wrongly");
+
+    // A fresh set in generation 0 that denies UDP to ports 1,000 to 1,999
+    set.push_back(rule_for(StatelessZone, ProtoUdp, 1000, 1999, ACT_DROP, 0));
+    set.push_back(rule_for(StatelessZone, ProtoUdp, 0, 65535, ACT_FORWARD, 0));
+    commit_generation(set, 1'b0);
+
+    // The walk looks both directions up before its lock, and the order
+    // carries both answers
+    verdict[slot.orig_upper] = walk_verdict(group[0].desc);
+    verdict[reply_upper]     = walk_verdict(group[1].desc);
+    check(verdict[slot.orig_upper].action != ACT_DROP && verdict[reply_upper].action == ACT_DROP,
+          "denied reply: the new generation does not deny the reply alone, case set up wrongly");
+    sweep_lock(c.key, 1'b1, answer);
+    check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
+          "denied reply: revalidating walk lock answered %s", answer.result.name()));
+    order                 = '0;
+    order.entry           = TrackerBits'(c.entry);
+    order.generation      = 1'b0;
+    order.seen_rule_valid = slot.rule_valid;
+    order.seen_rule       = slot.rule;
+    order.decisions_valid = 1'b1;
+    order.decisions[0]    = verdict[0];
+    order.decisions[1]    = verdict[1];
+    sweep_order(order, in_acl);
+    wait_idle();
+
+    // Each reply goes to the ACL and is denied there, and the originator
+    // takes its new decision
+    reply_frame(a, 1, "denied reply, first frame after the walk");
+    reply_frame(a, 1, "denied reply, second frame after the walk");
+    stateless_frame(directed(a, 16'd1001, a + 1, 16'd3000, ProtoUdp, 8'h00, 32'd0, 32'd0), 0, 0,
+                    "denied reply, originator after the walk");
+
+    // A keeping walk to a fresh set that forwards UDP. Its order retags the
+    // copy, and the reply's next frame is looked up in the new generation.
+    set.delete();
+    set.push_back(rule_for(StatelessZone, ProtoUdp, 0, 65535, ACT_FORWARD, 0));
+    commit_generation(set, 1'b1);
+    walk_read(c, "denied reply, keep", slot);
+    reply_dir = vfw_dir_decision_t'(reply_upper ? slot.upper_dir : slot.lower_dir);
+    check(!reply_dir.valid, "denied reply: slot written back with a decision for the reply");
+    sweep_lock(c.key, 1'b1, answer);
+    check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
+          "denied reply: keeping walk lock answered %s", answer.result.name()));
+    order                 = '0;
+    order.entry           = TrackerBits'(c.entry);
+    order.generation      = 1'b1;
+    order.seen_rule_valid = slot.rule_valid;
+    order.seen_rule       = slot.rule;
+    for (int d = 0; d < 2; d++) begin
+      vfw_dir_decision_t held;
+      held = vfw_dir_decision_t'(d ? slot.upper_dir : slot.lower_dir);
+      order.retire[d] = held.valid && held.rule_valid && !model.next_rules.exists(held.rule);
+    end
+    sweep_order(order, in_acl);
+    wait_idle();
+    reply_frame(a, 1, "denied reply, after a keeping walk");
   endtask
 
   // ==========================================================================
