@@ -112,9 +112,10 @@ mutants-open`` have no entries.
   model's 3.81%. The model draws each key's two buckets uniformly, and the
   spread of the engine's keyed hash over the buckets was not measured
   apart.
-- The lookup unit testbench switches to generation 1 itself while its
-  lookup path is idle, without a drain, and plays the walk's cursor, scan
-  and ACL lookups itself instead of running the sweeper.
+- The lookup unit testbench switches the generation in force itself, with
+  no loader, and plays the walk's cursor, scan and ACL lookups itself
+  instead of running the sweeper. Its drain case checks only that the old
+  generation stays busy until a held reopening SYN's last beat.
 - The only way found for a reopening SYN's own ACL lookup to allow while
   the walk denies its connection is a change of the zone's no-match action
   behind the walk's lookup, and the lookup unit testbench reaches the case
@@ -288,7 +289,11 @@ mutants-open`` have no entries.
   from the loader to the flow controller, so a frame picked in the cycle
   before the flip shows in ``generation_busy`` at once. A register added on
   that path would be caught only by the loader's simulation assertion,
-  with traffic in that window. The sweeper's gap between its search result
+  with traffic in that window. A reopening SYN's held answer is counted by
+  the lookup core's ``reopen_busy``, which rises in the cycle that the flow
+  controller stops counting the SYN, and only the loader's assertion and
+  the lookup unit testbench's drain case check that handover. The sweeper's
+  gap between its search result
   and its lookup is covered by neither count, and is safe only because the
   sweeper looks up the generation in force and the next commit waits for
   the walk.
@@ -403,9 +408,6 @@ specification asks.
 - ``top-evict-busy`` accepts ``window_full`` and ``classifier_busy`` for
   any frame on both ports, hits included, although it sees none of the
   first with the present eviction rule.
-- Deny records of a stateless direction that a revalidating walk denied are
-  not compared. The model does not follow the direction's loss of its
-  decision (interface section 8.2) to the deny records of its later frames.
 - The rule and generation of a hit on a connection older than the last
   commit are not compared, because the model's ``VfwTbWalkBuilt`` switch is
   still clear although the commit walk is now built. With it set, the model expects the retag once
@@ -487,9 +489,17 @@ specification asks.
   evicted are not modelled, and the sweeper tests send none.
 - Under refuse, the layout build refused its first IPv4 insert at 61% of
   its ways (``top-overflow-refuse``).
-- Whether a stateless entry sends a create event is not stated. The
-  scoreboard takes a delete event without a create as an error, so
-  ``top-aging-states`` would fail on a stateless delete if none is sent.
+- The model raises no create record for a stateless decision entry,
+  although interface section 9 gives one at its insert. The tests that
+  insert stateless entries turn create records off
+  (``top-stateless-revalidate-deny``) or add the expected records
+  themselves (``top-icmp-types-stateless``).
+- After one missing TX frame the scoreboard reports every later frame of
+  that port as a mismatch, so a failing run's log shows the first error
+  followed by many that only repeat it.
+- ``top-reopen-walk-data`` found the fault it was written for only in the
+  second of its walks at the full size (eight seeds), and in the first at
+  the layout size, so it runs six walks.
 - An ACK near the sweeper's read of its connection keeps it only when its
   lookup reaches the tracker before the sweeper's lock is granted
   (specification section 11), and no port-visible cycle shows that grant.
@@ -517,18 +527,6 @@ specification asks.
   possible refusals, and keep commits only as decisions. Aging, eviction
   and flush delete events are checked by the tests of ``dv/top/sweep.mk``
   and ``dv/top/flood.mk``, not by those of ``dv/top/top.mk``.
-- An ICMP or ICMPv6 connection is keyed by the identifier alone (interface
-  section 7.1), so every message between two hosts that carries one
-  identifier, or none (error messages, whose port is zero), meets the
-  connection that the first of them opened, whatever its type. Such a
-  message is forwarded by that connection even where the ACL would deny it,
-  and an echo request from B to A with the identifier of A's request is
-  taken as A's reply. This follows from the key by reasoning, and no test
-  sends such frames.
-- A reopening SYN whose last beat is still to come when the commit walk
-  reaches its connection does not reopen it (interface section 7.6, rule
-  10), so its SYN+ACK is dropped as ``tcp_invalid`` and the client must send
-  its SYN again. ``test-lookup`` covers this for a keeping walk only.
 - The top-level scoreboard still accepts any ``host_frames`` between the
   whole copies and the whole, cut and unsent copies together, as the
   interface specification did before it stated that every copy due is
@@ -544,15 +542,9 @@ specification asks.
   ports, because both ICMP pseudo-states take ``TIMEOUT_ICMP``.
   ``top-icmp-echo-reply`` checks the reply's source 4 on its host copy,
   its event records and ``OCCUPANCY``, and the state only in the model.
-- The model gives the deny record of an ICMP frame the connection key, with
-  the identifier (or zero) as the port of both endpoints, because section 9
-  fills the record's beats from the key's endpoints. The specification
-  does not state this for ICMP.
-- The revalidating walk looks an ICMP connection up with the {type, code}
-  kept for its originator as source port (interface section 7.1), and the
-  model revalidates with the originator frame's own fields. No top-level
-  test revalidates an ICMP connection, and ``test-sweeper`` checks the walk
-  alone.
+- ``top-icmp-revalidate`` revalidates ICMP connections of a stateful zone
+  only. The walk over a stateless ICMP entry, whose two directions keep
+  their own {type, code}, is checked by ``test-sweeper`` alone.
 - ``top-flush-aging`` meets the aging stage at work only by timing that the
   ports do not show. Of its 24 flushes at the layout size, 5 tripped the
   engine's flush assertion on the design in which the fault was found, and
