@@ -1412,6 +1412,17 @@ module tb_sweeper;
         end
       end else begin
         evicts_refused++;
+        // A frame that held an occupant at the request may have written it
+        // back refreshed since, and an age near the wrap may have passed it,
+        // so the occupants left are judged again at the answer
+        for (int w = 0; w < Ways; w++) begin
+          vfw_slot_t s;
+          s = slot_at(index, w);
+          if ((w == way || (pair && w == way + 1)) && s.valid && !s.second_half
+              && 16'(now - s.last_seen) < evict_idle) begin
+            foreach (named[k]) if (key_at(index, w) == named[k]) evict_excuse = 1'b1;
+          end
+        end
         if (!evict_excuse) fail("eviction refused with every occupant idle and free");
       end
       for (int i = 0; i < 4; i++) @(posedge clk);
