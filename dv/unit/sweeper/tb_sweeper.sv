@@ -1259,10 +1259,17 @@ module tb_sweeper;
       // Flush: no new locks, the held ones finish, then the table is walked.
       // The ACL takes no request until the walk ends, so that the walk stage
       // waits in its lookup before its lock and the flush events meet a busy
-      // stage that holds no entry.
+      // stage that holds no entry. The ACL's ready is drawn at each edge, so
+      // one drawn before the hold can still take a request. The lookup is
+      // awaited from the edge after the hold, when none can be taken.
       acl_hold = 1'b1;
-      for (int i = 0; i < 20000 && !acl_valid; i++) @(posedge clk);
-      if (!acl_valid) fail("no walk lookup before the flush");
+      @(posedge clk);
+      #1;
+      for (int i = 0; i < 20000 && !acl_valid; i++) begin
+        @(posedge clk);
+        #1;
+      end
+      if (!acl_valid || acl_ready) fail("no walk lookup held before the flush");
       flushing       = 1'b1;
       frames_enabled = 1'b0;
       while (sweeper_lock_entry.num() != 0 || free_frame() < 0 || frames_busy()) @(posedge clk);
