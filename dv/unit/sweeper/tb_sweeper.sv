@@ -374,6 +374,7 @@ module tb_sweeper;
     bit              doomed;
     bit              changed;
     bit              pinned;
+    bit              awaits_order;
     longint unsigned resident_at;
     longint unsigned release_at;
   } frame_lock_t;
@@ -382,6 +383,10 @@ module tb_sweeper;
   int          sweeper_lock_entry[key_bits_t];
   bit          frames_enabled;
   int          frame_rate;
+
+  // Connections held for a walk until its order comes, and their kinds
+  int          attach_targets     [$];
+  string       attach_target_kinds[int];
 
   function automatic int frame_holding(input key_bits_t key);
     for (int f = 0; f < FrameLocks; f++) if (frames[f].active && frames[f].key == key) return f;
@@ -398,17 +403,18 @@ module tb_sweeper;
     int f;
     f = free_frame();
     if (f < 0) return;
-    frames[f].active      = 1'b1;
-    frames[f].reading     = $urandom_range(0, 4) == 0;
-    frames[f].key         = key_at(index, way);
-    frames[f].index       = index;
-    frames[f].way         = way;
-    frames[f].copy        = slot_at(index, way);
-    frames[f].doomed      = 1'b0;
-    frames[f].pinned      = 1'b0;
-    frames[f].changed     = refresh;
-    frames[f].resident_at = cycle + $urandom_range(2, 6);
-    frames[f].release_at  = cycle + hold;
+    frames[f].active       = 1'b1;
+    frames[f].reading      = $urandom_range(0, 4) == 0;
+    frames[f].key          = key_at(index, way);
+    frames[f].index        = index;
+    frames[f].way          = way;
+    frames[f].copy         = slot_at(index, way);
+    frames[f].doomed       = 1'b0;
+    frames[f].pinned       = 1'b0;
+    frames[f].awaits_order = 1'b0;
+    frames[f].changed      = refresh;
+    frames[f].resident_at  = cycle + $urandom_range(2, 6);
+    frames[f].release_at   = cycle + hold;
     if (refresh) frames[f].copy.last_seen = now;
     if (evict_pending && index == evict_index) evict_excuse = 1'b1;
   endtask
@@ -703,6 +709,14 @@ module tb_sweeper;
     held_copy = frames[f].copy;
     same_rule = held_copy.valid && attach.seen_rule_valid == held_copy.rule_valid
         && attach.seen_rule == held_copy.rule;
+    if (frames[f].awaits_order) begin
+      string kind;
+      kind = attach_target_kinds[frames[f].index*Ways+frames[f].way];
+      if (attach_kind(held_copy, attach, same_rule) != kind)
+        fail({"attach target of kind ", kind, " given an order of kind ",
+              attach_kind(held_copy, attach, same_rule)});
+      frames[f].awaits_order = 1'b0;
+    end
     if (walk_is_revalidate) begin
       want = model_revalidated(frames[f].copy, high_at(frames[f].index, frames[f].way), denied);
       if (attach.doom != denied) fail("attach doom differs from the revalidation");
@@ -762,6 +776,124 @@ module tb_sweeper;
         frames[f].changed = 1'b1;
         if (!walk_fields_equal(next, want)) fail("attach retag differs from the model");
         attach_probe(held_copy, 1'b1, 1'b0, 1'b1, next);
+      end
+    end
+  endtask
+
+  // Kind of the order a walk gives for a slot, from the model
+  function automatic string model_attach_kind(input vfw_slot_t slot, input vfw_slot_high_t high,
+                                              input bit revalidate);
+    string             text;
+    vfw_dir_decision_t lower;
+    vfw_dir_decision_t upper;
+    lower = vfw_dir_decision_t'(slot.lower_dir);
+    upper = vfw_dir_decision_t'(slot.upper_dir);
+    text  = revalidate ? "revalidate" : "keep";
+    text  = {text, slot.decision_entry ? " decision" : " connection"};
+    if (revalidate) begin
+      bit        denied;
+      vfw_slot_t unused_next;
+      unused_next = model_revalidated(slot, high, denied);
+      if (denied) return {text, " doomed"};
+      if (slot.decision_entry)
+        return $sformatf("%s directions %b%b", text, upper.valid || slot.orig_upper,
+                         lower.valid || !slot.orig_upper);
+      return $sformatf("%s origin %0d", text, slot.orig_upper);
+    end
+    if (slot.decision_entry)
+      return $sformatf("%s retired %b%b", text,
+                       upper.valid && upper.rule_valid && !model_member(upper.rule),
+                       lower.valid && lower.rule_valid && !model_member(lower.rule));
+    return $sformatf("%s retired %b", text, slot.rule_valid && !model_member(slot.rule));
+  endfunction
+
+  // ==========================================================================
+  // Attach targets
+  // ==========================================================================
+
+  function automatic int rule_of_membership(input bit member);
+    int start;
+    start = $urandom_range(0, Rules - 1);
+    for (int i = 0; i < Rules; i++) begin
+      if (model_member((start + i) % Rules) == member) return (start + i) % Rules;
+    end
+    return 0;
+  endfunction
+
+  // Variant of a slot: for a keep walk, rules whose membership gives the
+  // retired bits; for a revalidating walk, the directions that hold a
+  // decision, the originator's always among them
+  function automatic vfw_slot_t shaped_slot(input vfw_slot_t slot, input bit revalidate,
+                                            input bit [1:0] bits);
+    vfw_slot_t         next;
+    vfw_dir_decision_t dec;
+    next = slot;
+    if (!revalidate && !slot.decision_entry) begin
+      next.rule_valid = 1'b1;
+      next.rule       = RuleBits'(rule_of_membership(!bits[0]));
+    end else if (slot.decision_entry) begin
+      for (int d = 0; d < 2; d++) begin
+        dec = vfw_dir_decision_t'(d ? slot.upper_dir : slot.lower_dir);
+        if (revalidate) begin
+          dec.valid = bits[d] || (slot.orig_upper == d[0]);
+        end else begin
+          dec.valid      = 1'b1;
+          dec.rule_valid = 1'b1;
+          dec.rule       = RuleBits'(rule_of_membership(!bits[d]));
+        end
+        if (d) next.upper_dir = vfw_dir_state_t'(dec);
+        else next.lower_dir = vfw_dir_state_t'(dec);
+      end
+    end
+    return next;
+  endfunction
+
+  // One connection for every kind of order the walk can give, taken from
+  // the lowest buckets so that their frames are released early in the walk
+  task automatic pick_attach_targets(input bit revalidate);
+    string prefix;
+    bit    wanted[string];
+    prefix = revalidate ? "revalidate" : "keep";
+    foreach (AttachKinds[k]) begin
+      string kind;
+      kind = AttachKinds[k];
+      if (kind.substr(0, prefix.len() - 1) == prefix) wanted[kind] = 1'b1;
+    end
+    for (int loc = 0; loc < Buckets * Ways && wanted.num() != 0; loc++) begin
+      vfw_slot_t s;
+      s = slot_at(loc / Ways, loc % Ways);
+      if (!s.valid || s.second_half) continue;
+      for (int b = 0; b < 4; b++) begin
+        vfw_slot_t shaped;
+        string     kind;
+        shaped = shaped_slot(s, revalidate, 2'(b));
+        kind   = model_attach_kind(shaped, high_at(loc / Ways, loc % Ways), revalidate);
+        if (wanted.exists(kind)) begin
+          table_mem[loc/Ways][loc%Ways] = SlotBits'(shaped);
+          attach_targets.push_back(loc);
+          attach_target_kinds[loc] = kind;
+          wanted.delete(kind);
+          break;
+        end
+      end
+    end
+    foreach (wanted[kind]) fail({"no connection can carry an attach order of kind ", kind});
+  endtask
+
+  // A frame takes every target and keeps it until the walk's order comes
+  task automatic hold_attach_targets();
+    foreach (attach_targets[t]) begin
+      int index;
+      int way;
+      int f;
+      index = attach_targets[t] / Ways;
+      way   = attach_targets[t] % Ways;
+      frame_take(index, way, $urandom_range(0, 1), 4);
+      f = frame_holding(key_at(index, way));
+      if (f < 0) begin
+        fail("no free frame for an attach target");
+      end else begin
+        frames[f].awaits_order = 1'b1;
       end
     end
   endtask
@@ -859,7 +991,8 @@ module tb_sweeper;
       for (int f = 0; f < FrameLocks; f++) begin
         if (frames[f].active && cycle >= frames[f].resident_at) frames[f].reading = 1'b0;
         // An entry answered as attached stays until its order arrives
-        if (frames[f].active && !frames[f].pinned && cycle >= frames[f].release_at)
+        if (frames[f].active && !frames[f].pinned && !frames[f].awaits_order
+            && cycle >= frames[f].release_at)
           frame_release(f);
       end
       if (frames_enabled && !flushing && $urandom_range(0, 99) < frame_rate) begin
@@ -1224,6 +1357,9 @@ module tb_sweeper;
     fill(55, 1'b1);
     for (int r = 0; r < Rules; r++) members[r] = $urandom_range(0, 1);
     generation = !generation;
+    attach_targets.delete();
+    attach_target_kinds.delete();
+    if (!with_flush) pick_attach_targets(revalidate);
 
     // Expected content of every connection
     walk_expect.delete();
@@ -1246,6 +1382,7 @@ module tb_sweeper;
     end
     present            = walk_expect.num();
 
+    hold_attach_targets();
     frames_enabled     = 1'b1;
     frame_rate         = 30;
     walk_running       = 1'b1;
@@ -1287,6 +1424,13 @@ module tb_sweeper;
     end
     while (walk_done_count == done_before) @(posedge clk);
     walk_start = 1'b0;
+    for (int f = 0; f < FrameLocks; f++) begin
+      if (frames[f].active && frames[f].awaits_order) begin
+        fail($sformatf("walk passed bucket %0d way %0d without an attach order for its frame",
+                       frames[f].index, frames[f].way));
+        frames[f].awaits_order = 1'b0;
+      end
+    end
     $display("walk: %s%s, %0d connections, %0d cycles, %0d attach orders",
              revalidate ? "revalidate" : "keep", with_flush ? " with a flush" : "", present,
              cycle - started, attach_count);
