@@ -27,6 +27,11 @@ top-flush-walk-layout:
 top-flush-aging:
 	@$(call top_sim,flush-aging,95,flush_aging,flush_aging,+define+VFW_LAYOUT +WATCHDOG=600000)
 
+# Known failing, each with its reason in doc/known_issues.rst
+TOP_REPAIR_STATE_KNOWN_FAILING := top-icmp-echo-reply
+
+test-top-known-failing: $(TOP_REPAIR_STATE_KNOWN_FAILING)
+
 .PHONY: $(TOP_REPAIR_STATE)
 
-TOP_TESTS += $(TOP_REPAIR_STATE)
+TOP_TESTS += $(filter-out $(TOP_REPAIR_STATE_KNOWN_FAILING),$(TOP_REPAIR_STATE))

@@ -39,12 +39,54 @@ typedef struct {
 // Connection key fields
 // ============================================================================
 
-// An ICMP or ICMPv6 key takes the destination port field (the echo
-// identifier, or zero) as the port of both endpoints, so that an echo
-// request and its reply share one key. The ACL still sees {type, code}.
-function automatic vfw_tb_desc_t vfw_tb_key_fields(vfw_tb_desc_t d);
-  if (d.protocol inside {ProtoIcmp, ProtoIcmpV6}) d.src_port = d.dst_port;
-  return d;
+// Echo request or reply, by protocol number whatever the IP version. The
+// type is the high byte of the source port, and a frame without a parsed
+// L4 header (a non-first fragment) is no echo.
+function automatic bit vfw_tb_echo(vfw_tb_desc_t d, output bit reply);
+  bit [7:0] kind = d.src_port[15:8];
+  reply = 0;
+  if (!d.l4_valid) return 0;
+  if (d.protocol == ProtoIcmp && kind inside {8'd8, 8'd0}) begin
+    reply = (kind == 8'd0);
+    return 1;
+  end
+  if (d.protocol == ProtoIcmpV6 && kind inside {8'd128, 8'd129}) begin
+    reply = (kind == 8'd129);
+    return 1;
+  end
+  return 0;
+endfunction
+
+// Endpoints {address, port} of a frame's key, and whether its source is the
+// upper one. An echo key is ordered by role, not by value: the requester
+// with the request type as its port, then the responder with the
+// identifier.
+function automatic void vfw_tb_key_ends(vfw_tb_desc_t d, output bit [143:0] lower,
+                                        output bit [143:0] upper, output bit from_upper);
+  bit [143:0] src = {d.src_addr, d.src_port};
+  bit [143:0] dst = {d.dst_addr, d.dst_port};
+  bit         reply;
+  if (vfw_tb_echo(d, reply)) begin
+    bit [15:0] request = (d.protocol == ProtoIcmp) ? 16'h0800 : 16'h8000;
+    lower      = {reply ? d.dst_addr : d.src_addr, request};
+    upper      = {reply ? d.src_addr : d.dst_addr, d.dst_port};
+    from_upper = reply;
+    return;
+  end
+  from_upper = (src > dst);
+  lower      = from_upper ? dst : src;
+  upper      = from_upper ? src : dst;
+endfunction
+
+// {type, code} kept for the other direction of a new ICMP key until one of
+// its frames gives it a decision: the echo counterpart, or zero for any
+// other message, since only a message of {0, 0} shares such a key from the
+// other host
+function automatic bit [15:0] vfw_tb_answer_type_code(vfw_tb_desc_t d);
+  bit reply;
+  if (!vfw_tb_echo(d, reply)) return 16'h0;
+  if (d.protocol == ProtoIcmp) return reply ? 16'h0800 : 16'h0000;
+  return reply ? 16'h8000 : 16'h8100;
 endfunction
 
 // ============================================================================
@@ -119,6 +161,8 @@ class vfw_conn;
   bit                 ipv6;
   // Originator's first frame, looked up again by a revalidating commit
   vfw_tb_desc_t       orig_desc;
+  // ICMP: {type, code} of the frame that gave each direction its decision
+  bit [15:0]          kept_type_code[2];
   bit                 doomed;
   // The revalidate delete record of a doomed connection has been seen
   bit                 deleted_seen;
@@ -153,6 +197,7 @@ class vfw_conn;
     other.epoch            = epoch;
     other.ipv6             = ipv6;
     other.orig_desc        = orig_desc;
+    other.kept_type_code   = kept_type_code;
     other.doomed           = doomed;
     other.deleted_seen     = deleted_seen;
     other.reval_pending    = reval_pending;
@@ -388,12 +433,9 @@ class vfw_model;
   // ==========================================================================
 
   function string key_of(vfw_tb_desc_t d, output bit upper);
-    vfw_tb_desc_t k = vfw_tb_key_fields(d);
-    bit [143:0]   src = {k.src_addr, k.src_port};
-    bit [143:0]   dst = {k.dst_addr, k.dst_port};
-    upper = (src > dst);
-    if (upper) return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, dst, src);
-    return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, src, dst);
+    bit [143:0] lower_end, upper_end;
+    vfw_tb_key_ends(d, lower_end, upper_end, upper);
+    return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, lower_end, upper_end);
   endfunction
 
   function bit [3:0] acl_flags(vfw_tb_desc_t d);
@@ -510,8 +552,9 @@ class vfw_model;
         offer_busy(f, r);
         if (stats != null && r.action == ACT_DROP) stats.denied(f, d, r, 0);
         if (r.action != ACT_DROP) begin
-          c.has_decision[upper] = 1;
-          c.decision[upper]     = r;
+          c.has_decision[upper]   = 1;
+          c.decision[upper]       = r;
+          c.kept_type_code[upper] = d.src_port;
         end
         return r;
       end
@@ -557,6 +600,8 @@ class vfw_model;
     c.epoch                 = commits_made;
     c.ipv6                  = d.ipv6;
     c.orig_desc             = d;
+    c.kept_type_code[upper]  = d.src_port;
+    c.kept_type_code[!upper] = vfw_tb_answer_type_code(d);
     if (c.stateless) begin
       c.has_decision[upper] = 1;
       c.decision[upper]     = r;
@@ -627,13 +672,12 @@ class vfw_model;
   function void revalidate_all(bit gen);
     foreach (conns[key]) begin
       vfw_conn          c = conns[key];
-      vfw_tb_desc_t     d = c.orig_desc;
+      vfw_tb_desc_t     d = direction_desc(c, c.originator_upper);
       vfw_tb_decision_t r;
       if (c.stateless) begin
         revalidate_stateless(c, gen);
         continue;
       end
-      d.frag = FRAG_NONE;
       r = acl_in(d, zone_cfg[d.zone], gen);
       c.reval = r;
       if (r.action == ACT_DROP) c.doomed = 1;
@@ -641,7 +685,9 @@ class vfw_model;
     end
   endfunction
 
-  // The key's descriptor as the frames of one direction carry it
+  // The key's descriptor as the frames of one direction carry it. An ICMP
+  // direction takes its kept {type, code}, and the identifier of an echo
+  // key or zero, which the originator's own destination port already holds.
   function vfw_tb_desc_t direction_desc(vfw_conn c, bit upper);
     vfw_tb_desc_t d = c.orig_desc;
     if (upper != c.originator_upper) begin
@@ -649,6 +695,10 @@ class vfw_model;
       d.dst_addr = c.orig_desc.src_addr;
       d.src_port = c.orig_desc.dst_port;
       d.dst_port = c.orig_desc.src_port;
+    end
+    if (d.protocol inside {ProtoIcmp, ProtoIcmpV6}) begin
+      d.src_port = c.kept_type_code[upper];
+      d.dst_port = c.orig_desc.dst_port;
     end
     d.frag = FRAG_NONE;
     return d;

@@ -45,11 +45,9 @@ class vfw_tb_event;
   bit         matched;
 
   function void set_key(vfw_tb_desc_t d);
-    vfw_tb_desc_t k = vfw_tb_key_fields(d);
-    bit [143:0]   src = {k.src_addr, k.src_port};
-    bit [143:0]   dst = {k.dst_addr, k.dst_port};
-    bit [143:0]   low = (src > dst) ? dst : src;
-    bit [143:0]   high = (src > dst) ? src : dst;
+    bit [143:0] low, high;
+    bit         from_upper;
+    vfw_tb_key_ends(d, low, high, from_upper);
     zone       = d.zone;
     protocol   = d.protocol;
     ipv6       = d.ipv6;

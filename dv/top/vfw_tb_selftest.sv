@@ -158,6 +158,66 @@ module vfw_tb_selftest;
   endtask
 
   // ==========================================================================
+  // ICMP keys against hand-written endpoints
+  // ==========================================================================
+
+  function automatic vfw_tb_desc_t icmp_desc(bit ipv6, bit from_a, byte unsigned kind,
+                                             byte unsigned code, bit [15:0] id);
+    vfw_packet      pkt = new();
+    vfw_parse_model parser = new();
+    vfw_zone_map_t  map = '0;
+    bit [127:0]     a = ipv6 ? 128'h2001_0db8_0000_0000_0000_0000_0000_000a : 128'hffff_0a01_0101;
+    bit [127:0]     b = ipv6 ? 128'h2001_0db8_0000_0000_0000_0000_0000_000b : 128'hffff_0a02_0202;
+    pkt.l3        = ipv6 ? L3_IPV6 : L3_IPV4;
+    pkt.protocol  = ipv6 ? ProtoIcmpV6 : ProtoIcmp;
+    pkt.icmp_type = kind;
+    pkt.icmp_code = code;
+    pkt.icmp_id   = id;
+    pkt.src_addr  = from_a ? a : b;
+    pkt.dst_addr  = from_a ? b : a;
+    return parser.parse(pkt.build(from_a ? 0 : 1), map);
+  endfunction
+
+  // One frame's key: lower and upper {address, port} and the direction
+  function automatic void key_check(vfw_tb_desc_t d, bit [127:0] lower_addr,
+                                    bit [15:0] lower_port, bit [127:0] upper_addr,
+                                    bit [15:0] upper_port, bit from_upper, string what);
+    vfw_tb_event e = new();
+    vfw_model    model = new();
+    bit          upper;
+    string       key = model.key_of(d, upper);
+    e.set_key(d);
+    check(e.lower_addr == lower_addr && e.lower_port == lower_port &&
+          e.upper_addr == upper_addr && e.upper_port == upper_port && upper == from_upper &&
+          key == $sformatf("0/%0h/%0h/%0h", d.protocol, {lower_addr, lower_port},
+                           {upper_addr, upper_port}),
+          $sformatf("%s: lower %032h.%04h upper %032h.%04h upper direction %0d", what,
+                    e.lower_addr, e.lower_port, e.upper_addr, e.upper_port, upper));
+  endfunction
+
+  task automatic icmp_keys();
+    bit [127:0] a4 = 128'hffff_0a01_0101;
+    bit [127:0] b4 = 128'hffff_0a02_0202;
+    bit [127:0] a6 = 128'h2001_0db8_0000_0000_0000_0000_0000_000a;
+    bit [127:0] b6 = 128'h2001_0db8_0000_0000_0000_0000_0000_000b;
+    bit [15:0]  ids[3] = '{16'h1234, 16'h0800, 16'h0000};
+    foreach (ids[i]) begin
+      key_check(icmp_desc(0, 1, 8, 0, ids[i]), a4, 16'h0800, b4, ids[i], 0, "A's echo request");
+      key_check(icmp_desc(0, 0, 0, 0, ids[i]), a4, 16'h0800, b4, ids[i], 1, "B's echo reply");
+      key_check(icmp_desc(0, 0, 8, 0, ids[i]), b4, 16'h0800, a4, ids[i], 0, "B's echo request");
+    end
+    key_check(icmp_desc(1, 1, 128, 0, 16'h8000), a6, 16'h8000, b6, 16'h8000, 0,
+              "A's ICMPv6 echo request");
+    key_check(icmp_desc(1, 0, 129, 0, 16'h8000), a6, 16'h8000, b6, 16'h8000, 1,
+              "B's ICMPv6 echo reply");
+    key_check(icmp_desc(1, 0, 128, 0, 16'h8000), b6, 16'h8000, a6, 16'h8000, 0,
+              "B's ICMPv6 echo request");
+    key_check(icmp_desc(0, 1, 3, 1, 0), a4, 16'h0301, b4, 16'h0000, 0, "A's unreachable");
+    key_check(icmp_desc(0, 0, 5, 0, 0), a4, 16'h0000, b4, 16'h0500, 1, "B's redirect");
+    key_check(icmp_desc(1, 1, 137, 0, 0), a6, 16'h8900, b6, 16'h0000, 0, "A's ICMPv6 redirect");
+  endtask
+
+  // ==========================================================================
   // Model decisions
   // ==========================================================================
 
@@ -534,6 +594,7 @@ module vfw_tb_selftest;
     cif.rst_n = 1'b1;
     builder_bytes();
     parse_recipes();
+    icmp_keys();
     model_decisions();
     model_tracking();
     model_generations();
