@@ -12,6 +12,7 @@ function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   vfw_flood_tests    flood;
   vfw_datapath_tests datapath;
   vfw_state_tests    state;
+  vfw_icmp_tests     icmp;
   if (name inside {"rule_counters", "rule_counter_burst", "rule_counter_reuse",
                    "rule_counter_retired", "event_fields", "event_mask", "event_flood",
                    "event_delete", "control", "reset_stats", "drop_reasons",
@@ -30,6 +31,10 @@ function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   if (vfw_datapath_tests::owns(name)) begin
     datapath = new(env);
     return datapath;
+  end
+  if (vfw_icmp_tests::owns_icmp(name)) begin
+    icmp = new(env);
+    return icmp;
   end
   if (vfw_state_tests::owns(name)) begin
     state = new(env);
