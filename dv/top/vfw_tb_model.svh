@@ -58,19 +58,27 @@ function automatic bit vfw_tb_echo(vfw_tb_desc_t d, output bit reply);
 endfunction
 
 // Endpoints {address, port} of a frame's key, and whether its source is the
-// upper one. An echo key is ordered by role, not by value: the requester
-// with the request type as its port, then the responder with the
-// identifier.
+// upper one. ICMP and ICMPv6 keys are ordered by role, never by value. An
+// echo key holds the requester with {request type, code}, then the responder
+// with the identifier. Any other message, a non-first fragment included,
+// holds its source with {type, code} (zero for a fragment), then its
+// destination with zero.
 function automatic void vfw_tb_key_ends(vfw_tb_desc_t d, output bit [143:0] lower,
                                         output bit [143:0] upper, output bit from_upper);
   bit [143:0] src = {d.src_addr, d.src_port};
   bit [143:0] dst = {d.dst_addr, d.dst_port};
   bit         reply;
   if (vfw_tb_echo(d, reply)) begin
-    bit [15:0] request = (d.protocol == ProtoIcmp) ? 16'h0800 : 16'h8000;
-    lower      = {reply ? d.dst_addr : d.src_addr, request};
+    bit [7:0] request = (d.protocol == ProtoIcmp) ? 8'd8 : 8'd128;
+    lower      = {reply ? d.dst_addr : d.src_addr, request, d.src_port[7:0]};
     upper      = {reply ? d.src_addr : d.dst_addr, d.dst_port};
     from_upper = reply;
+    return;
+  end
+  if (d.protocol inside {ProtoIcmp, ProtoIcmpV6}) begin
+    lower      = {d.src_addr, d.l4_valid ? d.src_port : 16'h0};
+    upper      = {d.dst_addr, 16'h0};
+    from_upper = 0;
     return;
   end
   from_upper = (src > dst);
@@ -79,14 +87,14 @@ function automatic void vfw_tb_key_ends(vfw_tb_desc_t d, output bit [143:0] lowe
 endfunction
 
 // {type, code} kept for the other direction of a new ICMP key until one of
-// its frames gives it a decision: the echo counterpart, or zero for any
-// other message, since only a message of {0, 0} shares such a key from the
-// other host
+// its frames gives it a decision: the echo counterpart of the same code.
+// The key of any other message takes frames from its source alone, so its
+// other direction keeps zero.
 function automatic bit [15:0] vfw_tb_answer_type_code(vfw_tb_desc_t d);
   bit reply;
   if (!vfw_tb_echo(d, reply)) return 16'h0;
-  if (d.protocol == ProtoIcmp) return reply ? 16'h0800 : 16'h0000;
-  return reply ? 16'h8000 : 16'h8100;
+  if (d.protocol == ProtoIcmp) return {reply ? 8'd8 : 8'd0, d.src_port[7:0]};
+  return {reply ? 8'd128 : 8'd129, d.src_port[7:0]};
 endfunction
 
 // ============================================================================
@@ -687,9 +695,10 @@ class vfw_model;
 
   // The key's descriptor as the frames of one direction carry it. An ICMP
   // direction takes its kept {type, code}, and the identifier of an echo
-  // key or zero, which the originator's own destination port already holds.
+  // key or zero.
   function vfw_tb_desc_t direction_desc(vfw_conn c, bit upper);
     vfw_tb_desc_t d = c.orig_desc;
+    bit           reply;
     if (upper != c.originator_upper) begin
       d.src_addr = c.orig_desc.dst_addr;
       d.dst_addr = c.orig_desc.src_addr;
@@ -698,7 +707,7 @@ class vfw_model;
     end
     if (d.protocol inside {ProtoIcmp, ProtoIcmpV6}) begin
       d.src_port = c.kept_type_code[upper];
-      d.dst_port = c.orig_desc.dst_port;
+      d.dst_port = vfw_tb_echo(c.orig_desc, reply) ? c.orig_desc.dst_port : 16'h0;
     end
     d.frag = FRAG_NONE;
     return d;

@@ -161,13 +161,12 @@ module vfw_tb_selftest;
   // ICMP keys against hand-written endpoints
   // ==========================================================================
 
-  function automatic vfw_tb_desc_t icmp_desc(bit ipv6, bit from_a, byte unsigned kind,
-                                             byte unsigned code, bit [15:0] id);
-    vfw_packet      pkt = new();
-    vfw_parse_model parser = new();
-    vfw_zone_map_t  map = '0;
-    bit [127:0]     a = ipv6 ? 128'h2001_0db8_0000_0000_0000_0000_0000_000a : 128'hffff_0a01_0101;
-    bit [127:0]     b = ipv6 ? 128'h2001_0db8_0000_0000_0000_0000_0000_000b : 128'hffff_0a02_0202;
+  function automatic vfw_frame icmp_frame(bit ipv6, bit from_a, byte unsigned kind,
+                                          byte unsigned code, bit [15:0] id,
+                                          bit non_first = 0);
+    vfw_packet  pkt = new();
+    bit [127:0] a = ipv6 ? 128'h2001_0db8_0000_0000_0000_0000_0000_000a : 128'hffff_0a01_0101;
+    bit [127:0] b = ipv6 ? 128'h2001_0db8_0000_0000_0000_0000_0000_000b : 128'hffff_0a02_0202;
     pkt.l3        = ipv6 ? L3_IPV6 : L3_IPV4;
     pkt.protocol  = ipv6 ? ProtoIcmpV6 : ProtoIcmp;
     pkt.icmp_type = kind;
@@ -175,7 +174,20 @@ module vfw_tb_selftest;
     pkt.icmp_id   = id;
     pkt.src_addr  = from_a ? a : b;
     pkt.dst_addr  = from_a ? b : a;
-    return parser.parse(pkt.build(from_a ? 0 : 1), map);
+    if (non_first && ipv6) pkt.add_ext(44, 8, 185, 1);
+    else if (non_first) begin
+      pkt.frag_offset = 185;
+      pkt.more_frags  = 1;
+    end
+    return pkt.build(from_a ? 0 : 1);
+  endfunction
+
+  function automatic vfw_tb_desc_t icmp_desc(bit ipv6, bit from_a, byte unsigned kind,
+                                             byte unsigned code, bit [15:0] id,
+                                             bit non_first = 0);
+    vfw_parse_model parser = new();
+    vfw_zone_map_t  map = '0;
+    return parser.parse(icmp_frame(ipv6, from_a, kind, code, id, non_first), map);
   endfunction
 
   // One frame's key: lower and upper {address, port} and the direction
@@ -212,9 +224,76 @@ module vfw_tb_selftest;
               "B's ICMPv6 echo reply");
     key_check(icmp_desc(1, 0, 128, 0, 16'h8000), b6, 16'h8000, a6, 16'h8000, 0,
               "B's ICMPv6 echo request");
+    key_check(icmp_desc(0, 1, 8, 1, 16'h1234), a4, 16'h0801, b4, 16'h1234, 0,
+              "A's echo request of code 1");
+    key_check(icmp_desc(0, 0, 0, 1, 16'h1234), a4, 16'h0801, b4, 16'h1234, 1,
+              "B's echo reply of code 1");
+    key_check(icmp_desc(1, 0, 129, 3, 16'h8000), a6, 16'h8003, b6, 16'h8000, 1,
+              "B's ICMPv6 echo reply of code 3");
     key_check(icmp_desc(0, 1, 3, 1, 0), a4, 16'h0301, b4, 16'h0000, 0, "A's unreachable");
-    key_check(icmp_desc(0, 0, 5, 0, 0), a4, 16'h0000, b4, 16'h0500, 1, "B's redirect");
+    key_check(icmp_desc(0, 0, 5, 0, 0), b4, 16'h0500, a4, 16'h0000, 0, "B's redirect");
     key_check(icmp_desc(1, 1, 137, 0, 0), a6, 16'h8900, b6, 16'h0000, 0, "A's ICMPv6 redirect");
+    key_check(icmp_desc(1, 1, 0, 0, 16'h0077), a6, 16'h0000, b6, 16'h0000, 0,
+              "A's ICMPv6 type 0");
+    key_check(icmp_desc(1, 0, 0, 0, 16'h0077), b6, 16'h0000, a6, 16'h0000, 0,
+              "B's ICMPv6 type 0");
+    key_check(icmp_desc(0, 0, 8, 0, 16'h1234, 1), b4, 16'h0000, a4, 16'h0000, 0,
+              "B's non-first ICMP fragment");
+    key_check(icmp_desc(1, 0, 128, 0, 16'h1234, 1), b6, 16'h0000, a6, 16'h0000, 0,
+              "B's non-first ICMPv6 fragment");
+  endtask
+
+  // The commit walk's lookup of each direction: the kept {type, code}, and
+  // the identifier of an echo key or zero
+  function automatic void walk_tuple_check(vfw_model model, vfw_tb_desc_t d, bit upper,
+                                           bit [127:0] src_addr, bit [15:0] src_port,
+                                           bit [15:0] dst_port, string what);
+    vfw_tb_desc_t side;
+    bit           from_upper;
+    string        key = model.key_of(d, from_upper);
+    if (!model.conns.exists(key)) begin
+      check(0, $sformatf("%s: no connection", what));
+      return;
+    end
+    side = model.direction_desc(model.conns[key], upper);
+    check(side.src_addr == src_addr && side.src_port == src_port && side.dst_port == dst_port &&
+          side.frag == FRAG_NONE,
+          $sformatf("%s: source %032h.%04h, destination port %04h", what, side.src_addr,
+                    side.src_port, side.dst_port));
+  endfunction
+
+  task automatic icmp_walk_tuples();
+    vfw_model         model = new();
+    vfw_rule          allow = new();
+    vfw_tb_decision_t r;
+    vfw_tb_desc_t     d;
+    vfw_frame         frames[$];
+    vfw_tb_desc_t     sent[$];
+    bit [127:0]       a4 = 128'hffff_0a01_0101;
+    bit [127:0]       b4 = 128'hffff_0a02_0202;
+    bit [127:0]       b6 = 128'h2001_0db8_0000_0000_0000_0000_0000_000b;
+    model.table_ready = 1;
+    model.zone_cfg[0].mode = ZONE_STATEFUL;
+    model.rules[0].push_back(allow);
+    model.rule_slot[0].push_back(3);
+    frames.push_back(icmp_frame(0, 1, 8, 1, 16'h1234));
+    frames.push_back(icmp_frame(0, 0, 0, 0, 16'h4321));
+    frames.push_back(icmp_frame(0, 0, 5, 1, 16'h5555));
+    frames.push_back(icmp_frame(1, 0, 0, 0, 16'h0077));
+    foreach (frames[i]) begin
+      frames[i].first_cycle = 100 * i;
+      r = model.decide(frames[i], d);
+      check(r.action == ACT_FORWARD && r.source == SRC_RULE,
+            $sformatf("ICMP walk tuples: frame %0d %s from %s", i, r.action.name(),
+                      r.source.name()));
+      sent.push_back(d);
+    end
+    walk_tuple_check(model, sent[0], 0, a4, 16'h0801, 16'h1234, "request of code 1, requester");
+    walk_tuple_check(model, sent[0], 1, b4, 16'h0001, 16'h1234, "request of code 1, responder");
+    walk_tuple_check(model, sent[1], 1, b4, 16'h0000, 16'h4321, "reply first, responder");
+    walk_tuple_check(model, sent[1], 0, a4, 16'h0800, 16'h4321, "reply first, requester");
+    walk_tuple_check(model, sent[2], 0, b4, 16'h0501, 16'h0000, "redirect, source");
+    walk_tuple_check(model, sent[3], 0, b6, 16'h0000, 16'h0000, "ICMPv6 type 0, source");
   endtask
 
   // ==========================================================================
@@ -595,6 +674,7 @@ module vfw_tb_selftest;
     builder_bytes();
     parse_recipes();
     icmp_keys();
+    icmp_walk_tuples();
     model_decisions();
     model_tracking();
     model_generations();
