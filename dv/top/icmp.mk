@@ -3,7 +3,7 @@
 # ============================================================================
 
 TOP_ICMP := top-icmp-types top-icmp-types-v6 top-icmp-types-stateless top-icmp-identifiers \
-            top-icmp-revalidate
+            top-icmp-revalidate top-icmp-keys
 
 $(TOP_ICMP): TOP_FIGURES := '^(ICMP|STATE|OCCUPANCY|EVENTS|TABLE):'
 
@@ -21,6 +21,9 @@ top-icmp-identifiers:
 
 top-icmp-revalidate:
 	@$(call top_sim,icmp-revalidate,98,icmp_revalidate,icmp_revalidate,)
+
+top-icmp-keys:
+	@$(call top_sim,icmp-keys,99,icmp_keys,icmp_keys,)
 
 # Known failing, each with its reason in doc/known_issues.rst
 TOP_ICMP_KNOWN_FAILING := $(TOP_ICMP)

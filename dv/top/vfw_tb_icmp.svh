@@ -12,7 +12,7 @@ class vfw_icmp_tests extends vfw_state_tests;
   int checked_records[4];
 
   static function bit owns_icmp(string name);
-    return name inside {"icmp_types", "icmp_identifiers", "icmp_revalidate"};
+    return name inside {"icmp_types", "icmp_identifiers", "icmp_revalidate", "icmp_keys"};
   endfunction
 
   function new(vfw_env env);
@@ -28,6 +28,7 @@ class vfw_icmp_tests extends vfw_state_tests;
       "icmp_types":       icmp_types();
       "icmp_identifiers": icmp_identifiers();
       "icmp_revalidate":  icmp_revalidate();
+      "icmp_keys":        icmp_keys();
       default:            $fatal(1, "unknown test %s", name);
     endcase
     collect_failures();
@@ -70,9 +71,10 @@ class vfw_icmp_tests extends vfw_state_tests;
 
   // A message between A (port 0) and B (port 1). Bytes 4 and 5 carry the
   // identifier whatever the type, so that a message other than an echo
-  // shows whether they are taken as a port.
+  // shows whether they are taken as a port. A non-first fragment carries the
+  // same bytes as payload, behind no ICMP header.
   function vfw_frame message(bit ipv6, bit from_a, byte unsigned kind, byte unsigned code,
-                             bit [15:0] id);
+                             bit [15:0] id, bit non_first = 0);
     vfw_packet pkt = new();
     pkt.l3        = ipv6 ? L3_IPV6 : L3_IPV4;
     pkt.protocol  = ipv6 ? ProtoIcmpV6 : ProtoIcmp;
@@ -82,6 +84,11 @@ class vfw_icmp_tests extends vfw_state_tests;
     pkt.src_addr  = host(ipv6, from_a);
     pkt.dst_addr  = host(ipv6, !from_a);
     pkt.frame_len = 98;
+    if (non_first && ipv6) pkt.add_ext(44, 8, 185, 1);
+    else if (non_first) begin
+      pkt.frag_offset = 185;
+      pkt.more_frags  = 1;
+    end
     return pkt.build(from_a ? 0 : 1);
   endfunction
 
@@ -276,7 +283,7 @@ class vfw_icmp_tests extends vfw_state_tests;
                   slot_of(unreachable_rule), "create of the unreachable");
     expect_record(StatsEventDeny, ends(ipv6, 1, {redirect_type(ipv6), redirect_code}),
                   ends(ipv6, 0, 0), 0, 0, "deny of A's redirect");
-    expect_record(StatsEventDeny, ends(ipv6, 1, 0), ends(ipv6, 0, {redirect_type(ipv6), 8'h0}),
+    expect_record(StatsEventDeny, ends(ipv6, 0, {redirect_type(ipv6), 8'h0}), ends(ipv6, 1, 0),
                   1, 0, "deny of B's redirect");
     expect_record(StatsEventCreate, ends(ipv6, 1, request_port(ipv6)), ends(ipv6, 0, id), 0,
                   slot_of(request_rule), "create of A's echo exchange");
@@ -345,6 +352,101 @@ class vfw_icmp_tests extends vfw_state_tests;
     finish_traffic();
     check_all_records("icmp identifiers");
     check_occupancy("after the exchanges");
+  endtask
+
+  // ==========================================================================
+  // Keys that no endpoint compare orders
+  // ==========================================================================
+
+  // Slot 0 forwards ICMPv6 type 0 code 0 from A, slots 1 and 2 echo
+  // requests of code 0 from A
+  vfw_rule key_rules[3];
+
+  // ICMPv6 type 0 code 0 from A opens a key with both ports zero. The same
+  // message from B has B as its lower endpoint, so it misses and is denied.
+  task type_zero_case();
+    vfw_frame from_a = message(1, 1, 8'd0, 8'd0, 16'h0077);
+    vfw_frame from_b = message(1, 0, 8'd0, 8'd0, 16'h0077);
+    vfw_frame again = message(1, 1, 8'd0, 8'd0, 16'h0077);
+    send_check(from_a, ACT_FORWARD, DROP_NONE, SRC_RULE, "ICMPv6 type 0 from A");
+    send_check(from_b, ACT_DROP, DROP_ACL_DENY, SRC_DEFAULT, "ICMPv6 type 0 from B");
+    send_check(again, ACT_FORWARD, DROP_NONE, SRC_CONN, "ICMPv6 type 0 from A again");
+    env.drain(200);
+    expect_left(from_a, 1, "ICMPv6 type 0 from A");
+    expect_dropped(from_b, "ICMPv6 type 0 from B");
+    expect_left(again, 1, "ICMPv6 type 0 from A again");
+    expect_record(StatsEventCreate, ends(1, 1, 16'h0), ends(1, 0, 16'h0), 0, slot_of(key_rules[0]),
+                  "create of A's type 0");
+    expect_record(StatsEventDeny, ends(1, 0, 16'h0), ends(1, 1, 16'h0), 1, 0,
+                  "deny of B's type 0");
+  endtask
+
+  // A's request of code 0 opens the exchange. A request of code 1 with the
+  // same identifier is another key, which the code 0 rule does not allow,
+  // and so is B's reply of code 1.
+  task echo_code_case(bit ipv6);
+    string            family = ipv6 ? "ICMPv6" : "ICMP";
+    bit [15:0]        id = 16'h3c3c;
+    vfw_frame         request = message(ipv6, 1, request_type(ipv6), 8'd0, id);
+    vfw_frame         reply = message(ipv6, 0, reply_type(ipv6), 8'd0, id);
+    vfw_frame         request_1 = message(ipv6, 1, request_type(ipv6), 8'd1, id);
+    vfw_frame         reply_1 = message(ipv6, 0, reply_type(ipv6), 8'd1, id);
+    vfw_tb_endpoint_t requester_1 = ends(ipv6, 1, request_port(ipv6) | 16'h1);
+    send_check(request, ACT_FORWARD, DROP_NONE, SRC_RULE, {family, " request of code 0"});
+    send_check(reply, ACT_FORWARD, DROP_NONE, SRC_CONN, {family, " reply of code 0"});
+    send_check(request_1, ACT_DROP, DROP_ACL_DENY, SRC_DEFAULT, {family, " request of code 1"});
+    send_check(reply_1, ACT_DROP, DROP_ACL_DENY, SRC_DEFAULT, {family, " reply of code 1"});
+    env.drain(200);
+    expect_left(request, 1, {family, " request of code 0"});
+    expect_left(reply, 1, {family, " reply of code 0"});
+    expect_dropped(request_1, {family, " request of code 1"});
+    expect_dropped(reply_1, {family, " reply of code 1"});
+    expect_record(StatsEventCreate, ends(ipv6, 1, request_port(ipv6)), ends(ipv6, 0, id), 0,
+                  slot_of(key_rules[ipv6 ? 2 : 1]), {family, " create of the code 0 exchange"});
+    expect_record(StatsEventDeny, requester_1, ends(ipv6, 0, id), 0, 0,
+                  {family, " deny of the request of code 1"}, request_1.first_cycle,
+                  reply_1.first_cycle);
+    expect_record(StatsEventDeny, requester_1, ends(ipv6, 0, id), 1, 0,
+                  {family, " deny of the reply of code 1"}, reply_1.first_cycle);
+  endtask
+
+  // Non-first fragments of an echo request from each host. B's is denied
+  // with B as the lower endpoint and zero ports. A's ICMPv6 fragment has
+  // zero ports, so the type 0 rule forwards it, and A's ICMP one is denied.
+  task fragment_case(bit ipv6);
+    string    family = ipv6 ? "ICMPv6" : "ICMP";
+    vfw_frame from_a = message(ipv6, 1, request_type(ipv6), 8'd0, 16'h5a5a, 1);
+    vfw_frame from_b = message(ipv6, 0, request_type(ipv6), 8'd0, 16'h5a5a, 1);
+    if (ipv6) send_check(from_a, ACT_FORWARD, DROP_NONE, SRC_RULE, {family, " fragment from A"});
+    else send_check(from_a, ACT_DROP, DROP_ACL_DENY, SRC_DEFAULT, {family, " fragment from A"});
+    send_check(from_b, ACT_DROP, DROP_ACL_DENY, SRC_DEFAULT, {family, " fragment from B"});
+    env.drain(200);
+    if (ipv6) expect_left(from_a, 1, {family, " fragment from A"});
+    else begin
+      expect_dropped(from_a, {family, " fragment from A"});
+      expect_record(StatsEventDeny, ends(ipv6, 1, 16'h0), ends(ipv6, 0, 16'h0), 0, 0,
+                    {family, " deny of A's fragment"}, from_a.first_cycle, from_b.first_cycle);
+    end
+    expect_dropped(from_b, {family, " fragment from B"});
+    expect_record(StatsEventDeny, ends(ipv6, 0, 16'h0), ends(ipv6, 1, 16'h0), 1, 0,
+                  {family, " deny of B's fragment"}, from_b.first_cycle);
+  endtask
+
+  task icmp_keys();
+    bit      ok;
+    vfw_rule rules[$];
+    key_rules[0] = icmp_rule(1, 16'h0000, 16'h0000, ACT_FORWARD, host(1, 1));
+    key_rules[1] = icmp_rule(0, request_port(0), request_port(0), ACT_FORWARD, host(0, 1));
+    key_rules[2] = icmp_rule(1, request_port(1), request_port(1), ACT_FORWARD, host(1, 1));
+    foreach (key_rules[k]) rules.push_back(key_rules[k]);
+    icmp_start(0, rules, ok);
+    if (!ok) return;
+    type_zero_case();
+    for (int v = 0; v < 2; v++) echo_code_case(v);
+    for (int v = 0; v < 2; v++) fragment_case(v);
+    finish_traffic();
+    check_all_records("icmp keys");
+    check_occupancy("after the messages");
   endtask
 
   // ==========================================================================
