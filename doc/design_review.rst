@@ -268,3 +268,61 @@ following table.
        (section 7.10)
      - ``top-aging-walk-flood`` (the tracker's one-entry assertion and the
        idle deletes within their pass time); ``test-sweeper``
+
+4. ICMP keys, denied stateless directions and held reopens
+==========================================================
+
+The ICMP key by exchange, the loss of a denied stateless direction's
+decision and the walk order taken by a held reopen (interface sections 7.1,
+7.8 and 8.2) were worked through case by case from the requirements, the
+architecture and the interface specification before their RTL was written.
+The cases that showed a fault are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 12 30 23
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or status
+     - Covered by
+   * - C1
+     - ICMPv6 type 0 code 0 from X to Y and from Y to X, ordered by the
+       endpoint compare, had one key, so the second was forwarded by the
+       first one's connection
+     - Wrong decision
+     - ICMP keys do not compare their endpoints. The source of any message
+       but an echo reply is the lower endpoint (section 7.1)
+     - ``top-icmp-keys``; ``test-lookup_key``
+   * - C2
+     - An echo request with code 1 met the connection of a code 0 request
+       with the same identifier, although the ACL sees the code
+     - Wrong decision
+     - The requester's port is {request type, code} (section 7.1)
+     - ``top-icmp-keys``; ``test-lookup_key``
+   * - C3
+     - A reopening SYN that ends in error after the walk's order had two
+       outcomes in the specification, the connection as it was or as the
+       walk left it
+     - Specification gap
+     - The order changes the connection at once, and an errored SYN leaves
+       it as the walk left it (section 8.2)
+     - ``test-lookup`` (walk orders that meet a held reopen)
+   * - C4
+     - A restart answered in the old generation and applied just before the
+       walk, whose copy the table does not yet hold, is read by the walk
+       with the old rule, so the copy's new rule makes the order be skipped
+       and the connection keeps the old generation, or an allow that the
+       new generation denies
+     - Wrong decision
+     - Open (known-issues list). The order should be skipped only for a
+       copy already of the new generation
+     - None
+   * - C5
+     - Denied frames that keep a tracker entry busy, such as a stateless
+       direction without a decision or a time_wait connection flooded with
+       invalid segments, hold aging off the entry for good
+     - Specification gap
+     - Open (known-issues list)
+     - None

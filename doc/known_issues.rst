@@ -37,6 +37,21 @@ mutants-open`` have no entries.
 4. Weaknesses
 =============
 
+- A walk's order to a connection that a frame holds in the tracker is
+  skipped when the copy's rule is no longer the one the walk read. A
+  reopening SYN answered in the old generation whose restart is applied
+  just before the walk starts, and whose copy the table does not yet hold
+  when the walk reads it, meets that test. The connection then keeps the
+  old generation, or in revalidate mode an allow that the new generation
+  denies. This was found by reasoning on the specification (design review,
+  row C4), no test reaches it, and it is not mended. The order should be
+  skipped only for a copy already of the new generation.
+- Frames that keep a tracker entry busy and are all denied, such as those
+  of a stateless direction without a decision or a time_wait connection
+  flooded with invalid segments, hold aging off the entry for as long as
+  they come, so it can outlive its timeout by more than the 16,384 ticks of
+  interface section 7.10 (design review, row C5). The specification does
+  not state this exception.
 - SRAM is close to its cap (6,999,296 of 7,000,000 bits, ``make synth``), so
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
