@@ -19,6 +19,7 @@ module vfw_lookup_key
 
     input logic          in_valid,
     input desc_t         in_desc,
+    input logic          in_lock,
     input logic          in_generation,
     input vfw_zone_cfg_t in_zone,
 
@@ -48,6 +49,21 @@ module vfw_lookup_key
     return (value << amount) | (value >> (32 - amount));
   endfunction
 
+  // Ports of the source and destination endpoints. An echo message gives the
+  // requester the request type as its port and the responder the identifier.
+  function automatic logic [1:0][L4PortBits-1:0] key_ports(
+      input logic [7:0] protocol, input logic [L4PortBits-1:0] source,
+      input logic [L4PortBits-1:0] destination, input logic echo, input logic request);
+    logic [1:0][L4PortBits-1:0] ports;
+    ports = {source, destination};
+    if (echo && request) begin
+      ports = {echo_request_port(protocol), destination};
+    end else if (echo) begin
+      ports = {destination, echo_request_port(protocol)};
+    end
+    return ports;
+  endfunction
+
   // ==========================================================================
   // Stage 1: symmetric terms and endpoint compare
   // ==========================================================================
@@ -60,20 +76,27 @@ module vfw_lookup_key
   words_t    src_words;
   words_t    dst_words;
 
-  // An ICMP or ICMPv6 key takes the destination port (the echo identifier,
-  // or zero) as the port of both endpoints, so a request and its reply share
-  // one key
-  logic icmp;
+  // Echo test. A sweeper lock brings a key as a frame from its lower
+  // endpoint, so its ICMP key is taken as an echo key by the lower port
+  // alone, because a lower port of zero would read as an echo reply.
+  logic                       echo;
+  logic                       request;
+  logic [1:0][L4PortBits-1:0] ports;
 
-  assign icmp         = in_desc.protocol == ProtoIcmp || in_desc.protocol == ProtoIcmpV6;
-  assign src_endpoint = endpoint_t'({in_desc.src_addr, icmp ? in_desc.dst_port : in_desc.src_port});
-  assign dst_endpoint = endpoint_t'({in_desc.dst_addr, in_desc.dst_port});
+  assign echo         = in_lock ? echo_key(in_desc.protocol, in_desc.src_port)
+                                : echo_message(in_desc.protocol, in_desc.src_port);
+  assign request      = in_lock || echo_request(in_desc.protocol, in_desc.src_port);
+  assign ports        = key_ports(in_desc.protocol, in_desc.src_port, in_desc.dst_port, echo,
+                                  request);
+  assign src_endpoint = endpoint_t'({in_desc.src_addr, ports[1]});
+  assign dst_endpoint = endpoint_t'({in_desc.dst_addr, ports[0]});
   assign src_words    = src_endpoint;
   assign dst_words    = dst_endpoint;
 
   logic                      s1_valid_q;
   desc_t                     s1_desc_q;
-  logic                      s1_icmp_q;
+  logic                      s1_echo_q;
+  logic                      s1_request_q;
   logic                      s1_generation_q;
   vfw_zone_cfg_t             s1_zone_q;
   words_t                    s1_sum_q;
@@ -93,7 +116,8 @@ module vfw_lookup_key
   // because the valid bits alone mark a lookup
   always_ff @(posedge clk) begin
     s1_desc_q       <= in_desc;
-    s1_icmp_q       <= icmp;
+    s1_echo_q       <= echo;
+    s1_request_q    <= request;
     s1_generation_q <= in_generation;
     s1_zone_q       <= in_zone;
     for (int w = 0; w < Words; w++) begin
@@ -126,13 +150,12 @@ module vfw_lookup_key
   // ==========================================================================
 
   // The source is the lower endpoint when it compares below the destination
-  // from the top word down, or equal to it.
-  logic                  src_lower;
-  logic [L4PortBits-1:0] s1_key_src_port;
-  endpoint_t             s1_src_endpoint;
-  endpoint_t             s1_dst_endpoint;
-
-  assign s1_key_src_port = s1_icmp_q ? s1_desc_q.dst_port : s1_desc_q.src_port;
+  // from the top word down, or equal to it. Of an echo message it is the
+  // lower endpoint when it is the requester, whatever the compare.
+  logic                       src_lower;
+  logic [1:0][L4PortBits-1:0] s1_ports;
+  endpoint_t                  s1_src_endpoint;
+  endpoint_t                  s1_dst_endpoint;
 
   always_comb begin
     src_lower = 1'b1;
@@ -141,10 +164,15 @@ module vfw_lookup_key
         src_lower = s1_less_q[w];
       end
     end
+    if (s1_echo_q) begin
+      src_lower = s1_request_q;
+    end
   end
 
-  assign s1_src_endpoint = endpoint_t'({s1_desc_q.src_addr, s1_key_src_port});
-  assign s1_dst_endpoint = endpoint_t'({s1_desc_q.dst_addr, s1_desc_q.dst_port});
+  assign s1_ports        = key_ports(s1_desc_q.protocol, s1_desc_q.src_port, s1_desc_q.dst_port,
+                                     s1_echo_q, s1_request_q);
+  assign s1_src_endpoint = endpoint_t'({s1_desc_q.src_addr, s1_ports[1]});
+  assign s1_dst_endpoint = endpoint_t'({s1_desc_q.dst_addr, s1_ports[0]});
 
   logic [1:0][Words-1:0][31:0] round;
   logic [1:0][     31:0]       meta;
@@ -162,7 +190,8 @@ module vfw_lookup_key
 
   logic                                 s2_valid_q;
   desc_t                                s2_desc_q;
-  logic                                 s2_icmp_q;
+  logic                                 s2_echo_q;
+  logic                                 s2_request_q;
   logic                                 s2_generation_q;
   vfw_zone_cfg_t                        s2_zone_q;
   logic                                 s2_upper_q;
@@ -180,7 +209,8 @@ module vfw_lookup_key
 
   always_ff @(posedge clk) begin
     s2_desc_q       <= s1_desc_q;
-    s2_icmp_q       <= s1_icmp_q;
+    s2_echo_q       <= s1_echo_q;
+    s2_request_q    <= s1_request_q;
     s2_generation_q <= s1_generation_q;
     s2_zone_q       <= s1_zone_q;
     s2_upper_q      <= !src_lower;
@@ -219,7 +249,8 @@ module vfw_lookup_key
 
   logic                              s3_valid_q;
   desc_t                             s3_desc_q;
-  logic                              s3_icmp_q;
+  logic                              s3_echo_q;
+  logic                              s3_request_q;
   logic                              s3_generation_q;
   vfw_zone_cfg_t                     s3_zone_q;
   logic                              s3_upper_q;
@@ -235,7 +266,8 @@ module vfw_lookup_key
 
   always_ff @(posedge clk) begin
     s3_desc_q       <= s2_desc_q;
-    s3_icmp_q       <= s2_icmp_q;
+    s3_echo_q       <= s2_echo_q;
+    s3_request_q    <= s2_request_q;
     s3_generation_q <= s2_generation_q;
     s3_zone_q       <= s2_zone_q;
     s3_upper_q      <= s2_upper_q;
@@ -298,11 +330,12 @@ module vfw_lookup_key
     tag = {hash[0][HashBits-1-:TagHalf], hash[1][HashBits-1-:TagHalf]};
   end
 
-  vfw_key_t              key;
-  vfw_acl_key_t          acl_key;
-  logic [L4PortBits-1:0] s3_key_src_port;
+  vfw_key_t                   key;
+  vfw_acl_key_t               acl_key;
+  logic [1:0][L4PortBits-1:0] s3_ports;
 
-  assign s3_key_src_port = s3_icmp_q ? s3_desc_q.dst_port : s3_desc_q.src_port;
+  assign s3_ports = key_ports(s3_desc_q.protocol, s3_desc_q.src_port, s3_desc_q.dst_port,
+                              s3_echo_q, s3_request_q);
 
   always_comb begin
     key                                    = '0;
@@ -311,8 +344,8 @@ module vfw_lookup_key
     key.ipv6                               = s3_desc_q.ipv6;
     key.lower_addr                         = s3_upper_q ? s3_desc_q.dst_addr : s3_desc_q.src_addr;
     key.upper_addr                         = s3_upper_q ? s3_desc_q.src_addr : s3_desc_q.dst_addr;
-    key.lower_port                         = s3_upper_q ? s3_desc_q.dst_port : s3_key_src_port;
-    key.upper_port                         = s3_upper_q ? s3_key_src_port : s3_desc_q.dst_port;
+    key.lower_port                         = s3_upper_q ? s3_ports[0] : s3_ports[1];
+    key.upper_port                         = s3_upper_q ? s3_ports[1] : s3_ports[0];
 
     acl_key                                = '0;
     acl_key.ternary.zone                   = s3_desc_q.zone;

@@ -90,11 +90,14 @@ module vfw_lookup_outcome
   // ACL answer gives
   logic              slot_present;
   logic              icmp;
+  logic              echo;
   vfw_dir_decision_t direction;
   vfw_dir_decision_t acl_direction;
 
   always_comb begin
     icmp                     = icmp_protocol(op.acl.acl_key.ternary.protocol);
+    echo                     = echo_message(op.acl.acl_key.ternary.protocol,
+                                            op.acl.acl_key.src_port);
     slot_present             = (op.kind == OP_RESOLVE) ? op.resolve.hit : current.slot.valid;
     direction                = vfw_dir_decision_t'(rec.seg.upper ? base.upper_dir : base.lower_dir);
     acl_direction            = '0;
@@ -111,7 +114,9 @@ module vfw_lookup_outcome
   end
 
   // New connection slot from the frame key, the ACL answer and the initial
-  // state that the first frame's check left in the copy
+  // state that the first frame's check left in the copy. The direction from
+  // the key stages already puts an echo message's requester lower, and the
+  // requester's port is the request port.
 
   always_comb begin
     logic [  AddrBits-1:0] lower_addr;
@@ -120,8 +125,12 @@ module vfw_lookup_outcome
     logic [L4PortBits-1:0] upper_port;
     lower_addr = op.acl.upper ? op.acl.acl_key.ternary.dst_addr : op.acl.acl_key.ternary.src_addr;
     upper_addr = op.acl.upper ? op.acl.acl_key.ternary.src_addr : op.acl.acl_key.ternary.dst_addr;
-    lower_port = (op.acl.upper || icmp) ? op.acl.acl_key.dst_port : op.acl.acl_key.src_port;
-    upper_port = (op.acl.upper && !icmp) ? op.acl.acl_key.src_port : op.acl.acl_key.dst_port;
+    lower_port = op.acl.upper ? op.acl.acl_key.dst_port : op.acl.acl_key.src_port;
+    upper_port = op.acl.upper ? op.acl.acl_key.src_port : op.acl.acl_key.dst_port;
+    if (echo) begin
+      lower_port = echo_request_port(op.acl.acl_key.ternary.protocol);
+      upper_port = op.acl.acl_key.dst_port;
+    end
 
     new_slot = with_state('0, step_next);
     new_slot.valid = 1'b1;

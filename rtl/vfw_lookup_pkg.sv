@@ -289,12 +289,50 @@ package vfw_lookup_pkg;
     return next;
   endfunction
 
-  // An ICMP connection's key holds the echo identifier as both ports, so the
-  // {type, code} of a direction's first frame is kept in that direction's
-  // window field for the commit walk's lookups. Only TCP uses the field
-  // otherwise, and in a decision it lies in the spare bits.
+  // An ICMP key need not hold the {type, code} of a direction, so that of a
+  // direction's first frame is kept in the direction's window field for the
+  // commit walk's lookups. Only TCP uses the field otherwise, and in a
+  // decision it lies in the spare bits.
   function automatic logic icmp_protocol(input logic [7:0] protocol);
     return protocol == ProtoIcmp || protocol == ProtoIcmpV6;
+  endfunction
+
+  // Echo types
+  // verilog_format: off
+  localparam logic [7:0] IcmpEchoRequest  = 8'd8;
+  localparam logic [7:0] IcmpEchoReply    = 8'd0;
+  localparam logic [7:0] Icmp6EchoRequest = 8'd128;
+  localparam logic [7:0] Icmp6EchoReply   = 8'd129;
+  // verilog_format: on
+
+  // An echo message is keyed by its exchange. The requester is the lower
+  // endpoint, with {request type, 0} as its port, and the responder the
+  // upper one, with the identifier. The source port of a frame holds its
+  // {type, code}.
+  function automatic logic echo_message(input logic [7:0] protocol,
+                                        input logic [L4PortBits-1:0] source);
+    logic [7:0] kind;
+    kind = source[L4PortBits-1-:8];
+    return (protocol == ProtoIcmp && (kind == IcmpEchoRequest || kind == IcmpEchoReply))
+        || (protocol == ProtoIcmpV6 && (kind == Icmp6EchoRequest || kind == Icmp6EchoReply));
+  endfunction
+
+  function automatic logic echo_request(input logic [7:0] protocol,
+                                        input logic [L4PortBits-1:0] source);
+    logic [7:0] kind;
+    kind = source[L4PortBits-1-:8];
+    return (protocol == ProtoIcmp && kind == IcmpEchoRequest)
+        || (protocol == ProtoIcmpV6 && kind == Icmp6EchoRequest);
+  endfunction
+
+  function automatic logic [L4PortBits-1:0] echo_request_port(input logic [7:0] protocol);
+    return (protocol == ProtoIcmpV6) ? {Icmp6EchoRequest, 8'd0} : {IcmpEchoRequest, 8'd0};
+  endfunction
+
+  // No other ICMP key has the request port as its lower port
+  function automatic logic echo_key(input logic [7:0] protocol,
+                                    input logic [L4PortBits-1:0] lower_port);
+    return icmp_protocol(protocol) && lower_port == echo_request_port(protocol);
   endfunction
 
   function automatic vfw_dir_state_t with_icmp_source(input vfw_dir_state_t dir,

@@ -290,7 +290,9 @@ module vfw_sweeper_action
     end
   end
 
-  // Revalidation lookups, one direction at a time
+  // Revalidation lookups, one direction at a time. An ICMP direction takes
+  // its kept {type, code} as the source port, and as the destination port
+  // the identifier of an echo key or zero.
   logic acl_upper;
   logic acl_fire;
   logic acl_answer_upper;
@@ -307,6 +309,7 @@ module vfw_sweeper_action
     acl_req.tag        = AclTagBits'(acl_upper);
     if (icmp_protocol(slot.protocol)) begin
       acl_req.key.src_port = acl_upper ? slot.upper_dir.window : slot.lower_dir.window;
+      acl_req.key.dst_port = echo_key(slot.protocol, slot.lower_port) ? slot.upper_port : '0;
     end
   end
 
