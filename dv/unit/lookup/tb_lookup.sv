@@ -750,6 +750,7 @@ module tb_lookup
     r.lo[0] = 16'h8000;
     r.hi[0] = 16'h80FF;
     set.push_back(r);
+    icmp_key_rules(set);
     rule_set = set;
     loader.init_tables();
     void'(loader.fresh_build(1'b0, set, slot_of));
@@ -2460,6 +2461,165 @@ module tb_lookup
   endtask
 
   // ==========================================================================
+  // ICMP keys
+  // ==========================================================================
+
+  // A stateful zone that drops a miss no rule matches. Its rules forward
+  // destination unreachable messages of any host (types 3 and 1), and echo
+  // requests of hosts whose address has bit 8 set.
+  localparam int unsigned IcmpZone = 4;
+
+  function automatic void icmp_key_rules(ref acl_rule set[$]);
+    acl_rule r;
+    for (int family = 0; family < 2; family++) begin
+      int protocol;
+      protocol = family ? ProtoIcmpV6 : ProtoIcmp;
+      r = rule_for(IcmpZone, protocol, 0, 65535, ACT_FORWARD, 0);
+      r.lo[0] = family ? 16'h0100 : 16'h0300;
+      r.hi[0] = family ? 16'h01FF : 16'h03FF;
+      set.push_back(r);
+      r = rule_for(IcmpZone, protocol, 0, 65535, ACT_FORWARD, 0);
+      r.lo[0] = family ? 16'h8000 : 16'h0800;
+      r.hi[0] = family ? 16'h80FF : 16'h08FF;
+      r.value.src_addr[8] = 1'b1;
+      r.mask.src_addr[8] = 1'b1;
+      set.push_back(r);
+    end
+  endfunction
+
+  vfw_event_t deny_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && event_valid && event_out.kind == EVENT_DENY) deny_log.push_back(event_out);
+  end
+
+  function automatic tb_frame icmp_key_frame_of(int family, bit [31:0] src, bit [15:0] type_code,
+                                                bit [31:0] dst, bit [15:0] ident);
+    tb_frame f;
+    f = echo_frame(family, src, type_code, dst, ident);
+    f.desc.zone = IcmpZone;
+    return f;
+  endfunction
+
+  // A create or deny record holds the model's key of the frame
+  function automatic void check_record(tb_frame f, vfw_event_t e, vfw_event_e kind, string what);
+    bit [143:0] lower;
+    bit [143:0] higher;
+    bit         upper;
+    tb_lookup_model::key_endpoints(f.desc, lower, higher, upper);
+    check(e.kind == kind && e.zone == f.desc.zone && e.protocol == f.desc.protocol
+            && e.ipv6 == f.desc.ipv6 && {e.lower_addr, e.lower_port} == lower
+            && {e.upper_addr, e.upper_port} == higher, $sformatf(
+          "%s: %s record %h/%h to %h/%h, expected %s %h to %h", what, e.kind.name(),
+          e.lower_addr, e.lower_port, e.upper_addr, e.upper_port, kind.name(), lower, higher));
+  endfunction
+
+  // One frame on an idle path, the outcome the model must give it, and the
+  // records it must raise
+  task automatic icmp_key_frame(tb_frame f, int port, bit by_connection, bit allowed,
+                                string what);
+    int unsigned creates_before;
+    int unsigned denies_before;
+    int unsigned occupancy_before;
+    creates_before   = create_log.size();
+    denies_before    = deny_log.size();
+    occupancy_before = occupancy;
+    send_one(f, port);
+    if (by_connection) begin
+      check(f.wanted.source == SRC_CONN && f.wanted.action == ACT_FORWARD, $sformatf(
+            "%s: the model does not forward by the connection", what));
+      check(occupancy == occupancy_before && create_log.size() == creates_before
+              && deny_log.size() == denies_before, $sformatf(
+            "%s: occupancy %0d from %0d, %0d create and %0d deny records", what, occupancy,
+            occupancy_before, create_log.size() - creates_before,
+            deny_log.size() - denies_before));
+    end else if (allowed) begin
+      check(f.wanted.source == SRC_RULE && f.wanted.action == ACT_FORWARD, $sformatf(
+            "%s: the model does not allow it by a rule", what));
+      check(create_log.size() == creates_before + 1 && deny_log.size() == denies_before,
+            $sformatf("%s: %0d create and %0d deny records", what,
+                      create_log.size() - creates_before, deny_log.size() - denies_before));
+      if (create_log.size() > creates_before) check_record(f, create_log[$], EVENT_CREATE, what);
+    end else begin
+      check(f.wanted.reason == DROP_ACL_DENY && f.wanted.source == SRC_DEFAULT, $sformatf(
+            "%s: the model does not deny it as a miss", what));
+      check(create_log.size() == creates_before && deny_log.size() == denies_before + 1
+              && occupancy == occupancy_before, $sformatf(
+            "%s: %0d create and %0d deny records, occupancy %0d from %0d", what,
+            create_log.size() - creates_before, deny_log.size() - denies_before, occupancy,
+            occupancy_before));
+      if (deny_log.size() > denies_before) check_record(f, deny_log[$], EVENT_DENY, what);
+    end
+  endtask
+
+  // Host A (address bit 8 set) and host B of the zone, ICMP and ICMPv6, with
+  // A's address below and above B's. A destination unreachable from A opens
+  // a connection, and redirects either way are misses of keys of their own.
+  // A's echo request opens a connection that its reply finds, and B's
+  // request with A's identifier is a miss. The unreachable's connection is
+  // then taken from the tracker by an aging lock of its key.
+  task automatic icmp_key_cases();
+    zone_cfg[IcmpZone] = '{
+        mode: ZONE_STATEFUL,
+        non_ip_action: ACT_DROP,
+        no_match_action: ACT_DROP,
+        mirror: 1'b0
+    };
+    model.zone_cfg[IcmpZone] = zone_cfg[IcmpZone];
+    repeat (4) @(posedge clk);
+    for (int family = 0; family < 2; family++) begin
+      for (int above = 0; above < 2; above++) begin
+        bit [31:0]     a;
+        bit [31:0]     b;
+        bit [15:0]     ident;
+        tb_frame       f;
+        vfw_key_t      key;
+        bit [143:0]    lower;
+        bit [143:0]    higher;
+        bit            upper;
+        vfw_lock_rsp_t answer;
+        int unsigned   entry;
+        string         what;
+        what  = $sformatf("ICMP keys, family %0d, A %s B", family, above ? "above" : "below");
+        a     = 32'h0A14_0000 | (above ? 32'h0300 : 32'h0100) | 32'(2 * family + above + 1);
+        b     = 32'h0A14_0200 | 32'(2 * family + above + 1);
+        ident = 16'h4A00 | 16'(2 * family + above);
+
+        f = icmp_key_frame_of(family, a, family ? 16'h0101 : 16'h0301, b, 16'h0000);
+        icmp_key_frame(f, 0, 0, 1, {what, ", destination unreachable"});
+        entry = matched_entry[0][f.desc.handle.index];
+        tb_lookup_model::key_endpoints(f.desc, lower, higher, upper);
+        key          = '0;
+        key.zone     = f.desc.zone;
+        key.protocol = f.desc.protocol;
+        key.ipv6     = f.desc.ipv6;
+        {key.lower_addr, key.lower_port} = lower;
+        {key.upper_addr, key.upper_port} = higher;
+
+        f = icmp_key_frame_of(family, a, family ? 16'h8901 : 16'h0501, b, 16'h0000);
+        icmp_key_frame(f, 0, 0, 0, {what, ", redirect from A"});
+        f = icmp_key_frame_of(family, b, family ? 16'h8900 : 16'h0500, a, 16'h0000);
+        icmp_key_frame(f, 1, 0, 0, {what, ", redirect from B"});
+        f = icmp_key_frame_of(family, a, family ? 16'h8000 : 16'h0800, b, ident);
+        icmp_key_frame(f, 0, 0, 1, {what, ", echo request from A"});
+        f = icmp_key_frame_of(family, b, family ? 16'h8100 : 16'h0000, a, ident);
+        icmp_key_frame(f, 1, 1, 0, {what, ", echo reply"});
+        f = icmp_key_frame_of(family, b, family ? 16'h8000 : 16'h0800, a, ident);
+        icmp_key_frame(f, 1, 0, 0, {what, ", echo request from B"});
+
+        // With A above B the unreachable's key has a lower port of zero,
+        // which must not make its lock an echo key
+        sweep_lock(key, 1'b0, answer);
+        check(answer.result == LOCK_GRANTED && 32'(answer.entry) == entry, $sformatf(
+              "%s: aging lock of the unreachable's key answered %s for entry %0d, not %0d",
+              what, answer.result.name(), answer.entry, entry));
+        if (answer.result == LOCK_GRANTED) sweep_release(answer.entry, 1'b0);
+        repeat (4) @(posedge clk);
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -2548,6 +2708,8 @@ module tb_lookup
     reopen_cases();
     $display("%s: phase echo", NAME);
     echo_cases();
+    $display("%s: phase ICMP keys", NAME);
+    icmp_key_cases();
     $display("%s: phase random", NAME);
     random_phase(3000, 5, 5);
     wait_idle();

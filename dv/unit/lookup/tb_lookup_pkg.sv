@@ -105,18 +105,41 @@ package tb_lookup_pkg;
       f.inserts = 0;
     endfunction
 
-    // Section 7.1: an ICMP or ICMPv6 key takes the destination port as the
-    // port of both endpoints
-    static function string key_of(vfw_desc_t d, output bit upper);
+    // Section 7.1: an echo message is keyed by its exchange, with the
+    // requester lower and {request type, 0} as its port, and the responder
+    // upper with the identifier. Every other frame's endpoints, ICMP ones
+    // with {type, code} and zero, are ordered by compare.
+    static function void key_endpoints(vfw_desc_t d, output bit [143:0] lower,
+                                       output bit [143:0] higher, output bit upper);
       bit [143:0] src;
       bit [143:0] dst;
-      bit         icmp;
-      icmp  = d.protocol inside {ProtoIcmp, ProtoIcmpV6};
-      src   = {d.src_addr, icmp ? d.dst_port : d.src_port};
-      dst   = {d.dst_addr, d.dst_port};
-      upper = src > dst;
-      if (upper) return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, dst, src);
-      return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, src, dst);
+      bit [7:0]   kind;
+      bit         echo;
+      bit         request;
+      bit [15:0]  request_port;
+      kind         = d.src_port[15:8];
+      echo         = (d.protocol == ProtoIcmp && kind inside {8'd8, 8'd0})
+          || (d.protocol == ProtoIcmpV6 && kind inside {8'd128, 8'd129});
+      request      = kind inside {8'd8, 8'd128};
+      request_port = (d.protocol == ProtoIcmpV6) ? 16'h8000 : 16'h0800;
+      if (echo) begin
+        src   = {d.src_addr, request ? request_port : d.dst_port};
+        dst   = {d.dst_addr, request ? d.dst_port : request_port};
+        upper = !request;
+      end else begin
+        src   = {d.src_addr, d.src_port};
+        dst   = {d.dst_addr, d.dst_port};
+        upper = src > dst;
+      end
+      lower  = upper ? dst : src;
+      higher = upper ? src : dst;
+    endfunction
+
+    static function string key_of(vfw_desc_t d, output bit upper);
+      bit [143:0] lower;
+      bit [143:0] higher;
+      key_endpoints(d, lower, higher, upper);
+      return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, lower, higher);
     endfunction
 
     static function vfw_acl_key_t acl_key(vfw_desc_t d);

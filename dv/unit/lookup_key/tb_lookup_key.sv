@@ -12,7 +12,7 @@ module tb_lookup_key;
   localparam int unsigned Keys = 200;
   localparam int unsigned Variants = 5;
   localparam int unsigned WatchdogCycles = 20000;
-  localparam int unsigned EchoPairs = 40;
+  localparam int unsigned EchoHosts = 48;
 
   // Bucket choices of one hash: four banks of Cfg.buckets / Banks rows
   localparam int unsigned Choices = 4 * (Cfg.buckets / Banks);
@@ -52,6 +52,7 @@ module tb_lookup_key;
 
   logic                  in_valid;
   vfw_desc_t             in_desc;
+  logic                  in_lock;
   vfw_zone_cfg_t         in_zone;
   logic [3:0][31:0]      hash_key;
   logic                  search_valid;
@@ -70,6 +71,7 @@ module tb_lookup_key;
       .rst_n        (rst_n),
       .in_valid     (in_valid),
       .in_desc      (in_desc),
+      .in_lock      (in_lock),
       .in_generation(1'b0),
       .in_zone      (in_zone),
       .hash_key     (hash_key),
@@ -144,6 +146,235 @@ module tb_lookup_key;
     return d;
   endfunction
 
+  // ==========================================================================
+  // Key model
+  // ==========================================================================
+
+  // Section 7.1: an echo message is keyed by its exchange, the requester
+  // lower with {request type, 0} and the responder upper with the
+  // identifier. Every other frame orders its endpoints by compare.
+  function automatic bit [15:0] request_port(bit [7:0] protocol);
+    return (protocol == ProtoIcmpV6) ? 16'h8000 : 16'h0800;
+  endfunction
+
+  function automatic vfw_key_t model_key(vfw_desc_t d, output bit upper);
+    vfw_key_t   key;
+    bit [7:0]   kind;
+    bit         echo;
+    bit         request;
+    bit [143:0] src;
+    bit [143:0] dst;
+    kind         = d.src_port[15:8];
+    echo         = (d.protocol == ProtoIcmp && kind inside {8'd8, 8'd0})
+        || (d.protocol == ProtoIcmpV6 && kind inside {8'd128, 8'd129});
+    request      = kind inside {8'd8, 8'd128};
+    key          = '0;
+    key.zone     = d.zone;
+    key.protocol = d.protocol;
+    key.ipv6     = d.ipv6;
+    if (echo) begin
+      upper          = !request;
+      key.lower_addr = request ? d.src_addr : d.dst_addr;
+      key.upper_addr = request ? d.dst_addr : d.src_addr;
+      key.lower_port = request_port(d.protocol);
+      key.upper_port = d.dst_port;
+    end else begin
+      src   = {d.src_addr, d.src_port};
+      dst   = {d.dst_addr, d.dst_port};
+      upper = src > dst;
+      {key.lower_addr, key.lower_port} = upper ? dst : src;
+      {key.upper_addr, key.upper_port} = upper ? src : dst;
+    end
+    return key;
+  endfunction
+
+  // A sweeper lock's descriptor: the key as a frame from its lower endpoint
+  function automatic vfw_desc_t lock_desc(vfw_key_t key);
+    vfw_desc_t d;
+    d          = '0;
+    d.status   = PARSE_OK;
+    d.zone     = key.zone;
+    d.ipv6     = key.ipv6;
+    d.protocol = key.protocol;
+    d.l4_valid = 1'b1;
+    d.src_addr = key.lower_addr;
+    d.dst_addr = key.upper_addr;
+    d.src_port = key.lower_port;
+    d.dst_port = key.upper_port;
+    return d;
+  endfunction
+
+  // ==========================================================================
+  // ICMP keys
+  // ==========================================================================
+
+  // Frames sent back to back, then the same keys as sweeper locks, with the
+  // requests they left in order
+  task automatic send_frames(vfw_desc_t frames[$], output vfw_lookup_req_t out[$],
+                             output buckets_t placed[$], output vfw_lookup_req_t locks[$],
+                             output buckets_t locked[$]);
+    bit unused_upper;
+    results.delete();
+    requests.delete();
+    foreach (frames[k]) begin
+      @(negedge clk);
+      in_valid = 1'b1;
+      in_lock  = 1'b0;
+      in_desc  = frames[k];
+    end
+    foreach (frames[k]) begin
+      @(negedge clk);
+      in_valid = 1'b1;
+      in_lock  = 1'b1;
+      in_desc  = lock_desc(model_key(frames[k], unused_upper));
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+    in_lock  = 1'b0;
+    repeat (10) @(negedge clk);
+    out    = {};
+    placed = {};
+    locks  = {};
+    locked = {};
+    check(requests.size() == 2 * frames.size(), $sformatf(
+          "%0d results for %0d ICMP frames and locks", requests.size(), 2 * frames.size()));
+    if (requests.size() != 2 * frames.size()) return;
+    foreach (frames[k]) begin
+      out.push_back(requests[k]);
+      placed.push_back(results[k]);
+      locks.push_back(requests[frames.size()+k]);
+      locked.push_back(results[frames.size()+k]);
+    end
+  endtask
+
+  function automatic vfw_desc_t icmp_frame(bit [7:0] protocol, bit ipv6, bit [AddrBits-1:0] src,
+                                           bit [AddrBits-1:0] dst, bit [15:0] type_code,
+                                           bit [15:0] ident);
+    vfw_desc_t d;
+    d          = '0;
+    d.status   = PARSE_OK;
+    d.zone     = ZoneBits'($urandom_range(Zones - 1));
+    d.ipv6     = ipv6;
+    d.protocol = protocol;
+    d.l4_valid = 1'b1;
+    d.src_addr = src;
+    d.dst_addr = dst;
+    d.src_port = type_code;
+    d.dst_port = ident;
+    return d;
+  endfunction
+
+  // For each pair of hosts A and B, ICMP (protocol 1) or ICMPv6 (58) on
+  // either IP version, the frames of the following table. A request and its
+  // reply share one key, buckets and tag, with the request lower. B's
+  // request with A's identifier, and every non-echo message of another
+  // type, code or sender, has a key of its own. Every frame's key and
+  // direction is the model's, its ACL key keeps its own ports, and its key
+  // as a sweeper lock gives the same key, buckets and tag.
+  typedef enum int unsigned {
+    ICMP_REQUEST,      // A to B, identifier X
+    ICMP_REPLY,        // B to A, identifier X
+    ICMP_OTHER_ASKS,   // B to A request, identifier X
+    ICMP_MESSAGE,      // A to B, {type, code}
+    ICMP_OTHER_TYPE,   // A to B, another type, same code
+    ICMP_OTHER_CODE,   // A to B, same type, another code
+    ICMP_OTHER_SENDER  // B to A, same {type, code}
+  } icmp_case_e;
+
+  localparam int unsigned IcmpCases = 7;
+
+  task automatic echo_cases();
+    bit [15:0] identifiers[4] = '{16'h0000, 16'h0800, 16'h8000, 16'hFFFF};
+    bit [7:0]  v4_types[4] = '{8'd3, 8'd5, 8'd11, 8'd13};
+    bit [7:0]  v6_types[4] = '{8'd1, 8'd2, 8'd135, 8'd137};
+    vfw_desc_t frames[$];
+    vfw_lookup_req_t out[$];
+    vfw_lookup_req_t locks[$];
+    buckets_t  placed[$];
+    buckets_t  locked[$];
+    int        lower_zero;
+
+    for (int h = 0; h < EchoHosts; h++) begin
+      bit [7:0]          protocol;
+      bit                ipv6;
+      bit [AddrBits-1:0] a;
+      bit [AddrBits-1:0] b;
+      bit [15:0]         ident;
+      bit [7:0]          request_type;
+      bit [7:0]          reply_type;
+      bit [7:0]          kind;
+      bit [7:0]          code;
+      int                pick;
+      protocol     = (h % 2) ? ProtoIcmpV6 : ProtoIcmp;
+      ipv6         = (h % 4) >= 2;
+      a            = ipv6 ? {$urandom, $urandom, $urandom, $urandom} : v4($urandom);
+      b            = ipv6 ? {$urandom, $urandom, $urandom, $urandom} : v4($urandom);
+      // A few pairs share the address top word, or differ in the last bit
+      if (h % 8 == 5) b = a ^ 128'd1;
+      ident        = (h < 16) ? identifiers[h % 4] : 16'($urandom);
+      request_type = (protocol == ProtoIcmpV6) ? 8'd128 : 8'd8;
+      reply_type   = (protocol == ProtoIcmpV6) ? 8'd129 : 8'd0;
+      pick         = $urandom_range(3);
+      kind         = (protocol == ProtoIcmpV6) ? v6_types[pick] : v4_types[pick];
+      code         = 8'($urandom_range(1, 3));
+      // Echo codes are zero in practice, but the type alone makes the echo
+      frames.push_back(icmp_frame(protocol, ipv6, a, b, {request_type, 8'(h % 3 == 2)}, ident));
+      frames.push_back(icmp_frame(protocol, ipv6, b, a, {reply_type, 8'd0}, ident));
+      frames.push_back(icmp_frame(protocol, ipv6, b, a, {request_type, 8'd0}, ident));
+      frames.push_back(icmp_frame(protocol, ipv6, a, b, {kind, code}, 16'h0000));
+      frames.push_back(icmp_frame(protocol, ipv6, a, b,
+                                  {(protocol == ProtoIcmpV6) ? v6_types[(pick+1)%4]
+                                                             : v4_types[(pick+1)%4], code},
+                                  16'h0000));
+      frames.push_back(icmp_frame(protocol, ipv6, a, b, {kind, code ^ 8'h04}, 16'h0000));
+      frames.push_back(icmp_frame(protocol, ipv6, b, a, {kind, code}, 16'h0000));
+      // One zone per pair, as a zone change is a key change of its own
+      for (int c = 1; c < IcmpCases; c++) frames[h*IcmpCases+c].zone = frames[h*IcmpCases].zone;
+    end
+
+    send_frames(frames, out, placed, locks, locked);
+    if (out.size() != frames.size()) return;
+
+    lower_zero = 0;
+    foreach (frames[k]) begin
+      vfw_key_t want;
+      bit       upper;
+      want = model_key(frames[k], upper);
+      check(out[k].key == want && out[k].upper == upper, $sformatf(
+            "ICMP frame %0d (%0h/%h): key %h upper %0d, expected %h upper %0d", k,
+            frames[k].protocol, frames[k].src_port, out[k].key, out[k].upper, want, upper));
+      check(out[k].acl_key.src_port == frames[k].src_port
+              && out[k].acl_key.dst_port == frames[k].dst_port, $sformatf(
+            "ICMP frame %0d: ACL ports %h/%h, frame ports %h/%h", k, out[k].acl_key.src_port,
+            out[k].acl_key.dst_port, frames[k].src_port, frames[k].dst_port));
+      check(locks[k].key == want && locked[k] == placed[k], $sformatf(
+            "ICMP frame %0d: as a lock key %h in %h, as a frame %h in %h", k, locks[k].key,
+            locked[k], want, placed[k]));
+      if (want.protocol == ProtoIcmp && want.lower_port == 16'h0000) lower_zero++;
+    end
+    check(lower_zero > 0, "no ICMP lock had a lower port of zero");
+
+    for (int h = 0; h < EchoHosts; h++) begin
+      int base;
+      base = h * IcmpCases;
+      check(out[base+ICMP_REPLY].key == out[base+ICMP_REQUEST].key
+              && placed[base+ICMP_REPLY] == placed[base+ICMP_REQUEST]
+              && !out[base+ICMP_REQUEST].upper && out[base+ICMP_REPLY].upper, $sformatf(
+            "pair %0d: request key %h in %h upper %0d, reply key %h in %h upper %0d", h,
+            out[base+ICMP_REQUEST].key, placed[base+ICMP_REQUEST], out[base+ICMP_REQUEST].upper,
+            out[base+ICMP_REPLY].key, placed[base+ICMP_REPLY], out[base+ICMP_REPLY].upper));
+      // Keys of their own, and so tags of their own but by a 2^-32 chance
+      for (int c = ICMP_OTHER_ASKS; c < IcmpCases; c++) begin
+        for (int e = 0; e < c; e++) begin
+          if (e == ICMP_REPLY) continue;
+          check(out[base+c].key != out[base+e].key && placed[base+c].tag != placed[base+e].tag,
+                $sformatf("pair %0d: %s and %s share key %h or tag %h", h, icmp_case_e'(c).name(),
+                          icmp_case_e'(e).name(), out[base+c].key, placed[base+c].tag));
+        end
+      end
+    end
+  endtask
+
   initial begin
     vfw_desc_t bases[Keys];
     int        seed;
@@ -151,7 +382,6 @@ module tb_lookup_key;
     int        kept_protocol;
     int        kept_swapped;
     string     field;
-    vfw_desc_t echoes[$];
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("FIELD=%s", field)) field = "zone";
@@ -160,6 +390,7 @@ module tb_lookup_key;
     passed   = 0;
     failed   = 0;
     in_valid = 1'b0;
+    in_lock  = 1'b0;
     in_desc  = '0;
     in_zone  = '{
         mode: ZONE_STATEFUL,
@@ -181,8 +412,8 @@ module tb_lookup_key;
       d.status   = PARSE_OK;
       d.zone     = ZoneBits'($urandom_range(Zones - 1));
       d.protocol = ($urandom_range(3) == 0) ? 8'($urandom()) : ($urandom_range(1) ? ProtoTcp : ProtoUdp);
-      // ICMP keys do not swap their ports with the direction, and are
-      // checked as echo pairs below
+      // ICMP keys are checked apart, because an echo message's endpoints
+      // are not ordered by compare
       if (d.protocol inside {ProtoIcmp, ProtoIcmpV6}) d.protocol = ProtoUdp;
       d.l4_valid = 1'b1;
       d.src_addr = v4($urandom());
@@ -243,72 +474,7 @@ module tb_lookup_key;
             Keys, KeptLimit));
     end
 
-    // Echo requests and their replies, ICMP and ICMPv6: one key and one
-    // pair of buckets, with the identifier as both ports, while the ACL key
-    // keeps each frame's {type, code} as its source port (sections 3.2 and
-    // 7.1)
-    results.delete();
-    requests.delete();
-    for (int k = 0; k < EchoPairs; k++) begin
-      vfw_desc_t request;
-      vfw_desc_t reply;
-      bit        v6;
-      v6               = k % 2;
-      request          = bases[k];
-      request.protocol = v6 ? ProtoIcmpV6 : ProtoIcmp;
-      request.ipv6     = v6;
-      request.src_port = v6 ? 16'h8000 : 16'h0800;
-      request.dst_port = 16'($urandom());
-      reply            = request;
-      reply.src_addr   = request.dst_addr;
-      reply.dst_addr   = request.src_addr;
-      reply.src_port   = v6 ? 16'h8100 : 16'h0000;
-      @(negedge clk);
-      in_valid = 1'b1;
-      in_desc  = request;
-      @(negedge clk);
-      in_desc  = reply;
-      echoes.push_back(request);
-      echoes.push_back(reply);
-    end
-    @(negedge clk);
-    in_valid = 1'b0;
-    repeat (10) @(negedge clk);
-    check(requests.size() == 2 * EchoPairs, $sformatf(
-          "%0d results for %0d echo frames", requests.size(), 2 * EchoPairs));
-    if (requests.size() == 2 * EchoPairs) begin
-      for (int k = 0; k < EchoPairs; k++) begin
-        vfw_lookup_req_t request;
-        vfw_lookup_req_t reply;
-        bit [143:0]      source;
-        bit [143:0]      target;
-        bit [143:0]      lower;
-        bit [143:0]      upper;
-        request = requests[2*k];
-        reply   = requests[2*k+1];
-        source  = {echoes[2*k].src_addr, echoes[2*k].dst_port};
-        target  = {echoes[2*k].dst_addr, echoes[2*k].dst_port};
-        lower   = (source > target) ? target : source;
-        upper   = (source > target) ? source : target;
-        check(results[2*k+1] == results[2*k], $sformatf(
-              "echo %0d: reply in buckets %h, request in %h", k, results[2*k+1], results[2*k]));
-        check(request.key == reply.key, $sformatf("echo %0d: reply key %h, request key %h", k,
-                                                  reply.key, request.key));
-        check({request.key.lower_addr, request.key.lower_port} == lower
-                && {request.key.upper_addr, request.key.upper_port} == upper
-                && request.key.protocol == echoes[2*k].protocol
-                && request.upper == (source > target) && reply.upper != request.upper,
-              $sformatf("echo %0d: key %h, expected endpoints %h and %h", k, request.key, lower,
-                        upper));
-        for (int f = 0; f < 2; f++) begin
-          check(requests[2*k+f].acl_key.src_port == echoes[2*k+f].src_port
-                  && requests[2*k+f].acl_key.dst_port == echoes[2*k+f].dst_port,
-                $sformatf("echo %0d frame %0d: ACL ports %h/%h, frame ports %h/%h", k, f,
-                          requests[2*k+f].acl_key.src_port, requests[2*k+f].acl_key.dst_port,
-                          echoes[2*k+f].src_port, echoes[2*k+f].dst_port));
-        end
-      end
-    end
+    echo_cases();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0 && passed > 0) begin

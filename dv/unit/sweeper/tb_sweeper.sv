@@ -210,10 +210,18 @@ module tb_sweeper;
     return rsp;
   endfunction
 
-  // An ICMP key holds the identifier as both ports, and a direction's
-  // lookup takes the {type, code} kept in that direction's window field
+  // Section 7.1: an ICMP direction's lookup takes the {type, code} kept in
+  // that direction's window field as source port. Its destination port is
+  // the identifier (the upper port) of an echo key, whose lower port is the
+  // request port, and zero for any other ICMP key.
   function automatic bit [15:0] icmp_source(input vfw_slot_t slot, input bit upper);
     return upper ? slot.upper_dir.window : slot.lower_dir.window;
+  endfunction
+
+  function automatic bit [15:0] icmp_destination(input vfw_key_t key);
+    bit [15:0] request_port;
+    request_port = (key.protocol == ProtoIcmpV6) ? 16'h8000 : 16'h0800;
+    return (key.lower_port == request_port) ? key.upper_port : 16'h0000;
   endfunction
 
   function automatic vfw_acl_key_t model_direction(input vfw_slot_t slot, input vfw_key_t key,
@@ -227,7 +235,10 @@ module tb_sweeper;
     k.ternary.flags[0] = key.ipv6;
     k.src_port         = upper ? key.upper_port : key.lower_port;
     k.dst_port         = upper ? key.lower_port : key.upper_port;
-    if (key.protocol inside {ProtoIcmp, ProtoIcmpV6}) k.src_port = icmp_source(slot, upper);
+    if (key.protocol inside {ProtoIcmp, ProtoIcmpV6}) begin
+      k.src_port = icmp_source(slot, upper);
+      k.dst_port = icmp_destination(key);
+    end
     return k;
   endfunction
 
@@ -953,6 +964,115 @@ module tb_sweeper;
   end
 
   // ==========================================================================
+  // Echo keys
+  // ==========================================================================
+
+  // In their own phase, ICMP connections and half the decision entries take
+  // ICMP keys as frames leave them, of protocol 1 or 58 whatever the IP
+  // version. Half are echo keys, with the request port lower and an
+  // identifier upper, whose directions keep the request and the reply type.
+  // The others hold the originator's {type, code} as its port and zero as
+  // the other's, and a decision entry of them decides the originator
+  // direction alone. The ports that each walk lookup must carry are noted
+  // by direction, and every ICMP lookup of the phase is checked against
+  // them.
+  bit          echo_apart;
+  bit   [31:0] echo_ports  [string];  // {source, destination} by direction
+  string       echo_entry  [string];  // entry of an echo key's direction
+  bit   [ 1:0] echo_seen   [string];  // directions of an echo key looked up
+  bit          echo_decided[string];  // echo key of a decision entry
+  int unsigned echo_lookups[2];
+
+  function automatic string direction_name(input bit [ZoneBits-1:0] zone, input bit [7:0] protocol,
+                                           input bit [31:0] source, input bit [31:0] target);
+    return $sformatf("%0h/%0h/%h/%h", zone, protocol, source, target);
+  endfunction
+
+  function automatic vfw_slot_t echo_slot(input vfw_slot_t slot);
+    vfw_slot_t         s;
+    vfw_key_t          key;
+    vfw_acl_key_t      lookup;
+    bit                echo;
+    bit         [ 7:0] request_type;
+    bit         [ 7:0] reply_type;
+    bit         [15:0] type_code;
+    bit         [15:0] identifiers[4];
+    string             entry;
+    identifiers = '{16'h0000, 16'h0800, 16'h8000, 16'hFFFF};
+    s = slot;
+    if (!s.decision_entry && !(s.protocol inside {ProtoIcmp, ProtoIcmpV6})) return s;
+    if (s.decision_entry && $urandom_range(0, 1)) return s;
+    s.protocol   = $urandom_range(0, 1) ? ProtoIcmpV6 : ProtoIcmp;
+    request_type = (s.protocol == ProtoIcmpV6) ? 8'd128 : 8'd8;
+    reply_type   = (s.protocol == ProtoIcmpV6) ? 8'd129 : 8'd0;
+    echo         = $urandom_range(0, 1);
+    // Neither protocol has an echo type among types 1 to 7
+    type_code    = {8'($urandom_range(1, 7)), 8'($urandom_range(0, 3))};
+    if (echo) begin
+      s.lower_port = {request_type, 8'd0};
+      s.upper_port = $urandom_range(0, 1) ? identifiers[$urandom_range(0, 3)] : 16'($urandom);
+    end else begin
+      s.lower_port = s.orig_upper ? 16'h0000 : type_code;
+      s.upper_port = s.orig_upper ? type_code : 16'h0000;
+      if (s.decision_entry && s.orig_upper) s.lower_dir = '0;
+      if (s.decision_entry && !s.orig_upper) s.upper_dir = '0;
+    end
+    for (int d = 0; d < 2; d++) begin
+      vfw_dir_decision_t held;
+      bit         [15:0] source;
+      held = vfw_dir_decision_t'(d ? s.upper_dir : s.lower_dir);
+      if (echo) source = d ? {reply_type, 8'd0} : {request_type, 8'($urandom_range(0, 1))};
+      else source = type_code;
+      if (s.decision_entry ? held.valid : d == s.orig_upper) begin
+        if (d) s.upper_dir.window = source;
+        else s.lower_dir.window = source;
+      end
+    end
+
+    // A connection looks up its originator direction, a decision entry
+    // every direction that holds a decision
+    key   = model_key(s, '0);
+    entry = direction_name(s.zone, s.protocol, s.lower_addr, s.upper_addr);
+    for (int d = 0; d < 2; d++) begin
+      vfw_dir_decision_t held;
+      string             name;
+      held = vfw_dir_decision_t'(d ? s.upper_dir : s.lower_dir);
+      if (d == s.orig_upper || (s.decision_entry && held.valid)) begin
+        lookup = model_direction(s, key, d[0]);
+        name = direction_name(s.zone, s.protocol, d ? s.upper_addr : s.lower_addr,
+                              d ? s.lower_addr : s.upper_addr);
+        echo_ports[name] = {lookup.src_port, lookup.dst_port};
+        if (echo) echo_entry[name] = entry;
+      end
+    end
+    if (echo) begin
+      echo_seen[entry]    = 2'b00;
+      echo_decided[entry] = s.decision_entry;
+    end
+    return s;
+  endfunction
+
+  // A revalidating walk over those keys. Echo keys must be looked up in
+  // both directions, and in both directions of one decision entry.
+  task automatic phase_echo_walk();
+    int unsigned both;
+    echo_ports.delete();
+    echo_entry.delete();
+    echo_seen.delete();
+    echo_decided.delete();
+    echo_lookups = '{0, 0};
+    echo_apart   = 1'b1;
+    phase_walk(1'b1, 1'b0);
+    echo_apart = 1'b0;
+    both = 0;
+    foreach (echo_seen[entry]) if (echo_decided[entry] && echo_seen[entry] == 2'b11) both++;
+    $display("echo keys: %0d request and %0d reply direction lookups, %0d decision entries in both",
+             echo_lookups[0], echo_lookups[1], both);
+    if (echo_lookups[0] == 0 || echo_lookups[1] == 0 || both == 0)
+      fail("echo keys not looked up in both directions");
+  endtask
+
+  // ==========================================================================
   // Table fill
   // ==========================================================================
 
@@ -983,8 +1103,8 @@ module tb_sweeper;
       s.state    = 4'($urandom_range(8, 9));
       // An ICMP connection keeps its originator's {type, code} in the
       // window field. Outside the ICMP phase it is the originator's own key
-      // port, so that every lookup and draw stays as it was. In that phase
-      // the key takes the identifier as both ports, as section 7.1 has it.
+      // port, so that every draw stays as it was. In that phase both ports
+      // of the key take one value.
       if (kind == 7) begin
         bit [15:0] source;
         source = s.orig_upper ? s.upper_port : s.lower_port;
@@ -1022,6 +1142,7 @@ module tb_sweeper;
         else s.lower_dir = vfw_dir_state_t'(d);
       end
     end
+    if (echo_apart) s = echo_slot(s);
     if (fresh) begin
       s.last_seen = now;
     end else begin
@@ -1463,6 +1584,7 @@ module tb_sweeper;
     evicts_refused  = 0;
     spare_percent   = 60;
     icmp_apart      = 1'b0;
+    echo_apart      = 1'b0;
     ready_percent   = 80;
     errors          = 0;
     next_entry      = 0;
@@ -1517,6 +1639,9 @@ module tb_sweeper;
     phase_walk(1'b1, 1'b0);
     icmp_apart = 1'b0;
 
+    $display("phase walk revalidate with echo keys");
+    phase_echo_walk();
+
     if (deletes_idle == 0 || deletes_revalidate == 0 || race_refreshes == 0 || attach_count == 0
         || held_answers == 0) begin
       fail($sformatf(
@@ -1545,6 +1670,28 @@ module tb_sweeper;
     $error("watchdog: run passed %0d cycles", WatchdogCycles);
     $display("FAIL: test-sweeper");
     $finish;
+  end
+
+  // Walk lookups of the echo key phase against the ports noted for them
+  always @(posedge clk) begin
+    if (echo_apart && acl_valid && acl_ready
+        && acl_req.key.ternary.protocol inside {ProtoIcmp, ProtoIcmpV6}) begin
+      string name;
+      name = direction_name(acl_req.key.ternary.zone, acl_req.key.ternary.protocol,
+                            acl_req.key.ternary.src_addr[31:0],
+                            acl_req.key.ternary.dst_addr[31:0]);
+      if (!echo_ports.exists(name)) begin
+        fail($sformatf("walk lookup of an unknown ICMP direction %s", name));
+      end else if ({acl_req.key.src_port, acl_req.key.dst_port} != echo_ports[name]) begin
+        fail($sformatf("walk lookup of %s (%s) with ports %h/%h, expected %h/%h", name,
+                       acl_req.tag[0] ? "upper" : "lower", acl_req.key.src_port,
+                       acl_req.key.dst_port, echo_ports[name][31:16], echo_ports[name][15:0]));
+      end
+      if (echo_entry.exists(name)) begin
+        echo_lookups[acl_req.tag[0]]++;
+        echo_seen[echo_entry[name]][acl_req.tag[0]] = 1'b1;
+      end
+    end
   end
 
 endmodule
