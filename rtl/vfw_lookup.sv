@@ -266,7 +266,6 @@ module vfw_lookup
   logic                      key_lock;
   logic                      stage_valid;
   desc_t                     stage_desc;
-  logic                      stage_lock;
   desc_t                     lock_desc;
   logic                      stage_search_valid;
   logic                      lookup_req_valid;
@@ -295,7 +294,6 @@ module vfw_lookup
 
   assign stage_valid = in_valid || lock_enter;
   assign stage_desc  = in_valid ? in_desc : lock_desc;
-  assign stage_lock  = !in_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,7 +330,6 @@ module vfw_lookup
       .rst_n        (rst_n),
       .in_valid     (stage_valid),
       .in_desc      (stage_desc),
-      .in_lock      (stage_lock),
       .in_generation(in_generation),
       .in_zone      (in_zone),
       .hash_key     (hash_key_q),

@@ -19,7 +19,6 @@ module vfw_lookup_key
 
     input logic          in_valid,
     input desc_t         in_desc,
-    input logic          in_lock,
     input logic          in_generation,
     input vfw_zone_cfg_t in_zone,
 
@@ -49,19 +48,13 @@ module vfw_lookup_key
     return (value << amount) | (value >> (32 - amount));
   endfunction
 
-  // Ports of the source and destination endpoints. An echo message gives the
-  // requester the request type as its port and the responder the identifier.
+  // Ports of the source and destination endpoints. An echo reply gives its
+  // source, the responder, the identifier and its destination, the
+  // requester, the request type and the reply's own code.
   function automatic logic [1:0][L4PortBits-1:0] key_ports(
       input logic [7:0] protocol, input logic [L4PortBits-1:0] source,
-      input logic [L4PortBits-1:0] destination, input logic echo, input logic request);
-    logic [1:0][L4PortBits-1:0] ports;
-    ports = {source, destination};
-    if (echo && request) begin
-      ports = {echo_request_port(protocol), destination};
-    end else if (echo) begin
-      ports = {destination, echo_request_port(protocol)};
-    end
-    return ports;
+      input logic [L4PortBits-1:0] destination, input logic reply);
+    return reply ? {destination, echo_request_type(protocol), source[7:0]} : {source, destination};
   endfunction
 
   // ==========================================================================
@@ -76,27 +69,30 @@ module vfw_lookup_key
   words_t    src_words;
   words_t    dst_words;
 
-  // Echo test. A sweeper lock brings a key as a frame from its lower
-  // endpoint, so its ICMP key is taken as an echo key by the lower port
-  // alone, because a lower port of zero would read as an echo reply.
-  logic                       echo;
-  logic                       request;
-  logic [1:0][L4PortBits-1:0] ports;
+  // ICMP order. A sweeper lock enters as a frame from its key's lower
+  // endpoint, which is never an echo reply, because an echo key's lower port
+  // holds the request type.
+  logic                  icmp;
+  logic                  reply;
+  logic [L4PortBits-1:0] sum_src_port;
 
-  assign echo         = in_lock ? echo_key(in_desc.protocol, in_desc.src_port)
-                                : echo_message(in_desc.protocol, in_desc.src_port);
-  assign request      = in_lock || echo_request(in_desc.protocol, in_desc.src_port);
-  assign ports        = key_ports(in_desc.protocol, in_desc.src_port, in_desc.dst_port, echo,
-                                  request);
-  assign src_endpoint = endpoint_t'({in_desc.src_addr, ports[1]});
-  assign dst_endpoint = endpoint_t'({in_desc.dst_addr, ports[0]});
+  assign icmp  = icmp_protocol(in_desc.protocol);
+  assign reply = echo_reply(in_desc.protocol, in_desc.src_port, in_desc.frag == FRAG_NONFIRST);
+
+  // A reply's type byte becomes the request type, but its ports stay in
+  // place. Trading the ports between the endpoints changes neither their
+  // sum nor their xor, and leaving them keeps the trade off the lock path.
+  assign sum_src_port = reply ? {echo_request_type(in_desc.protocol), in_desc.src_port[7:0]}
+                              : in_desc.src_port;
+  assign src_endpoint = endpoint_t'({in_desc.src_addr, sum_src_port});
+  assign dst_endpoint = endpoint_t'({in_desc.dst_addr, in_desc.dst_port});
   assign src_words    = src_endpoint;
   assign dst_words    = dst_endpoint;
 
   logic                      s1_valid_q;
   desc_t                     s1_desc_q;
-  logic                      s1_echo_q;
-  logic                      s1_request_q;
+  logic                      s1_icmp_q;
+  logic                      s1_reply_q;
   logic                      s1_generation_q;
   vfw_zone_cfg_t             s1_zone_q;
   words_t                    s1_sum_q;
@@ -116,8 +112,8 @@ module vfw_lookup_key
   // because the valid bits alone mark a lookup
   always_ff @(posedge clk) begin
     s1_desc_q       <= in_desc;
-    s1_echo_q       <= echo;
-    s1_request_q    <= request;
+    s1_icmp_q       <= icmp;
+    s1_reply_q      <= reply;
     s1_generation_q <= in_generation;
     s1_zone_q       <= in_zone;
     for (int w = 0; w < Words; w++) begin
@@ -150,8 +146,8 @@ module vfw_lookup_key
   // ==========================================================================
 
   // The source is the lower endpoint when it compares below the destination
-  // from the top word down, or equal to it. Of an echo message it is the
-  // lower endpoint when it is the requester, whatever the compare.
+  // from the top word down, or equal to it. Of an ICMP frame it is the lower
+  // endpoint unless the frame is an echo reply, whatever the compare.
   logic                       src_lower;
   logic [1:0][L4PortBits-1:0] s1_ports;
   endpoint_t                  s1_src_endpoint;
@@ -164,13 +160,13 @@ module vfw_lookup_key
         src_lower = s1_less_q[w];
       end
     end
-    if (s1_echo_q) begin
-      src_lower = s1_request_q;
+    if (s1_icmp_q) begin
+      src_lower = !s1_reply_q;
     end
   end
 
   assign s1_ports        = key_ports(s1_desc_q.protocol, s1_desc_q.src_port, s1_desc_q.dst_port,
-                                     s1_echo_q, s1_request_q);
+                                     s1_reply_q);
   assign s1_src_endpoint = endpoint_t'({s1_desc_q.src_addr, s1_ports[1]});
   assign s1_dst_endpoint = endpoint_t'({s1_desc_q.dst_addr, s1_ports[0]});
 
@@ -190,8 +186,7 @@ module vfw_lookup_key
 
   logic                                 s2_valid_q;
   desc_t                                s2_desc_q;
-  logic                                 s2_echo_q;
-  logic                                 s2_request_q;
+  logic                                 s2_reply_q;
   logic                                 s2_generation_q;
   vfw_zone_cfg_t                        s2_zone_q;
   logic                                 s2_upper_q;
@@ -209,8 +204,7 @@ module vfw_lookup_key
 
   always_ff @(posedge clk) begin
     s2_desc_q       <= s1_desc_q;
-    s2_echo_q       <= s1_echo_q;
-    s2_request_q    <= s1_request_q;
+    s2_reply_q      <= s1_reply_q;
     s2_generation_q <= s1_generation_q;
     s2_zone_q       <= s1_zone_q;
     s2_upper_q      <= !src_lower;
@@ -249,8 +243,7 @@ module vfw_lookup_key
 
   logic                              s3_valid_q;
   desc_t                             s3_desc_q;
-  logic                              s3_echo_q;
-  logic                              s3_request_q;
+  logic                              s3_reply_q;
   logic                              s3_generation_q;
   vfw_zone_cfg_t                     s3_zone_q;
   logic                              s3_upper_q;
@@ -266,8 +259,7 @@ module vfw_lookup_key
 
   always_ff @(posedge clk) begin
     s3_desc_q       <= s2_desc_q;
-    s3_echo_q       <= s2_echo_q;
-    s3_request_q    <= s2_request_q;
+    s3_reply_q      <= s2_reply_q;
     s3_generation_q <= s2_generation_q;
     s3_zone_q       <= s2_zone_q;
     s3_upper_q      <= s2_upper_q;
@@ -335,7 +327,7 @@ module vfw_lookup_key
   logic [1:0][L4PortBits-1:0] s3_ports;
 
   assign s3_ports = key_ports(s3_desc_q.protocol, s3_desc_q.src_port, s3_desc_q.dst_port,
-                              s3_echo_q, s3_request_q);
+                              s3_reply_q);
 
   always_comb begin
     key                                    = '0;

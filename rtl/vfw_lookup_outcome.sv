@@ -90,14 +90,15 @@ module vfw_lookup_outcome
   // ACL answer gives
   logic              slot_present;
   logic              icmp;
-  logic              echo;
+  logic              reply;
   vfw_dir_decision_t direction;
   vfw_dir_decision_t acl_direction;
 
   always_comb begin
     icmp                     = icmp_protocol(op.acl.acl_key.ternary.protocol);
-    echo                     = echo_message(op.acl.acl_key.ternary.protocol,
-                                            op.acl.acl_key.src_port);
+    reply                    = echo_reply(op.acl.acl_key.ternary.protocol,
+                                          op.acl.acl_key.src_port,
+                                          op.acl.acl_key.ternary.flags[AclFlagNonFirst]);
     slot_present             = (op.kind == OP_RESOLVE) ? op.resolve.hit : current.slot.valid;
     direction                = vfw_dir_decision_t'(rec.seg.upper ? base.upper_dir : base.lower_dir);
     acl_direction            = '0;
@@ -115,8 +116,7 @@ module vfw_lookup_outcome
 
   // New connection slot from the frame key, the ACL answer and the initial
   // state that the first frame's check left in the copy. The direction from
-  // the key stages already puts an echo message's requester lower, and the
-  // requester's port is the request port.
+  // the key stages already puts an echo reply's destination lower.
 
   always_comb begin
     logic [  AddrBits-1:0] lower_addr;
@@ -127,8 +127,9 @@ module vfw_lookup_outcome
     upper_addr = op.acl.upper ? op.acl.acl_key.ternary.src_addr : op.acl.acl_key.ternary.dst_addr;
     lower_port = op.acl.upper ? op.acl.acl_key.dst_port : op.acl.acl_key.src_port;
     upper_port = op.acl.upper ? op.acl.acl_key.src_port : op.acl.acl_key.dst_port;
-    if (echo) begin
-      lower_port = echo_request_port(op.acl.acl_key.ternary.protocol);
+    if (reply) begin
+      lower_port = {echo_request_type(op.acl.acl_key.ternary.protocol),
+                    op.acl.acl_key.src_port[7:0]};
       upper_port = op.acl.acl_key.dst_port;
     end
 

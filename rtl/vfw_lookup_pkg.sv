@@ -305,34 +305,26 @@ package vfw_lookup_pkg;
   localparam logic [7:0] Icmp6EchoReply   = 8'd129;
   // verilog_format: on
 
-  // An echo message is keyed by its exchange. The requester is the lower
-  // endpoint, with {request type, 0} as its port, and the responder the
-  // upper one, with the identifier. The source port of a frame holds its
-  // {type, code}.
-  function automatic logic echo_message(input logic [7:0] protocol,
-                                        input logic [L4PortBits-1:0] source);
+  // An ICMP key has its source lower, except that an echo reply's
+  // destination (the requester) is lower with {request type, code} as its
+  // port and its source (the responder) upper with the identifier. A
+  // non-first fragment carries no ICMP header, so it is never a reply.
+  function automatic logic echo_reply(input logic [7:0] protocol,
+                                      input logic [L4PortBits-1:0] source, input logic non_first);
     logic [7:0] kind;
     kind = source[L4PortBits-1-:8];
-    return (protocol == ProtoIcmp && (kind == IcmpEchoRequest || kind == IcmpEchoReply))
-        || (protocol == ProtoIcmpV6 && (kind == Icmp6EchoRequest || kind == Icmp6EchoReply));
+    return !non_first && ((protocol == ProtoIcmp && kind == IcmpEchoReply)
+        || (protocol == ProtoIcmpV6 && kind == Icmp6EchoReply));
   endfunction
 
-  function automatic logic echo_request(input logic [7:0] protocol,
-                                        input logic [L4PortBits-1:0] source);
-    logic [7:0] kind;
-    kind = source[L4PortBits-1-:8];
-    return (protocol == ProtoIcmp && kind == IcmpEchoRequest)
-        || (protocol == ProtoIcmpV6 && kind == Icmp6EchoRequest);
+  function automatic logic [7:0] echo_request_type(input logic [7:0] protocol);
+    return (protocol == ProtoIcmpV6) ? Icmp6EchoRequest : IcmpEchoRequest;
   endfunction
 
-  function automatic logic [L4PortBits-1:0] echo_request_port(input logic [7:0] protocol);
-    return (protocol == ProtoIcmpV6) ? {Icmp6EchoRequest, 8'd0} : {IcmpEchoRequest, 8'd0};
-  endfunction
-
-  // No other ICMP key has the request port as its lower port
+  // No other ICMP key has the request type in its lower port
   function automatic logic echo_key(input logic [7:0] protocol,
                                     input logic [L4PortBits-1:0] lower_port);
-    return icmp_protocol(protocol) && lower_port == echo_request_port(protocol);
+    return icmp_protocol(protocol) && lower_port[L4PortBits-1-:8] == echo_request_type(protocol);
   endfunction
 
   function automatic vfw_dir_state_t with_icmp_source(input vfw_dir_state_t dir,
