@@ -2466,7 +2466,8 @@ module tb_lookup
 
   // A stateful zone that drops a miss no rule matches. Its rules forward
   // destination unreachable messages of any host (types 3 and 1), and echo
-  // requests of hosts whose address has bit 8 set.
+  // requests and ICMPv6 type 0 messages of hosts whose address has bit 8
+  // set.
   localparam int unsigned IcmpZone = 4;
 
   function automatic void icmp_key_rules(ref acl_rule set[$]);
@@ -2485,6 +2486,12 @@ module tb_lookup
       r.mask.src_addr[8] = 1'b1;
       set.push_back(r);
     end
+    r = rule_for(IcmpZone, ProtoIcmpV6, 0, 65535, ACT_FORWARD, 0);
+    r.lo[0] = 16'h0000;
+    r.hi[0] = 16'h00FF;
+    r.value.src_addr[8] = 1'b1;
+    r.mask.src_addr[8] = 1'b1;
+    set.push_back(r);
   endfunction
 
   vfw_event_t deny_log[$];
@@ -2552,12 +2559,32 @@ module tb_lookup
     end
   endtask
 
+  // The model's key of a frame, as a sweeper lock carries it
+  function automatic vfw_key_t model_key_of(tb_frame f);
+    vfw_key_t   key;
+    bit [143:0] lower;
+    bit [143:0] higher;
+    bit         upper;
+    tb_lookup_model::key_endpoints(f.desc, lower, higher, upper);
+    key                              = '0;
+    key.zone                         = f.desc.zone;
+    key.protocol                     = f.desc.protocol;
+    key.ipv6                         = f.desc.ipv6;
+    {key.lower_addr, key.lower_port} = lower;
+    {key.upper_addr, key.upper_port} = higher;
+    return key;
+  endfunction
+
   // Host A (address bit 8 set) and host B of the zone, ICMP and ICMPv6, with
   // A's address below and above B's. A destination unreachable from A opens
   // a connection, and redirects either way are misses of keys of their own.
-  // A's echo request opens a connection that its reply finds, and B's
-  // request with A's identifier is a miss. The unreachable's connection is
-  // then taken from the tracker by an aging lock of its key.
+  // A's echo request with code 0 opens a connection that its reply finds,
+  // and B's request with A's identifier is a miss. A reply with code 1 is a
+  // miss until A's request with code 1 opens a connection of its own. In
+  // ICMPv6 a type 0 message from A opens a connection and one from B is a
+  // miss. A non-first fragment from B is a miss keyed from its source.
+  // Aging locks of the keys that opened connections must then be granted
+  // the entries that hold them.
   task automatic icmp_key_cases();
     zone_cfg[IcmpZone] = '{
         mode: ZONE_STATEFUL,
@@ -2572,48 +2599,74 @@ module tb_lookup
         bit [31:0]     a;
         bit [31:0]     b;
         bit [15:0]     ident;
+        bit [15:0]     request;
+        bit [15:0]     reply;
         tb_frame       f;
-        vfw_key_t      key;
-        bit [143:0]    lower;
-        bit [143:0]    higher;
-        bit            upper;
+        vfw_key_t      keys[$];
+        int unsigned   entries[$];
+        string         names[$];
         vfw_lock_rsp_t answer;
-        int unsigned   entry;
         string         what;
-        what  = $sformatf("ICMP keys, family %0d, A %s B", family, above ? "above" : "below");
-        a     = 32'h0A14_0000 | (above ? 32'h0300 : 32'h0100) | 32'(2 * family + above + 1);
-        b     = 32'h0A14_0200 | 32'(2 * family + above + 1);
-        ident = 16'h4A00 | 16'(2 * family + above);
+        what    = $sformatf("ICMP keys, family %0d, A %s B", family, above ? "above" : "below");
+        a       = 32'h0A14_0000 | (above ? 32'h0300 : 32'h0100) | 32'(2 * family + above + 1);
+        b       = 32'h0A14_0200 | 32'(2 * family + above + 1);
+        ident   = 16'h4A00 | 16'(2 * family + above);
+        request = family ? 16'h8000 : 16'h0800;
+        reply   = family ? 16'h8100 : 16'h0000;
 
         f = icmp_key_frame_of(family, a, family ? 16'h0101 : 16'h0301, b, 16'h0000);
         icmp_key_frame(f, 0, 0, 1, {what, ", destination unreachable"});
-        entry = matched_entry[0][f.desc.handle.index];
-        tb_lookup_model::key_endpoints(f.desc, lower, higher, upper);
-        key          = '0;
-        key.zone     = f.desc.zone;
-        key.protocol = f.desc.protocol;
-        key.ipv6     = f.desc.ipv6;
-        {key.lower_addr, key.lower_port} = lower;
-        {key.upper_addr, key.upper_port} = higher;
+        keys.push_back(model_key_of(f));
+        entries.push_back(matched_entry[0][f.desc.handle.index]);
+        names.push_back("destination unreachable");
 
         f = icmp_key_frame_of(family, a, family ? 16'h8901 : 16'h0501, b, 16'h0000);
         icmp_key_frame(f, 0, 0, 0, {what, ", redirect from A"});
         f = icmp_key_frame_of(family, b, family ? 16'h8900 : 16'h0500, a, 16'h0000);
         icmp_key_frame(f, 1, 0, 0, {what, ", redirect from B"});
-        f = icmp_key_frame_of(family, a, family ? 16'h8000 : 16'h0800, b, ident);
+
+        f = icmp_key_frame_of(family, a, request, b, ident);
         icmp_key_frame(f, 0, 0, 1, {what, ", echo request from A"});
-        f = icmp_key_frame_of(family, b, family ? 16'h8100 : 16'h0000, a, ident);
+        keys.push_back(model_key_of(f));
+        entries.push_back(matched_entry[0][f.desc.handle.index]);
+        names.push_back("echo request");
+        f = icmp_key_frame_of(family, b, reply, a, ident);
         icmp_key_frame(f, 1, 1, 0, {what, ", echo reply"});
-        f = icmp_key_frame_of(family, b, family ? 16'h8000 : 16'h0800, a, ident);
+        f = icmp_key_frame_of(family, b, request, a, ident);
         icmp_key_frame(f, 1, 0, 0, {what, ", echo request from B"});
 
-        // With A above B the unreachable's key has a lower port of zero,
-        // which must not make its lock an echo key
-        sweep_lock(key, 1'b0, answer);
-        check(answer.result == LOCK_GRANTED && 32'(answer.entry) == entry, $sformatf(
-              "%s: aging lock of the unreachable's key answered %s for entry %0d, not %0d",
-              what, answer.result.name(), answer.entry, entry));
-        if (answer.result == LOCK_GRANTED) sweep_release(answer.entry, 1'b0);
+        f = icmp_key_frame_of(family, b, reply | 16'h0001, a, ident);
+        icmp_key_frame(f, 1, 0, 0, {what, ", echo reply with code 1 before its request"});
+        f = icmp_key_frame_of(family, a, request | 16'h0001, b, ident);
+        icmp_key_frame(f, 0, 0, 1, {what, ", echo request with code 1"});
+        keys.push_back(model_key_of(f));
+        entries.push_back(matched_entry[0][f.desc.handle.index]);
+        names.push_back("echo request with code 1");
+        f = icmp_key_frame_of(family, b, reply | 16'h0001, a, ident);
+        icmp_key_frame(f, 1, 1, 0, {what, ", echo reply with code 1"});
+
+        if (family) begin
+          f = icmp_key_frame_of(family, a, 16'h0000, b, 16'h0000);
+          icmp_key_frame(f, 0, 0, 1, {what, ", type 0 from A"});
+          keys.push_back(model_key_of(f));
+          entries.push_back(matched_entry[0][f.desc.handle.index]);
+          names.push_back("type 0");
+          f = icmp_key_frame_of(family, b, 16'h0000, a, 16'h0000);
+          icmp_key_frame(f, 1, 0, 0, {what, ", type 0 from B"});
+        end
+
+        f = icmp_key_frame_of(family, b, 16'h0000, a, 16'h0000);
+        f.desc.frag     = FRAG_NONFIRST;
+        f.desc.l4_valid = 1'b0;
+        icmp_key_frame(f, 1, 0, 0, {what, ", non-first fragment from B"});
+
+        foreach (keys[k]) begin
+          sweep_lock(keys[k], 1'b0, answer);
+          check(answer.result == LOCK_GRANTED && 32'(answer.entry) == entries[k], $sformatf(
+                "%s: aging lock of the %s key answered %s for entry %0d, not %0d", what,
+                names[k], answer.result.name(), answer.entry, entries[k]));
+          if (answer.result == LOCK_GRANTED) sweep_release(answer.entry, 1'b0);
+        end
         repeat (4) @(posedge clk);
       end
     end

@@ -105,30 +105,30 @@ package tb_lookup_pkg;
       f.inserts = 0;
     endfunction
 
-    // Section 7.1: an echo message is keyed by its exchange, with the
-    // requester lower and {request type, 0} as its port, and the responder
-    // upper with the identifier. Every other frame's endpoints, ICMP ones
-    // with {type, code} and zero, are ordered by compare.
+    // Section 7.1. ICMP and ICMPv6 keys do not compare their endpoints. An
+    // echo reply's destination, the requester, is lower with {request type,
+    // the reply's code} and its source upper with the identifier. Every
+    // other ICMP frame, a non-first fragment among them, has its source
+    // lower with its own ports. Other protocols order their endpoints by
+    // compare.
     static function void key_endpoints(vfw_desc_t d, output bit [143:0] lower,
                                        output bit [143:0] higher, output bit upper);
       bit [143:0] src;
       bit [143:0] dst;
       bit [7:0]   kind;
-      bit         echo;
-      bit         request;
-      bit [15:0]  request_port;
+      bit [7:0]   request_type;
       kind         = d.src_port[15:8];
-      echo         = (d.protocol == ProtoIcmp && kind inside {8'd8, 8'd0})
-          || (d.protocol == ProtoIcmpV6 && kind inside {8'd128, 8'd129});
-      request      = kind inside {8'd8, 8'd128};
-      request_port = (d.protocol == ProtoIcmpV6) ? 16'h8000 : 16'h0800;
-      if (echo) begin
-        src   = {d.src_addr, request ? request_port : d.dst_port};
-        dst   = {d.dst_addr, request ? d.dst_port : request_port};
-        upper = !request;
+      request_type = (d.protocol == ProtoIcmpV6) ? 8'd128 : 8'd8;
+      src          = {d.src_addr, d.src_port};
+      dst          = {d.dst_addr, d.dst_port};
+      if (d.protocol inside {ProtoIcmp, ProtoIcmpV6}) begin
+        upper = d.frag != FRAG_NONFIRST && ((d.protocol == ProtoIcmp && kind == 8'd0)
+            || (d.protocol == ProtoIcmpV6 && kind == 8'd129));
+        if (upper) begin
+          src = {d.src_addr, d.dst_port};
+          dst = {d.dst_addr, request_type, d.src_port[7:0]};
+        end
       end else begin
-        src   = {d.src_addr, d.src_port};
-        dst   = {d.dst_addr, d.dst_port};
         upper = src > dst;
       end
       lower  = upper ? dst : src;

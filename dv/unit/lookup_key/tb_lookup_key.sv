@@ -52,7 +52,6 @@ module tb_lookup_key;
 
   logic                  in_valid;
   vfw_desc_t             in_desc;
-  logic                  in_lock;
   vfw_zone_cfg_t         in_zone;
   logic [3:0][31:0]      hash_key;
   logic                  search_valid;
@@ -71,7 +70,6 @@ module tb_lookup_key;
       .rst_n        (rst_n),
       .in_valid     (in_valid),
       .in_desc      (in_desc),
-      .in_lock      (in_lock),
       .in_generation(1'b0),
       .in_zone      (in_zone),
       .hash_key     (hash_key),
@@ -150,41 +148,42 @@ module tb_lookup_key;
   // Key model
   // ==========================================================================
 
-  // Section 7.1: an echo message is keyed by its exchange, the requester
-  // lower with {request type, 0} and the responder upper with the
-  // identifier. Every other frame orders its endpoints by compare.
-  function automatic bit [15:0] request_port(bit [7:0] protocol);
-    return (protocol == ProtoIcmpV6) ? 16'h8000 : 16'h0800;
+  // Section 7.1. ICMP and ICMPv6 keys do not compare their endpoints. An
+  // echo reply's destination, the requester, is lower with {request type,
+  // the reply's code} and its source upper with the identifier. Every other
+  // ICMP frame, a non-first fragment among them, has its source lower with
+  // its own ports. Other protocols order their endpoints by compare.
+  function automatic bit [7:0] request_type(bit [7:0] protocol);
+    return (protocol == ProtoIcmpV6) ? 8'd128 : 8'd8;
+  endfunction
+
+  function automatic bit echo_reply(vfw_desc_t d);
+    return d.frag != FRAG_NONFIRST
+        && ((d.protocol == ProtoIcmp && d.src_port[15:8] == 8'd0)
+            || (d.protocol == ProtoIcmpV6 && d.src_port[15:8] == 8'd129));
   endfunction
 
   function automatic vfw_key_t model_key(vfw_desc_t d, output bit upper);
     vfw_key_t   key;
-    bit [7:0]   kind;
-    bit         echo;
-    bit         request;
     bit [143:0] src;
     bit [143:0] dst;
-    kind         = d.src_port[15:8];
-    echo         = (d.protocol == ProtoIcmp && kind inside {8'd8, 8'd0})
-        || (d.protocol == ProtoIcmpV6 && kind inside {8'd128, 8'd129});
-    request      = kind inside {8'd8, 8'd128};
     key          = '0;
     key.zone     = d.zone;
     key.protocol = d.protocol;
     key.ipv6     = d.ipv6;
-    if (echo) begin
-      upper          = !request;
-      key.lower_addr = request ? d.src_addr : d.dst_addr;
-      key.upper_addr = request ? d.dst_addr : d.src_addr;
-      key.lower_port = request_port(d.protocol);
-      key.upper_port = d.dst_port;
+    src          = {d.src_addr, d.src_port};
+    dst          = {d.dst_addr, d.dst_port};
+    if (d.protocol inside {ProtoIcmp, ProtoIcmpV6}) begin
+      upper = echo_reply(d);
+      if (upper) begin
+        src = {d.src_addr, d.dst_port};
+        dst = {d.dst_addr, request_type(d.protocol), d.src_port[7:0]};
+      end
     end else begin
-      src   = {d.src_addr, d.src_port};
-      dst   = {d.dst_addr, d.dst_port};
       upper = src > dst;
-      {key.lower_addr, key.lower_port} = upper ? dst : src;
-      {key.upper_addr, key.upper_port} = upper ? src : dst;
     end
+    {key.lower_addr, key.lower_port} = upper ? dst : src;
+    {key.upper_addr, key.upper_port} = upper ? src : dst;
     return key;
   endfunction
 
@@ -219,18 +218,15 @@ module tb_lookup_key;
     foreach (frames[k]) begin
       @(negedge clk);
       in_valid = 1'b1;
-      in_lock  = 1'b0;
       in_desc  = frames[k];
     end
     foreach (frames[k]) begin
       @(negedge clk);
       in_valid = 1'b1;
-      in_lock  = 1'b1;
       in_desc  = lock_desc(model_key(frames[k], unused_upper));
     end
     @(negedge clk);
     in_valid = 1'b0;
-    in_lock  = 1'b0;
     repeat (10) @(negedge clk);
     out    = {};
     placed = {};
@@ -265,23 +261,36 @@ module tb_lookup_key;
   endfunction
 
   // For each pair of hosts A and B, ICMP (protocol 1) or ICMPv6 (58) on
-  // either IP version, the frames of the following table. A request and its
-  // reply share one key, buckets and tag, with the request lower. B's
-  // request with A's identifier, and every non-echo message of another
-  // type, code or sender, has a key of its own. Every frame's key and
-  // direction is the model's, its ACL key keeps its own ports, and its key
-  // as a sweeper lock gives the same key, buckets and tag.
+  // either IP version, the frames of the following table. Every frame's key
+  // and direction must be the model's, and its ACL key must keep its own
+  // ports. A request and its reply with the same code share one key,
+  // buckets and tag, with the request lower. Every other pair of frames has
+  // keys and tags of its own. Each key sent back as a sweeper lock must give
+  // the same key, buckets and tag as its frame.
   typedef enum int unsigned {
-    ICMP_REQUEST,      // A to B, identifier X
-    ICMP_REPLY,        // B to A, identifier X
-    ICMP_OTHER_ASKS,   // B to A request, identifier X
-    ICMP_MESSAGE,      // A to B, {type, code}
-    ICMP_OTHER_TYPE,   // A to B, another type, same code
-    ICMP_OTHER_CODE,   // A to B, same type, another code
-    ICMP_OTHER_SENDER  // B to A, same {type, code}
+    ICMP_REQUEST,        // A to B, identifier X, code 0
+    ICMP_REPLY,          // B to A, identifier X, code 0
+    ICMP_CODED_REQUEST,  // A to B, identifier X, code 1 or more
+    ICMP_CODED_REPLY,    // B to A, identifier X, that code
+    ICMP_OTHER_ASKS,     // B to A request, identifier X, code 0
+    ICMP_MESSAGE,        // A to B, {type, code}
+    ICMP_OTHER_TYPE,     // A to B, another type, same code
+    ICMP_OTHER_CODE,     // A to B, same type, another code
+    ICMP_OTHER_SENDER,   // B to A, same {type, code}
+    ICMP_ZERO,           // A to B, zero ports
+    ICMP_ZERO_BACK       // B to A, zero ports
   } icmp_case_e;
 
-  localparam int unsigned IcmpCases = 7;
+  localparam int unsigned IcmpCases = 11;
+
+  // The frame whose key a case shares
+  function automatic icmp_case_e key_owner(icmp_case_e c);
+    unique case (c)
+      ICMP_REPLY:       return ICMP_REQUEST;
+      ICMP_CODED_REPLY: return ICMP_CODED_REQUEST;
+      default:          return c;
+    endcase
+  endfunction
 
   task automatic echo_cases();
     bit [15:0] identifiers[4] = '{16'h0000, 16'h0800, 16'h8000, 16'hFFFF};
@@ -300,11 +309,12 @@ module tb_lookup_key;
       bit [AddrBits-1:0] a;
       bit [AddrBits-1:0] b;
       bit [15:0]         ident;
-      bit [7:0]          request_type;
       bit [7:0]          reply_type;
+      bit [7:0]          echo_code;
       bit [7:0]          kind;
       bit [7:0]          code;
       int                pick;
+      vfw_desc_t         zero;
       protocol     = (h % 2) ? ProtoIcmpV6 : ProtoIcmp;
       ipv6         = (h % 4) >= 2;
       a            = ipv6 ? {$urandom, $urandom, $urandom, $urandom} : v4($urandom);
@@ -312,15 +322,17 @@ module tb_lookup_key;
       // A few pairs share the address top word, or differ in the last bit
       if (h % 8 == 5) b = a ^ 128'd1;
       ident        = (h < 16) ? identifiers[h % 4] : 16'($urandom);
-      request_type = (protocol == ProtoIcmpV6) ? 8'd128 : 8'd8;
       reply_type   = (protocol == ProtoIcmpV6) ? 8'd129 : 8'd0;
+      echo_code    = (h < 16) ? 8'd1 : 8'($urandom_range(1, 255));
       pick         = $urandom_range(3);
       kind         = (protocol == ProtoIcmpV6) ? v6_types[pick] : v4_types[pick];
       code         = 8'($urandom_range(1, 3));
-      // Echo codes are zero in practice, but the type alone makes the echo
-      frames.push_back(icmp_frame(protocol, ipv6, a, b, {request_type, 8'(h % 3 == 2)}, ident));
+      frames.push_back(icmp_frame(protocol, ipv6, a, b, {request_type(protocol), 8'd0}, ident));
       frames.push_back(icmp_frame(protocol, ipv6, b, a, {reply_type, 8'd0}, ident));
-      frames.push_back(icmp_frame(protocol, ipv6, b, a, {request_type, 8'd0}, ident));
+      frames.push_back(icmp_frame(protocol, ipv6, a, b, {request_type(protocol), echo_code},
+                                  ident));
+      frames.push_back(icmp_frame(protocol, ipv6, b, a, {reply_type, echo_code}, ident));
+      frames.push_back(icmp_frame(protocol, ipv6, b, a, {request_type(protocol), 8'd0}, ident));
       frames.push_back(icmp_frame(protocol, ipv6, a, b, {kind, code}, 16'h0000));
       frames.push_back(icmp_frame(protocol, ipv6, a, b,
                                   {(protocol == ProtoIcmpV6) ? v6_types[(pick+1)%4]
@@ -328,6 +340,16 @@ module tb_lookup_key;
                                   16'h0000));
       frames.push_back(icmp_frame(protocol, ipv6, a, b, {kind, code ^ 8'h04}, 16'h0000));
       frames.push_back(icmp_frame(protocol, ipv6, b, a, {kind, code}, 16'h0000));
+      // Zero ports are ICMPv6 type 0 code 0, and in ICMP a non-first
+      // fragment, which carries no header
+      for (int back = 0; back < 2; back++) begin
+        zero = icmp_frame(protocol, ipv6, back ? b : a, back ? a : b, 16'h0000, 16'h0000);
+        if (protocol == ProtoIcmp) begin
+          zero.frag     = FRAG_NONFIRST;
+          zero.l4_valid = 1'b0;
+        end
+        frames.push_back(zero);
+      end
       // One zone per pair, as a zone change is a key change of its own
       for (int c = 1; c < IcmpCases; c++) frames[h*IcmpCases+c].zone = frames[h*IcmpCases].zone;
     end
@@ -347,29 +369,35 @@ module tb_lookup_key;
               && out[k].acl_key.dst_port == frames[k].dst_port, $sformatf(
             "ICMP frame %0d: ACL ports %h/%h, frame ports %h/%h", k, out[k].acl_key.src_port,
             out[k].acl_key.dst_port, frames[k].src_port, frames[k].dst_port));
-      check(locks[k].key == want && locked[k] == placed[k], $sformatf(
-            "ICMP frame %0d: as a lock key %h in %h, as a frame %h in %h", k, locks[k].key,
-            locked[k], want, placed[k]));
-      if (want.protocol == ProtoIcmp && want.lower_port == 16'h0000) lower_zero++;
+      // A non-first fragment is never cached, so its key never comes back
+      // as a lock
+      if (frames[k].frag != FRAG_NONFIRST) begin
+        check(locks[k].key == want && locked[k] == placed[k], $sformatf(
+              "ICMP frame %0d: as a lock key %h in %h, as a frame %h in %h", k, locks[k].key,
+              locked[k], want, placed[k]));
+        if (want.lower_port == 16'h0000) lower_zero++;
+      end
     end
     check(lower_zero > 0, "no ICMP lock had a lower port of zero");
 
     for (int h = 0; h < EchoHosts; h++) begin
       int base;
       base = h * IcmpCases;
-      check(out[base+ICMP_REPLY].key == out[base+ICMP_REQUEST].key
-              && placed[base+ICMP_REPLY] == placed[base+ICMP_REQUEST]
-              && !out[base+ICMP_REQUEST].upper && out[base+ICMP_REPLY].upper, $sformatf(
-            "pair %0d: request key %h in %h upper %0d, reply key %h in %h upper %0d", h,
-            out[base+ICMP_REQUEST].key, placed[base+ICMP_REQUEST], out[base+ICMP_REQUEST].upper,
-            out[base+ICMP_REPLY].key, placed[base+ICMP_REPLY], out[base+ICMP_REPLY].upper));
-      // Keys of their own, and so tags of their own but by a 2^-32 chance
-      for (int c = ICMP_OTHER_ASKS; c < IcmpCases; c++) begin
+      for (int c = ICMP_REPLY; c < IcmpCases; c++) begin
         for (int e = 0; e < c; e++) begin
-          if (e == ICMP_REPLY) continue;
-          check(out[base+c].key != out[base+e].key && placed[base+c].tag != placed[base+e].tag,
-                $sformatf("pair %0d: %s and %s share key %h or tag %h", h, icmp_case_e'(c).name(),
-                          icmp_case_e'(e).name(), out[base+c].key, placed[base+c].tag));
+          string names;
+          names = $sformatf("pair %0d: %s and %s, keys %h and %h, in %h and %h, upper %0d and %0d",
+                            h, icmp_case_e'(c).name(), icmp_case_e'(e).name(), out[base+c].key,
+                            out[base+e].key, placed[base+c], placed[base+e], out[base+c].upper,
+                            out[base+e].upper);
+          if (key_owner(icmp_case_e'(c)) == icmp_case_e'(e)) begin
+            check(out[base+c].key == out[base+e].key && placed[base+c] == placed[base+e]
+                    && out[base+c].upper && !out[base+e].upper, {names, ", expected one key"});
+          // Keys of their own, and so tags of their own but by a 2^-32 chance
+          end else if (key_owner(icmp_case_e'(e)) == icmp_case_e'(e)) begin
+            check(out[base+c].key != out[base+e].key && placed[base+c].tag != placed[base+e].tag,
+                  {names, ", expected keys and tags of their own"});
+          end
         end
       end
     end
@@ -390,7 +418,6 @@ module tb_lookup_key;
     passed   = 0;
     failed   = 0;
     in_valid = 1'b0;
-    in_lock  = 1'b0;
     in_desc  = '0;
     in_zone  = '{
         mode: ZONE_STATEFUL,
@@ -412,8 +439,8 @@ module tb_lookup_key;
       d.status   = PARSE_OK;
       d.zone     = ZoneBits'($urandom_range(Zones - 1));
       d.protocol = ($urandom_range(3) == 0) ? 8'($urandom()) : ($urandom_range(1) ? ProtoTcp : ProtoUdp);
-      // ICMP keys are checked apart, because an echo message's endpoints
-      // are not ordered by compare
+      // ICMP keys are checked apart, because their endpoints are not
+      // ordered by compare
       if (d.protocol inside {ProtoIcmp, ProtoIcmpV6}) d.protocol = ProtoUdp;
       d.l4_valid = 1'b1;
       d.src_addr = v4($urandom());

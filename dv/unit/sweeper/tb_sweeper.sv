@@ -212,16 +212,16 @@ module tb_sweeper;
 
   // Section 7.1: an ICMP direction's lookup takes the {type, code} kept in
   // that direction's window field as source port. Its destination port is
-  // the identifier (the upper port) of an echo key, whose lower port is the
-  // request port, and zero for any other ICMP key.
+  // the identifier (the upper port) of an echo key, whose lower port holds
+  // the request type and the code, and zero for any other ICMP key.
   function automatic bit [15:0] icmp_source(input vfw_slot_t slot, input bit upper);
     return upper ? slot.upper_dir.window : slot.lower_dir.window;
   endfunction
 
   function automatic bit [15:0] icmp_destination(input vfw_key_t key);
-    bit [15:0] request_port;
-    request_port = (key.protocol == ProtoIcmpV6) ? 16'h8000 : 16'h0800;
-    return (key.lower_port == request_port) ? key.upper_port : 16'h0000;
+    bit [7:0] request_type;
+    request_type = (key.protocol == ProtoIcmpV6) ? 8'd128 : 8'd8;
+    return (key.lower_port[15:8] == request_type) ? key.upper_port : 16'h0000;
   endfunction
 
   function automatic vfw_acl_key_t model_direction(input vfw_slot_t slot, input vfw_key_t key,
@@ -996,6 +996,7 @@ module tb_sweeper;
     bit         [ 7:0] request_type;
     bit         [ 7:0] reply_type;
     bit         [15:0] type_code;
+    bit         [ 7:0] echo_code;
     bit         [15:0] identifiers[4];
     string             entry;
     identifiers = '{16'h0000, 16'h0800, 16'h8000, 16'hFFFF};
@@ -1006,22 +1007,27 @@ module tb_sweeper;
     request_type = (s.protocol == ProtoIcmpV6) ? 8'd128 : 8'd8;
     reply_type   = (s.protocol == ProtoIcmpV6) ? 8'd129 : 8'd0;
     echo         = $urandom_range(0, 1);
-    // Neither protocol has an echo type among types 1 to 7
-    type_code    = {8'($urandom_range(1, 7)), 8'($urandom_range(0, 3))};
+    // Types 1 to 7, and type 0 of ICMPv6, are not echo types
+    type_code    = {8'($urandom_range(s.protocol == ProtoIcmpV6 ? 0 : 1, 7)),
+                    8'($urandom_range(0, 3))};
+    echo_code    = $urandom_range(0, 1) ? 8'($urandom_range(0, 1)) : 8'($urandom);
     if (echo) begin
-      s.lower_port = {request_type, 8'd0};
+      s.lower_port = {request_type, echo_code};
       s.upper_port = $urandom_range(0, 1) ? identifiers[$urandom_range(0, 3)] : 16'($urandom);
     end else begin
-      s.lower_port = s.orig_upper ? 16'h0000 : type_code;
-      s.upper_port = s.orig_upper ? type_code : 16'h0000;
-      if (s.decision_entry && s.orig_upper) s.lower_dir = '0;
-      if (s.decision_entry && !s.orig_upper) s.upper_dir = '0;
+      // The source of a message that is not an echo is the lower endpoint,
+      // so only the lower direction holds a decision
+      if (s.decision_entry && s.orig_upper) s.lower_dir = s.upper_dir;
+      if (s.decision_entry) s.upper_dir = '0;
+      s.orig_upper = 1'b0;
+      s.lower_port = type_code;
+      s.upper_port = 16'h0000;
     end
     for (int d = 0; d < 2; d++) begin
       vfw_dir_decision_t held;
       bit         [15:0] source;
       held = vfw_dir_decision_t'(d ? s.upper_dir : s.lower_dir);
-      if (echo) source = d ? {reply_type, 8'd0} : {request_type, 8'($urandom_range(0, 1))};
+      if (echo) source = d ? {reply_type, echo_code} : {request_type, echo_code};
       else source = type_code;
       if (s.decision_entry ? held.valid : d == s.orig_upper) begin
         if (d) s.upper_dir.window = source;
