@@ -898,6 +898,13 @@ module vfw_lookup
   assert property (@(posedge clk) disable iff (!rst_n) lock_enter |-> lock_stage_q == '0)
   else $error("lookup: second sweeper lock in the key stages");
 
+  // The key stages order a lock's endpoints as a frame's, which is right
+  // only while no table key reads as an echo reply from its lower endpoint
+  a_lock_not_reply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_enter |-> !echo_reply(lock_desc.protocol, lock_desc.src_port, 1'b0))
+  else $error("lookup: sweeper lock key reads as an echo reply");
+
   a_release_pending_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       release_pending_q && !unlock_ready |=> release_pending_q
