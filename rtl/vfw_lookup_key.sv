@@ -48,6 +48,15 @@ module vfw_lookup_key
     return (value << amount) | (value >> (32 - amount));
   endfunction
 
+  // Ports of the source and destination endpoints. An echo reply gives its
+  // source, the responder, the identifier and its destination, the
+  // requester, the request type and the reply's own code.
+  function automatic logic [1:0][L4PortBits-1:0] key_ports(
+      input logic [7:0] protocol, input logic [L4PortBits-1:0] source,
+      input logic [L4PortBits-1:0] destination, input logic reply);
+    return reply ? {destination, echo_request_type(protocol), source[7:0]} : {source, destination};
+  endfunction
+
   // ==========================================================================
   // Stage 1: symmetric terms and endpoint compare
   // ==========================================================================
@@ -60,13 +69,22 @@ module vfw_lookup_key
   words_t    src_words;
   words_t    dst_words;
 
-  // An ICMP or ICMPv6 key takes the destination port (the echo identifier,
-  // or zero) as the port of both endpoints, so a request and its reply share
-  // one key
-  logic icmp;
+  // ICMP order. A sweeper lock enters as a frame from its key's lower
+  // endpoint, which is never an echo reply, because an echo key's lower port
+  // holds the request type.
+  logic                  icmp;
+  logic                  reply;
+  logic [L4PortBits-1:0] sum_src_port;
 
-  assign icmp         = in_desc.protocol == ProtoIcmp || in_desc.protocol == ProtoIcmpV6;
-  assign src_endpoint = endpoint_t'({in_desc.src_addr, icmp ? in_desc.dst_port : in_desc.src_port});
+  assign icmp  = icmp_protocol(in_desc.protocol);
+  assign reply = echo_reply(in_desc.protocol, in_desc.src_port, in_desc.frag == FRAG_NONFIRST);
+
+  // A reply's type byte becomes the request type, but its ports stay in
+  // place. Trading the ports between the endpoints changes neither their
+  // sum nor their xor, and leaving them keeps the trade off the lock path.
+  assign sum_src_port = reply ? {echo_request_type(in_desc.protocol), in_desc.src_port[7:0]}
+                              : in_desc.src_port;
+  assign src_endpoint = endpoint_t'({in_desc.src_addr, sum_src_port});
   assign dst_endpoint = endpoint_t'({in_desc.dst_addr, in_desc.dst_port});
   assign src_words    = src_endpoint;
   assign dst_words    = dst_endpoint;
@@ -74,6 +92,7 @@ module vfw_lookup_key
   logic                      s1_valid_q;
   desc_t                     s1_desc_q;
   logic                      s1_icmp_q;
+  logic                      s1_reply_q;
   logic                      s1_generation_q;
   vfw_zone_cfg_t             s1_zone_q;
   words_t                    s1_sum_q;
@@ -94,6 +113,7 @@ module vfw_lookup_key
   always_ff @(posedge clk) begin
     s1_desc_q       <= in_desc;
     s1_icmp_q       <= icmp;
+    s1_reply_q      <= reply;
     s1_generation_q <= in_generation;
     s1_zone_q       <= in_zone;
     for (int w = 0; w < Words; w++) begin
@@ -126,13 +146,12 @@ module vfw_lookup_key
   // ==========================================================================
 
   // The source is the lower endpoint when it compares below the destination
-  // from the top word down, or equal to it.
-  logic                  src_lower;
-  logic [L4PortBits-1:0] s1_key_src_port;
-  endpoint_t             s1_src_endpoint;
-  endpoint_t             s1_dst_endpoint;
-
-  assign s1_key_src_port = s1_icmp_q ? s1_desc_q.dst_port : s1_desc_q.src_port;
+  // from the top word down, or equal to it. Of an ICMP frame it is the lower
+  // endpoint unless the frame is an echo reply, whatever the compare.
+  logic                       src_lower;
+  logic [1:0][L4PortBits-1:0] s1_ports;
+  endpoint_t                  s1_src_endpoint;
+  endpoint_t                  s1_dst_endpoint;
 
   always_comb begin
     src_lower = 1'b1;
@@ -141,10 +160,15 @@ module vfw_lookup_key
         src_lower = s1_less_q[w];
       end
     end
+    if (s1_icmp_q) begin
+      src_lower = !s1_reply_q;
+    end
   end
 
-  assign s1_src_endpoint = endpoint_t'({s1_desc_q.src_addr, s1_key_src_port});
-  assign s1_dst_endpoint = endpoint_t'({s1_desc_q.dst_addr, s1_desc_q.dst_port});
+  assign s1_ports        = key_ports(s1_desc_q.protocol, s1_desc_q.src_port, s1_desc_q.dst_port,
+                                     s1_reply_q);
+  assign s1_src_endpoint = endpoint_t'({s1_desc_q.src_addr, s1_ports[1]});
+  assign s1_dst_endpoint = endpoint_t'({s1_desc_q.dst_addr, s1_ports[0]});
 
   logic [1:0][Words-1:0][31:0] round;
   logic [1:0][     31:0]       meta;
@@ -162,7 +186,7 @@ module vfw_lookup_key
 
   logic                                 s2_valid_q;
   desc_t                                s2_desc_q;
-  logic                                 s2_icmp_q;
+  logic                                 s2_reply_q;
   logic                                 s2_generation_q;
   vfw_zone_cfg_t                        s2_zone_q;
   logic                                 s2_upper_q;
@@ -180,7 +204,7 @@ module vfw_lookup_key
 
   always_ff @(posedge clk) begin
     s2_desc_q       <= s1_desc_q;
-    s2_icmp_q       <= s1_icmp_q;
+    s2_reply_q      <= s1_reply_q;
     s2_generation_q <= s1_generation_q;
     s2_zone_q       <= s1_zone_q;
     s2_upper_q      <= !src_lower;
@@ -219,7 +243,7 @@ module vfw_lookup_key
 
   logic                              s3_valid_q;
   desc_t                             s3_desc_q;
-  logic                              s3_icmp_q;
+  logic                              s3_reply_q;
   logic                              s3_generation_q;
   vfw_zone_cfg_t                     s3_zone_q;
   logic                              s3_upper_q;
@@ -235,7 +259,7 @@ module vfw_lookup_key
 
   always_ff @(posedge clk) begin
     s3_desc_q       <= s2_desc_q;
-    s3_icmp_q       <= s2_icmp_q;
+    s3_reply_q      <= s2_reply_q;
     s3_generation_q <= s2_generation_q;
     s3_zone_q       <= s2_zone_q;
     s3_upper_q      <= s2_upper_q;
@@ -298,11 +322,12 @@ module vfw_lookup_key
     tag = {hash[0][HashBits-1-:TagHalf], hash[1][HashBits-1-:TagHalf]};
   end
 
-  vfw_key_t              key;
-  vfw_acl_key_t          acl_key;
-  logic [L4PortBits-1:0] s3_key_src_port;
+  vfw_key_t                   key;
+  vfw_acl_key_t               acl_key;
+  logic [1:0][L4PortBits-1:0] s3_ports;
 
-  assign s3_key_src_port = s3_icmp_q ? s3_desc_q.dst_port : s3_desc_q.src_port;
+  assign s3_ports = key_ports(s3_desc_q.protocol, s3_desc_q.src_port, s3_desc_q.dst_port,
+                              s3_reply_q);
 
   always_comb begin
     key                                    = '0;
@@ -311,8 +336,8 @@ module vfw_lookup_key
     key.ipv6                               = s3_desc_q.ipv6;
     key.lower_addr                         = s3_upper_q ? s3_desc_q.dst_addr : s3_desc_q.src_addr;
     key.upper_addr                         = s3_upper_q ? s3_desc_q.src_addr : s3_desc_q.dst_addr;
-    key.lower_port                         = s3_upper_q ? s3_desc_q.dst_port : s3_key_src_port;
-    key.upper_port                         = s3_upper_q ? s3_key_src_port : s3_desc_q.dst_port;
+    key.lower_port                         = s3_upper_q ? s3_ports[0] : s3_ports[1];
+    key.upper_port                         = s3_upper_q ? s3_ports[1] : s3_ports[0];
 
     acl_key                                = '0;
     acl_key.ternary.zone                   = s3_desc_q.zone;

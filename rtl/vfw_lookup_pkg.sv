@@ -289,12 +289,42 @@ package vfw_lookup_pkg;
     return next;
   endfunction
 
-  // An ICMP connection's key holds the echo identifier as both ports, so the
-  // {type, code} of a direction's first frame is kept in that direction's
-  // window field for the commit walk's lookups. Only TCP uses the field
-  // otherwise, and in a decision it lies in the spare bits.
+  // An ICMP key need not hold the {type, code} of a direction, so that of a
+  // direction's first frame is kept in the direction's window field for the
+  // commit walk's lookups. Only TCP uses the field otherwise, and in a
+  // decision it lies in the spare bits.
   function automatic logic icmp_protocol(input logic [7:0] protocol);
     return protocol == ProtoIcmp || protocol == ProtoIcmpV6;
+  endfunction
+
+  // Echo types
+  // verilog_format: off
+  localparam logic [7:0] IcmpEchoRequest  = 8'd8;
+  localparam logic [7:0] IcmpEchoReply    = 8'd0;
+  localparam logic [7:0] Icmp6EchoRequest = 8'd128;
+  localparam logic [7:0] Icmp6EchoReply   = 8'd129;
+  // verilog_format: on
+
+  // An ICMP key has its source lower, except that an echo reply's
+  // destination (the requester) is lower with {request type, code} as its
+  // port and its source (the responder) upper with the identifier. A
+  // non-first fragment carries no ICMP header, so it is never a reply.
+  function automatic logic echo_reply(input logic [7:0] protocol,
+                                      input logic [L4PortBits-1:0] source, input logic non_first);
+    logic [7:0] kind;
+    kind = source[L4PortBits-1-:8];
+    return !non_first && ((protocol == ProtoIcmp && kind == IcmpEchoReply)
+        || (protocol == ProtoIcmpV6 && kind == Icmp6EchoReply));
+  endfunction
+
+  function automatic logic [7:0] echo_request_type(input logic [7:0] protocol);
+    return (protocol == ProtoIcmpV6) ? Icmp6EchoRequest : IcmpEchoRequest;
+  endfunction
+
+  // No other ICMP key has the request type in its lower port
+  function automatic logic echo_key(input logic [7:0] protocol,
+                                    input logic [L4PortBits-1:0] lower_port);
+    return icmp_protocol(protocol) && lower_port[L4PortBits-1-:8] == echo_request_type(protocol);
   endfunction
 
   function automatic vfw_dir_state_t with_icmp_source(input vfw_dir_state_t dir,

@@ -105,18 +105,41 @@ package tb_lookup_pkg;
       f.inserts = 0;
     endfunction
 
-    // Section 7.1: an ICMP or ICMPv6 key takes the destination port as the
-    // port of both endpoints
-    static function string key_of(vfw_desc_t d, output bit upper);
+    // Section 7.1. ICMP and ICMPv6 keys do not compare their endpoints. An
+    // echo reply's destination, the requester, is lower with {request type,
+    // the reply's code} and its source upper with the identifier. Every
+    // other ICMP frame, a non-first fragment among them, has its source
+    // lower with its own ports. Other protocols order their endpoints by
+    // compare.
+    static function void key_endpoints(vfw_desc_t d, output bit [143:0] lower,
+                                       output bit [143:0] higher, output bit upper);
       bit [143:0] src;
       bit [143:0] dst;
-      bit         icmp;
-      icmp  = d.protocol inside {ProtoIcmp, ProtoIcmpV6};
-      src   = {d.src_addr, icmp ? d.dst_port : d.src_port};
-      dst   = {d.dst_addr, d.dst_port};
-      upper = src > dst;
-      if (upper) return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, dst, src);
-      return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, src, dst);
+      bit [7:0]   kind;
+      bit [7:0]   request_type;
+      kind         = d.src_port[15:8];
+      request_type = (d.protocol == ProtoIcmpV6) ? 8'd128 : 8'd8;
+      src          = {d.src_addr, d.src_port};
+      dst          = {d.dst_addr, d.dst_port};
+      if (d.protocol inside {ProtoIcmp, ProtoIcmpV6}) begin
+        upper = d.frag != FRAG_NONFIRST && ((d.protocol == ProtoIcmp && kind == 8'd0)
+            || (d.protocol == ProtoIcmpV6 && kind == 8'd129));
+        if (upper) begin
+          src = {d.src_addr, d.dst_port};
+          dst = {d.dst_addr, request_type, d.src_port[7:0]};
+        end
+      end else begin
+        upper = src > dst;
+      end
+      lower  = upper ? dst : src;
+      higher = upper ? src : dst;
+    endfunction
+
+    static function string key_of(vfw_desc_t d, output bit upper);
+      bit [143:0] lower;
+      bit [143:0] higher;
+      key_endpoints(d, lower, higher, upper);
+      return $sformatf("%0h/%0h/%0h/%0h", d.zone, d.protocol, lower, higher);
     endfunction
 
     static function vfw_acl_key_t acl_key(vfw_desc_t d);
