@@ -26,7 +26,7 @@ top-icmp-keys:
 	@$(call top_sim,icmp-keys,99,icmp_keys,icmp_keys,)
 
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_ICMP_KNOWN_FAILING := $(TOP_ICMP)
+TOP_ICMP_KNOWN_FAILING :=
 
 test-top-known-failing: $(TOP_ICMP_KNOWN_FAILING)
 

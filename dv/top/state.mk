@@ -28,7 +28,7 @@ top-flush-aging:
 	@$(call top_sim,flush-aging,95,flush_aging,flush_aging,+define+VFW_LAYOUT +WATCHDOG=600000)
 
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_REPAIR_STATE_KNOWN_FAILING := top-icmp-echo-reply
+TOP_REPAIR_STATE_KNOWN_FAILING :=
 
 test-top-known-failing: $(TOP_REPAIR_STATE_KNOWN_FAILING)
 

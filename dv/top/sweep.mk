@@ -47,7 +47,7 @@ $(TOP_COMMIT_REVALIDATE_SEEDS): top-commit-revalidate-%:
 	@$(call top_sim_check,commit-revalidate-$*,$*,commit_revalidate,commit_revalidate,)
 
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_SWEEP_KNOWN_FAILING := top-aging-states
+TOP_SWEEP_KNOWN_FAILING :=
 
 test-top-known-failing: $(TOP_SWEEP_KNOWN_FAILING)
 

@@ -66,7 +66,7 @@ $(TOP_WALK_REREAD_SEEDS): top-walk-reread-%:
 	@$(call top_sim_check,walk-reread-$*,$*,walk_reread,walk_reread,)
 
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_WALK_KNOWN_FAILING := $(TOP_WALK_ORDER)
+TOP_WALK_KNOWN_FAILING :=
 
 test-top-known-failing: $(TOP_WALK_KNOWN_FAILING)
 
