@@ -6,147 +6,149 @@
 # pnr-crossings); do not edit. Ports not listed take the even split.
 set unit_budgets {
   acl {
-    cmd                                  input   408
-    cmd_done                             output  522
-    cmd_ready                            output 1303
-    cmd_valid                            input   468
-    lookup_busy                          output  748
-    req                                  input  1409
-    req_ready                            output 1208
-    req_valid                            input  1167
-    rsp                                  output 1494
-    rsp_valid                            output 1459
+    cmd                                  input   407
+    cmd_done                             output  512
+    cmd_ready                            output 1277
+    cmd_valid                            input   456
+    lookup_busy                          output  783
+    req                                  input  1420
+    req_ready                            output 1182
+    req_valid                            input  1201
+    rsp                                  output 1470
+    rsp_valid                            output 1429
     rst_n                                input   963
-    search                               input  1296
-    search_valid                         input   988
+    search                               input  1314
+    search_valid                         input   990
   }
   admission {
-    occupancy                            input   576
+    occupancy                            input   592
     overflow                             input   778
-    random_threshold                     input   573
-    req                                  input   232
-    req_valid                            input   628
-    rsp                                  output 1014
-    rsp_valid                            output  540
+    random_threshold                     input   544
+    req                                  input   225
+    req_valid                            input   637
+    rsp                                  output  965
+    rsp_valid                            output  534
     rst_n                                input  1049
-    tick                                 input  1242
-    token_burst                          input   395
-    token_rate                           input   360
+    tick                                 input  1231
+    token_burst                          input   390
+    token_rate                           input   361
   }
   conn_table {
     evict_idle                           input  1062
-    flush                                input  1113
-    flush_valid                          output 1194
-    flush_ways                           output 1041
-    insert_ready                         output  684
-    insert_req                           input  1327
+    flush                                input  1100
+    flush_valid                          output 1180
+    flush_ways                           output 1096
+    insert_ready                         output  705
+    insert_req                           input  1330
     insert_retry                         input   816
-    insert_rsp                           output 1502
+    insert_rsp                           output 1505
     insert_rsp_places                    output  814
-    insert_rsp_retry                     output 1526
+    insert_rsp_retry                     output 1528
     insert_rsp_slot                      output  835
-    insert_rsp_valid                     output 1505
+    insert_rsp_valid                     output 1507
     insert_slot                          input   653
-    lookup_ready                         output  761
+    insert_valid                         input   865
+    lookup_ready                         output  763
     lookup_req                           input   301
-    lookup_rsp                           output 1422
+    lookup_rsp                           output 1443
     lookup_rsp_valid                     output  655
-    lookup_valid                         input   616
-    now                                  input  1069
+    lookup_valid                         input   635
+    now                                  input  1053
     occupancy                            output 1292
-    op_ready                             output  547
-    op_req                               input   716
-    op_rsp                               output 1518
-    op_rsp_valid                         output 1355
-    op_valid                             input   880
+    op_ready                             output  552
+    op_req                               input   707
+    op_rsp                               output 1520
+    op_rsp_valid                         output 1338
+    op_valid                             input   854
     overflow                             input  1051
-    part_g_bank_0_u_bank_enable_out      output  214
+    part_g_bank_0_u_bank_enable_out      output  216
     part_g_bank_0_u_bank_rdata_in        input   729
     part_g_bank_0_u_bank_row_out         output  212
-    part_g_bank_0_u_bank_wdata_out       output  258
-    part_g_bank_0_u_bank_write_out       output  240
-    part_g_bank_1_u_bank_enable_out      output  214
+    part_g_bank_0_u_bank_wdata_out       output  261
+    part_g_bank_0_u_bank_write_out       output  243
+    part_g_bank_1_u_bank_enable_out      output  216
     part_g_bank_1_u_bank_rdata_in        input   729
     part_g_bank_1_u_bank_row_out         output  210
-    part_g_bank_1_u_bank_wdata_out       output  253
-    part_g_bank_1_u_bank_write_out       output  254
-    part_g_bank_2_u_bank_enable_out      output  214
+    part_g_bank_1_u_bank_wdata_out       output  256
+    part_g_bank_1_u_bank_write_out       output  256
+    part_g_bank_2_u_bank_enable_out      output  216
     part_g_bank_2_u_bank_rdata_in        input   729
-    part_g_bank_2_u_bank_row_out         output  215
-    part_g_bank_2_u_bank_wdata_out       output  258
-    part_g_bank_2_u_bank_write_out       output  254
-    part_g_bank_3_u_bank_enable_out      output  214
+    part_g_bank_2_u_bank_row_out         output  218
+    part_g_bank_2_u_bank_wdata_out       output  261
+    part_g_bank_2_u_bank_write_out       output  256
+    part_g_bank_3_u_bank_enable_out      output  216
     part_g_bank_3_u_bank_rdata_in        input   729
-    part_g_bank_3_u_bank_row_out         output  215
-    part_g_bank_3_u_bank_wdata_out       output  253
-    part_g_bank_3_u_bank_write_out       output  254
-    part_g_bank_4_u_bank_enable_out      output  215
+    part_g_bank_3_u_bank_row_out         output  218
+    part_g_bank_3_u_bank_wdata_out       output  256
+    part_g_bank_3_u_bank_write_out       output  256
+    part_g_bank_4_u_bank_enable_out      output  217
     part_g_bank_4_u_bank_rdata_in        input   729
-    part_g_bank_4_u_bank_row_out         output  212
-    part_g_bank_4_u_bank_wdata_out       output  258
-    part_g_bank_4_u_bank_write_out       output  240
+    part_g_bank_4_u_bank_row_out         output  215
+    part_g_bank_4_u_bank_wdata_out       output  261
+    part_g_bank_4_u_bank_write_out       output  242
     part_g_bank_5_u_bank_enable_out      output  211
     part_g_bank_5_u_bank_rdata_in        input   726
     part_g_bank_5_u_bank_row_out         output  214
-    part_g_bank_5_u_bank_wdata_out       output  253
-    part_g_bank_5_u_bank_write_out       output  254
-    part_g_bank_6_u_bank_enable_out      output  216
+    part_g_bank_5_u_bank_wdata_out       output  256
+    part_g_bank_5_u_bank_write_out       output  256
+    part_g_bank_6_u_bank_enable_out      output  218
     part_g_bank_6_u_bank_rdata_in        input   726
-    part_g_bank_6_u_bank_row_out         output  207
-    part_g_bank_6_u_bank_wdata_out       output  258
-    part_g_bank_6_u_bank_write_out       output  234
-    part_g_bank_7_u_bank_enable_out      output  214
+    part_g_bank_6_u_bank_row_out         output  209
+    part_g_bank_6_u_bank_wdata_out       output  261
+    part_g_bank_6_u_bank_write_out       output  236
+    part_g_bank_7_u_bank_enable_out      output  216
     part_g_bank_7_u_bank_rdata_in        input   726
-    part_g_bank_7_u_bank_row_out         output  215
-    part_g_bank_7_u_bank_wdata_out       output  258
-    part_g_bank_7_u_bank_write_out       output  247
+    part_g_bank_7_u_bank_row_out         output  218
+    part_g_bank_7_u_bank_wdata_out       output  261
+    part_g_bank_7_u_bank_write_out       output  250
     part_u_insert_busy_in                input   783
     part_u_insert_load_out               output  546
     part_u_insert_lock_bank_in           input   293
     part_u_insert_lock_row_in            input   250
-    part_u_insert_lock_valid_in          input   333
+    part_u_insert_lock_valid_in          input   332
     part_u_insert_start_out              output  306
-    part_u_insert_waiting_bank_in        input   245
+    part_u_insert_waiting_bank_in        input   244
     part_u_insert_waiting_in             input   293
-    part_u_insert_waiting_row_in         input   262
-    part_u_insert_write_busy_in          input   298
+    part_u_insert_waiting_row_in         input   257
+    part_u_insert_write_busy_in          input   297
     part_u_insert_write_data_in          input   880
     part_u_insert_write_enable_in        input   658
     part_u_insert_write_pair_in          input   509
     part_u_insert_write_row_in           input   539
     part_u_insert_write_valid_in         input   575
-    ready                                output 1250
+    ready                                output 1267
     rst_n                                input   981
-    spare                                output  772
+    spare                                output  777
   }
   conn_table_bank {
     enable                               input  1529
     rdata                                output 1014
-    row                                  input  1533
-    wdata                                input  1487
-    write                                input  1506
+    row                                  input  1531
+    wdata                                input  1484
+    write                                input  1504
   }
   conn_table_evict {
-    evict_ready                          input   927
+    evict_ready                          input   876
     evict_req                            output  831
     evict_rsp                            input   864
     evict_rsp_valid                      input   654
-    evict_valid                          output 1096
-    in_ready                             output  530
-    in_req                               input  1021
-    in_valid                             input   671
-    out_rsp                              output 1129
-    out_valid                            output 1225
+    evict_valid                          output 1120
+    in_ready                             output  553
+    in_req                               input  1027
+    in_valid                             input   665
+    out_rsp                              output 1135
+    out_valid                            output 1228
     rst_n                                input  1044
-    table_ready                          input  1056
-    table_req                            output  413
+    table_ready                          input  1035
+    table_req                            output  410
     table_retry                          output  924
-    table_rsp                            input   238
+    table_rsp                            input   235
     table_rsp_places                     input   926
-    table_rsp_retry                      input   214
+    table_rsp_retry                      input   212
     table_rsp_slot                       input   905
-    table_rsp_valid                      input   235
+    table_rsp_valid                      input   233
     table_slot                           output 1087
+    table_valid                          output  875
   }
   conn_table_insert {
     bank_rdata                           input   989
@@ -155,23 +157,23 @@ set unit_budgets {
     load                                 input  1194
     lock_bank                            output 1447
     lock_row                             output 1490
-    lock_valid                           output 1407
-    now                                  input  1069
+    lock_valid                           output 1408
+    now                                  input  1053
     overflow                             input  1051
-    req                                  input  1327
+    req                                  input  1330
     retry                                input   816
     retry_slot                           input   653
-    rsp                                  output 1502
+    rsp                                  output 1505
     rsp_places                           output  814
-    rsp_retry                            output 1526
+    rsp_retry                            output 1528
     rsp_slot                             output  835
-    rsp_valid                            output 1505
+    rsp_valid                            output 1507
     rst_n                                input  1017
     start                                input  1434
     waiting                              output 1447
-    waiting_bank                         output 1495
-    waiting_row                          output 1478
-    write_busy                           output 1442
+    waiting_bank                         output 1496
+    waiting_row                          output 1483
+    write_busy                           output 1443
     write_data                           output  860
     write_enable                         output 1082
     write_pair                           output 1231
@@ -201,24 +203,24 @@ set unit_budgets {
     cnt_rd_valid                         input   399
     event_drops                          input   678
     event_enable                         output 1521
-    evict_idle                           output 1385
+    evict_idle                           output 1379
     fail_open                            output 1209
-    flush                                output  961
+    flush                                output  999
     free_pages                           input   648
     hash_key                             output  652
     irq                                  output  580
     irq_counter_half                     input  1055
     irq_event_drop                       input   863
     irq_host_cut                         input  1055
-    loader_reg_ready                     input  1328
-    loader_reg_req                       output 1268
+    loader_reg_ready                     input  1319
+    loader_reg_req                       output 1270
     loader_reg_rsp                       input   782
     loader_reg_rsp_valid                 input   353
-    loader_reg_valid                     output 1210
-    miss_cap                             output 1452
+    loader_reg_valid                     output 1192
+    miss_cap                             output 1464
     occupancy                            input   653
     overflow_policy                      output  962
-    random_limit                         output 1167
+    random_limit                         output 1196
     reserve_pages                        output 1466
     revalidate                           output 1022
     rst_n                                input  1045
@@ -246,13 +248,13 @@ set unit_budgets {
     s_axil_wready                        output  580
     s_axil_wstrb                         input   580
     s_axil_wvalid                        input   580
-    table_empty                          input  1168
+    table_empty                          input  1157
     table_ready                          input  1054
-    tick_divider                         output 1458
-    timeout                              output 1476
-    token_burst                          output 1345
-    token_rate                           output 1380
-    zone_cfg                             output 1403
+    tick_divider                         output 1486
+    timeout                              output 1477
+    token_burst                          output 1350
+    token_rate                           output 1379
+    zone_cfg                             output 1418
     zone_map                             output 1367
   }
   egress {
@@ -260,7 +262,6 @@ set unit_budgets {
     alloc_index                          output  667
     alloc_req                            input  1056
     decision                             input  1076
-    decision_valid                       input   879
     eof                                  input   685
     eof_valid                            input   721
     fate                                 output 1268
@@ -287,35 +288,35 @@ set unit_budgets {
     drop                                 output  877
     drop_count                           output 1062
     event_in                             input   228
-    event_valid                          input   223
+    event_valid                          input   226
     m_axis_event_tdata                   output  580
     m_axis_event_tlast                   output  580
     m_axis_event_tready                  input   580
     m_axis_event_tvalid                  output  580
-    now                                  input  1045
+    now                                  input  1029
     rst_n                                input  1032
     type_enable                          input   219
   }
   flow_ctrl {
-    busy_result                          input   401
-    busy_valid                           input   380
-    decision                             output  724
-    decision_room                        output 1432
-    decision_valid                       output  981
-    desc                                 input   276
-    desc_valid                           input   379
+    busy_result                          input   414
+    busy_valid                           input   392
+    decision                             output  710
+    decision_room                        output 1377
+    decision_valid                       output  989
+    desc                                 input   265
+    desc_valid                           input   364
     fail_open                            input   531
-    generation                           input   599
-    generation_busy                      output  892
-    lookup_desc                          output 1452
+    generation                           input   597
+    generation_busy                      output 1022
+    lookup_desc                          output 1468
     lookup_generation                    output  707
-    lookup_valid                         output 1454
-    lookup_zone                          output  696
+    lookup_valid                         output 1459
+    lookup_zone                          output  707
     rst_n                                input  1043
     state_result                         input   428
     state_valid                          input   454
-    table_ready                          input   665
-    zone_cfg                             input   337
+    table_ready                          input   642
+    zone_cfg                             input   322
   }
   host_mux {
     host_tdata                           output  580
@@ -331,385 +332,388 @@ set unit_budgets {
     rst_n                                input  1050
   }
   lookup {
-    acl_req                              output  331
-    acl_req_ready                        input   532
-    acl_req_valid                        output  573
-    acl_rsp                              input   246
-    acl_rsp_valid                        input   281
-    busy_result                          output 1339
-    busy_valid                           output 1360
-    decision_room                        input   308
-    eof                                  input   311
-    eof_valid                            input   398
+    acl_req                              output  320
+    acl_req_ready                        input   558
+    acl_req_valid                        output  539
+    acl_rsp                              input   270
+    acl_rsp_valid                        input   311
+    busy_result                          output 1326
+    busy_valid                           output 1348
+    decision_room                        input   363
+    eof                                  input   298
+    eof_valid                            input   361
     event_out                            output 1512
-    event_valid                          output 1517
+    event_valid                          output 1514
     fail_open                            input   930
-    flush                                input   779
-    flushing                             output 1484
+    flush                                input   741
+    flushing                             output 1498
     hash_key                             input  1088
-    in_desc                              input   288
+    in_desc                              input   272
     in_generation                        input  1033
-    in_valid                             input   286
-    in_zone                              input  1044
-    insert_ready                         input  1210
-    insert_req                           output  719
-    insert_rsp                           input   611
-    insert_rsp_valid                     input   515
-    insert_valid                         output 1069
-    lookup_ready                         input   979
+    in_valid                             input   281
+    in_zone                              input  1033
+    insert_ready                         input  1187
+    insert_req                           output  713
+    insert_rsp                           input   605
+    insert_rsp_valid                     input   512
+    insert_valid                         output 1075
+    lookup_ready                         input   977
     lookup_req                           output 1439
-    lookup_rsp                           input   318
+    lookup_rsp                           input   297
     lookup_rsp_valid                     input  1085
-    lookup_valid                         output 1124
-    miss_cap                             input   288
-    now                                  output 1480
-    occupancy                            input   576
-    op_ready                             input  1193
-    op_req                               output 1024
-    op_rsp                               input   366
-    op_rsp_valid                         input   385
-    op_valid                             output  860
-    open                                 output 1354
+    lookup_valid                         output 1105
+    miss_cap                             input   276
+    now                                  output 1489
+    occupancy                            input   592
+    op_ready                             input  1188
+    op_req                               output 1033
+    op_rsp                               input   384
+    op_rsp_valid                         input   402
+    op_valid                             output  886
+    open                                 output 1392
     overflow                             input   778
-    part_u_admission_rsp_in              input   726
-    part_u_admission_tick_out            output  498
-    part_u_key_hash_key_out              output 1521
-    part_u_key_in_desc_out               output  923
-    part_u_key_in_valid_out              output  276
-    part_u_key_out_valid_in              input   233
-    part_u_key_search_valid_in           input   449
-    part_u_queues_insert_idle_in         input   679
-    part_u_queues_match_push_out         output  374
-    part_u_read_push_out                 output  454
-    part_u_read_push_read_out            output  352
-    part_u_state_admit_ok_out            output  863
-    part_u_state_match_join_out          output  373
-    part_u_state_op_ready_out            output  386
-    part_u_state_op_req_in               input   510
-    part_u_state_op_valid_in             input   345
-    part_u_sweep_acl_key_search_valid_out output 1012
-    part_u_tracker_lock_req_out          output 1508
-    part_u_tracker_lock_valid_out        output 1246
-    part_u_tracker_match_alloc_in        input  1119
+    part_u_admission_rsp_in              input   775
+    part_u_admission_tick_out            output  509
+    part_u_key_hash_key_out              output 1527
+    part_u_key_in_desc_out               output  938
+    part_u_key_in_valid_out              output  269
+    part_u_key_out_valid_in              input   249
+    part_u_key_search_valid_in           input   450
+    part_u_queues_insert_idle_in         input   682
+    part_u_queues_match_push_out         output  378
+    part_u_read_push_out                 output  459
+    part_u_read_push_read_out            output  351
+    part_u_state_admit_ok_out            output  822
+    part_u_state_match_join_out          output  367
+    part_u_state_op_ready_out            output  389
+    part_u_state_op_req_in               input   519
+    part_u_state_op_valid_in             input   354
+    part_u_sweep_acl_key_search_valid_out output 1010
+    part_u_tracker_lock_req_out          output 1515
+    part_u_tracker_lock_valid_out        output 1215
+    part_u_tracker_match_alloc_in        input  1110
     part_u_tracker_match_append_in       input  1196
-    part_u_tracker_match_busy_in         input  1516
-    part_u_tracker_match_check_in        input  1189
-    part_u_tracker_match_entry_in        input  1259
-    part_u_tracker_match_req_in          input   525
-    part_u_tracker_match_uncached_in     input  1024
-    part_u_tracker_match_valid_in        input   471
-    part_u_tracker_req_valid_out         output 1362
-    part_u_tracker_reread_handle_in      input  1214
-    part_u_tracker_reread_valid_in       input  1164
-    part_u_tracker_unlock_entry_out      output 1127
-    part_u_tracker_unlock_ready_in       input  1513
-    part_u_tracker_unlock_revalidated_out output  935
-    part_u_tracker_unlock_valid_out      output 1068
-    part_u_tracker_waiter_first_in       input  1439
-    part_u_tracker_writeback_ack_out     output  943
-    random_threshold                     input   573
-    released_handle                      input  1016
-    released_valid                       input   759
-    rst_n                                input  1021
-    search                               output  444
-    search_valid                         output  752
+    part_u_tracker_match_busy_in         input  1509
+    part_u_tracker_match_check_in        input  1198
+    part_u_tracker_match_entry_in        input  1265
+    part_u_tracker_match_req_in          input   516
+    part_u_tracker_match_uncached_in     input  1017
+    part_u_tracker_match_valid_in        input   472
+    part_u_tracker_req_valid_out         output 1337
+    part_u_tracker_reread_handle_in      input  1216
+    part_u_tracker_reread_valid_in       input  1157
+    part_u_tracker_unlock_entry_out      output 1124
+    part_u_tracker_unlock_ready_in       input  1522
+    part_u_tracker_unlock_revalidated_out output  939
+    part_u_tracker_unlock_valid_out      output 1074
+    part_u_tracker_waiter_first_in       input  1435
+    part_u_tracker_writeback_ack_out     output  928
+    random_threshold                     input   544
+    released_handle                      input  1030
+    released_valid                       input   751
+    reopen_busy                          output 1219
+    rst_n                                input  1020
+    search                               output  426
+    search_valid                         output  750
     state_result                         output 1312
     state_valid                          output 1286
-    sweep_acl_ready                      output  694
-    sweep_acl_req                        input  1097
-    sweep_acl_rsp                        output  861
-    sweep_acl_rsp_valid                  output  898
-    sweep_acl_valid                      input  1124
+    sweep_acl_ready                      output  763
+    sweep_acl_req                        input  1121
+    sweep_acl_rsp                        output  826
+    sweep_acl_rsp_valid                  output  815
+    sweep_acl_valid                      input  1099
     sweep_attach                         input   961
-    sweep_attach_doomed                  output  322
-    sweep_attach_ready                   output  687
-    sweep_attach_valid                   input   454
-    sweep_lock_ready                     output 1063
-    sweep_lock_req                       input   633
-    sweep_lock_rsp                       output 1211
-    sweep_lock_rsp_valid                 output 1296
-    sweep_lock_valid                     input   956
-    sweep_op_ready                       output 1205
-    sweep_op_req                         input   470
-    sweep_op_rsp_valid                   output 1141
-    sweep_op_valid                       input   583
-    sweep_release_entry                  input   478
-    sweep_release_ready                  output 1163
-    sweep_release_revalidated            input   624
-    sweep_release_valid                  input   488
-    table_flush                          output  627
-    table_now                            output 1002
-    table_ready                          input   958
-    tick_divider                         input   282
-    token_burst                          input   395
-    token_rate                           input   360
-    tracker_empty                        output  755
+    sweep_attach_doomed                  output  299
+    sweep_attach_ready                   output  827
+    sweep_attach_valid                   input   527
+    sweep_lock_ready                     output 1054
+    sweep_lock_req                       input   623
+    sweep_lock_rsp                       output 1230
+    sweep_lock_rsp_valid                 output 1261
+    sweep_lock_valid                     input   892
+    sweep_op_ready                       output 1117
+    sweep_op_req                         input   458
+    sweep_op_rsp_valid                   output 1113
+    sweep_op_valid                       input   589
+    sweep_release_entry                  input   480
+    sweep_release_ready                  output 1134
+    sweep_release_revalidated            input   618
+    sweep_release_valid                  input   481
+    table_flush                          output  640
+    table_now                            output  998
+    table_ready                          input   938
+    tick_divider                         input   254
+    token_burst                          input   390
+    token_rate                           input   361
+    tracker_empty                        output  769
   }
   lookup_key {
-    hash_key                             input   219
-    in_desc                              input   817
+    hash_key                             input   213
+    in_desc                              input   802
     in_generation                        input  1033
-    in_valid                             input  1464
-    in_zone                              input  1044
-    out_req                              output 1437
-    out_tag                              output 1500
-    out_valid                            output 1507
+    in_valid                             input  1471
+    in_zone                              input  1033
+    out_req                              output 1419
+    out_tag                              output 1476
+    out_valid                            output 1491
     rst_n                                input  1042
-    search                               output 1181
-    search_valid                         output 1291
+    search                               output 1177
+    search_valid                         output 1290
   }
   lookup_queues {
-    acl_req                              output 1036
-    acl_req_ready                        input   898
-    acl_req_valid                        output 1298
-    acl_rsp                              input   378
-    acl_rsp_valid                        input   422
-    flushing                             input   383
+    acl_req                              output 1046
+    acl_req_ready                        input   905
+    acl_req_valid                        output 1296
+    acl_rsp                              input   414
+    acl_rsp_valid                        input   467
+    flushing                             input   376
     insert_count                         output  877
-    insert_idle                          output 1061
+    insert_idle                          output 1058
     insert_push                          input   366
     insert_push_info                     input   829
     insert_push_req                      input   588
-    insert_ready                         input  1210
-    insert_req                           output  719
-    insert_rsp                           input   611
-    insert_rsp_valid                     input   515
-    insert_valid                         output 1069
-    inserted                             output  817
-    inserted_take                        input  1504
-    inserted_valid                       output  700
-    key_acl                              input  1077
-    key_generation                       input  1077
-    key_handle                           input  1077
-    key_upper                            input  1077
+    insert_ready                         input  1187
+    insert_req                           output  713
+    insert_rsp                           input   605
+    insert_rsp_valid                     input   512
+    insert_valid                         output 1075
+    inserted                             output  786
+    inserted_take                        input  1467
+    inserted_valid                       output  647
+    key_acl                              input  1064
+    key_generation                       input  1064
+    key_handle                           input  1064
+    key_upper                            input  1064
     key_write                            input  1035
-    match_push                           input  1366
-    match_wait                           input  1137
-    open_push                            input   643
-    open_wait                            input   607
-    result                               output 1136
-    result_take                          input  1518
-    result_valid                         output 1117
+    match_push                           input  1362
+    match_wait                           input  1125
+    open_push                            input   673
+    open_wait                            input   641
+    result                               output 1092
+    result_take                          input  1468
+    result_valid                         output 1080
     rst_n                                input  1033
     state_push                           input  1101
     state_wait                           input  1106
   }
   lookup_read {
-    key_read                             output  513
+    key_read                             output  519
     key_read_data                        input   994
-    key_read_done                        input   284
-    key_read_entry                       output  579
-    lookup_ready                         input   979
+    key_read_done                        input   279
+    key_read_entry                       output  581
+    lookup_ready                         input   977
     lookup_req                           output 1439
-    lookup_rsp                           input   318
+    lookup_rsp                           input   297
     lookup_rsp_valid                     input  1085
-    lookup_valid                         output 1124
-    push                                 input  1286
-    push_read                            input  1388
-    resolve                              output 1300
-    resolve_take                         input  1469
-    resolve_valid                        output 1313
-    room                                 output 1439
+    lookup_valid                         output 1105
+    push                                 input  1281
+    push_read                            input  1389
+    resolve                              output 1250
+    resolve_take                         input  1460
+    resolve_valid                        output 1301
+    room                                 output 1452
     rst_n                                input  1038
   }
   lookup_state {
-    acl                                  input   604
+    acl                                  input   648
     acl_push                             output  639
     acl_push_wait                        output  634
-    acl_take                             output  222
-    acl_valid                            input   623
-    admit_ok                             input   877
-    admit_valid                          output 1112
-    admit_zone                           output 1514
+    acl_take                             output  272
+    acl_valid                            input   660
+    admit_ok                             input   918
+    admit_valid                          output 1103
+    admit_zone                           output 1523
     attach                               input   961
-    attach_doomed                        output  322
-    attach_ready                         output  687
-    attach_valid                         input   454
-    busy_entry                           output 1497
-    busy_valid                           output 1463
-    cmd                                  output 1488
+    attach_doomed                        output  299
+    attach_ready                         output  827
+    attach_valid                         input   527
+    busy_entry                           output 1509
+    busy_valid                           output 1433
+    cmd                                  output 1484
     decision                             output 1312
-    decision_room                        input   308
+    decision_room                        input   363
     decision_valid                       output 1286
-    eof                                  input   311
-    eof_valid                            input   398
+    eof                                  input   298
+    eof_valid                            input   361
     event_out                            output 1512
-    event_valid                          output 1517
-    flushing                             input   278
+    event_valid                          output 1514
+    flushing                             input   264
     insert_count                         input   863
     insert_push                          output 1374
     insert_push_info                     output  911
     insert_push_req                      output 1152
-    inserted                             input   923
-    inserted_take                        output  236
-    inserted_valid                       input  1040
-    match_check                          input   903
-    match_entry                          input  1329
-    match_join                           input  1367
-    match_req                            input   608
-    match_valid                          input   334
-    now                                  input   353
-    op_ready                             input  1354
-    op_req                               output 1230
-    op_valid                             output 1395
-    open_entry                           output  958
-    open_valid                           output 1097
-    open_wait                            output 1133
-    pop_doomed                           input  1480
-    pop_dropped                          input  1481
-    pop_entry                            input   601
-    pop_first_generation                 input  1468
-    pop_first_upper                      input  1478
-    pop_handle                           input   247
-    pop_reason                           input  1480
-    pop_rule                             input  1479
-    pop_rule_valid                       input  1468
-    pop_take                             output  511
-    pop_valid                            input   269
-    released_handle                      input  1016
-    released_valid                       input   759
-    resolve                              input   440
-    resolve_take                         output  271
-    resolve_valid                        input   427
-    rst_n                                input  1028
+    inserted                             input   954
+    inserted_take                        output  273
+    inserted_valid                       input  1093
+    match_check                          input   982
+    match_entry                          input  1326
+    match_join                           input  1373
+    match_req                            input   616
+    match_valid                          input   387
+    now                                  input   384
+    op_ready                             input  1351
+    op_req                               output 1221
+    op_valid                             output 1386
+    open_entry                           output  900
+    open_valid                           output 1067
+    open_wait                            output 1099
+    pop_doomed                           input  1482
+    pop_dropped                          input  1484
+    pop_entry                            input   599
+    pop_first_generation                 input  1475
+    pop_first_upper                      input  1475
+    pop_handle                           input   297
+    pop_reason                           input  1478
+    pop_rule                             input  1475
+    pop_rule_valid                       input  1475
+    pop_take                             output  527
+    pop_valid                            input   324
+    released_handle                      input  1030
+    released_valid                       input   751
+    reopen_busy                          output 1219
+    resolve                              input   490
+    resolve_take                         output  280
+    resolve_valid                        input   439
+    rst_n                                input  1027
     writeback_bank                       input   939
-    writeback_entry                      input   708
+    writeback_entry                      input   706
     writeback_row                        input   939
-    writeback_take                       output  119
-    writeback_valid                      input   807
+    writeback_take                       output  124
+    writeback_valid                      input   813
     writeback_way                        input   939
   }
   miss_tracker {
-    attach_taken                         input  1319
-    attach_taken_entry                   input  1568
-    busy_entry                           input   243
-    busy_valid                           input   277
-    cmd                                  input   252
-    empty                                output  842
-    flushing                             input   269
-    key_read                             input  1227
+    attach_taken                         input  1246
+    attach_taken_entry                   input  1576
+    busy_entry                           input   231
+    busy_valid                           input   307
+    cmd                                  input   256
+    empty                                output  854
+    flushing                             input   268
+    key_read                             input  1221
     key_read_data                        output  746
-    key_read_done                        output 1456
-    key_read_entry                       input  1161
-    lock_ready                           output  644
-    lock_req                             input   326
-    lock_rsp                             output 1211
-    lock_rsp_valid                       output 1296
-    lock_tag                             input   240
-    lock_valid                           input   494
-    match_alloc                          output  621
-    match_append                         output  554
-    match_busy                           output  224
-    match_check                          output  837
-    match_entry                          output  481
-    match_req                            output 1511
-    match_uncached                       output  716
-    match_valid                          output 1406
-    miss_cap                             input   288
-    miss_held_count                      output  662
-    open_entry                           input   782
-    open_valid                           input   862
+    key_read_done                        output 1461
+    key_read_entry                       input  1159
+    lock_ready                           output  704
+    lock_req                             input   379
+    lock_rsp                             output 1230
+    lock_rsp_valid                       output 1261
+    lock_tag                             input   264
+    lock_valid                           input   525
+    match_alloc                          output  630
+    match_append                         output  566
+    match_busy                           output  231
+    match_check                          output  758
+    match_entry                          output  475
+    match_req                            output 1497
+    match_uncached                       output  723
+    match_valid                          output 1353
+    miss_cap                             input   276
+    miss_held_count                      output  675
+    open_entry                           input   840
+    open_valid                           input   898
     part_u_lists_cmd_pop_out             output 1216
-    part_u_lists_head_generation_in      input   217
-    part_u_lists_head_in                 input   344
-    part_u_lists_head_upper_in           input   215
-    part_u_lists_join_now_out            output  386
+    part_u_lists_head_generation_in      input   222
+    part_u_lists_head_in                 input   348
+    part_u_lists_head_upper_in           input   218
+    part_u_lists_join_entry_out          output 1105
+    part_u_lists_join_now_out            output  383
     part_u_lists_waiting_out             output 1288
-    part_u_match_alloc_entry_out         output  460
-    part_u_match_alloc_out               output  431
-    part_u_match_cacheable_out           output 1138
-    part_u_match_collide_in              input   879
-    part_u_match_compare_key_out         output 1054
-    part_u_match_compare_out             output  829
-    part_u_match_compare_tag_out         output 1170
-    part_u_match_hit_entry_in            input   343
-    part_u_match_hit_in                  input   733
-    part_u_match_live_out                output 1447
-    part_u_match_spill_room_in           input   809
-    part_u_match_spilled_in              input   455
-    part_u_offer_ready_out               output 1163
-    pop_doomed                           output  260
-    pop_dropped                          output  259
-    pop_entry                            output 1139
-    pop_first_generation                 output  272
-    pop_first_upper                      output  262
-    pop_handle                           output 1493
-    pop_reason                           output  260
-    pop_rule                             output  261
-    pop_rule_valid                       output  272
-    pop_take                             input  1229
-    pop_valid                            output 1471
-    read_room                            input   301
-    req                                  input   303
-    req_tag                              input   240
-    req_valid                            input   378
-    reread_handle                        output  526
-    reread_valid                         output  576
+    part_u_match_alloc_entry_out         output  457
+    part_u_match_alloc_out               output  423
+    part_u_match_cacheable_out           output 1094
+    part_u_match_collide_in              input   855
+    part_u_match_compare_key_out         output  939
+    part_u_match_compare_out             output  786
+    part_u_match_compare_tag_out         output 1112
+    part_u_match_hit_entry_in            input   377
+    part_u_match_hit_in                  input   819
+    part_u_match_live_out                output 1429
+    part_u_match_spill_room_in           input   791
+    part_u_match_spilled_in              input   488
+    part_u_offer_ready_out               output 1184
+    pop_doomed                           output  258
+    pop_dropped                          output  256
+    pop_entry                            output 1141
+    pop_first_generation                 output  265
+    pop_first_upper                      output  265
+    pop_handle                           output 1443
+    pop_reason                           output  262
+    pop_rule                             output  265
+    pop_rule_valid                       output  265
+    pop_take                             input  1213
+    pop_valid                            output 1416
+    read_room                            input   288
+    req                                  input   321
+    req_tag                              input   264
+    req_valid                            input   403
+    reread_handle                        output  524
+    reread_valid                         output  583
     rst_n                                input  1035
-    unlock_entry                         input   613
-    unlock_ready                         output  227
-    unlock_revalidated                   input   805
-    unlock_valid                         input   672
-    waiter_first                         output  301
-    writeback_ack                        input   797
-    writeback_ack_entry                  input   558
+    unlock_entry                         input   616
+    unlock_ready                         output  218
+    unlock_revalidated                   input   801
+    unlock_valid                         input   666
+    waiter_first                         output  305
+    writeback_ack                        input   812
+    writeback_ack_entry                  input   579
     writeback_bank                       output  801
-    writeback_entry                      output 1032
+    writeback_entry                      output 1034
     writeback_row                        output  801
-    writeback_take                       input  1621
-    writeback_valid                      output  933
+    writeback_take                       input  1616
+    writeback_valid                      output  927
     writeback_way                        output  801
   }
   miss_tracker_lists {
-    append_now                           input  1186
+    append_now                           input  1174
     cmd_entry                            input   372
     cmd_pop                              input   524
-    head                                 output 1396
-    head_generation                      output 1523
-    head_upper                           output 1525
-    join_entry                           input   487
-    join_generation                      input   699
-    join_handle                          input   647
-    join_now                             input  1354
-    join_upper                           input   695
-    reread_entry                         input   945
-    reread_pop                           input  1273
+    head                                 output 1392
+    head_generation                      output 1518
+    head_upper                           output 1522
+    join_entry                           input   635
+    join_generation                      input   686
+    join_handle                          input   634
+    join_now                             input  1357
+    join_upper                           input   682
+    reread_entry                         input   938
+    reread_pop                           input  1266
     rst_n                                input  1041
     waiting                              input   452
   }
   miss_tracker_match {
-    alloc                                input  1309
-    alloc_entry                          input  1280
-    cacheable                            input   602
-    collide                              output  861
-    compare                              input   911
-    compare_key                          input   686
-    compare_tag                          input   570
-    hit                                  output 1007
-    hit_entry                            output 1397
-    key_read                             input  1227
+    alloc                                input  1317
+    alloc_entry                          input  1283
+    cacheable                            input   646
+    collide                              output  885
+    compare                              input   954
+    compare_key                          input   801
+    compare_tag                          input   628
+    hit                                  output  921
+    hit_entry                            output 1363
+    key_read                             input  1221
     key_read_data                        output  746
-    key_read_done                        output 1456
-    key_read_entry                       input  1161
-    live                                 input   293
+    key_read_done                        output 1461
+    key_read_entry                       input  1159
+    live                                 input   311
     rst_n                                input  1036
-    spill_room                           output  931
-    spilled                              output 1285
-    stage_key                            input   229
+    spill_room                           output  949
+    spilled                              output 1252
+    stage_key                            input   243
   }
   miss_tracker_offer {
     head                                 input   676
-    offer_entry                          output 1310
-    offer_handle                         output 1493
-    offer_valid                          output 1471
-    ready                                input   577
+    offer_entry                          output 1314
+    offer_handle                         output 1443
+    offer_valid                          output 1416
+    ready                                input   556
     rst_n                                input  1053
-    take                                 input  1229
+    take                                 input  1213
   }
   parser {
-    desc                                 output 1464
-    desc_valid                           output 1361
-    rst_n                                input   236
+    desc                                 output 1475
+    desc_valid                           output 1376
+    rst_n                                input   227
     rx_beat                              input   327
     rx_handle                            input   908
     rx_sof                               input   536
@@ -717,7 +721,7 @@ set unit_budgets {
     zone_map                             input   373
   }
   pkt_buf {
-    eof                                  output 1429
+    eof                                  output 1442
     eof_valid                            output 1395
     free_pages                           output 1092
     lane_beat                            output 1321
@@ -737,37 +741,37 @@ set unit_budgets {
     wr_valid                             input   656
   }
   policy_loader {
-    acl_busy                             input   992
-    clear_ready                          input   942
-    clear_slot                           output  572
-    clear_valid                          output  562
-    cmd                                  output 1332
-    cmd_done                             input  1218
-    cmd_ready                            input   437
-    cmd_valid                            output 1272
-    generation                           output 1356
-    generation_busy                      input   848
-    live_members                         output 1403
-    reg_ready                            output  412
-    reg_req                              input   472
+    acl_busy                             input   957
+    clear_ready                          input   939
+    clear_slot                           output  565
+    clear_valid                          output  564
+    cmd                                  output 1333
+    cmd_done                             input  1228
+    cmd_ready                            input   463
+    cmd_valid                            output 1284
+    generation                           output 1371
+    generation_busy                      input   968
+    live_members                         output 1442
+    reg_ready                            output  421
+    reg_req                              input   470
     reg_rsp                              output  958
     reg_rsp_valid                        output 1387
-    reg_valid                            input   530
+    reg_valid                            input   548
     revalidate                           input   718
     rst_n                                input  1029
-    tables_ready                         output 1419
-    walk_done                            input   569
+    tables_ready                         output 1415
+    walk_done                            input   556
     walk_revalidate                      output  609
-    walk_start                           output  937
+    walk_start                           output  963
   }
   reset_sync {
-    rst_n                                output 1504
+    rst_n                                output 1513
     rst_n_async                          input  1203
   }
   rule_counters {
-    clear_ready                          output  798
-    clear_slot                           input  1168
-    clear_valid                          input  1178
+    clear_ready                          output  801
+    clear_slot                           input  1175
+    clear_valid                          input  1176
     fate                                 input  1182
     fate_retired                         input  1333
     fate_valid                           input   946
@@ -796,73 +800,73 @@ set unit_budgets {
     window_full                          output 1298
   }
   sweeper {
-    acl_ready                            input  1046
-    acl_req                              output  643
-    acl_rsp                              input   879
-    acl_rsp_valid                        input   842
-    acl_valid                            output  616
+    acl_ready                            input   977
+    acl_req                              output  619
+    acl_rsp                              input   914
+    acl_rsp_valid                        input   925
+    acl_valid                            output  641
     attach                               output  779
-    attach_doomed                        input  1418
-    attach_ready                         input  1053
-    attach_valid                         output 1286
-    bank_spare                           input   968
+    attach_doomed                        input  1441
+    attach_ready                         input   913
+    attach_valid                         output 1213
+    bank_spare                           input   963
     event_out                            output 1537
     event_valid                          output 1517
-    evict_idle                           input   355
-    evict_ready                          output  813
+    evict_idle                           input   361
+    evict_ready                          output  864
     evict_req                            input   909
     evict_rsp                            output  876
     evict_rsp_valid                      output 1086
-    evict_valid                          input   644
-    flush_valid                          input   546
-    flush_ways                           input   699
-    flushing                             input   256
-    generation                           input   384
-    lock_ready                           input   677
-    lock_req                             output 1107
-    lock_rsp                             input   529
-    lock_rsp_valid                       input   444
-    lock_valid                           output  784
-    members                              input   337
-    no_match                             input   667
-    now                                  input   260
-    op_ready                             input   535
-    op_req                               output 1270
-    op_rsp                               input   222
-    op_rsp_valid                         input   599
-    op_valid                             output 1157
-    release_entry                        output 1262
-    release_ready                        input   577
-    release_revalidated                  output 1116
-    release_valid                        output 1252
+    evict_valid                          input   620
+    flush_valid                          input   560
+    flush_ways                           input   644
+    flushing                             input   242
+    generation                           input   369
+    lock_ready                           input   686
+    lock_req                             output 1117
+    lock_rsp                             input   510
+    lock_rsp_valid                       input   479
+    lock_valid                           output  848
+    members                              input   298
+    no_match                             input   664
+    now                                  input   251
+    op_ready                             input   623
+    op_req                               output 1282
+    op_rsp                               input   220
+    op_rsp_valid                         input   627
+    op_valid                             output 1151
+    release_entry                        output 1260
+    release_ready                        input   606
+    release_revalidated                  output 1122
+    release_valid                        output 1259
     rst_n                                input  1037
-    table_ready                          input   764
-    timeouts                             input   264
-    walk_done                            output 1171
+    table_ready                          input   697
+    timeouts                             input   263
+    walk_done                            output 1184
     walk_revalidate                      input  1131
-    walk_start                           input   803
+    walk_start                           input   777
   }
   sweeper_acl {
-    acl_ready                            input   532
-    acl_req                              output  331
-    acl_rsp                              input   246
-    acl_rsp_valid                        input   281
-    acl_valid                            output  573
-    key_search                           input   559
-    key_search_valid                     input   728
-    path_ready                           output  842
-    path_req                             input   704
-    path_rsp                             output 1362
-    path_rsp_valid                       output 1318
-    path_valid                           input   442
+    acl_ready                            input   558
+    acl_req                              output  320
+    acl_rsp                              input   270
+    acl_rsp_valid                        input   311
+    acl_valid                            output  539
+    key_search                           input   563
+    key_search_valid                     input   730
+    path_ready                           output  835
+    path_req                             input   694
+    path_rsp                             output 1326
+    path_rsp_valid                       output 1273
+    path_valid                           input   444
     rst_n                                input  1053
-    search                               output  444
-    search_valid                         output  752
-    sweep_ready                          output  694
-    sweep_req                            input  1097
-    sweep_rsp                            output  861
-    sweep_rsp_valid                      output  898
-    sweep_valid                          input  1124
+    search                               output  426
+    search_valid                         output  750
+    sweep_ready                          output  763
+    sweep_req                            input  1121
+    sweep_rsp                            output  826
+    sweep_rsp_valid                      output  815
+    sweep_valid                          input  1099
   }
   top {
     irq                                  output  580
@@ -891,17 +895,20 @@ set unit_budgets {
     part_g_port_1_u_egress_fate_in       input   795
     part_g_port_1_u_egress_host_cut_in   input   670
     part_u_conn_table_occupancy_in       input   448
-    part_u_conn_table_ready_in           input   490
+    part_u_conn_table_ready_in           input   473
     part_u_counters_half_irq_in          input   663
     part_u_csr_irq_counter_half_out      output  685
     part_u_csr_irq_host_cut_out          output  685
     part_u_csr_occupancy_out             output 1375
-    part_u_csr_table_empty_out           output  572
-    part_u_csr_table_ready_out           output 1075
-    part_u_lookup_open_in                input   386
-    part_u_lookup_tracker_empty_in       input   985
+    part_u_csr_table_empty_out           output  583
+    part_u_csr_table_ready_out           output 1098
+    part_u_flow_ctrl_generation_busy_in  input   718
+    part_u_lookup_open_in                input   348
+    part_u_lookup_reopen_busy_in         input   521
+    part_u_lookup_tracker_empty_in       input   971
     part_u_pkt_buf_wr_handle_out         output 1129
-    part_u_policy_loader_tables_ready_in input   321
+    part_u_policy_loader_generation_busy_out output  772
+    part_u_policy_loader_tables_ready_in input   325
     part_u_rule_counters_fate_retired_out output  407
     part_u_rule_counters_half_irq_in     input   671
     rst_n                                input  1203
