@@ -2839,12 +2839,6 @@ module tb_lookup
     set.push_back(r);
   endfunction
 
-  vfw_event_t deny_log[$];
-
-  always @(posedge clk) begin
-    if (rst_n && event_valid && event_out.kind == EVENT_DENY) deny_log.push_back(event_out);
-  end
-
   function automatic tb_frame icmp_key_frame_of(int family, bit [31:0] src, bit [15:0] type_code,
                                                 bit [31:0] dst, bit [15:0] ident);
     tb_frame f;

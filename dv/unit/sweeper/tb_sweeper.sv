@@ -880,7 +880,9 @@ module tb_sweeper;
     for (int loc = 0; loc < Buckets * Ways && wanted.num() != 0; loc++) begin
       vfw_slot_t s;
       s = slot_at(loc / Ways, loc % Ways);
-      if (!s.valid || s.second_half) continue;
+      // Reshaping an ICMP slot's directions would give it directions that
+      // its key cannot have, and the echo phase notes each looked-up one
+      if (!s.valid || s.second_half || s.protocol inside {ProtoIcmp, ProtoIcmpV6}) continue;
       for (int b = 0; b < 4; b++) begin
         vfw_slot_t shaped;
         string     kind;
