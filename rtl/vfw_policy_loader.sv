@@ -166,6 +166,7 @@ module vfw_policy_loader
       .clk                (clk),
       .rst_n              (rst_n),
       .generation         (generation_q),
+      .flip               (state_q == STEP_FLIP),
       .fresh              (fresh_q),
       .fresh_open         (open_q && fresh_q),
       .init               (book_init),

@@ -16,6 +16,7 @@ module vfw_policy_loader_book
     input logic rst_n,
 
     input logic generation,
+    input logic flip,
     input logic fresh,
     input logic fresh_open,
 
@@ -51,7 +52,8 @@ module vfw_policy_loader_book
   logic                                                             shadow;
   logic                                                             live;
 
-  logic [              1:0][    CFG.rules-1:0]                      member_q;
+  logic [    CFG.rules-1:0]                                        live_member_q;
+  logic [    CFG.rules-1:0]                                        shadow_member_q;
   logic [              1:0][              1:0][           Rows-1:0] used_q;
   logic [              1:0][              1:0][AclIntervalBits-1:0] last_q;
   logic [              1:0][SlotCountBits-1:0]                      member_count_q;
@@ -62,7 +64,10 @@ module vfw_policy_loader_book
   assign shadow = !generation;
   assign live = generation;
 
-  assign live_members = member_q[live];
+  // Membership is held as live and shadow rather than by generation, and the
+  // two trade places at the flip, so that the live vector leaves flip-flops
+  // without a generation select over every rule
+  assign live_members = live_member_q;
 
   // ==========================================================================
   // Updates
@@ -70,7 +75,8 @@ module vfw_policy_loader_book
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      member_q       <= '0;
+      live_member_q   <= '0;
+      shadow_member_q <= '0;
       used_q         <= '0;
       last_q         <= '0;
       member_count_q <= '0;
@@ -85,20 +91,25 @@ module vfw_policy_loader_book
         both_rows_q  <= {2{RowCountBits'(1)}};
       end
 
+      if (flip) begin
+        live_member_q   <= shadow_member_q;
+        shadow_member_q <= live_member_q;
+      end
+
       if (member_set) begin
-        member_q[shadow][slot] <= 1'b1;
+        shadow_member_q[slot] <= 1'b1;
         member_count_q[shadow] <= member_count_q[shadow] + 1'b1;
       end
       if (member_clear) begin
-        member_q[shadow][slot] <= 1'b0;
+        shadow_member_q[slot] <= 1'b0;
         member_count_q[shadow] <= member_count_q[shadow] - 1'b1;
-        if (member_q[live][slot]) begin
+        if (live_member_q[slot]) begin
           both_members_q <= both_members_q - 1'b1;
         end
       end
 
       if (shadow_clear) begin
-        member_q[shadow]       <= '0;
+        shadow_member_q        <= '0;
         member_count_q[shadow] <= '0;
         both_members_q         <= '0;
         used_q[shadow]         <= '0;
@@ -107,7 +118,7 @@ module vfw_policy_loader_book
         last_q[shadow]         <= '0;
       end
       if (shadow_copy_members) begin
-        member_q[shadow]       <= member_q[live];
+        shadow_member_q        <= live_member_q;
         member_count_q[shadow] <= member_count_q[live];
         both_members_q         <= member_count_q[live];
       end
@@ -150,14 +161,15 @@ module vfw_policy_loader_book
   // Views
   // ==========================================================================
 
-  assign slot_member = {member_q[1][slot], member_q[0][slot]};
+  assign slot_member = generation ? {live_member_q[slot], shadow_member_q[slot]}
+                                  : {shadow_member_q[slot], live_member_q[slot]};
   assign last        = last_q;
 
   always_comb begin
     live_group = '0;
     for (int g = 0; g < Groups; g++) begin
       if (32'(group) == g) begin
-        live_group = member_q[live][g*AclGroupRules+:AclGroupRules];
+        live_group = live_member_q[g*AclGroupRules+:AclGroupRules];
       end
     end
   end
@@ -231,12 +243,21 @@ module vfw_policy_loader_book
   /* verilator lint_off SYNCASYNCNET */
   a_set_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      member_set |-> !member_q[0][slot] && !member_q[1][slot])
+      member_set |-> !live_member_q[slot] && !shadow_member_q[slot])
   else $error("slot made a member while it belongs to a generation");
 
   a_clear_member :
-  assert property (@(posedge clk) disable iff (!rst_n) member_clear |-> member_q[shadow][slot])
+  assert property (@(posedge clk) disable iff (!rst_n) member_clear |-> shadow_member_q[slot])
   else $error("slot taken out of the shadow generation it is not in");
+
+  a_flip_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flip |-> !member_set && !member_clear && !shadow_clear && !shadow_copy_members)
+  else $error("membership changed in the cycle of a flip");
+
+  a_flip_generation :
+  assert property (@(posedge clk) disable iff (!rst_n) flip |=> generation != $past(generation))
+  else $error("membership traded without a change of generation");
 
   a_take_free_row :
   assert property (@(posedge clk) disable iff (!rst_n) row_take |-> row_free[row])
