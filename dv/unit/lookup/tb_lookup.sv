@@ -2744,7 +2744,9 @@ module tb_lookup
     open_connection(group, c);
     walk_read(c, "denied reply", slot);
     reply_upper = !slot.orig_upper;
-    check(vfw_dir_decision_t'(slot.lower_dir).valid && vfw_dir_decision_t'(slot.upper_dir).valid,
+    verdict[0]  = vfw_dir_decision_t'(slot.lower_dir);
+    verdict[1]  = vfw_dir_decision_t'(slot.upper_dir);
+    check(verdict[0].valid && verdict[1].valid,
           "denied reply: entry does not hold both decisions, case set up wrongly");
 
     // A fresh set in generation 0 that denies UDP to ports 1,000 to 1,999
