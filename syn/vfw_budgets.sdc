@@ -6,28 +6,28 @@
 # pnr-crossings); do not edit. Ports not listed take the even split.
 set unit_budgets {
   acl {
-    cmd                                  input   407
-    cmd_done                             output  512
-    cmd_ready                            output 1277
-    cmd_valid                            input   456
-    lookup_busy                          output  783
-    req                                  input  1420
-    req_ready                            output 1182
+    cmd                                  input   395
+    cmd_done                             output  520
+    cmd_ready                            output 1326
+    cmd_valid                            input   445
+    lookup_busy                          output  730
+    req                                  input  1419
+    req_ready                            output 1205
     req_valid                            input  1201
     rsp                                  output 1470
-    rsp_valid                            output 1429
+    rsp_valid                            output 1428
     rst_n                                input   963
-    search                               input  1314
-    search_valid                         input   990
+    search                               input  1312
+    search_valid                         input   996
   }
   admission {
     occupancy                            input   592
     overflow                             input   778
     random_threshold                     input   544
-    req                                  input   225
-    req_valid                            input   637
-    rsp                                  output  965
-    rsp_valid                            output  534
+    req                                  input   226
+    req_valid                            input   670
+    rsp                                  output  940
+    rsp_valid                            output  509
     rst_n                                input  1049
     tick                                 input  1231
     token_burst                          input   390
@@ -36,117 +36,117 @@ set unit_budgets {
   conn_table {
     evict_idle                           input  1062
     flush                                input  1100
-    flush_valid                          output 1180
-    flush_ways                           output 1096
+    flush_valid                          output 1184
+    flush_ways                           output 1089
     insert_ready                         output  705
     insert_req                           input  1330
     insert_retry                         input   816
-    insert_rsp                           output 1505
+    insert_rsp                           output 1503
     insert_rsp_places                    output  814
-    insert_rsp_retry                     output 1528
+    insert_rsp_retry                     output 1526
     insert_rsp_slot                      output  835
-    insert_rsp_valid                     output 1507
+    insert_rsp_valid                     output 1506
     insert_slot                          input   653
     insert_valid                         input   865
-    lookup_ready                         output  763
-    lookup_req                           input   301
+    lookup_ready                         output  739
+    lookup_req                           input   291
     lookup_rsp                           output 1443
     lookup_rsp_valid                     output  655
-    lookup_valid                         input   635
+    lookup_valid                         input   633
     now                                  input  1053
     occupancy                            output 1292
-    op_ready                             output  552
-    op_req                               input   707
-    op_rsp                               output 1520
-    op_rsp_valid                         output 1338
-    op_valid                             input   854
+    op_ready                             output  525
+    op_req                               input   734
+    op_rsp                               output 1525
+    op_rsp_valid                         output 1350
+    op_valid                             input   872
     overflow                             input  1051
-    part_g_bank_0_u_bank_enable_out      output  216
+    part_g_bank_0_u_bank_enable_out      output  210
     part_g_bank_0_u_bank_rdata_in        input   729
-    part_g_bank_0_u_bank_row_out         output  212
-    part_g_bank_0_u_bank_wdata_out       output  261
-    part_g_bank_0_u_bank_write_out       output  243
-    part_g_bank_1_u_bank_enable_out      output  216
-    part_g_bank_1_u_bank_rdata_in        input   729
-    part_g_bank_1_u_bank_row_out         output  210
-    part_g_bank_1_u_bank_wdata_out       output  256
-    part_g_bank_1_u_bank_write_out       output  256
-    part_g_bank_2_u_bank_enable_out      output  216
-    part_g_bank_2_u_bank_rdata_in        input   729
-    part_g_bank_2_u_bank_row_out         output  218
-    part_g_bank_2_u_bank_wdata_out       output  261
-    part_g_bank_2_u_bank_write_out       output  256
-    part_g_bank_3_u_bank_enable_out      output  216
-    part_g_bank_3_u_bank_rdata_in        input   729
-    part_g_bank_3_u_bank_row_out         output  218
-    part_g_bank_3_u_bank_wdata_out       output  256
-    part_g_bank_3_u_bank_write_out       output  256
-    part_g_bank_4_u_bank_enable_out      output  217
+    part_g_bank_0_u_bank_row_out         output  210
+    part_g_bank_0_u_bank_wdata_out       output  255
+    part_g_bank_0_u_bank_write_out       output  236
+    part_g_bank_1_u_bank_enable_out      output  210
+    part_g_bank_1_u_bank_rdata_in        input   726
+    part_g_bank_1_u_bank_row_out         output  205
+    part_g_bank_1_u_bank_wdata_out       output  250
+    part_g_bank_1_u_bank_write_out       output  249
+    part_g_bank_2_u_bank_enable_out      output  210
+    part_g_bank_2_u_bank_rdata_in        input   726
+    part_g_bank_2_u_bank_row_out         output  211
+    part_g_bank_2_u_bank_wdata_out       output  255
+    part_g_bank_2_u_bank_write_out       output  249
+    part_g_bank_3_u_bank_enable_out      output  210
+    part_g_bank_3_u_bank_rdata_in        input   726
+    part_g_bank_3_u_bank_row_out         output  211
+    part_g_bank_3_u_bank_wdata_out       output  250
+    part_g_bank_3_u_bank_write_out       output  249
+    part_g_bank_4_u_bank_enable_out      output  201
     part_g_bank_4_u_bank_rdata_in        input   729
-    part_g_bank_4_u_bank_row_out         output  215
-    part_g_bank_4_u_bank_wdata_out       output  261
-    part_g_bank_4_u_bank_write_out       output  242
-    part_g_bank_5_u_bank_enable_out      output  211
+    part_g_bank_4_u_bank_row_out         output  200
+    part_g_bank_4_u_bank_wdata_out       output  255
+    part_g_bank_4_u_bank_write_out       output  236
+    part_g_bank_5_u_bank_enable_out      output  210
     part_g_bank_5_u_bank_rdata_in        input   726
-    part_g_bank_5_u_bank_row_out         output  214
-    part_g_bank_5_u_bank_wdata_out       output  256
-    part_g_bank_5_u_bank_write_out       output  256
-    part_g_bank_6_u_bank_enable_out      output  218
+    part_g_bank_5_u_bank_row_out         output  211
+    part_g_bank_5_u_bank_wdata_out       output  250
+    part_g_bank_5_u_bank_write_out       output  249
+    part_g_bank_6_u_bank_enable_out      output  212
     part_g_bank_6_u_bank_rdata_in        input   726
-    part_g_bank_6_u_bank_row_out         output  209
-    part_g_bank_6_u_bank_wdata_out       output  261
-    part_g_bank_6_u_bank_write_out       output  236
-    part_g_bank_7_u_bank_enable_out      output  216
+    part_g_bank_6_u_bank_row_out         output  203
+    part_g_bank_6_u_bank_wdata_out       output  255
+    part_g_bank_6_u_bank_write_out       output  230
+    part_g_bank_7_u_bank_enable_out      output  210
     part_g_bank_7_u_bank_rdata_in        input   726
-    part_g_bank_7_u_bank_row_out         output  218
-    part_g_bank_7_u_bank_wdata_out       output  261
-    part_g_bank_7_u_bank_write_out       output  250
+    part_g_bank_7_u_bank_row_out         output  211
+    part_g_bank_7_u_bank_wdata_out       output  255
+    part_g_bank_7_u_bank_write_out       output  243
     part_u_insert_busy_in                input   783
     part_u_insert_load_out               output  546
-    part_u_insert_lock_bank_in           input   293
-    part_u_insert_lock_row_in            input   250
-    part_u_insert_lock_valid_in          input   332
+    part_u_insert_lock_bank_in           input   283
+    part_u_insert_lock_row_in            input   242
+    part_u_insert_lock_valid_in          input   321
     part_u_insert_start_out              output  306
-    part_u_insert_waiting_bank_in        input   244
-    part_u_insert_waiting_in             input   293
+    part_u_insert_waiting_bank_in        input   236
+    part_u_insert_waiting_in             input   283
     part_u_insert_waiting_row_in         input   257
-    part_u_insert_write_busy_in          input   297
+    part_u_insert_write_busy_in          input   287
     part_u_insert_write_data_in          input   880
     part_u_insert_write_enable_in        input   658
     part_u_insert_write_pair_in          input   509
     part_u_insert_write_row_in           input   539
     part_u_insert_write_valid_in         input   575
-    ready                                output 1267
+    ready                                output 1239
     rst_n                                input   981
-    spare                                output  777
+    spare                                output  791
   }
   conn_table_bank {
-    enable                               input  1529
+    enable                               input  1539
     rdata                                output 1014
-    row                                  input  1531
-    wdata                                input  1484
-    write                                input  1504
+    row                                  input  1540
+    wdata                                input  1490
+    write                                input  1510
   }
   conn_table_evict {
-    evict_ready                          input   876
+    evict_ready                          input   953
     evict_req                            output  831
     evict_rsp                            input   864
     evict_rsp_valid                      input   654
-    evict_valid                          output 1120
+    evict_valid                          output 1090
     in_ready                             output  553
     in_req                               input  1027
     in_valid                             input   665
-    out_rsp                              output 1135
-    out_valid                            output 1228
+    out_rsp                              output 1131
+    out_valid                            output 1223
     rst_n                                input  1044
     table_ready                          input  1035
     table_req                            output  410
     table_retry                          output  924
-    table_rsp                            input   235
+    table_rsp                            input   237
     table_rsp_places                     input   926
-    table_rsp_retry                      input   212
+    table_rsp_retry                      input   214
     table_rsp_slot                       input   905
-    table_rsp_valid                      input   233
+    table_rsp_valid                      input   234
     table_slot                           output 1087
     table_valid                          output  875
   }
@@ -155,25 +155,25 @@ set unit_budgets {
     busy                                 output  957
     evict_idle                           input  1062
     load                                 input  1194
-    lock_bank                            output 1447
-    lock_row                             output 1490
-    lock_valid                           output 1408
+    lock_bank                            output 1457
+    lock_row                             output 1498
+    lock_valid                           output 1419
     now                                  input  1053
     overflow                             input  1051
     req                                  input  1330
     retry                                input   816
     retry_slot                           input   653
-    rsp                                  output 1505
+    rsp                                  output 1503
     rsp_places                           output  814
-    rsp_retry                            output 1528
+    rsp_retry                            output 1526
     rsp_slot                             output  835
-    rsp_valid                            output 1507
+    rsp_valid                            output 1506
     rst_n                                input  1017
     start                                input  1434
-    waiting                              output 1447
-    waiting_bank                         output 1496
+    waiting                              output 1457
+    waiting_bank                         output 1504
     waiting_row                          output 1483
-    write_busy                           output 1443
+    write_busy                           output 1453
     write_data                           output  860
     write_enable                         output 1082
     write_pair                           output 1231
@@ -191,7 +191,7 @@ set unit_budgets {
     rd_index                             input  1075
     rd_port                              input  1051
     rd_req                               input  1153
-    rd_valid                             output 1341
+    rd_valid                             output 1333
     rst_n                                input  1046
     window_full                          input   442
   }
@@ -200,11 +200,11 @@ set unit_budgets {
     cnt_rd_index                         output  665
     cnt_rd_port                          output  689
     cnt_rd_req                           output  587
-    cnt_rd_valid                         input   399
+    cnt_rd_valid                         input   407
     event_drops                          input   678
     event_enable                         output 1521
-    evict_idle                           output 1379
-    fail_open                            output 1209
+    evict_idle                           output 1393
+    fail_open                            output 1185
     flush                                output  999
     free_pages                           input   648
     hash_key                             output  652
@@ -213,22 +213,22 @@ set unit_budgets {
     irq_event_drop                       input   863
     irq_host_cut                         input  1055
     loader_reg_ready                     input  1319
-    loader_reg_req                       output 1270
-    loader_reg_rsp                       input   782
-    loader_reg_rsp_valid                 input   353
-    loader_reg_valid                     output 1192
+    loader_reg_req                       output 1281
+    loader_reg_rsp                       input   769
+    loader_reg_rsp_valid                 input   360
+    loader_reg_valid                     output 1251
     miss_cap                             output 1464
-    occupancy                            input   653
+    occupancy                            input   651
     overflow_policy                      output  962
     random_limit                         output 1196
     reserve_pages                        output 1466
     revalidate                           output 1022
     rst_n                                input  1045
     rule_cnt_reg_ready                   input   849
-    rule_cnt_reg_req                     output  932
+    rule_cnt_reg_req                     output  926
     rule_cnt_reg_rsp                     input   752
-    rule_cnt_reg_rsp_valid               input   352
-    rule_cnt_reg_valid                   output 1134
+    rule_cnt_reg_rsp_valid               input   361
+    rule_cnt_reg_valid                   output 1128
     s_axil_araddr                        input   580
     s_axil_arprot                        input   580
     s_axil_arready                       output  580
@@ -249,12 +249,12 @@ set unit_budgets {
     s_axil_wstrb                         input   580
     s_axil_wvalid                        input   580
     table_empty                          input  1157
-    table_ready                          input  1054
+    table_ready                          input  1064
     tick_divider                         output 1486
-    timeout                              output 1477
+    timeout                              output 1488
     token_burst                          output 1350
     token_rate                           output 1379
-    zone_cfg                             output 1418
+    zone_cfg                             output 1400
     zone_map                             output 1367
   }
   egress {
@@ -262,6 +262,7 @@ set unit_budgets {
     alloc_index                          output  667
     alloc_req                            input  1056
     decision                             input  1076
+    decision_valid                       input   879
     eof                                  input   685
     eof_valid                            input   721
     fate                                 output 1268
@@ -288,7 +289,7 @@ set unit_budgets {
     drop                                 output  877
     drop_count                           output 1062
     event_in                             input   228
-    event_valid                          input   226
+    event_valid                          input   223
     m_axis_event_tdata                   output  580
     m_axis_event_tlast                   output  580
     m_axis_event_tready                  input   580
@@ -298,25 +299,25 @@ set unit_budgets {
     type_enable                          input   219
   }
   flow_ctrl {
-    busy_result                          input   414
-    busy_valid                           input   392
-    decision                             output  710
-    decision_room                        output 1377
-    decision_valid                       output  989
-    desc                                 input   265
-    desc_valid                           input   364
-    fail_open                            input   531
-    generation                           input   597
-    generation_busy                      output 1022
+    busy_result                          input   404
+    busy_valid                           input   397
+    decision                             output  699
+    decision_room                        output 1389
+    decision_valid                       output  976
+    desc                                 input   271
+    desc_valid                           input   372
+    fail_open                            input   555
+    generation                           input   534
+    generation_busy                      output 1004
     lookup_desc                          output 1468
     lookup_generation                    output  707
     lookup_valid                         output 1459
-    lookup_zone                          output  707
+    lookup_zone                          output  696
     rst_n                                input  1043
     state_result                         input   428
     state_valid                          input   454
-    table_ready                          input   642
-    zone_cfg                             input   322
+    table_ready                          input   674
+    zone_cfg                             input   340
   }
   host_mux {
     host_tdata                           output  580
@@ -332,116 +333,116 @@ set unit_budgets {
     rst_n                                input  1050
   }
   lookup {
-    acl_req                              output  320
-    acl_req_ready                        input   558
+    acl_req                              output  321
+    acl_req_ready                        input   535
     acl_req_valid                        output  539
     acl_rsp                              input   270
-    acl_rsp_valid                        input   311
-    busy_result                          output 1326
-    busy_valid                           output 1348
-    decision_room                        input   363
-    eof                                  input   298
-    eof_valid                            input   361
+    acl_rsp_valid                        input   312
+    busy_result                          output 1336
+    busy_valid                           output 1343
+    decision_room                        input   351
+    eof                                  input   314
+    eof_valid                            input   370
     event_out                            output 1512
-    event_valid                          output 1514
+    event_valid                          output 1517
     fail_open                            input   930
     flush                                input   741
-    flushing                             output 1498
+    flushing                             output 1493
     hash_key                             input  1088
     in_desc                              input   272
     in_generation                        input  1033
     in_valid                             input   281
-    in_zone                              input  1033
+    in_zone                              input  1044
     insert_ready                         input  1187
     insert_req                           output  713
-    insert_rsp                           input   605
-    insert_rsp_valid                     input   512
+    insert_rsp                           input   609
+    insert_rsp_valid                     input   517
     insert_valid                         output 1075
-    lookup_ready                         input   977
-    lookup_req                           output 1439
+    lookup_ready                         input  1001
+    lookup_req                           output 1449
     lookup_rsp                           input   297
     lookup_rsp_valid                     input  1085
-    lookup_valid                         output 1105
+    lookup_valid                         output 1107
     miss_cap                             input   276
-    now                                  output 1489
+    now                                  output 1502
     occupancy                            input   592
-    op_ready                             input  1188
-    op_req                               output 1033
-    op_rsp                               input   384
-    op_rsp_valid                         input   402
-    op_valid                             output  886
-    open                                 output 1392
+    op_ready                             input  1215
+    op_req                               output 1006
+    op_rsp                               input   371
+    op_rsp_valid                         input   390
+    op_valid                             output  868
+    open                                 output 1380
     overflow                             input   778
-    part_u_admission_rsp_in              input   775
+    part_u_admission_rsp_in              input   800
     part_u_admission_tick_out            output  509
     part_u_key_hash_key_out              output 1527
-    part_u_key_in_desc_out               output  938
-    part_u_key_in_valid_out              output  269
+    part_u_key_in_desc_out               output  940
+    part_u_key_in_valid_out              output  260
     part_u_key_out_valid_in              input   249
-    part_u_key_search_valid_in           input   450
-    part_u_queues_insert_idle_in         input   682
+    part_u_key_search_valid_in           input   452
+    part_u_queues_insert_idle_in         input   673
     part_u_queues_match_push_out         output  378
     part_u_read_push_out                 output  459
     part_u_read_push_read_out            output  351
-    part_u_state_admit_ok_out            output  822
-    part_u_state_match_join_out          output  367
-    part_u_state_op_ready_out            output  389
-    part_u_state_op_req_in               input   519
-    part_u_state_op_valid_in             input   354
-    part_u_sweep_acl_key_search_valid_out output 1010
+    part_u_state_admit_ok_out            output  792
+    part_u_state_match_join_out          output  354
+    part_u_state_op_ready_out            output  366
+    part_u_state_op_req_in               input   522
+    part_u_state_op_valid_in             input   342
+    part_u_sweep_acl_key_search_valid_out output 1006
     part_u_tracker_lock_req_out          output 1515
     part_u_tracker_lock_valid_out        output 1215
     part_u_tracker_match_alloc_in        input  1110
-    part_u_tracker_match_append_in       input  1196
+    part_u_tracker_match_append_in       input  1208
     part_u_tracker_match_busy_in         input  1509
-    part_u_tracker_match_check_in        input  1198
+    part_u_tracker_match_check_in        input  1210
     part_u_tracker_match_entry_in        input  1265
     part_u_tracker_match_req_in          input   516
     part_u_tracker_match_uncached_in     input  1017
     part_u_tracker_match_valid_in        input   472
     part_u_tracker_req_valid_out         output 1337
-    part_u_tracker_reread_handle_in      input  1216
+    part_u_tracker_reread_handle_in      input  1215
     part_u_tracker_reread_valid_in       input  1157
-    part_u_tracker_unlock_entry_out      output 1124
+    part_u_tracker_unlock_entry_out      output 1128
     part_u_tracker_unlock_ready_in       input  1522
-    part_u_tracker_unlock_revalidated_out output  939
-    part_u_tracker_unlock_valid_out      output 1074
+    part_u_tracker_unlock_revalidated_out output  943
+    part_u_tracker_unlock_valid_out      output 1079
     part_u_tracker_waiter_first_in       input  1435
     part_u_tracker_writeback_ack_out     output  928
     random_threshold                     input   544
-    released_handle                      input  1030
-    released_valid                       input   751
-    reopen_busy                          output 1219
+    released_handle                      input  1041
+    released_valid                       input   764
+    reopen_busy                          output 1206
     rst_n                                input  1020
-    search                               output  426
-    search_valid                         output  750
+    search                               output  428
+    search_valid                         output  744
     state_result                         output 1312
     state_valid                          output 1286
-    sweep_acl_ready                      output  763
-    sweep_acl_req                        input  1121
+    sweep_acl_ready                      output  805
+    sweep_acl_req                        input  1118
     sweep_acl_rsp                        output  826
-    sweep_acl_rsp_valid                  output  815
-    sweep_acl_valid                      input  1099
-    sweep_attach                         input   961
-    sweep_attach_doomed                  output  299
-    sweep_attach_ready                   output  827
-    sweep_attach_valid                   input   527
-    sweep_lock_ready                     output 1054
-    sweep_lock_req                       input   623
-    sweep_lock_rsp                       output 1230
-    sweep_lock_rsp_valid                 output 1261
-    sweep_lock_valid                     input   892
-    sweep_op_ready                       output 1117
-    sweep_op_req                         input   458
-    sweep_op_rsp_valid                   output 1113
-    sweep_op_valid                       input   589
-    sweep_release_entry                  input   480
-    sweep_release_ready                  output 1134
-    sweep_release_revalidated            input   618
-    sweep_release_valid                  input   481
+    sweep_acl_rsp_valid                  output  833
+    sweep_acl_valid                      input  1071
+    sweep_attach                         input   962
+    sweep_attach_doomed                  output  283
+    sweep_attach_ready                   output  807
+    sweep_attach_valid                   input   519
+    sweep_lock_ready                     output 1039
+    sweep_lock_req                       input   620
+    sweep_lock_rsp                       output 1220
+    sweep_lock_rsp_valid                 output 1292
+    sweep_lock_valid                     input   919
+    sweep_op_ready                       output 1128
+    sweep_op_req                         input   492
+    sweep_op_rsp_valid                   output 1133
+    sweep_op_valid                       input   627
+    sweep_release_entry                  input   476
+    sweep_release_ready                  output 1156
+    sweep_release_revalidated            input   614
+    sweep_release_valid                  input   475
     table_flush                          output  640
     table_now                            output  998
-    table_ready                          input   938
+    table_ready                          input   952
     tick_divider                         input   254
     token_burst                          input   390
     token_rate                           input   361
@@ -449,37 +450,37 @@ set unit_budgets {
   }
   lookup_key {
     hash_key                             input   213
-    in_desc                              input   802
+    in_desc                              input   800
     in_generation                        input  1033
-    in_valid                             input  1471
-    in_zone                              input  1033
+    in_valid                             input  1480
+    in_zone                              input  1044
     out_req                              output 1419
     out_tag                              output 1476
     out_valid                            output 1491
     rst_n                                input  1042
     search                               output 1177
-    search_valid                         output 1290
+    search_valid                         output 1288
   }
   lookup_queues {
     acl_req                              output 1046
     acl_req_ready                        input   905
-    acl_req_valid                        output 1296
-    acl_rsp                              input   414
-    acl_rsp_valid                        input   467
+    acl_req_valid                        output 1304
+    acl_rsp                              input   416
+    acl_rsp_valid                        input   468
     flushing                             input   376
-    insert_count                         output  877
-    insert_idle                          output 1058
-    insert_push                          input   366
-    insert_push_info                     input   829
-    insert_push_req                      input   588
+    insert_count                         output  915
+    insert_idle                          output 1067
+    insert_push                          input   355
+    insert_push_info                     input   845
+    insert_push_req                      input   589
     insert_ready                         input  1187
     insert_req                           output  713
-    insert_rsp                           input   605
-    insert_rsp_valid                     input   512
+    insert_rsp                           input   609
+    insert_rsp_valid                     input   517
     insert_valid                         output 1075
-    inserted                             output  786
-    inserted_take                        input  1467
-    inserted_valid                       output  647
+    inserted                             output  787
+    inserted_take                        input  1475
+    inserted_valid                       output  638
     key_acl                              input  1064
     key_generation                       input  1064
     key_handle                           input  1064
@@ -487,131 +488,131 @@ set unit_budgets {
     key_write                            input  1035
     match_push                           input  1362
     match_wait                           input  1125
-    open_push                            input   673
+    open_push                            input   668
     open_wait                            input   641
-    result                               output 1092
-    result_take                          input  1468
-    result_valid                         output 1080
+    result                               output 1090
+    result_take                          input  1474
+    result_valid                         output 1079
     rst_n                                input  1033
     state_push                           input  1101
-    state_wait                           input  1106
+    state_wait                           input  1121
   }
   lookup_read {
     key_read                             output  519
     key_read_data                        input   994
-    key_read_done                        input   279
+    key_read_done                        input   278
     key_read_entry                       output  581
-    lookup_ready                         input   977
-    lookup_req                           output 1439
+    lookup_ready                         input  1001
+    lookup_req                           output 1449
     lookup_rsp                           input   297
     lookup_rsp_valid                     input  1085
-    lookup_valid                         output 1105
+    lookup_valid                         output 1107
     push                                 input  1281
     push_read                            input  1389
-    resolve                              output 1250
-    resolve_take                         input  1460
-    resolve_valid                        output 1301
+    resolve                              output 1247
+    resolve_take                         input  1467
+    resolve_valid                        output 1299
     room                                 output 1452
     rst_n                                input  1038
   }
   lookup_state {
-    acl                                  input   648
+    acl                                  input   650
     acl_push                             output  639
-    acl_push_wait                        output  634
-    acl_take                             output  272
-    acl_valid                            input   660
-    admit_ok                             input   918
-    admit_valid                          output 1103
-    admit_zone                           output 1523
-    attach                               input   961
-    attach_doomed                        output  299
-    attach_ready                         output  827
-    attach_valid                         input   527
+    acl_push_wait                        output  619
+    acl_take                             output  266
+    acl_valid                            input   661
+    admit_ok                             input   948
+    admit_valid                          output 1070
+    admit_zone                           output 1514
+    attach                               input   962
+    attach_doomed                        output  283
+    attach_ready                         output  807
+    attach_valid                         input   519
     busy_entry                           output 1509
-    busy_valid                           output 1433
+    busy_valid                           output 1465
     cmd                                  output 1484
     decision                             output 1312
-    decision_room                        input   363
+    decision_room                        input   351
     decision_valid                       output 1286
-    eof                                  input   298
-    eof_valid                            input   361
+    eof                                  input   314
+    eof_valid                            input   370
     event_out                            output 1512
-    event_valid                          output 1514
-    flushing                             input   264
-    insert_count                         input   863
-    insert_push                          output 1374
-    insert_push_info                     output  911
-    insert_push_req                      output 1152
-    inserted                             input   954
-    inserted_take                        output  273
-    inserted_valid                       input  1093
-    match_check                          input   982
-    match_entry                          input  1326
-    match_join                           input  1373
-    match_req                            input   616
-    match_valid                          input   387
-    now                                  input   384
-    op_ready                             input  1351
-    op_req                               output 1221
-    op_valid                             output 1386
+    event_valid                          output 1517
+    flushing                             input   269
+    insert_count                         input   825
+    insert_push                          output 1385
+    insert_push_info                     output  895
+    insert_push_req                      output 1151
+    inserted                             input   953
+    inserted_take                        output  265
+    inserted_valid                       input  1102
+    match_check                          input   954
+    match_entry                          input  1315
+    match_join                           input  1386
+    match_req                            input   642
+    match_valid                          input   368
+    now                                  input   388
+    op_ready                             input  1374
+    op_req                               output 1218
+    op_valid                             output 1398
     open_entry                           output  900
-    open_valid                           output 1067
+    open_valid                           output 1072
     open_wait                            output 1099
     pop_doomed                           input  1482
     pop_dropped                          input  1484
-    pop_entry                            input   599
+    pop_entry                            input   588
     pop_first_generation                 input  1475
     pop_first_upper                      input  1475
-    pop_handle                           input   297
+    pop_handle                           input   282
     pop_reason                           input  1478
     pop_rule                             input  1475
     pop_rule_valid                       input  1475
-    pop_take                             output  527
-    pop_valid                            input   324
-    released_handle                      input  1030
-    released_valid                       input   751
-    reopen_busy                          output 1219
-    resolve                              input   490
-    resolve_take                         output  280
-    resolve_valid                        input   439
-    rst_n                                input  1027
+    pop_take                             output  521
+    pop_valid                            input   308
+    released_handle                      input  1041
+    released_valid                       input   764
+    reopen_busy                          output 1206
+    resolve                              input   493
+    resolve_take                         output  273
+    resolve_valid                        input   441
+    rst_n                                input  1028
     writeback_bank                       input   939
-    writeback_entry                      input   706
+    writeback_entry                      input   690
     writeback_row                        input   939
-    writeback_take                       output  124
-    writeback_valid                      input   813
+    writeback_take                       output  117
+    writeback_valid                      input   828
     writeback_way                        input   939
   }
   miss_tracker {
-    attach_taken                         input  1246
-    attach_taken_entry                   input  1576
+    attach_taken                         input  1265
+    attach_taken_entry                   input  1572
     busy_entry                           input   231
-    busy_valid                           input   307
+    busy_valid                           input   275
     cmd                                  input   256
     empty                                output  854
     flushing                             input   268
     key_read                             input  1221
     key_read_data                        output  746
-    key_read_done                        output 1461
+    key_read_done                        output 1462
     key_read_entry                       input  1159
     lock_ready                           output  704
     lock_req                             input   379
-    lock_rsp                             output 1230
-    lock_rsp_valid                       output 1261
+    lock_rsp                             output 1220
+    lock_rsp_valid                       output 1292
     lock_tag                             input   264
     lock_valid                           input   525
     match_alloc                          output  630
     match_append                         output  566
     match_busy                           output  231
-    match_check                          output  758
+    match_check                          output  786
     match_entry                          output  475
-    match_req                            output 1497
+    match_req                            output 1504
     match_uncached                       output  723
-    match_valid                          output 1353
+    match_valid                          output 1372
     miss_cap                             input   276
     miss_held_count                      output  675
     open_entry                           input   840
-    open_valid                           input   898
+    open_valid                           input   893
     part_u_lists_cmd_pop_out             output 1216
     part_u_lists_head_generation_in      input   222
     part_u_lists_head_in                 input   348
@@ -626,42 +627,42 @@ set unit_budgets {
     part_u_match_compare_key_out         output  939
     part_u_match_compare_out             output  786
     part_u_match_compare_tag_out         output 1112
-    part_u_match_hit_entry_in            input   377
-    part_u_match_hit_in                  input   819
-    part_u_match_live_out                output 1429
+    part_u_match_hit_entry_in            input   366
+    part_u_match_hit_in                  input   796
+    part_u_match_live_out                output 1438
     part_u_match_spill_room_in           input   791
     part_u_match_spilled_in              input   488
     part_u_offer_ready_out               output 1184
     pop_doomed                           output  258
     pop_dropped                          output  256
-    pop_entry                            output 1141
+    pop_entry                            output 1152
     pop_first_generation                 output  265
     pop_first_upper                      output  265
-    pop_handle                           output 1443
+    pop_handle                           output 1458
     pop_reason                           output  262
     pop_rule                             output  265
     pop_rule_valid                       output  265
-    pop_take                             input  1213
-    pop_valid                            output 1416
+    pop_take                             input  1219
+    pop_valid                            output 1432
     read_room                            input   288
     req                                  input   321
     req_tag                              input   264
     req_valid                            input   403
-    reread_handle                        output  524
+    reread_handle                        output  525
     reread_valid                         output  583
     rst_n                                input  1035
-    unlock_entry                         input   616
+    unlock_entry                         input   612
     unlock_ready                         output  218
-    unlock_revalidated                   input   801
-    unlock_valid                         input   666
+    unlock_revalidated                   input   797
+    unlock_valid                         input   661
     waiter_first                         output  305
     writeback_ack                        input   812
     writeback_ack_entry                  input   579
     writeback_bank                       output  801
-    writeback_entry                      output 1034
+    writeback_entry                      output 1050
     writeback_row                        output  801
-    writeback_take                       input  1616
-    writeback_valid                      output  927
+    writeback_take                       input  1623
+    writeback_valid                      output  912
     writeback_way                        output  801
   }
   miss_tracker_lists {
@@ -676,7 +677,7 @@ set unit_budgets {
     join_handle                          input   634
     join_now                             input  1357
     join_upper                           input   682
-    reread_entry                         input   938
+    reread_entry                         input   934
     reread_pop                           input  1266
     rst_n                                input  1041
     waiting                              input   452
@@ -689,31 +690,31 @@ set unit_budgets {
     compare                              input   954
     compare_key                          input   801
     compare_tag                          input   628
-    hit                                  output  921
-    hit_entry                            output 1363
+    hit                                  output  944
+    hit_entry                            output 1374
     key_read                             input  1221
     key_read_data                        output  746
-    key_read_done                        output 1461
+    key_read_done                        output 1462
     key_read_entry                       input  1159
-    live                                 input   311
+    live                                 input   302
     rst_n                                input  1036
     spill_room                           output  949
     spilled                              output 1252
-    stage_key                            input   243
+    stage_key                            input   236
   }
   miss_tracker_offer {
     head                                 input   676
     offer_entry                          output 1314
-    offer_handle                         output 1443
-    offer_valid                          output 1416
+    offer_handle                         output 1458
+    offer_valid                          output 1432
     ready                                input   556
     rst_n                                input  1053
-    take                                 input  1213
+    take                                 input  1219
   }
   parser {
-    desc                                 output 1475
-    desc_valid                           output 1376
-    rst_n                                input   227
+    desc                                 output 1469
+    desc_valid                           output 1368
+    rst_n                                input   232
     rx_beat                              input   327
     rx_handle                            input   908
     rx_sof                               input   536
@@ -721,7 +722,7 @@ set unit_budgets {
     zone_map                             input   373
   }
   pkt_buf {
-    eof                                  output 1442
+    eof                                  output 1426
     eof_valid                            output 1395
     free_pages                           output 1092
     lane_beat                            output 1321
@@ -741,46 +742,46 @@ set unit_budgets {
     wr_valid                             input   656
   }
   policy_loader {
-    acl_busy                             input   957
-    clear_ready                          input   939
+    acl_busy                             input  1010
+    clear_ready                          input   988
     clear_slot                           output  565
-    clear_valid                          output  564
-    cmd                                  output 1333
-    cmd_done                             input  1228
-    cmd_ready                            input   463
-    cmd_valid                            output 1284
-    generation                           output 1371
-    generation_busy                      input   968
-    live_members                         output 1442
+    clear_valid                          output  577
+    cmd                                  output 1345
+    cmd_done                             input  1220
+    cmd_ready                            input   414
+    cmd_valid                            output 1295
+    generation                           output 1411
+    generation_busy                      input   994
+    live_members                         output 1496
     reg_ready                            output  421
-    reg_req                              input   470
-    reg_rsp                              output  958
-    reg_rsp_valid                        output 1387
-    reg_valid                            input   548
+    reg_req                              input   459
+    reg_rsp                              output  971
+    reg_rsp_valid                        output 1380
+    reg_valid                            input   489
     revalidate                           input   718
     rst_n                                input  1029
-    tables_ready                         output 1415
-    walk_done                            input   556
-    walk_revalidate                      output  609
-    walk_start                           output  963
+    tables_ready                         output 1430
+    walk_done                            input   579
+    walk_revalidate                      output  610
+    walk_start                           output  943
   }
   reset_sync {
-    rst_n                                output 1513
+    rst_n                                output 1508
     rst_n_async                          input  1203
   }
   rule_counters {
-    clear_ready                          output  801
+    clear_ready                          output  752
     clear_slot                           input  1175
-    clear_valid                          input  1176
+    clear_valid                          input  1163
     fate                                 input  1182
     fate_retired                         input  1333
     fate_valid                           input   946
     half_irq                             output 1069
     reg_ready                            output  891
-    reg_req                              input   808
+    reg_req                              input   814
     reg_rsp                              output  988
-    reg_rsp_valid                        output 1388
-    reg_valid                            input   606
+    reg_rsp_valid                        output 1379
+    reg_valid                            input   612
     rst_n                                input  1027
   }
   rx_gate {
@@ -800,73 +801,73 @@ set unit_budgets {
     window_full                          output 1298
   }
   sweeper {
-    acl_ready                            input   977
-    acl_req                              output  619
+    acl_ready                            input   935
+    acl_req                              output  622
     acl_rsp                              input   914
-    acl_rsp_valid                        input   925
-    acl_valid                            output  641
-    attach                               output  779
-    attach_doomed                        input  1441
-    attach_ready                         input   913
-    attach_valid                         output 1213
-    bank_spare                           input   963
+    acl_rsp_valid                        input   907
+    acl_valid                            output  669
+    attach                               output  778
+    attach_doomed                        input  1457
+    attach_ready                         input   933
+    attach_valid                         output 1221
+    bank_spare                           input   949
     event_out                            output 1537
     event_valid                          output 1517
-    evict_idle                           input   361
-    evict_ready                          output  864
+    evict_idle                           input   347
+    evict_ready                          output  787
     evict_req                            input   909
     evict_rsp                            output  876
     evict_rsp_valid                      output 1086
-    evict_valid                          input   620
-    flush_valid                          input   560
-    flush_ways                           input   644
-    flushing                             input   242
-    generation                           input   369
-    lock_ready                           input   686
-    lock_req                             output 1117
-    lock_rsp                             input   510
-    lock_rsp_valid                       input   479
-    lock_valid                           output  848
-    members                              input   298
-    no_match                             input   664
-    now                                  input   251
-    op_ready                             input   623
-    op_req                               output 1282
-    op_rsp                               input   220
-    op_rsp_valid                         input   627
-    op_valid                             output 1151
-    release_entry                        output 1260
-    release_ready                        input   606
-    release_revalidated                  output 1122
-    release_valid                        output 1259
+    evict_valid                          input   650
+    flush_valid                          input   556
+    flush_ways                           input   651
+    flushing                             input   247
+    generation                           input   329
+    lock_ready                           input   701
+    lock_req                             output 1120
+    lock_rsp                             input   520
+    lock_rsp_valid                       input   448
+    lock_valid                           output  821
+    members                              input   244
+    no_match                             input   667
+    now                                  input   238
+    op_ready                             input   612
+    op_req                               output 1248
+    op_rsp                               input   215
+    op_rsp_valid                         input   607
+    op_valid                             output 1113
+    release_entry                        output 1264
+    release_ready                        input   584
+    release_revalidated                  output 1126
+    release_valid                        output 1265
     rst_n                                input  1037
-    table_ready                          input   697
-    timeouts                             input   263
-    walk_done                            output 1184
-    walk_revalidate                      input  1131
-    walk_start                           input   777
+    table_ready                          input   745
+    timeouts                             input   252
+    walk_done                            output 1161
+    walk_revalidate                      input  1130
+    walk_start                           input   797
   }
   sweeper_acl {
-    acl_ready                            input   558
-    acl_req                              output  320
+    acl_ready                            input   535
+    acl_req                              output  321
     acl_rsp                              input   270
-    acl_rsp_valid                        input   311
+    acl_rsp_valid                        input   312
     acl_valid                            output  539
     key_search                           input   563
-    key_search_valid                     input   730
+    key_search_valid                     input   734
     path_ready                           output  835
     path_req                             input   694
-    path_rsp                             output 1326
-    path_rsp_valid                       output 1273
-    path_valid                           input   444
+    path_rsp                             output 1324
+    path_rsp_valid                       output 1272
+    path_valid                           input   436
     rst_n                                input  1053
-    search                               output  426
-    search_valid                         output  750
-    sweep_ready                          output  763
-    sweep_req                            input  1121
+    search                               output  428
+    search_valid                         output  744
+    sweep_ready                          output  805
+    sweep_req                            input  1118
     sweep_rsp                            output  826
-    sweep_rsp_valid                      output  815
-    sweep_valid                          input  1099
+    sweep_rsp_valid                      output  833
+    sweep_valid                          input  1071
   }
   top {
     irq                                  output  580
@@ -895,20 +896,20 @@ set unit_budgets {
     part_g_port_1_u_egress_fate_in       input   795
     part_g_port_1_u_egress_host_cut_in   input   670
     part_u_conn_table_occupancy_in       input   448
-    part_u_conn_table_ready_in           input   473
+    part_u_conn_table_ready_in           input   501
     part_u_counters_half_irq_in          input   663
     part_u_csr_irq_counter_half_out      output  685
     part_u_csr_irq_host_cut_out          output  685
-    part_u_csr_occupancy_out             output 1375
+    part_u_csr_occupancy_out             output 1376
     part_u_csr_table_empty_out           output  583
-    part_u_csr_table_ready_out           output 1098
-    part_u_flow_ctrl_generation_busy_in  input   718
-    part_u_lookup_open_in                input   348
-    part_u_lookup_reopen_busy_in         input   521
+    part_u_csr_table_ready_out           output 1066
+    part_u_flow_ctrl_generation_busy_in  input   736
+    part_u_lookup_open_in                input   360
+    part_u_lookup_reopen_busy_in         input   534
     part_u_lookup_tracker_empty_in       input   971
     part_u_pkt_buf_wr_handle_out         output 1129
-    part_u_policy_loader_generation_busy_out output  772
-    part_u_policy_loader_tables_ready_in input   325
+    part_u_policy_loader_generation_busy_out output  746
+    part_u_policy_loader_tables_ready_in input   310
     part_u_rule_counters_fate_retired_out output  407
     part_u_rule_counters_half_irq_in     input   671
     rst_n                                input  1203
