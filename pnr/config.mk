@@ -86,8 +86,10 @@ export PLACE_DENSITY   = 0.60
 # Timing repair and reports
 # ============================================================================
 
+# Setup repair aims 20 ps past zero, because the detailed route adds delay
+# after the last repair
 export HOLD_SLACK_MARGIN    = 10
-export SETUP_SLACK_MARGIN   = 0
+export SETUP_SLACK_MARGIN   = 20
 export TNS_END_PERCENT      = 100
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_DIR)/unit_report.tcl)
 
