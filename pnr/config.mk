@@ -87,9 +87,12 @@ export PLACE_DENSITY   = 0.60
 # ============================================================================
 
 # Setup repair aims 20 ps past zero, because the detailed route adds delay
-# after the last repair
+# after the last repair. The insert unit keeps a margin of zero, under which
+# its layout meets setup and under 20 ps it missed by 6.9 ps.
+PNR_SETUP_ZERO_UNITS := conn_table_insert
+
 export HOLD_SLACK_MARGIN    = 10
-export SETUP_SLACK_MARGIN   = 20
+export SETUP_SLACK_MARGIN   = $(if $(filter $(UNIT),$(PNR_SETUP_ZERO_UNITS)),0,20)
 export TNS_END_PERCENT      = 100
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_DIR)/unit_report.tcl)
 
