@@ -630,27 +630,23 @@ sweeper_acl          search_valid                   key_search_valid
 ==================== ============================== ============================================
 
 The heaviest chain that ``make pnr-crossings`` finds on the RTL of commit
-c70aa02 has three segments and an estimate of 2,314 ps. It starts at the
-tracker registers that drive the live flags of the match part, passes the
-match part (``live`` to ``hit``), the tracker's own logic (``hit`` to
-``match_check``) and the lookup state unit (``match_check`` to
-``resolve_take``), and ends at the result queue of the lookup read unit.
-The target finds 44 chains over the period. The segments of the heaviest
-are given in the following table, with their estimates and the time that
-the budgets give them.
+c141052 has one segment and an estimate of 2,218 ps. It starts at the miss
+tracker's registers behind ``match_entry``, passes the lookup core's own
+logic (``match_entry`` to ``push_read``) and ends at the registers of the
+lookup read unit. The target finds 43 chains over the period. The parts of
+the heaviest are given in the following table, with their estimates and the
+time that the budgets give them.
 
 =================== ======================================== ============= ===========
-Unit                Segment                                  Estimate (ps) Budget (ps)
+Unit                Part                                     Estimate (ps) Budget (ps)
 =================== ======================================== ============= ===========
-miss_tracker        registers to ``live``                    388           292
-miss_tracker_match  ``live`` to ``hit``                      586           439
-miss_tracker        ``hit`` to ``match_check``               226           169
-lookup_state        ``match_check`` to ``resolve_take``      753           565
-lookup_read         ``resolve_take`` to registers            359           270
+miss_tracker        registers to ``match_entry``             1,612         1,264
+lookup              ``match_entry`` to ``push_read``         158           123
+lookup_read         ``push_read`` to registers               447           350
 =================== ======================================== ============= ===========
 
 The estimates and budgets include the border allowances. The budgets sum
-to 1,735 ps, and the layout document gives whether each unit met its
+to 1,737 ps, and the layout document gives whether each unit met its
 budget (section 5) and the budgets of every unit.
 
 7. References

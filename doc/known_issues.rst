@@ -25,7 +25,7 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 ==================
 
 No target of the requirements is known to be missed. Every unit layout
-meets setup and hold at both corners on the RTL of commit c70aa02 (``make
+meets setup and hold at both corners on the RTL of commit c141052 (``make
 pnr-table``), with the margins of ``doc/layout.rst`` section 5.1.
 
 3. Failing checks kept out of make ci
@@ -56,12 +56,12 @@ mutants-open`` have no entries.
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
   less than a fifth of their register files.
-- The whole engine meets 575 MHz by the synthesis estimate with 0 ps to
+- The whole engine meets 575 MHz by the synthesis estimate with 60 ps to
   spare (``make synth``), on a path of the lookup key unit's hash stage
-  (``hash_key_q`` to ``s2_round_q``), and the estimate has moved by tens
-  of picoseconds with changes outside the path that sets it. The lookup
-  key unit's own layout meets setup by 66 ps at WC (``make
-  pnr-lookup_key``).
+  (``hash_key_q`` to ``s2_round_q``). The estimate moves by tens of
+  picoseconds with changes outside the path that sets it, so that margin is
+  not firm. The lookup key unit's own layout meets setup by 87 ps at WC
+  (``make pnr-lookup_key``).
 - ``rtl/vfw_ram_1r1w_mask.sv`` repeats ``rtl/vfw_ram_1r1w.sv`` except for the
   write mask. Making the second a wrapper of the first passed the whole
   regression but synthesized to 3,080 more cells (``make synth``), so the
@@ -151,10 +151,14 @@ mutants-open`` have no entries.
   sweeper lock compared in the same cycle as a lookup passed
   ``top-commit-revalidate``. The merge proof now catches both
   (``make formal-miss_merge-faults``), and the top tests still do not.
-- The unit layouts keep little margin on paths across units: 4.8 ps at
-  WC in the lookup queues, 8.1 ps in the policy loader and 10.9 ps in the
-  lookup core's logic between parts (``make pnr-<unit>``,
-  ``doc/layout.rst`` section 5.1).
+- The unit layouts keep little margin on paths across units: 22.2 ps at
+  WC in the lookup core's logic between parts and 26.1 ps in the lookup
+  state unit (``make pnr-<unit>``, ``doc/layout.rst`` section 5.1). An RTL
+  change in one unit moves the port budgets of others by several
+  picoseconds, which is of the order of these margins.
+- The insert unit is repaired to a setup margin of zero, every other unit to
+  20 ps, because under 20 ps its layout missed WC setup by 6.9 ps on
+  ``rsp``. The cause was not traced (``pnr/config.mk``).
 - ``make pnr-crossings`` reads the top level's port budgets from the file
   that it writes, so its output depends on the budgets before it. On the
   RTL of commit 410848b, two runs in turn changed 309 and then 142 of 872
@@ -224,7 +228,7 @@ mutants-open`` have no entries.
   (``first_cycle``, one round). The X-start check samples the outputs at each
   falling clock edge of a zero-delay run, so it sees no glitch and no
   timing, and the RTL units' own assertions are not part of the netlist.
-- The layout build takes 367,254 standard cells against 392,714 at the full
+- The layout build takes 365,352 standard cells against 394,258 at the full
   size (``make synth-layout``, ``make synth``). Only the rule and bucket counts
   differ between the two sizes, and the miss tracker, the reorder windows
   and the packet buffer keep their full size.

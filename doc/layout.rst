@@ -30,6 +30,12 @@ Target                 Function
 ``make pnr-crossings`` Paths across unit borders, the port budgets and their check
 ====================== =======================================================
 
+Setup repair aims 20 ps past zero and hold repair 10 ps, because the
+detailed route adds delay after the last repair. The insert unit alone is
+repaired to zero setup margin. Under 20 ps its layout missed WC setup by 6.9
+ps on an output path (``rsp``), and under zero it meets setup. The cause was
+not traced.
+
 A unit passes if every net is routed, the router reports no DRC violation,
 no setup or hold slack is negative at either corner and the equivalence
 proof succeeds. Router DRC is the router's own check, and no separate DRC or
@@ -95,7 +101,7 @@ covers. The top level holds no register of its own, so the reset
 synchronizer, whose second register the earlier proof of the whole engine
 found no partner for, is proved alone as a unit.
 
-On the RTL of commit c70aa02 the proof passed in 3 s (``make pnr-top``).
+On the RTL of commit c141052 the proof passed in 4 s (``make pnr-top``).
 On the routed top-level netlist of commit c7d342f, a copy with one AND gate
 changed to an OR gate, a deliberate test bug, was found not equal, and the
 checker named that gate and the register block's ``table_empty`` pin that
@@ -242,33 +248,33 @@ heavier than the period, with its segments and their weights, to
 ``build/pnr/crossings/chains.txt``. Such a chain gives each of its parts
 less than its weight.
 
-Its figures on the RTL of commit c70aa02 are given in the following table,
+Its figures on the RTL of commit c141052 are given in the following table,
 by the unit in which the segments lie, with the largest delay estimate of
 any of them, the smallest budget of any of them and the largest sum over a
-path through one of them. The check found 605 segments and 587 wires between
+path through one of them. The check found 608 segments and 591 wires between
 units, and no path over the period.
 
 ================== ======== ============= ============= ===============
 Unit               Segments Estimate (ps) Smallest (ps) Worst sum (ps)
 ================== ======== ============= ============= ===============
-admission          2        304           493           1,738
-conn_table         346      871           323           1,737
-conn_table_evict   8        318           153           1,737
+admission          2        387           560           1,738
+conn_table         346      910           315           1,737
+conn_table_evict   8        318           151           1,737
 egress             2        73            292           1,737
 host_mux           1        297           483           1,737
-lookup             38       652           121           1,738
-lookup_queues      9        352           200           1,737
-lookup_read        3        226           331           1,737
-lookup_state       68       845           166           1,737
-miss_tracker       82       669           169           1,738
-miss_tracker_match 5        548           439           1,737
-parser             1        35            142           1,737
+lookup             38       569           123           1,738
+lookup_queues      9        417           192           1,737
+lookup_read        3        223           354           1,737
+lookup_state       68       680           147           1,737
+miss_tracker       83       680           157           1,738
+miss_tracker_match 5        553           488           1,737
+parser             1        35            139           1,737
 pkt_buf            2        187           632           1,737
-policy_loader      2        313           412           1,737
+policy_loader      2        290           411           1,737
 rx_gate            1        145           475           1,738
-sweeper            5        561           376           1,737
-sweeper_acl        19       245           131           1,737
-top                11       267           174           1,737
+sweeper            5        602           372           1,737
+sweeper_acl        19       245           145           1,737
+top                13       267           172           1,737
 ================== ======== ============= ============= ===============
 
 The sums fall short of 1,739 ps by the rounding of the delays.
@@ -277,7 +283,8 @@ The target's synthesis reads the top level's own port budgets from the
 file that it then writes again, so the estimates of each run depend on the
 budgets of the run before. On the RTL of commit 410848b two runs in turn
 changed 309 and then 142 of the 872 budgeted ports, by up to 202 ps and
-102 ps, and the check passed after each. The synthesis thread count did
+102 ps, and the check passed after each. On the RTL of commit b29527b a
+second run wrote the same budgets as the first. The synthesis thread count did
 not change the output (two and three threads gave the same netlist).
 
 4.4 Port clock
@@ -324,43 +331,47 @@ work.
 ================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
 Unit               RTL     Cells Macros Area (um2) Util. Setup WC Hold WC Setup BC Hold BC Unrouted DRC Equivalence Time (s) Verdict
 ================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
-reset_sync         c70aa02 10    0      1          0%    107 / 0  33 / 0  178 / 0  32 / 0  0        0   equivalent  26       pass
-sweeper_acl        c70aa02 1492  0      130        33%   68 / 0   47 / 0  105 / 0  46 / 0  0        0   equivalent  29       pass
-events             c70aa02 2468  16     1855       16%   287 / 0  65 / 0  549 / 0  40 / 0  0        0   equivalent  35       pass
-rx_gate            c70aa02 1234  0      150        38%   196 / 0  35 / 0  266 / 0  37 / 0  0        0   equivalent  28       pass
-host_mux           c70aa02 3640  0      448        54%   296 / 0  34 / 0  393 / 0  41 / 0  0        0   equivalent  31       pass
-conn_table_bank    c70aa02 3203  4      6481       30%   70 / 0   31 / 0  96 / 0   20 / 0  0        0   equivalent  47       pass
-counters           c70aa02 2882  1      668        30%   222 / 0  26 / 0  315 / 0  30 / 0  0        0   equivalent  32       pass
-conn_table_evict   c70aa02 6132  0      459        16%   64 / 0   41 / 0  108 / 0  40 / 0  0        0   equivalent  32       pass
-admission          c70aa02 4243  0      537        50%   32 / 0   42 / 0  299 / 0  26 / 0  0        0   equivalent  36       pass
-csr                c70aa02 9506  0      1300       52%   66 / 0   40 / 0  146 / 0  41 / 0  0        0   equivalent  39       pass
-lookup_key         c70aa02 11945 0      1705       49%   66 / 0   30 / 0  171 / 0  24 / 0  0        0   equivalent  39       pass
-flow_ctrl          c70aa02 11858 0      1626       50%   124 / 0  30 / 0  217 / 0  34 / 0  0        0   equivalent  44       pass
-egress             c70aa02 11540 11     3361       47%   137 / 0  26 / 0  230 / 0  21 / 0  0        0   equivalent  42       pass
-lookup_read        c70aa02 20936 2      2875       50%   39 / 0   28 / 0  146 / 0  21 / 0  0        0   equivalent  66       pass
-sweeper            c70aa02 27486 0      3320       51%   37 / 0   52 / 0  125 / 0  35 / 0  0        0   equivalent  84       pass
-rule_counters      c70aa02 17234 12     4585       31%   144 / 0  29 / 0  280 / 0  9 / 0   0        0   equivalent  52       pass
-lookup_queues      c70aa02 21967 5      4368       48%   5 / 0    26 / 0  118 / 0  25 / 0  0        0   equivalent  101      pass
-pkt_buf            c70aa02 26145 32     29527      30%   134 / 0  41 / 0  246 / 0  13 / 0  0        0   equivalent  175      pass
-acl                c70aa02 48899 449    56439      31%   89 / 0   37 / 0  170 / 0  14 / 0  0        0   equivalent  352      pass
-policy_loader      c70aa02 23091 10     5882       47%   8 / 0    61 / 0  177 / 0  14 / 0  0        0   equivalent  88       pass
-lookup_state       c70aa02 29378 25     7043       47%   20 / 0   28 / 0  123 / 0  31 / 0  0        0   equivalent  154      pass
-conn_table_insert  c70aa02 43575 46     9808       34%   52 / 0   19 / 0  148 / 0  28 / 0  0        0   equivalent  234      pass
-parser             c70aa02 31639 0      4353       46%   55 / 0   37 / 0  98 / 0   20 / 0  0        0   equivalent  126      pass
-miss_tracker_offer c70aa02 1642  0      157        40%   39 / 0   53 / 0  188 / 0  52 / 0  0        0   equivalent  31       pass
-miss_tracker_lists c70aa02 15931 0      2056       49%   57 / 0   24 / 0  142 / 0  34 / 0  0        0   equivalent  48       pass
-miss_tracker_match c70aa02 16339 5      3279       48%   46 / 0   47 / 0  205 / 0  37 / 0  0        0   equivalent  45       pass
-miss_tracker       c70aa02 30945 0      3945       51%   31 / 0   39 / 0  100 / 0  26 / 0  0        0   equivalent  124      pass
-conn_table         c70aa02 57534 0      6375       7%    46 / 0   44 / 0  121 / 0  28 / 0  0        0   equivalent  314      pass
-lookup             c70aa02 9579  0      1109       5%    11 / 0   26 / 0  70 / 0   30 / 0  0        0   equivalent  173      pass
-top                c70aa02 66    0      5          1%    96 / 0   164 / 0 135 / 0  131 / 0 0        0   equivalent  53       pass
+reset_sync         c141052 10    0      1          0%    103 / 0  34 / 0  174 / 0  32 / 0  0        0   equivalent  37       pass
+sweeper_acl        c141052 1488  0      129        33%   72 / 0   47 / 0  117 / 0  44 / 0  0        0   equivalent  40       pass
+events             c141052 2468  16     1855       16%   304 / 0  24 / 0  555 / 0  38 / 0  0        0   equivalent  50       pass
+rx_gate            c141052 1234  0      150        38%   196 / 0  35 / 0  266 / 0  37 / 0  0        0   equivalent  42       pass
+host_mux           c141052 3640  0      448        54%   296 / 0  34 / 0  393 / 0  41 / 0  0        0   equivalent  40       pass
+conn_table_bank    c141052 3193  4      6482       30%   52 / 0   33 / 0  78 / 0   20 / 0  0        0   equivalent  60       pass
+counters           c141052 2843  1      664        30%   167 / 0  49 / 0  327 / 0  21 / 0  0        0   equivalent  40       pass
+conn_table_evict   c141052 6132  0      458        16%   69 / 0   36 / 0  110 / 0  41 / 0  0        0   equivalent  41       pass
+admission          c141052 4608  0      576        50%   59 / 0   42 / 0  303 / 0  26 / 0  0        0   equivalent  44       pass
+csr                c141052 9496  0      1300       52%   63 / 0   43 / 0  150 / 0  41 / 0  0        0   equivalent  51       pass
+lookup_key         c141052 11962 0      1705       49%   87 / 0   30 / 0  182 / 0  21 / 0  0        0   equivalent  52       pass
+flow_ctrl          c141052 11848 0      1626       50%   130 / 0  44 / 0  202 / 0  34 / 0  0        0   equivalent  61       pass
+egress             c141052 11540 11     3361       47%   137 / 0  26 / 0  230 / 0  21 / 0  0        0   equivalent  56       pass
+lookup_read        c141052 20919 2      2860       50%   61 / 0   37 / 0  156 / 0  20 / 0  0        0   equivalent  72       pass
+sweeper            c141052 27739 0      3330       51%   32 / 0   37 / 0  123 / 0  34 / 0  0        0   equivalent  110      pass
+rule_counters      c141052 17126 12     4571       31%   144 / 0  28 / 0  290 / 0  15 / 0  0        0   equivalent  79       pass
+lookup_queues      c141052 22135 5      4387       48%   40 / 0   33 / 0  131 / 0  28 / 0  0        0   equivalent  92       pass
+pkt_buf            c141052 26232 32     29547      30%   160 / 0  42 / 0  243 / 0  14 / 0  0        0   equivalent  111      pass
+acl                c141052 50017 449    56499      32%   80 / 0   36 / 0  180 / 0  17 / 0  0        0   equivalent  183      pass
+policy_loader      c141052 20860 10     5702       46%   57 / 0   57 / 0  156 / 0  13 / 0  0        0   equivalent  85       pass
+lookup_state       c141052 29228 25     7039       47%   26 / 0   35 / 0  104 / 0  22 / 0  0        0   equivalent  113      pass
+conn_table_insert  c141052 43374 46     9811       34%   40 / 0   27 / 0  130 / 0  26 / 0  0        0   equivalent  125      pass
+parser             c141052 31717 0      4360       46%   52 / 0   32 / 0  92 / 0   25 / 0  0        0   equivalent  85       pass
+miss_tracker_offer c141052 1635  0      156        40%   58 / 0   52 / 0  222 / 0  51 / 0  0        0   equivalent  41       pass
+miss_tracker_lists c141052 15467 0      2030       48%   68 / 0   43 / 0  146 / 0  34 / 0  0        0   equivalent  55       pass
+miss_tracker_match c141052 16328 5      3265       48%   63 / 0   41 / 0  216 / 0  37 / 0  0        0   equivalent  60       pass
+miss_tracker       c141052 31206 0      3948       51%   33 / 0   38 / 0  94 / 0   23 / 0  0        0   equivalent  111      pass
+conn_table         c141052 57530 0      6446       7%    46 / 0   35 / 0  133 / 0  35 / 0  0        0   equivalent  158      pass
+lookup             c141052 9612  0      1109       5%    22 / 0   36 / 0  72 / 0   35 / 0  0        0   equivalent  139      pass
+top                c141052 74    0      6          1%    88 / 0   164 / 0 130 / 0  132 / 0 0        0   equivalent  78       pass
 ================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
 
-Every unit was laid out on the RTL of commit c70aa02 under the budgets of
+Every unit was laid out on the RTL of commit c141052 under the budgets of
 section 4.3, written for that RTL, and every unit passes. Each is routed
 with no open net and no router violation, meets setup and hold at WC and BC,
 and is proved equal to its RTL, the top level with its parts as black boxes
-(section 2.1).
+(section 2.1). The build disk filled during the first runs of the ACL, the
+parser, the insert unit, the miss tracker and its three parts, the
+connection table, the lookup core's logic and the top level, and the table
+gives their second runs. The insert unit's second run is the one under its
+own setup margin (section 1).
 
 5.1 Margins
 -----------
@@ -373,17 +384,18 @@ the period less those delays.
 ============= ============================== ====================================== ===== ================ =========
 Unit          Start                          End                                    Slack Port delays (ps) Time (ps)
 ============= ============================== ====================================== ===== ================ =========
-lookup_queues ``inserted_take``              ``u_insert_answers.count_q``           4.8   input 1,504      235
-policy_loader ``commits_q``                  ``live_members``                       8.1   output 1,403     336
-lookup        ``sweep_release_entry``        tracker part ``unlock_entry``          10.9  input 478,       134
-                                                                                          output 1,127
-lookup_state  ``match_entry``                record RAM read address                19.7  input 1,329      410
-miss_tracker  ``req_valid``                  match part ``compare_tag``             30.9  input 378,       191
-                                                                                          output 1,170
+lookup        tracker part ``reread_valid``  read part ``push``                     22.2  input 1,157,     123
+                                                                                          output 459
+lookup_state  ``inserted_valid``             ``acl_take``                           26.1  input 1,102,     371
+                                                                                          output 266
+sweeper       event register                 ``event_out``                          32.2  output 1,537     202
+miss_tracker  ``req_valid``                  match part ``compare_tag``             33.2  input 403,       224
+                                                                                          output 1,112
+lookup_queues ``inserted_take``              ``u_insert_answers`` ring              40.3  input 1,475      264
 ============= ============================== ====================================== ===== ================ =========
 
-The least hold slack is 18.7 ps at WC, in the insert unit, and 9.0 ps at
-BC, in the rule counters.
+The least hold slack is 24.5 ps at WC, in the event unit, and 12.8 ps at
+BC, in the policy loader.
 
 5.2 Rule counters
 -----------------
@@ -400,16 +412,14 @@ The following items are open.
 - The units are laid out alone, and no layout of the whole engine exists.
   The budgets place each port at its neighbour's pin, so the wires between
   units and the clock skew between them are in no figure of section 5.
-- ``make pnr-crossings`` on the RTL of commit c70aa02 finds 44 chains of
-  segments heavier than the period. The heaviest, of 2,314 ps, runs from
-  the miss tracker's registers through its match part (``live`` to
-  ``hit``), its own logic (``hit`` to ``match_check``) and the lookup state
-  unit (``match_check`` to ``resolve_take``) into the lookup read unit's
-  result queue (architecture document, section 6). Its units meet their
-  shares with 20 ps to 46 ps to spare at WC.
+- ``make pnr-crossings`` on the RTL of commit c141052 finds 43 chains of
+  segments heavier than the period. The heaviest, of 2,218 ps, runs from
+  the miss tracker's registers behind ``match_entry`` through the lookup
+  core's own logic (``match_entry`` to ``push_read``) into the lookup read
+  unit's registers (architecture document, section 6).
 - The budgets that ``make pnr-crossings`` writes depend on the budgets
   that it reads (section 4.3), so a second run of the target on the same
-  RTL writes other budgets.
+  RTL can write other budgets.
 - Crossings are found by bus, so a chain of segments can be longer than
   any path of single bits, and its segments are then budgeted tighter than
   they need be.

@@ -91,12 +91,12 @@ the Debian package `rumur`), and `test-top-known-failing`, `mutants-open` and
 ## Sign-off
 
 Release 1.0 was cut on the RTL of commit c7d342f (tag `v1.0`). The present
-RTL, of commit c70aa02, was signed off by the following runs of that RTL.
+RTL, of commit c141052, was signed off by the following runs of that RTL.
 
 | Run | Result |
 | --- | --- |
 | `.ci/run` in a fresh clone with an empty HOME (`make ci`) | every step passed |
-| `make pnr-crossings` | 605 segments and 587 wires, no path over the period |
+| `make pnr-crossings` | 608 segments and 591 wires, no path over the period |
 | `make pnr`, `make pnr-table` | 30 of 30 units routed with no DRC violation or open net, setup and hold met at WC and BC, each proved equal to its RTL |
 | `make gate-level-test`, `make gate-level-xstart`, `make gate-level-xstart-fault` | passed |
 | `make synth` | within the cell and SRAM caps, 575 MHz met by the estimate |
@@ -124,23 +124,23 @@ full configuration unless stated, on the present RTL unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency and rate | one every 4 cycles (latency budget 8 cycles) | 8 cycles, 0.2500 per cycle | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,222 cycles (all 255 committed by cycle 311,381) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 392,714 (79,501 flip-flops) | `make synth` |
+| Standard cells, whole engine | 400,000 | 394,258 (79,504 flip-flops) | `make synth` |
 | SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 0 ps | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 60 ps | `make synth` |
 | Standard cells and clock, ACL engine alone | (part of the cap) | 30,110 (4,196 flip-flops), met by 7 ps | `make synth-acl` |
-| Standard cells and clock, lookup core alone | 575 MHz | 134,986 (28,443 flip-flops), met by 43 ps | `make synth-lookup` |
-| Standard cells and clock, sweeper alone | (part of the cap) | 25,693 (3,159 flip-flops), met by 3 ps | `make synth-sweeper` |
+| Standard cells and clock, lookup core alone | 575 MHz | 135,592 (28,449 flip-flops), met by 31 ps | `make synth-lookup` |
+| Standard cells and clock, sweeper alone | (part of the cap) | 25,691 (3,159 flip-flops), met by 27 ps | `make synth-sweeper` |
 | Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps (worst slack before repair 14.9 ps) | `make synth-tcp` |
-| Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | 30 of 30 units pass, least WC setup slack 4.8 ps, least hold slack 9.0 ps; see [doc/layout.rst](doc/layout.rst) | `make pnr-<unit>`, `make pnr-table` |
-| Synthesized netlist at the layout size (367,254 cells), one top-level test | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
+| Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | 30 of 30 units pass, least WC setup slack 22.2 ps, least hold slack 12.8 ps; see [doc/layout.rst](doc/layout.rst) | `make pnr-<unit>`, `make pnr-table` |
+| Synthesized netlist at the layout size (365,352 cells), one top-level test | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
 | Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known after both resets; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Mutants | killed, at most 2 waived | 46 rows: 43 killed, M12 and M30 waived, M29 proved equivalent, none open | `make mutants`, `make mutants-equiv` |
 | Miss merge proof with the sweeper's ports | proved at small sizes | every task passes, 7 of 7 deliberate faults caught | `make formal-miss_merge`, `make formal-miss_merge-faults` |
-| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 99.5% (3,061 of 3,075 lines), no file below 90% | `make coverage` |
-| Branch coverage of `rtl/`, same runs | 90% | 98.9% (1,946 of 1,967 branches), no file below 90% | `make coverage` |
+| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 99.5% (3,071 of 3,085 lines), no file below 90% | `make coverage` |
+| Branch coverage of `rtl/`, same runs | 90% | 98.9% (1,962 of 1,983 branches), no file below 90% | `make coverage` |
 | Test plan cover points at the top | every one reached | 41 of 41 reached (469 of 469 cover points in all) | `make coverage` |
-| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | met: 811 s with every step passing on eight cores | `.ci/run` |
+| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | met: 829 s with every step passing on eight cores | `.ci/run` |
 
 Synthesis figures are estimates before placement. The gate-level runs take
 the layout-size netlist without delays. The targets not met, the checks
