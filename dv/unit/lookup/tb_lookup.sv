@@ -2680,17 +2680,10 @@ module tb_lookup
 
   // Decision of a direction that the walk looks up in the generation in force
   function automatic vfw_dir_decision_t walk_verdict(vfw_desc_t d);
-    vfw_decision_t     answer;
-    vfw_dir_decision_t verdict;
-    answer             = model.acl(d);
-    verdict            = '0;
-    verdict.valid      = 1'b1;
-    verdict.action     = answer.action;
-    verdict.mirror     = answer.mirror;
-    verdict.rule_valid = answer.rule_valid;
-    verdict.rule       = answer.rule;
-    verdict.generation = model.generation;
-    return verdict;
+    vfw_decision_t answer;
+    answer            = model.acl(d);
+    answer.generation = model.generation;
+    return order_decision(answer);
   endfunction
 
   // A reply of the stateless flow, with its ACL lookups and deny record
