@@ -1867,6 +1867,21 @@ module tb_lookup
   end
 
   // Sweeper port handshakes, driven and sampled at the falling edge
+  // A walk lock of a connection that a frame holds, answered as attached,
+  // and the order to its entry with the rule the walk read
+  task automatic attach_lock(walk_conn_t c, vfw_slot_t slot, bit generation, string what,
+                             output vfw_attach_cmd_t order);
+    vfw_lock_rsp_t answer;
+    sweep_lock(c.key, 1'b1, answer);
+    check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
+          "%s: walk lock answered %s", what, answer.result.name()));
+    order                 = '0;
+    order.entry           = TrackerBits'(c.entry);
+    order.generation      = generation;
+    order.seen_rule_valid = slot.rule_valid;
+    order.seen_rule       = slot.rule;
+  endtask
+
   task automatic sweep_lock(vfw_key_t key, bit walk, output vfw_lock_rsp_t answer);
     int unsigned waited;
     @(negedge clk);
@@ -1997,7 +2012,6 @@ module tb_lookup
   // the new generation denies, and the doom order for its entry
   task automatic walk_lock_denied(walk_conn_t c, string what, output vfw_slot_t slot,
                                   output vfw_attach_cmd_t order);
-    vfw_lock_rsp_t     answer;
     vfw_decision_t     walk_verdict;
     vfw_dir_decision_t denied;
 
@@ -2011,16 +2025,8 @@ module tb_lookup
     denied.rule_valid = walk_verdict.rule_valid;
     denied.rule       = walk_verdict.rule;
     denied.generation = 1'b1;
-    sweep_lock(c.key, 1'b1, answer);
-    check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
-          "%s: walk lock of a resident connection answered %s", what, answer.result.name()));
-
-    order                            = '0;
-    order.entry                      = TrackerBits'(c.entry);
+    attach_lock(c, slot, 1'b1, {what, ", resident connection"}, order);
     order.doom                       = 1'b1;
-    order.generation                 = 1'b1;
-    order.seen_rule_valid            = slot.rule_valid;
-    order.seen_rule                  = slot.rule;
     order.decisions_valid            = 1'b1;
     order.decisions[slot.orig_upper] = denied;
   endtask
@@ -2478,7 +2484,6 @@ module tb_lookup
   // SYN+ACK and ACK that follow are forwarded by the connection.
   task automatic walk_keeps_reopen();
     walk_conn_t      c;
-    vfw_lock_rsp_t   answer;
     vfw_slot_t       slot;
     vfw_attach_cmd_t order;
     vfw_decision_t   none;
@@ -2494,14 +2499,7 @@ module tb_lookup
     syn = directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h02, 32'd5000, 32'd0);
     creates_before = create_log.size();
     send_held_reopen(syn, "keep and held reopen");
-    sweep_lock(c.key, 1'b1, answer);
-    check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
-          "keep and held reopen: walk lock answered %s", answer.result.name()));
-    order                 = '0;
-    order.entry           = TrackerBits'(c.entry);
-    order.generation      = 1'b1;
-    order.seen_rule_valid = slot.rule_valid;
-    order.seen_rule       = slot.rule;
+    attach_lock(c, slot, 1'b1, "keep and held reopen", order);
     order_held_reopen(order, syn, "keep and held reopen");
     wait_idle();
     model.walked_restart(syn, 1'b1, 1'b0, none);
@@ -2532,7 +2530,6 @@ module tb_lookup
   // restarted, and the SYN+ACK finds no connection.
   task automatic walk_revalidates_reopen(bit deny);
     walk_conn_t      c;
-    vfw_lock_rsp_t   answer;
     vfw_slot_t       slot;
     vfw_attach_cmd_t order;
     vfw_decision_t   walk;
@@ -2561,14 +2558,7 @@ module tb_lookup
       check(walk.action == ACT_FORWARD && !walk.rule_valid, $sformatf(
             "%s: the walk's lookup does not take the no-match forward, case set up wrongly",
             what));
-      sweep_lock(c.key, 1'b1, answer);
-      check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
-            "%s: walk lock answered %s", what, answer.result.name()));
-      order                            = '0;
-      order.entry                      = TrackerBits'(c.entry);
-      order.generation                 = 1'b1;
-      order.seen_rule_valid            = slot.rule_valid;
-      order.seen_rule                  = slot.rule;
+      attach_lock(c, slot, 1'b1, what, order);
       order.decisions_valid            = 1'b1;
       order.decisions[slot.orig_upper] = order_decision(walk);
       set_no_match(ACT_PUNT);
@@ -2715,7 +2705,6 @@ module tb_lookup
   // in force, which forwards it.
   task automatic walk_denied_direction();
     walk_conn_t        c;
-    vfw_lock_rsp_t     answer;
     vfw_slot_t         slot;
     vfw_attach_cmd_t   order;
     vfw_dir_decision_t verdict[2];
@@ -2753,14 +2742,7 @@ module tb_lookup
     verdict[reply_upper]     = walk_verdict(group[1].desc);
     check(verdict[slot.orig_upper].action != ACT_DROP && verdict[reply_upper].action == ACT_DROP,
           "denied reply: the new generation does not deny the reply alone, case set up wrongly");
-    sweep_lock(c.key, 1'b1, answer);
-    check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
-          "denied reply: revalidating walk lock answered %s", answer.result.name()));
-    order                 = '0;
-    order.entry           = TrackerBits'(c.entry);
-    order.generation      = 1'b0;
-    order.seen_rule_valid = slot.rule_valid;
-    order.seen_rule       = slot.rule;
+    attach_lock(c, slot, 1'b0, "denied reply, revalidating walk", order);
     order.decisions_valid = 1'b1;
     order.decisions[0]    = verdict[0];
     order.decisions[1]    = verdict[1];
@@ -2782,14 +2764,7 @@ module tb_lookup
     walk_read(c, "denied reply, keep", slot);
     reply_dir = vfw_dir_decision_t'(reply_upper ? slot.upper_dir : slot.lower_dir);
     check(!reply_dir.valid, "denied reply: slot written back with a decision for the reply");
-    sweep_lock(c.key, 1'b1, answer);
-    check(answer.result == LOCK_ATTACH && 32'(answer.entry) == c.entry, $sformatf(
-          "denied reply: keeping walk lock answered %s", answer.result.name()));
-    order                 = '0;
-    order.entry           = TrackerBits'(c.entry);
-    order.generation      = 1'b1;
-    order.seen_rule_valid = slot.rule_valid;
-    order.seen_rule       = slot.rule;
+    attach_lock(c, slot, 1'b1, "denied reply, keeping walk", order);
     for (int d = 0; d < 2; d++) begin
       vfw_dir_decision_t held;
       held = vfw_dir_decision_t'(d ? slot.upper_dir : slot.lower_dir);
