@@ -338,39 +338,36 @@ def chains(graph, engine=True):
     return ahead, behind, on_chain | after_chain
 
 
+def heaviest_walk(graph, port, links, weights, backward):
+    """From one port, the heaviest links taken while they outweigh the
+    port's own side, as the port that the walk stops at and the segments
+    passed, in the order that they were passed. A backward walk follows the
+    edges into each port, with the weights ahead, and a forward walk the
+    edges out of it, with the weights behind."""
+    direction = "output" if backward else "input"
+    segments = []
+    current = port
+    while True:
+        best = side_weight(graph, current, direction, links[current])
+        choice = None
+        for node, kind in links[current]:
+            edge = (node, current) if backward else (current, node)
+            value = weights[node] + step_weight(graph, edge[0], edge[1], kind)
+            if value > best:
+                best, choice = value, (node, kind, edge)
+        if choice is None:
+            return current, segments
+        if choice[1] == "segment":
+            segments.append(choice[2])
+        current = choice[0]
+
+
 def heaviest_chain(graph, incoming, ahead, behind, source, sink):
     """The segments of the heaviest chain through one segment, in order,
     with the port that the chain starts at and the port that it ends at."""
-    before = []
-    current = source
-    while True:
-        best = side_weight(graph, current, "output", incoming[current])
-        choice = None
-        for node, kind in incoming[current]:
-            value = ahead[node] + step_weight(graph, node, current, kind)
-            if value > best:
-                best, choice = value, (node, kind)
-        if choice is None:
-            break
-        if choice[1] == "segment":
-            before.insert(0, (choice[0], current))
-        current = choice[0]
-    start = current
-    after = []
-    current = sink
-    while True:
-        best = side_weight(graph, current, "input", graph.edges[current])
-        choice = None
-        for node, kind in graph.edges[current]:
-            value = behind[node] + step_weight(graph, current, node, kind)
-            if value > best:
-                best, choice = value, (node, kind)
-        if choice is None:
-            break
-        if choice[1] == "segment":
-            after.append((current, choice[0]))
-        current = choice[0]
-    return start, before + [(source, sink)] + after, current
+    start, before = heaviest_walk(graph, source, incoming, ahead, backward=True)
+    end, after = heaviest_walk(graph, sink, graph.edges, behind, backward=False)
+    return start, before[::-1] + [(source, sink)] + after, end
 
 
 def write_chains(graph, ahead, behind, path):
