@@ -11,18 +11,6 @@ RTL_F   := rtl/vfw.f
 MACRO_F := dv/macros/macros.f
 TOP     := vfw_top
 
-# Verilator's run-time library is compiled once for the Verilator builds of
-# the unit tests and copied into the others (dv/coverage/runtime_cache.py).
-# The folder is named by the Verilator version, so that an object never
-# outlives the installation that compiled it. The coverage builds set these
-# for their own folder.
-empty             :=
-space             := $(empty) $(empty)
-VERILATOR_VERSION := $(subst $(space),_,$(strip $(shell verilator --version)))
-export OBJCACHE              := $(abspath dv/coverage/runtime_cache.py)
-export VFW_RUNTIME_CACHE     := $(abspath $(BUILD)/verilator-runtime/$(VERILATOR_VERSION))
-export VFW_VERILATOR_INCLUDE := $(shell verilator --getenv VERILATOR_ROOT)/include
-
 include tools/flow.mk
 include tools/synth.mk
 include tools/gate_level.mk
@@ -38,6 +26,31 @@ FORMAL     :=
 -include dv/model/model.mk
 -include dv/mutants/mutants.mk
 -include dv/coverage/coverage.mk
+
+# ============================================================================
+# Verilator run-time cache
+# ============================================================================
+
+# Verilator's run-time library is compiled once for the Verilator builds of
+# the unit tests and copied into the others (dv/coverage/runtime_cache.py).
+# The folder is named by the Verilator version, so that an object never
+# outlives the installation that compiled it. The coverage builds set these
+# for their own folder.
+
+# Verilator is asked for its version and root only when make first passes
+# its environment to a command, and a make called from a recipe takes both
+# from that environment. They are defined after every include, because make
+# exports the variables defined so far to every $(shell) call, and one at
+# parse time would then ask Verilator at every make start.
+empty             :=
+space             := $(empty) $(empty)
+verilator_version  = $(subst $(space),_,$(strip $(shell verilator --version)))
+verilator_include  = $(shell verilator --getenv VERILATOR_ROOT)/include
+
+export VFW_VERILATOR_VERSION ?= $(eval VFW_VERILATOR_VERSION := $$(verilator_version))$(VFW_VERILATOR_VERSION)
+export VFW_VERILATOR_INCLUDE ?= $(eval VFW_VERILATOR_INCLUDE := $$(verilator_include))$(VFW_VERILATOR_INCLUDE)
+export OBJCACHE              := $(abspath dv/coverage/runtime_cache.py)
+export VFW_RUNTIME_CACHE      = $(abspath $(BUILD)/verilator-runtime/$(VFW_VERILATOR_VERSION))
 
 .PHONY: all ci lint lint-full lint-layout lint-units test elab formal clean \
         $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL)
