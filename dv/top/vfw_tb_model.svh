@@ -278,6 +278,9 @@ class vfw_model;
   // A hit may also find no tracker entry free, when both ports' misses
   // hold theirs (interface sections 4.3 and 12)
   bit               busy_hits;
+  // The frame being decided may find its reorder window full, as the
+  // scoreboard allows for its port
+  bit               window_open;
   // Connections held from which any insert may find both buckets full: two
   // full buckets hold at least four connections (two IPv6 pairs each)
   int               full_threshold = 4;
@@ -626,11 +629,17 @@ class vfw_model;
     end
     conns[key] = c;
     recreate_open.delete(key);
-    // A create with a drop left open exists only if its frame left
-    foreach (alts[i]) if (alts[i].action == ACT_DROP && !open_create.exists(key)) begin
-      open_create[key]      = f;
-      open_create_ipv6[key] = d.ipv6;
-      open_held++;
+    // A create with a drop left open exists only if its frame left, and so
+    // does one whose frame may find its reorder window full, since such a
+    // frame is not received at all (interface section 3.1)
+    begin
+      bit vanish = window_open;
+      foreach (alts[i]) if (alts[i].action == ACT_DROP) vanish = 1;
+      if (vanish && !open_create.exists(key)) begin
+        open_create[key]      = f;
+        open_create_ipv6[key] = d.ipv6;
+        open_held++;
+      end
     end
     if (!c.stateless) schedule(f, key, upper, d, 1, 1);
     touched(key, c, f, 1);

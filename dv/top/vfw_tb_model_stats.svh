@@ -217,14 +217,17 @@ class vfw_stats_model;
   endfunction
 
   // An expectation whose frame had an open outcome is optional, unless the
-  // frame left, which shows that its connection was inserted
+  // frame left, which shows that its connection was inserted. A frame that
+  // may have found its window full was never looked up, so its deny record
+  // is optional too.
   function void resolve_optional(vfw_scoreboard sb);
     foreach (expected[i]) begin
       vfw_sb_item item = item_of(sb, expected[i].frame);
       if (item == null) continue;
       if (expected[i].kind == StatsEventCreate) begin
         if (item.tx_seen || item.host_seen) expected[i].optional = 0;
-      end else if (expected[i].kind == StatsEventDeny && item.alts.size() > 0) begin
+      end else if (expected[i].kind == StatsEventDeny &&
+                   (item.alts.size() > 0 || sb.may_window_full(item.frame.port))) begin
         expected[i].optional = 1;
       end
     end

@@ -101,6 +101,7 @@ class vfw_scoreboard;
     item = new();
     item.frame    = f;
     item.seq      = received[f.port];
+    model.window_open = may_window_full(f.port);
     item.decision = model.decide(f, item.desc);
     item.to_tx    = (item.decision.action == ACT_FORWARD);
     item.to_host  = (item.decision.action == ACT_PUNT) || item.decision.mirror;
