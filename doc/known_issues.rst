@@ -31,8 +31,24 @@ pnr-table``), with the margins of ``doc/layout.rst`` section 5.1.
 3. Failing checks kept out of make ci
 =====================================
 
-No check is known to fail. ``make test-top-known-failing`` and ``make
-mutants-open`` have no entries.
+The top-level targets below fail on the present RTL and are listed in
+``TOP_OVERRATE_KNOWN_FAILING``, so that ``make ci`` leaves them out. ``make
+mutants-open`` has no entries.
+
+- ``top-overrate-23`` and ``top-overrate-25``: with back-to-back 60-byte
+  frames on both ports, a queued bucket read waits more than 9 cycles for
+  the key store, and the read unit's assertion ``a_fetch_wait`` fails
+  (``read: key fetch waited 11 cycles for the key store`` at seed 25). The
+  bound of interface section 11 is stated for line rate only, and the
+  stream rules of section 2.2 allow a descriptor in every cycle. Under
+  Verilator the same stimulus stops there at seeds 1, 8, 10, 14 and 37 of
+  1 to 40, and under the simulator at seeds 23, 25 and 34.
+- ``top-overrate-walk`` and ``top-overrate-aging``: a sweeper lock of the
+  commit walk or of aging, made while descriptors enter in every cycle,
+  waits more than 4 cycles, and the lookup unit's assertion
+  ``a_lock_wait`` fails (``lookup: sweeper lock waited 6 cycles for a
+  slot``). Interface section 7.10 lets such a lock wait for as long as the
+  descriptors last. ``top-overrate-aging`` also fails ``a_fetch_wait``.
 
 4. Weaknesses
 =============
@@ -392,6 +408,16 @@ mutants-open`` have no entries.
 
 The following checks of the top-level testbench are weaker than the
 specification asks.
+
+- The tests of ``dv/top/overrate.mk`` hold each port's drop counters to the
+  reasons left open for its frames, not each frame to its own reason,
+  because the ports show no reason for a dropped frame. During the burst
+  they accept ``window_full`` and ``no_buffer`` for every frame and
+  ``classifier_busy`` for hits as well as misses.
+- The specification does not say whether a first frame tail-dropped as
+  ``no_buffer`` keeps its new connection (sections 4.4 and 7.4). The
+  tests of ``dv/top/overrate.mk`` accept both on a port that counted
+  ``no_buffer``, and none of their runs counted one.
 
 - The ACL rate of ``top-flood-table-P`` is counted from the outcomes that
   follow an ACL answer, because no port or register shows the lookups. A

@@ -26,5 +26,6 @@ package vfw_tb_pkg;
   `include "vfw_tb_datapath.svh"
   `include "vfw_tb_state.svh"
   `include "vfw_tb_icmp.svh"
+  `include "vfw_tb_overrate.svh"
   `include "vfw_tb_select.svh"
 endpackage

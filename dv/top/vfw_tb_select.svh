@@ -14,12 +14,17 @@ function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   vfw_datapath_tests   datapath;
   vfw_state_tests      state;
   vfw_icmp_tests       icmp;
+  vfw_overrate_tests   overrate;
   if (name inside {"rule_counters", "rule_counter_burst", "rule_counter_reuse",
                    "rule_counter_retired", "event_fields", "event_mask", "event_flood",
                    "event_delete", "control", "reset_stats", "drop_reasons",
                    "drop_revalidated"}) begin
     stats = new(env);
     return stats;
+  end
+  if (vfw_overrate_tests::owns_overrate(name)) begin
+    overrate = new(env);
+    return overrate;
   end
   if (name.substr(0, 3) == "tcp_") begin
     tcp = new(env);
