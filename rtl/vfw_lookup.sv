@@ -960,25 +960,27 @@ module vfw_lookup
       lock_accepted_q - lock_entered_q == 32'(lock_pending_q))
   else $error("lookup: sweeper locks taken %0d, entered %0d", lock_accepted_q, lock_entered_q);
 
-  // At line rate on both ports no more than four descriptors come in a row,
-  // so a lock waits at most four cycles for its slot
-  localparam int unsigned LockWaitLimit = 4;
+  // A waiting lock takes the first cycle without a descriptor. The stream
+  // rules allow descriptors in every cycle, so the wait has no fixed bound.
+  a_lock_first_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lock_pending_q || lock_accept) && !in_valid |=> lock_stage_q[0])
+  else $error("lookup: sweeper lock passed over a cycle without a descriptor");
 
-  logic [3:0] lock_wait_q;
+  // A bucket read that waits for its key fetches it in the first cycle in
+  // which no compare reads a candidate from the tracker's key store. Like
+  // the lock, it can wait as long as lookups of live keys come back to back.
+  logic fetch_needed;
+  logic candidate_read;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lock_wait_q <= '0;
-    end else if ((lock_pending_q || lock_accept) && in_valid) begin
-      lock_wait_q <= lock_wait_q + ((lock_wait_q == '1) ? 4'd0 : 4'd1);
-    end else begin
-      lock_wait_q <= '0;
-    end
-  end
+  assign fetch_needed = (u_read.head_valid_q && !u_read.head_keyed)
+      || (u_read.next_valid_q && !u_read.next_keyed);
+  assign candidate_read = u_tracker.u_match.candidate_read;
 
-  a_lock_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(lock_wait_q) <= LockWaitLimit)
-  else $error("lookup: sweeper lock waited %0d cycles for a slot", lock_wait_q);
+  a_fetch_first_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_needed && !candidate_read |=> key_read_done)
+  else $error("lookup: key fetch passed over a cycle without a candidate read");
 
   a_acl_rate :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -472,27 +472,6 @@ module vfw_lookup_read
   assert property (@(posedge clk) disable iff (!rst_n) resolve_take |-> resolve_valid)
   else $error("read: result taken from an empty queue");
 
-  // A key fetch waits only for compares that read a candidate. At line rate
-  // on both ports they come in runs of at most nine: four lookups, the lock
-  // in the next free cycle and four lookups more.
-  localparam int unsigned FetchWaitLimit = 9;
-
-  logic [4:0] fetch_wait_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_wait_q <= '0;
-    end else if ((fetched_head_q || fetched_next_q) && !key_read_done) begin
-      fetch_wait_q <= fetch_wait_q + ((fetch_wait_q == '1) ? 5'd0 : 5'd1);
-    end else begin
-      fetch_wait_q <= '0;
-    end
-  end
-
-  a_fetch_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(fetch_wait_q) <= FetchWaitLimit)
-  else $error("read: key fetch waited %0d cycles for the key store", fetch_wait_q);
-
   a_fetch_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
       key_read_done |-> fetched_head_q || fetched_next_q)
