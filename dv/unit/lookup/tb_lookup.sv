@@ -2982,6 +2982,109 @@ module tb_lookup
   endtask
 
   // ==========================================================================
+  // Waits beside lookups in every cycle
+  // ==========================================================================
+
+  // Longest runs of lookups in consecutive cycles, of a sweeper lock waiting
+  // beside them, and of a bucket read's key fetch left unanswered. The lock
+  // is read from the lookup core's pending lock and its handshake.
+  bit          run_watch_on;
+  int unsigned lookup_run;
+  int unsigned lookup_run_max;
+  int unsigned lock_run;
+  int unsigned lock_run_max;
+  bit          fetch_asked;
+  int unsigned fetch_run;
+  int unsigned fetch_run_max;
+
+  always @(posedge clk) begin
+    if (rst_n && run_watch_on) begin
+      lookup_run = lookup_valid ? lookup_run + 1 : 0;
+      if (lookup_run > lookup_run_max) lookup_run_max = lookup_run;
+      lock_run = ((u_lookup.lock_pending_q || u_lookup.lock_accept) && lookup_valid) ?
+          lock_run + 1 : 0;
+      if (lock_run > lock_run_max) lock_run_max = lock_run;
+      fetch_run = (fetch_asked && !u_lookup.key_read_done) ? fetch_run + 1 : 0;
+      if (fetch_run > fetch_run_max) fetch_run_max = fetch_run;
+      fetch_asked = u_lookup.key_read;
+    end
+  end
+
+  // Twelve connections that the table holds and the tracker does not, and
+  // eight that the tracker holds, on alternating ports at one lookup a
+  // cycle. Each first frame of the twelve follows a frame of the eight,
+  // whose checks and updates fill the state stage, so that the bucket reads
+  // of the twelve wait in the queue. Two more frames of each of the twelve
+  // then join their entries, leaving the stage to the bucket results. The
+  // reads issue again, and each read from the queue fetches its key while
+  // every compare reads a candidate. A sweeper lock of a free key is
+  // offered once the lookups have begun.
+  task automatic back_to_back_cases();
+    int unsigned   reads;
+    int unsigned   held;
+    tb_frame       group  [$];
+    tb_frame       run    [$];
+    walk_conn_t    c;
+    vfw_lock_rsp_t answer;
+    vfw_key_t      lock_key;
+    reads = 12;
+    held  = 8;
+
+    flush_table();
+    set_no_match(ACT_DROP);
+    commit_generation(rule_set, !generation_in_force);
+    for (int k = 0; k < reads + held; k++) begin
+      bit [31:0] a;
+      a     = 32'h0A30_0000 + 32'(k * 2);
+      group = '{directed(a, 16'd1001, a + 1, 16'd1002, ProtoUdp, 8'h00, 32'd0, 32'd0)};
+      open_connection(group, c);
+      if (k < reads) leave_tracker(c, "back to back");
+    end
+
+    // Keys 0 to 11 read the buckets, keys 12 to 19 are held
+    for (int n = 0; n < 4 * reads; n++) begin
+      bit [31:0] a;
+      if (n < 2 * reads) begin
+        a = 32'h0A30_0000 + 32'(((n % 2 == 0) ? reads + (n / 2) % held : n / 2) * 2);
+      end else begin
+        a = 32'h0A30_0000 + 32'((n % reads) * 2);
+      end
+      run.push_back(directed(a, 16'd1001, a + 1, 16'd1002, ProtoUdp, 8'h00, 32'd0, 32'd0));
+    end
+    lock_key = model_key_of(
+        directed(32'h0A31_0001, 16'd1001, 32'h0A31_0002, 16'd1002, ProtoUdp, 8'h00, 32'd0, 32'd0));
+
+    lookup_run     = 0;
+    lookup_run_max = 0;
+    lock_run       = 0;
+    lock_run_max   = 0;
+    fetch_asked    = 0;
+    fetch_run      = 0;
+    fetch_run_max  = 0;
+    run_watch_on   = 1;
+    fork
+      foreach (run[i]) if (i % 2 == 0) send(run[i], 0);
+      begin
+        @(posedge clk);
+        foreach (run[i]) if (i % 2 == 1) send(run[i], 1);
+      end
+    join_none
+    wait (lookup_run >= 3);
+    sweep_lock(lock_key, 1'b0, answer);
+    check(answer.result == LOCK_GRANTED, $sformatf(
+          "back to back: lock of a free key answered %s", answer.result.name()));
+    if (answer.result == LOCK_GRANTED) sweep_release(answer.entry, 1'b0);
+    wait_idle();
+    run_watch_on = 0;
+
+    $display("%s: %0d lookups in consecutive cycles, lock waited %0d cycles, key fetch %0d cycles",
+             NAME, lookup_run_max, lock_run_max, fetch_run_max);
+    check(lookup_run_max > 10, "back to back: no run of more than ten lookups");
+    check(lock_run_max > 10, "back to back: lock did not wait beside more than ten lookups");
+    check(fetch_run_max > 10, "back to back: key fetch did not wait more than ten cycles");
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -3122,6 +3225,8 @@ module tb_lookup
     provisional_deletes = deletes;
     $display("%s: phase walk", NAME);
     walk_cases();
+    $display("%s: phase back to back", NAME);
+    back_to_back_cases();
 
     for (int e = 0; e < CFG.tracker_entries; e++) begin
       check(u_lookup.u_tracker.inflight_q[e] == 0 && u_lookup.u_tracker.waiting_q[e] == 0,
