@@ -58,3 +58,51 @@ test-lookup-verilator:
 	done
 
 .PHONY: test-lookup-verilator test-lookup-layout
+
+# ============================================================================
+# Deliberate test bugs
+# ============================================================================
+
+# Each bug is applied to a copy of the RTL under the build folder and never
+# to the design. The copy runs seed 1, which stops at its first error, and
+# the target passes only if that error is the assertion named. These are
+# deliberate test bugs.
+#
+#   Bug                     Change in the copy                       Caught by
+#   lock_skips_free_cycle   A lock taken in a cycle without a        a_lock_first_free
+#                           descriptor waits a cycle in its register
+#   fetch_skips_free_cycle  The bucket read stage asks for no key    a_fetch_first_free
+#                           in the cycle after a fetch
+LOOKUP_FAULT_BUILD := $(LOOKUP_BUILD)/faults
+LOOKUP_FAULTS      := lock_skips_free_cycle fetch_skips_free_cycle
+
+lookup_fault_file_lock_skips_free_cycle   := rtl/vfw_lookup.sv
+lookup_fault_lines_lock_skips_free_cycle  := 2
+lookup_fault_assert_lock_skips_free_cycle := a_lock_first_free
+lookup_fault_edit_lock_skips_free_cycle   := \
+  -e 's/lock_enter       = (lock_pending_q || lock_accept) \&\& !in_valid;/lock_enter       = lock_pending_q \&\& !in_valid;/' \
+  -e 's/lock_pending_q <= (lock_pending_q || lock_accept) \&\& in_valid;/lock_pending_q <= (lock_pending_q || lock_accept) \&\& !lock_enter;/'
+
+lookup_fault_file_fetch_skips_free_cycle   := rtl/vfw_lookup_read.sv
+lookup_fault_lines_fetch_skips_free_cycle  := 1
+lookup_fault_assert_fetch_skips_free_cycle := a_fetch_first_free
+lookup_fault_edit_fetch_skips_free_cycle   := \
+  -e 's/key_read       = fetch_want;/key_read       = fetch_want \&\& !(fetched_head_q || fetched_next_q);/'
+
+test-lookup-wait-faults: $(addprefix lookup-fault-,$(LOOKUP_FAULTS))
+
+# The copy keeps its compiled images in a folder of its own
+lookup-fault-%: SIM_STOP_ON_ERROR = 1
+lookup-fault-%: SIM_CACHE = sim-cache
+lookup-fault-%:
+	@rm -rf $(LOOKUP_FAULT_BUILD)/$*
+	@mkdir -p $(LOOKUP_FAULT_BUILD)/$*
+	cp -r rtl dv $(LOOKUP_FAULT_BUILD)/$*/
+	sed $(lookup_fault_edit_$*) $(lookup_fault_file_$*) > $(LOOKUP_FAULT_BUILD)/$*/$(lookup_fault_file_$*)
+	test "$$(diff $(lookup_fault_file_$*) $(LOOKUP_FAULT_BUILD)/$*/$(lookup_fault_file_$*) \
+	  | grep -c '^>')" -eq $(lookup_fault_lines_$*)
+	-cd $(LOOKUP_FAULT_BUILD)/$* && $(call sim_run,$(LOOKUP_FILES),tb_lookup,1,+SEED=1) > run.log 2>&1
+	grep -A1 "^ERROR" $(LOOKUP_FAULT_BUILD)/$*/run.log | head -n 2
+	grep -A1 "^ERROR" $(LOOKUP_FAULT_BUILD)/$*/run.log | head -n 2 | grep -q "$(lookup_fault_assert_$*)"
+
+.PHONY: test-lookup-wait-faults
