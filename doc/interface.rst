@@ -1037,10 +1037,13 @@ Sweeper lock and descriptors         The descriptors go first. The lock takes th
                                      next cycle without one, within 4 cycles at
                                      line rate (section 7.10).
 Bucket read key and lookup compare   A bucket read that waited in the queue
-on the tracker's key store           fetches its key in a cycle in which no
-                                     compare reads a candidate, within 9 cycles
-                                     at line rate. A read that meets no queue
-                                     brings its key and does not wait.
+on the tracker's key store           fetches its key in the first cycle in
+                                     which no compare reads a candidate,
+                                     within 9 cycles at line rate. The stream
+                                     rules alone allow such compares in every
+                                     cycle, and the fetch then waits for as
+                                     long as that lasts. A read that meets no
+                                     queue brings its key and does not wait.
 Sweeper and a frame on one           The frame wins when its lookup reaches the
 connection                           tracker before the sweeper's lock is granted,
                                      and the sweeper then leaves the connection.

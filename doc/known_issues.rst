@@ -31,24 +31,8 @@ pnr-table``), with the margins of ``doc/layout.rst`` section 5.1.
 3. Failing checks kept out of make ci
 =====================================
 
-The top-level targets below fail on the present RTL and are listed in
-``TOP_OVERRATE_KNOWN_FAILING``, so that ``make ci`` leaves them out. ``make
-mutants-open`` has no entries.
-
-- ``top-overrate-23`` and ``top-overrate-25``: with back-to-back 60-byte
-  frames on both ports, a queued bucket read waits more than 9 cycles for
-  the key store, and the read unit's assertion ``a_fetch_wait`` fails
-  (``read: key fetch waited 11 cycles for the key store`` at seed 25). The
-  bound of interface section 11 is stated for line rate only, and the
-  stream rules of section 2.2 allow a descriptor in every cycle. Under
-  Verilator the same stimulus stops there at seeds 1, 8, 10, 14 and 37 of
-  1 to 40, and under the simulator at seeds 23, 25 and 34.
-- ``top-overrate-walk`` and ``top-overrate-aging``: a sweeper lock of the
-  commit walk or of aging, made while descriptors enter in every cycle,
-  waits more than 4 cycles, and the lookup unit's assertion
-  ``a_lock_wait`` fails (``lookup: sweeper lock waited 6 cycles for a
-  slot``). Interface section 7.10 lets such a lock wait for as long as the
-  descriptors last. ``top-overrate-aging`` also fails ``a_fetch_wait``.
+No check is known to fail. ``make test-top-known-failing`` and ``make
+mutants-open`` have no entries.
 
 4. Weaknesses
 =============
@@ -317,9 +301,13 @@ mutants-open`` has no entries.
   was argued and not analysed. While both spill slots hold live entries, a
   further miss with their tag is refused (interface section 7.5).
 - A sweeper lock waits at most 4 cycles and a queued bucket read's key
-  fetch at most 9 cycles at line rate (asserted). The stream rules allow a
-  descriptor in every cycle, under which both can wait without bound, and
-  no fairness rule is possible without backpressure into intake.
+  fetch at most 9 cycles at line rate, and neither figure is asserted. The
+  assertions ``a_lock_first_free`` and ``a_fetch_first_free`` check only
+  that each is served in the first cycle that allows it. The stream rules
+  allow a descriptor in every cycle, under which both can wait without
+  bound (``top-overrate-<seed>``, ``top-overrate-walk`` and
+  ``top-overrate-aging`` saw waits past both figures), and no fairness
+  rule is possible without backpressure into intake.
 - The drain of the old generation relies on the generation going straight
   from the loader to the flow controller, so a frame picked in the cycle
   before the flip shows in ``generation_busy`` at once. A register added on

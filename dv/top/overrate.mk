@@ -2,8 +2,8 @@
 # overrate.mk : back-to-back frames above line rate
 # ============================================================================
 
-# Seeds 23 and 25 stop at the read unit's key fetch bound on the present
-# RTL under the simulator, seeds 2 to 4 pass under it and under Verilator
+# Seeds 23 and 25 hold a queued key fetch past its line-rate figure of nine
+# cycles under the simulator
 TOP_OVERRATE_SEEDS := 2 3 4 23 25
 TOP_OVERRATE_PLAIN := $(addprefix top-overrate-,$(TOP_OVERRATE_SEEDS))
 TOP_OVERRATE       := $(TOP_OVERRATE_PLAIN) top-overrate-walk top-overrate-aging \
@@ -27,12 +27,6 @@ top-overrate-aging:
 top-overrate-paced:
 	@$(call top_sim,overrate-paced,7,overrate,overrate_paced,+TX_PACED=1)
 
-# Known failing, each with its reason in doc/known_issues.rst
-TOP_OVERRATE_KNOWN_FAILING := top-overrate-23 top-overrate-25 top-overrate-walk \
-                              top-overrate-aging
-
-test-top-known-failing: $(TOP_OVERRATE_KNOWN_FAILING)
-
 .PHONY: $(TOP_OVERRATE)
 
-TOP_TESTS += $(filter-out $(TOP_OVERRATE_KNOWN_FAILING),$(TOP_OVERRATE))
+TOP_TESTS += $(TOP_OVERRATE)
