@@ -184,6 +184,8 @@ class vfw_conn;
   // The connection as it was before a reopening SYN, restored when every
   // originator frame of the reopen ends in error
   vfw_conn            before_reopen;
+  // Last beat of the reopening SYN whose restart is pending
+  longint             restart_at;
 
   function vfw_conn clone();
     vfw_conn other = new();
@@ -212,6 +214,7 @@ class vfw_conn;
     other.reval            = reval;
     other.reval_dir_valid  = reval_dir_valid;
     other.reval_dir        = reval_dir;
+    other.restart_at       = restart_at;
     return other;
   endfunction
 endclass
@@ -798,7 +801,6 @@ class vfw_model;
     if (!walk_built) return;
     foreach (conns[key]) begin
       vfw_conn c = conns[key];
-      bit      member = 0;
       if (c.stateless) begin
         for (int u = 0; u < 2; u++) begin
           if (!c.has_decision[u]) continue;
@@ -822,22 +824,32 @@ class vfw_model;
         c.epoch = commits_made;
         continue;
       end
-      if (c.reval_pending) begin
-        c.rule          = c.reval.rule;
-        c.rule_valid    = c.reval.rule_valid;
-        c.action        = c.reval.action;
-        c.mirror        = c.reval.mirror;
-        c.reval_pending = 0;
-      end else if (c.rule_valid) begin
-        foreach (rule_slot[generation][i]) if (rule_slot[generation][i] == c.rule) member = 1;
-        if (!member) begin
-          c.rule       = 1023;
-          c.rule_valid = 0;
-        end
-      end
-      c.generation = generation;
-      c.epoch      = commits_made;
+      // A restart that waits for its last beat takes the order, and so does
+      // the connection as the frames before that beat see it
+      if (c.provisional && c.before_reopen != null)
+        walk_order(c.before_reopen, c.reval_pending, c.reval);
+      walk_order(c, c.reval_pending, c.reval);
+      c.reval_pending = 0;
     end
+  endfunction
+
+  // Keep or revalidate order of the walk to one connection
+  function void walk_order(vfw_conn c, bit revalidated, vfw_tb_decision_t reval);
+    bit member = 0;
+    if (revalidated) begin
+      c.rule       = reval.rule;
+      c.rule_valid = reval.rule_valid;
+      c.action     = reval.action;
+      c.mirror     = reval.mirror;
+    end else if (c.rule_valid) begin
+      foreach (rule_slot[generation][i]) if (rule_slot[generation][i] == c.rule) member = 1;
+      if (!member) begin
+        c.rule       = 1023;
+        c.rule_valid = 0;
+      end
+    end
+    c.generation = generation;
+    c.epoch      = commits_made;
   endfunction
 
   // ==========================================================================
@@ -904,6 +916,20 @@ class vfw_model;
           rule_valid: c.rule_valid, rule: c.rule, generation: c.generation};
     // The commit walk retags the connection at a time the ports do not show
     if (c.epoch != commits_made) retag_open = 1;
+
+    // A restart is applied at its reopening SYN's last beat, rule and
+    // generation included, so a frame checked before then is decided by the
+    // connection as it was. A last beat within the check window may be seen.
+    if (c.provisional && c.before_reopen != null) begin
+      vfw_tb_decision_t restarted = r;
+      r.action     = c.before_reopen.action;
+      r.mirror     = c.before_reopen.mirror;
+      r.rule_valid = c.before_reopen.rule_valid;
+      r.rule       = c.before_reopen.rule;
+      r.generation = c.before_reopen.generation;
+      if (c.before_reopen.epoch != commits_made) retag_open = 1;
+      if (c.restart_at < f.first_cycle + check_window) offer(restarted);
+    end
     if (busy_hits) offer_busy(f, r);
 
     // A connection that a revalidating commit denies is decided as it stands
@@ -955,7 +981,10 @@ class vfw_model;
       r = acl(d, zone_cfg[d.zone]);
       if (stats != null && r.action == ACT_DROP) stats.denied(f, d, r, 1);
       if (r.action == ACT_DROP) return r;
-      if (!c.provisional) c.before_reopen = c.clone();
+      if (!c.provisional) begin
+        c.before_reopen = c.clone();
+        c.restart_at    = f.first_cycle + f.beats() - 1;
+      end
       c.rule       = r.rule;
       c.rule_valid = r.rule_valid;
       c.generation = r.generation;
