@@ -318,7 +318,7 @@ The cases that showed a fault are listed in the following table.
      - Wrong decision
      - Open (known-issues list). The order should be skipped only for a
        copy already of the new generation
-     - None
+     - ``top-reopen-restart``, ``top-reopen-restart-revalidate`` (failing)
    * - C5
      - Denied frames that keep a tracker entry busy, such as a stateless
        direction without a decision or a time_wait connection flooded with

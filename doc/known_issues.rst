@@ -31,8 +31,18 @@ pnr-table``), with the margins of ``doc/layout.rst`` section 5.1.
 3. Failing checks kept out of make ci
 =====================================
 
-No check is known to fail. ``make test-top-known-failing`` and ``make
-mutants-open`` have no entries.
+``make mutants-open`` has no entries. ``make test-top-known-failing`` runs
+the following targets, which fail on the present RTL at every case. The
+cause is the walk's skipped order of the first weakness in section 4.
+
+- ``top-reopen-restart`` and ``top-reopen-restart-layout``: the client's
+  RST+ACK after the keep walk leaves by slot 50 with the old generation on
+  its mirror copy.
+- ``top-reopen-restart-revalidate`` and
+  ``top-reopen-restart-revalidate-layout``: the walk sends no revalidate
+  record, ``OCCUPANCY`` does not fall, and the client's RST+ACK after the
+  walk leaves by slot 50 with the old generation instead of being dropped as
+  ``tcp_no_conn``.
 
 4. Weaknesses
 =============
@@ -44,8 +54,9 @@ mutants-open`` have no entries.
   when the walk reads it, meets that test. The connection then keeps the
   old generation, or in revalidate mode an allow that the new generation
   denies. This was found by reasoning on the specification (design review,
-  row C4), no test reaches it, and it is not mended. The order should be
-  skipped only for a copy already of the new generation.
+  row C4). The ``top-reopen-restart`` targets reach it (section 3), and it
+  is not mended. The order should be skipped only for a copy already of the
+  new generation.
 - Frames that keep a tracker entry busy and are all denied, such as those
   of a stateless direction without a decision or a time_wait connection
   flooded with invalid segments, hold aging off the entry for as long as
@@ -573,3 +584,17 @@ specification asks.
 - The model restores a connection whose reopening SYN ends in error at
   that SYN's last beat. A frame checked between the SYN's check and its
   last beat may meet either state, and no test sends one.
+- The ports do not show when the walk reaches a connection, so the
+  ``top-reopen-restart`` targets accept every frame sent during the walk
+  as decided by the connection as it stands, by the new generation, as
+  ``revalidated`` or as ``tcp_no_conn``, whichever the model leaves open.
+  Only the reopening SYN (by its host copy) and the RST+ACK after the walk
+  are held to one outcome each. The server's first RST+ACK cannot meet the
+  walk, which waits for the SYN's last beat, yet the model leaves the
+  walk's outcomes open for it too.
+- The timing of the ``top-reopen-restart`` targets that places the flip
+  inside the reopening SYN takes the time ``COMMIT`` needs from the commit
+  before it, as ``LOAD_STATUS`` polls showed it, which is a bound up to
+  one poll late. The test checks that the SYN took the old generation and
+  that the commit showed done before the SYN's last beat, so a change of
+  that time fails the test rather than passing it unreached.

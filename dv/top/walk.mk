@@ -13,12 +13,19 @@ TOP_WALK_ORDER := top-stateless-revalidate-deny top-stateless-revalidate-deny-la
                   top-reopen-walk-data top-reopen-walk-data-layout \
                   top-reopen-walk-data-revalidate
 
+# A reopening SYN answered in the old generation and restarted just before
+# the walk, eight cases a run (IPv4 and IPv6, client on either port, two
+# commit timings)
+TOP_REOPEN_RESTART := top-reopen-restart top-reopen-restart-revalidate \
+                      top-reopen-restart-layout top-reopen-restart-revalidate-layout
+
 TOP_WALK := top-stateless-busy top-stateless-revalidate-reply \
             top-stateless-revalidate-forward top-stateless-keep top-evict-busy \
             top-walk-reread $(TOP_WALK_REREAD_SEEDS) top-walk-reread-udp top-reopen-walk \
-            top-walk-lock-wait $(TOP_WALK_ORDER)
+            top-walk-lock-wait $(TOP_WALK_ORDER) $(TOP_REOPEN_RESTART)
 
 $(TOP_WALK_ORDER): TOP_FIGURES := '^(COMMIT|OCCUPANCY|EVENTS|TABLE):'
+$(TOP_REOPEN_RESTART): TOP_FIGURES := '^(RESTART|OCCUPANCY|EVENTS):'
 
 # The layout build (512 buckets) keeps the sweeper's passes short
 top-stateless-busy:
@@ -62,14 +69,26 @@ top-reopen-walk-data-layout:
 top-reopen-walk-data-revalidate:
 	@$(call top_sim,reopen-walk-data-revalidate,96,reopen_walk_data,reopen_walk_data_revalidate,+define+VFW_LAYOUT +REVALIDATE=1 +WATCHDOG=1000000)
 
+top-reopen-restart:
+	@$(call top_sim,reopen-restart,97,reopen_restart,reopen_restart,+WATCHDOG=1000000)
+
+top-reopen-restart-revalidate:
+	@$(call top_sim,reopen-restart-revalidate,97,reopen_restart,reopen_restart_revalidate,+REVALIDATE=1 +WATCHDOG=1000000)
+
+top-reopen-restart-layout:
+	@$(call top_sim,reopen-restart-layout,97,reopen_restart,reopen_restart,+define+VFW_LAYOUT +WATCHDOG=1000000)
+
+top-reopen-restart-revalidate-layout:
+	@$(call top_sim,reopen-restart-revalidate-layout,97,reopen_restart,reopen_restart_revalidate,+define+VFW_LAYOUT +REVALIDATE=1 +WATCHDOG=1000000)
+
 $(TOP_WALK_REREAD_SEEDS): top-walk-reread-%:
 	@$(call top_sim_check,walk-reread-$*,$*,walk_reread,walk_reread,)
 
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_WALK_KNOWN_FAILING :=
+TOP_WALK_KNOWN_FAILING := $(TOP_REOPEN_RESTART)
 
 test-top-known-failing: $(TOP_WALK_KNOWN_FAILING)
 
-.PHONY: $(TOP_WALK) $(TOP_WALK_REREAD_SEEDS) $(TOP_WALK_ORDER)
+.PHONY: $(TOP_WALK) $(TOP_WALK_REREAD_SEEDS) $(TOP_WALK_ORDER) $(TOP_REOPEN_RESTART)
 
 TOP_TESTS += $(filter-out $(TOP_WALK_KNOWN_FAILING),$(TOP_WALK))
