@@ -1866,6 +1866,16 @@ module tb_lookup
     end
   end
 
+  // Deletes of a connection's slot and writes after them, counted from now
+  task automatic watch_slot(walk_conn_t c, bit on);
+    watch_bank        = c.bank;
+    watch_row         = c.row;
+    watch_way         = c.way;
+    watch_deletes     = 0;
+    watch_late_writes = 0;
+    watch_on          = on;
+  endtask
+
   // Sweeper port handshakes, driven and sampled at the falling edge
   // A walk lock of a connection that a frame holds, answered as attached,
   // and the order to its entry with the rule the walk read
@@ -2075,13 +2085,8 @@ module tb_lookup
       model.zone_cfg[StatefulZone].no_match_action = ACT_FORWARD;
     end
 
-    watch_bank        = c.bank;
-    watch_row         = c.row;
-    watch_way         = c.way;
-    watch_deletes     = 0;
-    watch_late_writes = 0;
-    watch_on          = 1;
-    orders_before     = doomed_orders;
+    watch_slot(c, 1);
+    orders_before = doomed_orders;
     model.revalidated(f);
     f.preset    = 1;
     f.committed = 1;
@@ -2121,12 +2126,7 @@ module tb_lookup
 
     walk_lock_denied(c, what, slot, order);
 
-    watch_bank              = c.bank;
-    watch_row               = c.row;
-    watch_way               = c.way;
-    watch_deletes           = 0;
-    watch_late_writes       = 0;
-    watch_on                = 1;
+    watch_slot(c, 1);
     entry_watch             = c.entry;
     entry_takes             = 0;
     entry_writes            = 0;
@@ -2564,12 +2564,7 @@ module tb_lookup
       set_no_match(ACT_PUNT);
     end
 
-    watch_bank        = c.bank;
-    watch_row         = c.row;
-    watch_way         = c.way;
-    watch_deletes     = 0;
-    watch_late_writes = 0;
-    watch_on          = deny;
+    watch_slot(c, deny);
     orders_before     = doomed_orders;
     creates_before    = create_log.size();
     syn = directed(a, port, a + 1, port + 1, ProtoTcp, 8'h02, 32'd5000, 32'd0);
