@@ -552,10 +552,20 @@ module vfw_lookup_state
   // so every ACL answer takes the fields of the frame's key. Every other
   // create takes those of the connection's copy, which the step leaves alone,
   // and the rule of the copy written, which is a held reopen's.
-  logic event_deny;
+  typedef struct packed {
+    logic [RuleBits-1:0] rule;
+    logic                generation;
+  } event_rule_t;
+
+  logic        event_deny;
+  event_rule_t copy_rule;
+  event_rule_t event_rule;
 
   assign event_deny = op.kind == OP_ACL
       && (op.acl.rsp.hit ? op.acl.rsp.action : rec.no_match) == ACT_DROP;
+  assign copy_rule = '{rule: copy_next.slot.rule, generation: copy_next.slot.generation};
+  assign event_rule = (op.kind == OP_ACL) ? '{rule: new_slot.rule, generation: rec.generation}
+      : copy_rule;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -597,12 +607,12 @@ module vfw_lookup_state
     event_out                  <= '0;
     event_out.port             <= op.handle.port;
     event_out.kind             <= event_deny ? EVENT_DENY : EVENT_CREATE;
+    event_out.rule             <= event_rule.rule;
+    event_out.generation       <= event_rule.generation;
     if (op.kind == OP_ACL) begin
       event_out.zone       <= new_slot.zone;
       event_out.protocol   <= new_slot.protocol;
       event_out.ipv6       <= new_slot.ipv6;
-      event_out.rule       <= new_slot.rule;
-      event_out.generation <= rec.generation;
       event_out.lower_addr <= mapped(new_slot.ipv6, new_slot.lower_addr, new_high.lower_high);
       event_out.upper_addr <= mapped(new_slot.ipv6, new_slot.upper_addr, new_high.upper_high);
       event_out.lower_port <= new_slot.lower_port;
@@ -611,8 +621,6 @@ module vfw_lookup_state
       event_out.zone <= current.slot.zone;
       event_out.protocol <= current.slot.protocol;
       event_out.ipv6 <= current.slot.ipv6;
-      event_out.rule <= copy_next.slot.rule;
-      event_out.generation <= copy_next.slot.generation;
       event_out.lower_addr <= mapped(
           current.slot.ipv6, current.slot.lower_addr, current.lower_high
       );
@@ -785,8 +793,8 @@ module vfw_lookup_state
           copy_next.slot.ipv6, copy_next.slot.upper_addr, copy_next.upper_high))
       && event_out.lower_port == $past(copy_next.slot.lower_port)
       && event_out.upper_port == $past(copy_next.slot.upper_port)
-      && event_out.rule == $past(copy_next.slot.rule)
-      && event_out.generation == $past(copy_next.slot.generation))
+      && event_out.rule == $past(copy_rule.rule)
+      && event_out.generation == $past(copy_rule.generation))
   else $error("state: create event fields differ from the connection's new copy");
 
   a_reopen_one_place :
