@@ -403,7 +403,8 @@ module vfw_lookup_state
   // since updates go first, so one place a port is enough. A walk order that
   // the entry's copy takes is taken by the held answer as well, so that the
   // restart carries it. An order that dooms the copy leaves the answer, and
-  // the doomed copy refuses the restart at the last beat.
+  // the doomed copy refuses the restart at the last beat. A copy already of
+  // the walk's generation takes no order, and the answer keeps its own.
   logic              [Ports-1:0] reopen_valid_q;
   vfw_reopen_t       [Ports-1:0] reopen_q;
   logic                          attach_taken;
@@ -818,6 +819,45 @@ module vfw_lookup_state
           reopen_q[p].generation
       );
   end
+
+  // A walk's order is skipped only for a copy already of its generation, and
+  // a copy that takes it keeps no decision of another generation that the
+  // order did not give
+  /* verilator lint_off UNUSEDSIGNAL */
+  vfw_dir_decision_t attached_lower;
+  vfw_dir_decision_t attached_upper;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0]        attached_stale;
+
+  assign attached_lower = vfw_dir_decision_t'(copy_next.slot.lower_dir);
+  assign attached_upper = vfw_dir_decision_t'(copy_next.slot.upper_dir);
+  assign attached_stale[0] = copy_next.slot.decision_entry && attached_lower.valid
+      && attached_lower.generation != attach.generation
+      && !(attach.decisions_valid && attach.decisions[0].valid);
+  assign attached_stale[1] = copy_next.slot.decision_entry && attached_upper.valid
+      && attached_upper.generation != attach.generation
+      && !(attach.decisions_valid && attach.decisions[1].valid);
+
+  a_attach_skipped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid_q && op.kind == OP_ATTACH && current.slot.valid && !current.doomed
+      && !attach_taken && !doom |-> current.slot.generation == attach.generation)
+  else
+    $error(
+        "state: walk order of generation %0d skipped for a copy of generation %0d",
+        attach.generation,
+        current.slot.generation
+    );
+
+  a_attach_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attach_taken |-> copy_next.slot.generation == attach.generation && attached_stale == '0)
+  else
+    $error(
+        "state: copy that took a walk order of generation %0d keeps decisions %b of the other",
+        attach.generation,
+        attached_stale
+    );
 
   a_record_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)

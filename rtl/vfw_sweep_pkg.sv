@@ -108,9 +108,9 @@ package vfw_sweep_pkg;
     logic [TrackerBits-1:0] tag;
   } vfw_evict_rsp_t;
 
-  // Order to an attached entry. A retag applies only while the entry's copy
-  // still holds the rule the walk read, so a reopened connection keeps its
-  // fresh rule.
+  // Order to an attached entry, built from the slot as the walk read it. A
+  // copy already of the new generation takes no order, and the retire bits
+  // apply only while the copy holds the rule the walk read.
   typedef struct packed {
     logic [TrackerBits-1:0]  entry;
     logic                    doom;

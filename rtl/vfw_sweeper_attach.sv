@@ -20,30 +20,59 @@ module vfw_sweeper_attach
 
   assign unused_fields = ^{attach.entry};
 
-  // A copy whose rule changed since the walk read it was opened again in the
-  // new generation, so the order no longer applies to it
-  logic same_rule;
+  // A revalidated direction takes the walk's decision. A direction that the
+  // walk did not look up had no decision in the slot it read. One decided in
+  // the copy since keeps its decision only when that is of the new
+  // generation, and otherwise loses it, so that its next frame is looked up
+  // again.
+  function automatic vfw_dir_decision_t revalidated(
+      input vfw_dir_decision_t held, input vfw_dir_decision_t looked_up, input logic generation);
+    vfw_dir_decision_t result;
+    result = held;
+    if (looked_up.valid) begin
+      result = stored_decision(looked_up);
+    end else if (held.generation != generation) begin
+      result.valid = 1'b0;
+    end
+    return result;
+  endfunction
 
-  assign same_rule = slot.valid && slot.rule_valid == attach.seen_rule_valid
-      && slot.rule == attach.seen_rule;
-  assign doom = same_rule && attach.doom;
-  assign write = same_rule && !attach.doom;
+  vfw_dir_decision_t lower;
+  vfw_dir_decision_t upper;
+
+  assign lower = vfw_dir_decision_t'(slot.lower_dir);
+  assign upper = vfw_dir_decision_t'(slot.upper_dir);
+
+  // A copy already of the new generation was opened or reopened by a lookup
+  // of that generation, and takes no order. The walk may have read the table
+  // before an older copy changed, so every other copy takes it. A decision
+  // entry is of the new generation only when each decision it holds is.
+  logic [1:0] stale;
+  logic       renewed;
+
+  assign stale[0] = lower.valid && lower.generation != attach.generation;
+  assign stale[1] = upper.valid && upper.generation != attach.generation;
+  assign renewed = slot.generation == attach.generation && !(slot.decision_entry && stale != '0);
+  assign doom = slot.valid && !renewed && attach.doom;
+  assign write = slot.valid && !renewed && !attach.doom;
+
+  // The retire bits were judged on the rule the walk read. A copy whose rule
+  // changed since then keeps its own rule.
+  logic seen_rule;
+
+  assign seen_rule = slot.rule_valid == attach.seen_rule_valid && slot.rule == attach.seen_rule;
 
   always_comb begin
-    vfw_dir_decision_t lower;
-    vfw_dir_decision_t upper;
-    lower           = vfw_dir_decision_t'(slot.lower_dir);
-    upper           = vfw_dir_decision_t'(slot.upper_dir);
     next            = slot;
     next.generation = attach.generation;
 
     // Revalidated decisions
     if (attach.decisions_valid) begin
       if (slot.decision_entry) begin
-        if (attach.decisions[0].valid)
-          next.lower_dir = vfw_dir_state_t'(stored_decision(attach.decisions[0]));
-        if (attach.decisions[1].valid)
-          next.upper_dir = vfw_dir_state_t'(stored_decision(attach.decisions[1]));
+        next.lower_dir =
+            vfw_dir_state_t'(revalidated(lower, attach.decisions[0], attach.generation));
+        next.upper_dir =
+            vfw_dir_state_t'(revalidated(upper, attach.decisions[1], attach.generation));
       end else begin
         next.rule_valid = attach.decisions[slot.orig_upper].rule_valid;
         next.rule       = attach.decisions[slot.orig_upper].rule;
@@ -55,7 +84,7 @@ module vfw_sweeper_attach
     end else if (slot.decision_entry) begin
       next.lower_dir = vfw_dir_state_t'(retag_decision(lower, attach.generation, attach.retire[0]));
       next.upper_dir = vfw_dir_state_t'(retag_decision(upper, attach.generation, attach.retire[1]));
-    end else if (attach.retire[0]) begin
+    end else if (attach.retire[0] && seen_rule) begin
       next.rule_valid = 1'b0;
       next.rule       = RetiredRule;
     end

@@ -2034,8 +2034,8 @@ module tb_lookup
     denied.action     = walk_verdict.action;
     denied.rule_valid = walk_verdict.rule_valid;
     denied.rule       = walk_verdict.rule;
-    denied.generation = 1'b1;
-    attach_lock(c, slot, 1'b1, {what, ", resident connection"}, order);
+    denied.generation = model.generation;
+    attach_lock(c, slot, model.generation, {what, ", resident connection"}, order);
     order.doom                       = 1'b1;
     order.decisions_valid            = 1'b1;
     order.decisions[slot.orig_upper] = denied;
@@ -2179,9 +2179,9 @@ module tb_lookup
              entry_release_edge - entry_answer_edge);
   endtask
 
-  // A fresh build of the next rule set into a generation, generation 1
-  // unless named, made the one in force while the lookup path is idle
-  task automatic commit_generation(acl_rule set[$], bit generation = 1'b1);
+  // A fresh build of a rule set into the generation not in force, made while
+  // the lookup path is idle
+  task automatic build_generation(acl_rule set[$], bit generation);
     int unsigned slot_of[$];
     wait_idle();
     check(loader.fresh_build(generation, set, slot_of) == BUILD_OK, $sformatf(
@@ -2193,11 +2193,42 @@ module tb_lookup
       else model.rules[slot_of[k]] = set[k];
     end
     send_commands();
+  endtask
+
+  // An edit build into the generation not in force: the live set less the
+  // removed slots, with the added rules
+  task automatic edit_generation(int unsigned removed[$], acl_rule added[$], bit generation);
+    int unsigned slot_of[$];
+    acl_rule     kept   [int unsigned];
+    wait_idle();
+    kept = generation ? model.rules : model.next_rules;
+    check(loader.edit_build(generation, removed, added, slot_of) == BUILD_OK, $sformatf(
+          "generation %0d edit refused", generation));
+    foreach (removed[k]) kept.delete(removed[k]);
+    foreach (slot_of[k]) kept[slot_of[k]] = added[k];
+    if (generation) model.next_rules = kept;
+    else model.rules = kept;
+    send_commands();
+  endtask
+
+  // The generation in force for new lookups, in the design and the model
+  task automatic switch_generation(bit generation);
     @(negedge clk);
     generation_in_force = generation;
     model.generation    = generation;
+  endtask
+
+  // A fresh build made the one in force, generation 1 unless named
+  task automatic commit_generation(acl_rule set[$], bit generation = 1'b1);
+    build_generation(set, generation);
+    switch_generation(generation);
     repeat (4) @(posedge clk);
   endtask
+
+  // A rule slot of the generation in force
+  function automatic bit in_force(int unsigned rule);
+    return model.generation ? model.next_rules.exists(rule) : model.rules.exists(rule);
+  endfunction
 
   task automatic walk_cases();
     walk_conn_t    reopen_denied;
@@ -2471,10 +2502,26 @@ module tb_lookup
     model.zone_cfg[StatefulZone].no_match_action = action;
   endtask
 
+  // The connections are closed in the generation in force, which a commit
+  // then makes the old one, so that each walk order meets a copy of the old
+  // generation. No rule of either generation matches the two revalidated
+  // keys, whose connections the zone's no-match action opens.
   task automatic walk_reopen_cases();
-    walk_keeps_reopen();
-    walk_revalidates_reopen(1'b0);
-    walk_revalidates_reopen(1'b1);
+    walk_conn_t kept;
+    walk_conn_t allowed;
+    walk_conn_t denied;
+    acl_rule    set [$];
+    set_no_match(ACT_FORWARD);
+    close_for_reopen(32'h0A22_0001, 16'd1056, kept);
+    close_for_reopen(32'h0A23_0001, 16'd1080, allowed);
+    close_for_reopen(32'h0A24_0001, 16'd1080, denied);
+    set_no_match(ACT_DROP);
+    foreach (rule_set[k]) if (rule_set[k] != tcp_upper_rule) set.push_back(rule_set[k]);
+    commit_generation(set, !model.generation);
+
+    walk_keeps_reopen(kept);
+    walk_revalidates_reopen(allowed, 1'b0);
+    walk_revalidates_reopen(denied, 1'b1);
     reopen_drain();
   endtask
 
@@ -2482,8 +2529,7 @@ module tb_lookup
   // answer for a last beat still to come. The restart is applied at that
   // last beat in the walk's generation, with one create record, and the
   // SYN+ACK and ACK that follow are forwarded by the connection.
-  task automatic walk_keeps_reopen();
-    walk_conn_t      c;
+  task automatic walk_keeps_reopen(walk_conn_t c);
     vfw_slot_t       slot;
     vfw_attach_cmd_t order;
     vfw_decision_t   none;
@@ -2491,26 +2537,26 @@ module tb_lookup
     tb_frame         reply;
     int              creates_before;
     bit [31:0]       a;
-    a    = 32'h0A22_0001;
+    a    = c.first.src_addr[31:0];
     none = '0;
-    close_for_reopen(a, 16'd1056, c);
     walk_read(c, "keep and held reopen", slot);
 
     syn = directed(a, 16'd1056, a + 1, 16'd1057, ProtoTcp, 8'h02, 32'd5000, 32'd0);
     creates_before = create_log.size();
     send_held_reopen(syn, "keep and held reopen");
-    attach_lock(c, slot, 1'b1, "keep and held reopen", order);
+    attach_lock(c, slot, model.generation, "keep and held reopen", order);
+    order.retire[0] = slot.rule_valid && !in_force(slot.rule);
     order_held_reopen(order, syn, "keep and held reopen");
     wait_idle();
-    model.walked_restart(syn, 1'b1, 1'b0, none);
+    model.walked_restart(syn, model.generation, 1'b0, none);
 
     check(create_log.size() == creates_before + 1, $sformatf(
           "keep and held reopen: %0d create records", create_log.size() - creates_before));
     if (create_log.size() > creates_before) begin
       check_create(syn, create_log[$], "keep and held reopen");
-      check(create_log[$].generation == 1'b1 && create_log[$].rule == syn.wanted.rule, $sformatf(
-            "keep and held reopen: create record of rule %0d in generation %0d",
-            create_log[$].rule, create_log[$].generation));
+      check(create_log[$].generation == model.generation && create_log[$].rule == syn.wanted.rule,
+            $sformatf("keep and held reopen: create record of rule %0d in generation %0d",
+                      create_log[$].rule, create_log[$].generation));
     end
     reply = directed(a + 1, 16'd1057, a, 16'd1056, ProtoTcp, 8'h12, 32'd7000, 32'd5001);
     send_one(reply, 1);
@@ -2528,8 +2574,7 @@ module tb_lookup
   // decision at the last beat, and the SYN+ACK is forwarded. A denying walk
   // (drop, against the SYN's forward) deletes the connection, which is not
   // restarted, and the SYN+ACK finds no connection.
-  task automatic walk_revalidates_reopen(bit deny);
-    walk_conn_t      c;
+  task automatic walk_revalidates_reopen(walk_conn_t c, bit deny);
     vfw_slot_t       slot;
     vfw_attach_cmd_t order;
     vfw_decision_t   walk;
@@ -2542,23 +2587,22 @@ module tb_lookup
     bit [31:0]       a;
     bit [15:0]       port;
     what = deny ? "revalidate deny and held reopen" : "revalidate allow and held reopen";
-    a    = deny ? 32'h0A24_0001 : 32'h0A23_0001;
-    port = 16'd1080;
+    a    = c.first.src_addr[31:0];
+    port = c.first.src_port;
 
-    set_no_match(ACT_FORWARD);
-    close_for_reopen(a, port, c);
     if (deny) begin
       set_no_match(ACT_DROP);
       walk_lock_denied(c, what, slot, order);
       walk = model.acl(c.first);
       set_no_match(ACT_FORWARD);
     end else begin
+      set_no_match(ACT_FORWARD);
       walk_read(c, what, slot);
       walk = model.acl(c.first);
       check(walk.action == ACT_FORWARD && !walk.rule_valid, $sformatf(
             "%s: the walk's lookup does not take the no-match forward, case set up wrongly",
             what));
-      attach_lock(c, slot, 1'b1, what, order);
+      attach_lock(c, slot, model.generation, what, order);
       order.decisions_valid            = 1'b1;
       order.decisions[slot.orig_upper] = order_decision(walk);
       set_no_match(ACT_PUNT);
@@ -2574,7 +2618,7 @@ module tb_lookup
     order_held_reopen(order, syn, what);
     wait_idle();
     set_no_match(ACT_DROP);
-    model.walked_restart(syn, 1'b1, 1'b1, walk);
+    model.walked_restart(syn, model.generation, 1'b1, walk);
 
     if (deny) begin
       check_walk_delete(c, what, orders_before);
@@ -2585,9 +2629,9 @@ module tb_lookup
             "%s: %0d create records", what, create_log.size() - creates_before));
       if (create_log.size() > creates_before) begin
         check_create(syn, create_log[$], what);
-        check(create_log[$].generation == 1'b1 && create_log[$].rule == walk.rule, $sformatf(
-              "%s: create record of rule %0d in generation %0d", what, create_log[$].rule,
-              create_log[$].generation));
+        check(create_log[$].generation == model.generation && create_log[$].rule == walk.rule,
+              $sformatf("%s: create record of rule %0d in generation %0d", what,
+                        create_log[$].rule, create_log[$].generation));
       end
     end
 
@@ -2612,8 +2656,8 @@ module tb_lookup
   // for its last beat. The old generation must stay busy, in the flow
   // controller's count or in the held answer, until that last beat has
   // restarted the connection, so that the loader cannot start the walk
-  // before it. The commit here is a switch back to generation 0, whose
-  // tables are still loaded.
+  // before it. The commit here is a switch to the other generation, whose
+  // tables are still loaded, and back.
   task automatic reopen_drain();
     walk_conn_t  c;
     tb_frame     syn;
@@ -2621,37 +2665,36 @@ module tb_lookup
     int          creates_before;
     int unsigned waited;
     int unsigned held_alone;
+    bit          live;
     bit [31:0]   a;
-    a = 32'h0A25_0001;
+    a    = 32'h0A25_0001;
+    live = model.generation;
     close_for_reopen(a, 16'd1058, c);
 
     creates_before = create_log.size();
     syn = directed(a, 16'd1058, a + 1, 16'd1059, ProtoTcp, 8'h02, 32'd5000, 32'd0);
     send_held_reopen(syn, "drain and held reopen");
-    @(negedge clk);
-    generation_in_force = 1'b0;
-    model.generation    = 0;
+    switch_generation(!live);
 
-    // The loader's drain of generation 1
+    // The loader's drain of the generation that was in force
     waited     = 0;
     held_alone = 0;
-    while ((generation_busy[1] || reopen_busy[1]) && waited < 2000) begin
-      if (!generation_busy[1]) held_alone++;
+    while ((generation_busy[live] || reopen_busy[live]) && waited < 2000) begin
+      if (!generation_busy[live]) held_alone++;
       @(negedge clk);
       waited++;
     end
-    check(waited < 2000, "drain and held reopen: generation 1 never drained");
+    check(waited < 2000, $sformatf("drain and held reopen: generation %0d never drained", live));
     check(syn.eof_sent && !u_lookup.u_state.reopen_valid_q[0], $sformatf(
-          "drain and held reopen: generation 1 drained %0d cycles before the SYN's last beat",
-          syn.eof_cycle - cycle));
+          "drain and held reopen: generation %0d drained %0d cycles before the SYN's last beat",
+          live, syn.eof_cycle - cycle));
     check(held_alone != 0,
           "drain and held reopen: the flow controller counted the SYN to the end, case set up wrongly");
-    $display("%s: drain and held reopen: generation 1 busy for %0d cycles by the held answer alone",
-             NAME, held_alone);
+    $display(
+        "%s: drain and held reopen: generation %0d busy for %0d cycles by the held answer alone",
+        NAME, live, held_alone);
     wait_idle();
-    @(negedge clk);
-    generation_in_force = 1'b1;
-    model.generation    = 1;
+    switch_generation(live);
     model.commit(syn);
 
     check(create_log.size() == creates_before + 1, $sformatf(
@@ -2659,7 +2702,7 @@ module tb_lookup
     reply = directed(a + 1, 16'd1059, a, 16'd1058, ProtoTcp, 8'h12, 32'd7000, 32'd5001);
     send_one(reply, 1);
     check(reply.wanted.source == SRC_CONN && reply.wanted.action == ACT_FORWARD
-            && reply.wanted.generation == 1'b1,
+            && reply.wanted.generation == live,
           "drain and held reopen: the model does not take the SYN+ACK");
   endtask
 
@@ -2726,10 +2769,11 @@ module tb_lookup
     check(verdict[0].valid && verdict[1].valid,
           "denied reply: entry does not hold both decisions, case set up wrongly");
 
-    // A fresh set in generation 0 that denies UDP to ports 1,000 to 1,999
+    // A fresh set in the other generation that denies UDP to ports 1,000 to
+    // 1,999
     set.push_back(rule_for(StatelessZone, ProtoUdp, 1000, 1999, ACT_DROP, 0));
     set.push_back(rule_for(StatelessZone, ProtoUdp, 0, 65535, ACT_FORWARD, 0));
-    commit_generation(set, 1'b0);
+    commit_generation(set, !model.generation);
 
     // The walk looks both directions up before its lock, and the order
     // carries both answers
@@ -2737,7 +2781,7 @@ module tb_lookup
     verdict[reply_upper]     = walk_verdict(group[1].desc);
     check(verdict[slot.orig_upper].action != ACT_DROP && verdict[reply_upper].action == ACT_DROP,
           "denied reply: the new generation does not deny the reply alone, case set up wrongly");
-    attach_lock(c, slot, 1'b0, "denied reply, revalidating walk", order);
+    attach_lock(c, slot, model.generation, "denied reply, revalidating walk", order);
     order.decisions_valid = 1'b1;
     order.decisions[0]    = verdict[0];
     order.decisions[1]    = verdict[1];
@@ -2755,19 +2799,253 @@ module tb_lookup
     // copy, and the reply's next frame is looked up in the new generation.
     set.delete();
     set.push_back(rule_for(StatelessZone, ProtoUdp, 0, 65535, ACT_FORWARD, 0));
-    commit_generation(set, 1'b1);
+    commit_generation(set, !model.generation);
     walk_read(c, "denied reply, keep", slot);
     reply_dir = vfw_dir_decision_t'(reply_upper ? slot.upper_dir : slot.lower_dir);
     check(!reply_dir.valid, "denied reply: slot written back with a decision for the reply");
-    attach_lock(c, slot, 1'b1, "denied reply, keeping walk", order);
+    attach_lock(c, slot, model.generation, "denied reply, keeping walk", order);
     for (int d = 0; d < 2; d++) begin
       vfw_dir_decision_t held;
       held = vfw_dir_decision_t'(d ? slot.upper_dir : slot.lower_dir);
-      order.retire[d] = held.valid && held.rule_valid && !model.next_rules.exists(held.rule);
+      order.retire[d] = held.valid && held.rule_valid && !in_force(held.rule);
     end
     sweep_order(order, in_acl);
     wait_idle();
     reply_frame(a, 1, "denied reply, after a keeping walk");
+  endtask
+
+  // ==========================================================================
+  // Walk orders to copies newer than the walk's read
+  // ==========================================================================
+
+  // A keeping walk that takes the key's lock itself, once the entry has been
+  // released, and writes the slot back retagged, with a rule that left the
+  // generation retired
+  task automatic walk_retag(walk_conn_t c, string what);
+    vfw_lock_rsp_t answer;
+    vfw_slot_t     slot;
+    vfw_slot_t     retagged;
+    tb_conn        conn;
+    bit            upper;
+    leave_tracker(c, what);
+    sweep_lock(c.key, 1'b1, answer);
+    check(answer.result == LOCK_GRANTED, $sformatf(
+          "%s: walk lock answered %s", what, answer.result.name()));
+    walk_read(c, what, slot);
+    retagged            = slot;
+    retagged.generation = model.generation;
+    if (slot.rule_valid && !in_force(slot.rule)) begin
+      retagged.rule_valid = 1'b0;
+      retagged.rule       = RetiredRule;
+    end
+    sweep_table(BANK_WRITE, c, retagged, slot);
+    sweep_release(answer.entry, 1'b0);
+    conn            = model.conns[tb_lookup_model::key_of(c.first, upper)];
+    conn.generation = retagged.generation;
+    conn.rule_valid = retagged.rule_valid;
+    conn.rule       = retagged.rule;
+  endtask
+
+  // Slot of a rule of the generation in force
+  function automatic int unsigned slot_in_force(acl_rule r);
+    acl_rule set[int unsigned];
+    set = model.generation ? model.next_rules : model.rules;
+    foreach (set[slot]) if (set[slot] == r) return slot;
+    check(0, "rule not in the generation in force");
+    return 0;
+  endfunction
+
+  // A forwarding rule of one source address
+  function automatic acl_rule source_rule(int zone, int protocol, bit [31:0] a);
+    acl_rule r;
+    r                = rule_for(zone, protocol, 0, 65535, ACT_FORWARD, 0);
+    r.value.src_addr = v4(a);
+    r.mask.src_addr  = '1;
+    return r;
+  endfunction
+
+  // The tracker entry that a frame's key took
+  function automatic int unsigned entry_of(tb_frame f);
+    return matched_entry[f.desc.handle.port][f.desc.handle.index];
+  endfunction
+
+  // The walk reads a slot before it locks the key, and a changed copy is
+  // written back only once no frame of its key is in flight, so the copy
+  // that an order meets can be newer than the walk's read. Each slot here is
+  // read before the frames of the old generation that change its copy.
+  // A connection retagged into the old generation with its rule retired and
+  // then reopened there must take the new generation from a keeping order
+  // and keep its SYN's rule. Such a connection that the new generation
+  // denies must be deleted by a revalidating order. A decision entry whose
+  // reply was first decided after the read must lose that decision under a
+  // revalidating order that carries the originator alone. A connection
+  // reopened in the new generation after the walk's lookup denied it by the
+  // zone's no-match action, which was then changed to forward, must be left
+  // alone by the order.
+  task automatic walk_newer_copies();
+    walk_conn_t        kept;
+    walk_conn_t        denied;
+    walk_conn_t        entry;
+    walk_conn_t        renewed;
+    vfw_slot_t         kept_read;
+    vfw_slot_t         denied_read;
+    vfw_slot_t         entry_read;
+    vfw_slot_t         renewed_read;
+    vfw_slot_t         after;
+    vfw_attach_cmd_t   order;
+    vfw_dir_decision_t reply_dir;
+    acl_rule           set      [$];
+    acl_rule           added    [$];
+    int unsigned       removed  [$];
+    acl_rule           kept_rule;
+    acl_rule           denied_rule;
+    acl_rule           reply_rule;
+    tb_frame           syn      [2];
+    tb_frame           reply;
+    tb_frame           f;
+    bit                in_acl;
+    bit                upper;
+    bit                reply_upper;
+    bit                old_generation;
+    int unsigned       orders_before;
+    int unsigned       kept_slot;
+    bit         [31:0] a        [4];
+    foreach (a[k]) a[k] = 32'h0A26_0001 + 32'(k * 16);
+
+    // Two connections opened in one generation and retagged into the next
+    // with their rules retired, since its rules are a fresh build
+    flush_table();
+    set.push_back(rule_for(StatefulZone, ProtoTcp, 1200, 1299, ACT_FORWARD, 0));
+    commit_generation(set, !model.generation);
+    close_for_reopen(a[0], 16'd1210, kept);
+    close_for_reopen(a[1], 16'd1210, denied);
+    kept_rule   = source_rule(StatefulZone, ProtoTcp, a[0]);
+    denied_rule = source_rule(StatefulZone, ProtoTcp, a[1]);
+    reply_rule  = source_rule(StatelessZone, ProtoUdp, a[2] + 1);
+    set         = '{
+        kept_rule, denied_rule, source_rule(StatelessZone, ProtoUdp, a[2]), reply_rule
+    };
+    commit_generation(set, !model.generation);
+    old_generation = model.generation;
+    walk_retag(kept, "newer copy, keep");
+    walk_retag(denied, "newer copy, revalidate");
+
+    // A decision entry of the old generation with its originator decided,
+    // and a connection that the no-match action opened
+    f = directed(a[2], 16'd1410, a[2] + 1, 16'd1411, ProtoUdp, 8'h00, 32'd0, 32'd0);
+    f.desc.zone = StatelessZone;
+    open_connection('{f}, entry);
+    set_no_match(ACT_FORWARD);
+    close_for_reopen(a[3], 16'd1310, renewed);
+    set_no_match(ACT_DROP);
+
+    // The new generation: the old one less the rules of the denied
+    // connection and of the entry's reply
+    removed = '{slot_in_force(denied_rule), slot_in_force(reply_rule)};
+    edit_generation(removed, added, !old_generation);
+    kept_slot = slot_in_force(kept_rule);
+
+    // The walk's reads, then frames of the old generation that change the
+    // copies: two reopening SYNs and the reply's first frame
+    walk_read(kept, "newer copy, keep", kept_read);
+    walk_read(denied, "newer copy, revalidate", denied_read);
+    walk_read(entry, "newer copy, decision entry", entry_read);
+    check(kept_read.generation == old_generation && !kept_read.rule_valid
+            && denied_read.generation == old_generation && !denied_read.rule_valid,
+          "newer copy: slots not retagged with their rules retired, case set up wrongly");
+    reply_upper = !entry_read.orig_upper;
+    reply_dir = vfw_dir_decision_t'(reply_upper ? entry_read.upper_dir : entry_read.lower_dir);
+    check(!reply_dir.valid, "newer copy: the entry's reply decided in the walk's read");
+    foreach (syn[k]) begin
+      syn[k] = directed(a[k], 16'd1210, a[k] + 1, 16'd1211, ProtoTcp, 8'h02, 32'd5000, 32'd0);
+      send_one(syn[k], k);
+      check(syn[k].reopens && syn[k].wanted.action == ACT_FORWARD && syn[k].wanted.rule_valid
+              && syn[k].wanted.generation == old_generation, $sformatf(
+            "newer copy: SYN %0d does not reopen by a rule of the old generation", k));
+    end
+    kept.entry   = entry_of(syn[0]);
+    denied.entry = entry_of(syn[1]);
+    reply = directed(a[2] + 1, 16'd1411, a[2], 16'd1410, ProtoUdp, 8'h00, 32'd0, 32'd0);
+    stateless_frame(reply, 1, 1, "newer copy, reply in the old generation");
+    entry.entry = entry_of(reply);
+
+    // The old generation has drained, and the walk of the new one starts
+    switch_generation(!old_generation);
+
+    // Keeping order: the new generation, and the SYN's rule kept, because
+    // the retire bit was judged on the rule the walk read
+    attach_lock(kept, kept_read, model.generation, "newer copy, keep", order);
+    order.retire[0] = kept_read.rule_valid && !in_force(kept_read.rule);
+    sweep_order(order, in_acl);
+    wait_idle();
+    model.conns[tb_lookup_model::key_of(kept.first, upper)].generation = model.generation;
+    walk_read(kept, "newer copy, keep after the walk", after);
+    check(after.generation == model.generation && after.rule_valid && after.rule == kept_slot,
+          $sformatf("newer copy, keep: slot of rule %0d valid %0d in generation %0d, expected rule %0d in generation %0d",
+                    after.rule, after.rule_valid, after.generation, kept_slot, model.generation));
+    f = directed(a[0] + 1, 16'd1211, a[0], 16'd1210, ProtoTcp, 8'h12, 32'd7000, 32'd5001);
+    send_one(f, 1);
+    check(f.wanted.source == SRC_CONN && f.wanted.generation == model.generation,
+          "newer copy, keep: the model does not take the SYN+ACK in the new generation");
+    $display("%s: newer copy, keep: slot rule %0d generation %0d, SYN+ACK %s", NAME, after.rule,
+             after.generation, show(f.got));
+
+    // Revalidating order that denies the reopened connection
+    attach_lock(denied, denied_read, model.generation, "newer copy, revalidate", order);
+    order.doom                              = 1'b1;
+    order.decisions_valid                   = 1'b1;
+    order.decisions[denied_read.orig_upper] = walk_verdict(denied.first);
+    check(order.decisions[denied_read.orig_upper].action == ACT_DROP,
+          "newer copy, revalidate: the new generation allows the connection, case set up wrongly");
+    watch_slot(denied, 1);
+    orders_before = doomed_orders;
+    sweep_order(order, in_acl);
+    forget(denied.first);
+    wait_idle();
+    check_walk_delete(denied, "newer copy, revalidate", orders_before);
+    f = directed(a[1] + 1, 16'd1211, a[1], 16'd1210, ProtoTcp, 8'h12, 32'd7000, 32'd5001);
+    send_one(f, 1);
+    check(f.wanted.reason == DROP_TCP_NO_CONN,
+          "newer copy, revalidate: the model keeps the connection");
+    $display("%s: newer copy, revalidate: %0d delete records, SYN+ACK %s", NAME,
+             doomed_orders - orders_before, show(f.got));
+
+    // Revalidating order that carries the originator's decision alone
+    attach_lock(entry, entry_read, model.generation, "newer copy, decision entry", order);
+    order.decisions_valid                  = 1'b1;
+    order.decisions[entry_read.orig_upper] = walk_verdict(entry.first);
+    sweep_order(order, in_acl);
+    wait_idle();
+    reply = directed(a[2] + 1, 16'd1411, a[2], 16'd1410, ProtoUdp, 8'h00, 32'd0, 32'd0);
+    stateless_frame(reply, 1, 1, "newer copy, reply after the walk");
+    check(reply.wanted.generation == model.generation && !reply.wanted.rule_valid,
+          "newer copy, decision entry: the model does not take the reply's no-match action");
+    f = directed(a[2], 16'd1410, a[2] + 1, 16'd1411, ProtoUdp, 8'h00, 32'd0, 32'd0);
+    stateless_frame(f, 0, 0, "newer copy, originator after the walk");
+    $display("%s: newer copy, decision entry: reply %s, originator %s", NAME, show(reply.got),
+             show(f.got));
+
+    // Revalidating order that meets a copy reopened in the new generation
+    walk_lock_denied(renewed, "newer copy, reopened in the new generation", renewed_read, order);
+    set_no_match(ACT_FORWARD);
+    f = directed(a[3], 16'd1310, a[3] + 1, 16'd1311, ProtoTcp, 8'h02, 32'd5000, 32'd0);
+    send_one(f, 0);
+    check(f.reopens && f.wanted.action == ACT_FORWARD && !f.wanted.rule_valid,
+          "newer copy, reopened in the new generation: the SYN does not reopen, case set up wrongly");
+    watch_slot(renewed, 1);
+    orders_before = doomed_orders;
+    sweep_order(order, in_acl);
+    wait_idle();
+    check(doomed_orders == orders_before && watch_deletes == 0, $sformatf(
+          "newer copy, reopened in the new generation: %0d delete records and %0d deletes",
+          doomed_orders - orders_before, watch_deletes));
+    watch_on = 0;
+    f = directed(a[3] + 1, 16'd1311, a[3], 16'd1310, ProtoTcp, 8'h12, 32'd7000, 32'd5001);
+    send_one(f, 1);
+    check(f.wanted.source == SRC_CONN && f.wanted.action == ACT_FORWARD,
+          "newer copy, reopened in the new generation: the model does not take the SYN+ACK");
+    set_no_match(ACT_DROP);
+    $display("%s: newer copy, reopened in the new generation: SYN+ACK %s", NAME, show(f.got));
   endtask
 
   // ==========================================================================
@@ -3117,6 +3395,8 @@ module tb_lookup
     provisional_deletes = deletes;
     $display("%s: phase walk", NAME);
     walk_cases();
+    $display("%s: phase stale read", NAME);
+    walk_newer_copies();
 
     for (int e = 0; e < CFG.tracker_entries; e++) begin
       check(u_lookup.u_tracker.inflight_q[e] == 0 && u_lookup.u_tracker.waiting_q[e] == 0,
