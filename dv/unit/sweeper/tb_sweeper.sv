@@ -672,13 +672,27 @@ module tb_sweeper;
     end
   end
 
+  // Section 8.2: a copy already of the order's generation takes no order. A
+  // decision entry is such a copy only when every decision it holds is of
+  // that generation too.
+  function automatic bit model_renewed(input vfw_slot_t slot, input bit order_generation);
+    vfw_dir_decision_t lower;
+    vfw_dir_decision_t upper;
+    lower = vfw_dir_decision_t'(slot.lower_dir);
+    upper = vfw_dir_decision_t'(slot.upper_dir);
+    if (slot.generation != order_generation) return 1'b0;
+    if (!slot.decision_entry) return 1'b1;
+    return !(lower.valid && lower.generation != order_generation)
+        && !(upper.valid && upper.generation != order_generation);
+  endfunction
+
   // Kind of an order as the copy update tells them apart
   function automatic string attach_kind(input vfw_slot_t slot, input vfw_attach_cmd_t order,
-                                        input bit same_rule);
+                                        input bit renewed);
     string text;
     text = order.decisions_valid ? "revalidate" : "keep";
     text = {text, slot.decision_entry ? " decision" : " connection"};
-    if (!same_rule) return {text, " reopened"};
+    if (renewed) return {text, " renewed"};
     if (order.doom) return {text, " doomed"};
     if (order.decisions_valid) begin
       if (slot.decision_entry)
@@ -698,7 +712,7 @@ module tb_sweeper;
   endfunction
 
   // Held for the falling edge
-  task automatic attach_probe(input vfw_slot_t slot, input bit same_rule, input bit want_doom,
+  task automatic attach_probe(input vfw_slot_t slot, input bit renewed, input bit want_doom,
                               input bit want_write, input vfw_slot_t want_next);
     probe_slot       = slot;
     probe_attach     = attach;
@@ -706,7 +720,7 @@ module tb_sweeper;
     probe_want_write = want_write;
     probe_want_next  = want_next;
     probe_pending    = 1'b1;
-    attach_kinds[attach_kind(slot, attach, same_rule)]++;
+    attach_kinds[attach_kind(slot, attach, renewed)]++;
   endtask
 
   // Attach order, checked against the frame's copy
@@ -714,6 +728,7 @@ module tb_sweeper;
     int        f;
     vfw_slot_t want;
     vfw_slot_t held_copy;
+    bit        renewed;
     bit        same_rule;
     bit        denied;
     f = int'(attach.entry) - 32;
@@ -725,31 +740,37 @@ module tb_sweeper;
     if (!walk_running) fail("attach order outside a walk");
     frames[f].pinned = 1'b0;
     held_copy = frames[f].copy;
-    same_rule = held_copy.valid && attach.seen_rule_valid == held_copy.rule_valid
+    renewed   = held_copy.valid && model_renewed(held_copy, attach.generation);
+    same_rule = attach.seen_rule_valid == held_copy.rule_valid
         && attach.seen_rule == held_copy.rule;
     if (frames[f].awaits_order) begin
       string kind;
       kind = attach_target_kinds[frames[f].index*Ways+frames[f].way];
-      if (attach_kind(held_copy, attach, same_rule) != kind)
+      if (attach_kind(held_copy, attach, renewed) != kind)
         fail({"attach target of kind ", kind, " given an order of kind ",
-              attach_kind(held_copy, attach, same_rule)});
+              attach_kind(held_copy, attach, renewed)});
       frames[f].awaits_order = 1'b0;
     end
     if (walk_is_revalidate) begin
       want = model_revalidated(frames[f].copy, high_at(frames[f].index, frames[f].way), denied);
       if (attach.doom != denied) fail("attach doom differs from the revalidation");
-      if (!same_rule) begin
-        attach_probe(held_copy, 1'b0, 1'b0, 1'b0, held_copy);
+      if (renewed || !held_copy.valid) begin
+        attach_probe(held_copy, renewed, 1'b0, 1'b0, held_copy);
       end else if (denied) begin
         frames[f].doomed = 1'b1;
-        attach_probe(held_copy, 1'b1, 1'b1, 1'b0, held_copy);
+        attach_probe(held_copy, 1'b0, 1'b1, 1'b0, held_copy);
       end else begin
-        // The order carries both directions; apply what a tracker would
+        // The order carries the directions it looked up. A direction it did
+        // not look up keeps a decision only of the order's generation.
         if (frames[f].copy.decision_entry) begin
-          if (attach.decisions[0].valid)
-            frames[f].copy.lower_dir = vfw_dir_state_t'(model_stored(attach.decisions[0]));
-          if (attach.decisions[1].valid)
-            frames[f].copy.upper_dir = vfw_dir_state_t'(model_stored(attach.decisions[1]));
+          for (int d = 0; d < 2; d++) begin
+            vfw_dir_decision_t dec;
+            dec = vfw_dir_decision_t'(d ? frames[f].copy.upper_dir : frames[f].copy.lower_dir);
+            if (attach.decisions[d].valid) dec = model_stored(attach.decisions[d]);
+            else if (dec.generation != attach.generation) dec.valid = 1'b0;
+            if (d) frames[f].copy.upper_dir = vfw_dir_state_t'(dec);
+            else frames[f].copy.lower_dir = vfw_dir_state_t'(dec);
+          end
         end else begin
           vfw_dir_decision_t origin;
           origin                    = attach.decisions[frames[f].copy.orig_upper];
@@ -762,13 +783,14 @@ module tb_sweeper;
         if (!walk_fields_equal(frames[f].copy, want))
           fail("attach decisions differ from the model");
         frames[f].changed = 1'b1;
-        attach_probe(held_copy, 1'b1, 1'b0, 1'b1, frames[f].copy);
+        attach_probe(held_copy, 1'b0, 1'b0, 1'b1, frames[f].copy);
       end
     end else begin
       want = model_kept(frames[f].copy);
       if (attach.doom) fail("attach doom in keep mode");
-      if (!same_rule) attach_probe(held_copy, 1'b0, 1'b0, 1'b0, held_copy);
-      if (same_rule) begin
+      if (renewed || !held_copy.valid) begin
+        attach_probe(held_copy, renewed, 1'b0, 1'b0, held_copy);
+      end else begin
         vfw_slot_t next;
         next = frames[f].copy;
         next.generation = attach.generation;
@@ -786,14 +808,15 @@ module tb_sweeper;
             if (d) next.upper_dir = vfw_dir_state_t'(dec);
             else next.lower_dir = vfw_dir_state_t'(dec);
           end
-        end else if (attach.retire[0]) begin
+        end else if (attach.retire[0] && same_rule) begin
+          // A retire bit judged on another rule than the copy's leaves it
           next.rule_valid = 1'b0;
           next.rule       = '1;
         end
         frames[f].copy    = next;
         frames[f].changed = 1'b1;
         if (!walk_fields_equal(next, want)) fail("attach retag differs from the model");
-        attach_probe(held_copy, 1'b1, 1'b0, 1'b1, next);
+        attach_probe(held_copy, 1'b0, 1'b0, 1'b1, next);
       end
     end
   endtask
@@ -824,6 +847,179 @@ module tb_sweeper;
                        lower.valid && lower.rule_valid && !model_member(lower.rule));
     return $sformatf("%s retired %b", text, slot.rule_valid && !model_member(slot.rule));
   endfunction
+
+  // ==========================================================================
+  // Copy update on copies that changed after the walk's read
+  // ==========================================================================
+
+  // A copy and an order given to the copy update alone, checked at the next
+  // falling edge against the outcome that section 8.2 gives them
+  task automatic copy_case(input string what, input vfw_slot_t slot, input vfw_attach_cmd_t order,
+                           input bit want_doom, input bit want_write, input vfw_slot_t want_next);
+    @(posedge clk);
+    probe_slot   = slot;
+    probe_attach = order;
+    @(negedge clk);
+    if (probe_doom !== want_doom || probe_write !== want_write) begin
+      fail($sformatf("copy update, %s: doom %b write %b, expected %b %b", what, probe_doom,
+                     probe_write, want_doom, want_write));
+    end else if (want_write && probe_next !== want_next) begin
+      fail($sformatf("copy update, %s: written copy differs", what));
+    end
+  endtask
+
+  function automatic vfw_dir_decision_t case_decision(input bit valid, input bit generation,
+                                                      input int rule);
+    vfw_dir_decision_t d;
+    d            = '0;
+    d.valid      = valid;
+    d.action     = ACT_FORWARD;
+    d.rule_valid = 1'b1;
+    d.rule       = RuleBits'(rule);
+    d.generation = generation;
+    return d;
+  endfunction
+
+  // Copies of the old generation (0) that a reopen or a frame of a decision
+  // entry's other direction changed after the walk of generation 1 read the
+  // slot, and copies already of generation 1
+  task automatic phase_copy_update();
+    vfw_slot_t         conn;
+    vfw_slot_t         entry;
+    vfw_slot_t         slot;
+    vfw_slot_t         want;
+    vfw_attach_cmd_t   keep;
+    vfw_attach_cmd_t   revalidate;
+    vfw_dir_decision_t held;
+    vfw_dir_decision_t walk;
+
+    // A connection reopened with rule 50 after the walk read rule 100
+    conn            = '0;
+    conn.valid      = 1'b1;
+    conn.protocol   = ProtoTcp;
+    conn.state      = 4'd1;
+    conn.rule_valid = 1'b1;
+    conn.rule       = RuleBits'(50);
+    conn.action     = ACT_FORWARD;
+
+    keep                 = '0;
+    keep.generation      = 1'b1;
+    keep.seen_rule_valid = 1'b1;
+    keep.seen_rule       = RuleBits'(100);
+    keep.retire          = 2'b01;
+
+    walk                       = case_decision(1'b1, 1'b1, 7);
+    walk.mirror                = 1'b1;
+    revalidate                 = '0;
+    revalidate.generation      = 1'b1;
+    revalidate.seen_rule_valid = 1'b1;
+    revalidate.seen_rule       = RuleBits'(100);
+    revalidate.decisions_valid = 1'b1;
+    revalidate.decisions[0]    = walk;
+
+    // Keep: the new generation, and the copy's own rule, which the retire
+    // bit of rule 100 says nothing of
+    want            = conn;
+    want.generation = 1'b1;
+    copy_case("keep, reopened copy", conn, keep, 1'b0, 1'b1, want);
+
+    // Keep: the rule the walk read, retired
+    slot            = conn;
+    slot.rule       = RuleBits'(100);
+    want            = slot;
+    want.generation = 1'b1;
+    want.rule_valid = 1'b0;
+    want.rule       = '1;
+    copy_case("keep, copy as read", slot, keep, 1'b0, 1'b1, want);
+
+    // Revalidate: the walk's decision whatever rule the copy holds
+    want            = conn;
+    want.generation = 1'b1;
+    want.rule       = RuleBits'(7);
+    want.mirror     = 1'b1;
+    copy_case("revalidate, reopened copy", conn, revalidate, 1'b0, 1'b1, want);
+    revalidate.doom = 1'b1;
+    copy_case("revalidate doom, reopened copy", conn, revalidate, 1'b1, 1'b0, conn);
+
+    // A copy reopened in generation 1 takes no order
+    slot            = conn;
+    slot.generation = 1'b1;
+    copy_case("revalidate doom, copy of the new generation", slot, revalidate, 1'b0, 1'b0, slot);
+    copy_case("keep, copy of the new generation", slot, keep, 1'b0, 1'b0, slot);
+    revalidate.doom = 1'b0;
+
+    // An empty copy takes no order
+    slot       = conn;
+    slot.valid = 1'b0;
+    copy_case("keep, empty copy", slot, keep, 1'b0, 1'b0, slot);
+
+    // A decision entry whose upper direction was decided with rule 4 in
+    // generation 0 after the walk read only the lower one, rule 3. The upper
+    // decision keeps an ICMP {type, code} in its spare bits. The entry's own
+    // rule fields, which the walk read as well, are its first frame's.
+    entry                = '0;
+    entry.valid          = 1'b1;
+    entry.decision_entry = 1'b1;
+    entry.protocol       = ProtoUdp;
+    entry.rule_valid     = 1'b1;
+    entry.rule           = RuleBits'(3);
+    entry.lower_dir      = vfw_dir_state_t'(case_decision(1'b1, 1'b0, 3));
+    held                 = case_decision(1'b1, 1'b0, 4);
+    held.spare           = 36'h0_0000_0801;
+    entry.upper_dir      = vfw_dir_state_t'(held);
+    keep.seen_rule       = entry.rule;
+    revalidate.seen_rule = entry.rule;
+
+    // Revalidate: the lower takes the walk's decision and the upper, which
+    // the walk did not look up, loses its decision
+    revalidate.decisions[1] = '0;
+    want                    = entry;
+    want.generation         = 1'b1;
+    want.lower_dir          = vfw_dir_state_t'(walk);
+    held.valid              = 1'b0;
+    want.upper_dir          = vfw_dir_state_t'(held);
+    copy_case("revalidate, decision entry with an unread direction", entry, revalidate, 1'b0,
+              1'b1, want);
+
+    // The upper decided in generation 1 keeps its decision
+    slot           = entry;
+    held           = case_decision(1'b1, 1'b1, 9);
+    slot.upper_dir = vfw_dir_state_t'(held);
+    want.upper_dir = slot.upper_dir;
+    copy_case("revalidate, decision entry with an unread direction of the new generation", slot,
+              revalidate, 1'b0, 1'b1, want);
+
+    // An entry of generation 1 whose upper was decided in generation 0
+    // takes the order, and one of generation 1 throughout takes none
+    slot            = entry;
+    slot.generation = 1'b1;
+    slot.lower_dir  = vfw_dir_state_t'(case_decision(1'b1, 1'b1, 3));
+    want            = slot;
+    want.lower_dir  = vfw_dir_state_t'(walk);
+    held            = vfw_dir_decision_t'(entry.upper_dir);
+    held.valid      = 1'b0;
+    want.upper_dir  = vfw_dir_state_t'(held);
+    copy_case("revalidate, new decision entry with a direction of the old generation", slot,
+              revalidate, 1'b0, 1'b1, want);
+    slot.upper_dir = vfw_dir_state_t'(held);
+    copy_case("revalidate, decision entry of the new generation", slot, revalidate, 1'b0, 1'b0,
+              slot);
+
+    // Keep: both directions take generation 1, the lower one with its rule
+    // retired, and the unread upper one unjudged
+    keep.retire     = 2'b01;
+    want            = entry;
+    want.generation = 1'b1;
+    held            = case_decision(1'b1, 1'b1, 3);
+    held.rule_valid = 1'b0;
+    held.rule       = '1;
+    want.lower_dir  = vfw_dir_state_t'(held);
+    held            = vfw_dir_decision_t'(entry.upper_dir);
+    held.generation = 1'b1;
+    want.upper_dir  = vfw_dir_state_t'(held);
+    copy_case("keep, decision entry with an unread direction", entry, keep, 1'b0, 1'b1, want);
+    $display("copy update: %0d errors after the directed copies", errors);
+  endtask
 
   // ==========================================================================
   // Attach targets
@@ -1857,6 +2053,9 @@ module tb_sweeper;
     max_read_gap    = 0;
     for (int i = 0; i < Buckets; i++) for (int w = 0; w < Ways; w++) table_mem[i][w] = '0;
     do_reset();
+
+    $display("phase copy update");
+    phase_copy_update();
 
     $display("phase pass");
     phase_pass();
