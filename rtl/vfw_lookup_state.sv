@@ -403,7 +403,8 @@ module vfw_lookup_state
   // since updates go first, so one place a port is enough. A walk order that
   // the entry's copy takes is taken by the held answer as well, so that the
   // restart carries it. An order that dooms the copy leaves the answer, and
-  // the doomed copy refuses the restart at the last beat.
+  // the doomed copy refuses the restart at the last beat. A copy already of
+  // the walk's generation takes no order, and the answer keeps its own.
   logic              [Ports-1:0] reopen_valid_q;
   vfw_reopen_t       [Ports-1:0] reopen_q;
   logic                          attach_taken;
@@ -552,10 +553,20 @@ module vfw_lookup_state
   // so every ACL answer takes the fields of the frame's key. Every other
   // create takes those of the connection's copy, which the step leaves alone,
   // and the rule of the copy written, which is a held reopen's.
-  logic event_deny;
+  typedef struct packed {
+    logic [RuleBits-1:0] rule;
+    logic                generation;
+  } event_rule_t;
+
+  logic        event_deny;
+  event_rule_t copy_rule;
+  event_rule_t event_rule;
 
   assign event_deny = op.kind == OP_ACL
       && (op.acl.rsp.hit ? op.acl.rsp.action : rec.no_match) == ACT_DROP;
+  assign copy_rule = '{rule: copy_next.slot.rule, generation: copy_next.slot.generation};
+  assign event_rule = (op.kind == OP_ACL) ? '{rule: new_slot.rule, generation: rec.generation}
+      : copy_rule;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -597,12 +608,12 @@ module vfw_lookup_state
     event_out                  <= '0;
     event_out.port             <= op.handle.port;
     event_out.kind             <= event_deny ? EVENT_DENY : EVENT_CREATE;
+    event_out.rule             <= event_rule.rule;
+    event_out.generation       <= event_rule.generation;
     if (op.kind == OP_ACL) begin
       event_out.zone       <= new_slot.zone;
       event_out.protocol   <= new_slot.protocol;
       event_out.ipv6       <= new_slot.ipv6;
-      event_out.rule       <= new_slot.rule;
-      event_out.generation <= rec.generation;
       event_out.lower_addr <= mapped(new_slot.ipv6, new_slot.lower_addr, new_high.lower_high);
       event_out.upper_addr <= mapped(new_slot.ipv6, new_slot.upper_addr, new_high.upper_high);
       event_out.lower_port <= new_slot.lower_port;
@@ -611,8 +622,6 @@ module vfw_lookup_state
       event_out.zone <= current.slot.zone;
       event_out.protocol <= current.slot.protocol;
       event_out.ipv6 <= current.slot.ipv6;
-      event_out.rule <= copy_next.slot.rule;
-      event_out.generation <= copy_next.slot.generation;
       event_out.lower_addr <= mapped(
           current.slot.ipv6, current.slot.lower_addr, current.lower_high
       );
@@ -785,8 +794,8 @@ module vfw_lookup_state
           copy_next.slot.ipv6, copy_next.slot.upper_addr, copy_next.upper_high))
       && event_out.lower_port == $past(copy_next.slot.lower_port)
       && event_out.upper_port == $past(copy_next.slot.upper_port)
-      && event_out.rule == $past(copy_next.slot.rule)
-      && event_out.generation == $past(copy_next.slot.generation))
+      && event_out.rule == $past(copy_rule.rule)
+      && event_out.generation == $past(copy_rule.generation))
   else $error("state: create event fields differ from the connection's new copy");
 
   a_reopen_one_place :
@@ -810,6 +819,45 @@ module vfw_lookup_state
           reopen_q[p].generation
       );
   end
+
+  // A walk's order is skipped only for a copy already of its generation, and
+  // a copy that takes it keeps no decision of another generation that the
+  // order did not give
+  /* verilator lint_off UNUSEDSIGNAL */
+  vfw_dir_decision_t attached_lower;
+  vfw_dir_decision_t attached_upper;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0]        attached_stale;
+
+  assign attached_lower = vfw_dir_decision_t'(copy_next.slot.lower_dir);
+  assign attached_upper = vfw_dir_decision_t'(copy_next.slot.upper_dir);
+  assign attached_stale[0] = copy_next.slot.decision_entry && attached_lower.valid
+      && attached_lower.generation != attach.generation
+      && !(attach.decisions_valid && attach.decisions[0].valid);
+  assign attached_stale[1] = copy_next.slot.decision_entry && attached_upper.valid
+      && attached_upper.generation != attach.generation
+      && !(attach.decisions_valid && attach.decisions[1].valid);
+
+  a_attach_skipped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid_q && op.kind == OP_ATTACH && current.slot.valid && !current.doomed
+      && !attach_taken && !doom |-> current.slot.generation == attach.generation)
+  else
+    $error(
+        "state: walk order of generation %0d skipped for a copy of generation %0d",
+        attach.generation,
+        current.slot.generation
+    );
+
+  a_attach_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attach_taken |-> copy_next.slot.generation == attach.generation && attached_stale == '0)
+  else
+    $error(
+        "state: copy that took a walk order of generation %0d keeps decisions %b of the other",
+        attach.generation,
+        attached_stale
+    );
 
   a_record_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)
