@@ -213,15 +213,15 @@ package vfw_sweep_pkg;
     return key;
   endfunction
 
-  // Fields that identify a connection across a re-read: valid, shape, key,
-  // originator direction and generation
+  // Fields that identify a connection across a re-read: valid, shape, key
+  // and originator direction. The generation is left out, because a first
+  // read can come from a table image older than the connection.
   function automatic logic same_connection(input vfw_slot_t first, input vfw_slot_high_t first_high,
                                            input vfw_slot_t again,
                                            input vfw_slot_high_t again_high);
     logic same;
     same = again.valid && !again.second_half && again.decision_entry == first.decision_entry
         && again.ipv6 == first.ipv6 && again.orig_upper == first.orig_upper
-        && again.generation == first.generation
         && slot_key(again, again_high) == slot_key(first, first_high);
     if (first.ipv6) begin
       same &= again_high.valid && again_high.second_half;

@@ -135,7 +135,6 @@ module vfw_sweeper_action
   logic              [      WayBits-1:0] way_q;
   logic              [  TrackerBits-1:0] entry_q;
   logic                                  attached_q;
-  logic                                  locked_q;
   logic                                  delete_q;
   vfw_delete_e                           reason_q;
   logic              [    RetryBits-1:0] retry_q;
@@ -424,10 +423,6 @@ module vfw_sweeper_action
             if (!confirmed) begin
               act_q <= ACT_RELEASE;
               if (act_evict) mask_q <= '0;
-            end else if (!act_walk) begin
-              act_q <= ACT_WRITE;
-            end else if (revalidate) begin
-              act_q <= ACT_ACL_WAIT;
             end else begin
               act_q <= ACT_WRITE;
             end
@@ -447,9 +442,7 @@ module vfw_sweeper_action
 
         ACT_ACL_WAIT: begin
           if (acl_rsp_valid) acl_got_q[acl_answer_upper] <= 1'b1;
-          if (acl_got_q == acl_need_q) begin
-            act_q <= locked_q ? ACT_WRITE : ACT_LOCK;
-          end
+          if (acl_got_q == acl_need_q) act_q <= ACT_LOCK;
         end
 
         ACT_WRITE: begin
@@ -507,7 +500,6 @@ module vfw_sweeper_action
     if (act_q == ACT_PICK) begin
       way_q      <= next_way;
       attached_q <= 1'b0;
-      locked_q   <= 1'b0;
     end
     if (act_q == ACT_REVALIDATE) begin
       acl_need_q <= acl_dirs;
@@ -515,28 +507,27 @@ module vfw_sweeper_action
     if (act_q == ACT_LOCK_WAIT && lock_rsp_valid) begin
       entry_q    <= lock_rsp.entry;
       attached_q <= lock_rsp.result == LOCK_ATTACH;
-      locked_q   <= lock_rsp.result == LOCK_GRANTED;
       acl_need_q <= acl_dirs;
       delete_q   <= 1'b0;
     end
 
-    // The confirmed copy replaces the first read, and becomes what is
-    // written back. An unconfirmed read leaves the first read, whose key
-    // the release still names.
+    // The walk writes back the connection as the re-read found it, retagged
+    // or revalidated, and a revalidate delete names it as it was. An
+    // unconfirmed read leaves the first read, whose key the release still
+    // names.
     if (act_q == ACT_READ_WAIT && action_rsp) begin
-      acl_need_q <= acl_dirs;
-      delete_q   <= 1'b0;
+      delete_q <= 1'b0;
     end
     if (act_q == ACT_READ_WAIT && action_rsp && confirmed) begin
       if (!act_walk) begin
         delete_q <= 1'b1;
         reason_q <= act_evict ? DELETE_EVICT : idle_reason(again);
       end else if (!revalidate) begin
-        delete_q        <= 1'b0;
         bucket_q[way_q] <= SlotBits'(retagged);
-      end
-      if (act_walk && revalidate) begin
-        bucket_q[way_q] <= SlotBits'(again);
+      end else begin
+        delete_q        <= denied;
+        reason_q        <= DELETE_REVALIDATE;
+        bucket_q[way_q] <= SlotBits'(denied ? again : revalidated);
       end
       if (again.ipv6) begin
         bucket_q[way_q|WayBits'(1)] <= SlotBits'(again_high);
@@ -551,12 +542,6 @@ module vfw_sweeper_action
       verdict_q[acl_answer_upper].rule       <= acl_rsp.hit ? acl_rsp.rule : '0;
       verdict_q[acl_answer_upper].generation <= generation;
       verdict_q[acl_answer_upper].spare      <= icmp_source[acl_answer_upper].spare;
-    end
-
-    if (WALK && act_q == ACT_ACL_WAIT && acl_got_q == acl_need_q && locked_q) begin
-      delete_q <= denied;
-      reason_q <= DELETE_REVALIDATE;
-      if (!denied) bucket_q[way_q] <= SlotBits'(revalidated);
     end
   end
 
@@ -684,6 +669,46 @@ module vfw_sweeper_action
       vfw_slot_t'(op_req.data[0]), vfw_slot_high_t'(op_req.data[1])
   ) == locked_key_q))
   else $error("write or delete of a way other than the locked key's");
+
+  // A slot of the new generation, each decision it holds included
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic of_generation(input vfw_slot_t written, input logic new_generation);
+    vfw_dir_decision_t lower;
+    vfw_dir_decision_t upper;
+    logic              old;
+    lower = vfw_dir_decision_t'(written.lower_dir);
+    upper = vfw_dir_decision_t'(written.upper_dir);
+    old = written.decision_entry && ((lower.valid && lower.generation != new_generation)
+                                     || (upper.valid && upper.generation != new_generation));
+    return written.generation == new_generation && !old;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The walk leaves a connection that it has locked and re-read only when
+  // that connection is already of the new generation, so every skipped
+  // re-read is of a connection that is gone. Each slot it writes is of the
+  // new generation.
+  logic reread_present;
+
+  assign reread_present = act_walk && act_q == ACT_READ_WAIT && action_rsp && reread_sent_q
+      && op_rsp.bank == locked_bank_q && op_rsp.row == locked_row_q && reread_slot.valid
+      && !reread_slot.second_half && slot_key(
+      reread_slot, reread_high
+  ) == locked_key_q;
+
+  a_walk_skips_renewed_only :
+  assert property (@(posedge clk) disable iff (!rst_n) reread_present && !of_generation(
+      reread_slot, generation
+  ) |=> act_q == ACT_WRITE)
+  else $error("walk skipped a locked connection of an older generation");
+
+  a_walk_writes_new_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      act_walk && op_fire && op_req.op == BANK_WRITE
+      |-> of_generation(
+      vfw_slot_t'(op_req.data[0]), generation
+  ))
+  else $error("walk wrote a slot or decision of an older generation");
 
   a_op_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

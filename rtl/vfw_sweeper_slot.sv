@@ -47,15 +47,41 @@ module vfw_sweeper_slot
   // Confirmation under the lock
   // ==========================================================================
 
-  // Aging and eviction also need the same state and the slot still idle
+  // Decisions of the re-read
+  vfw_dir_decision_t lower_decision;
+  vfw_dir_decision_t upper_decision;
+
+  assign lower_decision = vfw_dir_decision_t'(again.lower_dir);
+  assign upper_decision = vfw_dir_decision_t'(again.upper_dir);
+
+  // A re-read already of the new generation needs nothing from the walk. A
+  // decision entry is of it only when every decision it holds is.
+  logic [1:0] old_decisions;
+  logic       renewed;
+
+  assign old_decisions[0] = lower_decision.valid && lower_decision.generation != generation;
+  assign old_decisions[1] = upper_decision.valid && upper_decision.generation != generation;
+  assign renewed = again.generation == generation && !(again.decision_entry && old_decisions != '0);
+
+  // The walk judges the connection as the lock finds it, whatever
+  // generation its first read showed. Aging and eviction also need the same
+  // generation and state, and the slot still idle.
+  logic same;
   logic idle_for_evict;
   logic idle_for_age;
 
+  assign same = same_connection(first, first_high, again, again_high);
   assign idle_for_evict = TimestampBits'(now - again.last_seen) >= evict_idle;
   assign idle_for_age = idle_past(again, now, timeouts[timeout_index(again)]);
-  assign confirmed = same_connection(
-      first, first_high, again, again_high
-  ) && (walk || ((again.state == first.state) && (evict ? idle_for_evict : idle_for_age)));
+
+  always_comb begin
+    if (walk) begin
+      confirmed = same && !renewed;
+    end else begin
+      confirmed = same && again.generation == first.generation && again.state == first.state
+          && (evict ? idle_for_evict : idle_for_age);
+    end
+  end
 
   // ==========================================================================
   // Keep mode
@@ -63,13 +89,9 @@ module vfw_sweeper_slot
 
   // New generation, and a rule that left it points at the retired counter.
   // Decision entries do the same per direction.
-  vfw_dir_decision_t       lower_decision;
-  vfw_dir_decision_t       upper_decision;
-  logic              [1:0] retire;
+  logic [1:0] retire;
 
   always_comb begin
-    lower_decision = vfw_dir_decision_t'(again.lower_dir);
-    upper_decision = vfw_dir_decision_t'(again.upper_dir);
     retire[0] = lower_decision.valid && lower_decision.rule_valid && !member(lower_decision.rule);
     retire[1] = upper_decision.valid && upper_decision.rule_valid && !member(upper_decision.rule);
     retagged = again;
@@ -121,12 +143,41 @@ module vfw_sweeper_slot
   assign origin_verdict = verdicts[first.orig_upper];
   assign denied         = origin_verdict.action == ACT_DROP;
 
+  // A direction looked up takes its new decision. One that the walk did not
+  // look up was decided after the first read, and keeps that decision only
+  // when it is of the new generation. Otherwise the decision is dropped and
+  // the direction's next frame is looked up, because a lookup under the
+  // lock would keep the key's frames waiting for the ACL share.
+  function automatic vfw_dir_decision_t revalidated_decision(
+      input vfw_dir_decision_t held, input vfw_dir_decision_t verdict, input logic looked_up,
+      input logic new_generation);
+    vfw_dir_decision_t result;
+    result = held;
+    if (looked_up) begin
+      result = stored_decision(verdict);
+    end else if (held.generation != new_generation) begin
+      result.valid = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // Revalidated from the re-read
+  vfw_dir_decision_t lower_revalidated;
+  vfw_dir_decision_t upper_revalidated;
+
+  assign lower_revalidated = revalidated_decision(
+      lower_decision, verdicts[0], acl_need[0], generation
+  );
+  assign upper_revalidated = revalidated_decision(
+      upper_decision, verdicts[1], acl_need[1], generation
+  );
+
   always_comb begin
-    revalidated = first;
+    revalidated = again;
     revalidated.generation = generation;
-    if (first.decision_entry) begin
-      if (acl_need[0]) revalidated.lower_dir = vfw_dir_state_t'(stored_decision(verdicts[0]));
-      if (acl_need[1]) revalidated.upper_dir = vfw_dir_state_t'(stored_decision(verdicts[1]));
+    if (again.decision_entry) begin
+      revalidated.lower_dir = vfw_dir_state_t'(lower_revalidated);
+      revalidated.upper_dir = vfw_dir_state_t'(upper_revalidated);
     end else begin
       revalidated.rule_valid = origin_verdict.rule_valid;
       revalidated.rule       = origin_verdict.rule;
