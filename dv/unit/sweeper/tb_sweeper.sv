@@ -1816,6 +1816,262 @@ module tb_sweeper;
   endfunction
 
   // ==========================================================================
+  // Walk over connections changed after its first read
+  // ==========================================================================
+
+  // A copy in the tracker is written back only once no frame of its key is
+  // in flight, so the image that the walk reads first can be older than the
+  // connection, by more than one commit. Each target holds such an image
+  // until the walk first asks for its key's lock, and from then on the
+  // connection as a copy written back just before that request leaves it.
+  // The walk must judge the connection as the lock finds it: one already of
+  // the new generation is left as it is and never written, and every other
+  // one is retagged or revalidated from its present content.
+  typedef enum int {
+    STALE_OLD,           // image and connection of the previous generation
+    STALE_ALIAS,         // image two commits old, whose bit is the new one
+    STALE_RENEWED,       // connection opened again in the new generation
+    STALE_RENEWED_ALIAS  // both, the image's bit matching the connection's
+  } stale_kind_e;
+
+  typedef struct {
+    stale_kind_e    kind;
+    bit             extra;  // decision entry, direction decided after the image
+    bit             asked;  // the walk asked for the key's lock
+    vfw_slot_t      image;
+    vfw_slot_t      current;
+    vfw_slot_high_t high;
+  } stale_target_t;
+
+  stale_target_t stale_targets[int];
+  int            stale_by_key [key_bits_t];
+  bit            stale_running;
+
+  // A connection and its decisions in one generation
+  function automatic vfw_slot_t stale_tagged(input vfw_slot_t slot, input bit gen);
+    vfw_slot_t         next;
+    vfw_dir_decision_t dec;
+    next            = slot;
+    next.generation = gen;
+    if (slot.decision_entry) begin
+      for (int d = 0; d < 2; d++) begin
+        dec = vfw_dir_decision_t'(d ? slot.upper_dir : slot.lower_dir);
+        if (dec.valid) dec.generation = gen;
+        if (d) next.upper_dir = vfw_dir_state_t'(dec);
+        else next.lower_dir = vfw_dir_state_t'(dec);
+      end
+    end
+    return next;
+  endfunction
+
+  // The image and the connection of one target. The connection was
+  // refreshed since the image and carries another rule, and an extra
+  // direction of a decision entry was decided in its own generation.
+  task automatic stale_shape(input stale_kind_e kind, input vfw_slot_t base, input bit extra,
+                             input bit extra_new, output stale_target_t target);
+    bit                image_gen;
+    bit                current_gen;
+    vfw_dir_decision_t dec;
+    image_gen   = (kind inside {STALE_ALIAS, STALE_RENEWED_ALIAS}) ? generation : !generation;
+    current_gen = (kind inside {STALE_RENEWED, STALE_RENEWED_ALIAS}) ? generation : !generation;
+    target.kind              = kind;
+    target.asked             = 1'b0;
+    target.extra             = base.decision_entry && extra;
+    target.image             = stale_tagged(base, image_gen);
+    target.image.last_seen   = now - 16'd5;
+    target.current           = stale_tagged(base, current_gen);
+    target.current.last_seen = now;
+    if (!base.decision_entry) begin
+      target.current.rule_valid = 1'b1;
+      target.current.rule       = RuleBits'($urandom_range(0, Rules - 1));
+    end
+    if (target.extra) begin
+      // The image decides the originator alone
+      dec = vfw_dir_decision_t'(base.orig_upper ? base.lower_dir : base.upper_dir);
+      dec.valid = 1'b0;
+      if (base.orig_upper) target.image.lower_dir = vfw_dir_state_t'(dec);
+      else target.image.upper_dir = vfw_dir_state_t'(dec);
+      dec.valid      = 1'b1;
+      dec.action     = ACT_FORWARD;
+      dec.rule_valid = 1'b1;
+      dec.rule       = RuleBits'($urandom_range(0, Rules - 1));
+      dec.generation = (current_gen == generation || extra_new) ? generation : !generation;
+      if (base.orig_upper) target.current.lower_dir = vfw_dir_state_t'(dec);
+      else target.current.upper_dir = vfw_dir_state_t'(dec);
+    end
+  endtask
+
+  // The connection replaces the image as the walk first asks for its lock,
+  // and a target of the new generation is never written
+  always @(posedge clk) begin
+    if (stale_running && lock_valid && lock_ready && lock_req.walk
+        && stale_by_key.exists(key_bits_t'(lock_req.key))) begin
+      int loc;
+      loc = stale_by_key[key_bits_t'(lock_req.key)];
+      if (!stale_targets[loc].asked) begin
+        stale_targets[loc].asked = 1'b1;
+        table_mem[loc/Ways][loc%Ways] = SlotBits'(stale_targets[loc].current);
+      end
+    end
+    if (stale_running && op_valid && op_ready && op_req.op != BANK_READ) begin
+      int loc;
+      loc = ((int'(op_req.row) << BankBits) | int'(op_req.bank)) * Ways + int'(op_req.way);
+      if (stale_targets.exists(loc) && stale_targets[loc].kind inside {STALE_RENEWED,
+                                                                        STALE_RENEWED_ALIAS})
+        fail($sformatf("walk wrote bucket %0d way %0d, already of the new generation",
+                       loc / Ways, loc % Ways));
+    end
+  end
+
+  // A direction that the image lacked may end with no decision, or with one
+  // of the new generation: its own or the revalidated one
+  function automatic bit stale_direction_ok(input vfw_dir_decision_t got,
+                                            input vfw_dir_decision_t held,
+                                            input vfw_dir_decision_t revalidated);
+    if (!got.valid) return 1'b1;
+    if (got.generation != generation) return 1'b0;
+    return (held.generation == generation && got == held) || got == revalidated;
+  endfunction
+
+  // Outcome of one target after the walk
+  task automatic stale_check(input int loc, input bit revalidate);
+    stale_target_t target;
+    vfw_slot_t     s;
+    vfw_slot_t     want;
+    bit            denied;
+    bit            present;
+    string         name;
+    target  = stale_targets[loc];
+    s       = slot_at(loc / Ways, loc % Ways);
+    present = s.valid && !s.second_half
+        && model_key(s, high_at(loc / Ways, loc % Ways)) == model_key(target.current, target.high);
+    name    = $sformatf("stale read %s%s%s at bucket %0d way %0d", target.kind.name(),
+                        target.current.decision_entry ? " decision" : " connection",
+                        target.extra ? " with a later direction" : "", loc / Ways, loc % Ways);
+    if (!target.asked) begin
+      fail({name, ": the walk never asked for its lock"});
+      return;
+    end
+    if (target.kind inside {STALE_RENEWED, STALE_RENEWED_ALIAS}) begin
+      if (!present || SlotBits'(s) != SlotBits'(target.current))
+        fail({name, ": already of the new generation, and changed by the walk"});
+      return;
+    end
+    if (!revalidate) begin
+      want = model_kept(target.current);
+      if (!present || !walk_fields_equal(s, want))
+        fail($sformatf("%s: gen %0d rule %0d/%0d, expected the kept connection, gen %0d rule %0d/%0d",
+                       name, s.generation, s.rule_valid, s.rule, want.generation, want.rule_valid,
+                       want.rule));
+      return;
+    end
+    want = model_revalidated(target.current, target.high, denied);
+    if (denied) begin
+      if (present) fail({name, ": denied by the new generation and still present"});
+      return;
+    end
+    if (!present) begin
+      fail({name, ": allowed by the new generation and lost"});
+    end else if (!target.extra) begin
+      if (!walk_fields_equal(s, want))
+        fail($sformatf("%s: gen %0d rule %0d/%0d, expected the revalidated connection, gen %0d rule %0d/%0d",
+                       name, s.generation, s.rule_valid, s.rule, want.generation, want.rule_valid,
+                       want.rule));
+    end else begin
+      vfw_dir_decision_t got   [2];
+      vfw_dir_decision_t held  [2];
+      vfw_dir_decision_t wanted[2];
+      bit                late;
+      got    = '{vfw_dir_decision_t'(s.lower_dir), vfw_dir_decision_t'(s.upper_dir)};
+      held   = '{vfw_dir_decision_t'(target.current.lower_dir),
+                 vfw_dir_decision_t'(target.current.upper_dir)};
+      wanted = '{vfw_dir_decision_t'(want.lower_dir), vfw_dir_decision_t'(want.upper_dir)};
+      late   = !target.current.orig_upper;
+      if (s.generation != generation || got[!late] != wanted[!late])
+        fail({name, ": originator direction differs from its revalidation"});
+      else if (!stale_direction_ok(got[late], held[late], wanted[late]))
+        fail($sformatf("%s: later direction keeps rule %0d/%0d of generation %0d, action %0d",
+                       name, got[late].rule_valid, got[late].rule, got[late].generation,
+                       got[late].action));
+    end
+  endtask
+
+  // A walk over targets of every kind at random free places, without frames
+  task automatic phase_walk_stale(input bit revalidate, input int targets);
+    int kinds[4];
+    int later;
+    int done_before;
+    timeouts = {TimeoutCount{16'h7FFF}};
+    while (sweeper_lock_entry.num() != 0) @(posedge clk);
+    for (int i = 0; i < Buckets; i++) for (int w = 0; w < Ways; w++) table_mem[i][w] = '0;
+    for (int r = 0; r < Rules; r++) members[r] = $urandom_range(0, 1);
+    generation = !generation;
+    stale_targets.delete();
+    stale_by_key.delete();
+    kinds = '{0, 0, 0, 0};
+    later = 0;
+
+    for (int t = 0; t < targets; t++) begin
+      stale_target_t  target;
+      stale_kind_e    kind;
+      vfw_slot_t      base;
+      vfw_slot_high_t high;
+      bit             ipv6;
+      int             loc;
+      high = '0;
+      kind = stale_kind_e'(t % 4);
+      ipv6 = $urandom_range(0, 3) == 0;
+      loc  = $urandom_range(0, Buckets * Ways - 1);
+      if (ipv6) loc &= ~1;
+      if (slot_at(loc / Ways, loc % Ways).valid
+          || (ipv6 && slot_at(loc / Ways, (loc % Ways) | 1).valid)) begin
+        t--;
+        continue;
+      end
+      // Half the targets of each kind are decision entries. Those of
+      // STALE_OLD all gain a direction after the image, decided in the
+      // previous generation or, for one in four, in the new one.
+      do base = random_slot(ipv6, 1'b1);
+      while (base.decision_entry != (t % 8 >= 4));
+      stale_shape(kind, base, kind == STALE_OLD || $urandom_range(0, 1), t % 16 >= 12, target);
+      table_mem[loc/Ways][loc%Ways] = SlotBits'(target.image);
+      if (ipv6) begin
+        high.valid       = 1'b1;
+        high.ipv6        = 1'b1;
+        high.second_half = 1'b1;
+        high.lower_high  = {$urandom, $urandom, $urandom};
+        high.upper_high  = {$urandom, $urandom, $urandom};
+        table_mem[loc/Ways][(loc%Ways)|1] = SlotBits'(high);
+      end
+      target.high        = high;
+      stale_targets[loc] = target;
+      stale_by_key[key_at(loc / Ways, loc % Ways)] = loc;
+      kinds[int'(kind)]++;
+    end
+
+    frames_enabled     = 1'b0;
+    stale_running      = 1'b1;
+    walk_running       = 1'b1;
+    walk_is_revalidate = revalidate;
+    walk_revalidate    = revalidate;
+    walk_start         = 1'b1;
+    done_before        = walk_done_count;
+    while (walk_done_count == done_before) @(posedge clk);
+    walk_start = 1'b0;
+    drain_frames();
+    walk_running  = 1'b0;
+    stale_running = 1'b0;
+    if (walk_done_count != done_before + 1) fail("walk done more than once");
+
+    foreach (stale_targets[loc]) begin
+      stale_check(loc, revalidate);
+      if (stale_targets[loc].extra) later++;
+    end
+    $display("walk: %s over stale reads, %0d old, %0d aliased, %0d renewed, %0d renewed aliased, %0d with a later direction",
+             revalidate ? "revalidate" : "keep", kinds[0], kinds[1], kinds[2], kinds[3], later);
+  endtask
+
+  // ==========================================================================
   // Run
   // ==========================================================================
 
@@ -1910,6 +2166,12 @@ module tb_sweeper;
 
     $display("phase walk revalidate with echo keys");
     phase_echo_walk();
+
+    $display("phase walk keep over stale reads");
+    phase_walk_stale(1'b0, 64);
+
+    $display("phase walk revalidate over stale reads");
+    phase_walk_stale(1'b1, 64);
 
     if (deletes_idle == 0 || deletes_revalidate == 0 || race_refreshes == 0 || attach_count == 0
         || held_answers == 0) begin
