@@ -643,11 +643,13 @@ rely on.
    lookup tracker is released after the delete, and a frame that reaches the
    lookup path after that finds no connection.
 7. Aging, eviction and the commit walk lock the key first and read the slot
-   again under the lock. They act only when the key, originator direction
-   and generation still match their first read, and, for aging and
-   eviction, the connection is still in the same state and still idle.
-   Otherwise they skip it, and an insert whose eviction was skipped is
-   refused as ``table_full``. An insert tries eviction at most once.
+   again under the lock. Aging and eviction act only when the key,
+   originator direction and generation still match their first read, and
+   the connection is still in the same state and still idle. The commit
+   walk acts when the key and originator direction still match and the
+   connection is not yet of the new generation (section 8.2). Otherwise
+   they skip it, and an insert whose eviction was skipped is refused as
+   ``table_full``. An insert tries eviction at most once.
 8. The commit walk waits at a key whose lock has not finished its bucket
    read. At a locked connection, keep mode retags the lock's copy, which is
    then written back, and revalidate mode deletes the connection as rule 6
@@ -916,24 +918,48 @@ whatever the frames need. Under a flood that fills every slot, the frames
 therefore keep 63 of every 64 lookups during a walk, 0.2461 lookups per
 cycle (141.5 million per second at 575 MHz) against 0.25 outside one.
 
+A connection's changes stay in the lookup tracker's copy while frames of its
+key are in flight and are written to the table only after that, so the slot
+that the walk reads can be older than the connection, by one commit or more.
+The walk therefore judges each connection as its lock finds it. A connection
+is already of the new generation when its generation is the new one and, for
+a stateless entry, every decision it holds is of the new generation too.
+Such a connection was opened, reopened or decided in the new generation and
+is left as it is. Every other connection is retagged or revalidated,
+whatever generation and rule the walk's read showed. In keep mode the
+membership of a rule is judged on the slot that the walk read, which for a
+connection it locks is the read under the lock. A tracker-held copy whose
+rule changed since the walk's read keeps its own rule, and a stateless
+direction decided in the copy since then keeps its decision, each with the
+new generation. In revalidate mode the directions looked up are those that
+held a decision in the walk's read, because the lookups come before the
+lock. A stateless direction that holds a decision and was not looked up
+keeps it only when it is of the new generation, and otherwise loses it, so
+that its next frame is looked up in the new generation (section 7.8).
+
+A connection that the walk locks itself is read again under the lock. When
+the slot no longer holds the same connection (the same key, originator
+direction and kind of entry), the walk skips it, because the connection was
+deleted or another key took its way.
+
 A connection that a frame holds in the lookup tracker when the walk reaches
 it is changed in the tracker's copy: keep mode retags the copy, and
 revalidate mode dooms it or gives it the new decisions. The copy is then
-written back or deleted as usual. The order is skipped when the copy's rule
-is no longer the one the walk read, which happens only when a reopening SYN
-looked the connection up again in the new generation. A reopening SYN whose
-restart waits for its last beat when the walk reaches its connection still
-restarts it at a clean last beat, and the restart takes the walk's order.
-In keep mode it carries the new generation and its own rule. In revalidate
-mode it takes the new rule, action and mirror bit of the originator
-direction, and when that direction is now denied the connection is deleted
-and not restarted. The order changes the connection at once, so a
-reopening SYN that then ends in error leaves the connection as the walk
-left it. When revalidate mode
-dooms a copy while a frame's ACL lookup through it is under way (a reopening
-SYN, or the first frame of a decision entry's other direction), that frame is
-dropped as ``revalidated`` whatever its own lookup answers, and the copy is
-deleted once and never written back.
+written back or deleted as usual, and the delete record carries the copy's
+rule and generation. A reopening SYN whose restart waits for its last beat
+when the walk reaches its connection still restarts it at a clean last beat,
+and the restart takes the walk's order. In keep mode it carries the new
+generation and its own rule. In revalidate mode it takes the new rule,
+action and mirror bit of the originator direction, and when that direction
+is now denied the connection is deleted and not restarted. A copy already of
+the new generation takes no order, and its restart carries the SYN's own
+answer, which is of the new generation as well. The order changes the
+connection at once, so a reopening SYN that then ends in error leaves the
+connection as the walk left it. When revalidate mode dooms a copy while a
+frame's ACL lookup through it is under way (a reopening SYN, or the first
+frame of a decision entry's other direction), that frame is dropped as
+``revalidated`` whatever its own lookup answers, and the copy is deleted
+once and never written back.
 
 9. Event records
 ================
