@@ -168,8 +168,11 @@ action stage of its own, and a cursor reads only while its stage is idle.
 A bucket with work (an idle connection for aging, any connection for the
 walk) is held in its stage's bucket register while each of its connections
 is handled in turn: lock request to the tracker, re-read under the lock,
-confirmation, then a write or delete and the release. The aging stage also
-takes the evictions. The two stages take turns on the table port, the lock
+confirmation, then a write or delete and the release. The walk confirms
+only the key, originator and kind of entry, and builds its write from the
+re-read, because its first read can be a table image older than a
+connection whose copy the tracker kept. A re-read already of the new
+generation is released unwritten. The aging stage also takes the evictions. The two stages take turns on the table port, the lock
 request and the release, with one lock request open at a time, so that a
 revalidating walk that waits for the ACL never stops aging. A revalidating walk makes its ACL lookups before
 the lock request, because under a flood they wait for the walk's share of
@@ -224,7 +227,8 @@ them reads the buckets again through the lookup path's read queue, or, after
 a revalidation delete, all of them are dropped as revalidated. Aging skips a held, attached or
 full key. The walk tries again after 8 cycles. An attached entry receives an
 order (retag or doom, with the revalidated decisions) and writes itself back
-as usual. A decision entry keeps a revalidated direction's decision only when
+as usual. A copy already of the new generation takes no order, and a doomed
+copy's rule and generation return with the answer for its delete record. A decision entry keeps a revalidated direction's decision only when
 it allows, in a slot that the walk writes and in an attached copy alike, so a
 denied direction is looked up again at its next frame. The tracker must keep
 an entry that it answered as attached until that order has arrived, because
@@ -287,9 +291,10 @@ through the levels and beside each lookup from the accept to the response.
 A frame tagged in the cycle before the flip is counted in the first cycle of
 the drain. From the end of the drain to the next flip, the loader asserts
 that none of them shows the generation it rewrites. A held answer therefore
-always belongs to the generation of the walk that meets it, and a walk
-order that the entry's copy takes changes the held answer as it changes the
-copy.
+always belongs to the generation of the walk that meets it. A walk order
+that the entry's copy takes is passed to the held answer, which takes the
+revalidated decision in revalidate mode and keeps its own rule, a member of
+that generation, in keep mode.
 
 3. Frame path
 =============
