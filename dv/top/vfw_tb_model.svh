@@ -186,6 +186,8 @@ class vfw_conn;
   vfw_conn            before_reopen;
   // Last beat of the reopening SYN whose restart is pending
   longint             restart_at;
+  // Latest last beat of the frames that reached the connection
+  longint             last_end;
 
   function vfw_conn clone();
     vfw_conn other = new();
@@ -215,6 +217,7 @@ class vfw_conn;
     other.reval_dir_valid  = reval_dir_valid;
     other.reval_dir        = reval_dir;
     other.restart_at       = restart_at;
+    other.last_end         = last_end;
     return other;
   endfunction
 endclass
@@ -312,6 +315,12 @@ class vfw_model;
   // delete_window cycles later may still meet it and be dropped as not_ready.
   longint           deleted_at[string];
   int               delete_window = 64;
+  // Keys whose revalidate delete record came while the walk ran. A copy that
+  // frames hold in the tracker is deleted only once their last beats are in,
+  // and the specification does not bound that delete, so a frame of the key
+  // that starts up to delete_window cycles after the last of those beats may
+  // still be dropped as revalidated. The walk's end closes the window.
+  longint           doomed_until[string];
   // Reopened connections whose create event may repeat a live key's
   int               reopen_creates;
   // A hit on a stateless decision refreshes the entry's last-seen tick,
@@ -350,6 +359,7 @@ class vfw_model;
     open_held = 0;
     flushing  = 0;
     deleted_at.delete();
+    doomed_until.delete();
     reopen_creates = 0;
     commits.delete();
     open_create.delete();
@@ -517,6 +527,7 @@ class vfw_model;
     string            key;
     bit               upper;
     vfw_conn          c;
+    bit               still_doomed;
 
     // Non-first fragments go to the ACL with zero ports, never cached
     if (d.frag == FRAG_NONFIRST) begin
@@ -538,6 +549,7 @@ class vfw_model;
     end
     if (conns.exists(key)) begin
       c = conns[key];
+      if (f.first_cycle + f.beats() - 1 > c.last_end) c.last_end = f.first_cycle + f.beats() - 1;
       if (c.stateless && c.doomed && c.deleted_seen) begin
         forget(key);
         return lookup(f, d, z);
@@ -577,6 +589,7 @@ class vfw_model;
 
     // Miss
     if (recreate_open.exists(key)) foreach (recreate_open[key][i]) offer(recreate_open[key][i]);
+    still_doomed = offer_still_doomed(f, key, d);
     if (z.mode == ZONE_STATEFUL && d.protocol == ProtoTcp && !plain_syn(d)) begin
       r = '{action: ACT_DROP, mirror: 0, reason: DROP_TCP_NO_CONN, source: SRC_CONN,
             zone: d.zone, rule_valid: 0, rule: 0, generation: generation};
@@ -592,7 +605,7 @@ class vfw_model;
     end
 
     offer_busy(f, r);
-    if (stats != null && r.action == ACT_DROP) stats.denied(f, d, r, 0);
+    if (stats != null && r.action == ACT_DROP) stats.denied(f, d, r, still_doomed);
     if (r.action == ACT_DROP) return r;
     if (stats != null && stats.refuses(d)) begin
       r.action = ACT_DROP;
@@ -614,6 +627,7 @@ class vfw_model;
     c.epoch                 = commits_made;
     c.ipv6                  = d.ipv6;
     c.orig_desc             = d;
+    c.last_end              = f.first_cycle + f.beats() - 1;
     c.kept_type_code[upper]  = d.src_port;
     c.kept_type_code[!upper] = vfw_tb_answer_type_code(d);
     if (c.stateless) begin
@@ -763,8 +777,20 @@ class vfw_model;
   // shows that the walk has removed a doomed connection.
   virtual function void delete_record(bit [63:0] word[6]);
     string key = record_key(word);
-    if (word[0][7:4] == 4'd3 && conns.exists(key) && conns[key].doomed)
+    if (word[0][7:4] == 4'd3 && conns.exists(key) && conns[key].doomed) begin
       conns[key].deleted_seen = 1;
+      doomed_until[key]       = conns[key].last_end + delete_window;
+    end
+  endfunction
+
+  // Revalidated drop of a frame that may still meet its key's doomed copy
+  function bit offer_still_doomed(vfw_frame f, string key, vfw_tb_desc_t d);
+    vfw_tb_decision_t gone = '{action: ACT_DROP, mirror: 0, reason: DROP_REVALIDATED,
+                               source: SRC_CONN, zone: d.zone, rule_valid: 0, rule: 0,
+                               generation: generation};
+    if (!doomed_until.exists(key) || f.first_cycle > doomed_until[key]) return 0;
+    offer(gone);
+    return 1;
   endfunction
 
   function void forget(string key);
@@ -779,6 +805,7 @@ class vfw_model;
     foreach (conns[key]) gone.push_back(key);
     foreach (gone[i]) forget(gone[i]);
     commits.delete();
+    doomed_until.delete();
     flushing = 0;
   endfunction
 
@@ -807,6 +834,7 @@ class vfw_model;
     string gone[$];
     foreach (conns[key]) if (conns[key].doomed) gone.push_back(key);
     foreach (gone[i]) forget(gone[i]);
+    doomed_until.delete();
     if (!walk_built) return;
     foreach (conns[key]) begin
       vfw_conn c = conns[key];
@@ -898,6 +926,7 @@ class vfw_model;
           if (stats != null) stats.created(cm.key, c, cm.port, cm.at);
         end
         else if (c.originators_in_flight == 0 && c.before_reopen != null) begin
+          c.before_reopen.last_end = c.last_end;
           conns[cm.key] = c.before_reopen;
           if (reopen_creates > 0) reopen_creates--;
           continue;
@@ -945,13 +974,15 @@ class vfw_model;
     // until the walk reaches it, its frames are dropped as revalidated from
     // the scheduled delete until the delete is done, and later frames are
     // misses in the new generation. The ports show none of these times
-    // before the delete record, so all three outcomes stay open until then
-    // and only the miss after it. The tests check their order per key.
+    // before the delete record, so all three outcomes stay open until then.
+    // After it the miss is taken, and the drop stays open for as long as
+    // doomed_until allows. The tests check their order per key.
     if (c.doomed) begin
       vfw_tb_decision_t gone = r;
       vfw_tb_decision_t miss = doomed_miss(d, c);
       if (c.deleted_seen) begin
-        if (stats != null && miss.reason == DROP_ACL_DENY) stats.denied(f, d, miss, 0);
+        bit open = offer_still_doomed(f, key, d);
+        if (stats != null && miss.reason == DROP_ACL_DENY) stats.denied(f, d, miss, open);
         return miss;
       end
       gone.action = ACT_DROP;

@@ -319,6 +319,7 @@ class vfw_sweep_model extends vfw_model;
       end
       DELETE_REVALIDATE: begin
         if (!c.doomed) fail($sformatf("revalidate delete of %s, which the commit allows", key));
+        else doomed_until[key] = c.last_end + delete_window;
       end
       DELETE_FLUSH: begin
         if (!flushing) fail($sformatf("flush delete of %s with no flush", key));

@@ -39,6 +39,7 @@ class vfw_reopen_restart_tests extends vfw_walk_order_tests;
   longint            start_cycle;
   int                commit_at;
   longint            commit_written;
+  longint            busy_read_at;
   longint            walk_ended;
   bit                commit_ok;
   vfw_frame          client_frames[$];
@@ -69,6 +70,7 @@ class vfw_reopen_restart_tests extends vfw_walk_order_tests;
     fork
       watch_host();
       watch_commit();
+      watch_status();
     join_none
     for (int k = 0; k < 8; k++)
       if (only < 0 || only == k) restart_case(revalidate, k / 4, (k / 2) % 2, k % 2);
@@ -121,6 +123,24 @@ class vfw_reopen_restart_tests extends vfw_walk_order_tests;
         commit_written = (address_at > data_at) ? address_at : data_at;
         address_at     = -1;
         data_at        = -1;
+      end
+    end
+  endtask
+
+  // Address cycle of the last LOAD_STATUS read after the COMMIT write that
+  // still showed busy. The new generation was not yet in force then, so the
+  // walk had not started. Reads are made one at a time.
+  task watch_status();
+    longint address_at = -1;
+    forever begin
+      @(posedge env.cif.clk);
+      if (env.axil.vif.arvalid === 1'b1 && env.axil.vif.arready === 1'b1)
+        address_at = (env.axil.vif.araddr == RegLoadStatus) ? env.cif.cycle : -1;
+      if (env.axil.vif.rvalid === 1'b1 && env.axil.vif.rready === 1'b1) begin
+        if (address_at >= 0 && commit_written >= 0 && address_at > commit_written &&
+            env.axil.vif.rdata[0] === 1'b1)
+          busy_read_at = address_at;
+        address_at = -1;
       end
     end
   endtask
@@ -244,6 +264,46 @@ class vfw_reopen_restart_tests extends vfw_walk_order_tests;
     foreach (sweep.deleted[i])
       if (sweep.deleted[i].key == key && sweep.deleted[i].cycle >= from &&
           sweep.deleted[i].reason == reason) count++;
+    return count;
+  endfunction
+
+  // Frames of the key checked before the walk can have started meet the
+  // connection as it stands, which forwards each of them, and the reopening
+  // SYN is forwarded by its own lookup. The walk starts only once the commit
+  // is in force and the old generation has drained, which waits for the
+  // reopening SYN's last beat when that SYN took the old generation. A check
+  // is taken as coming within the tag window after the frame's first beat.
+  function void expect_before_walk(longint walk_from, string what);
+    vfw_frame frames[$] = {client_frames, server_frames};
+    int       count = 0;
+    foreach (frames[i]) begin
+      vfw_sb_item e = item_of(frames[i]);
+      if (frames[i].first_cycle + loader.tag_window > walk_from) continue;
+      count++;
+      if (e == null || e.decision.action != ACT_FORWARD)
+        env.fail($sformatf("%s: the model does not forward the frame at %0d", what,
+                           frames[i].first_cycle - start_cycle));
+      else if (!e.tx_seen)
+        env.fail($sformatf("%s: the frame at %0d, checked before the walk can have started, did not leave",
+                           what, frames[i].first_cycle - start_cycle));
+    end
+    $display("RESTART: %s: %0d frames checked before the walk can have started (cycle %0d)",
+             what, count, walk_from - start_cycle);
+  endfunction
+
+  // Frames of the key that start at or after the delete record and may
+  // still be dropped as revalidated
+  function int open_after_record(longint record_at);
+    vfw_frame frames[$] = {client_frames, server_frames};
+    int       count = 0;
+    foreach (frames[i]) begin
+      vfw_sb_item e = item_of(frames[i]);
+      if (e == null || frames[i].first_cycle < record_at) continue;
+      foreach (e.drop_alts[k]) if (e.drop_alts[k] == DROP_REVALIDATED) begin
+        count++;
+        break;
+      end
+    end
     return count;
   endfunction
 
@@ -413,6 +473,7 @@ class vfw_reopen_restart_tests extends vfw_walk_order_tests;
     server_planned.delete();
     copies.delete();
     commit_written = -1;
+    busy_read_at   = -1;
     commit_at      = flip_in_syn ? RestartFlipAt - int'(flip_time) : RestartCommitAt;
     start_cycle    = env.cif.cycle + RestartLead +
                      (commit_at < 0 ? loader.tag_window - commit_at : 0);
@@ -471,6 +532,13 @@ class vfw_reopen_restart_tests extends vfw_walk_order_tests;
         env.fail($sformatf("%s: the model does not decide the server's first RST by rule %0d",
                            what, RestartOpenRule));
     end
+
+    // Before the walk, and from the delete record to the walk's end
+    expect_before_walk((busy_read_at > syn.first_cycle + syn.beats() - 1) ? busy_read_at :
+                       syn.first_cycle + syn.beats() - 1, what);
+    if (revalidate && deleted_at >= 0)
+      $display("RESTART: %s: %0d frames after the delete record may be dropped as revalidated",
+               what, open_after_record(deleted_at));
 
     // The walk's order
     if (revalidate) begin
