@@ -32,17 +32,16 @@ pnr-table``), with the margins of ``doc/layout.rst`` section 5.1.
 =====================================
 
 ``make mutants-open`` has no entries. ``make test-top-known-failing`` runs
-the following targets, which fail on the present RTL at every case. The
-cause is the walk's skipped order of the first weakness in section 4.
+the following targets, which fail on the present RTL at every case.
 
 - ``top-reopen-restart`` and ``top-reopen-restart-layout``: the client's
   RST+ACK after the keep walk leaves by slot 50 with the old generation on
-  its mirror copy.
+  its mirror copy. The cause is the walk's skipped order of the first
+  weakness in section 4.
 - ``top-reopen-restart-revalidate`` and
-  ``top-reopen-restart-revalidate-layout``: the walk sends no revalidate
-  record, ``OCCUPANCY`` does not fall, and the client's RST+ACK after the
-  walk leaves by slot 50 with the old generation instead of being dropped as
-  ``tcp_no_conn``.
+  ``top-reopen-restart-revalidate-layout``: the revalidate delete record of
+  the connection, whose tracker-held copy the walk dooms, carries slot 100
+  of the walk's table read instead of the copy's slot 50.
 
 4. Weaknesses
 =============
@@ -598,14 +597,20 @@ specification asks.
 - The model restores a connection whose reopening SYN ends in error at
   that SYN's last beat. A frame checked between the SYN's check and its
   last beat may meet either state, and no test sends one.
-- The ports do not show when the walk reaches a connection, so the
-  ``top-reopen-restart`` targets accept every frame sent during the walk
-  as decided by the connection as it stands, by the new generation, as
-  ``revalidated`` or as ``tcp_no_conn``, whichever the model leaves open.
-  Only the reopening SYN (by its host copy) and the RST+ACK after the walk
-  are held to one outcome each. The server's first RST+ACK cannot meet the
-  walk, which waits for the SYN's last beat, yet the model leaves the
-  walk's outcomes open for it too.
+- The ports do not show when the walk reaches a connection or when the
+  delete of a doomed copy is done. The ``top-reopen-restart`` targets hold
+  a frame to the connection's forward only when its first beat comes at
+  least 48 cycles before the walk can have started, as the last
+  ``LOAD_STATUS`` read that showed the ``COMMIT`` busy and the reopening
+  SYN's last beat bound it. Every later frame up to the revalidate delete
+  record is accepted as decided by the connection as it stands, by the new
+  generation, as ``revalidated`` or as ``tcp_no_conn``, whichever the model
+  leaves open. After the record a frame may still be dropped as
+  ``revalidated`` when it starts up to 64 cycles after the last beat of the
+  latest frame of the key begun before the record, because the copy that
+  those frames hold is deleted only after them. The specification bounds
+  neither the 48 nor the 64 cycles. Only the reopening SYN (by its host
+  copy) and the RST+ACK after the walk are held to one outcome each.
 - The timing of the ``top-reopen-restart`` targets that places the flip
   inside the reopening SYN takes the time ``COMMIT`` needs from the commit
   before it, as ``LOAD_STATUS`` polls showed it, which is a bound up to
