@@ -24,6 +24,7 @@ module vfw_lookup
     parameter  type         insert_rsp_t    = vfw_insert_rsp_t,
     parameter  type         lock_req_t      = vfw_lock_req_t,
     parameter  type         lock_rsp_t      = vfw_lock_rsp_t,
+    parameter  type         attach_rsp_t    = vfw_attach_rsp_t,
     localparam int unsigned Halves          = 2,
     localparam int unsigned OccupancyBits   = $clog2(CFG.buckets * Ways) + 1
 ) (
@@ -108,7 +109,7 @@ module vfw_lookup
     input  logic            sweep_attach_valid,
     output logic            sweep_attach_ready,
     input  vfw_attach_cmd_t sweep_attach,
-    output logic            sweep_attach_doomed,
+    output attach_rsp_t     sweep_attach_rsp,
     input  logic            sweep_acl_valid,
     output logic            sweep_acl_ready,
     input  acl_req_t        sweep_acl_req,
@@ -743,7 +744,8 @@ module vfw_lookup
       .event_t     (event_t),
       .eof_t       (eof_t),
       .bank_req_t  (bank_req_t),
-      .insert_req_t(insert_req_t)
+      .insert_req_t(insert_req_t),
+      .attach_rsp_t(attach_rsp_t)
   ) u_state (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -810,7 +812,7 @@ module vfw_lookup
       .attach_valid        (sweep_attach_valid),
       .attach_ready        (sweep_attach_ready),
       .attach              (sweep_attach),
-      .attach_doomed       (sweep_attach_doomed),
+      .attach_rsp          (sweep_attach_rsp),
       .reopen_busy         (reopen_busy)
   );
 

@@ -17,6 +17,7 @@ module vfw_lookup_state
     parameter  type         eof_t        = vfw_eof_t,
     parameter  type         bank_req_t   = vfw_bank_req_t,
     parameter  type         insert_req_t = vfw_insert_req_t,
+    parameter  type         attach_rsp_t = vfw_attach_rsp_t,
     localparam int unsigned Entries      = CFG.tracker_entries,
     localparam int unsigned EntryBits    = TrackerBits,
     localparam int unsigned BusyPoints   = 2
@@ -110,11 +111,11 @@ module vfw_lookup_state
     output event_t event_out,
 
     // Sweeper order to an attached entry, taken in its step cycle, and
-    // whether it doomed the entry
+    // whether it doomed the entry, with the copy's rule and generation
     input  logic            attach_valid,
     output logic            attach_ready,
     input  vfw_attach_cmd_t attach,
-    output logic            attach_doomed,
+    output attach_rsp_t     attach_rsp,
 
     // Generations with a reopening SYN's answer held for its last beat
     output logic [1:0] reopen_busy
@@ -515,7 +516,6 @@ module vfw_lookup_state
   // The ACL key holds the frame's zone, so the admission reads it from the
   // operation's registers rather than from the record RAM
   assign attach_ready       = read_valid_q && op.kind == OP_ATTACH;
-  assign attach_doomed      = delete_event;
   assign admit_valid        = admission_ask;
   assign admit_zone         = op.acl.acl_key.ternary.zone;
   assign copy_write         = forward_valid_q;
@@ -525,6 +525,11 @@ module vfw_lookup_state
   assign set_pending        = pending_now;
   assign set_pending_handle = handle;
   assign set_pending_noop   = pending_noop;
+
+  // Answer to a walk order
+  assign attach_rsp.doomed     = delete_event;
+  assign attach_rsp.rule       = current.slot.rule;
+  assign attach_rsp.generation = current.slot.generation;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -857,6 +862,21 @@ module vfw_lookup_state
         "state: copy that took a walk order of generation %0d keeps decisions %b of the other",
         attach.generation,
         attached_stale
+    );
+
+  // A doomed copy's answer names the copy written in the next cycle
+  a_attach_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attach_ready && attach_rsp.doomed |=> forward_valid_q && forward_slot_q.doomed
+      && forward_slot_q.slot.rule == $past(attach_rsp.rule)
+      && forward_slot_q.slot.generation == $past(attach_rsp.generation))
+  else
+    $error(
+        "state: doom answered with rule %0d in generation %0d, copy written with rule %0d in %0d",
+        $past(attach_rsp.rule),
+        $past(attach_rsp.generation),
+        forward_slot_q.slot.rule,
+        forward_slot_q.slot.generation
     );
 
   a_record_read_write :

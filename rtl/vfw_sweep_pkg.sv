@@ -122,6 +122,14 @@ package vfw_sweep_pkg;
     logic [1:0]              retire;           // rule no longer a member
   } vfw_attach_cmd_t;
 
+  // Answer to an order, given in the cycle the entry takes it, with the rule
+  // and generation of the copy that the order found
+  typedef struct packed {
+    logic                doomed;
+    logic [RuleBits-1:0] rule;
+    logic                generation;
+  } vfw_attach_rsp_t;
+
   // A connection whose rule left the generation keeps its decision and
   // carries this rule with rule_valid clear, which counts its frames against
   // the retired-rule counter. A no-match decision carries rule 0.

@@ -16,6 +16,7 @@ module vfw_sweeper
     parameter type         lock_req_t   = vfw_lock_req_t,
     parameter type         lock_rsp_t   = vfw_lock_rsp_t,
     parameter type         attach_t     = vfw_attach_cmd_t,
+    parameter type         attach_rsp_t = vfw_attach_rsp_t,
     parameter type         acl_req_t    = vfw_acl_req_t,
     parameter type         acl_rsp_t    = vfw_acl_rsp_t,
     parameter type         event_t      = vfw_event_t,
@@ -58,19 +59,19 @@ module vfw_sweeper
     input  bank_rsp_t op_rsp,
 
     // Tracker locks, releases and orders to attached entries
-    output logic                        lock_valid,
-    input  logic                        lock_ready,
-    output lock_req_t                   lock_req,
-    input  logic                        lock_rsp_valid,
-    input  lock_rsp_t                   lock_rsp,
-    output logic                        release_valid,
-    input  logic                        release_ready,
-    output logic      [TrackerBits-1:0] release_entry,
-    output logic                        release_revalidated,
-    output logic                        attach_valid,
-    input  logic                        attach_ready,
-    output attach_t                     attach,
-    input  logic                        attach_doomed,
+    output logic                          lock_valid,
+    input  logic                          lock_ready,
+    output lock_req_t                     lock_req,
+    input  logic                          lock_rsp_valid,
+    input  lock_rsp_t                     lock_rsp,
+    output logic                          release_valid,
+    input  logic                          release_ready,
+    output logic        [TrackerBits-1:0] release_entry,
+    output logic                          release_revalidated,
+    output logic                          attach_valid,
+    input  logic                          attach_ready,
+    output attach_t                       attach,
+    input  attach_rsp_t                   attach_rsp,
 
     // ACL lookups of the revalidating walk
     output logic     acl_valid,
@@ -373,7 +374,8 @@ module vfw_sweeper
   // ==========================================================================
 
   vfw_sweeper_events #(
-      .event_t(event_t)
+      .event_t     (event_t),
+      .attach_rsp_t(attach_rsp_t)
   ) u_events (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -387,7 +389,7 @@ module vfw_sweeper
       .walk_write_reason(stage_write_reason[Walk]),
       .attach_valid     (attach_valid),
       .attach_ready     (attach_ready),
-      .attach_doomed    (attach_doomed),
+      .attach_rsp       (attach_rsp),
       .flush_ways       (flush_ways),
       .flush_valid      (flush_valid),
       .event_valid      (event_valid),
@@ -417,7 +419,7 @@ module vfw_sweeper
 
   assign sweeper_delete = (stage_write_done[Age] && stage_write_delete[Age])
       || (stage_write_done[Walk] && stage_write_delete[Walk])
-      || (attach_valid && attach_ready && attach_doomed);
+      || (attach_valid && attach_ready && attach_rsp.doomed);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,7 +427,7 @@ module vfw_sweeper
     end else begin
       both_deleted_q <= stage_write_done[Age] && stage_write_delete[Age]
           && ((stage_write_done[Walk] && stage_write_delete[Walk])
-          || (attach_valid && attach_ready && attach_doomed));
+          || (attach_valid && attach_ready && attach_rsp.doomed));
     end
   end
 

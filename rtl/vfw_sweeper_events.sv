@@ -8,7 +8,8 @@ module vfw_sweeper_events
   import vfw_lookup_pkg::*;
   import vfw_sweep_pkg::*;
 #(
-    parameter type event_t = vfw_event_t
+    parameter type event_t      = vfw_event_t,
+    parameter type attach_rsp_t = vfw_attach_rsp_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,10 +25,10 @@ module vfw_sweeper_events
     input logic                            walk_write_delete,
     input vfw_delete_e                     walk_write_reason,
 
-    // Order to an attached entry
-    input logic attach_valid,
-    input logic attach_ready,
-    input logic attach_doomed,
+    // Order to an attached entry and its answer
+    input logic        attach_valid,
+    input logic        attach_ready,
+    input attach_rsp_t attach_rsp,
 
     // Connections a flush removes
     input logic [1:0][SlotBits-1:0] flush_ways,
@@ -73,16 +74,28 @@ module vfw_sweeper_events
   // Sources
   // ==========================================================================
 
-  // An attached entry deletes its slot itself. Its event is sent here, with
-  // the key as the walk read it, once the order has doomed the entry.
+  // An attached entry deletes its slot itself. Its event is sent here once
+  // the order has doomed the entry, with the key as the walk read it. The
+  // copy can be newer than that read, so the rule and generation come from
+  // the answer.
   logic        age_delete;
+  logic        attach_doom;
   logic        walk_delete;
   vfw_delete_e walk_reason;
+  event_t      walk_event;
 
   assign age_delete  = age_write_done && age_write_delete;
-  assign walk_delete = (walk_write_done && walk_write_delete)
-      || (attach_valid && attach_ready && attach_doomed);
+  assign attach_doom = attach_valid && attach_ready && attach_rsp.doomed;
+  assign walk_delete = (walk_write_done && walk_write_delete) || attach_doom;
   assign walk_reason = walk_write_done ? walk_write_reason : DELETE_REVALIDATE;
+
+  always_comb begin
+    walk_event = delete_event(walk_slot_ways, walk_reason);
+    if (attach_doom) begin
+      walk_event.rule       = attach_rsp.rule;
+      walk_event.generation = attach_rsp.generation;
+    end
+  end
 
   // A walk delete in the cycle of an aging delete is sent one cycle later.
   // Neither stage deletes in two cycles running, and no sweeper delete
@@ -100,7 +113,7 @@ module vfw_sweeper_events
 
   always_ff @(posedge clk) begin
     if (age_delete && walk_delete) begin
-      held_event_q <= delete_event(walk_slot_ways, walk_reason);
+      held_event_q <= walk_event;
     end
   end
 
@@ -126,7 +139,7 @@ module vfw_sweeper_events
     end else if (held_q) begin
       event_out <= held_event_q;
     end else if (walk_delete) begin
-      event_out <= delete_event(walk_slot_ways, walk_reason);
+      event_out <= walk_event;
     end
   end
 
@@ -149,6 +162,27 @@ module vfw_sweeper_events
   a_one_table_answer :
   assert property (@(posedge clk) disable iff (!rst_n) !(age_write_done && walk_write_done))
   else $error("two sweeper table answers in one cycle");
+
+  a_walk_one_delete :
+  assert property (@(posedge clk) disable iff (!rst_n) !(walk_write_done && attach_doom))
+  else $error("walk table answer beside an attach doom");
+
+  // An attach doom's record carries the doomed copy's rule and generation,
+  // in the next cycle, or one later behind an aging delete
+  a_attach_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attach_doom && !age_delete |=> event_valid && event_out.rule == $past(attach_rsp.rule)
+      && event_out.generation == $past(attach_rsp.generation)
+      && event_out.detail == 4'(DELETE_REVALIDATE))
+  else $error("attach doom record differs from the answer");
+
+  a_attach_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      attach_doom && age_delete |=> ##1 event_valid
+      && event_out.rule == $past(attach_rsp.rule, 2)
+      && event_out.generation == $past(attach_rsp.generation, 2)
+      && event_out.detail == 4'(DELETE_REVALIDATE))
+  else $error("held attach doom record differs from the answer");
 
 `endif
 

@@ -250,7 +250,7 @@ module vfw_top
   logic                                                      sweep_attach_valid;
   vfw_attach_cmd_t                                           sweep_attach;
   logic                                                      sweep_attach_ready;
-  logic                                                      sweep_attach_doomed;
+  vfw_attach_rsp_t                                           sweep_attach_rsp;
   logic                                                      sweep_acl_valid;
   logic                                                      sweep_acl_ready;
   logic                                                      sweep_acl_rsp_valid;
@@ -641,7 +641,7 @@ module vfw_top
       .sweep_attach_valid       (sweep_attach_valid),
       .sweep_attach_ready       (sweep_attach_ready),
       .sweep_attach             (sweep_attach),
-      .sweep_attach_doomed      (sweep_attach_doomed),
+      .sweep_attach_rsp         (sweep_attach_rsp),
       .sweep_acl_valid          (sweep_acl_valid),
       .sweep_acl_ready          (sweep_acl_ready),
       .sweep_acl_req            (sweep_acl_req),
@@ -792,7 +792,7 @@ module vfw_top
       .attach_valid       (sweep_attach_valid),
       .attach_ready       (sweep_attach_ready),
       .attach             (sweep_attach),
-      .attach_doomed      (sweep_attach_doomed),
+      .attach_rsp         (sweep_attach_rsp),
       .acl_valid          (sweep_acl_valid),
       .acl_ready          (sweep_acl_ready),
       .acl_req            (sweep_acl_req),

@@ -148,10 +148,13 @@ module tb_lookup
   logic                                                 attach_ready;
   vfw_attach_cmd_t                                      attach;
   logic                                                 attach_doomed;
+  vfw_attach_rsp_t                                      attach_rsp;
   logic                                                 generation_in_force;
   logic            [$clog2(CFG.buckets * Ways):0]       occupancy;
   logic            [                   Zones-1:0][15:0] token_rate;
   logic            [                   Zones-1:0][15:0] token_burst;
+
+  assign attach_doomed = attach_rsp.doomed;
 
   vfw_lookup #(
       .CFG(CFG)
@@ -215,7 +218,7 @@ module tb_lookup
       .sweep_attach_valid       (attach_valid),
       .sweep_attach_ready       (attach_ready),
       .sweep_attach             (attach),
-      .sweep_attach_doomed      (attach_doomed),
+      .sweep_attach_rsp         (attach_rsp),
       .sweep_acl_valid          (1'b0),
       .sweep_acl_ready          (),
       .sweep_acl_req            ('0),

@@ -78,6 +78,7 @@ module tb_sweeper;
   logic                                                   attach_valid;
   logic                                                   attach_ready;
   vfw_attach_cmd_t                                        attach;
+  vfw_attach_rsp_t                                        attach_rsp;
   logic                                                   acl_valid;
   logic                                                   acl_ready;
   vfw_acl_req_t                                           acl_req;
@@ -133,7 +134,7 @@ module tb_sweeper;
       .release_revalidated(),
       .attach_valid   (attach_valid),
       .attach_ready   (attach_ready),
-      .attach_doomed  (1'b0),
+      .attach_rsp     (attach_rsp),
       .attach         (attach),
       .acl_valid      (acl_valid),
       .acl_ready      (acl_ready),
@@ -470,6 +471,17 @@ module tb_sweeper;
 
   event_expect_t events_expected    [$];
 
+  // Records of attach dooms, which leave a cycle after the order and so can
+  // pass the record of an aging delete accepted before it
+  event_expect_t attach_events_expected[$];
+  int unsigned   attach_records;
+
+  function automatic bit event_names(input vfw_event_t record, input vfw_key_t key);
+    return record.zone == key.zone && record.protocol == key.protocol && record.ipv6 == key.ipv6
+        && record.lower_addr == key.lower_addr && record.upper_addr == key.upper_addr
+        && record.lower_port == key.lower_port && record.upper_port == key.upper_port;
+  endfunction
+
   // Walk bookkeeping: expected content of every connection present at start
   bit            walk_running;
   bit            walk_is_revalidate;
@@ -503,6 +515,7 @@ module tb_sweeper;
     sweeper_lock_entry.delete();
     for (int f = 0; f < FrameLocks; f++) frames[f].active = 1'b0;
     events_expected.delete();
+    attach_events_expected.delete();
   endtask
 
   // Bank operation at acceptance: reads take the bucket, writes and deletes
@@ -757,8 +770,16 @@ module tb_sweeper;
       if (renewed || !held_copy.valid) begin
         attach_probe(held_copy, renewed, 1'b0, 1'b0, held_copy);
       end else if (denied) begin
+        event_expect_t e;
         frames[f].doomed = 1'b1;
         attach_probe(held_copy, 1'b0, 1'b1, 1'b0, held_copy);
+        if (!attach_rsp.doomed) fail("doomed copy not answered as doomed");
+        // Section 7.10: the connection's rule and generation, those of the
+        // copy the order doomed
+        e = '{key: model_key(held_copy, high_at(frames[f].index, frames[f].way)),
+              rule: held_copy.rule, gen: held_copy.generation, may_idle: 1'b0, idle_reason: 0,
+              may_revalidate: 1'b1, may_evict: 1'b0, may_flush: 1'b0};
+        attach_events_expected.push_back(e);
       end else begin
         // The order carries the directions it looked up. A direction it did
         // not look up keeps a decision only of the order's generation.
@@ -1114,6 +1135,25 @@ module tb_sweeper;
     end
   endtask
 
+  // Tracker's answer to an order, given in the cycle that it is taken and
+  // set up at the falling edge before. Section 8.2: a revalidating order
+  // that denies the connection dooms a copy not yet of its generation. The
+  // answer carries the copy's own rule and generation.
+  always @(negedge clk) begin
+    int f;
+    attach_rsp = '0;
+    f          = int'(attach.entry) - 32;
+    if (attach_valid && f >= 0 && f < FrameLocks && frames[f].active) begin
+      attach_rsp.doomed     = attach.doom && frames[f].copy.valid
+          && !model_renewed(frames[f].copy, attach.generation);
+      attach_rsp.rule       = frames[f].copy.rule;
+      attach_rsp.generation = frames[f].copy.generation;
+    end
+  end
+
+  // An event that names the key of the oldest attach doom is its record
+  bit attach_event;
+
   // Nothing is checked before the first reset, so that a random start state
   // of the unit is allowed
   bit reset_seen;
@@ -1235,7 +1275,22 @@ module tb_sweeper;
       end
 
       // Events
-      if (event_valid) begin
+      attach_event = event_valid && attach_events_expected.size() != 0
+          && event_names(event_out, attach_events_expected[0].key);
+      if (attach_event) begin
+        event_expect_t e;
+        e = attach_events_expected.pop_front();
+        attach_records++;
+        deletes_revalidate++;
+        if (event_out.kind != EVENT_DELETE || event_out.detail != 4'(DELETE_REVALIDATE))
+          fail($sformatf("attach doom record of kind %0d detail %0d", event_out.kind,
+                         event_out.detail));
+        if (event_out.rule != e.rule || event_out.generation != e.gen)
+          fail($sformatf("attach doom record of rule %0d generation %0d, expected rule %0d generation %0d",
+                         event_out.rule, event_out.generation, e.rule, e.gen));
+        if (event_out.port != 1'b0) fail("sweeper delete event names an ingress port");
+      end
+      if (event_valid && !attach_event) begin
         if (events_expected.size() == 0) begin
           fail("delete event with no delete");
         end else begin
@@ -2268,6 +2323,100 @@ module tb_sweeper;
   endtask
 
   // ==========================================================================
+  // Doomed copies newer than the walk's read
+  // ==========================================================================
+
+  // One frame holds each target with a copy that a reopening SYN answered in
+  // the old generation by another rule than the table image holds, and the
+  // walk reads that image. Half the images are two commits old, so that
+  // their generation bit is the new one. The new generation denies every
+  // target, so the revalidating walk dooms each copy. Section 7.10: the
+  // delete record carries the connection's rule and generation, which are
+  // the copy's and not the image's.
+  task automatic phase_walk_reopened_doom(input int targets);
+    int locations[$];
+    int done_before;
+    int records_before;
+    timeouts = {TimeoutCount{16'h7FFF}};
+    while (sweeper_lock_entry.num() != 0) @(posedge clk);
+    for (int i = 0; i < Buckets; i++) for (int w = 0; w < Ways; w++) table_mem[i][w] = '0;
+    generation = !generation;
+    attach_targets.delete();
+    attach_target_kinds.delete();
+
+    while (locations.size() < targets) begin
+      vfw_slot_t copy;
+      vfw_slot_t image;
+      vfw_slot_t unused_next;
+      bit        denied;
+      int        loc;
+      copy = random_slot(1'b0, 1'b1);
+      if (copy.decision_entry || copy.protocol inside {ProtoIcmp, ProtoIcmpV6}) continue;
+      copy.generation = !generation;
+      copy.rule_valid = 1'b1;
+      copy.rule       = RuleBits'(50 + locations.size());
+      unused_next     = model_revalidated(copy, '0, denied);
+      if (!denied) continue;
+      loc = $urandom_range(0, Buckets * Ways - 1);
+      if (slot_at(loc / Ways, loc % Ways).valid) continue;
+      image            = copy;
+      image.rule       = RuleBits'(100 + locations.size());
+      image.generation = locations.size() % 2 ? generation : !generation;
+      image.last_seen  = now - 16'd5;
+      table_mem[loc/Ways][loc%Ways] = SlotBits'(image);
+      locations.push_back(loc);
+      attach_targets.push_back(loc);
+      attach_target_kinds[loc] = "revalidate connection doomed";
+    end
+
+    // The frames take the images and hold the reopened copies
+    hold_attach_targets();
+    foreach (locations[k]) begin
+      int        f;
+      vfw_slot_t copy;
+      f = frame_holding(key_at(locations[k] / Ways, locations[k] % Ways));
+      if (f < 0) continue;
+      copy                 = frames[f].copy;
+      copy.generation      = !generation;
+      copy.rule            = RuleBits'(50 + k);
+      copy.last_seen       = now;
+      frames[f].copy       = copy;
+      frames[f].changed    = 1'b1;
+    end
+
+    records_before     = attach_records;
+    frames_enabled     = 1'b0;
+    walk_running       = 1'b1;
+    walk_is_revalidate = 1'b1;
+    walk_revalidate    = 1'b1;
+    walk_start         = 1'b1;
+    done_before        = walk_done_count;
+    while (walk_done_count == done_before) @(posedge clk);
+    walk_start = 1'b0;
+    for (int f = 0; f < FrameLocks; f++) begin
+      if (frames[f].active && frames[f].awaits_order) begin
+        fail($sformatf("walk passed bucket %0d way %0d without an attach order for its frame",
+                       frames[f].index, frames[f].way));
+        frames[f].awaits_order = 1'b0;
+      end
+    end
+    drain_frames();
+    walk_running = 1'b0;
+    if (walk_done_count != done_before + 1) fail("walk done more than once");
+
+    foreach (locations[k]) begin
+      if (slot_at(locations[k] / Ways, locations[k] % Ways).valid)
+        fail($sformatf("reopened copy doomed: bucket %0d way %0d still present",
+                       locations[k] / Ways, locations[k] % Ways));
+    end
+    if (attach_records - records_before != targets)
+      fail($sformatf("reopened copy doomed: %0d attach doom records for %0d targets",
+                     attach_records - records_before, targets));
+    $display("walk: revalidate over reopened copies, %0d doomed, %0d records checked", targets,
+             attach_records - records_before);
+  endtask
+
+  // ==========================================================================
   // Run
   // ==========================================================================
 
@@ -2294,6 +2443,7 @@ module tb_sweeper;
     acl_hold        = 1'b0;
     age_read_zero   = 0;
     own_held_answers = 0;
+    attach_records  = 0;
     evict_valid     = 1'b0;
     evict_req       = '0;
     evict_idle      = 16'd10;
@@ -2372,6 +2522,9 @@ module tb_sweeper;
     $display("phase walk revalidate over stale reads");
     phase_walk_stale(1'b1, 64);
 
+    $display("phase walk revalidate over reopened copies");
+    phase_walk_reopened_doom(FrameLocks);
+
     if (deletes_idle == 0 || deletes_revalidate == 0 || race_refreshes == 0 || attach_count == 0
         || held_answers == 0) begin
       fail($sformatf(
@@ -2384,10 +2537,12 @@ module tb_sweeper;
            ));
     end
     foreach (attach_kinds[kind]) $display("attach %s: %0d", kind, attach_kinds[kind]);
+    $display("attach doom records: %0d", attach_records);
     foreach (AttachKinds[k]) begin
       if (!attach_kinds.exists(AttachKinds[k])) fail({"no attach order of kind ", AttachKinds[k]});
     end
     if (events_expected.size() != 0) fail("delete without its event");
+    if (attach_events_expected.size() != 0) fail("attach doom without its event");
     $display("longest gap between reads of one bucket: %0d cycles", max_read_gap);
     $display("%0d errors", errors);
     if (errors == 0) $display("PASS: test-sweeper");
