@@ -1797,6 +1797,7 @@ module tb_lookup
   int unsigned              matched_entry[Ports][64];
   int unsigned              reread_count;
   int unsigned              doomed_orders;
+  vfw_attach_rsp_t          doomed_answer;
   bit                       watch_on;
   logic [BankBits-1:0]      watch_bank;
   logic [BucketRowBits-1:0] watch_row;
@@ -1827,6 +1828,7 @@ module tb_lookup
       end
       if (u_lookup.reread_valid) reread_count++;
       if (attach_valid && attach_ready && attach_doomed) doomed_orders++;
+      if (attach_valid && attach_ready && attach_doomed) doomed_answer = attach_rsp;
 
       // Deletes of the watched slot, and writes after them
       if (watch_on && op_valid && op_ready && op_req.bank == watch_bank && op_req.row == watch_row
@@ -3002,10 +3004,20 @@ module tb_lookup
           "newer copy, revalidate: the new generation allows the connection, case set up wrongly");
     watch_slot(denied, 1);
     orders_before = doomed_orders;
+    doomed_answer = '0;
     sweep_order(order, in_acl);
     forget(denied.first);
     wait_idle();
     check_walk_delete(denied, "newer copy, revalidate", orders_before);
+
+    // Interface section 7.10: the delete record names the connection's rule
+    // and generation, which are the reopening SYN's and not the walk's read
+    check(doomed_answer.rule == syn[1].wanted.rule && doomed_answer.generation == old_generation,
+          $sformatf("newer copy, revalidate: doom answered with rule %0d generation %0d, expected the SYN's rule %0d generation %0d (the walk read rule %0d generation %0d)",
+                    doomed_answer.rule, doomed_answer.generation, syn[1].wanted.rule,
+                    old_generation, denied_read.rule, denied_read.generation));
+    $display("%s: newer copy, revalidate: doom answered with rule %0d generation %0d", NAME,
+             doomed_answer.rule, doomed_answer.generation);
     f = directed(a[1] + 1, 16'd1211, a[1], 16'd1210, ProtoTcp, 8'h12, 32'd7000, 32'd5001);
     send_one(f, 1);
     check(f.wanted.reason == DROP_TCP_NO_CONN,
