@@ -148,10 +148,13 @@ module tb_lookup
   logic                                                 attach_ready;
   vfw_attach_cmd_t                                      attach;
   logic                                                 attach_doomed;
+  vfw_attach_rsp_t                                      attach_rsp;
   logic                                                 generation_in_force;
   logic            [$clog2(CFG.buckets * Ways):0]       occupancy;
   logic            [                   Zones-1:0][15:0] token_rate;
   logic            [                   Zones-1:0][15:0] token_burst;
+
+  assign attach_doomed = attach_rsp.doomed;
 
   vfw_lookup #(
       .CFG(CFG)
@@ -215,7 +218,7 @@ module tb_lookup
       .sweep_attach_valid       (attach_valid),
       .sweep_attach_ready       (attach_ready),
       .sweep_attach             (attach),
-      .sweep_attach_doomed      (attach_doomed),
+      .sweep_attach_rsp         (attach_rsp),
       .sweep_acl_valid          (1'b0),
       .sweep_acl_ready          (),
       .sweep_acl_req            ('0),
@@ -1794,6 +1797,7 @@ module tb_lookup
   int unsigned              matched_entry[Ports][64];
   int unsigned              reread_count;
   int unsigned              doomed_orders;
+  vfw_attach_rsp_t          doomed_answer;
   bit                       watch_on;
   logic [BankBits-1:0]      watch_bank;
   logic [BucketRowBits-1:0] watch_row;
@@ -1824,6 +1828,7 @@ module tb_lookup
       end
       if (u_lookup.reread_valid) reread_count++;
       if (attach_valid && attach_ready && attach_doomed) doomed_orders++;
+      if (attach_valid && attach_ready && attach_doomed) doomed_answer = attach_rsp;
 
       // Deletes of the watched slot, and writes after them
       if (watch_on && op_valid && op_ready && op_req.bank == watch_bank && op_req.row == watch_row
@@ -2999,10 +3004,20 @@ module tb_lookup
           "newer copy, revalidate: the new generation allows the connection, case set up wrongly");
     watch_slot(denied, 1);
     orders_before = doomed_orders;
+    doomed_answer = '0;
     sweep_order(order, in_acl);
     forget(denied.first);
     wait_idle();
     check_walk_delete(denied, "newer copy, revalidate", orders_before);
+
+    // Interface section 7.10: the delete record names the connection's rule
+    // and generation, which are the reopening SYN's and not the walk's read
+    check(doomed_answer.rule == syn[1].wanted.rule && doomed_answer.generation == old_generation,
+          $sformatf("newer copy, revalidate: doom answered with rule %0d generation %0d, expected the SYN's rule %0d generation %0d (the walk read rule %0d generation %0d)",
+                    doomed_answer.rule, doomed_answer.generation, syn[1].wanted.rule,
+                    old_generation, denied_read.rule, denied_read.generation));
+    $display("%s: newer copy, revalidate: doom answered with rule %0d generation %0d", NAME,
+             doomed_answer.rule, doomed_answer.generation);
     f = directed(a[1] + 1, 16'd1211, a[1], 16'd1210, ProtoTcp, 8'h12, 32'd7000, 32'd5001);
     send_one(f, 1);
     check(f.wanted.reason == DROP_TCP_NO_CONN,
