@@ -187,7 +187,9 @@ holds a bucket register, the action sequence with the slot decisions of
 ``vfw_sweeper_slot``, and a table request register, which in the aging
 stage a scan read takes whenever the stage leaves it free.
 ``vfw_sweeper_events`` sends the delete events, and holds back for one cycle
-a walk delete that comes in the cycle of an aging delete.
+a walk delete that comes in the cycle of an aging delete. The record of a
+doomed attached entry takes its key from the walk's read and its rule and
+generation from the state stage's answer.
 
 The sweeper's table operations share the table's fourth port behind the
 write-backs of the state stage. An operation that the table does not take at
@@ -598,7 +600,7 @@ lookup_state         acl_take, inserted_take,       acl, acl_valid, attach_valid
                                                     pop_valid, resolve, resolve_valid,
                                                     writeback_valid
 lookup_state         admit_valid                    flushing
-lookup_state         attach_doomed                  attach
+lookup_state         attach_rsp                     attach
 lookup_state         open_entry, open_wait          resolve
 lookup_state         open_valid                     flushing, resolve, resolve_valid
 lookup_state         pop_take                       decision_room, match_check, match_valid,

@@ -316,9 +316,12 @@ The cases that showed a fault are listed in the following table.
        and the connection keeps the old generation, or an allow that the
        new generation denies
      - Wrong decision
-     - Open (known-issues list). The order should be skipped only for a
-       copy already of the new generation
-     - ``top-reopen-restart``, ``top-reopen-restart-revalidate`` (failing)
+     - The order is skipped only for a copy already of the new generation
+       (section 8.2). Section 5 gives the cases that this rule was worked
+       through
+     - ``top-reopen-restart``, ``top-reopen-restart-revalidate`` and their
+       layout-size targets; ``test-lookup`` (stale read phase);
+       ``test-sweeper`` (copy update phase)
    * - C5
      - Denied frames that keep a tracker entry busy, such as a stateless
        direction without a decision or a time_wait connection flooded with
@@ -326,3 +329,74 @@ The cases that showed a fault are listed in the following table.
      - Specification gap
      - Open (known-issues list)
      - None
+
+5. Commit walk over connections newer than its read
+===================================================
+
+Mending row C4 changed the rule by which the commit walk acts on a
+connection whose changes the table does not yet hold (interface section
+8.2). The new rule was worked through case by case from the requirements,
+the architecture and the interface specification before its RTL was
+merged: reopens answered in either generation and restarted before, during
+or after the walk's read, write-backs between the read and the lock,
+stateless entries with one or both directions decided in either
+generation, IPv6 pairs, aging and flush on the same key, and two commits in
+a row. The cases that showed a fault are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 12 30 23
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or status
+     - Covered by
+   * - W1
+     - A key kept busy through a revalidating walk and the next build is
+       read by the next walk from a table image two commits old, whose
+       one-bit generation equals the new one. When the copy is written back
+       between that read and the lock, the re-read's generation differs from
+       the first read, so the walk skipped the connection, which kept an
+       allow that the new generation denies
+     - Wrong decision
+     - The walk confirms the key, originator and kind of entry only, and
+       acts on the re-read unless it is already of the new generation
+       (sections 7.7 and 8.2)
+     - ``test-sweeper`` (stale read phases)
+   * - W2
+     - The delete record of an order that dooms a tracker-held copy took the
+       rule and generation of the walk's read, not those of the connection
+     - Wrong record
+     - The attach answer carries the copy's rule and generation (section
+       8.2)
+     - ``top-reopen-restart-revalidate``; ``test-sweeper`` (attach doom
+       records); ``test-lookup`` (stale read phase)
+   * - W3
+     - A stateless direction decided in the old generation after the slot
+       that the walk read was not looked up by the walk, on the attach path
+       and on the locked path alike, and kept its old allow under the new
+       generation
+     - Wrong decision
+     - Such a direction keeps its decision only when it is of the new
+       generation, and otherwise loses it (section 8.2)
+     - ``test-lookup`` (stale read phase), ``test-sweeper`` (copy update
+       and stale read phases)
+   * - W4
+     - In keep mode, a copy whose rule changed since the walk's read (a
+       reopen answered in the old generation, or a stateless direction
+       decided in the copy) keeps that rule with the new generation without
+       a test of membership, so its frames count against a rule slot that
+       may have left the generation
+     - Wrong count
+     - Open (known-issues list). Counts and reported rule fields only, no
+       decision
+     - None
+   * - W5
+     - The architecture said that a walk order changes a held reopen answer
+       as it changes the copy, which in keep mode would retire the answer's
+       rule, while the interface keeps the restart's own rule
+     - Document conflict
+     - The architecture states that the held answer keeps its own rule, a
+       member of the walk's generation
+     - ``test-lookup`` (walk orders that meet a held reopen)

@@ -31,31 +31,22 @@ pnr-table``), with the margins of ``doc/layout.rst`` section 5.1.
 3. Failing checks kept out of make ci
 =====================================
 
-``make mutants-open`` has no entries. ``make test-top-known-failing`` runs
-the following targets, which fail on the present RTL at every case.
-
-- ``top-reopen-restart`` and ``top-reopen-restart-layout``: the client's
-  RST+ACK after the keep walk leaves by slot 50 with the old generation on
-  its mirror copy. The cause is the walk's skipped order of the first
-  weakness in section 4.
-- ``top-reopen-restart-revalidate`` and
-  ``top-reopen-restart-revalidate-layout``: the revalidate delete record of
-  the connection, whose tracker-held copy the walk dooms, carries slot 100
-  of the walk's table read instead of the copy's slot 50.
+No check is known to fail. ``make test-top-known-failing`` and ``make
+mutants-open`` have no entries.
 
 4. Weaknesses
 =============
 
-- A walk's order to a connection that a frame holds in the tracker is
-  skipped when the copy's rule is no longer the one the walk read. A
-  reopening SYN answered in the old generation whose restart is applied
-  just before the walk starts, and whose copy the table does not yet hold
-  when the walk reads it, meets that test. The connection then keeps the
-  old generation, or in revalidate mode an allow that the new generation
-  denies. This was found by reasoning on the specification (design review,
-  row C4). The ``top-reopen-restart`` targets reach it (section 3), and it
-  is not mended. The order should be skipped only for a copy already of the
-  new generation.
+- A keeping walk does not judge the membership of a rule that a
+  tracker-held copy took after the walk read its slot. A connection
+  reopened in the old generation after that read keeps its reopening SYN's
+  rule, and a stateless direction first decided in the copy after that read
+  keeps its decision, each with the new generation. The lookup core does not
+  hold the new generation's members, so a rule that left the generation is
+  counted against its slot rather than the retired-rule counter, and host
+  copies and delete records name it. No decision changes. This was found by
+  reasoning (design review, row W4), and no test reaches it with a rule
+  that left the generation.
 - Frames that keep a tracker entry busy and are all denied, such as those
   of a stateless direction without a decision or a time_wait connection
   flooded with invalid segments, hold aging off the entry for as long as

@@ -7,17 +7,17 @@
 set unit_budgets {
   acl {
     cmd                                  input   395
-    cmd_done                             output  520
-    cmd_ready                            output 1326
-    cmd_valid                            input   445
-    lookup_busy                          output  730
-    req                                  input  1419
-    req_ready                            output 1205
-    req_valid                            input  1201
-    rsp                                  output 1470
-    rsp_valid                            output 1428
+    cmd_done                             output  522
+    cmd_ready                            output 1319
+    cmd_valid                            input   448
+    lookup_busy                          output  763
+    req                                  input  1431
+    req_ready                            output 1272
+    req_valid                            input  1161
+    rsp                                  output 1478
+    rsp_valid                            output 1439
     rst_n                                input   963
-    search                               input  1312
+    search                               input  1327
     search_valid                         input   996
   }
   admission {
@@ -25,155 +25,155 @@ set unit_budgets {
     overflow                             input   778
     random_threshold                     input   544
     req                                  input   226
-    req_valid                            input   670
-    rsp                                  output  940
-    rsp_valid                            output  509
+    req_valid                            input   604
+    rsp                                  output  943
+    rsp_valid                            output  559
     rst_n                                input  1049
-    tick                                 input  1231
+    tick                                 input  1260
     token_burst                          input   390
     token_rate                           input   361
   }
   conn_table {
     evict_idle                           input  1062
-    flush                                input  1100
-    flush_valid                          output 1184
-    flush_ways                           output 1089
-    insert_ready                         output  705
-    insert_req                           input  1330
+    flush                                input  1110
+    flush_valid                          output 1192
+    flush_ways                           output 1060
+    insert_ready                         output  706
+    insert_req                           input  1317
     insert_retry                         input   816
-    insert_rsp                           output 1503
+    insert_rsp                           output 1496
     insert_rsp_places                    output  814
-    insert_rsp_retry                     output 1526
+    insert_rsp_retry                     output 1521
     insert_rsp_slot                      output  835
-    insert_rsp_valid                     output 1506
+    insert_rsp_valid                     output 1499
     insert_slot                          input   653
-    insert_valid                         input   865
-    lookup_ready                         output  739
-    lookup_req                           input   291
-    lookup_rsp                           output 1443
+    insert_valid                         input   869
+    lookup_ready                         output  751
+    lookup_req                           input   278
+    lookup_rsp                           output 1441
     lookup_rsp_valid                     output  655
-    lookup_valid                         input   633
-    now                                  input  1053
+    lookup_valid                         input   622
+    now                                  input  1062
     occupancy                            output 1292
-    op_ready                             output  525
-    op_req                               input   734
-    op_rsp                               output 1525
-    op_rsp_valid                         output 1350
-    op_valid                             input   872
+    op_ready                             output  535
+    op_req                               input   725
+    op_rsp                               output 1516
+    op_rsp_valid                         output 1353
+    op_valid                             input   861
     overflow                             input  1051
-    part_g_bank_0_u_bank_enable_out      output  210
-    part_g_bank_0_u_bank_rdata_in        input   729
-    part_g_bank_0_u_bank_row_out         output  210
-    part_g_bank_0_u_bank_wdata_out       output  255
-    part_g_bank_0_u_bank_write_out       output  236
-    part_g_bank_1_u_bank_enable_out      output  210
+    part_g_bank_0_u_bank_enable_out      output  209
+    part_g_bank_0_u_bank_rdata_in        input   733
+    part_g_bank_0_u_bank_row_out         output  209
+    part_g_bank_0_u_bank_wdata_out       output  256
+    part_g_bank_0_u_bank_write_out       output  235
+    part_g_bank_1_u_bank_enable_out      output  209
     part_g_bank_1_u_bank_rdata_in        input   726
-    part_g_bank_1_u_bank_row_out         output  205
-    part_g_bank_1_u_bank_wdata_out       output  250
-    part_g_bank_1_u_bank_write_out       output  249
-    part_g_bank_2_u_bank_enable_out      output  210
+    part_g_bank_1_u_bank_row_out         output  203
+    part_g_bank_1_u_bank_wdata_out       output  251
+    part_g_bank_1_u_bank_write_out       output  248
+    part_g_bank_2_u_bank_enable_out      output  209
     part_g_bank_2_u_bank_rdata_in        input   726
-    part_g_bank_2_u_bank_row_out         output  211
-    part_g_bank_2_u_bank_wdata_out       output  255
-    part_g_bank_2_u_bank_write_out       output  249
-    part_g_bank_3_u_bank_enable_out      output  210
-    part_g_bank_3_u_bank_rdata_in        input   726
-    part_g_bank_3_u_bank_row_out         output  211
-    part_g_bank_3_u_bank_wdata_out       output  250
-    part_g_bank_3_u_bank_write_out       output  249
-    part_g_bank_4_u_bank_enable_out      output  201
-    part_g_bank_4_u_bank_rdata_in        input   729
-    part_g_bank_4_u_bank_row_out         output  200
-    part_g_bank_4_u_bank_wdata_out       output  255
-    part_g_bank_4_u_bank_write_out       output  236
-    part_g_bank_5_u_bank_enable_out      output  210
+    part_g_bank_2_u_bank_row_out         output  210
+    part_g_bank_2_u_bank_wdata_out       output  256
+    part_g_bank_2_u_bank_write_out       output  248
+    part_g_bank_3_u_bank_enable_out      output  209
+    part_g_bank_3_u_bank_rdata_in        input   733
+    part_g_bank_3_u_bank_row_out         output  210
+    part_g_bank_3_u_bank_wdata_out       output  251
+    part_g_bank_3_u_bank_write_out       output  248
+    part_g_bank_4_u_bank_enable_out      output  209
+    part_g_bank_4_u_bank_rdata_in        input   726
+    part_g_bank_4_u_bank_row_out         output  210
+    part_g_bank_4_u_bank_wdata_out       output  256
+    part_g_bank_4_u_bank_write_out       output  234
+    part_g_bank_5_u_bank_enable_out      output  209
     part_g_bank_5_u_bank_rdata_in        input   726
-    part_g_bank_5_u_bank_row_out         output  211
-    part_g_bank_5_u_bank_wdata_out       output  250
-    part_g_bank_5_u_bank_write_out       output  249
-    part_g_bank_6_u_bank_enable_out      output  212
+    part_g_bank_5_u_bank_row_out         output  210
+    part_g_bank_5_u_bank_wdata_out       output  251
+    part_g_bank_5_u_bank_write_out       output  248
+    part_g_bank_6_u_bank_enable_out      output  210
     part_g_bank_6_u_bank_rdata_in        input   726
-    part_g_bank_6_u_bank_row_out         output  203
-    part_g_bank_6_u_bank_wdata_out       output  255
-    part_g_bank_6_u_bank_write_out       output  230
-    part_g_bank_7_u_bank_enable_out      output  210
+    part_g_bank_6_u_bank_row_out         output  202
+    part_g_bank_6_u_bank_wdata_out       output  256
+    part_g_bank_6_u_bank_write_out       output  229
+    part_g_bank_7_u_bank_enable_out      output  209
     part_g_bank_7_u_bank_rdata_in        input   726
-    part_g_bank_7_u_bank_row_out         output  211
-    part_g_bank_7_u_bank_wdata_out       output  255
-    part_g_bank_7_u_bank_write_out       output  243
+    part_g_bank_7_u_bank_row_out         output  210
+    part_g_bank_7_u_bank_wdata_out       output  256
+    part_g_bank_7_u_bank_write_out       output  241
     part_u_insert_busy_in                input   783
-    part_u_insert_load_out               output  546
+    part_u_insert_load_out               output  556
     part_u_insert_lock_bank_in           input   283
-    part_u_insert_lock_row_in            input   242
-    part_u_insert_lock_valid_in          input   321
-    part_u_insert_start_out              output  306
-    part_u_insert_waiting_bank_in        input   236
-    part_u_insert_waiting_in             input   283
-    part_u_insert_waiting_row_in         input   257
-    part_u_insert_write_busy_in          input   287
+    part_u_insert_lock_row_in            input   241
+    part_u_insert_lock_valid_in          input   320
+    part_u_insert_start_out              output  314
+    part_u_insert_waiting_bank_in        input   234
+    part_u_insert_waiting_in             input   280
+    part_u_insert_waiting_row_in         input   263
+    part_u_insert_write_busy_in          input   285
     part_u_insert_write_data_in          input   880
     part_u_insert_write_enable_in        input   658
     part_u_insert_write_pair_in          input   509
     part_u_insert_write_row_in           input   539
     part_u_insert_write_valid_in         input   575
-    ready                                output 1239
+    ready                                output 1153
     rst_n                                input   981
-    spare                                output  791
+    spare                                output  755
   }
   conn_table_bank {
-    enable                               input  1539
+    enable                               input  1531
     rdata                                output 1014
-    row                                  input  1540
-    wdata                                input  1490
-    write                                input  1510
+    row                                  input  1538
+    wdata                                input  1489
+    write                                input  1511
   }
   conn_table_evict {
-    evict_ready                          input   953
-    evict_req                            output  831
-    evict_rsp                            input   864
-    evict_rsp_valid                      input   654
-    evict_valid                          output 1090
-    in_ready                             output  553
-    in_req                               input  1027
-    in_valid                             input   665
-    out_rsp                              output 1131
-    out_valid                            output 1223
+    evict_ready                          input   838
+    evict_req                            output  830
+    evict_rsp                            input   863
+    evict_rsp_valid                      input   653
+    evict_valid                          output 1106
+    in_ready                             output  550
+    in_req                               input  1004
+    in_valid                             input   670
+    out_rsp                              output 1114
+    out_valid                            output 1208
     rst_n                                input  1044
-    table_ready                          input  1035
-    table_req                            output  410
+    table_ready                          input  1034
+    table_req                            output  423
     table_retry                          output  924
-    table_rsp                            input   237
+    table_rsp                            input   244
     table_rsp_places                     input   926
-    table_rsp_retry                      input   214
+    table_rsp_retry                      input   219
     table_rsp_slot                       input   905
-    table_rsp_valid                      input   234
+    table_rsp_valid                      input   241
     table_slot                           output 1087
-    table_valid                          output  875
+    table_valid                          output  871
   }
   conn_table_insert {
     bank_rdata                           input   989
     busy                                 output  957
     evict_idle                           input  1062
-    load                                 input  1194
+    load                                 input  1184
     lock_bank                            output 1457
-    lock_row                             output 1498
-    lock_valid                           output 1419
-    now                                  input  1053
+    lock_row                             output 1499
+    lock_valid                           output 1420
+    now                                  input  1062
     overflow                             input  1051
-    req                                  input  1330
+    req                                  input  1317
     retry                                input   816
     retry_slot                           input   653
-    rsp                                  output 1503
+    rsp                                  output 1496
     rsp_places                           output  814
-    rsp_retry                            output 1526
+    rsp_retry                            output 1521
     rsp_slot                             output  835
-    rsp_valid                            output 1506
+    rsp_valid                            output 1499
     rst_n                                input  1017
-    start                                input  1434
-    waiting                              output 1457
-    waiting_bank                         output 1504
-    waiting_row                          output 1483
-    write_busy                           output 1453
+    start                                input  1426
+    waiting                              output 1460
+    waiting_bank                         output 1506
+    waiting_row                          output 1477
+    write_busy                           output 1455
     write_data                           output  860
     write_enable                         output 1082
     write_pair                           output 1231
@@ -191,7 +191,7 @@ set unit_budgets {
     rd_index                             input  1075
     rd_port                              input  1051
     rd_req                               input  1153
-    rd_valid                             output 1333
+    rd_valid                             output 1318
     rst_n                                input  1046
     window_full                          input   442
   }
@@ -200,34 +200,34 @@ set unit_budgets {
     cnt_rd_index                         output  665
     cnt_rd_port                          output  689
     cnt_rd_req                           output  587
-    cnt_rd_valid                         input   407
-    event_drops                          input   678
-    event_enable                         output 1521
-    evict_idle                           output 1393
-    fail_open                            output 1185
-    flush                                output  999
-    free_pages                           input   648
+    cnt_rd_valid                         input   422
+    event_drops                          input   667
+    event_enable                         output 1515
+    evict_idle                           output 1383
+    fail_open                            output 1133
+    flush                                output  949
+    free_pages                           input   669
     hash_key                             output  652
     irq                                  output  580
     irq_counter_half                     input  1055
     irq_event_drop                       input   863
     irq_host_cut                         input  1055
     loader_reg_ready                     input  1319
-    loader_reg_req                       output 1281
-    loader_reg_rsp                       input   769
-    loader_reg_rsp_valid                 input   360
-    loader_reg_valid                     output 1251
-    miss_cap                             output 1464
-    occupancy                            input   651
+    loader_reg_req                       output 1277
+    loader_reg_rsp                       input   783
+    loader_reg_rsp_valid                 input   373
+    loader_reg_valid                     output 1257
+    miss_cap                             output 1459
+    occupancy                            input   635
     overflow_policy                      output  962
     random_limit                         output 1196
     reserve_pages                        output 1466
-    revalidate                           output 1022
+    revalidate                           output 1021
     rst_n                                input  1045
     rule_cnt_reg_ready                   input   849
     rule_cnt_reg_req                     output  926
     rule_cnt_reg_rsp                     input   752
-    rule_cnt_reg_rsp_valid               input   361
+    rule_cnt_reg_rsp_valid               input   374
     rule_cnt_reg_valid                   output 1128
     s_axil_araddr                        input   580
     s_axil_arprot                        input   580
@@ -248,10 +248,10 @@ set unit_budgets {
     s_axil_wready                        output  580
     s_axil_wstrb                         input   580
     s_axil_wvalid                        input   580
-    table_empty                          input  1157
-    table_ready                          input  1064
-    tick_divider                         output 1486
-    timeout                              output 1488
+    table_empty                          input  1165
+    table_ready                          input  1121
+    tick_divider                         output 1467
+    timeout                              output 1457
     token_burst                          output 1350
     token_rate                           output 1379
     zone_cfg                             output 1400
@@ -287,36 +287,36 @@ set unit_budgets {
   }
   events {
     drop                                 output  877
-    drop_count                           output 1062
+    drop_count                           output 1073
     event_in                             input   228
-    event_valid                          input   223
+    event_valid                          input   226
     m_axis_event_tdata                   output  580
     m_axis_event_tlast                   output  580
     m_axis_event_tready                  input   580
     m_axis_event_tvalid                  output  580
-    now                                  input  1029
+    now                                  input  1039
     rst_n                                input  1032
-    type_enable                          input   219
+    type_enable                          input   225
   }
   flow_ctrl {
-    busy_result                          input   404
-    busy_valid                           input   397
-    decision                             output  699
-    decision_room                        output 1389
-    decision_valid                       output  976
-    desc                                 input   271
-    desc_valid                           input   372
-    fail_open                            input   555
-    generation                           input   534
-    generation_busy                      output 1004
-    lookup_desc                          output 1468
+    busy_result                          input   403
+    busy_valid                           input   396
+    decision                             output  698
+    decision_room                        output 1384
+    decision_valid                       output  953
+    desc                                 input   272
+    desc_valid                           input   373
+    fail_open                            input   607
+    generation                           input   560
+    generation_busy                      output 1014
+    lookup_desc                          output 1476
     lookup_generation                    output  707
-    lookup_valid                         output 1459
-    lookup_zone                          output  696
+    lookup_valid                         output 1468
+    lookup_zone                          output  707
     rst_n                                input  1043
     state_result                         input   428
     state_valid                          input   454
-    table_ready                          input   674
+    table_ready                          input   748
     zone_cfg                             input   340
   }
   host_mux {
@@ -333,387 +333,387 @@ set unit_budgets {
     rst_n                                input  1050
   }
   lookup {
-    acl_req                              output  321
-    acl_req_ready                        input   535
-    acl_req_valid                        output  539
-    acl_rsp                              input   270
-    acl_rsp_valid                        input   312
-    busy_result                          output 1336
-    busy_valid                           output 1343
-    decision_room                        input   351
-    eof                                  input   314
-    eof_valid                            input   370
+    acl_req                              output  309
+    acl_req_ready                        input   468
+    acl_req_valid                        output  579
+    acl_rsp                              input   262
+    acl_rsp_valid                        input   301
+    busy_result                          output 1337
+    busy_valid                           output 1344
+    decision_room                        input   356
+    eof                                  input   285
+    eof_valid                            input   356
     event_out                            output 1512
-    event_valid                          output 1517
+    event_valid                          output 1514
     fail_open                            input   930
-    flush                                input   741
-    flushing                             output 1493
+    flush                                input   791
+    flushing                             output 1498
     hash_key                             input  1088
-    in_desc                              input   272
+    in_desc                              input   264
     in_generation                        input  1033
-    in_valid                             input   281
-    in_zone                              input  1044
-    insert_ready                         input  1187
-    insert_req                           output  713
-    insert_rsp                           input   609
-    insert_rsp_valid                     input   517
-    insert_valid                         output 1075
-    lookup_ready                         input  1001
-    lookup_req                           output 1449
-    lookup_rsp                           input   297
+    in_valid                             input   272
+    in_zone                              input  1033
+    insert_ready                         input  1190
+    insert_req                           output  736
+    insert_rsp                           input   626
+    insert_rsp_valid                     input   532
+    insert_valid                         output 1070
+    lookup_ready                         input   989
+    lookup_req                           output 1462
+    lookup_rsp                           input   299
     lookup_rsp_valid                     input  1085
-    lookup_valid                         output 1107
-    miss_cap                             input   276
-    now                                  output 1502
+    lookup_valid                         output 1118
+    miss_cap                             input   281
+    now                                  output 1491
     occupancy                            input   592
-    op_ready                             input  1215
-    op_req                               output 1006
-    op_rsp                               input   371
-    op_rsp_valid                         input   390
-    op_valid                             output  868
-    open                                 output 1380
+    op_ready                             input  1205
+    op_req                               output 1015
+    op_rsp                               input   369
+    op_rsp_valid                         input   387
+    op_valid                             output  879
+    open                                 output 1367
     overflow                             input   778
-    part_u_admission_rsp_in              input   800
-    part_u_admission_tick_out            output  509
-    part_u_key_hash_key_out              output 1527
-    part_u_key_in_desc_out               output  940
-    part_u_key_in_valid_out              output  260
-    part_u_key_out_valid_in              input   249
+    part_u_admission_rsp_in              input   797
+    part_u_admission_tick_out            output  480
+    part_u_key_hash_key_out              output 1529
+    part_u_key_in_desc_out               output  942
+    part_u_key_in_valid_out              output  276
+    part_u_key_out_valid_in              input   240
     part_u_key_search_valid_in           input   452
-    part_u_queues_insert_idle_in         input   673
-    part_u_queues_match_push_out         output  378
-    part_u_read_push_out                 output  459
-    part_u_read_push_read_out            output  351
-    part_u_state_admit_ok_out            output  792
-    part_u_state_match_join_out          output  354
-    part_u_state_op_ready_out            output  366
-    part_u_state_op_req_in               input   522
-    part_u_state_op_valid_in             input   342
+    part_u_queues_insert_idle_in         input   665
+    part_u_queues_match_push_out         output  362
+    part_u_read_push_out                 output  408
+    part_u_read_push_read_out            output  346
+    part_u_state_admit_ok_out            output  797
+    part_u_state_match_join_out          output  385
+    part_u_state_op_ready_out            output  377
+    part_u_state_op_req_in               input   535
+    part_u_state_op_valid_in             input   340
     part_u_sweep_acl_key_search_valid_out output 1006
-    part_u_tracker_lock_req_out          output 1515
-    part_u_tracker_lock_valid_out        output 1215
-    part_u_tracker_match_alloc_in        input  1110
-    part_u_tracker_match_append_in       input  1208
-    part_u_tracker_match_busy_in         input  1509
-    part_u_tracker_match_check_in        input  1210
-    part_u_tracker_match_entry_in        input  1265
-    part_u_tracker_match_req_in          input   516
-    part_u_tracker_match_uncached_in     input  1017
-    part_u_tracker_match_valid_in        input   472
-    part_u_tracker_req_valid_out         output 1337
-    part_u_tracker_reread_handle_in      input  1215
-    part_u_tracker_reread_valid_in       input  1157
-    part_u_tracker_unlock_entry_out      output 1128
-    part_u_tracker_unlock_ready_in       input  1522
-    part_u_tracker_unlock_revalidated_out output  943
-    part_u_tracker_unlock_valid_out      output 1079
-    part_u_tracker_waiter_first_in       input  1435
-    part_u_tracker_writeback_ack_out     output  928
+    part_u_tracker_lock_req_out          output 1514
+    part_u_tracker_lock_valid_out        output 1200
+    part_u_tracker_match_alloc_in        input  1172
+    part_u_tracker_match_append_in       input  1196
+    part_u_tracker_match_busy_in         input  1514
+    part_u_tracker_match_check_in        input  1173
+    part_u_tracker_match_entry_in        input  1262
+    part_u_tracker_match_req_in          input   536
+    part_u_tracker_match_uncached_in     input  1048
+    part_u_tracker_match_valid_in        input   515
+    part_u_tracker_req_valid_out         output 1351
+    part_u_tracker_reread_handle_in      input  1210
+    part_u_tracker_reread_valid_in       input  1174
+    part_u_tracker_unlock_entry_out      output 1126
+    part_u_tracker_unlock_ready_in       input  1520
+    part_u_tracker_unlock_revalidated_out output  938
+    part_u_tracker_unlock_valid_out      output 1057
+    part_u_tracker_waiter_first_in       input  1436
+    part_u_tracker_writeback_ack_out     output  943
     random_threshold                     input   544
-    released_handle                      input  1041
-    released_valid                       input   764
-    reopen_busy                          output 1206
+    released_handle                      input  1042
+    released_valid                       input   787
+    reopen_busy                          output 1215
     rst_n                                input  1020
-    search                               output  428
+    search                               output  413
     search_valid                         output  744
     state_result                         output 1312
     state_valid                          output 1286
-    sweep_acl_ready                      output  805
-    sweep_acl_req                        input  1118
-    sweep_acl_rsp                        output  826
-    sweep_acl_rsp_valid                  output  833
-    sweep_acl_valid                      input  1071
-    sweep_attach                         input   962
-    sweep_attach_doomed                  output  283
-    sweep_attach_ready                   output  807
-    sweep_attach_valid                   input   519
-    sweep_lock_ready                     output 1039
-    sweep_lock_req                       input   620
-    sweep_lock_rsp                       output 1220
-    sweep_lock_rsp_valid                 output 1292
-    sweep_lock_valid                     input   919
-    sweep_op_ready                       output 1128
-    sweep_op_req                         input   492
-    sweep_op_rsp_valid                   output 1133
-    sweep_op_valid                       input   627
-    sweep_release_entry                  input   476
-    sweep_release_ready                  output 1156
-    sweep_release_revalidated            input   614
-    sweep_release_valid                  input   475
-    table_flush                          output  640
-    table_now                            output  998
-    table_ready                          input   952
-    tick_divider                         input   254
+    sweep_acl_ready                      output  822
+    sweep_acl_req                        input  1140
+    sweep_acl_rsp                        output  850
+    sweep_acl_rsp_valid                  output  803
+    sweep_acl_valid                      input  1092
+    sweep_attach                         input  1037
+    sweep_attach_ready                   output  877
+    sweep_attach_rsp                     output  398
+    sweep_attach_valid                   input   490
+    sweep_lock_ready                     output 1047
+    sweep_lock_req                       input   610
+    sweep_lock_rsp                       output 1196
+    sweep_lock_rsp_valid                 output 1282
+    sweep_lock_valid                     input   927
+    sweep_op_ready                       output 1170
+    sweep_op_req                         input   484
+    sweep_op_rsp_valid                   output 1137
+    sweep_op_valid                       input   572
+    sweep_release_entry                  input   472
+    sweep_release_ready                  output 1203
+    sweep_release_revalidated            input   613
+    sweep_release_valid                  input   494
+    table_flush                          output  630
+    table_now                            output 1002
+    table_ready                          input  1094
+    tick_divider                         input   273
     token_burst                          input   390
     token_rate                           input   361
-    tracker_empty                        output  769
+    tracker_empty                        output  759
   }
   lookup_key {
-    hash_key                             input   213
-    in_desc                              input   800
+    hash_key                             input   211
+    in_desc                              input   798
     in_generation                        input  1033
-    in_valid                             input  1480
-    in_zone                              input  1044
-    out_req                              output 1419
-    out_tag                              output 1476
-    out_valid                            output 1491
+    in_valid                             input  1464
+    in_zone                              input  1033
+    out_req                              output 1433
+    out_tag                              output 1485
+    out_valid                            output 1500
     rst_n                                input  1042
     search                               output 1177
     search_valid                         output 1288
   }
   lookup_queues {
-    acl_req                              output 1046
+    acl_req                              output 1036
     acl_req_ready                        input   905
-    acl_req_valid                        output 1304
-    acl_rsp                              input   416
-    acl_rsp_valid                        input   468
-    flushing                             input   376
-    insert_count                         output  915
-    insert_idle                          output 1067
+    acl_req_valid                        output 1316
+    acl_rsp                              input   404
+    acl_rsp_valid                        input   451
+    flushing                             input   386
+    insert_count                         output  899
+    insert_idle                          output 1075
     insert_push                          input   355
     insert_push_info                     input   845
     insert_push_req                      input   589
-    insert_ready                         input  1187
-    insert_req                           output  713
-    insert_rsp                           input   609
-    insert_rsp_valid                     input   517
-    insert_valid                         output 1075
-    inserted                             output  787
-    inserted_take                        input  1475
-    inserted_valid                       output  638
-    key_acl                              input  1064
-    key_generation                       input  1064
-    key_handle                           input  1064
-    key_upper                            input  1064
+    insert_ready                         input  1190
+    insert_req                           output  736
+    insert_rsp                           input   626
+    insert_rsp_valid                     input   532
+    insert_valid                         output 1070
+    inserted                             output  755
+    inserted_take                        input  1487
+    inserted_valid                       output  618
+    key_acl                              input  1077
+    key_generation                       input  1077
+    key_handle                           input  1077
+    key_upper                            input  1077
     key_write                            input  1035
-    match_push                           input  1362
-    match_wait                           input  1125
-    open_push                            input   668
-    open_wait                            input   641
-    result                               output 1090
-    result_take                          input  1474
-    result_valid                         output 1079
+    match_push                           input  1378
+    match_wait                           input  1137
+    open_push                            input   649
+    open_wait                            input   610
+    result                               output 1109
+    result_take                          input  1482
+    result_valid                         output 1094
     rst_n                                input  1033
     state_push                           input  1101
     state_wait                           input  1121
   }
   lookup_read {
-    key_read                             output  519
-    key_read_data                        input   994
-    key_read_done                        input   278
-    key_read_entry                       output  581
-    lookup_ready                         input  1001
-    lookup_req                           output 1449
-    lookup_rsp                           input   297
+    key_read                             output  488
+    key_read_data                        input   965
+    key_read_done                        input   280
+    key_read_entry                       output  571
+    lookup_ready                         input   989
+    lookup_req                           output 1462
+    lookup_rsp                           input   299
     lookup_rsp_valid                     input  1085
-    lookup_valid                         output 1107
-    push                                 input  1281
-    push_read                            input  1389
-    resolve                              output 1247
-    resolve_take                         input  1467
-    resolve_valid                        output 1299
-    room                                 output 1452
+    lookup_valid                         output 1118
+    push                                 input  1332
+    push_read                            input  1394
+    resolve                              output 1291
+    resolve_take                         input  1471
+    resolve_valid                        output 1297
+    room                                 output 1455
     rst_n                                input  1038
   }
   lookup_state {
-    acl                                  input   650
+    acl                                  input   631
     acl_push                             output  639
     acl_push_wait                        output  619
-    acl_take                             output  266
-    acl_valid                            input   661
-    admit_ok                             input   948
-    admit_valid                          output 1070
-    admit_zone                           output 1514
-    attach                               input   962
-    attach_doomed                        output  283
-    attach_ready                         output  807
-    attach_valid                         input   519
-    busy_entry                           output 1509
-    busy_valid                           output 1465
-    cmd                                  output 1484
+    acl_take                             output  258
+    acl_valid                            input   646
+    admit_ok                             input   943
+    admit_valid                          output 1136
+    admit_zone                           output 1526
+    attach                               input  1037
+    attach_ready                         output  877
+    attach_rsp                           output  398
+    attach_valid                         input   490
+    busy_entry                           output 1495
+    busy_valid                           output 1475
+    cmd                                  output 1488
     decision                             output 1312
-    decision_room                        input   351
+    decision_room                        input   356
     decision_valid                       output 1286
-    eof                                  input   314
-    eof_valid                            input   370
+    eof                                  input   285
+    eof_valid                            input   356
     event_out                            output 1512
-    event_valid                          output 1517
-    flushing                             input   269
-    insert_count                         input   825
+    event_valid                          output 1514
+    flushing                             input   286
+    insert_count                         input   841
     insert_push                          output 1385
     insert_push_info                     output  895
     insert_push_req                      output 1151
-    inserted                             input   953
-    inserted_take                        output  265
-    inserted_valid                       input  1102
-    match_check                          input   954
-    match_entry                          input  1315
-    match_join                           input  1386
-    match_req                            input   642
-    match_valid                          input   368
-    now                                  input   388
-    op_ready                             input  1374
-    op_req                               output 1218
-    op_valid                             output 1398
-    open_entry                           output  900
-    open_valid                           output 1072
-    open_wait                            output 1099
-    pop_doomed                           input  1482
-    pop_dropped                          input  1484
-    pop_entry                            input   588
-    pop_first_generation                 input  1475
-    pop_first_upper                      input  1475
-    pop_handle                           input   282
-    pop_reason                           input  1478
-    pop_rule                             input  1475
-    pop_rule_valid                       input  1475
+    inserted                             input   985
+    inserted_take                        output  253
+    inserted_valid                       input  1122
+    match_check                          input   932
+    match_entry                          input  1342
+    match_join                           input  1355
+    match_req                            input   605
+    match_valid                          input   354
+    now                                  input   325
+    op_ready                             input  1363
+    op_req                               output 1205
+    op_valid                             output 1400
+    open_entry                           output  936
+    open_valid                           output 1091
+    open_wait                            output 1130
+    pop_doomed                           input  1483
+    pop_dropped                          input  1486
+    pop_entry                            input   624
+    pop_first_generation                 input  1479
+    pop_first_upper                      input  1479
+    pop_handle                           input   286
+    pop_reason                           input  1482
+    pop_rule                             input  1482
+    pop_rule_valid                       input  1479
     pop_take                             output  521
-    pop_valid                            input   308
-    released_handle                      input  1041
-    released_valid                       input   764
-    reopen_busy                          output 1206
-    resolve                              input   493
-    resolve_take                         output  273
-    resolve_valid                        input   441
+    pop_valid                            input   312
+    released_handle                      input  1042
+    released_valid                       input   787
+    reopen_busy                          output 1215
+    resolve                              input   449
+    resolve_take                         output  269
+    resolve_valid                        input   443
     rst_n                                input  1028
     writeback_bank                       input   939
-    writeback_entry                      input   690
+    writeback_entry                      input   739
     writeback_row                        input   939
-    writeback_take                       output  117
-    writeback_valid                      input   828
+    writeback_take                       output  124
+    writeback_valid                      input   818
     writeback_way                        input   939
   }
   miss_tracker {
-    attach_taken                         input  1265
-    attach_taken_entry                   input  1572
-    busy_entry                           input   231
-    busy_valid                           input   275
-    cmd                                  input   256
-    empty                                output  854
-    flushing                             input   268
-    key_read                             input  1221
-    key_read_data                        output  746
-    key_read_done                        output 1462
-    key_read_entry                       input  1159
-    lock_ready                           output  704
-    lock_req                             input   379
-    lock_rsp                             output 1220
-    lock_rsp_valid                       output 1292
-    lock_tag                             input   264
-    lock_valid                           input   525
-    match_alloc                          output  630
-    match_append                         output  566
-    match_busy                           output  231
-    match_check                          output  786
-    match_entry                          output  475
-    match_req                            output 1504
-    match_uncached                       output  723
-    match_valid                          output 1372
-    miss_cap                             input   276
-    miss_held_count                      output  675
-    open_entry                           input   840
-    open_valid                           input   893
-    part_u_lists_cmd_pop_out             output 1216
-    part_u_lists_head_generation_in      input   222
-    part_u_lists_head_in                 input   348
-    part_u_lists_head_upper_in           input   218
-    part_u_lists_join_entry_out          output 1105
-    part_u_lists_join_now_out            output  383
-    part_u_lists_waiting_out             output 1288
-    part_u_match_alloc_entry_out         output  457
-    part_u_match_alloc_out               output  423
-    part_u_match_cacheable_out           output 1094
-    part_u_match_collide_in              input   855
-    part_u_match_compare_key_out         output  939
-    part_u_match_compare_out             output  786
-    part_u_match_compare_tag_out         output 1112
-    part_u_match_hit_entry_in            input   366
-    part_u_match_hit_in                  input   796
-    part_u_match_live_out                output 1438
-    part_u_match_spill_room_in           input   791
-    part_u_match_spilled_in              input   488
-    part_u_offer_ready_out               output 1184
-    pop_doomed                           output  258
-    pop_dropped                          output  256
-    pop_entry                            output 1152
-    pop_first_generation                 output  265
-    pop_first_upper                      output  265
-    pop_handle                           output 1458
-    pop_reason                           output  262
-    pop_rule                             output  265
-    pop_rule_valid                       output  265
+    attach_taken                         input  1264
+    attach_taken_entry                   input  1574
+    busy_entry                           input   245
+    busy_valid                           input   265
+    cmd                                  input   252
+    empty                                output  846
+    flushing                             input   272
+    key_read                             input  1252
+    key_read_data                        output  775
+    key_read_done                        output 1460
+    key_read_entry                       input  1169
+    lock_ready                           output  636
+    lock_req                             input   372
+    lock_rsp                             output 1196
+    lock_rsp_valid                       output 1282
+    lock_tag                             input   255
+    lock_valid                           input   540
+    match_alloc                          output  568
+    match_append                         output  546
+    match_busy                           output  226
+    match_check                          output  808
+    match_entry                          output  478
+    match_req                            output 1502
+    match_uncached                       output  692
+    match_valid                          output 1386
+    miss_cap                             input   281
+    miss_held_count                      output  664
+    open_entry                           input   804
+    open_valid                           input   855
+    part_u_lists_cmd_pop_out             output 1224
+    part_u_lists_head_generation_in      input   217
+    part_u_lists_head_in                 input   352
+    part_u_lists_head_upper_in           input   221
+    part_u_lists_join_entry_out          output 1117
+    part_u_lists_join_now_out            output  344
+    part_u_lists_waiting_out             output 1314
+    part_u_match_alloc_entry_out         output  478
+    part_u_match_alloc_out               output  431
+    part_u_match_cacheable_out           output 1128
+    part_u_match_collide_in              input   847
+    part_u_match_compare_key_out         output  954
+    part_u_match_compare_out             output  760
+    part_u_match_compare_tag_out         output 1128
+    part_u_match_hit_entry_in            input   357
+    part_u_match_hit_in                  input   773
+    part_u_match_live_out                output 1442
+    part_u_match_spill_room_in           input   790
+    part_u_match_spilled_in              input   477
+    part_u_offer_ready_out               output 1175
+    pop_doomed                           output  257
+    pop_dropped                          output  254
+    pop_entry                            output 1116
+    pop_first_generation                 output  261
+    pop_first_upper                      output  261
+    pop_handle                           output 1454
+    pop_reason                           output  258
+    pop_rule                             output  258
+    pop_rule_valid                       output  261
     pop_take                             input  1219
-    pop_valid                            output 1432
-    read_room                            input   288
-    req                                  input   321
-    req_tag                              input   264
-    req_valid                            input   403
-    reread_handle                        output  525
-    reread_valid                         output  583
+    pop_valid                            output 1428
+    read_room                            input   285
+    req                                  input   307
+    req_tag                              input   255
+    req_valid                            input   389
+    reread_handle                        output  530
+    reread_valid                         output  566
     rst_n                                input  1035
-    unlock_entry                         input   612
-    unlock_ready                         output  218
-    unlock_revalidated                   input   797
-    unlock_valid                         input   661
-    waiter_first                         output  305
-    writeback_ack                        input   812
-    writeback_ack_entry                  input   579
+    unlock_entry                         input   614
+    unlock_ready                         output  220
+    unlock_revalidated                   input   802
+    unlock_valid                         input   683
+    waiter_first                         output  304
+    writeback_ack                        input   797
+    writeback_ack_entry                  input   558
     writeback_bank                       output  801
-    writeback_entry                      output 1050
+    writeback_entry                      output 1001
     writeback_row                        output  801
-    writeback_take                       input  1623
-    writeback_valid                      output  912
+    writeback_take                       input  1616
+    writeback_valid                      output  922
     writeback_way                        output  801
   }
   miss_tracker_lists {
-    append_now                           input  1174
-    cmd_entry                            input   372
-    cmd_pop                              input   524
-    head                                 output 1392
-    head_generation                      output 1518
-    head_upper                           output 1522
-    join_entry                           input   635
-    join_generation                      input   686
-    join_handle                          input   634
-    join_now                             input  1357
-    join_upper                           input   682
-    reread_entry                         input   934
-    reread_pop                           input  1266
+    append_now                           input  1194
+    cmd_entry                            input   366
+    cmd_pop                              input   516
+    head                                 output 1388
+    head_generation                      output 1523
+    head_upper                           output 1519
+    join_entry                           input   623
+    join_generation                      input   692
+    join_handle                          input   664
+    join_now                             input  1396
+    join_upper                           input   693
+    reread_entry                         input   927
+    reread_pop                           input  1247
     rst_n                                input  1041
-    waiting                              input   452
+    waiting                              input   426
   }
   miss_tracker_match {
-    alloc                                input  1317
-    alloc_entry                          input  1283
-    cacheable                            input   646
-    collide                              output  885
-    compare                              input   954
-    compare_key                          input   801
-    compare_tag                          input   628
-    hit                                  output  944
-    hit_entry                            output 1374
-    key_read                             input  1221
-    key_read_data                        output  746
-    key_read_done                        output 1462
-    key_read_entry                       input  1159
-    live                                 input   302
+    alloc                                input  1309
+    alloc_entry                          input  1262
+    cacheable                            input   612
+    collide                              output  893
+    compare                              input   980
+    compare_key                          input   786
+    compare_tag                          input   612
+    hit                                  output  967
+    hit_entry                            output 1383
+    key_read                             input  1252
+    key_read_data                        output  775
+    key_read_done                        output 1460
+    key_read_entry                       input  1169
+    live                                 input   298
     rst_n                                input  1036
-    spill_room                           output  949
-    spilled                              output 1252
-    stage_key                            input   236
+    spill_room                           output  950
+    spilled                              output 1263
+    stage_key                            input   238
   }
   miss_tracker_offer {
     head                                 input   676
-    offer_entry                          output 1314
-    offer_handle                         output 1458
-    offer_valid                          output 1432
-    ready                                input   556
+    offer_entry                          output 1318
+    offer_handle                         output 1454
+    offer_valid                          output 1428
+    ready                                input   565
     rst_n                                input  1053
     take                                 input  1219
   }
   parser {
-    desc                                 output 1469
-    desc_valid                           output 1368
+    desc                                 output 1468
+    desc_valid                           output 1367
     rst_n                                input   232
     rx_beat                              input   327
     rx_handle                            input   908
@@ -722,9 +722,9 @@ set unit_budgets {
     zone_map                             input   373
   }
   pkt_buf {
-    eof                                  output 1426
+    eof                                  output 1455
     eof_valid                            output 1395
-    free_pages                           output 1092
+    free_pages                           output 1071
     lane_beat                            output 1321
     lane_cmd                             input   844
     lane_cmd_ready                       output 1177
@@ -742,37 +742,37 @@ set unit_budgets {
     wr_valid                             input   656
   }
   policy_loader {
-    acl_busy                             input  1010
-    clear_ready                          input   988
+    acl_busy                             input   977
+    clear_ready                          input   919
     clear_slot                           output  565
-    clear_valid                          output  577
+    clear_valid                          output  590
     cmd                                  output 1345
-    cmd_done                             input  1220
-    cmd_ready                            input   414
-    cmd_valid                            output 1295
-    generation                           output 1411
-    generation_busy                      input   994
-    live_members                         output 1496
+    cmd_done                             input  1218
+    cmd_ready                            input   421
+    cmd_valid                            output 1292
+    generation                           output 1350
+    generation_busy                      input   979
+    live_members                         output 1479
     reg_ready                            output  421
-    reg_req                              input   459
-    reg_rsp                              output  971
-    reg_rsp_valid                        output 1380
-    reg_valid                            input   489
-    revalidate                           input   718
+    reg_req                              input   463
+    reg_rsp                              output  957
+    reg_rsp_valid                        output 1367
+    reg_valid                            input   483
+    revalidate                           input   719
     rst_n                                input  1029
     tables_ready                         output 1430
-    walk_done                            input   579
-    walk_revalidate                      output  610
-    walk_start                           output  943
+    walk_done                            input   568
+    walk_revalidate                      output  609
+    walk_start                           output  905
   }
   reset_sync {
     rst_n                                output 1508
     rst_n_async                          input  1203
   }
   rule_counters {
-    clear_ready                          output  752
+    clear_ready                          output  821
     clear_slot                           input  1175
-    clear_valid                          input  1163
+    clear_valid                          input  1150
     fate                                 input  1182
     fate_retired                         input  1333
     fate_valid                           input   946
@@ -780,7 +780,7 @@ set unit_budgets {
     reg_ready                            output  891
     reg_req                              input   814
     reg_rsp                              output  988
-    reg_rsp_valid                        output 1379
+    reg_rsp_valid                        output 1366
     reg_valid                            input   612
     rst_n                                input  1027
   }
@@ -801,73 +801,73 @@ set unit_budgets {
     window_full                          output 1298
   }
   sweeper {
-    acl_ready                            input   935
-    acl_req                              output  622
-    acl_rsp                              input   914
-    acl_rsp_valid                        input   907
-    acl_valid                            output  669
-    attach                               output  778
-    attach_doomed                        input  1457
-    attach_ready                         input   933
-    attach_valid                         output 1221
-    bank_spare                           input   949
+    acl_ready                            input   918
+    acl_req                              output  600
+    acl_rsp                              input   890
+    acl_rsp_valid                        input   937
+    acl_valid                            output  648
+    attach                               output  703
+    attach_ready                         input   863
+    attach_rsp                           input  1342
+    attach_valid                         output 1250
+    bank_spare                           input   985
     event_out                            output 1537
-    event_valid                          output 1517
-    evict_idle                           input   347
-    evict_ready                          output  787
-    evict_req                            input   909
-    evict_rsp                            output  876
-    evict_rsp_valid                      output 1086
-    evict_valid                          input   650
-    flush_valid                          input   556
-    flush_ways                           input   651
-    flushing                             input   247
-    generation                           input   329
-    lock_ready                           input   701
-    lock_req                             output 1120
-    lock_rsp                             input   520
-    lock_rsp_valid                       input   448
-    lock_valid                           output  821
-    members                              input   244
-    no_match                             input   667
-    now                                  input   238
-    op_ready                             input   612
-    op_req                               output 1248
-    op_rsp                               input   215
-    op_rsp_valid                         input   607
-    op_valid                             output 1113
-    release_entry                        output 1264
-    release_ready                        input   584
-    release_revalidated                  output 1126
-    release_valid                        output 1265
-    rst_n                                input  1037
-    table_ready                          input   745
-    timeouts                             input   252
-    walk_done                            output 1161
-    walk_revalidate                      input  1130
-    walk_start                           input   797
+    event_valid                          output 1518
+    evict_idle                           input   357
+    evict_ready                          output  902
+    evict_req                            input   910
+    evict_rsp                            output  877
+    evict_rsp_valid                      output 1087
+    evict_valid                          input   634
+    flush_valid                          input   548
+    flush_ways                           input   680
+    flushing                             input   242
+    generation                           input   390
+    lock_ready                           input   693
+    lock_req                             output 1130
+    lock_rsp                             input   544
+    lock_rsp_valid                       input   458
+    lock_valid                           output  813
+    members                              input   261
+    no_match                             input   663
+    now                                  input   249
+    op_ready                             input   570
+    op_req                               output 1256
+    op_rsp                               input   224
+    op_rsp_valid                         input   603
+    op_valid                             output 1168
+    release_entry                        output 1268
+    release_ready                        input   537
+    release_revalidated                  output 1127
+    release_valid                        output 1246
+    rst_n                                input  1038
+    table_ready                          input   847
+    timeouts                             input   283
+    walk_done                            output 1172
+    walk_revalidate                      input  1131
+    walk_start                           input   835
   }
   sweeper_acl {
-    acl_ready                            input   535
-    acl_req                              output  321
-    acl_rsp                              input   270
-    acl_rsp_valid                        input   312
-    acl_valid                            output  539
+    acl_ready                            input   468
+    acl_req                              output  309
+    acl_rsp                              input   262
+    acl_rsp_valid                        input   301
+    acl_valid                            output  579
     key_search                           input   563
     key_search_valid                     input   734
     path_ready                           output  835
-    path_req                             input   694
-    path_rsp                             output 1324
-    path_rsp_valid                       output 1272
-    path_valid                           input   436
+    path_req                             input   704
+    path_rsp                             output 1336
+    path_rsp_valid                       output 1289
+    path_valid                           input   424
     rst_n                                input  1053
-    search                               output  428
+    search                               output  413
     search_valid                         output  744
-    sweep_ready                          output  805
-    sweep_req                            input  1118
-    sweep_rsp                            output  826
-    sweep_rsp_valid                      output  833
-    sweep_valid                          input  1071
+    sweep_ready                          output  822
+    sweep_req                            input  1140
+    sweep_rsp                            output  850
+    sweep_rsp_valid                      output  803
+    sweep_valid                          input  1092
   }
   top {
     irq                                  output  580
@@ -896,19 +896,19 @@ set unit_budgets {
     part_g_port_1_u_egress_fate_in       input   795
     part_g_port_1_u_egress_host_cut_in   input   670
     part_u_conn_table_occupancy_in       input   448
-    part_u_conn_table_ready_in           input   501
+    part_u_conn_table_ready_in           input   587
     part_u_counters_half_irq_in          input   663
     part_u_csr_irq_counter_half_out      output  685
     part_u_csr_irq_host_cut_out          output  685
-    part_u_csr_occupancy_out             output 1376
-    part_u_csr_table_empty_out           output  583
-    part_u_csr_table_ready_out           output 1066
-    part_u_flow_ctrl_generation_busy_in  input   736
-    part_u_lookup_open_in                input   360
-    part_u_lookup_reopen_busy_in         input   534
-    part_u_lookup_tracker_empty_in       input   971
+    part_u_csr_occupancy_out             output 1388
+    part_u_csr_table_empty_out           output  575
+    part_u_csr_table_ready_out           output  992
+    part_u_flow_ctrl_generation_busy_in  input   726
+    part_u_lookup_open_in                input   373
+    part_u_lookup_reopen_busy_in         input   525
+    part_u_lookup_tracker_empty_in       input   981
     part_u_pkt_buf_wr_handle_out         output 1129
-    part_u_policy_loader_generation_busy_out output  746
+    part_u_policy_loader_generation_busy_out output  761
     part_u_policy_loader_tables_ready_in input   310
     part_u_rule_counters_fate_retired_out output  407
     part_u_rule_counters_half_irq_in     input   671

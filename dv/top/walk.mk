@@ -85,7 +85,7 @@ $(TOP_WALK_REREAD_SEEDS): top-walk-reread-%:
 	@$(call top_sim_check,walk-reread-$*,$*,walk_reread,walk_reread,)
 
 # Known failing, each with its reason in doc/known_issues.rst
-TOP_WALK_KNOWN_FAILING := $(TOP_REOPEN_RESTART)
+TOP_WALK_KNOWN_FAILING :=
 
 test-top-known-failing: $(TOP_WALK_KNOWN_FAILING)
 
