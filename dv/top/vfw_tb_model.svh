@@ -567,6 +567,10 @@ class vfw_model;
             offer(c.reval_dir[upper]);
             if (stats != null && c.reval_dir[upper].action == ACT_DROP)
               stats.denied(f, d, c.reval_dir[upper], 1);
+          end else if (late_decision(c, upper)) begin
+            vfw_tb_decision_t fresh = acl_in(d, z, c.reval.generation);
+            offer(fresh);
+            if (stats != null && fresh.action == ACT_DROP) stats.denied(f, d, fresh, 1);
           end
           if (busy_hits) offer_busy(f, r);
           touched(key, c, f, stateless_refresh);
@@ -754,6 +758,15 @@ class vfw_model;
     else c.reval_pending = 1;
   endfunction
 
+  // A stateless direction decided in the old generation after the
+  // revalidating walk's lookups were fixed. The walk does not keep such a
+  // decision, so from the walk on the direction is looked up in the new
+  // generation (section 8.2).
+  function bit late_decision(vfw_conn c, bit upper);
+    return c.reval_pending && c.has_decision[upper] && !c.reval_dir_valid[upper] &&
+           c.decision[upper].generation != c.reval.generation;
+  endfunction
+
   // A frame of a doomed stateless entry before its delete record: the
   // stored decision, revalidated, or a miss in the new generation
   function void stateless_doomed(vfw_frame f, vfw_tb_desc_t d, vfw_zone_cfg_t z, vfw_conn c);
@@ -848,6 +861,8 @@ class vfw_model;
             if (c.reval_dir[u].action == ACT_DROP) c.has_decision[u] = 0;
             else c.decision[u] = c.reval_dir[u];
           end
+          // The next frame's lookup then gives what the walk's would
+          else if (late_decision(c, u)) c.has_decision[u] = 0;
         end
         if (c.reval_pending) begin
           c.rule       = c.reval.rule;
