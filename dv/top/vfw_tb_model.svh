@@ -188,6 +188,12 @@ class vfw_conn;
   longint             restart_at;
   // Latest last beat of the frames that reached the connection
   longint             last_end;
+  // Stateless entries: a direction decided while a commit's walk was due,
+  // which the walk may not have read, and after a keep walk the outcome
+  // that a read would have given, when it differs
+  bit                 late[2];
+  bit                 judged_open[2];
+  vfw_tb_decision_t   judged[2];
 
   function vfw_conn clone();
     vfw_conn other = new();
@@ -218,6 +224,9 @@ class vfw_conn;
     other.reval_dir        = reval_dir;
     other.restart_at       = restart_at;
     other.last_end         = last_end;
+    other.late             = late;
+    other.judged_open      = judged_open;
+    other.judged           = judged;
     return other;
   endfunction
 endclass
@@ -561,7 +570,9 @@ class vfw_model;
           if (c.epoch != commits_made && !revalidate) begin
             retag_open = 1;
             offer(walked_decision(r));
+            if (c.late[upper]) offer(retagged(r));
           end
+          if (c.judged_open[upper]) offer(c.judged[upper]);
           if (c.doomed) stateless_doomed(f, d, z, c);
           else if (c.reval_pending && c.reval_dir_valid[upper]) begin
             offer(c.reval_dir[upper]);
@@ -585,6 +596,8 @@ class vfw_model;
           c.has_decision[upper]   = 1;
           c.decision[upper]       = r;
           c.kept_type_code[upper] = d.src_port;
+          c.late[upper]           = commit_open || c.epoch != commits_made;
+          c.judged_open[upper]    = 0;
         end
         return r;
       end
@@ -822,6 +835,12 @@ class vfw_model;
     flushing = 0;
   endfunction
 
+  // A decision with the generation in force and nothing else changed
+  function vfw_tb_decision_t retagged(vfw_tb_decision_t r);
+    r.generation = generation;
+    return r;
+  endfunction
+
   // A stateless direction's stored decision as a keep walk leaves it: the
   // generation in force, and a rule that left the set retired, which has no
   // rule and so reports source 5 (sections 7.12 and 8.2)
@@ -853,8 +872,19 @@ class vfw_model;
       vfw_conn c = conns[key];
       if (c.stateless) begin
         for (int u = 0; u < 2; u++) begin
+          c.judged_open[u] = 0;
           if (!c.has_decision[u]) continue;
-          if (!revalidate) c.decision[u] = walked_decision(c.decision[u]);
+          // A copy that frames held keeps a direction decided since the
+          // walk's read, with the new generation, and a read judges its
+          // rule (section 8.2). The ports do not show which the walk met.
+          if (!revalidate && c.late[u]) begin
+            vfw_tb_decision_t read = walked_decision(c.decision[u]);
+            c.decision[u]    = retagged(c.decision[u]);
+            c.judged[u]      = read;
+            c.judged_open[u] = read.rule_valid != c.decision[u].rule_valid ||
+                               read.rule != c.decision[u].rule;
+          end
+          else if (!revalidate) c.decision[u] = walked_decision(c.decision[u]);
           // A direction that the new generation denies keeps no decision,
           // since only allowed decisions are stored (section 7.8)
           else if (c.reval_pending && c.reval_dir_valid[u]) begin
@@ -873,6 +903,7 @@ class vfw_model;
         end
         c.reval_pending   = 0;
         c.reval_dir_valid = '{0, 0};
+        c.late            = '{0, 0};
         c.epoch = commits_made;
         continue;
       end
