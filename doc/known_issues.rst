@@ -45,8 +45,10 @@ mutants-open`` have no entries.
   hold the new generation's members, so a rule that left the generation is
   counted against its slot rather than the retired-rule counter, and host
   copies and delete records name it. No decision changes. This was found by
-  reasoning (design review, row W4), and no test reaches it with a rule
-  that left the generation.
+  reasoning (design review, row W4). ``top-stale-decision-keep`` reaches it
+  with a stateless direction: after a keep walk that removed slot 41 met
+  the copy held, B's frames leave by slot 41 with the new generation and
+  count against slot 41, as interface section 8.2 gives.
 - Frames that keep a tracker entry busy and are all denied, such as those
   of a stateless direction without a decision or a time_wait connection
   flooded with invalid segments, hold aging off the entry for as long as
@@ -602,6 +604,22 @@ specification asks.
   those frames hold is deleted only after them. The specification bounds
   neither the 48 nor the 64 cycles. Only the reopening SYN (by its host
   copy) and the RST+ACK after the walk are held to one outcome each.
+- The ports show neither the commit walk's read of a bucket nor its lock.
+  The held cases of ``top-stale-decision`` and ``top-stale-decision-keep``
+  locate the walk's order to within 8 cycles by B's frames, the swept cases
+  count their last beat from it, and ``top-stale-alias`` counts from the
+  delete record of a calibration commit. Only the keep cases that remove
+  slot 41 show whether the walk met the copy held, and no case shows a key
+  that went quiet between the walk's read and its lock.
+- That 64-byte frames of a stateless key every 4 cycles hold it in the
+  tracker, and 8,960-byte frames every 208 cycles do not, rests on the keep
+  walk's outcome for B's decision, not on a cycle the ports show.
+- In the ``top-stale-decision`` targets a frame of B between the flip and
+  the end of the walk may take B's stored decision or its new one, and its
+  deny record is left open. Only B's first frame, the frames that start
+  after ``LOAD_STATUS`` shows the walk ended and the probes are held to one
+  outcome. After a keep walk that removed slot 41, the swept cases accept
+  B's decision kept or retired.
 - The timing of the ``top-reopen-restart`` targets that places the flip
   inside the reopening SYN takes the time ``COMMIT`` needs from the commit
   before it, as ``LOAD_STATUS`` polls showed it, which is a bound up to

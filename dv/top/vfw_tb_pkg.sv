@@ -23,6 +23,7 @@ package vfw_tb_pkg;
   `include "vfw_tb_walk.svh"
   `include "vfw_tb_walk_order.svh"
   `include "vfw_tb_reopen_restart.svh"
+  `include "vfw_tb_stale_walk.svh"
   `include "vfw_tb_flood.svh"
   `include "vfw_tb_datapath.svh"
   `include "vfw_tb_state.svh"

@@ -11,6 +11,7 @@ function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   vfw_walk_tests       walk;
   vfw_walk_order_tests order;
   vfw_reopen_restart_tests restart;
+  vfw_stale_walk_tests stale;
   vfw_flood_tests      flood;
   vfw_datapath_tests   datapath;
   vfw_state_tests      state;
@@ -30,6 +31,10 @@ function automatic vfw_tests vfw_select_tests(string name, vfw_env env);
   if (name.substr(0, 3) == "tcp_") begin
     tcp = new(env);
     return tcp;
+  end
+  if (vfw_stale_walk_tests::owns_stale(name)) begin
+    stale = new(env);
+    return stale;
   end
   if (vfw_reopen_restart_tests::owns_restart(name)) begin
     restart = new(env);

@@ -92,3 +92,37 @@ test-top-known-failing: $(TOP_WALK_KNOWN_FAILING)
 .PHONY: $(TOP_WALK) $(TOP_WALK_REREAD_SEEDS) $(TOP_WALK_ORDER) $(TOP_REOPEN_RESTART)
 
 TOP_TESTS += $(filter-out $(TOP_WALK_KNOWN_FAILING),$(TOP_WALK))
+
+# ============================================================================
+# Stateless decisions and connections newer than the walk's table image
+# ============================================================================
+
+# A stateless direction decided just before the flip under a revalidating
+# and a keep walk, and a stateful connection held through two revalidating
+# walks whose generations alias
+TOP_STALE := top-stale-decision top-stale-decision-layout top-stale-decision-keep \
+             top-stale-decision-keep-layout top-stale-alias top-stale-alias-layout
+
+$(TOP_STALE): TOP_FIGURES := '^(STALE|OCCUPANCY|EVENTS):'
+
+top-stale-decision:
+	@$(call top_sim,stale-decision,98,stale_decision,stale_decision,+WATCHDOG=1600000)
+
+top-stale-decision-layout:
+	@$(call top_sim,stale-decision-layout,98,stale_decision,stale_decision,+define+VFW_LAYOUT +WATCHDOG=900000)
+
+top-stale-decision-keep:
+	@$(call top_sim,stale-decision-keep,98,stale_decision,stale_decision_keep,+KEEP=1 +WATCHDOG=2400000)
+
+top-stale-decision-keep-layout:
+	@$(call top_sim,stale-decision-keep-layout,98,stale_decision,stale_decision_keep,+define+VFW_LAYOUT +KEEP=1 +WATCHDOG=1200000)
+
+top-stale-alias:
+	@$(call top_sim,stale-alias,99,stale_alias,stale_alias,+WATCHDOG=2400000)
+
+top-stale-alias-layout:
+	@$(call top_sim,stale-alias-layout,99,stale_alias,stale_alias,+define+VFW_LAYOUT +WATCHDOG=1300000)
+
+.PHONY: $(TOP_STALE)
+
+TOP_TESTS += $(TOP_STALE)
