@@ -188,6 +188,12 @@ class vfw_conn;
   longint             restart_at;
   // Latest last beat of the frames that reached the connection
   longint             last_end;
+  // Stateless entries: a direction decided while a commit's walk was due,
+  // which the walk may not have read, and after a keep walk the outcome
+  // that a read would have given, when it differs
+  bit                 late[2];
+  bit                 judged_open[2];
+  vfw_tb_decision_t   judged[2];
 
   function vfw_conn clone();
     vfw_conn other = new();
@@ -218,6 +224,9 @@ class vfw_conn;
     other.reval_dir        = reval_dir;
     other.restart_at       = restart_at;
     other.last_end         = last_end;
+    other.late             = late;
+    other.judged_open      = judged_open;
+    other.judged           = judged;
     return other;
   endfunction
 endclass
@@ -561,12 +570,18 @@ class vfw_model;
           if (c.epoch != commits_made && !revalidate) begin
             retag_open = 1;
             offer(walked_decision(r));
+            if (c.late[upper]) offer(retagged(r));
           end
+          if (c.judged_open[upper]) offer(c.judged[upper]);
           if (c.doomed) stateless_doomed(f, d, z, c);
           else if (c.reval_pending && c.reval_dir_valid[upper]) begin
             offer(c.reval_dir[upper]);
             if (stats != null && c.reval_dir[upper].action == ACT_DROP)
               stats.denied(f, d, c.reval_dir[upper], 1);
+          end else if (late_decision(c, upper)) begin
+            vfw_tb_decision_t fresh = acl_in(d, z, c.reval.generation);
+            offer(fresh);
+            if (stats != null && fresh.action == ACT_DROP) stats.denied(f, d, fresh, 1);
           end
           if (busy_hits) offer_busy(f, r);
           touched(key, c, f, stateless_refresh);
@@ -581,6 +596,8 @@ class vfw_model;
           c.has_decision[upper]   = 1;
           c.decision[upper]       = r;
           c.kept_type_code[upper] = d.src_port;
+          c.late[upper]           = commit_open || c.epoch != commits_made;
+          c.judged_open[upper]    = 0;
         end
         return r;
       end
@@ -754,6 +771,15 @@ class vfw_model;
     else c.reval_pending = 1;
   endfunction
 
+  // A stateless direction decided in the old generation after the
+  // revalidating walk's lookups were fixed. The walk does not keep such a
+  // decision, so from the walk on the direction is looked up in the new
+  // generation (section 8.2).
+  function bit late_decision(vfw_conn c, bit upper);
+    return c.reval_pending && c.has_decision[upper] && !c.reval_dir_valid[upper] &&
+           c.decision[upper].generation != c.reval.generation;
+  endfunction
+
   // A frame of a doomed stateless entry before its delete record: the
   // stored decision, revalidated, or a miss in the new generation
   function void stateless_doomed(vfw_frame f, vfw_tb_desc_t d, vfw_zone_cfg_t z, vfw_conn c);
@@ -809,6 +835,12 @@ class vfw_model;
     flushing = 0;
   endfunction
 
+  // A decision with the generation in force and nothing else changed
+  function vfw_tb_decision_t retagged(vfw_tb_decision_t r);
+    r.generation = generation;
+    return r;
+  endfunction
+
   // A stateless direction's stored decision as a keep walk leaves it: the
   // generation in force, and a rule that left the set retired, which has no
   // rule and so reports source 5 (sections 7.12 and 8.2)
@@ -840,14 +872,27 @@ class vfw_model;
       vfw_conn c = conns[key];
       if (c.stateless) begin
         for (int u = 0; u < 2; u++) begin
+          c.judged_open[u] = 0;
           if (!c.has_decision[u]) continue;
-          if (!revalidate) c.decision[u] = walked_decision(c.decision[u]);
+          // A copy that frames held keeps a direction decided since the
+          // walk's read, with the new generation, and a read judges its
+          // rule (section 8.2). The ports do not show which the walk met.
+          if (!revalidate && c.late[u]) begin
+            vfw_tb_decision_t read = walked_decision(c.decision[u]);
+            c.decision[u]    = retagged(c.decision[u]);
+            c.judged[u]      = read;
+            c.judged_open[u] = read.rule_valid != c.decision[u].rule_valid ||
+                               read.rule != c.decision[u].rule;
+          end
+          else if (!revalidate) c.decision[u] = walked_decision(c.decision[u]);
           // A direction that the new generation denies keeps no decision,
           // since only allowed decisions are stored (section 7.8)
           else if (c.reval_pending && c.reval_dir_valid[u]) begin
             if (c.reval_dir[u].action == ACT_DROP) c.has_decision[u] = 0;
             else c.decision[u] = c.reval_dir[u];
           end
+          // The next frame's lookup then gives what the walk's would
+          else if (late_decision(c, u)) c.has_decision[u] = 0;
         end
         if (c.reval_pending) begin
           c.rule       = c.reval.rule;
@@ -858,6 +903,7 @@ class vfw_model;
         end
         c.reval_pending   = 0;
         c.reval_dir_valid = '{0, 0};
+        c.late            = '{0, 0};
         c.epoch = commits_made;
         continue;
       end
