@@ -87,6 +87,7 @@ date +%s > $(PNR_BUILD)/$(1)/synth_end.txt
   PNR_NETLIST=$(abspath $(PNR_BUILD)/$(1)/eq/in/synth.v) \
   WORK_HOME=$(abspath $(PNR_BUILD)/$(1)/flow) \
   OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) \
+  $(if $(PNR_CTS_ARGS_$(1)),CTS_ARGS='$(PNR_CTS_ARGS_$(1))') \
   PRE_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl) finish \
   > $(PNR_BUILD)/$(1)/flow.log 2>&1; echo $$? > $(PNR_BUILD)/$(1)/flow_rc.txt
 date +%s > $(PNR_BUILD)/$(1)/flow_end.txt
@@ -104,6 +105,13 @@ python3 tools/pnr_figures.py $(PNR_BUILD)/$(1) $(1)
 endef
 
 PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))
+
+# laypnr's tree builder spends skew on data paths unless a bound stops it.
+# In the lookup state unit it gave the copy RAM's clock pins up to 140 ps
+# less latency than the unit's registers (skew 179 ps), and the copy read
+# address, which comes late from the tracker through the arbiter, then
+# missed WC setup by 52 ps. That unit's tree keeps its skew within 60 ps.
+PNR_CTS_ARGS_lookup_state := -sink_clustering_enable -repair_clock_nets -max_skew 60
 
 # ============================================================================
 # Paths across unit borders
