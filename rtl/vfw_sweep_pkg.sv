@@ -160,6 +160,40 @@ package vfw_sweep_pkg;
     return result;
   endfunction
 
+  // A direction after a revalidating walk. A direction looked up takes its
+  // new decision. One that the walk did not look up was decided after the
+  // slot that the walk read, and keeps that decision only when it is of the
+  // new generation. Otherwise the decision is dropped and the direction's
+  // next frame is looked up, because a lookup under the lock would keep the
+  // key's frames waiting for the ACL share.
+  function automatic vfw_dir_decision_t revalidated_decision(
+      input vfw_dir_decision_t held, input vfw_dir_decision_t verdict, input logic looked_up,
+      input logic generation);
+    vfw_dir_decision_t result;
+    result = held;
+    if (looked_up) begin
+      result = stored_decision(verdict);
+    end else if (held.generation != generation) begin
+      result.valid = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // A slot already of the generation. A decision entry is of it only when
+  // each decision it holds is.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic of_generation(input vfw_slot_t slot, input logic generation);
+    vfw_dir_decision_t lower;
+    vfw_dir_decision_t upper;
+    logic              older;
+    lower = vfw_dir_decision_t'(slot.lower_dir);
+    upper = vfw_dir_decision_t'(slot.upper_dir);
+    older = (lower.valid && lower.generation != generation)
+        || (upper.valid && upper.generation != generation);
+    return slot.generation == generation && !(slot.decision_entry && older);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ==========================================================================
   // Helpers
   // ==========================================================================

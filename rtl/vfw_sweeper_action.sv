@@ -670,20 +670,6 @@ module vfw_sweeper_action
   ) == locked_key_q))
   else $error("write or delete of a way other than the locked key's");
 
-  // A slot of the new generation, each decision it holds included
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic of_generation(input vfw_slot_t written, input logic new_generation);
-    vfw_dir_decision_t lower;
-    vfw_dir_decision_t upper;
-    logic              old;
-    lower = vfw_dir_decision_t'(written.lower_dir);
-    upper = vfw_dir_decision_t'(written.upper_dir);
-    old = written.decision_entry && ((lower.valid && lower.generation != new_generation)
-                                     || (upper.valid && upper.generation != new_generation));
-    return written.generation == new_generation && !old;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // The walk leaves a connection that it has locked and re-read only when
   // that connection is already of the new generation, so every skipped
   // re-read is of a connection that is gone. Each slot it writes is of the

@@ -20,23 +20,6 @@ module vfw_sweeper_attach
 
   assign unused_fields = ^{attach.entry};
 
-  // A revalidated direction takes the walk's decision. A direction that the
-  // walk did not look up had no decision in the slot it read. One decided in
-  // the copy since keeps its decision only when that is of the new
-  // generation, and otherwise loses it, so that its next frame is looked up
-  // again.
-  function automatic vfw_dir_decision_t revalidated(
-      input vfw_dir_decision_t held, input vfw_dir_decision_t looked_up, input logic generation);
-    vfw_dir_decision_t result;
-    result = held;
-    if (looked_up.valid) begin
-      result = stored_decision(looked_up);
-    end else if (held.generation != generation) begin
-      result.valid = 1'b0;
-    end
-    return result;
-  endfunction
-
   vfw_dir_decision_t lower;
   vfw_dir_decision_t upper;
 
@@ -45,14 +28,10 @@ module vfw_sweeper_attach
 
   // A copy already of the new generation was opened or reopened by a lookup
   // of that generation, and takes no order. The walk may have read the table
-  // before an older copy changed, so every other copy takes it. A decision
-  // entry is of the new generation only when each decision it holds is.
-  logic [1:0] stale;
-  logic       renewed;
+  // before an older copy changed, so every other copy takes it.
+  logic renewed;
 
-  assign stale[0] = lower.valid && lower.generation != attach.generation;
-  assign stale[1] = upper.valid && upper.generation != attach.generation;
-  assign renewed = slot.generation == attach.generation && !(slot.decision_entry && stale != '0);
+  assign renewed = of_generation(slot, attach.generation);
   assign doom = slot.valid && !renewed && attach.doom;
   assign write = slot.valid && !renewed && !attach.doom;
 
@@ -70,9 +49,11 @@ module vfw_sweeper_attach
     if (attach.decisions_valid) begin
       if (slot.decision_entry) begin
         next.lower_dir =
-            vfw_dir_state_t'(revalidated(lower, attach.decisions[0], attach.generation));
+            vfw_dir_state_t'(revalidated_decision(lower, attach.decisions[0],
+                                                  attach.decisions[0].valid, attach.generation));
         next.upper_dir =
-            vfw_dir_state_t'(revalidated(upper, attach.decisions[1], attach.generation));
+            vfw_dir_state_t'(revalidated_decision(upper, attach.decisions[1],
+                                                  attach.decisions[1].valid, attach.generation));
       end else begin
         next.rule_valid = attach.decisions[slot.orig_upper].rule_valid;
         next.rule       = attach.decisions[slot.orig_upper].rule;

@@ -54,14 +54,10 @@ module vfw_sweeper_slot
   assign lower_decision = vfw_dir_decision_t'(again.lower_dir);
   assign upper_decision = vfw_dir_decision_t'(again.upper_dir);
 
-  // A re-read already of the new generation needs nothing from the walk. A
-  // decision entry is of it only when every decision it holds is.
-  logic [1:0] old_decisions;
-  logic       renewed;
+  // A re-read already of the new generation needs nothing from the walk
+  logic renewed;
 
-  assign old_decisions[0] = lower_decision.valid && lower_decision.generation != generation;
-  assign old_decisions[1] = upper_decision.valid && upper_decision.generation != generation;
-  assign renewed = again.generation == generation && !(again.decision_entry && old_decisions != '0);
+  assign renewed = of_generation(again, generation);
 
   // The walk judges the connection as the lock finds it, whatever
   // generation its first read showed. Aging and eviction also need the same
@@ -142,24 +138,6 @@ module vfw_sweeper_slot
 
   assign origin_verdict = verdicts[first.orig_upper];
   assign denied         = origin_verdict.action == ACT_DROP;
-
-  // A direction looked up takes its new decision. One that the walk did not
-  // look up was decided after the first read, and keeps that decision only
-  // when it is of the new generation. Otherwise the decision is dropped and
-  // the direction's next frame is looked up, because a lookup under the
-  // lock would keep the key's frames waiting for the ACL share.
-  function automatic vfw_dir_decision_t revalidated_decision(
-      input vfw_dir_decision_t held, input vfw_dir_decision_t verdict, input logic looked_up,
-      input logic new_generation);
-    vfw_dir_decision_t result;
-    result = held;
-    if (looked_up) begin
-      result = stored_decision(verdict);
-    end else if (held.generation != new_generation) begin
-      result.valid = 1'b0;
-    end
-    return result;
-  endfunction
 
   // Revalidated from the re-read
   vfw_dir_decision_t lower_revalidated;
