@@ -1605,6 +1605,19 @@ module tb_sweeper;
     #1;
   endtask
 
+  // The walk's end, after which no frame may still wait for its order
+  task automatic end_walk(input int done_before);
+    while (walk_done_count == done_before) @(posedge clk);
+    walk_start = 1'b0;
+    for (int f = 0; f < FrameLocks; f++) begin
+      if (frames[f].active && frames[f].awaits_order) begin
+        fail($sformatf("walk passed bucket %0d way %0d without an attach order for its frame",
+                       frames[f].index, frames[f].way));
+        frames[f].awaits_order = 1'b0;
+      end
+    end
+  endtask
+
   task automatic drain_frames();
     frames_enabled = 1'b0;
     for (int i = 0; i < 200; i++) @(posedge clk);
@@ -1809,15 +1822,7 @@ module tb_sweeper;
       walk_expect.delete();
       walk_denied.delete();
     end
-    while (walk_done_count == done_before) @(posedge clk);
-    walk_start = 1'b0;
-    for (int f = 0; f < FrameLocks; f++) begin
-      if (frames[f].active && frames[f].awaits_order) begin
-        fail($sformatf("walk passed bucket %0d way %0d without an attach order for its frame",
-                       frames[f].index, frames[f].way));
-        frames[f].awaits_order = 1'b0;
-      end
-    end
+    end_walk(done_before);
     $display("walk: %s%s, %0d connections, %0d cycles, %0d attach orders",
              revalidate ? "revalidate" : "keep", with_flush ? " with a flush" : "", present,
              cycle - started, attach_count);
@@ -2391,15 +2396,7 @@ module tb_sweeper;
     walk_revalidate    = 1'b1;
     walk_start         = 1'b1;
     done_before        = walk_done_count;
-    while (walk_done_count == done_before) @(posedge clk);
-    walk_start = 1'b0;
-    for (int f = 0; f < FrameLocks; f++) begin
-      if (frames[f].active && frames[f].awaits_order) begin
-        fail($sformatf("walk passed bucket %0d way %0d without an attach order for its frame",
-                       frames[f].index, frames[f].way));
-        frames[f].awaits_order = 1'b0;
-      end
-    end
+    end_walk(done_before);
     drain_frames();
     walk_running = 1'b0;
     if (walk_done_count != done_before + 1) fail("walk done more than once");
