@@ -29,7 +29,7 @@ set unit_budgets {
     rsp                                  output  943
     rsp_valid                            output  559
     rst_n                                input  1049
-    tick                                 input  1260
+    tick                                 input  1262
     token_burst                          input   390
     token_rate                           input   361
   }
@@ -59,7 +59,7 @@ set unit_budgets {
     op_req                               input   725
     op_rsp                               output 1516
     op_rsp_valid                         output 1353
-    op_valid                             input   861
+    op_valid                             input   858
     overflow                             input  1051
     part_g_bank_0_u_bank_enable_out      output  209
     part_g_bank_0_u_bank_rdata_in        input   733
@@ -250,7 +250,7 @@ set unit_budgets {
     s_axil_wvalid                        input   580
     table_empty                          input  1165
     table_ready                          input  1121
-    tick_divider                         output 1467
+    tick_divider                         output 1455
     timeout                              output 1457
     token_burst                          output 1350
     token_rate                           output 1379
@@ -309,9 +309,9 @@ set unit_budgets {
     fail_open                            input   607
     generation                           input   560
     generation_busy                      output 1014
-    lookup_desc                          output 1476
+    lookup_desc                          output 1474
     lookup_generation                    output  707
-    lookup_valid                         output 1468
+    lookup_valid                         output 1475
     lookup_zone                          output  707
     rst_n                                input  1043
     state_result                         input   428
@@ -347,11 +347,11 @@ set unit_budgets {
     event_valid                          output 1514
     fail_open                            input   930
     flush                                input   791
-    flushing                             output 1498
+    flushing                             output 1500
     hash_key                             input  1088
-    in_desc                              input   264
+    in_desc                              input   266
     in_generation                        input  1033
-    in_valid                             input   272
+    in_valid                             input   265
     in_zone                              input  1033
     insert_ready                         input  1190
     insert_req                           output  736
@@ -370,13 +370,13 @@ set unit_budgets {
     op_req                               output 1015
     op_rsp                               input   369
     op_rsp_valid                         input   387
-    op_valid                             output  879
+    op_valid                             output  882
     open                                 output 1367
     overflow                             input   778
     part_u_admission_rsp_in              input   797
-    part_u_admission_tick_out            output  480
+    part_u_admission_tick_out            output  478
     part_u_key_hash_key_out              output 1529
-    part_u_key_in_desc_out               output  942
+    part_u_key_in_desc_out               output  935
     part_u_key_in_valid_out              output  276
     part_u_key_out_valid_in              input   240
     part_u_key_search_valid_in           input   452
@@ -388,7 +388,7 @@ set unit_budgets {
     part_u_state_match_join_out          output  385
     part_u_state_op_ready_out            output  377
     part_u_state_op_req_in               input   535
-    part_u_state_op_valid_in             input   340
+    part_u_state_op_valid_in             input   352
     part_u_sweep_acl_key_search_valid_out output 1006
     part_u_tracker_lock_req_out          output 1514
     part_u_tracker_lock_valid_out        output 1200
@@ -407,7 +407,7 @@ set unit_budgets {
     part_u_tracker_unlock_ready_in       input  1520
     part_u_tracker_unlock_revalidated_out output  938
     part_u_tracker_unlock_valid_out      output 1057
-    part_u_tracker_waiter_first_in       input  1436
+    part_u_tracker_waiter_first_in       input  1445
     part_u_tracker_writeback_ack_out     output  943
     random_threshold                     input   544
     released_handle                      input  1042
@@ -428,11 +428,11 @@ set unit_budgets {
     sweep_attach_rsp                     output  398
     sweep_attach_valid                   input   490
     sweep_lock_ready                     output 1047
-    sweep_lock_req                       input   610
+    sweep_lock_req                       input   606
     sweep_lock_rsp                       output 1196
     sweep_lock_rsp_valid                 output 1282
     sweep_lock_valid                     input   927
-    sweep_op_ready                       output 1170
+    sweep_op_ready                       output 1162
     sweep_op_req                         input   484
     sweep_op_rsp_valid                   output 1137
     sweep_op_valid                       input   572
@@ -442,15 +442,15 @@ set unit_budgets {
     sweep_release_valid                  input   494
     table_flush                          output  630
     table_now                            output 1002
-    table_ready                          input  1094
-    tick_divider                         input   273
+    table_ready                          input  1093
+    tick_divider                         input   285
     token_burst                          input   390
     token_rate                           input   361
     tracker_empty                        output  759
   }
   lookup_key {
     hash_key                             input   211
-    in_desc                              input   798
+    in_desc                              input   805
     in_generation                        input  1033
     in_valid                             input  1464
     in_zone                              input  1033
@@ -554,7 +554,7 @@ set unit_budgets {
     now                                  input   325
     op_ready                             input  1363
     op_req                               output 1205
-    op_valid                             output 1400
+    op_valid                             output 1388
     open_entry                           output  936
     open_valid                           output 1091
     open_wait                            output 1130
@@ -630,7 +630,7 @@ set unit_budgets {
     part_u_match_hit_entry_in            input   357
     part_u_match_hit_in                  input   773
     part_u_match_live_out                output 1442
-    part_u_match_spill_room_in           input   790
+    part_u_match_spill_room_in           input   789
     part_u_match_spilled_in              input   477
     part_u_offer_ready_out               output 1175
     pop_doomed                           output  257
@@ -655,7 +655,7 @@ set unit_budgets {
     unlock_ready                         output  220
     unlock_revalidated                   input   802
     unlock_valid                         input   683
-    waiter_first                         output  304
+    waiter_first                         output  295
     writeback_ack                        input   797
     writeback_ack_entry                  input   558
     writeback_bank                       output  801
@@ -698,7 +698,7 @@ set unit_budgets {
     key_read_entry                       input  1169
     live                                 input   298
     rst_n                                input  1036
-    spill_room                           output  950
+    spill_room                           output  951
     spilled                              output 1263
     stage_key                            input   238
   }
@@ -821,17 +821,17 @@ set unit_budgets {
     evict_valid                          input   634
     flush_valid                          input   548
     flush_ways                           input   680
-    flushing                             input   242
+    flushing                             input   240
     generation                           input   390
     lock_ready                           input   693
-    lock_req                             output 1130
+    lock_req                             output 1134
     lock_rsp                             input   544
     lock_rsp_valid                       input   458
     lock_valid                           output  813
     members                              input   261
     no_match                             input   663
     now                                  input   249
-    op_ready                             input   570
+    op_ready                             input   578
     op_req                               output 1256
     op_rsp                               input   224
     op_rsp_valid                         input   603
