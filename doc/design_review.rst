@@ -363,7 +363,8 @@ a row. The cases that showed a fault are listed in the following table.
      - The walk confirms the key, originator and kind of entry only, and
        acts on the re-read unless it is already of the new generation
        (sections 7.7 and 8.2)
-     - ``test-sweeper`` (stale read phases)
+     - ``test-sweeper`` (stale read phases); ``top-stale-alias`` (the
+       aliased generation on the attach path)
    * - W2
      - The delete record of an order that dooms a tracker-held copy took the
        rule and generation of the walk's read, not those of the connection
@@ -381,7 +382,7 @@ a row. The cases that showed a fault are listed in the following table.
      - Such a direction keeps its decision only when it is of the new
        generation, and otherwise loses it (section 8.2)
      - ``test-lookup`` (stale read phase), ``test-sweeper`` (copy update
-       and stale read phases)
+       and stale read phases), ``top-stale-decision``
    * - W4
      - In keep mode, a copy whose rule changed since the walk's read (a
        reopen answered in the old generation, or a stateless direction
@@ -391,7 +392,7 @@ a row. The cases that showed a fault are listed in the following table.
      - Wrong count
      - Open (known-issues list). Counts and reported rule fields only, no
        decision
-     - None
+     - ``top-stale-decision-keep`` shows the kept rule
    * - W5
      - The architecture said that a walk order changes a held reopen answer
        as it changes the copy, which in keep mode would retire the answer's
