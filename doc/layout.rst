@@ -36,6 +36,17 @@ repaired to zero setup margin. Under 20 ps its layout missed WC setup by 6.9
 ps on an output path (``rsp``), and under zero it meets setup. The cause was
 not traced.
 
+The clock tree builder spends skew on data paths unless it is bounded. In
+the lookup state unit it gave the copy RAM's clock pins up to 140 ps less
+latency than the unit's registers (skew 179 ps), and the copy RAM's read
+address and enable, which come late from the tracker and through the
+arbiter, missed WC setup by 52 ps. The same unit under a setup margin of 0
+or 40 ps, or at 35% or 40% utilization, missed by 7 to 84 ps, and a copy
+of its RTL that read the copy RAM for every offered operation missed by 49
+to 85 ps. That unit's
+tree is therefore built with its skew held to 60 ps (``tools/pnr.mk``),
+under which it meets setup. The other units keep the builder's own skew.
+
 A unit passes if every net is routed, the router reports no DRC violation,
 no setup or hold slack is negative at either corner and the equivalence
 proof succeeds. Router DRC is the router's own check, and no separate DRC or
@@ -434,5 +445,6 @@ The following items are open.
   arcs, which the slow corner's library lacks. The timer reports that it
   passes the arc from ``A`` by at BC, because the linked cell has no such
   arc, so BC paths through these cells are timed on their conditional arcs.
-- Each unit was run once under these settings, and no other setting was
-  tried.
+- Each unit but the lookup state unit was run once under these settings,
+  and no other setting was tried for it (section 1 gives the settings
+  tried for the lookup state unit).
