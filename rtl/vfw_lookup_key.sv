@@ -48,6 +48,20 @@ module vfw_lookup_key
     return (value << amount) | (value >> (32 - amount));
   endfunction
 
+  // Sum of two words as two halves, the upper one formed for either carry.
+  // Synthesis of the whole engine built a plain 32-bit sum here as one
+  // ripple chain, which took the clock period, and the halves bound the
+  // chain to 16 bits.
+  function automatic logic [31:0] split_sum(input logic [31:0] left, input logic [31:0] right);
+    logic [16:0] low;
+    logic [15:0] high;
+    logic [15:0] high_carried;
+    low          = {1'b0, left[15:0]} + {1'b0, right[15:0]};
+    high         = left[31:16] + right[31:16];
+    high_carried = left[31:16] + right[31:16] + 16'd1;
+    return {low[16] ? high_carried : high, low[15:0]};
+  endfunction
+
   // Ports of the source and destination endpoints. An echo reply gives its
   // source, the responder, the identifier and its destination, the
   // requester, the request type and the reply's own code.
@@ -117,7 +131,7 @@ module vfw_lookup_key
     s1_generation_q <= in_generation;
     s1_zone_q       <= in_zone;
     for (int w = 0; w < Words; w++) begin
-      s1_sum_q[w]   <= src_words[w] + dst_words[w];
+      s1_sum_q[w]   <= split_sum(src_words[w], dst_words[w]);
       s1_mix_q[w]   <= src_words[w] ^ dst_words[w];
       s1_less_q[w]  <= src_words[w] < dst_words[w];
       s1_equal_q[w] <= src_words[w] == dst_words[w];
@@ -176,8 +190,8 @@ module vfw_lookup_key
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       for (int w = 0; w < Words; w++) begin
-        round[h][w] = (s1_sum_q[w] ^ hash_key[(w+2*h)%4]) +
-            rotl(s1_mix_q[w] ^ hash_key[(w+2*h+1)%4], 7 + 2 * h);
+        round[h][w] = split_sum(s1_sum_q[w] ^ hash_key[(w+2*h)%4],
+                                rotl(s1_mix_q[w] ^ hash_key[(w+2*h+1)%4], 7 + 2 * h));
       end
       meta[h] = {s1_desc_q.protocol, 3'd0, s1_desc_q.ipv6, 16'h5a17, s1_desc_q.zone}
           ^ hash_key[(3*h+1)%4];
@@ -308,7 +322,7 @@ module vfw_lookup_key
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
-      hash[h] = s3_fold_q[h] + (rotl(s3_fold_q[h], 13 + 4 * h) ^ hash_key[(h+2)%4]);
+      hash[h] = split_sum(s3_fold_q[h], rotl(s3_fold_q[h], 13 + 4 * h) ^ hash_key[(h+2)%4]);
     end
   end
 
