@@ -11,33 +11,33 @@ set unit_budgets {
     cmd_ready                            output 1319
     cmd_valid                            input   448
     lookup_busy                          output  763
-    req                                  input  1431
-    req_ready                            output 1272
+    req                                  input  1416
+    req_ready                            output 1268
     req_valid                            input  1161
     rsp                                  output 1478
     rsp_valid                            output 1439
     rst_n                                input   963
-    search                               input  1327
-    search_valid                         input   996
+    search                               input  1305
+    search_valid                         input   988
   }
   admission {
     occupancy                            input   592
     overflow                             input   778
     random_threshold                     input   544
-    req                                  input   226
+    req                                  input   222
     req_valid                            input   604
-    rsp                                  output  943
+    rsp                                  output  946
     rsp_valid                            output  559
     rst_n                                input  1049
-    tick                                 input  1262
+    tick                                 input  1261
     token_burst                          input   390
     token_rate                           input   361
   }
   conn_table {
     evict_idle                           input  1062
     flush                                input  1110
-    flush_valid                          output 1192
-    flush_ways                           output 1060
+    flush_valid                          output 1133
+    flush_ways                           output  999
     insert_ready                         output  706
     insert_req                           input  1317
     insert_retry                         input   816
@@ -55,52 +55,52 @@ set unit_budgets {
     lookup_valid                         input   622
     now                                  input  1062
     occupancy                            output 1292
-    op_ready                             output  535
-    op_req                               input   725
-    op_rsp                               output 1516
-    op_rsp_valid                         output 1353
-    op_valid                             input   858
+    op_ready                             output  525
+    op_req                               input   745
+    op_rsp                               output 1531
+    op_rsp_valid                         output 1379
+    op_valid                             input   909
     overflow                             input  1051
-    part_g_bank_0_u_bank_enable_out      output  209
+    part_g_bank_0_u_bank_enable_out      output  205
     part_g_bank_0_u_bank_rdata_in        input   733
-    part_g_bank_0_u_bank_row_out         output  209
-    part_g_bank_0_u_bank_wdata_out       output  256
-    part_g_bank_0_u_bank_write_out       output  235
-    part_g_bank_1_u_bank_enable_out      output  209
+    part_g_bank_0_u_bank_row_out         output  204
+    part_g_bank_0_u_bank_wdata_out       output  250
+    part_g_bank_0_u_bank_write_out       output  230
+    part_g_bank_1_u_bank_enable_out      output  205
     part_g_bank_1_u_bank_rdata_in        input   726
     part_g_bank_1_u_bank_row_out         output  203
-    part_g_bank_1_u_bank_wdata_out       output  251
-    part_g_bank_1_u_bank_write_out       output  248
-    part_g_bank_2_u_bank_enable_out      output  209
+    part_g_bank_1_u_bank_wdata_out       output  245
+    part_g_bank_1_u_bank_write_out       output  242
+    part_g_bank_2_u_bank_enable_out      output  205
     part_g_bank_2_u_bank_rdata_in        input   726
-    part_g_bank_2_u_bank_row_out         output  210
-    part_g_bank_2_u_bank_wdata_out       output  256
-    part_g_bank_2_u_bank_write_out       output  248
-    part_g_bank_3_u_bank_enable_out      output  209
+    part_g_bank_2_u_bank_row_out         output  206
+    part_g_bank_2_u_bank_wdata_out       output  250
+    part_g_bank_2_u_bank_write_out       output  242
+    part_g_bank_3_u_bank_enable_out      output  205
     part_g_bank_3_u_bank_rdata_in        input   733
-    part_g_bank_3_u_bank_row_out         output  210
-    part_g_bank_3_u_bank_wdata_out       output  251
-    part_g_bank_3_u_bank_write_out       output  248
-    part_g_bank_4_u_bank_enable_out      output  209
+    part_g_bank_3_u_bank_row_out         output  206
+    part_g_bank_3_u_bank_wdata_out       output  245
+    part_g_bank_3_u_bank_write_out       output  242
+    part_g_bank_4_u_bank_enable_out      output  205
     part_g_bank_4_u_bank_rdata_in        input   726
-    part_g_bank_4_u_bank_row_out         output  210
-    part_g_bank_4_u_bank_wdata_out       output  256
-    part_g_bank_4_u_bank_write_out       output  234
-    part_g_bank_5_u_bank_enable_out      output  209
+    part_g_bank_4_u_bank_row_out         output  206
+    part_g_bank_4_u_bank_wdata_out       output  250
+    part_g_bank_4_u_bank_write_out       output  230
+    part_g_bank_5_u_bank_enable_out      output  205
     part_g_bank_5_u_bank_rdata_in        input   726
-    part_g_bank_5_u_bank_row_out         output  210
-    part_g_bank_5_u_bank_wdata_out       output  251
-    part_g_bank_5_u_bank_write_out       output  248
-    part_g_bank_6_u_bank_enable_out      output  210
+    part_g_bank_5_u_bank_row_out         output  206
+    part_g_bank_5_u_bank_wdata_out       output  245
+    part_g_bank_5_u_bank_write_out       output  242
+    part_g_bank_6_u_bank_enable_out      output  206
     part_g_bank_6_u_bank_rdata_in        input   726
-    part_g_bank_6_u_bank_row_out         output  202
-    part_g_bank_6_u_bank_wdata_out       output  256
-    part_g_bank_6_u_bank_write_out       output  229
-    part_g_bank_7_u_bank_enable_out      output  209
+    part_g_bank_6_u_bank_row_out         output  198
+    part_g_bank_6_u_bank_wdata_out       output  250
+    part_g_bank_6_u_bank_write_out       output  224
+    part_g_bank_7_u_bank_enable_out      output  205
     part_g_bank_7_u_bank_rdata_in        input   726
-    part_g_bank_7_u_bank_row_out         output  210
-    part_g_bank_7_u_bank_wdata_out       output  256
-    part_g_bank_7_u_bank_write_out       output  241
+    part_g_bank_7_u_bank_row_out         output  206
+    part_g_bank_7_u_bank_wdata_out       output  250
+    part_g_bank_7_u_bank_write_out       output  237
     part_u_insert_busy_in                input   783
     part_u_insert_load_out               output  556
     part_u_insert_lock_bank_in           input   283
@@ -116,23 +116,23 @@ set unit_budgets {
     part_u_insert_write_pair_in          input   509
     part_u_insert_write_row_in           input   539
     part_u_insert_write_valid_in         input   575
-    ready                                output 1153
+    ready                                output 1164
     rst_n                                input   981
-    spare                                output  755
+    spare                                output  789
   }
   conn_table_bank {
-    enable                               input  1531
+    enable                               input  1535
     rdata                                output 1014
-    row                                  input  1538
-    wdata                                input  1489
-    write                                input  1511
+    row                                  input  1542
+    wdata                                input  1495
+    write                                input  1516
   }
   conn_table_evict {
-    evict_ready                          input   838
+    evict_ready                          input   829
     evict_req                            output  830
     evict_rsp                            input   863
     evict_rsp_valid                      input   653
-    evict_valid                          output 1106
+    evict_valid                          output 1155
     in_ready                             output  550
     in_req                               input  1004
     in_valid                             input   670
@@ -203,9 +203,9 @@ set unit_budgets {
     cnt_rd_valid                         input   422
     event_drops                          input   667
     event_enable                         output 1515
-    evict_idle                           output 1383
-    fail_open                            output 1133
-    flush                                output  949
+    evict_idle                           output 1384
+    fail_open                            output 1213
+    flush                                output  936
     free_pages                           input   669
     hash_key                             output  652
     irq                                  output  580
@@ -217,7 +217,7 @@ set unit_budgets {
     loader_reg_rsp                       input   783
     loader_reg_rsp_valid                 input   373
     loader_reg_valid                     output 1257
-    miss_cap                             output 1459
+    miss_cap                             output 1457
     occupancy                            input   635
     overflow_policy                      output  962
     random_limit                         output 1196
@@ -250,11 +250,11 @@ set unit_budgets {
     s_axil_wvalid                        input   580
     table_empty                          input  1165
     table_ready                          input  1121
-    tick_divider                         output 1455
-    timeout                              output 1457
+    tick_divider                         output 1476
+    timeout                              output 1477
     token_burst                          output 1350
     token_rate                           output 1379
-    zone_cfg                             output 1400
+    zone_cfg                             output 1409
     zone_map                             output 1367
   }
   egress {
@@ -299,25 +299,25 @@ set unit_budgets {
     type_enable                          input   225
   }
   flow_ctrl {
-    busy_result                          input   403
-    busy_valid                           input   396
+    busy_result                          input   398
+    busy_valid                           input   391
     decision                             output  698
     decision_room                        output 1384
     decision_valid                       output  953
-    desc                                 input   272
-    desc_valid                           input   373
-    fail_open                            input   607
+    desc                                 input   273
+    desc_valid                           input   368
+    fail_open                            input   527
     generation                           input   560
     generation_busy                      output 1014
-    lookup_desc                          output 1474
+    lookup_desc                          output 1496
     lookup_generation                    output  707
-    lookup_valid                         output 1475
-    lookup_zone                          output  707
+    lookup_valid                         output 1493
+    lookup_zone                          output  695
     rst_n                                input  1043
     state_result                         input   428
     state_valid                          input   454
-    table_ready                          input   748
-    zone_cfg                             input   340
+    table_ready                          input   735
+    zone_cfg                             input   331
   }
   host_mux {
     host_tdata                           output  580
@@ -333,26 +333,26 @@ set unit_budgets {
     rst_n                                input  1050
   }
   lookup {
-    acl_req                              output  309
-    acl_req_ready                        input   468
+    acl_req                              output  324
+    acl_req_ready                        input   472
     acl_req_valid                        output  579
     acl_rsp                              input   262
     acl_rsp_valid                        input   301
-    busy_result                          output 1337
-    busy_valid                           output 1344
+    busy_result                          output 1342
+    busy_valid                           output 1349
     decision_room                        input   356
     eof                                  input   285
     eof_valid                            input   356
     event_out                            output 1512
     event_valid                          output 1514
-    fail_open                            input   930
-    flush                                input   791
-    flushing                             output 1500
+    fail_open                            input   944
+    flush                                input   804
+    flushing                             output 1510
     hash_key                             input  1088
-    in_desc                              input   266
+    in_desc                              input   244
     in_generation                        input  1033
-    in_valid                             input   265
-    in_zone                              input  1033
+    in_valid                             input   247
+    in_zone                              input  1045
     insert_ready                         input  1190
     insert_req                           output  736
     insert_rsp                           input   626
@@ -363,108 +363,108 @@ set unit_budgets {
     lookup_rsp                           input   299
     lookup_rsp_valid                     input  1085
     lookup_valid                         output 1118
-    miss_cap                             input   281
-    now                                  output 1491
+    miss_cap                             input   283
+    now                                  output 1499
     occupancy                            input   592
-    op_ready                             input  1205
-    op_req                               output 1015
-    op_rsp                               input   369
-    op_rsp_valid                         input   387
-    op_valid                             output  882
-    open                                 output 1367
+    op_ready                             input  1215
+    op_req                               output  995
+    op_rsp                               input   344
+    op_rsp_valid                         input   361
+    op_valid                             output  831
+    open                                 output 1369
     overflow                             input   778
-    part_u_admission_rsp_in              input   797
-    part_u_admission_tick_out            output  478
-    part_u_key_hash_key_out              output 1529
-    part_u_key_in_desc_out               output  935
-    part_u_key_in_valid_out              output  276
-    part_u_key_out_valid_in              input   240
-    part_u_key_search_valid_in           input   452
+    part_u_admission_rsp_in              input   794
+    part_u_admission_tick_out            output  479
+    part_u_key_hash_key_out              output 1505
+    part_u_key_in_desc_out               output 1019
+    part_u_key_in_valid_out              output  274
+    part_u_key_out_valid_in              input   234
+    part_u_key_search_valid_in           input   449
     part_u_queues_insert_idle_in         input   665
-    part_u_queues_match_push_out         output  362
-    part_u_read_push_out                 output  408
-    part_u_read_push_read_out            output  346
-    part_u_state_admit_ok_out            output  797
-    part_u_state_match_join_out          output  385
-    part_u_state_op_ready_out            output  377
+    part_u_queues_match_push_out         output  374
+    part_u_read_push_out                 output  406
+    part_u_read_push_read_out            output  338
+    part_u_state_admit_ok_out            output  799
+    part_u_state_match_join_out          output  396
+    part_u_state_op_ready_out            output  370
     part_u_state_op_req_in               input   535
-    part_u_state_op_valid_in             input   352
-    part_u_sweep_acl_key_search_valid_out output 1006
-    part_u_tracker_lock_req_out          output 1514
-    part_u_tracker_lock_valid_out        output 1200
-    part_u_tracker_match_alloc_in        input  1172
-    part_u_tracker_match_append_in       input  1196
-    part_u_tracker_match_busy_in         input  1514
-    part_u_tracker_match_check_in        input  1173
-    part_u_tracker_match_entry_in        input  1262
-    part_u_tracker_match_req_in          input   536
-    part_u_tracker_match_uncached_in     input  1048
+    part_u_state_op_valid_in             input   329
+    part_u_sweep_acl_key_search_valid_out output 1012
+    part_u_tracker_lock_req_out          output 1518
+    part_u_tracker_lock_valid_out        output 1188
+    part_u_tracker_match_alloc_in        input  1156
+    part_u_tracker_match_append_in       input  1173
+    part_u_tracker_match_busy_in         input  1510
+    part_u_tracker_match_check_in        input  1171
+    part_u_tracker_match_entry_in        input  1272
+    part_u_tracker_match_req_in          input   495
+    part_u_tracker_match_uncached_in     input  1024
     part_u_tracker_match_valid_in        input   515
-    part_u_tracker_req_valid_out         output 1351
-    part_u_tracker_reread_handle_in      input  1210
-    part_u_tracker_reread_valid_in       input  1174
-    part_u_tracker_unlock_entry_out      output 1126
-    part_u_tracker_unlock_ready_in       input  1520
-    part_u_tracker_unlock_revalidated_out output  938
-    part_u_tracker_unlock_valid_out      output 1057
-    part_u_tracker_waiter_first_in       input  1445
+    part_u_tracker_req_valid_out         output 1361
+    part_u_tracker_reread_handle_in      input  1214
+    part_u_tracker_reread_valid_in       input  1177
+    part_u_tracker_unlock_entry_out      output 1140
+    part_u_tracker_unlock_ready_in       input  1522
+    part_u_tracker_unlock_revalidated_out output  946
+    part_u_tracker_unlock_valid_out      output 1039
+    part_u_tracker_waiter_first_in       input  1438
     part_u_tracker_writeback_ack_out     output  943
     random_threshold                     input   544
     released_handle                      input  1042
     released_valid                       input   787
     reopen_busy                          output 1215
     rst_n                                input  1020
-    search                               output  413
-    search_valid                         output  744
+    search                               output  435
+    search_valid                         output  752
     state_result                         output 1312
     state_valid                          output 1286
-    sweep_acl_ready                      output  822
-    sweep_acl_req                        input  1140
+    sweep_acl_ready                      output  816
+    sweep_acl_req                        input  1110
     sweep_acl_rsp                        output  850
-    sweep_acl_rsp_valid                  output  803
-    sweep_acl_valid                      input  1092
-    sweep_attach                         input  1037
-    sweep_attach_ready                   output  877
-    sweep_attach_rsp                     output  398
-    sweep_attach_valid                   input   490
-    sweep_lock_ready                     output 1047
-    sweep_lock_req                       input   606
+    sweep_acl_rsp_valid                  output  804
+    sweep_acl_valid                      input  1097
+    sweep_attach                         input  1030
+    sweep_attach_ready                   output  841
+    sweep_attach_rsp                     output  375
+    sweep_attach_valid                   input   496
+    sweep_lock_ready                     output 1059
+    sweep_lock_req                       input   545
     sweep_lock_rsp                       output 1196
-    sweep_lock_rsp_valid                 output 1282
-    sweep_lock_valid                     input   927
-    sweep_op_ready                       output 1162
-    sweep_op_req                         input   484
-    sweep_op_rsp_valid                   output 1137
-    sweep_op_valid                       input   572
-    sweep_release_entry                  input   472
-    sweep_release_ready                  output 1203
-    sweep_release_revalidated            input   613
-    sweep_release_valid                  input   494
+    sweep_lock_rsp_valid                 output 1294
+    sweep_lock_valid                     input   959
+    sweep_op_ready                       output 1205
+    sweep_op_req                         input   452
+    sweep_op_rsp_valid                   output 1177
+    sweep_op_valid                       input   556
+    sweep_release_entry                  input   458
+    sweep_release_ready                  output 1178
+    sweep_release_revalidated            input   603
+    sweep_release_valid                  input   515
     table_flush                          output  630
-    table_now                            output 1002
-    table_ready                          input  1093
-    tick_divider                         input   285
+    table_now                            output  997
+    table_ready                          input  1105
+    tick_divider                         input   264
     token_burst                          input   390
     token_rate                           input   361
     tracker_empty                        output  759
   }
   lookup_key {
-    hash_key                             input   211
-    in_desc                              input   805
+    hash_key                             input   235
+    in_desc                              input   721
     in_generation                        input  1033
-    in_valid                             input  1464
-    in_zone                              input  1033
-    out_req                              output 1433
-    out_tag                              output 1485
-    out_valid                            output 1500
-    rst_n                                input  1042
-    search                               output 1177
-    search_valid                         output 1288
+    in_valid                             input  1466
+    in_zone                              input  1045
+    out_req                              output 1432
+    out_tag                              output 1496
+    out_valid                            output 1506
+    rst_n                                input  1043
+    search                               output 1181
+    search_valid                         output 1291
   }
   lookup_queues {
     acl_req                              output 1036
     acl_req_ready                        input   905
-    acl_req_valid                        output 1316
+    acl_req_valid                        output 1314
     acl_rsp                              input   404
     acl_rsp_valid                        input   451
     flushing                             input   386
@@ -479,19 +479,19 @@ set unit_budgets {
     insert_rsp_valid                     input   532
     insert_valid                         output 1070
     inserted                             output  755
-    inserted_take                        input  1487
+    inserted_take                        input  1486
     inserted_valid                       output  618
-    key_acl                              input  1077
-    key_generation                       input  1077
-    key_handle                           input  1077
-    key_upper                            input  1077
+    key_acl                              input  1064
+    key_generation                       input  1064
+    key_handle                           input  1064
+    key_upper                            input  1064
     key_write                            input  1035
-    match_push                           input  1378
-    match_wait                           input  1137
+    match_push                           input  1366
+    match_wait                           input  1125
     open_push                            input   649
     open_wait                            input   610
     result                               output 1109
-    result_take                          input  1482
+    result_take                          input  1481
     result_valid                         output 1094
     rst_n                                input  1033
     state_push                           input  1101
@@ -499,7 +499,7 @@ set unit_budgets {
   }
   lookup_read {
     key_read                             output  488
-    key_read_data                        input   965
+    key_read_data                        input   963
     key_read_done                        input   280
     key_read_entry                       output  571
     lookup_ready                         input   989
@@ -507,30 +507,30 @@ set unit_budgets {
     lookup_rsp                           input   299
     lookup_rsp_valid                     input  1085
     lookup_valid                         output 1118
-    push                                 input  1332
-    push_read                            input  1394
+    push                                 input  1334
+    push_read                            input  1402
     resolve                              output 1291
-    resolve_take                         input  1471
+    resolve_take                         input  1470
     resolve_valid                        output 1297
-    room                                 output 1455
+    room                                 output 1452
     rst_n                                input  1038
   }
   lookup_state {
     acl                                  input   631
     acl_push                             output  639
     acl_push_wait                        output  619
-    acl_take                             output  258
+    acl_take                             output  259
     acl_valid                            input   646
-    admit_ok                             input   943
+    admit_ok                             input   941
     admit_valid                          output 1136
     admit_zone                           output 1526
-    attach                               input  1037
-    attach_ready                         output  877
-    attach_rsp                           output  398
-    attach_valid                         input   490
-    busy_entry                           output 1495
-    busy_valid                           output 1475
-    cmd                                  output 1488
+    attach                               input  1030
+    attach_ready                         output  841
+    attach_rsp                           output  375
+    attach_valid                         input   496
+    busy_entry                           output 1501
+    busy_valid                           output 1485
+    cmd                                  output 1492
     decision                             output 1312
     decision_room                        input   356
     decision_valid                       output 1286
@@ -544,177 +544,176 @@ set unit_budgets {
     insert_push_info                     output  895
     insert_push_req                      output 1151
     inserted                             input   985
-    inserted_take                        output  253
+    inserted_take                        output  254
     inserted_valid                       input  1122
-    match_check                          input   932
-    match_entry                          input  1342
-    match_join                           input  1355
-    match_req                            input   605
+    match_check                          input   929
+    match_entry                          input  1352
+    match_join                           input  1344
+    match_req                            input   593
     match_valid                          input   354
     now                                  input   325
-    op_ready                             input  1363
+    op_ready                             input  1370
     op_req                               output 1205
-    op_valid                             output 1388
-    open_entry                           output  936
+    op_valid                             output 1411
+    open_entry                           output  938
     open_valid                           output 1091
     open_wait                            output 1130
-    pop_doomed                           input  1483
-    pop_dropped                          input  1486
+    pop_doomed                           input  1488
+    pop_dropped                          input  1491
     pop_entry                            input   624
-    pop_first_generation                 input  1479
-    pop_first_upper                      input  1479
+    pop_first_generation                 input  1476
+    pop_first_upper                      input  1476
     pop_handle                           input   286
-    pop_reason                           input  1482
-    pop_rule                             input  1482
-    pop_rule_valid                       input  1479
-    pop_take                             output  521
+    pop_reason                           input  1477
+    pop_rule                             input  1478
+    pop_rule_valid                       input  1475
+    pop_take                             output  523
     pop_valid                            input   312
     released_handle                      input  1042
     released_valid                       input   787
     reopen_busy                          output 1215
     resolve                              input   449
-    resolve_take                         output  269
+    resolve_take                         output  270
     resolve_valid                        input   443
     rst_n                                input  1028
     writeback_bank                       input   939
     writeback_entry                      input   739
     writeback_row                        input   939
     writeback_take                       output  124
-    writeback_valid                      input   818
+    writeback_valid                      input   844
     writeback_way                        input   939
   }
   miss_tracker {
     attach_taken                         input  1264
-    attach_taken_entry                   input  1574
-    busy_entry                           input   245
-    busy_valid                           input   265
-    cmd                                  input   252
+    attach_taken_entry                   input  1571
+    busy_entry                           input   239
+    busy_valid                           input   255
+    cmd                                  input   248
     empty                                output  846
-    flushing                             input   272
+    flushing                             input   270
     key_read                             input  1252
-    key_read_data                        output  775
+    key_read_data                        output  777
     key_read_done                        output 1460
     key_read_entry                       input  1169
     lock_ready                           output  636
-    lock_req                             input   372
+    lock_req                             input   380
     lock_rsp                             output 1196
-    lock_rsp_valid                       output 1282
-    lock_tag                             input   255
-    lock_valid                           input   540
-    match_alloc                          output  568
-    match_append                         output  546
-    match_busy                           output  226
-    match_check                          output  808
-    match_entry                          output  478
-    match_req                            output 1502
-    match_uncached                       output  692
+    lock_rsp_valid                       output 1294
+    lock_tag                             input   244
+    lock_valid                           input   552
+    match_alloc                          output  584
+    match_append                         output  569
+    match_busy                           output  230
+    match_check                          output  811
+    match_entry                          output  468
+    match_req                            output 1500
+    match_uncached                       output  716
     match_valid                          output 1386
-    miss_cap                             input   281
-    miss_held_count                      output  664
-    open_entry                           input   804
-    open_valid                           input   855
+    miss_cap                             input   283
+    miss_held_count                      output  662
+    open_entry                           input   802
+    open_valid                           input   853
     part_u_lists_cmd_pop_out             output 1224
-    part_u_lists_head_generation_in      input   217
-    part_u_lists_head_in                 input   352
-    part_u_lists_head_upper_in           input   221
-    part_u_lists_join_entry_out          output 1117
-    part_u_lists_join_now_out            output  344
+    part_u_lists_head_generation_in      input   223
+    part_u_lists_head_in                 input   346
+    part_u_lists_head_upper_in           input   223
+    part_u_lists_join_now_out            output  361
     part_u_lists_waiting_out             output 1314
-    part_u_match_alloc_entry_out         output  478
-    part_u_match_alloc_out               output  431
-    part_u_match_cacheable_out           output 1128
-    part_u_match_collide_in              input   847
-    part_u_match_compare_key_out         output  954
-    part_u_match_compare_out             output  760
-    part_u_match_compare_tag_out         output 1128
-    part_u_match_hit_entry_in            input   357
-    part_u_match_hit_in                  input   773
-    part_u_match_live_out                output 1442
-    part_u_match_spill_room_in           input   789
-    part_u_match_spilled_in              input   477
-    part_u_offer_ready_out               output 1175
-    pop_doomed                           output  257
-    pop_dropped                          output  254
+    part_u_match_alloc_entry_out         output  471
+    part_u_match_alloc_out               output  438
+    part_u_match_cacheable_out           output 1129
+    part_u_match_collide_in              input   868
+    part_u_match_compare_key_out         output  939
+    part_u_match_compare_out             output  744
+    part_u_match_compare_tag_out         output 1166
+    part_u_match_hit_entry_in            input   368
+    part_u_match_hit_in                  input   769
+    part_u_match_live_out                output 1440
+    part_u_match_spill_room_in           input   844
+    part_u_match_spilled_in              input   447
+    part_u_offer_ready_out               output 1209
+    pop_doomed                           output  252
+    pop_dropped                          output  249
     pop_entry                            output 1116
-    pop_first_generation                 output  261
-    pop_first_upper                      output  261
+    pop_first_generation                 output  264
+    pop_first_upper                      output  264
     pop_handle                           output 1454
-    pop_reason                           output  258
-    pop_rule                             output  258
-    pop_rule_valid                       output  261
-    pop_take                             input  1219
+    pop_reason                           output  263
+    pop_rule                             output  262
+    pop_rule_valid                       output  265
+    pop_take                             input  1217
     pop_valid                            output 1428
-    read_room                            input   285
-    req                                  input   307
-    req_tag                              input   255
-    req_valid                            input   389
-    reread_handle                        output  530
-    reread_valid                         output  566
+    read_room                            input   288
+    req                                  input   308
+    req_tag                              input   244
+    req_valid                            input   379
+    reread_handle                        output  526
+    reread_valid                         output  563
     rst_n                                input  1035
-    unlock_entry                         input   614
-    unlock_ready                         output  220
-    unlock_revalidated                   input   802
-    unlock_valid                         input   683
-    waiter_first                         output  295
+    unlock_entry                         input   600
+    unlock_ready                         output  218
+    unlock_revalidated                   input   794
+    unlock_valid                         input   701
+    waiter_first                         output  302
     writeback_ack                        input   797
     writeback_ack_entry                  input   558
     writeback_bank                       output  801
     writeback_entry                      output 1001
     writeback_row                        output  801
     writeback_take                       input  1616
-    writeback_valid                      output  922
+    writeback_valid                      output  896
     writeback_way                        output  801
   }
   miss_tracker_lists {
-    append_now                           input  1194
+    append_now                           input  1171
     cmd_entry                            input   366
     cmd_pop                              input   516
-    head                                 output 1388
-    head_generation                      output 1523
-    head_upper                           output 1519
-    join_entry                           input   623
-    join_generation                      input   692
-    join_handle                          input   664
-    join_now                             input  1396
-    join_upper                           input   693
-    reread_entry                         input   927
-    reread_pop                           input  1247
+    head                                 output 1394
+    head_generation                      output 1517
+    head_upper                           output 1517
+    join_entry                           input   493
+    join_generation                      input   679
+    join_handle                          input   651
+    join_now                             input  1379
+    join_upper                           input   680
+    reread_entry                         input   918
+    reread_pop                           input  1251
     rst_n                                input  1041
     waiting                              input   426
   }
   miss_tracker_match {
-    alloc                                input  1309
-    alloc_entry                          input  1262
-    cacheable                            input   612
-    collide                              output  893
-    compare                              input   980
-    compare_key                          input   786
-    compare_tag                          input   612
-    hit                                  output  967
-    hit_entry                            output 1383
+    alloc                                input  1302
+    alloc_entry                          input  1269
+    cacheable                            input   611
+    collide                              output  872
+    compare                              input   996
+    compare_key                          input   801
+    compare_tag                          input   574
+    hit                                  output  971
+    hit_entry                            output 1372
     key_read                             input  1252
-    key_read_data                        output  775
+    key_read_data                        output  777
     key_read_done                        output 1460
     key_read_entry                       input  1169
-    live                                 input   298
+    live                                 input   300
     rst_n                                input  1036
-    spill_room                           output  951
-    spilled                              output 1263
-    stage_key                            input   238
+    spill_room                           output  896
+    spilled                              output 1293
+    stage_key                            input   240
   }
   miss_tracker_offer {
     head                                 input   676
-    offer_entry                          output 1318
+    offer_entry                          output 1326
     offer_handle                         output 1454
     offer_valid                          output 1428
-    ready                                input   565
+    ready                                input   531
     rst_n                                input  1053
-    take                                 input  1219
+    take                                 input  1217
   }
   parser {
-    desc                                 output 1468
-    desc_valid                           output 1367
-    rst_n                                input   232
+    desc                                 output 1467
+    desc_valid                           output 1372
+    rst_n                                input   230
     rx_beat                              input   327
     rx_handle                            input   908
     rx_sof                               input   536
@@ -752,7 +751,7 @@ set unit_budgets {
     cmd_valid                            output 1292
     generation                           output 1350
     generation_busy                      input   979
-    live_members                         output 1479
+    live_members                         output 1482
     reg_ready                            output  421
     reg_req                              input   463
     reg_rsp                              output  957
@@ -760,13 +759,13 @@ set unit_budgets {
     reg_valid                            input   483
     revalidate                           input   719
     rst_n                                input  1029
-    tables_ready                         output 1430
+    tables_ready                         output 1437
     walk_done                            input   568
     walk_revalidate                      output  609
-    walk_start                           output  905
+    walk_start                           output  975
   }
   reset_sync {
-    rst_n                                output 1508
+    rst_n                                output 1510
     rst_n_async                          input  1203
   }
   rule_counters {
@@ -801,73 +800,73 @@ set unit_budgets {
     window_full                          output 1298
   }
   sweeper {
-    acl_ready                            input   918
-    acl_req                              output  600
+    acl_ready                            input   924
+    acl_req                              output  630
     acl_rsp                              input   890
-    acl_rsp_valid                        input   937
-    acl_valid                            output  648
-    attach                               output  703
-    attach_ready                         input   863
-    attach_rsp                           input  1342
-    attach_valid                         output 1250
-    bank_spare                           input   985
+    acl_rsp_valid                        input   936
+    acl_valid                            output  643
+    attach                               output  710
+    attach_ready                         input   899
+    attach_rsp                           input  1365
+    attach_valid                         output 1244
+    bank_spare                           input   951
     event_out                            output 1537
     event_valid                          output 1518
-    evict_idle                           input   357
-    evict_ready                          output  902
+    evict_idle                           input   356
+    evict_ready                          output  911
     evict_req                            input   910
     evict_rsp                            output  877
     evict_rsp_valid                      output 1087
-    evict_valid                          input   634
-    flush_valid                          input   548
-    flush_ways                           input   680
-    flushing                             input   240
+    evict_valid                          input   585
+    flush_valid                          input   607
+    flush_ways                           input   741
+    flushing                             input   230
     generation                           input   390
-    lock_ready                           input   693
-    lock_req                             output 1134
+    lock_ready                           input   681
+    lock_req                             output 1195
     lock_rsp                             input   544
-    lock_rsp_valid                       input   458
-    lock_valid                           output  813
-    members                              input   261
-    no_match                             input   663
-    now                                  input   249
-    op_ready                             input   578
-    op_req                               output 1256
-    op_rsp                               input   224
-    op_rsp_valid                         input   603
-    op_valid                             output 1168
-    release_entry                        output 1268
-    release_ready                        input   537
-    release_revalidated                  output 1127
-    release_valid                        output 1246
+    lock_rsp_valid                       input   446
+    lock_valid                           output  781
+    members                              input   258
+    no_match                             input   668
+    now                                  input   241
+    op_ready                             input   535
+    op_req                               output 1288
+    op_rsp                               input   209
+    op_rsp_valid                         input   563
+    op_valid                             output 1184
+    release_entry                        output 1282
+    release_ready                        input   562
+    release_revalidated                  output 1137
+    release_valid                        output 1225
     rst_n                                input  1038
-    table_ready                          input   847
-    timeouts                             input   283
+    table_ready                          input   808
+    timeouts                             input   263
     walk_done                            output 1172
     walk_revalidate                      input  1131
-    walk_start                           input   835
+    walk_start                           input   765
   }
   sweeper_acl {
-    acl_ready                            input   468
-    acl_req                              output  309
+    acl_ready                            input   472
+    acl_req                              output  324
     acl_rsp                              input   262
     acl_rsp_valid                        input   301
     acl_valid                            output  579
-    key_search                           input   563
-    key_search_valid                     input   734
+    key_search                           input   559
+    key_search_valid                     input   728
     path_ready                           output  835
     path_req                             input   704
     path_rsp                             output 1336
     path_rsp_valid                       output 1289
-    path_valid                           input   424
+    path_valid                           input   426
     rst_n                                input  1053
-    search                               output  413
-    search_valid                         output  744
-    sweep_ready                          output  822
-    sweep_req                            input  1140
+    search                               output  435
+    search_valid                         output  752
+    sweep_ready                          output  816
+    sweep_req                            input  1110
     sweep_rsp                            output  850
-    sweep_rsp_valid                      output  803
-    sweep_valid                          input  1092
+    sweep_rsp_valid                      output  804
+    sweep_valid                          input  1097
   }
   top {
     irq                                  output  580
@@ -896,20 +895,20 @@ set unit_budgets {
     part_g_port_1_u_egress_fate_in       input   795
     part_g_port_1_u_egress_host_cut_in   input   670
     part_u_conn_table_occupancy_in       input   448
-    part_u_conn_table_ready_in           input   587
+    part_u_conn_table_ready_in           input   576
     part_u_counters_half_irq_in          input   663
     part_u_csr_irq_counter_half_out      output  685
     part_u_csr_irq_host_cut_out          output  685
     part_u_csr_occupancy_out             output 1388
     part_u_csr_table_empty_out           output  575
-    part_u_csr_table_ready_out           output  992
+    part_u_csr_table_ready_out           output 1005
     part_u_flow_ctrl_generation_busy_in  input   726
-    part_u_lookup_open_in                input   373
+    part_u_lookup_open_in                input   371
     part_u_lookup_reopen_busy_in         input   525
     part_u_lookup_tracker_empty_in       input   981
     part_u_pkt_buf_wr_handle_out         output 1129
     part_u_policy_loader_generation_busy_out output  761
-    part_u_policy_loader_tables_ready_in input   310
+    part_u_policy_loader_tables_ready_in input   303
     part_u_rule_counters_fate_retired_out output  407
     part_u_rule_counters_half_irq_in     input   671
     rst_n                                input  1203
