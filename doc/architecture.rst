@@ -637,19 +637,19 @@ sweeper_acl          search_valid                   key_search_valid
 ==================== ============================== ============================================
 
 The heaviest chain that ``make pnr-crossings`` finds on the RTL of commit
-c141052 has one segment and an estimate of 2,218 ps. It starts at the miss
+b726a43 has one segment and an estimate of 2,222 ps. It starts at the miss
 tracker's registers behind ``match_entry``, passes the lookup core's own
 logic (``match_entry`` to ``push_read``) and ends at the registers of the
-lookup read unit. The target finds 43 chains over the period. The parts of
+lookup read unit. The target finds 41 chains over the period. The parts of
 the heaviest are given in the following table, with their estimates and the
 time that the budgets give them.
 
 =================== ======================================== ============= ===========
 Unit                Part                                     Estimate (ps) Budget (ps)
 =================== ======================================== ============= ===========
-miss_tracker        registers to ``match_entry``             1,612         1,264
-lookup              ``match_entry`` to ``push_read``         158           123
-lookup_read         ``push_read`` to registers               447           350
+miss_tracker        registers to ``match_entry``             1,625         1,271
+lookup              ``match_entry`` to ``push_read``         165           129
+lookup_read         ``push_read`` to registers               431           337
 =================== ======================================== ============= ===========
 
 The estimates and budgets include the border allowances. The budgets sum

@@ -259,33 +259,33 @@ heavier than the period, with its segments and their weights, to
 ``build/pnr/crossings/chains.txt``. Such a chain gives each of its parts
 less than its weight.
 
-Its figures on the RTL of commit c141052 are given in the following table,
+Its figures on the RTL of commit b726a43 are given in the following table,
 by the unit in which the segments lie, with the largest delay estimate of
 any of them, the smallest budget of any of them and the largest sum over a
-path through one of them. The check found 608 segments and 591 wires between
+path through one of them. The check found 607 segments and 590 wires between
 units, and no path over the period.
 
 ================== ======== ============= ============= ===============
 Unit               Segments Estimate (ps) Smallest (ps) Worst sum (ps)
 ================== ======== ============= ============= ===============
-admission          2        387           560           1,738
-conn_table         346      910           315           1,737
-conn_table_evict   8        318           151           1,737
+admission          2        387           571           1,738
+conn_table         346      910           314           1,737
+conn_table_evict   8        318           155           1,737
 egress             2        73            292           1,737
 host_mux           1        297           483           1,737
-lookup             38       569           123           1,738
-lookup_queues      9        417           192           1,737
-lookup_read        3        223           354           1,737
-lookup_state       68       680           147           1,737
-miss_tracker       83       680           157           1,738
-miss_tracker_match 5        553           488           1,737
-parser             1        35            139           1,737
+lookup             38       640           129           1,738
+lookup_queues      9        408           194           1,737
+lookup_read        3        243           341           1,737
+lookup_state       68       663           160           1,737
+miss_tracker       82       716           159           1,738
+miss_tracker_match 5        516           468           1,737
+parser             1        35            137           1,737
 pkt_buf            2        187           632           1,737
 policy_loader      2        290           411           1,737
 rx_gate            1        145           475           1,738
-sweeper            5        602           372           1,737
-sweeper_acl        19       245           145           1,737
-top                13       267           172           1,737
+sweeper            5        629           314           1,737
+sweeper_acl        19       245           141           1,737
+top                13       267           158           1,737
 ================== ======== ============= ============= ===============
 
 The sums fall short of 1,739 ps by the rounding of the delays.
@@ -295,7 +295,8 @@ file that it then writes again, so the estimates of each run depend on the
 budgets of the run before. On the RTL of commit 410848b two runs in turn
 changed 309 and then 142 of the 872 budgeted ports, by up to 202 ps and
 102 ps, and the check passed after each. On the RTL of commit b29527b a
-second run wrote the same budgets as the first. The synthesis thread count did
+second run wrote the same budgets as the first, and so it did on the RTL
+of commit b726a43. The synthesis thread count did
 not change the output (two and three threads gave the same netlist).
 
 4.4 Port clock
@@ -423,8 +424,8 @@ The following items are open.
 - The units are laid out alone, and no layout of the whole engine exists.
   The budgets place each port at its neighbour's pin, so the wires between
   units and the clock skew between them are in no figure of section 5.
-- ``make pnr-crossings`` on the RTL of commit c141052 finds 43 chains of
-  segments heavier than the period. The heaviest, of 2,218 ps, runs from
+- ``make pnr-crossings`` on the RTL of commit b726a43 finds 41 chains of
+  segments heavier than the period. The heaviest, of 2,222 ps, runs from
   the miss tracker's registers behind ``match_entry`` through the lookup
   core's own logic (``match_entry`` to ``push_read``) into the lookup read
   unit's registers (architecture document, section 6).
