@@ -59,12 +59,13 @@ mutants-open`` have no entries.
   moving more flop arrays into RAM must be paid for elsewhere. Several
   shallow, wide arrays (held buckets, lane outputs, event records) use
   less than a fifth of their register files.
-- The whole engine meets 575 MHz by the synthesis estimate with 60 ps to
-  spare (``make synth``), on a path of the lookup key unit's hash stage
-  (``hash_key_q`` to ``s2_round_q``). The estimate moves by tens of
+- The whole engine meets 575 MHz by the synthesis estimate with 58 ps to
+  spare (``make synth``), on a path of the rule counters' byte update
+  (``slot_q`` to a bank's ``slot_bytes_q``). The estimate moves by tens of
   picoseconds with changes outside the path that sets it, so that margin is
-  not firm. The lookup key unit's own layout meets setup by 87 ps at WC
-  (``make pnr-lookup_key``).
+  not firm. Before the lookup key unit's hash sums were split into halves,
+  a change elsewhere in the engine left one of them built as a 32-bit
+  ripple chain that missed the estimate by 2 ps.
 - ``rtl/vfw_ram_1r1w_mask.sv`` repeats ``rtl/vfw_ram_1r1w.sv`` except for the
   write mask. Making the second a wrapper of the first passed the whole
   regression but synthesized to 3,080 more cells (``make synth``), so the

@@ -112,7 +112,7 @@ covers. The top level holds no register of its own, so the reset
 synchronizer, whose second register the earlier proof of the whole engine
 found no partner for, is proved alone as a unit.
 
-On the RTL of commit c141052 the proof passed in 4 s (``make pnr-top``).
+On the RTL of commit b726a43 the proof passed in 4 s (``make pnr-top``).
 On the routed top-level netlist of commit c7d342f, a copy with one AND gate
 changed to an OR gate, a deliberate test bug, was found not equal, and the
 checker named that gate and the register block's ``table_empty`` pin that
@@ -343,47 +343,44 @@ work.
 ================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
 Unit               RTL     Cells Macros Area (um2) Util. Setup WC Hold WC Setup BC Hold BC Unrouted DRC Equivalence Time (s) Verdict
 ================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
-reset_sync         c141052 10    0      1          0%    103 / 0  34 / 0  174 / 0  32 / 0  0        0   equivalent  37       pass
-sweeper_acl        c141052 1488  0      129        33%   72 / 0   47 / 0  117 / 0  44 / 0  0        0   equivalent  40       pass
-events             c141052 2468  16     1855       16%   304 / 0  24 / 0  555 / 0  38 / 0  0        0   equivalent  50       pass
-rx_gate            c141052 1234  0      150        38%   196 / 0  35 / 0  266 / 0  37 / 0  0        0   equivalent  42       pass
-host_mux           c141052 3640  0      448        54%   296 / 0  34 / 0  393 / 0  41 / 0  0        0   equivalent  40       pass
-conn_table_bank    c141052 3193  4      6482       30%   52 / 0   33 / 0  78 / 0   20 / 0  0        0   equivalent  60       pass
-counters           c141052 2843  1      664        30%   167 / 0  49 / 0  327 / 0  21 / 0  0        0   equivalent  40       pass
-conn_table_evict   c141052 6132  0      458        16%   69 / 0   36 / 0  110 / 0  41 / 0  0        0   equivalent  41       pass
-admission          c141052 4608  0      576        50%   59 / 0   42 / 0  303 / 0  26 / 0  0        0   equivalent  44       pass
-csr                c141052 9496  0      1300       52%   63 / 0   43 / 0  150 / 0  41 / 0  0        0   equivalent  51       pass
-lookup_key         c141052 11962 0      1705       49%   87 / 0   30 / 0  182 / 0  21 / 0  0        0   equivalent  52       pass
-flow_ctrl          c141052 11848 0      1626       50%   130 / 0  44 / 0  202 / 0  34 / 0  0        0   equivalent  61       pass
-egress             c141052 11540 11     3361       47%   137 / 0  26 / 0  230 / 0  21 / 0  0        0   equivalent  56       pass
-lookup_read        c141052 20919 2      2860       50%   61 / 0   37 / 0  156 / 0  20 / 0  0        0   equivalent  72       pass
-sweeper            c141052 27739 0      3330       51%   32 / 0   37 / 0  123 / 0  34 / 0  0        0   equivalent  110      pass
-rule_counters      c141052 17126 12     4571       31%   144 / 0  28 / 0  290 / 0  15 / 0  0        0   equivalent  79       pass
-lookup_queues      c141052 22135 5      4387       48%   40 / 0   33 / 0  131 / 0  28 / 0  0        0   equivalent  92       pass
-pkt_buf            c141052 26232 32     29547      30%   160 / 0  42 / 0  243 / 0  14 / 0  0        0   equivalent  111      pass
-acl                c141052 50017 449    56499      32%   80 / 0   36 / 0  180 / 0  17 / 0  0        0   equivalent  183      pass
-policy_loader      c141052 20860 10     5702       46%   57 / 0   57 / 0  156 / 0  13 / 0  0        0   equivalent  85       pass
-lookup_state       c141052 29228 25     7039       47%   26 / 0   35 / 0  104 / 0  22 / 0  0        0   equivalent  113      pass
-conn_table_insert  c141052 43374 46     9811       34%   40 / 0   27 / 0  130 / 0  26 / 0  0        0   equivalent  125      pass
-parser             c141052 31717 0      4360       46%   52 / 0   32 / 0  92 / 0   25 / 0  0        0   equivalent  85       pass
-miss_tracker_offer c141052 1635  0      156        40%   58 / 0   52 / 0  222 / 0  51 / 0  0        0   equivalent  41       pass
-miss_tracker_lists c141052 15467 0      2030       48%   68 / 0   43 / 0  146 / 0  34 / 0  0        0   equivalent  55       pass
-miss_tracker_match c141052 16328 5      3265       48%   63 / 0   41 / 0  216 / 0  37 / 0  0        0   equivalent  60       pass
-miss_tracker       c141052 31206 0      3948       51%   33 / 0   38 / 0  94 / 0   23 / 0  0        0   equivalent  111      pass
-conn_table         c141052 57530 0      6446       7%    46 / 0   35 / 0  133 / 0  35 / 0  0        0   equivalent  158      pass
-lookup             c141052 9612  0      1109       5%    22 / 0   36 / 0  72 / 0   35 / 0  0        0   equivalent  139      pass
-top                c141052 74    0      6          1%    88 / 0   164 / 0 130 / 0  132 / 0 0        0   equivalent  78       pass
+reset_sync         b726a43 10    0      1          0%    101 / 0  34 / 0  172 / 0  32 / 0  0        0   equivalent  39       pass
+sweeper_acl        b726a43 1492  0      130        33%   70 / 0   48 / 0  112 / 0  40 / 0  0        0   equivalent  42       pass
+events             b726a43 2480  16     1856       16%   288 / 0  79 / 0  550 / 0  44 / 0  0        0   equivalent  50       pass
+rx_gate            b726a43 1234  0      150        38%   196 / 0  35 / 0  266 / 0  37 / 0  0        0   equivalent  40       pass
+host_mux           b726a43 3640  0      448        54%   296 / 0  34 / 0  393 / 0  41 / 0  0        0   equivalent  44       pass
+conn_table_bank    b726a43 3624  4      6517       31%   44 / 0   31 / 0  83 / 0   16 / 0  0        0   equivalent  72       pass
+counters           b726a43 2876  1      666        30%   242 / 0  57 / 0  341 / 0  24 / 0  0        0   equivalent  46       pass
+conn_table_evict   b726a43 6124  0      458        16%   66 / 0   36 / 0  110 / 0  41 / 0  0        0   equivalent  49       pass
+admission          b726a43 4425  0      558        52%   62 / 0   44 / 0  282 / 0  26 / 0  0        0   equivalent  50       pass
+csr                b726a43 9573  0      1304       50%   65 / 0   53 / 0  148 / 0  41 / 0  0        0   equivalent  59       pass
+lookup_key         b726a43 11954 0      1693       49%   61 / 0   29 / 0  168 / 0  24 / 0  0        0   equivalent  57       pass
+flow_ctrl          b726a43 11779 0      1619       50%   98 / 0   47 / 0  169 / 0  34 / 0  0        0   equivalent  65       pass
+egress             b726a43 11540 11     3361       47%   137 / 0  26 / 0  230 / 0  21 / 0  0        0   equivalent  63       pass
+lookup_read        b726a43 21114 2      2881       50%   44 / 0   28 / 0  146 / 0  26 / 0  0        0   equivalent  91       pass
+sweeper            b726a43 25085 0      3105       51%   36 / 0   55 / 0  132 / 0  34 / 0  0        0   equivalent  114      pass
+rule_counters      b726a43 17046 12     4565       31%   124 / 0  32 / 0  300 / 0  8 / 0   0        0   equivalent  80       pass
+lookup_queues      b726a43 22056 5      4384       48%   22 / 0   33 / 0  133 / 0  27 / 0  0        0   equivalent  91       pass
+pkt_buf            b726a43 29271 32     29790      31%   111 / 0  36 / 0  203 / 0  22 / 0  0        0   equivalent  127      pass
+acl                b726a43 56629 449    56856      32%   55 / 0   40 / 0  174 / 0  20 / 0  0        0   equivalent  244      pass
+policy_loader      b726a43 20850 10     5690       46%   65 / 0   70 / 0  165 / 0  14 / 0  0        0   equivalent  95       pass
+lookup_state       b726a43 29480 25     7040       47%   46 / 0   38 / 0  110 / 0  17 / 0  0        0   equivalent  124      pass
+conn_table_insert  b726a43 42547 46     9738       34%   26 / 0   3 / 0   142 / 0  26 / 0  0        0   equivalent  206      pass
+parser             b726a43 31675 0      4357       46%   50 / 0   41 / 0  90 / 0   18 / 0  0        0   equivalent  94       pass
+miss_tracker_offer b726a43 1645  0      157        40%   58 / 0   53 / 0  227 / 0  51 / 0  0        0   equivalent  39       pass
+miss_tracker_lists b726a43 15615 0      2042       48%   72 / 0   45 / 0  151 / 0  34 / 0  0        0   equivalent  72       pass
+miss_tracker_match b726a43 16348 5      3269       48%   34 / 0   44 / 0  217 / 0  37 / 0  0        0   equivalent  70       pass
+miss_tracker       b726a43 30831 0      3915       51%   17 / 0   45 / 0  91 / 0   27 / 0  0        0   equivalent  138      pass
+conn_table         b726a43 56862 0      6380       7%    50 / 0   31 / 0  125 / 0  34 / 0  0        0   equivalent  184      pass
+lookup             b726a43 9619  0      1108       5%    29 / 0   29 / 0  80 / 0   33 / 0  0        0   equivalent  147      pass
+top                b726a43 74    0      6          1%    80 / 0   163 / 0 119 / 0  131 / 0 0        0   equivalent  87       pass
 ================== ======= ===== ====== ========== ===== ======== ======= ======== ======= ======== === =========== ======== =======
 
-Every unit was laid out on the RTL of commit c141052 under the budgets of
+Every unit was laid out on the RTL of commit b726a43 under the budgets of
 section 4.3, written for that RTL, and every unit passes. Each is routed
 with no open net and no router violation, meets setup and hold at WC and BC,
 and is proved equal to its RTL, the top level with its parts as black boxes
-(section 2.1). The build disk filled during the first runs of the ACL, the
-parser, the insert unit, the miss tracker and its three parts, the
-connection table, the lookup core's logic and the top level, and the table
-gives their second runs. The insert unit's second run is the one under its
-own setup margin (section 1).
+(section 2.1). The insert unit runs under its own setup margin and the
+lookup state unit under its bound on clock skew (section 1).
 
 5.1 Margins
 -----------
@@ -393,21 +390,22 @@ following table, by unit, with start, end, slack in picoseconds and the
 port delays on the path. The time that the unit is given for the path is
 the period less those delays.
 
-============= ============================== ====================================== ===== ================ =========
-Unit          Start                          End                                    Slack Port delays (ps) Time (ps)
-============= ============================== ====================================== ===== ================ =========
-lookup        tracker part ``reread_valid``  read part ``push``                     22.2  input 1,157,     123
-                                                                                          output 459
-lookup_state  ``inserted_valid``             ``acl_take``                           26.1  input 1,102,     371
-                                                                                          output 266
-sweeper       event register                 ``event_out``                          32.2  output 1,537     202
-miss_tracker  ``req_valid``                  match part ``compare_tag``             33.2  input 403,       224
-                                                                                          output 1,112
-lookup_queues ``inserted_take``              ``u_insert_answers`` ring              40.3  input 1,475      264
-============= ============================== ====================================== ===== ================ =========
+================== ============================== ============================== ===== ================ =========
+Unit               Start                          End                            Slack Port delays (ps) Time (ps)
+================== ============================== ============================== ===== ================ =========
+miss_tracker       ``req_valid``                  match part ``compare_tag``     17.3  input 379,       194
+                                                                                       output 1,166
+lookup_queues      ``inserted_take``              ``u_insert_answers`` count     22.5  input 1,486      253
+conn_table_insert  ``rsp_ways_q`` register        ``rsp``                        25.8  output 1,496     243
+lookup             tracker part ``match_entry``   read part ``push_read``        29.0  input 1,272,     129
+                                                                                       output 338
+miss_tracker_match ``live``                       ``hit``                        34.4  input 300,       468
+                                                                                       output 971
+================== ============================== ============================== ===== ================ =========
 
-The least hold slack is 24.5 ps at WC, in the event unit, and 12.8 ps at
-BC, in the policy loader.
+The least hold slack is 3.3 ps at WC, in the insert unit, from a held
+bucket register file's read data to ``rsp_ways_q``, and 8.2 ps at BC, in
+the rule counters.
 
 5.2 Rule counters
 -----------------
