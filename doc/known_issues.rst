@@ -25,7 +25,7 @@ weaknesses found by tests, probes or reasoning. Each entry gives its reason.
 ==================
 
 No target of the requirements is known to be missed. Every unit layout
-meets setup and hold at both corners on the RTL of commit c141052 (``make
+meets setup and hold at both corners on the RTL of commit b726a43 (``make
 pnr-table``), with the margins of ``doc/layout.rst`` section 5.1.
 
 3. Failing checks kept out of make ci
@@ -155,11 +155,17 @@ mutants-open`` have no entries.
   sweeper lock compared in the same cycle as a lookup passed
   ``top-commit-revalidate``. The merge proof now catches both
   (``make formal-miss_merge-faults``), and the top tests still do not.
-- The unit layouts keep little margin on paths across units: 22.2 ps at
-  WC in the lookup core's logic between parts and 26.1 ps in the lookup
-  state unit (``make pnr-<unit>``, ``doc/layout.rst`` section 5.1). An RTL
-  change in one unit moves the port budgets of others by several
-  picoseconds, which is of the order of these margins.
+- The unit layouts keep little margin on paths across units: 17.3 ps at
+  WC in the miss tracker and 22.5 ps in the lookup queues (``make
+  pnr-<unit>``, ``doc/layout.rst`` section 5.1). An RTL change in one unit
+  moves the port budgets of others by up to tens of picoseconds, which is of
+  the order of these margins, and the least hold slack is 3.3 ps at WC in
+  the insert unit.
+- The lookup state unit meets setup only with its clock tree's skew held to
+  60 ps. Left to spend skew on data paths, the tree clocked the copy RAM
+  up to 140 ps before the unit's registers, and the RAM's late read address
+  missed WC setup by 52 ps (``doc/layout.rst`` section 1). No layout of the
+  whole engine shows what skew its clock tree gives that RAM.
 - The insert unit is repaired to a setup margin of zero, every other unit to
   20 ps, because under 20 ps its layout missed WC setup by 6.9 ps on
   ``rsp``. The cause was not traced (``pnr/config.mk``).
@@ -232,7 +238,7 @@ mutants-open`` have no entries.
   (``first_cycle``, one round). The X-start check samples the outputs at each
   falling clock edge of a zero-delay run, so it sees no glitch and no
   timing, and the RTL units' own assertions are not part of the netlist.
-- The layout build takes 365,352 standard cells against 394,258 at the full
+- The layout build takes 368,691 standard cells against 391,325 at the full
   size (``make synth-layout``, ``make synth``). Only the rule and bucket counts
   differ between the two sizes, and the miss tracker, the reorder windows
   and the packet buffer keep their full size.

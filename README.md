@@ -91,7 +91,7 @@ the Debian package `rumur`), and `test-top-known-failing`, `mutants-open` and
 ## Sign-off
 
 Release 1.0 was cut on the RTL of commit c7d342f (tag `v1.0`). The present
-RTL, of commit c141052, was signed off by the following runs of that RTL.
+RTL, of commit b726a43, was signed off by the following runs of that RTL.
 
 | Run | Result |
 | --- | --- |
@@ -124,15 +124,15 @@ full configuration unless stated, on the present RTL unless stated.
 | Parser latency, first beat to descriptor | 12 cycles (budget) | 12 cycles | `make test-parser` |
 | ACL lookup latency and rate | one every 4 cycles (latency budget 8 cycles) | 8 cycles, 0.2500 per cycle | `make test-acl` |
 | Loader ADD, average over a fresh build of 255 rules | none stated | under 1,222 cycles (all 255 committed by cycle 311,381) | `make top-loader-rows` |
-| Standard cells, whole engine | 400,000 | 394,258 (79,504 flip-flops) | `make synth` |
+| Standard cells, whole engine | 400,000 | 391,325 (79,502 flip-flops) | `make synth` |
 | SRAM bits, whole engine | 7,000,000 | 6,999,296 | `make synth` |
-| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 60 ps | `make synth` |
+| Clock, slow corner, synthesis estimate, whole engine | 575 MHz | met by 58 ps | `make synth` |
 | Standard cells and clock, ACL engine alone | (part of the cap) | 30,110 (4,196 flip-flops), met by 7 ps | `make synth-acl` |
-| Standard cells and clock, lookup core alone | 575 MHz | 135,592 (28,449 flip-flops), met by 31 ps | `make synth-lookup` |
-| Standard cells and clock, sweeper alone | (part of the cap) | 25,691 (3,159 flip-flops), met by 27 ps | `make synth-sweeper` |
+| Standard cells and clock, lookup core alone | 575 MHz | 135,952 (28,449 flip-flops), met by 39 ps | `make synth-lookup` |
+| Standard cells and clock, sweeper alone | (part of the cap) | 23,145 (3,157 flip-flops), met by 39 ps | `make synth-sweeper` |
 | Clock, slow corner, TCP state step alone | 575 MHz | met by 26 ps (worst slack before repair 14.9 ps) | `make synth-tcp` |
-| Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | 30 of 30 units pass, least WC setup slack 22.2 ps, least hold slack 12.8 ps; see [doc/layout.rst](doc/layout.rst) | `make pnr-<unit>`, `make pnr-table` |
-| Synthesized netlist at the layout size (365,352 cells), one top-level test | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
+| Unit layouts at the layout size, WC and BC at 575 MHz | routed, no DRC, no negative slack, equivalent | 30 of 30 units pass, least WC setup slack 17.3 ps, least hold slack 3.3 ps; see [doc/layout.rst](doc/layout.rst) | `make pnr-<unit>`, `make pnr-table` |
+| Synthesized netlist at the layout size (368,691 cells), one top-level test | passes | PASS (`classify`, seed 3) | `make gate-level-test` |
 | Synthesized netlist at the layout size from X, control outputs after reset | every one known | 10 of 10 known after both resets; a copy with one register unreset fails the check | `make gate-level-xstart`, `make gate-level-xstart-fault` |
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Mutants | killed, at most 2 waived | 46 rows: 43 killed, M12 and M30 waived, M29 proved equivalent, none open | `make mutants`, `make mutants-equiv` |
