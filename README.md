@@ -96,7 +96,7 @@ RTL, of commit b726a43, was signed off by the following runs of that RTL.
 | Run | Result |
 | --- | --- |
 | `.ci/run` in a fresh clone with an empty HOME (`make ci`) | every step passed |
-| `make pnr-crossings` | 608 segments and 591 wires, no path over the period |
+| `make pnr-crossings` | 607 segments and 590 wires, no path over the period; a second run wrote the same budgets |
 | `make pnr`, `make pnr-table` | 30 of 30 units routed with no DRC violation or open net, setup and hold met at WC and BC, each proved equal to its RTL |
 | `make gate-level-test`, `make gate-level-xstart`, `make gate-level-xstart-fault` | passed |
 | `make synth` | within the cell and SRAM caps, 575 MHz met by the estimate |
