@@ -372,10 +372,10 @@ mutants-open`` have no entries.
   ``top-drop-revalidated`` and the matched record of the event check) now
   start empty. New handles in loops must be set on every path before they
   are read.
-- Line and branch coverage reach 99.6% of lines and 98.9% of branches with
-  no file below 90% (``make coverage``), but ``vfw_lookup_outcome.sv`` keeps
-  only 91.5% of its branches (108 of 118), and its ten branches not reached
-  were not looked into.
+- Line and branch coverage reach 99.5% of lines and 99.0% of branches with
+  no file below 90% (``make coverage``), but ``vfw_sweeper_events.sv`` keeps
+  only 91.7% of its branches (11 of 12) and ``vfw_lookup_outcome.sv`` 93.2%
+  (123 of 132), and their branches not reached were not looked into.
 - A full-size Verilator run of the sweeper unit testbench (seed 1 before
   the sweeper kept to one tracker entry, seeds 9 and 10 after it) failed a
   delete check, because the testbench refilled its table model at a phase

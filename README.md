@@ -137,10 +137,10 @@ full configuration unless stated, on the present RTL unless stated.
 | Rule counters, both windows bursting into one counter bank within line rate | no lost increment | exact, reads answered within 85 cycles | `make test-rule_counters-overload` |
 | Mutants | killed, at most 2 waived | 46 rows: 43 killed, M12 and M30 waived, M29 proved equivalent, none open | `make mutants`, `make mutants-equiv` |
 | Miss merge proof with the sweeper's ports | proved at small sizes | every task passes, 7 of 7 deliberate faults caught | `make formal-miss_merge`, `make formal-miss_merge-faults` |
-| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 99.5% (3,071 of 3,085 lines), no file below 90% | `make coverage` |
-| Branch coverage of `rtl/`, same runs | 90% | 98.9% (1,962 of 1,983 branches), no file below 90% | `make coverage` |
+| Line coverage of `rtl/`, unit and top-level tests under Verilator | 90% | 99.5% (3,076 of 3,090 lines), no file below 90% | `make coverage` |
+| Branch coverage of `rtl/`, same runs | 90% | 99.0% (1,955 of 1,975 branches), no file below 90% | `make coverage` |
 | Test plan cover points at the top | every one reached | 41 of 41 reached (469 of 469 cover points in all) | `make coverage` |
-| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | met: 829 s with every step passing on eight cores | `.ci/run` |
+| `.ci/run` in a fresh clone with an empty HOME, wall time | half an hour on eight cores | met: 1,132 s with every step passing on eight cores | `.ci/run` |
 
 Synthesis figures are estimates before placement. The gate-level runs take
 the layout-size netlist without delays. The targets not met, the checks
