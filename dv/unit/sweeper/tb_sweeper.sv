@@ -151,6 +151,20 @@ module tb_sweeper;
   // Reference rules, written from the specification
   // ==========================================================================
 
+  // One direction's decision of a slot, upper when d is set
+  function automatic vfw_dir_decision_t direction(input vfw_slot_t slot, input int d);
+    return vfw_dir_decision_t'(d ? slot.upper_dir : slot.lower_dir);
+  endfunction
+
+  function automatic vfw_slot_t with_direction(input vfw_slot_t slot, input int d,
+                                               input vfw_dir_decision_t dec);
+    vfw_slot_t next;
+    next = slot;
+    if (d) next.upper_dir = vfw_dir_state_t'(dec);
+    else next.lower_dir = vfw_dir_state_t'(dec);
+    return next;
+  endfunction
+
   // Idle timeout register of a slot (interface section 7.6 table, 7.8)
   function automatic int model_timeout(input vfw_slot_t slot);
     bit icmp;
@@ -312,7 +326,7 @@ module tb_sweeper;
     if (slot.decision_entry) begin
       for (int d = 0; d < 2; d++) begin
         vfw_dir_decision_t dec;
-        dec = vfw_dir_decision_t'(d ? slot.upper_dir : slot.lower_dir);
+        dec = direction(slot, d);
         if (dec.valid) begin
           dec.generation = generation;
           if (dec.rule_valid && !model_member(dec.rule)) begin
@@ -320,8 +334,7 @@ module tb_sweeper;
             dec.rule       = '1;
           end
         end
-        if (d) next.upper_dir = vfw_dir_state_t'(dec);
-        else next.lower_dir = vfw_dir_state_t'(dec);
+        next = with_direction(next, d, dec);
       end
     end else if (slot.rule_valid && !model_member(slot.rule)) begin
       next.rule_valid = 1'b0;
@@ -786,7 +799,7 @@ module tb_sweeper;
         if (frames[f].copy.decision_entry) begin
           for (int d = 0; d < 2; d++) begin
             vfw_dir_decision_t dec;
-            dec = vfw_dir_decision_t'(d ? frames[f].copy.upper_dir : frames[f].copy.lower_dir);
+            dec = direction(frames[f].copy, d);
             if (attach.decisions[d].valid) dec = model_stored(attach.decisions[d]);
             else if (dec.generation != attach.generation) dec.valid = 1'b0;
             if (d) frames[f].copy.upper_dir = vfw_dir_state_t'(dec);
@@ -818,7 +831,7 @@ module tb_sweeper;
         if (next.decision_entry) begin
           for (int d = 0; d < 2; d++) begin
             vfw_dir_decision_t dec;
-            dec = vfw_dir_decision_t'(d ? next.upper_dir : next.lower_dir);
+            dec = direction(next, d);
             if (dec.valid) begin
               dec.generation = attach.generation;
               if (attach.retire[d]) begin
@@ -826,8 +839,7 @@ module tb_sweeper;
                 dec.rule       = '1;
               end
             end
-            if (d) next.upper_dir = vfw_dir_state_t'(dec);
-            else next.lower_dir = vfw_dir_state_t'(dec);
+            next = with_direction(next, d, dec);
           end
         end else if (attach.retire[0] && same_rule) begin
           // A retire bit judged on another rule than the copy's leaves it
@@ -1068,7 +1080,7 @@ module tb_sweeper;
       next.rule       = RuleBits'(rule_of_membership(!bits[0]));
     end else if (slot.decision_entry) begin
       for (int d = 0; d < 2; d++) begin
-        dec = vfw_dir_decision_t'(d ? slot.upper_dir : slot.lower_dir);
+        dec = direction(slot, d);
         if (revalidate) begin
           dec.valid = bits[d] || (slot.orig_upper == d[0]);
         end else begin
@@ -1076,8 +1088,7 @@ module tb_sweeper;
           dec.rule_valid = 1'b1;
           dec.rule       = RuleBits'(rule_of_membership(!bits[d]));
         end
-        if (d) next.upper_dir = vfw_dir_state_t'(dec);
-        else next.lower_dir = vfw_dir_state_t'(dec);
+        next = with_direction(next, d, dec);
       end
     end
     return next;
@@ -1419,7 +1430,7 @@ module tb_sweeper;
     for (int d = 0; d < 2; d++) begin
       vfw_dir_decision_t held;
       bit         [15:0] source;
-      held = vfw_dir_decision_t'(d ? s.upper_dir : s.lower_dir);
+      held = direction(s, d);
       if (echo) source = d ? {reply_type, echo_code} : {request_type, echo_code};
       else source = type_code;
       if (s.decision_entry ? held.valid : d == s.orig_upper) begin
@@ -1435,7 +1446,7 @@ module tb_sweeper;
     for (int d = 0; d < 2; d++) begin
       vfw_dir_decision_t held;
       string             name;
-      held = vfw_dir_decision_t'(d ? s.upper_dir : s.lower_dir);
+      held = direction(s, d);
       if (d == s.orig_upper || (s.decision_entry && held.valid)) begin
         lookup = model_direction(s, key, d[0]);
         name = direction_name(s.zone, s.protocol, d ? s.upper_addr : s.lower_addr,
@@ -2111,10 +2122,9 @@ module tb_sweeper;
     next.generation = gen;
     if (slot.decision_entry) begin
       for (int d = 0; d < 2; d++) begin
-        dec = vfw_dir_decision_t'(d ? slot.upper_dir : slot.lower_dir);
+        dec = direction(slot, d);
         if (dec.valid) dec.generation = gen;
-        if (d) next.upper_dir = vfw_dir_state_t'(dec);
-        else next.lower_dir = vfw_dir_state_t'(dec);
+        next = with_direction(next, d, dec);
       end
     end
     return next;
